@@ -1,0 +1,216 @@
+==================================
+Manaslu-FTL microarchitecture
+==================================
+
+The block is one clock domain with one synchronous active-low reset. Thirteen units pass
+messages over valid/ready channels whose payload types are defined in ``mft_pkg``. A transfer
+happens in a cycle where both valid and ready are high, valid never waits for ready, and the
+payload is stable while valid is high and ready low. A channel marked "valid only" has no
+ready: its receiver must take a transfer every cycle, and the sender bounds what it has
+outstanding so that the receiver always has room.
+
+.. list-table:: Units
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``mft_intake``
+     - Descriptor validation, split into 4 KiB units, host tag table, completion records
+   * - ``mft_hazard``
+     - Same-LBA ordering table, host commits in chain order, read epochs
+   * - ``mft_xlate``
+     - LOOKUP, UPDATE, CAS and clean walk, optional write-back cache, 48 misses, write-hold buffer
+   * - ``mft_place``
+     - Four streams, group buffers, sequence numbers and the S_low ring, OOB and CRC, summaries,
+       hot/cold classifier, FLUSH
+   * - ``mft_blkmgr``
+     - Superblock table, free pool and reserve, valid and erase counts, selection trees,
+       bad-block and spare tables
+   * - ``mft_gc``
+     - Victim processing, summary read and OOB fallback, relocation, pacing
+   * - ``mft_wear``
+     - Static wear leveling, error-bucket refresh, read-disturb counters
+   * - ``mft_journal``
+     - Delta log, forced pages, checkpoint rounds, anchor records
+   * - ``mft_rebuild``
+     - FORMAT and power-loss rebuild
+   * - ``mft_sched``
+     - Per-die queues, class priority with aging, channel issue, op tags, completion routing
+   * - ``mft_errh``
+     - Program-fail re-placement, erase-fail retirement, error reporting
+   * - ``mft_regs``
+     - AXI4-Lite registers, block state, counters, error log, interrupt
+   * - ``mft_axi``
+     - AXI4 manager: client arbitration, IDs, outstanding limits, response routing
+
+Common modules sit in ``rtl/common``: a register FIFO and a RAM-backed FIFO, a one-port and a
+1R1W RAM wrapper without write mask, a round-robin arbiter and a CRC-32C network. Every RAM above
+4,096 bits is one of the two wrappers.
+
+Channels between units
+======================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - From, to
+     - Payload
+     - Handshake and rule
+   * - unit
+     - intake, hazard
+     - ``host_unit_t``
+     - valid/ready. One unit per cycle in acceptance order.
+   * - flush, flush done
+     - intake, place / place, intake
+     - tag
+     - valid/ready both ways
+   * - ack
+     - place, intake
+     - ``unit_done_t``
+     - valid/ready. One per non-FUA write unit, when the unit is in a group.
+   * - hazard done
+     - hazard, intake
+     - ``unit_done_t``
+     - valid/ready. A committed FUA write or deallocate unit (status OK), or a read unit
+       resolved without NAND (DEALLOCATED for UNMAPPED, MEDIA_ERROR for POISON).
+   * - read job
+     - hazard, sched
+     - ``sched_job_t``
+     - valid/ready, scheduler client ``SC_HOST``, class host read, ``ctx`` is a ``read_ctx_t``
+   * - read done
+     - sched, intake
+     - ``sched_done_t``
+     - valid/ready. Intake checks status, OOB CRC and OOB LBA.
+   * - read retire
+     - intake, hazard
+     - read epoch bit
+     - valid only. One per read unit that went to NAND, when its done is taken.
+   * - translation request
+     - client, xlate
+     - ``xlate_req_t``
+     - valid/ready, one port per ``xlate_client_e``
+   * - translation response
+     - xlate, client
+     - ``xlate_rsp_t``
+     - valid only. A client keeps no more requests outstanding than it has room for responses.
+       An UPDATE or CAS responds in the cycle its result record is taken.
+   * - translation result
+     - xlate, blkmgr and journal
+     - ``xlate_result_t``
+     - valid/ready, in application order, one record per applied change (a failed CAS has none)
+   * - place unit
+     - hazard, place
+     - ``place_unit_t``
+     - valid/ready. A write or deallocate whose earlier same-LBA unit already has a sequence
+       number.
+   * - sequence report
+     - place, hazard
+     - ``seq_report_t``
+     - valid/ready. One per host slot when its group is sealed and one per deallocate when it
+       is accepted, with the S_low holder it counts against.
+   * - program report
+     - place, hazard
+     - ``prog_report_t``
+     - valid/ready. One per host slot after its group's program succeeded.
+   * - holder release
+     - hazard, place
+     - ``holder_t``
+     - valid/ready. One per committed host unit, naming its S_low holder.
+   * - superblock allocate
+     - place, blkmgr
+     - stream / ``sb_t``
+     - valid/ready request and response. A host stream is answered only while the free count
+       is above ``RESERVE``.
+   * - superblock events
+     - place, blkmgr
+     - open or close, superblock, stream, stamp
+     - valid/ready
+   * - block list
+     - place, blkmgr
+     - (superblock, die) / ``die_blocks_t``
+     - valid/ready request, response valid only, in request order
+   * - superblock info
+     - place, blkmgr
+     - PPA / ``sb_info_t``
+     - valid/ready request, response valid only, in request order
+   * - superblock naming
+     - place, journal / journal, place
+     - ``sb_t``
+     - valid/ready both ways. Place asks when a host or relocation superblock is opened, and
+       sends no group of it to sched before the journal answers that a durable page names it.
+   * - free push
+     - rebuild or gc, blkmgr
+     - ``sb_t``
+     - valid/ready. An erased superblock enters the free pool.
+   * - job
+     - client, sched
+     - ``sched_job_t``
+     - valid/ready, one port per ``sched_client_e``
+   * - done
+     - sched, client
+     - ``sched_done_t``
+     - valid/ready, one port per ``sched_client_e``. ``ctx`` is returned as given.
+   * - group stream
+     - sched, place / place, sched
+     - ``group_t`` / ``slot_op_t``
+     - valid/ready. Sched names a sealed group when it issues its program, place streams its
+       slot operations with ``last`` on the final one.
+   * - memory read and write
+     - client, axi
+     - ``mem_rd_req_t``, ``mem_wr_req_t``
+     - valid/ready, one port pair per ``mem_client_e``. Responses ``mem_rd_rsp_t`` and
+       ``mem_wr_rsp_t`` are valid only, with the client's tag.
+   * - configuration
+     - regs, all
+     - ``mft_cfg_t``
+     - static while the block runs, except policies
+   * - events
+     - units, regs
+     - ``mft_events_t``
+     - one pulse per event, each bit driven by exactly one unit
+   * - log
+     - units, regs
+     - ``log_entry_t``
+     - valid/ready, one port per ``log_source_e``
+
+Ownership of shared state
+=========================
+
+Each piece of state has one owner, and others reach it only through the channels above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Owner
+   * - Host tag table, per-command unit counts
+     - intake
+   * - Per-LBA chains, read epoch counters
+     - hazard
+   * - Mapping table, cache, miss entries, write-hold buffer
+     - xlate
+   * - Open superblocks, cursors, group buffers, sequence counter, S_low ring
+     - place
+   * - Superblock table, free pool, valid and erase counts, spare tables
+     - blkmgr
+   * - Descriptor RAM, die queues, op tags
+     - sched
+   * - AXI outstanding slots
+     - axi
+   * - Registers, counters, error log
+     - regs
+
+Units
+=====
+
+.. include:: arch/intake.rst
+.. include:: arch/hazard.rst
+.. include:: arch/xlate.rst
+.. include:: arch/axi.rst
+.. include:: arch/place.rst
+.. include:: arch/blkmgr.rst
+.. include:: arch/sched.rst
+.. include:: arch/regs.rst
+.. include:: arch/rebuild.rst
+.. include:: arch/later.rst

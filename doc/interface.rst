@@ -1,0 +1,1032 @@
+=======================================
+Manaslu-FTL interface specification
+=======================================
+
+Manaslu-FTL maps 4 KiB logical blocks (LBAs) of an NVMe namespace to 4 KiB slots on NAND.
+The block never touches user data. Host buffers arrive and leave as 32-bit buffer handles, the
+mapping table lives in DRAM behind an AXI4 manager port, and NAND is reached through sixteen
+per-channel operation queues whose sequencers own ONFI timing and LDPC. Firmware sets policy
+and geometry registers over AXI4-Lite and reads counters and an error log.
+
+This document specifies everything seen at the ports of ``mft_top`` and in its registers. The
+type names in the tables are those of the package ``mft_pkg``, whose field order and widths are
+normative. Bit 0 is the least significant bit of every field.
+
+Clock, reset and build options
+==============================
+
+The block has one clock, ``i_clk`` (320 MHz in the reference flow), and one synchronous
+active-low reset, ``i_rst_n``. Every input is sampled and every output is driven on the rising
+edge of ``i_clk``.
+
+.. list-table:: Build parameters of ``mft_top``
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``MAP_CACHE``
+     - 1
+     - 64K-entry 4-way write-back mapping cache. With 0 every translation goes to DRAM.
+   * - ``HOT_COLD``
+     - 1
+     - Host writes are split into a hot and a cold stream. With 0 both share the hot stream.
+   * - ``READ_DISTURB``
+     - 1
+     - Per-block read counters that flag refresh at ``RD_LIMIT``.
+
+The four shipped builds are the default and each option set to 0 alone. The options change
+no port, register address or encoding. A register of a left-out feature reads 0 and ignores
+writes.
+
+Ports
+=====
+
+.. list-table:: Host command and completion
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_cmd_valid``
+     - in
+     - 1
+     - Descriptor valid
+   * - ``o_cmd_ready``
+     - out
+     - 1
+     - Descriptor accepted when both are high. Low outside the running state.
+   * - ``i_cmd``
+     - in
+     - 128
+     - ``host_desc_t``
+   * - ``o_cpl_valid``
+     - out
+     - 1
+     - Completion record valid
+   * - ``i_cpl_ready``
+     - in
+     - 1
+     - Record taken when both are high. The host may hold it low for any time.
+   * - ``o_cpl``
+     - out
+     - 32
+     - ``host_cpl_t``
+
+.. list-table:: Buffer handles
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_hal_valid``
+     - in
+     - 1
+     - The front end offers a free buffer handle
+   * - ``o_hal_ready``
+     - out
+     - 1
+     - The block takes the offered handle. Low outside the running state.
+   * - ``i_hal_handle``
+     - in
+     - 32
+     - Offered handle
+   * - ``o_hfree_valid``
+     - out
+     - 1
+     - A host write handle is released
+   * - ``i_hfree_ready``
+     - in
+     - 1
+     - Release taken
+   * - ``o_hfree_handle``
+     - out
+     - 32
+     - Released handle
+
+.. list-table:: AXI4 manager (DRAM)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_axi_ar*``
+     - out
+     - 
+     - ``arvalid``, ``araddr`` (40), ``arid`` (10), ``arlen`` (8), ``arsize`` (3), ``arburst`` (2)
+   * - ``i_axi_arready``
+     - in
+     - 1
+     -
+   * - ``i_axi_r*``
+     - in
+     -
+     - ``rvalid``, ``rdata`` (256), ``rid`` (10), ``rresp`` (2), ``rlast``
+   * - ``o_axi_rready``
+     - out
+     - 1
+     - High whenever the block is out of reset
+   * - ``o_axi_aw*``
+     - out
+     -
+     - ``awvalid``, ``awaddr`` (40), ``awid`` (10), ``awlen`` (8), ``awsize`` (3), ``awburst`` (2)
+   * - ``i_axi_awready``
+     - in
+     - 1
+     -
+   * - ``o_axi_w*``
+     - out
+     -
+     - ``wvalid``, ``wdata`` (256), ``wstrb`` (32), ``wlast``
+   * - ``i_axi_wready``
+     - in
+     - 1
+     -
+   * - ``i_axi_b*``
+     - in
+     -
+     - ``bvalid``, ``bid`` (10), ``bresp`` (2)
+   * - ``o_axi_bready``
+     - out
+     - 1
+     - High whenever the block is out of reset
+
+Every transaction is a single 32-byte beat: ``arlen`` and ``awlen`` are 0, ``arsize`` and
+``awsize`` are 5, the burst is INCR and addresses are 32-byte aligned. ``awvalid`` and the
+matching ``wvalid`` may be raised in any order, and W beats follow AW order. The ID is
+``{epoch, slot}``: bits 9 to 6 hold the reset epoch (register ``EPOCH``) and bits 5 to 0 an
+outstanding-transaction slot. At most 64 reads and 64 writes are outstanding. Responses may
+return in any order across IDs.
+
+.. list-table:: NAND channel queues, for each channel c in 0 to 15
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``o_ch_op_valid[c]``
+     - out
+     - 1
+     - Operation valid
+   * - ``i_ch_op_ready[c]``
+     - in
+     - 1
+     - Operation taken by channel c's sequencer
+   * - ``o_ch_op[c]``
+     - out
+     - 212
+     - ``ch_op_t``
+   * - ``i_ch_cpl_valid[c]``
+     - in
+     - 1
+     - Completion valid
+   * - ``o_ch_cpl_ready[c]``
+     - out
+     - 1
+     - High whenever the block is out of reset
+   * - ``i_ch_cpl[c]``
+     - in
+     - 154
+     - ``ch_cpl_t``
+
+The channel ports are packed arrays indexed by channel (``o_ch_op`` is 16 x 212 bits with
+channel 0 in the low bits).
+
+.. list-table:: Registers and interrupt
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_axil_aw*``, ``i_axil_w*``, ``o_axil_b*``, ``i_axil_ar*``, ``o_axil_r*``
+     -
+     -
+     - AXI4-Lite subordinate, 12-bit address, 32-bit data, ``wstrb`` honoured per byte, no ``prot``
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS & IRQ_ENABLE`` not zero
+
+Formats
+=======
+
+Host descriptor
+---------------
+
+.. list-table:: ``host_desc_t`` (128 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - ``opcode``
+     - 0 READ, 1 WRITE, 2 DEALLOCATE, 3 FLUSH. Every other value is unknown.
+   * - 4
+     - ``fua``
+     - Force unit access, meaningful for WRITE only
+   * - 7:5
+     - reserved
+     - Ignored
+   * - 17:8
+     - ``tag``
+     - Command tag, 0 to 1,023
+   * - 31:18
+     - reserved
+     - Ignored
+   * - 63:32
+     - ``lba``
+     - First LBA in 4 KiB units
+   * - 79:64
+     - ``count``
+     - Number of LBAs, 1 to 65,535. Zero is an error.
+   * - 95:80
+     - reserved
+     - Ignored
+   * - 127:96
+     - ``handle``
+     - Buffer handle of the first LBA. Unit i uses ``handle + i`` (modulo 2^32).
+
+FLUSH ignores ``lba``, ``count``, ``handle`` and ``fua``. DEALLOCATE ignores ``handle`` and
+``fua``. READ ignores ``fua``.
+
+Completion record
+-----------------
+
+.. list-table:: ``host_cpl_t`` (32 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 9:0
+     - ``tag``
+     - Tag of the command
+   * - 25:10
+     - ``offset``
+     - Unit offset within the command for a unit record, 0 in a final record
+   * - 26
+     - reserved
+     - 0
+   * - 30:27
+     - ``status``
+     - ``host_status_e``
+   * - 31
+     - ``final_record``
+     - 1 for the last record of the command
+
+.. list-table:: Completion status
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Used in
+   * - 0
+     - OK
+     - Final record of a successful command
+   * - 1
+     - DEALLOCATED
+     - Unit record of a read unit whose LBA is unmapped
+   * - 2
+     - MEDIA_ERROR
+     - Unit record of a read unit that could not be read, and the final record of its command
+   * - 3
+     - BAD_OPCODE
+     - Final record of a rejected descriptor
+   * - 4
+     - BAD_COUNT
+     - Final record of a rejected descriptor
+   * - 5
+     - BAD_RANGE
+     - Final record of a rejected descriptor
+   * - 6
+     - TAG_IN_USE
+     - Final record of a rejected descriptor
+   * - 7
+     - INTERNAL_ERROR
+     - Final record of a command that met an AXI error other than SLVERR on a mapping read
+
+Physical address and mapping entry
+----------------------------------
+
+.. list-table:: ``ppa_t`` (32 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:28
+     - channel
+   * - 27:25
+     - die
+   * - 24:23
+     - plane
+   * - 22:13
+     - block
+   * - 12:2
+     - page
+   * - 1:0
+     - 4 KiB slot within the 16 KiB page
+
+A mapping entry is a ``ppa_t``. Pages per block is at most 2,046, so page 2,047 never names
+data and marks special entries: UNMAPPED is ``0xFFFF_FFFF`` (also the formatted value) and
+POISON is ``0xFFFF_FFFE``. LBAs at or above ``0xF000_0000`` never name data, and ``MAX_LBA``
+cannot exceed that value.
+
+Out-of-band metadata
+--------------------
+
+Every slot carries 16 bytes of OOB, ``oob_t``, little-endian (byte 0 is bits 7:0).
+
+.. list-table:: ``oob_t`` (128 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:0
+     - ``lba``
+     - LBA of a data slot. ``0xFFFF_FFFF`` in a pad, summary or metadata slot.
+   * - 79:32
+     - ``seq``
+     - Sequence number of the slot
+   * - 81:80
+     - ``stream``
+     - 0 host hot, 1 host cold, 2 relocation, 3 metadata
+   * - 84:82
+     - ``kind``
+     - 0 data, 1 pad, 2 summary, 3 journal, 4 checkpoint, 5 anchor
+   * - 95:85
+     - reserved
+     - 0
+   * - 127:96
+     - ``crc``
+     - CRC-32C of bytes 0 to 11
+
+The CRC is CRC-32C (Castagnoli, reflected polynomial ``0x82F63B78``, initial value
+``0xFFFF_FFFF``, final XOR ``0xFFFF_FFFF``) over bytes 0 to 11 in byte order. Its check value
+over ASCII ``123456789`` is ``0xE306_9283``. An OOB whose CRC does not match is never trusted:
+the slot is treated as unwritten by every reader. Erased NAND reads as all ones, which fails the
+CRC.
+
+Channel operation and completion
+--------------------------------
+
+.. list-table:: ``ch_op_t`` (212 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``tag``
+     - ``op_tag_t``: bits 15:12 the reset epoch, bit 11 a generation bit, 10:0 an index
+   * - 16
+     - ``pad``
+     - PROGRAM only: the slot is padding, the sequencer programs filler and ignores ``handle``
+   * - 17
+     - ``last``
+     - Last operation of a job
+   * - 145:18
+     - ``oob``
+     - PROGRAM only: the OOB to program with the slot
+   * - 177:146
+     - ``handle``
+     - READ: destination buffer. PROGRAM: source buffer. Otherwise 0.
+   * - 209:178
+     - ``ppa``
+     - Slot address. ERASE: the block, with page and slot 0.
+   * - 211:210
+     - ``op``
+     - 0 READ, 1 READ_OOB, 2 PROGRAM, 3 ERASE
+
+A READ or READ_OOB job is one operation with ``last`` set. A program job is one die's one-shot
+wordline: one PROGRAM operation per slot over the die's good planes, ordered by page, then plane,
+then slot, all with the same ``tag``, ``last`` set on the final one, and no other operation of
+that channel in between. An ERASE job is one operation with ``last`` set and erases one block.
+Every job is completed exactly once by the sequencer, with the job's tag.
+
+.. list-table:: ``ch_cpl_t`` (154 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:0
+     - ``oob``
+     - READ and READ_OOB: the OOB of the slot as read. Otherwise ignored.
+   * - 131:128
+     - ``plane_mask``
+     - PROGRAM_FAIL: the planes that failed. ERASE_FAIL: bit of the erased plane.
+   * - 134:132
+     - ``bucket``
+     - CORRECTED: corrected-error bucket 0 (few) to 7 (near the limit)
+   * - 137:135
+     - ``status``
+     - 0 clean, 1 corrected, 2 uncorrectable, 3 program fail, 4 erase fail
+   * - 153:138
+     - ``tag``
+     - Tag of the completed job
+
+A completion whose tag carries another epoch, names no outstanding job, or repeats a retired
+generation is dropped and counted in ``DROPPED_CPL``.
+
+The block holds at most one PROGRAM or ERASE job and at most four READ or READ_OOB jobs
+outstanding per die. It programs every block in page order, programs a block only after it has
+been erased, never erases a block while a read of it is outstanding, and never erases a
+superblock that holds a valid mapping. The sequencer may complete the jobs of one die in any
+order. A program that reports PROGRAM_FAIL leaves the slots of the failed planes untrusted.
+
+Host commands
+=============
+
+Validation
+----------
+
+A descriptor is accepted in one cycle when ``i_cmd_valid`` and ``o_cmd_ready`` are high. It is
+checked in this order, and the first failing check completes it at once with one final record
+carrying its tag and the error, after which nothing in the block has changed:
+
+1. ``opcode`` is not READ, WRITE, DEALLOCATE or FLUSH: BAD_OPCODE.
+2. ``tag`` belongs to a command in progress: TAG_IN_USE. The command in progress is not
+   affected.
+3. ``count`` is 0 (not checked for FLUSH): BAD_COUNT.
+4. ``lba + count`` exceeds ``MAX_LBA``, computed without overflow (not checked for FLUSH):
+   BAD_RANGE.
+
+Rejected descriptors are counted in ``CMD_ERRORS``. A tag is in progress from the cycle its
+descriptor is accepted until its final record is taken by the host.
+
+Splitting and completion
+------------------------
+
+A valid command is split into units (``lba + i``, ``handle + i``) for i from 0 to count - 1, at
+up to one unit per cycle across all commands. Records of one command leave in this form:
+
+* READ: one unit record for each unit whose LBA is unmapped (DEALLOCATED) or unreadable
+  (MEDIA_ERROR), in any order, then the final record. The final status is MEDIA_ERROR when any
+  unit had a media error and OK otherwise. Units that read clean or corrected have no record:
+  their data is in the unit's buffer when the final record is sent.
+* WRITE without FUA: the final record OK when every unit is acknowledged. A unit is acknowledged
+  when placement has put it into a group and holds its handle.
+* WRITE with FUA: the final record OK when every unit is committed.
+* DEALLOCATE: the final record OK when every unit is committed.
+* FLUSH: the final record OK as described under Flush.
+
+A unit is committed when its slot has been programmed (writes), its mapping entry has been
+changed, and its journal record has entered journal staging. A committed unit survives a power
+cut from then on. Records of different commands may interleave in any order.
+
+A read unit waits for every earlier write or deallocate of its LBA to commit, so it always
+returns the newest data accepted before it. A partially filled host group is sealed and padded
+after ``PAD_IDLE`` cycles without a new slot, so such a read never waits without bound.
+
+Handles
+-------
+
+The block takes buffer handles for its relocation pool on the allocate port (``i_hal_*``) when
+enabled. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
+until the block releases it on ``o_hfree_*``, which happens exactly once per write unit, after
+its slot has been programmed successfully. The front end must not reuse the buffer before then.
+A read unit's handle is written by the sequencer and is the host's again at the final record.
+
+Flush
+-----
+
+FLUSH covers every WRITE and DEALLOCATE whose final record was sent before the FLUSH descriptor
+was accepted. Its final record is sent when all of them are durable: every open host group has
+been sealed and padded, the lowest sequence number still held by an uncommitted host unit
+(S_low) has reached the sequence head recorded when the FLUSH was accepted, and any journal page
+holding a deallocate or poison record of the covered commands has been programmed. Commands in
+progress alongside the FLUSH may or may not be covered: that order is free. Writes accepted after
+a FLUSH are not held back by it.
+
+Error handling seen at the ports
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Result
+   * - Descriptor fails validation
+     - Final record with the error, nothing changed, ``CMD_ERRORS`` counted
+   * - READ of an unmapped LBA
+     - Unit record DEALLOCATED
+   * - READ of a poisoned LBA
+     - Unit record MEDIA_ERROR, final record MEDIA_ERROR
+   * - READ completing UNCORRECTABLE, or with an OOB that fails its CRC or names another LBA
+     - Unit record MEDIA_ERROR, final record MEDIA_ERROR, error log entry
+   * - AXI SLVERR on the read of a mapping beat
+     - Every LBA whose request waited on that beat is poisoned: LOOKUP returns POISON, an UPDATE
+       writes its new value, a relocation CAS fails, and the entry is written with POISON (or the
+       update's value). An error log entry is made per poisoned LBA. The poison stays until the
+       LBA is rewritten or deallocated.
+   * - Other AXI error responses
+     - Error log entry, and the operation behind it fails with its own status
+   * - Program failure
+     - Handled inside the block (Error handler). Every acknowledged write still reads back.
+   * - Erase failure
+     - The block is retired and replaced from the plane's spares
+   * - Channel completion with an unknown, retired or other-epoch tag
+     - Dropped, ``DROPPED_CPL`` counted
+   * - AXI response with an other-epoch or unused ID
+     - Dropped, ``DROPPED_AXI`` counted
+
+Ordering where requests meet
+============================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where
+     - Requests
+     - Outcome
+   * - One LBA
+     - Units of READ, WRITE and DEALLOCATE
+     - Applied in acceptance order. A read returns the data of the last write accepted before it,
+       or DEALLOCATED if a deallocate was the last. A write or deallocate accepted after a read
+       does not change what that read returns.
+   * - One LBA
+     - Two writes, or a write and a deallocate
+     - The later one in acceptance order is what every later read returns, and what survives a
+       power cut once both are committed or flushed
+   * - One LBA
+     - A host write or deallocate and a relocation of the same LBA
+     - The host's change always wins. A relocation copies only a slot that still holds the
+       current mapping and installs its copy by conditional update, which fails if the host
+       changed the entry meanwhile.
+   * - One LBA
+     - Units of one command
+     - A command may name an LBA once only, so no order arises within a command
+   * - One command
+     - Units of the command
+     - Completion order of units within a command is free. The final record is always last.
+   * - Different LBAs
+     - Any units
+     - Order is free
+   * - FLUSH and concurrent commands
+     - Commands whose final record was not sent before the FLUSH was accepted
+     - Order is free (they may or may not be covered)
+   * - One DRAM beat
+     - Reads and writes of the mapping table
+     - At most one write of a beat is outstanding, and no read of a beat is issued while a write
+       of it is outstanding
+   * - One die
+     - Reads, programs and erases
+     - At most one program or erase and four reads outstanding, blocks programmed in page
+       order, class priority with aging inside the block, completion order free
+   * - One block
+     - Erase and reads
+     - An erase is issued only when no read translated to that block before the erase decision
+       is outstanding, and only when its superblock holds no valid mapping
+   * - One handle
+     - Release
+     - Exactly once per write unit, after its program succeeded
+   * - One tag
+     - Descriptors
+     - One command at a time. A second descriptor with a tag in progress is rejected.
+
+Placement on NAND
+=================
+
+A superblock n (1 to ``GEO_SUPERBLOCKS`` - 1) is block n of every plane, with a bad block
+replaced by a spare from the top ``GEO_SPARES`` blocks of the same plane. Superblock 0 holds the
+anchor and never holds host data. Geometry registers limit the channels (``GEO_CHANNELS``), dies
+per channel (``GEO_DIES``) and pages per block (``GEO_PAGES``, a multiple of 3) in use.
+
+A group is one die's one-shot TLC wordline over that die's good planes: three consecutive pages
+(``3w`` to ``3w + 2``), up to 4 planes and 4 slots each, 48 slots. Within a superblock, groups are
+filled stripe by stripe (wordline ``w`` of every die before wordline ``w + 1``), and within a
+stripe die by die with the channel changing fastest, so every block is programmed in page order.
+The last wordline of each die's blocks holds that die's summary, the LBA of every earlier slot
+(``0xFFFF_FFFF`` for pad and metadata slots), programmed from DRAM summary staging with slot kind
+summary.
+
+Sequence numbers come from one 48-bit counter shared by all streams, starting at 1 after FORMAT.
+A group's slots take consecutive numbers when it is sealed, in the order of their operations. A
+deallocate takes the next number when it becomes eligible. Per LBA, sequence numbers follow
+acceptance order.
+
+DRAM layout
+===========
+
+The block owns a DRAM region at ``REGION_BASE`` (4 KiB aligned). Region page p (4 KiB) is at
+byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the handle
+``REGION_HANDLE_BASE + p``. The register-set page offsets place these areas:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Start page
+     - Content
+   * - Mapping table
+     - ``TABLE_PAGE``
+     - Entry of LBA l at byte ``4 l`` (little-endian), 1,024 entries a page
+   * - Summary staging
+     - ``SUMMARY_PAGE``
+     - For stream s and die d (``{channel, die}``): 32 pages at ``((4 d + s) * 32)``. The LBA of
+       slot (page, plane, slot) is the 32-bit word at byte ``4 (16 page + 4 plane + slot)``.
+   * - Journal staging
+     - ``JOURNAL_PAGE``
+     - Ring of 256 journal pages
+   * - Rebuild arrays
+     - ``REBUILD_PAGE``
+     - Journal page index and the sequence-ordered scan array used by rebuild
+   * - Block remap
+     - ``REMAP_PAGE``
+     - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``
+
+Firmware must keep the areas disjoint. The block never reads or writes DRAM outside them.
+
+Journal formats
+===============
+
+A journal page holds a 64-byte header and 504 eight-byte records. The header holds, in 64-bit
+words: a magic value ``0x4D46_544A_4E4C_0001`` ("MFTJNL", version 1), the page number (bits
+31:0) and rebuild generation (bits 63:32), the sequence base, S_low at seal, the sequence head at
+seal, the record count, and the scan set in two words (eight 16-bit places, each bit 15 valid and
+bits 9:0 a superblock). The sequence base is S_low when the page was opened.
+
+.. list-table:: Journal records (64 bits)
+   :header-rows: 1
+
+   * - Bits 63:60
+     - Record
+     - Fields
+   * - 0 to 14
+     - Mapping delta
+     - 63:32 LBA, 31:0 new entry
+   * - 15
+     - Escape
+     - 59:56 type, 55:0 payload
+
+.. list-table:: Escape types
+   :header-rows: 1
+
+   * - Type
+     - Record
+     - Payload
+   * - 0
+     - Deallocate
+     - 55:32 sequence number minus the page's sequence base, 31:0 LBA
+   * - 1
+     - Superblock open
+     - 55:46 superblock, 45:44 stream, 23:0 open stamp minus the sequence base
+   * - 2
+     - Superblock close
+     - 9:0 superblock
+   * - 3
+     - Superblock erase
+     - 29:20 superblock, 19:0 new erase count
+   * - 4
+     - Grown bad block
+     - 18:10 plane, 9:0 block
+   * - 5
+     - Block retired
+     - 18:10 plane, 9:0 block
+   * - 6
+     - Superblock parked
+     - 9:0 superblock
+   * - 7
+     - Checkpoint done
+     - 47:32 segment, 31:0 start page J. The next record is type 8.
+   * - 8
+     - Checkpoint location
+     - 31:0 PPA of the copy's first page
+   * - 9
+     - Format
+     - 31:0 rebuild generation
+
+A record whose offset from the sequence base would not fit its field goes to a new page.
+
+Registers
+=========
+
+All registers are 32 bits wide at 4-byte aligned addresses. Reads of unlisted addresses return
+0 with OKAY. Writes to read-only or unlisted addresses are ignored with OKAY. A write to a
+register marked "locked" while ``CONTROL.ENABLE`` is set or a format or rebuild runs is ignored
+and answered SLVERR. Counters are 64 bits in two words: reading the low word latches the high
+word, which the next read of the high word returns. Every register and counter returns to its
+reset value on reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D46_544C
+     - "MFTL"
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     -
+   * - 0x008
+     - CONTROL
+     - RW
+     - 0
+     - 0 ENABLE. 1 FORMAT, 2 REBUILD: write 1 to start, read as 0. A start outside the idle
+       state is ignored and answered SLVERR.
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - 2:0 state (0 idle, 1 formatting, 2 rebuilding, 3 ready, 4 running, 5 failed), 3 format
+       done, 4 rebuild done, 5 fatal error
+   * - 0x010
+     - EPOCH
+     - RW locked
+     - 0
+     - 3:0 reset epoch carried in channel op tags and AXI IDs
+   * - 0x014
+     - IRQ_STATUS
+     - RO/W1C
+     - 0
+     - 0 error log not empty (level, read-only), 1 format done, 2 rebuild done, 3 fatal (write 1
+       to clear)
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - 3:0 enable of each IRQ_STATUS bit
+   * - 0x020
+     - GEO_CHANNELS
+     - RW locked
+     - 16
+     - 4:0 channels in use, 1 to 16
+   * - 0x024
+     - GEO_DIES
+     - RW locked
+     - 8
+     - 3:0 dies per channel in use, 1 to 8
+   * - 0x028
+     - GEO_SUPERBLOCKS
+     - RW locked
+     - 1000
+     - 10:0 superblocks in use including superblock 0, at most 1,024 minus ``GEO_SPARES``
+   * - 0x02C
+     - GEO_SPARES
+     - RW locked
+     - 24
+     - 9:0 spare blocks at the top of each plane
+   * - 0x030
+     - GEO_PAGES
+     - RW locked
+     - 1536
+     - 10:0 pages per block, a multiple of 3, 6 to 2,046
+   * - 0x034
+     - MAX_LBA
+     - RW locked
+     - 0
+     - Number of LBAs exported, at most ``0xF000_0000``
+   * - 0x040
+     - REGION_BASE_LO
+     - RW locked
+     - 0
+     - 31:12 bits 31:12 of the region base
+   * - 0x044
+     - REGION_BASE_HI
+     - RW locked
+     - 0
+     - 7:0 bits 39:32 of the region base
+   * - 0x048
+     - REGION_HANDLE_BASE
+     - RW locked
+     - 0
+     - Handle of region page 0
+   * - 0x04C
+     - TABLE_PAGE
+     - RW locked
+     - 0
+     - Region page of the mapping table
+   * - 0x050
+     - SUMMARY_PAGE
+     - RW locked
+     - 0
+     - Region page of summary staging
+   * - 0x054
+     - JOURNAL_PAGE
+     - RW locked
+     - 0
+     - Region page of journal staging
+   * - 0x058
+     - REBUILD_PAGE
+     - RW locked
+     - 0
+     - Region page of the rebuild arrays
+   * - 0x05C
+     - REMAP_PAGE
+     - RW locked
+     - 0
+     - Region page of the block remap
+   * - 0x080
+     - GC_POLICY
+     - RW
+     - 0
+     - 0 greedy, 1 cost-benefit
+   * - 0x084
+     - GC_START
+     - RW
+     - 8
+     - 10:0 free superblocks below which garbage collection runs
+   * - 0x088
+     - RESERVE
+     - RW
+     - 4
+     - 10:0 free superblocks kept for relocation and metadata
+   * - 0x08C
+     - PAD_IDLE
+     - RW
+     - 4096
+     - Cycles without a new slot after which a partial host group is sealed
+   * - 0x090
+     - HOT_WINDOW_LO
+     - RW
+     - 0x0001_0000
+     - Bits 31:0 of the hot window in sequence numbers
+   * - 0x094
+     - HOT_WINDOW_HI
+     - RW
+     - 0
+     - 15:0 bits 47:32 of the hot window
+   * - 0x098
+     - WL_SPREAD
+     - RW
+     - 1000
+     - 15:0 erase-count spread that starts static wear leveling
+   * - 0x09C
+     - REFRESH_BUCKET
+     - RW
+     - 6
+     - 2:0 corrected bucket at or above which a superblock is refreshed
+   * - 0x0A0
+     - RD_LIMIT
+     - RW
+     - 100000
+     - Reads of one block that flag it for refresh
+   * - 0x0A4
+     - CKPT_INTERVAL
+     - RW
+     - 64
+     - 15:0 journal pages between checkpoint segment copies
+   * - 0x0A8
+     - AGE_LIMIT
+     - RW
+     - 65536
+     - Cycles after which a queued NAND job is promoted
+   * - 0x0AC
+     - MAINT_SHARE
+     - RW
+     - 64
+     - 7:0 share of relocation slots, in 256ths, for wear and refresh victims
+   * - 0x100
+     - HOST_SLOTS
+     - RO
+     - 0
+     - Host data slots programmed (64-bit counter)
+   * - 0x108
+     - RELOC_SLOTS
+     - RO
+     - 0
+     - Relocated slots programmed
+   * - 0x110
+     - PAD_SLOTS
+     - RO
+     - 0
+     - Pad slots programmed
+   * - 0x118
+     - META_SLOTS
+     - RO
+     - 0
+     - Summary and metadata slots programmed
+   * - 0x120
+     - ERASES
+     - RO
+     - 0
+     - Blocks erased
+   * - 0x128
+     - CMD_ERRORS
+     - RO
+     - 0
+     - Descriptors rejected
+   * - 0x130
+     - DROPPED_CPL
+     - RO
+     - 0
+     - Channel completions dropped
+   * - 0x138
+     - DROPPED_AXI
+     - RO
+     - 0
+     - AXI responses dropped
+   * - 0x140
+     - LOG_ENTRIES
+     - RO
+     - 0
+     - Error log entries made
+   * - 0x148
+     - LOG_LOST
+     - RO
+     - 0
+     - Error log entries lost to a full log
+   * - 0x200
+     - LOG_COUNT
+     - RO
+     - 0
+     - 5:0 entries in the error log (depth 32)
+   * - 0x204
+     - LOG_HEAD0
+     - RO
+     - 0
+     - Oldest entry: 7:0 code, 11:8 source unit, 31:12 information
+   * - 0x208
+     - LOG_HEAD1
+     - RO
+     - 0
+     - Oldest entry: LBA
+   * - 0x20C
+     - LOG_HEAD2
+     - RO
+     - 0
+     - Oldest entry: PPA
+   * - 0x210
+     - LOG_POP
+     - WO
+     -
+     - Any write removes the oldest entry
+
+Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + PAD_SLOTS) / HOST_SLOTS``.
+
+.. list-table:: Error log codes
+   :header-rows: 1
+
+   * - Code
+     - Event
+     - LBA, PPA
+   * - 0x01
+     - Uncorrectable host read
+     - LBA, PPA
+   * - 0x02
+     - LBA poisoned by SLVERR on a mapping read
+     - LBA, 0
+   * - 0x03
+     - Other AXI error
+     - 0, address bits 31:0
+   * - 0x04
+     - Program failure
+     - 0, PPA of the group's first slot
+   * - 0x05
+     - Erase failure
+     - 0, PPA of the block
+   * - 0x06
+     - OOB failed its CRC or named another LBA on a host read
+     - LBA, PPA
+   * - 0x07
+     - Superblock parked with valid data
+     - 0, superblock in bits 9:0
+   * - 0x08
+     - Uncorrectable relocation read
+     - LBA, PPA
+   * - 0x80
+     - Fatal error
+     - 0, 0
+
+Modes and reset
+===============
+
+Reset loses all on-chip state and is treated as a power cut. While ``i_rst_n`` is low every
+valid and ready output is low. From the first cycle after reset ends, the AXI4-Lite port, the
+channel completion ports and the AXI R and B channels accept transfers, and ``o_axi_rready``,
+``o_axi_bready`` and every ``o_ch_cpl_ready`` stay high until the next reset. The host command
+port and the handle allocate port raise ready only in the running state.
+
+After reset the block is idle. Firmware writes the geometry, windows and a new ``EPOCH``, then
+starts FORMAT (a new, empty namespace) or REBUILD (recovery after a power cut). Either can start
+only in the idle state, so exactly one of them runs after each reset. FORMAT writes
+UNMAPPED to every table entry below ``MAX_LBA``, erases every block of superblocks 1 to
+``GEO_SUPERBLOCKS`` - 1, fills the free pool, and ends in the ready state with ``format done``
+set. Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
+running state stops the host port from accepting descriptors, lets commands in progress finish,
+and returns to the ready state.
+
+Channel completions and AXI responses of operations issued before a reset carry the old epoch
+in their tag or ID and are dropped and counted once firmware has set a new epoch.
+
+Test conditions
+===============
+
+The targets are measured with a DRAM model whose read data returns 150 cycles after the
+address is accepted, and with the reduced geometry and NAND times that the README states beside
+each result.

@@ -1,0 +1,495 @@
+package mft_pkg;
+
+  // geometry at full size
+  localparam int unsigned NUM_CHANNELS = 16;
+  localparam int unsigned DIES_PER_CHANNEL = 8;
+  localparam int unsigned NUM_DIES = NUM_CHANNELS * DIES_PER_CHANNEL;
+  localparam int unsigned PLANES_PER_DIE = 4;
+  localparam int unsigned NUM_PLANES = NUM_DIES * PLANES_PER_DIE;
+  localparam int unsigned BLOCKS_PER_PLANE = 1024;
+  localparam int unsigned NUM_SUPERBLOCKS = 1024;
+  localparam int unsigned MAX_PAGES_PER_BLOCK = 2046;
+  localparam int unsigned PAGES_PER_WORDLINE = 3;
+  localparam int unsigned SLOTS_PER_PAGE = 4;
+  localparam int unsigned SLOTS_PER_GROUP = PLANES_PER_DIE * PAGES_PER_WORDLINE * SLOTS_PER_PAGE;
+
+  localparam int unsigned CHANNEL_W = 4;
+  localparam int unsigned DIE_W = 3;
+  localparam int unsigned PLANE_W = 2;
+  localparam int unsigned BLOCK_W = 10;
+  localparam int unsigned PAGE_W = 11;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned DIE_ID_W = CHANNEL_W + DIE_W;
+  localparam int unsigned SB_W = 10;
+  localparam int unsigned GROUP_SLOT_W = 6;
+
+  // host side
+  localparam int unsigned LBA_W = 32;
+  localparam int unsigned HANDLE_W = 32;
+  localparam int unsigned SEQ_W = 48;
+  localparam int unsigned NUM_TAGS = 1024;
+  localparam int unsigned TAG_W = 10;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned EPOCH_W = 4;
+  localparam int unsigned ENTRY_W = 32;
+
+  // sizing defaults
+  localparam int unsigned HZ_UNITS = 16384;
+  localparam int unsigned HZ_IDX_W = $clog2(HZ_UNITS);
+  localparam int unsigned NUM_GROUPS = 192;
+  localparam int unsigned GROUP_W = 8;
+  localparam int unsigned HOLDER_W = 10;
+  localparam int unsigned XL_MISSES = 48;
+  localparam int unsigned XL_HOLD_BEATS = 64;
+  localparam int unsigned XL_COOKIE_W = 16;
+  localparam int unsigned SCHED_DESCRIPTORS = 4096;
+  localparam int unsigned SCHED_CTX_W = 32;
+  localparam int unsigned OP_TAG_W = 16;
+  localparam int unsigned SCAN_SET_SIZE = 8;
+
+  // axi
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 10;
+  localparam int unsigned AXI_SLOT_W = AXI_ID_W - EPOCH_W;
+  localparam int unsigned AXI_MAX_READS = 64;
+  localparam int unsigned AXI_MAX_WRITES = 64;
+  localparam int unsigned MEM_TAG_W = 8;
+  localparam int unsigned AXIL_ADDR_W = 12;
+  localparam int unsigned AXIL_DATA_W = 32;
+
+  typedef logic [LBA_W-1:0] lba_t;
+  typedef logic [HANDLE_W-1:0] handle_t;
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [SB_W-1:0] sb_t;
+  typedef logic [DIE_ID_W-1:0] die_id_t;
+  typedef logic [HZ_IDX_W-1:0] hz_idx_t;
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [HOLDER_W-1:0] holder_t;
+
+  // physical address, also the mapping entry
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic [DIE_W-1:0]     die;
+    logic [PLANE_W-1:0]   plane;
+    logic [BLOCK_W-1:0]   block;
+    logic [PAGE_W-1:0]    page;
+    logic [SLOT_W-1:0]    slot;
+  } ppa_t;
+
+  localparam entry_t ENTRY_UNMAPPED = 32'hFFFF_FFFF;
+  localparam entry_t ENTRY_POISON = 32'hFFFF_FFFE;
+  localparam logic [PAGE_W-1:0] PAGE_MARKER = 11'h7FF;
+  localparam lba_t LBA_LIMIT = 32'hF000_0000;
+
+  // host command descriptor
+  typedef enum logic [3:0] {
+    OPC_READ       = 4'd0,
+    OPC_WRITE      = 4'd1,
+    OPC_DEALLOCATE = 4'd2,
+    OPC_FLUSH      = 4'd3
+  } host_opcode_e;
+
+  typedef struct packed {
+    handle_t      handle;
+    logic [15:0]  reserved_95_80;
+    logic [COUNT_W-1:0] count;
+    lba_t         lba;
+    logic [13:0]  reserved_31_18;
+    tag_t         tag;
+    logic [2:0]   reserved_7_5;
+    logic         fua;
+    logic [3:0]   opcode;
+  } host_desc_t;
+
+  // host completion record
+  typedef enum logic [3:0] {
+    HST_OK             = 4'd0,
+    HST_DEALLOCATED    = 4'd1,
+    HST_MEDIA_ERROR    = 4'd2,
+    HST_BAD_OPCODE     = 4'd3,
+    HST_BAD_COUNT      = 4'd4,
+    HST_BAD_RANGE      = 4'd5,
+    HST_TAG_IN_USE     = 4'd6,
+    HST_INTERNAL_ERROR = 4'd7
+  } host_status_e;
+
+  typedef struct packed {
+    logic               final_record;
+    logic [3:0]         status;
+    logic               reserved_26;
+    logic [COUNT_W-1:0] offset;
+    tag_t               tag;
+  } host_cpl_t;
+
+  // out-of-band metadata of one slot
+  typedef enum logic [1:0] {
+    STREAM_HOT   = 2'd0,
+    STREAM_COLD  = 2'd1,
+    STREAM_RELOC = 2'd2,
+    STREAM_META  = 2'd3
+  } stream_e;
+
+  typedef enum logic [2:0] {
+    KIND_DATA       = 3'd0,
+    KIND_PAD        = 3'd1,
+    KIND_SUMMARY    = 3'd2,
+    KIND_JOURNAL    = 3'd3,
+    KIND_CHECKPOINT = 3'd4,
+    KIND_ANCHOR     = 3'd5
+  } slot_kind_e;
+
+  typedef struct packed {
+    logic [31:0] crc;
+    logic [10:0] reserved;
+    logic [2:0]  kind;
+    logic [1:0]  stream;
+    seq_t        seq;
+    lba_t        lba;
+  } oob_t;
+
+  localparam int unsigned OOB_W = $bits(oob_t);
+  localparam int unsigned OOB_CRC_BYTES = 12;
+
+  // channel operations and completions
+  typedef enum logic [1:0] {
+    NOP_READ     = 2'd0,
+    NOP_READ_OOB = 2'd1,
+    NOP_PROGRAM  = 2'd2,
+    NOP_ERASE    = 2'd3
+  } nand_op_e;
+
+  typedef enum logic [2:0] {
+    CST_CLEAN          = 3'd0,
+    CST_CORRECTED      = 3'd1,
+    CST_UNCORRECTABLE  = 3'd2,
+    CST_PROGRAM_FAIL   = 3'd3,
+    CST_ERASE_FAIL     = 3'd4
+  } ch_status_e;
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0]            epoch;
+    logic                          generation;
+    logic [OP_TAG_W-EPOCH_W-2:0]   index;
+  } op_tag_t;
+
+  typedef struct packed {
+    logic [1:0]  op;
+    ppa_t        ppa;
+    handle_t     handle;
+    oob_t        oob;
+    logic        last;
+    logic        pad;
+    op_tag_t     tag;
+  } ch_op_t;
+
+  typedef struct packed {
+    op_tag_t     tag;
+    logic [2:0]  status;
+    logic [2:0]  bucket;
+    logic [PLANES_PER_DIE-1:0] plane_mask;
+    oob_t        oob;
+  } ch_cpl_t;
+
+  // internal: intake to hazard
+  typedef enum logic [1:0] {
+    UOP_READ       = 2'd0,
+    UOP_WRITE      = 2'd1,
+    UOP_DEALLOCATE = 2'd2
+  } unit_op_e;
+
+  typedef struct packed {
+    unit_op_e           op;
+    logic               fua;
+    lba_t               lba;
+    handle_t            handle;
+    tag_t               tag;
+    logic [COUNT_W-1:0] offset;
+  } host_unit_t;
+
+  // internal: unit done events towards intake
+  typedef struct packed {
+    tag_t               tag;
+    logic [COUNT_W-1:0] offset;
+    logic [3:0]         status;
+  } unit_done_t;
+
+  // internal: hazard to placement
+  typedef struct packed {
+    logic               dealloc;
+    logic               fua;
+    logic               hot_hint;
+    lba_t               lba;
+    handle_t            handle;
+    hz_idx_t            hz_idx;
+    tag_t               tag;
+    logic [COUNT_W-1:0] offset;
+  } place_unit_t;
+
+  // internal: placement to hazard
+  typedef struct packed {
+    hz_idx_t hz_idx;
+    seq_t    seq;
+    holder_t holder;
+  } seq_report_t;
+
+  typedef struct packed {
+    hz_idx_t hz_idx;
+    ppa_t    ppa;
+  } prog_report_t;
+
+  // internal: translation engine
+  typedef enum logic [1:0] {
+    XOP_LOOKUP = 2'd0,
+    XOP_UPDATE = 2'd1,
+    XOP_CAS    = 2'd2,
+    XOP_WALK   = 2'd3
+  } xlate_op_e;
+
+  typedef enum logic [2:0] {
+    XC_HOST_READ = 3'd0,
+    XC_COMMIT    = 3'd1,
+    XC_CLASSIFY  = 3'd2,
+    XC_GC        = 3'd3,
+    XC_JOURNAL   = 3'd4,
+    XC_REBUILD   = 3'd5
+  } xlate_client_e;
+
+  localparam int unsigned NUM_XC = 6;
+
+  typedef struct packed {
+    xlate_op_e              op;
+    lba_t                   lba;
+    entry_t                 new_entry;
+    entry_t                 expected;
+    logic [XL_COOKIE_W-1:0] cookie;
+  } xlate_req_t;
+
+  typedef struct packed {
+    entry_t                 old_entry;
+    logic                   success;
+    logic                   poisoned;
+    logic [XL_COOKIE_W-1:0] cookie;
+  } xlate_rsp_t;
+
+  typedef struct packed {
+    lba_t                   lba;
+    entry_t                 old_entry;
+    entry_t                 new_entry;
+    logic [2:0]             client;
+    logic                   poisoned;
+    logic [XL_COOKIE_W-1:0] cookie;
+  } xlate_result_t;
+
+  // internal: memory clients of the axi manager, one beat each
+  typedef enum logic [2:0] {
+    MC_XLATE   = 3'd0,
+    MC_PLACE   = 3'd1,
+    MC_REBUILD = 3'd2,
+    MC_JOURNAL = 3'd3,
+    MC_GC      = 3'd4,
+    MC_WEAR    = 3'd5
+  } mem_client_e;
+
+  localparam int unsigned NUM_MC = 6;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [MEM_TAG_W-1:0]  tag;
+  } mem_rd_req_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic [MEM_TAG_W-1:0]  tag;
+  } mem_rd_rsp_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [MEM_TAG_W-1:0]  tag;
+  } mem_wr_req_t;
+
+  typedef struct packed {
+    logic [1:0]           resp;
+    logic [MEM_TAG_W-1:0] tag;
+  } mem_wr_rsp_t;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // internal: die scheduler jobs and completions
+  typedef enum logic [2:0] {
+    CLS_HOST_READ = 3'd0,
+    CLS_META      = 3'd1,
+    CLS_HOST_PROG = 3'd2,
+    CLS_RELOC     = 3'd3,
+    CLS_ERASE     = 3'd4
+  } op_class_e;
+
+  localparam int unsigned NUM_CLASSES = 5;
+
+  typedef enum logic [1:0] {
+    SC_HOST    = 2'd0,
+    SC_PLACE   = 2'd1,
+    SC_REBUILD = 2'd2,
+    SC_GC      = 2'd3
+  } sched_client_e;
+
+  localparam int unsigned NUM_SC = 4;
+
+  typedef struct packed {
+    logic [2:0]             cls;
+    logic [1:0]             op;
+    ppa_t                   ppa;
+    handle_t                handle;
+    group_t                 group;
+    logic [SCHED_CTX_W-1:0] ctx;
+  } sched_job_t;
+
+  typedef struct packed {
+    logic [2:0]                status;
+    logic [2:0]                bucket;
+    logic [PLANES_PER_DIE-1:0] plane_mask;
+    oob_t                      oob;
+    logic [SCHED_CTX_W-1:0]    ctx;
+  } sched_done_t;
+
+  typedef struct packed {
+    ppa_t    ppa;
+    handle_t handle;
+    oob_t    oob;
+    logic    pad;
+    logic    last;
+  } slot_op_t;
+
+  // host read context carried through the scheduler
+  typedef struct packed {
+    logic [SCHED_CTX_W-TAG_W-COUNT_W-2:0] reserved;
+    logic                                 read_epoch;
+    tag_t                                 tag;
+    logic [COUNT_W-1:0]                   offset;
+  } read_ctx_t;
+
+  // internal: block manager
+  typedef enum logic [2:0] {
+    SBS_FREE          = 3'd0,
+    SBS_OPEN          = 3'd1,
+    SBS_CLOSED        = 3'd2,
+    SBS_CLOSED_NO_SUM = 3'd3,
+    SBS_VICTIM        = 3'd4,
+    SBS_ERASING       = 3'd5,
+    SBS_PARKED        = 3'd6,
+    SBS_RESERVED      = 3'd7
+  } sb_state_e;
+
+  typedef struct packed {
+    logic [PLANES_PER_DIE-1:0]               plane_mask;
+    logic [PLANES_PER_DIE-1:0][BLOCK_W-1:0]  block;
+  } die_blocks_t;
+
+  typedef struct packed {
+    sb_t  sb;
+    seq_t open_stamp;
+    logic mapped;
+  } sb_info_t;
+
+  // configuration from the register file
+  typedef struct packed {
+    logic [EPOCH_W-1:0]    epoch;
+    logic [4:0]            channels;
+    logic [3:0]            dies;
+    logic [10:0]           superblocks;
+    logic [9:0]            spares;
+    logic [10:0]           pages;
+    lba_t                  max_lba;
+    logic [AXI_ADDR_W-1:0] region_base;
+    handle_t               region_handle_base;
+    logic [31:0]           table_page;
+    logic [31:0]           summary_page;
+    logic [31:0]           journal_page;
+    logic [31:0]           rebuild_page;
+    logic [31:0]           remap_page;
+    logic                  gc_policy;
+    logic [10:0]           gc_start;
+    logic [10:0]           reserve;
+    logic [31:0]           pad_idle;
+    seq_t                  hot_window;
+    logic [15:0]           wl_spread;
+    logic [2:0]            refresh_bucket;
+    logic [31:0]           rd_limit;
+    logic [15:0]           ckpt_interval;
+    logic [31:0]           age_limit;
+    logic [7:0]            maint_share;
+  } mft_cfg_t;
+
+  // event pulses counted by the register file
+  typedef struct packed {
+    logic host_slot;
+    logic reloc_slot;
+    logic pad_slot;
+    logic meta_slot;
+    logic erase;
+    logic cmd_error;
+    logic dropped_cpl;
+    logic dropped_axi;
+  } mft_events_t;
+
+  localparam int unsigned NUM_EVENTS = $bits(mft_events_t);
+
+  // error log
+  typedef enum logic [7:0] {
+    LOG_UNCORRECTABLE_READ = 8'h01,
+    LOG_POISON             = 8'h02,
+    LOG_AXI_ERROR          = 8'h03,
+    LOG_PROGRAM_FAIL       = 8'h04,
+    LOG_ERASE_FAIL         = 8'h05,
+    LOG_BAD_OOB            = 8'h06,
+    LOG_PARKED             = 8'h07,
+    LOG_RELOC_UNCORRECTABLE = 8'h08,
+    LOG_FATAL              = 8'h80
+  } log_code_e;
+
+  typedef enum logic [3:0] {
+    SRC_INTAKE  = 4'd0,
+    SRC_HAZARD  = 4'd1,
+    SRC_XLATE   = 4'd2,
+    SRC_PLACE   = 4'd3,
+    SRC_BLKMGR  = 4'd4,
+    SRC_GC      = 4'd5,
+    SRC_WEAR    = 4'd6,
+    SRC_JOURNAL = 4'd7,
+    SRC_REBUILD = 4'd8,
+    SRC_SCHED   = 4'd9,
+    SRC_ERRH    = 4'd10,
+    SRC_AXI     = 4'd11
+  } log_source_e;
+
+  localparam int unsigned NUM_LOG_SOURCES = 12;
+
+  typedef struct packed {
+    logic [7:0]  code;
+    logic [3:0]  source;
+    logic [19:0] info;
+    lba_t        lba;
+    logic [31:0] ppa;
+  } log_entry_t;
+
+  localparam int unsigned LOG_W = $bits(log_entry_t);
+
+  // block states
+  typedef enum logic [2:0] {
+    BLK_IDLE       = 3'd0,
+    BLK_FORMATTING = 3'd1,
+    BLK_REBUILDING = 3'd2,
+    BLK_READY      = 3'd3,
+    BLK_RUNNING    = 3'd4,
+    BLK_FAILED     = 3'd5
+  } blk_state_e;
+
+endpackage
