@@ -831,6 +831,27 @@ reset value on reset.
      - RW locked
      - 0
      - Region page of the block remap
+   * - 0x060
+     - SB_SELECT
+     - RW
+     - 0
+     - 9:0 superblock shown by SB_VALID, SB_ERASES and SB_STATE
+   * - 0x064
+     - SB_VALID
+     - RO
+     - 0
+     - 16:0 valid count of the selected superblock
+   * - 0x068
+     - SB_ERASES
+     - RO
+     - 0
+     - 19:0 erase count of the selected superblock
+   * - 0x06C
+     - SB_STATE
+     - RO
+     - 0
+     - 2:0 state (0 free, 1 open, 2 closed, 3 closed without summary, 4 victim, 5 erasing,
+       6 parked), 5:4 stream of an open or closed superblock
    * - 0x080
      - GC_POLICY
      - RW
@@ -967,7 +988,9 @@ reset value on reset.
      -
      - Any write removes the oldest entry
 
-Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + PAD_SLOTS) / HOST_SLOTS``.
+The superblock registers read the superblock table at most 8 cycles after ``SB_SELECT`` is
+written, and are meant for firmware diagnostics and the testbench's valid-count check at quiet
+points. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + PAD_SLOTS) / HOST_SLOTS``.
 
 .. list-table:: Error log codes
    :header-rows: 1
