@@ -1,0 +1,153 @@
+SHELL := bash
+
+BUILD := build
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_JOBS ?= 2
+WAIVERS := rtl/lint_waivers.vlt
+KNOWN_ISSUES := dv/known_issues.txt
+CLOCK_GATES ?=
+
+include tools/tools.mk
+
+# shipped builds
+BUILDS := default nocache nohotcold nord
+PARAMS_default := MAP_CACHE=1 HOT_COLD=1 READ_DISTURB=1
+PARAMS_nocache := MAP_CACHE=0 HOT_COLD=1 READ_DISTURB=1
+PARAMS_nohotcold := MAP_CACHE=1 HOT_COLD=0 READ_DISTURB=1
+PARAMS_nord := MAP_CACHE=1 HOT_COLD=1 READ_DISTURB=0
+PARAMS_module :=
+
+# design under lint and elaboration
+# Until the top and its file list exist, each module of the common list is checked on its own
+# with its default parameters.
+LINT_TOP ?= mft_top
+DESIGN_LIST ?= rtl/mft.f
+COMMON_LIST ?= rtl/common.f
+ifneq ($(wildcard $(DESIGN_LIST) rtl/$(LINT_TOP).sv),)
+ifeq ($(words $(wildcard $(DESIGN_LIST) rtl/$(LINT_TOP).sv)),2)
+CHECK_SOURCES := -f $(DESIGN_LIST)
+CHECK_ITEMS := $(addprefix $(LINT_TOP).,$(BUILDS))
+endif
+endif
+ifndef CHECK_ITEMS
+COMMON_FILES := $(shell grep -v -E '^\s*([-+#/]|$$)' $(COMMON_LIST) 2>/dev/null)
+COMMON_MODULES := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(COMMON_FILES) /dev/null)
+CHECK_SOURCES := -f $(COMMON_LIST)
+CHECK_ITEMS := $(or $(addsuffix .module,$(COMMON_MODULES)),none.module)
+endif
+item_top = $(basename $(1))
+item_params = $(PARAMS_$(patsubst .%,%,$(suffix $(1))))
+item_title = $(if $(filter .module,$(suffix $(1))),module $(basename $(1)) of $(COMMON_LIST) (no top yet),$(basename $(1)) build $(patsubst .%,%,$(suffix $(1))))
+
+# tests
+TEST_GLOB ?= dv/unit/*/test.mk dv/top/*/test.mk
+TEST_MKS := $(sort $(wildcard $(TEST_GLOB)))
+TESTS := $(notdir $(patsubst %/test.mk,%,$(TEST_MKS)))
+include $(TEST_MKS)
+upper = $(shell echo '$(1)' | tr a-z A-Z)
+T = $(call upper,$*)
+TEST_DIR = $(BUILD)/test/$*
+SIM_FLAGS := --assert -Wall -O2 -CFLAGS -O2 --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
+MODE_binary := --binary --timing
+MODE_cpp := --cc --exe --build
+
+MODEL_FILES ?= $(wildcard dv/murphi/*.m)
+MODEL_TIMEOUT := 300
+
+.PHONY: all lint test elab mutants model ci clean test-report FORCE
+all: lint test
+
+lint: $(addprefix lint.,$(CHECK_ITEMS))
+elab: $(addprefix elab.,$(CHECK_ITEMS))
+
+lint.none.module elab.none.module: FORCE
+	@echo "$(COMMON_LIST) is missing or lists no module"; exit 1
+
+lint.%: FORCE
+	@mkdir -p $(BUILD)/lint
+	@echo "lint: $(call item_title,$*)"
+	@$(VERILATOR) --lint-only -Wall $(WAIVERS) --top-module $(call item_top,$*) \
+	  $(addprefix -G,$(call item_params,$*)) $(CHECK_SOURCES) > $(BUILD)/lint/$*.verilator.log 2>&1 \
+	  || { cat $(BUILD)/lint/$*.verilator.log; echo "lint: $(call item_title,$*) FAILED in Verilator"; exit 1; }
+	@$(SLANG) -q -Wextra -Werror --top $(call item_top,$*) $(addprefix -G ,$(call item_params,$*)) \
+	  $(CHECK_SOURCES) > $(BUILD)/lint/$*.slang.log 2>&1 \
+	  || { cat $(BUILD)/lint/$*.slang.log; echo "lint: $(call item_title,$*) FAILED in slang"; exit 1; }
+
+elab.%: FORCE
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $(call item_title,$*)"
+	@$(call SYNTH_LINT,$(call item_top,$*),$(call item_params,$*),$(CHECK_SOURCES)) \
+	  > $(BUILD)/elab/$*.log 2>&1 \
+	  || { cat $(BUILD)/elab/$*.log; echo "elab: $(call item_title,$*) FAILED"; exit 1; }
+
+# A test always exits 0 from the recipe below when run by the test target, which reads
+# the result files, so that every test runs and is reported.
+test:
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory test-report
+
+test-report:
+	@pass=0; fail=0; known=0; \
+	for t in $(TESTS); do \
+	  r=$$(cat $(BUILD)/test/$$t/result 2>/dev/null || echo "not run"); \
+	  why=$$(awk -v t=$$t '$$1 == t { $$1 = ""; sub(/^ +/, ""); print; exit }' $(KNOWN_ISSUES) 2>/dev/null); \
+	  if [ "$$r" = pass ]; then \
+	    pass=$$((pass + 1)); \
+	    if [ -n "$$why" ]; then echo "note: $$t passes but is listed in $(KNOWN_ISSUES)"; fi; \
+	  elif [ -n "$$why" ]; then \
+	    known=$$((known + 1)); echo "known issue: $$t ($$r): $$why"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAILED: $$t ($$r), logs in $(BUILD)/test/$$t"; \
+	  fi; \
+	done; \
+	if [ -z "$(TESTS)" ]; then echo "no test found under dv/unit or dv/top"; fi; \
+	echo "known issues failing: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+test-%: FORCE
+	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
+	@if [ -z "$($(T)_TOP)" ] || [ -z "$($(T)_FILES)" ] || [ -z "$(MODE_$($(T)_MODE))" ]; then \
+	  echo "$*: test.mk must set $(T)_TOP, $(T)_FILES and $(T)_MODE (binary or cpp)" | tee $(TEST_DIR)/build.log; \
+	  echo "no build" > $(TEST_DIR)/result; \
+	elif ! $(VERILATOR) $(SIM_FLAGS) $(MODE_$($(T)_MODE)) $($(T)_VFLAGS) --Mdir $(TEST_DIR)/obj -o sim \
+	    --top-module $($(T)_TOP) $(WAIVERS) $($(T)_FILES) > $(TEST_DIR)/build.log 2>&1; then \
+	  echo "no build" > $(TEST_DIR)/result; \
+	else \
+	  timeout -k 10 $(or $($(T)_TIMEOUT),300) $(TEST_DIR)/obj/sim +verilator+rand+reset+2 \
+	    +verilator+seed+$(or $($(T)_SEED),1) $($(T)_ARGS) > $(TEST_DIR)/run.log 2>&1; \
+	  rc=$$?; \
+	  case $$rc in 0) echo pass;; 124|137) echo timeout;; *) echo "fail $$rc";; esac > $(TEST_DIR)/result; \
+	fi
+	@printf '%-10s %s\n' "$$(cat $(TEST_DIR)/result)" $*
+	@[ "$$(cat $(TEST_DIR)/result)" = pass ]
+
+mutants:
+	@dv/mutants/run.sh
+
+model: $(patsubst %.m,$(BUILD)/model/%.run,$(MODEL_FILES))
+	@if [ -z "$(MODEL_FILES)" ]; then echo "model: no Murphi model found"; exit 1; fi
+
+$(BUILD)/model/%.run: %.m FORCE
+	@command -v rumur > /dev/null || { apt-get update -qq && apt-get install -y -qq rumur; }
+	@mkdir -p $(@D)
+	@echo "model: $<"
+	@rumur --output $(BUILD)/model/$*.c $<
+	@cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	@timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1; rc=$$?; \
+	  tail -n 5 $(BUILD)/model/$*.log; \
+	  if [ $$rc -eq 124 ]; then echo "model: $< ran past $(MODEL_TIMEOUT) s"; fi; \
+	  exit $$rc
+
+ci:
+	@rc=0; for step in lint test elab mutants; do \
+	  echo "== $$step"; $(MAKE) --no-print-directory $$step || { rc=1; echo "== $$step FAILED"; }; \
+	done; \
+	echo "== test results"; $(MAKE) --no-print-directory test-report > /dev/null 2>&1; \
+	$(MAKE) --no-print-directory test-report | tail -n 1; exit $$rc
+
+clean:
+	rm -rf $(BUILD) obj_dir
+
+FORCE:
