@@ -1,0 +1,118 @@
+Units of later releases
+-----------------------
+
+The units below are specified here and are not built yet. The known-issues list in the README
+names them. Until they exist, the top ties their channels off: no victim is collected, the
+journal answers every superblock-naming request at once, and a program failure holds its group.
+
+mft_gc
+~~~~~~
+
+Garbage collection runs the policy victim when the free count falls below ``GC_START``. The
+block manager keeps a pipelined tournament tree over all closed data superblocks that updates
+one leaf per cycle. Greedy policy returns the smallest valid count. Cost-benefit returns the
+largest ``log(capacity - valid) + log(age) - log(valid)``, summed from constant log tables, so no
+divide is needed. Ages grow with time, so every idle update slot of the tree rescores one leaf in
+round-robin order. Metadata superblocks and superblock 0 never enter the tree and are reclaimed
+only by journal truncation.
+
+A host superblock is eligible only when its last sequence number is below the S_low of the last
+durable journal page. For each die of the victim, the summary slots are read into region pages
+and fetched over AXI. A summary slot that is uncorrectable or whose OOB fails its CRC is replaced
+by an OOB-only read of every slot it covers. Every slot with an LBA is checked by LOOKUP, and a
+slot that still holds the mapping is read into a handle from the private pool (filled from the
+allocate port when the block is enabled), placed on the relocation stream, and installed by CAS
+with the victim's address as the expected value once programmed. A failed CAS means the host
+overwrote the LBA, and the copy is dead. An uncorrectable relocation read is logged, and the
+LBA is set to POISON by CAS.
+
+A victim is erased only when every slot is checked and every relocation resolved, the journal
+page holding the last record appended by then is durable (forced if need be), the valid count
+is zero, and no host read translated before the erase decision is outstanding. The decision
+flips the read epoch in the hazard table and waits for the old epoch to drain. A victim that
+still has valid slots after a full pass is parked and logged.
+
+A second context runs one maintenance victim (refresh before wear) at a time and takes at most
+``MAINT_SHARE`` of the relocation slots. Pacing counts only policy victims: a counter, cleared
+when a policy victim starts, adds the victim's valid count per host slot placed and subtracts
+``capacity - valid`` per relocated slot. Host slots wait while it exceeds a window that shrinks
+linearly to zero as the free count falls from ``GC_START`` to ``RESERVE``. Below ``RESERVE``
+host placement stops, and ``RESERVE`` covers one maintenance victim besides the policy victim.
+
+mft_wear
+~~~~~~~~
+
+Static wear leveling picks the closed superblock with the lowest erase count (a second tree)
+when the spread between the highest and lowest erase counts exceeds ``WL_SPREAD``. A read that
+completes with a corrected bucket at or above ``REFRESH_BUCKET`` sets its superblock's refresh
+flag. With ``READ_DISTURB`` built in, a small on-chip write-back cache of per-block read counters
+in DRAM flags refresh when a block reaches ``RD_LIMIT`` reads.
+
+mft_journal
+~~~~~~~~~~~
+
+The journal logs the translation result stream in application order, together with superblock
+events and checkpoint completions, as 8-byte records in 4 KiB pages of a DRAM staging ring
+(formats in the interface specification, section Journal formats). A page is sealed when full,
+or at once when anything waits for its durability. Metadata programs are issued one group at a
+time, so pages become durable in page order. Each page header carries S_low at seal and the
+host scan set, every host superblock that may hold a sequence number at or above that S_low. The
+set has eight places, and a host stream waits to open a superblock while all eight are taken.
+
+The journal answers a superblock-naming request from placement once a durable page holds the
+open record. Both host and relocation superblocks are named this way before their first group
+is programmed, because a relocation superblock reopened after a power cut without an erase would
+otherwise be programmed over written cells.
+
+Checkpoints copy table segments round-robin, one segment every ``CKPT_INTERVAL`` journal pages.
+A copy records J, the next journal page, runs the translation engine's clean walk for the
+segment, waits for responses to every table write issued before the walk ended, and programs the
+table pages from DRAM through region handles. Its completion record is journaled when all its
+pages are programmed. Each round also snapshots the superblock and bad-block tables. Journal
+pages older than the oldest live J, and metadata superblocks holding only such pages, are erased
+without relocation. The anchor, in two blocks of superblock 0 used alternately, is programmed
+whenever the chain of live metadata superblocks changes and before a page is written to a newly
+opened metadata superblock. It also records each new rebuild generation and its first page
+number before any page of that generation is written.
+
+mft_rebuild
+~~~~~~~~~~~
+
+Rebuild runs after reset when started by register:
+
+1. Find the newest anchor record, the metadata chain and the current rebuild generation.
+2. Read every metadata superblock of the chain plane by plane to the end of its blocks,
+   skipping pages that fail, and index journal and checkpoint pages by page number in a DRAM
+   array. A page of an older generation at or above the page number where a newer generation
+   starts is ignored. Collect the newest complete copy of each segment.
+3. Load the segments and set never-copied segments to UNMAPPED.
+4. Replay journal pages in page-number order from the oldest J to the first missing number.
+   Deallocate records at or above the last page's S_low also go into the array of step 5.
+5. Scan every superblock of the last durable page's scan set with OOB-only reads, plane by plane
+   to the end of the block, skipping pages that fail. Each trusted host slot with a sequence
+   number at or above that page's S_low is written into a DRAM array indexed by its sequence
+   number minus S_low.
+6. Walk the array in order and apply each write or deallocate with UPDATE.
+7. Recompute valid counts with a table walk, rebuild superblock states from the snapshot and the
+   events, and mark open superblocks closed without summary.
+
+The rebuild starts a new generation and writes the anchor before its first journal page. Every
+journal page written until all step-6 records are durable carries the recovered S_low and scan
+set in its header, so a second power cut during or just after rebuild finds the old superblocks
+again. Only then do S_low and the scan set advance and ``ENABLE`` become possible.
+
+mft_errh
+~~~~~~~~
+
+A program failure places the group's data and metadata slots again, with new sequence numbers,
+in a group of the same stream that is sealed at once. A host slot whose LBA already has a later
+unit holding a sequence number is dropped instead, and its command completes when that later
+unit commits. The failed group keeps its place in the S_low ring until every slot it held has
+committed or been dropped, and a dropped slot keeps that place until the later unit that replaces
+it has committed (following the chain if that unit fails too), so a FLUSH never completes while
+the data it covers is only in a failed group. Pads are dropped. Failed planes are marked grown
+bad for the rest of the superblock, and their blocks are retired at its next erase.
+
+An erase failure retires the block and replaces it from the plane's spares, and the spare is
+erased. With no spare left, the plane is absent from that superblock. An uncorrectable host
+read completes with a media error and is logged.

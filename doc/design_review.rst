@@ -1,0 +1,158 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who took no part in it and had only the
+requirements and the plan. Each row gives a case that broke the plan, its severity, the fix now
+in the specification, and the test or run that covers it. A covering test that does not exist
+yet is marked "not yet written", with the unit it waits for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 12 26 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-01
+     - A closed metadata superblock has no mapped slots, so its valid count of 0 makes it the
+       first victim. It is erased while the anchor chain still lists it.
+     - Data loss
+     - Metadata superblocks and superblock 0 never enter the selection trees and are reclaimed
+       only by journal truncation.
+     - Not yet written (garbage collection and journal): long write run with checkpoints, power
+       cut and rebuild, asserting no anchor-chain superblock is erased.
+   * - DR-02
+     - A read translated to a victim waits on a busy die while a deallocate empties the victim,
+       and the erase overtakes the read.
+     - Corruption
+     - The erase decision flips the read epoch and waits until the old epoch's reads are done.
+     - Not yet written (garbage collection): slow die holding reads while the victim's last slot
+       is removed.
+   * - DR-03
+     - A deallocate that empties a victim sits in an unsealed journal page. The victim is erased
+       and power is cut, so rebuild maps the LBA into erased blocks.
+     - Corruption after power loss
+     - The erase waits until the page holding the last record appended by then is durable,
+       forcing it.
+     - Not yet written (journal and rebuild): power cut between erase and the next journal
+       program.
+   * - DR-04
+     - A checkpoint copy records J before its clean walk writes back a dirty line, so the copy
+       holds the old entry once the covering journal page is truncated.
+     - Data loss after power loss
+     - The copy waits for responses to every table write issued before the walk ended.
+     - Not yet written (journal): checkpoint under writes with the cache, power cut after
+       truncation.
+   * - DR-05
+     - A unit counted as committed before its delta reaches staging lets a page header's S_low
+       pass a record that lands in a later page.
+     - Flushed write lost
+     - A unit commits only when its record has entered journal staging.
+     - Not yet written (journal and rebuild): power cuts around FLUSH completion.
+   * - DR-06
+     - A failed group's numbers are retired, S_low passes the flush head and FLUSH completes
+       before the re-placed slots are programmed.
+     - Flushed write lost, or hang
+     - The failed group keeps its ring place until every slot has committed or been dropped, and
+       re-placed slots go into a group sealed at once.
+     - Not yet written (error handler): program failure under an outstanding FLUSH, then power
+       cut.
+   * - DR-07
+     - A metadata program failure leaves a hole in the journal pages, and rebuild stops at the
+       first unwritten page of the failed plane.
+     - Data loss
+     - Rebuild reads each metadata superblock to its written end and indexes pages by number.
+     - Not yet written (journal and rebuild): metadata program failure, power cut, rebuild.
+   * - DR-08
+     - A completion or AXI response from before a reset matches a new request with the same tag
+       or ID.
+     - Corruption or hang
+     - Op tags and AXI IDs carry a reset epoch, and other-epoch responses are dropped and counted.
+       Completion and response channels are ready whenever out of reset.
+     - Die scheduler unit test (stale and duplicate tags), top-level reset test with stale
+       completions and AXI responses.
+   * - DR-09
+     - The first group of a new host superblock waits for a durable page naming it, while that
+       page seals only when full.
+     - Hang
+     - Any wait on a durable page forces it, and the next host superblock is taken a stripe early.
+     - Top-level queue-depth-one write, read and FLUSH after FORMAT with a cycle watchdog. The
+       forcing itself waits for the journal.
+   * - DR-10
+     - A slow last group of one superblock while two more fill above S_low needs more scan-set
+       places than the plan allowed.
+     - Flushed write lost
+     - Eight places, and a host stream waits to open a superblock while all are taken.
+     - Not yet written (journal): one die held slow, many superblocks above S_low, power cut.
+   * - DR-11
+     - A rewrite of a hot LBA waits for the earlier write's program and commit.
+     - Placement wait target missed
+     - A later unit takes its sequence number once the earlier one has one, and commits after it.
+     - Hazard table unit test (hot-LBA rewrite bursts). Placement-wait measurement not yet
+       written (garbage collection).
+   * - DR-12
+     - A fully valid wear victim adds its whole capacity to pacing per host slot.
+     - Placement wait missed, or hang
+     - A separate maintenance context outside pacing, limited to ``MAINT_SHARE``.
+     - Not yet written (garbage collection and wear).
+   * - DR-13
+     - Cost-benefit leaves keep the age they had at their last change.
+     - Write amplification
+     - Idle tree slots rescore one leaf each, round-robin.
+     - Not yet written (selection tree unit test).
+   * - DR-14
+     - A hashed hot/cold bitmap sees almost no recurrence at full capacity.
+     - Hot/cold target missed at product size
+     - Classify by the open stamp of the superblock holding the replaced copy.
+     - Not yet written (garbage collection): 80/20 write-amplification comparison.
+   * - DR-15
+     - Miss entries held until the write response carry too few commits per cycle.
+     - Budget unreachable
+     - Miss entries free on data return, changed beats wait in the write-hold buffer.
+     - Translation engine unit test, measured commit rate beside the read-translation figure.
+   * - SR-1
+     - Rebuild's recovered writes are journaled in pages whose header S_low and scan set no
+       longer reach the old superblocks. A second power cut then loses flushed writes.
+     - Flushed write lost
+     - Pages written until every recovered write is durable carry the recovered S_low and scan
+       set, and ``ENABLE`` waits for that point.
+     - Not yet written (rebuild): power cut during and after rebuild.
+   * - SR-2
+     - A relocation superblock programmed before its open record is durable is taken as free
+       after a power cut and programmed again without an erase.
+     - Data loss
+     - Relocation superblocks are named by a durable page before their first program, like host
+       superblocks.
+     - Not yet written (garbage collection and journal): power cut after the first relocation
+       groups.
+   * - SR-3
+     - A failed write dropped because a later write holds a number leaves the S_low ring, and
+       FLUSH completes before the later write is on NAND.
+     - Flushed write lost
+     - A dropped slot keeps its ring place until the unit that replaces it has committed.
+     - Not yet written (error handler): program failure of a superseded write under FLUSH, then
+       power cut.
+   * - SR-4
+     - The recovery scan stops at the first unreadable page and misses later flushed writes.
+     - Flushed write lost
+     - The scan reads each plane to the end of its block and skips pages that fail.
+     - Not yet written (rebuild): uncorrectable page below flushed data, power cut.
+   * - SR-5
+     - A torn metadata group leaves readable pages past a hole, and a restarted numbering mixes
+       old and new pages at the next rebuild.
+     - Corruption after power loss
+     - Page headers carry a rebuild generation whose start page the anchor records, and replay
+       ignores older-generation pages from that number on.
+     - Not yet written (journal and rebuild): torn metadata group, rebuild, second power cut.
+   * - SR-6
+     - With 2,048 four-way buckets and about 6,000 uncommitted writes, one bucket fills and intake
+       stalls for a program time.
+     - Placement wait target missed
+     - 16,384 unit records, two-choice buckets and a small overflow table.
+     - Hazard table unit test (occupancy at full size).
+
+Rows SR-1 to SR-6 come from a second reading of the plan. Each was worked through the plan and
+held there.
