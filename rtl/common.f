@@ -1,0 +1,4 @@
+rtl/common/mft_ram_sp.sv
+rtl/common/mft_ram_1r1w.sv
+rtl/common/mft_fifo.sv
+rtl/common/mft_fifo_ram.sv

@@ -1,0 +1,51 @@
+// Behavioural model of the RAM with one read and one write port. A read returns its data in
+// the next cycle and o_rd_data holds it until the next read. A read of the address written in
+// the same cycle returns the old data, so callers forward around it. rst_n only gates the
+// checks, and the contents are never reset.
+module mft_ram_1r1w #(
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 1024,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data
+);
+
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] rd_data_r;
+
+  always_ff @(posedge clk) begin
+    if (i_rd_en) begin
+      rd_data_r <= mem_r[i_rd_addr];
+    end
+    if (i_wr_en) begin
+      mem_r[i_wr_addr] <= i_wr_data;
+    end
+  end
+
+  assign o_rd_data = rd_data_r;
+
+  // checks
+  if (DEPTH != 2 ** ADDR_W) begin : g_address_check
+    a_read_address_range :
+    assert property (@(posedge clk) disable iff (!rst_n) i_rd_en |-> 32'(i_rd_addr) < DEPTH);
+    a_write_address_range :
+    assert property (@(posedge clk) disable iff (!rst_n) i_wr_en |-> 32'(i_wr_addr) < DEPTH);
+  end
+
+  a_known_control :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {i_rd_en, i_wr_en}
+  ) && (!i_rd_en || !$isunknown(
+      i_rd_addr
+  )) && (!i_wr_en || !$isunknown(
+      i_wr_addr
+  )));
+
+endmodule
