@@ -1,0 +1,123 @@
+// Flags are registered, so o_ready and o_valid drive no logic from the far side. A full FIFO
+// takes no push in the cycle it pops. o_ready and o_valid stay low during reset and in the
+// first cycle after it.
+module mft_fifo #(
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 4
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       i_valid,
+    output logic                       o_ready,
+    input  logic [          WIDTH-1:0] i_data,
+    output logic                       o_valid,
+    input  logic                       i_ready,
+    output logic [          WIDTH-1:0] o_data,
+    output logic [$clog2(DEPTH+1)-1:0] o_count,
+    output logic                       o_empty,
+    output logic                       o_full
+);
+
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+
+  logic [WIDTH-1:0] entry_r[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_r;
+  logic [PTR_W-1:0] rd_ptr_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic ready_r;
+  logic valid_r;
+  logic full_r;
+  logic empty_r;
+  logic push;
+  logic pop;
+
+  assign push = i_valid && ready_r;
+  assign pop  = valid_r && i_ready;
+
+  // fill level
+  always_comb begin
+    count_nxt = count_r;
+    if (push && !pop) begin
+      count_nxt = count_r + 1'b1;
+    end else if (pop && !push) begin
+      count_nxt = count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+      ready_r  <= 1'b0;
+      valid_r  <= 1'b0;
+      full_r   <= 1'b0;
+      empty_r  <= 1'b1;
+    end else begin
+      if (push) begin
+        wr_ptr_r <= (wr_ptr_r == LAST_PTR) ? '0 : wr_ptr_r + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_r <= (rd_ptr_r == LAST_PTR) ? '0 : rd_ptr_r + 1'b1;
+      end
+      count_r <= count_nxt;
+      ready_r <= count_nxt != FULL_COUNT;
+      valid_r <= count_nxt != '0;
+      full_r  <= count_nxt == FULL_COUNT;
+      empty_r <= count_nxt == '0;
+    end
+  end
+
+  // storage
+  always_ff @(posedge clk) begin
+    if (push) begin
+      entry_r[wr_ptr_r] <= i_data;
+    end
+  end
+
+  assign o_ready = ready_r;
+  assign o_valid = valid_r;
+  assign o_data  = entry_r[rd_ptr_r];
+  assign o_count = count_r;
+  assign o_empty = empty_r;
+  assign o_full  = full_r;
+
+  // checks
+  initial begin
+    assert (DEPTH >= 1 && WIDTH >= 1)
+    else $error("mft_fifo: WIDTH and DEPTH must be at least 1");
+    assert (WIDTH * DEPTH <= 4096)
+    else $error("mft_fifo: storage above 4096 bits belongs in mft_fifo_ram");
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_r != FULL_COUNT);
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_r != '0);
+  a_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (empty_r == (count_r == '0)) && (full_r == (count_r == FULL_COUNT)));
+  a_valid_follows_count :
+  assert property (@(posedge clk) disable iff (!rst_n) o_valid |-> !o_empty);
+  a_ready_follows_count :
+  assert property (@(posedge clk) disable iff (!rst_n) o_ready |-> !o_full);
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_ready |=> o_valid);
+  a_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_ready |=> $stable(o_data));
+
+  // bounds that the register width already enforces are left out
+  if (DEPTH + 1 != 2 ** COUNT_W) begin : g_count_check
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) count_r <= FULL_COUNT);
+  end
+  if (DEPTH != 2 ** PTR_W && DEPTH > 1) begin : g_pointer_check
+    a_pointers :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_ptr_r <= LAST_PTR && rd_ptr_r <= LAST_PTR);
+  end
+
+endmodule
