@@ -1,0 +1,99 @@
+// The grant is combinational from i_req. The search starts at the requester after the last
+// accepted grant, and i_advance without a grant leaves the order unchanged.
+module mft_rr_arb #(
+    parameter int N = 4,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [    N-1:0] i_req,
+    input  logic             i_advance,
+    output logic [    N-1:0] o_gnt,
+    output logic [IDX_W-1:0] o_gnt_idx
+);
+
+  // mask_r marks the requesters at or after the search start
+  logic [N-1:0] mask_r;
+  logic [N-1:0] mask_nxt;
+  logic [N-1:0] masked_req;
+  logic [N-1:0] gnt_masked;
+  logic [N-1:0] gnt_unmasked;
+  logic [N-1:0] gnt;
+  logic [IDX_W-1:0] gnt_idx;
+
+  assign masked_req = i_req & mask_r;
+
+  // lowest set bit of each half
+  always_comb begin
+    gnt_masked   = '0;
+    gnt_unmasked = '0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (masked_req[i]) begin
+        gnt_masked = '0;
+        gnt_masked[i] = 1'b1;
+      end
+      if (i_req[i]) begin
+        gnt_unmasked = '0;
+        gnt_unmasked[i] = 1'b1;
+      end
+    end
+    gnt = (masked_req != '0) ? gnt_masked : gnt_unmasked;
+  end
+
+  always_comb begin
+    gnt_idx = '0;
+    for (int i = 0; i < N; i++) begin
+      if (gnt[i]) begin
+        gnt_idx = gnt_idx | IDX_W'(unsigned'(i));
+      end
+    end
+  end
+
+  // requesters above the granted one lead the next search
+  always_comb begin
+    mask_nxt = mask_r;
+    if (i_advance && gnt != '0) begin
+      mask_nxt = ~(gnt | (gnt - 1'b1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_r <= '1;
+    end else begin
+      mask_r <= mask_nxt;
+    end
+  end
+
+  assign o_gnt = gnt;
+  assign o_gnt_idx = gnt_idx;
+
+  // checks
+  a_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_gnt));
+  a_grant_to_requester :
+  assert property (@(posedge clk) disable iff (!rst_n) (o_gnt & ~i_req) == '0);
+  a_grant_when_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (i_req != '0) == (o_gnt != '0));
+  a_index :
+  assert property (@(posedge clk) disable iff (!rst_n) o_gnt == '0 || o_gnt[o_gnt_idx]);
+
+  // a held request is granted within N accepted grants
+  localparam logic [IDX_W:0] WAIT_LIMIT = (IDX_W + 1)'(N);
+
+  for (genvar r = 0; r < N; r++) begin : g_fairness
+    logic [IDX_W:0] wait_count_r;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !i_req[r] || (i_advance && o_gnt[r])) begin
+        wait_count_r <= '0;
+      end else if (i_advance && o_gnt != '0) begin
+        wait_count_r <= wait_count_r + 1'b1;
+      end
+    end
+
+    a_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_count_r < WAIT_LIMIT);
+  end
+
+endmodule
