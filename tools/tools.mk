@@ -6,3 +6,6 @@ SYNTH ?= gatesyn
 # $(1) top, $(2) parameters as NAME=VALUE, $(3) sources and -f lists
 SYNTH_LINT = $(SYNTH) lint --top $(1) --rules chip --no-latches \
   $(addprefix --blackbox ,$(CLOCK_GATES)) $(addprefix -G,$(2)) $(3)
+
+# commands that the targets above need on PATH
+TOOL_COMMANDS := $(SYNTH)
