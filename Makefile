@@ -4,6 +4,11 @@ BUILD := build
 VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_JOBS ?= 2
+
+# compiler cache, shared by the mutant copies
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+export OBJCACHE CCACHE_DIR
 WAIVERS := rtl/lint_waivers.vlt
 KNOWN_ISSUES := dv/known_issues.txt
 CLOCK_GATES ?=
@@ -35,6 +40,7 @@ COMMON_FILES := $(shell grep -v -E '^\s*([-+#/]|$$)' $(COMMON_LIST) 2>/dev/null)
 COMMON_MODULES := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(COMMON_FILES) /dev/null)
 CHECK_SOURCES := -f $(COMMON_LIST)
 CHECK_ITEMS := $(or $(addsuffix .module,$(COMMON_MODULES)),none.module)
+CHECK_NOTE := $(DESIGN_LIST) or rtl/$(LINT_TOP).sv does not exist yet, so each module of $(COMMON_LIST) was checked alone with its default parameters
 endif
 item_top = $(basename $(1))
 item_params = $(PARAMS_$(patsubst .%,%,$(suffix $(1))))
@@ -55,11 +61,14 @@ MODE_cpp := --cc --exe --build
 MODEL_FILES ?= $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT := 300
 
-.PHONY: all lint test elab mutants model ci clean test-report FORCE
+.PHONY: all lint test elab mutants model ci clean test-report check-tools FORCE
 all: lint test
 
 lint: $(addprefix lint.,$(CHECK_ITEMS))
+	@$(if $(CHECK_NOTE),echo "lint: $(CHECK_NOTE)")
+
 elab: $(addprefix elab.,$(CHECK_ITEMS))
+	@$(if $(CHECK_NOTE),echo "elab: $(CHECK_NOTE)")
 
 lint.none.module elab.none.module: FORCE
 	@echo "$(COMMON_LIST) is missing or lists no module"; exit 1
@@ -81,8 +90,7 @@ elab.%: FORCE
 	  > $(BUILD)/elab/$*.log 2>&1 \
 	  || { cat $(BUILD)/elab/$*.log; echo "elab: $(call item_title,$*) FAILED"; exit 1; }
 
-# A test always exits 0 from the recipe below when run by the test target, which reads
-# the result files, so that every test runs and is reported.
+# every test runs, then the result files are read
 test:
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)) || true
 	@$(MAKE) --no-print-directory test-report
@@ -118,7 +126,8 @@ test-%: FORCE
 	  timeout -k 10 $(or $($(T)_TIMEOUT),300) $(TEST_DIR)/obj/sim +verilator+rand+reset+2 \
 	    +verilator+seed+$(or $($(T)_SEED),1) $($(T)_ARGS) > $(TEST_DIR)/run.log 2>&1; \
 	  rc=$$?; \
-	  case $$rc in 0) echo pass;; 124|137) echo timeout;; *) echo "fail $$rc";; esac > $(TEST_DIR)/result; \
+	  case $$rc in 0) echo pass;; 124|137) echo timeout;; 12[5-9]|1[3-9]?|2??) echo "crash $$rc";; \
+	    *) echo "fail $$rc";; esac > $(TEST_DIR)/result; \
 	fi
 	@printf '%-10s %s\n' "$$(cat $(TEST_DIR)/result)" $*
 	@[ "$$(cat $(TEST_DIR)/result)" = pass ]
@@ -140,12 +149,16 @@ $(BUILD)/model/%.run: %.m FORCE
 	  if [ $$rc -eq 124 ]; then echo "model: $< ran past $(MODEL_TIMEOUT) s"; fi; \
 	  exit $$rc
 
+check-tools:
+	@for tool in $(VERILATOR) $(SLANG) $(TOOL_COMMANDS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
+	done
+
 ci:
 	@rc=0; for step in lint test elab mutants; do \
 	  echo "== $$step"; $(MAKE) --no-print-directory $$step || { rc=1; echo "== $$step FAILED"; }; \
 	done; \
-	echo "== test results"; $(MAKE) --no-print-directory test-report > /dev/null 2>&1; \
-	$(MAKE) --no-print-directory test-report | tail -n 1; exit $$rc
+	$(MAKE) --no-print-directory test-report 2> /dev/null | tail -n 1; exit $$rc
 
 clean:
 	rm -rf $(BUILD) obj_dir
