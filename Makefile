@@ -4,14 +4,14 @@ BUILD := build
 VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_JOBS ?= 2
+WAIVERS := rtl/lint_waivers.vlt
+KNOWN_ISSUES := dv/known_issues.txt
+CLOCK_GATES ?=
 
 # compiler cache, shared by the mutant copies
 OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 export OBJCACHE CCACHE_DIR
-WAIVERS := rtl/lint_waivers.vlt
-KNOWN_ISSUES := dv/known_issues.txt
-CLOCK_GATES ?=
 
 include tools/tools.mk
 
@@ -29,13 +29,10 @@ PARAMS_module :=
 LINT_TOP ?= mft_top
 DESIGN_LIST ?= rtl/mft.f
 COMMON_LIST ?= rtl/common.f
-ifneq ($(wildcard $(DESIGN_LIST) rtl/$(LINT_TOP).sv),)
 ifeq ($(words $(wildcard $(DESIGN_LIST) rtl/$(LINT_TOP).sv)),2)
 CHECK_SOURCES := -f $(DESIGN_LIST)
 CHECK_ITEMS := $(addprefix $(LINT_TOP).,$(BUILDS))
-endif
-endif
-ifndef CHECK_ITEMS
+else
 COMMON_FILES := $(shell grep -v -E '^\s*([-+#/]|$$)' $(COMMON_LIST) 2>/dev/null)
 COMMON_MODULES := $(shell sed -n -E 's/^\s*module\s+(\w+).*/\1/p' $(COMMON_FILES) /dev/null)
 CHECK_SOURCES := -f $(COMMON_LIST)
