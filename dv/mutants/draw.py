@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Draw mutant rows from the RTL of the given units and append them to the mutant table.
-
-usage: dv/mutants/draw.py [--count N] [--seed S] [--rtl DIR] [--table FILE] UNIT[:TEST] ...
-
-A unit's files are DIR/mft_UNIT.sv and DIR/mft_UNIT_*.sv, in DIR and DIR/common. Its test is
-TEST, or the folder dv/unit/UNIT when no test is given.
-"""
+"""Draw mutant rows for the given units (UNIT or UNIT:TEST) and append them to the table."""
 
 import argparse
 import random
