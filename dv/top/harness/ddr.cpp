@@ -1,0 +1,361 @@
+#include <cstring>
+
+#include "Vmft_top.h"
+#include "tb.h"
+
+Ddr::Ddr(Bench& bench) : bench_(bench) {}
+
+Ddr::Beat& Ddr::beat(uint64_t beat_addr) {
+  auto it = mem_.find(beat_addr);
+  if (it != mem_.end()) return it->second;
+
+  // unwritten dram holds noise
+  Beat fresh;
+  uint64_t x = (beat_addr * 0x9E3779B97F4A7C15ull) ^ (salt_ * 0xD1B54A32D192ED03ull);
+  for (int i = 0; i < 32; ++i) {
+    x ^= x >> 31;
+    x *= 0xBF58476D1CE4E5B9ull;
+    x ^= x >> 29;
+    fresh.bytes[i] = uint8_t(x >> 13);
+  }
+  return mem_.emplace(beat_addr, fresh).first->second;
+}
+
+uint32_t Ddr::read32(uint64_t addr) {
+  uint32_t value = 0;
+  read_bytes(addr, reinterpret_cast<uint8_t*>(&value), 4);
+  return value;
+}
+
+void Ddr::write32(uint64_t addr, uint32_t value) {
+  write_bytes(addr, reinterpret_cast<const uint8_t*>(&value), 4);
+}
+
+void Ddr::read_bytes(uint64_t addr, uint8_t* data, size_t length) {
+  for (size_t i = 0; i < length; ++i) data[i] = beat((addr + i) >> 5).bytes[(addr + i) & 31];
+}
+
+void Ddr::write_bytes(uint64_t addr, const uint8_t* data, size_t length) {
+  for (size_t i = 0; i < length; ++i) beat((addr + i) >> 5).bytes[(addr + i) & 31] = data[i];
+}
+
+bool Ddr::in_table(uint64_t addr) const {
+  const Config& c = bench_.cfg;
+  uint64_t start = c.region_base + 4096ull * c.table_page;
+  return addr >= start && addr < start + 4ull * c.max_lba + 31;
+}
+
+void Ddr::check_area(uint64_t addr, const char* what) {
+  const Config& c = bench_.cfg;
+  if (addr < c.region_base) {
+    bench_.error("dram %s at 0x%llx below the region", what, (unsigned long long)addr);
+    return;
+  }
+  uint64_t page = (addr - c.region_base) / 4096;
+  struct Area {
+    uint64_t first, pages;
+  } areas[] = {{c.remap_page, 256},
+               {c.table_page, (c.max_lba + 1023) / 1024},
+               {c.summary_page, c.summary_pages()},
+               {c.journal_page, 256},
+               {c.rebuild_page, 4096}};
+  for (const Area& a : areas)
+    if (page >= a.first && page < a.first + a.pages) return;
+  bench_.error("dram %s at 0x%llx (region page %llu) lies outside every area", what,
+               (unsigned long long)addr, (unsigned long long)page);
+}
+
+void Ddr::drive(Vmft_top* top) {
+  bool live = !bench_.in_reset;
+  bool first = live && bench_.cycle == bench_.reset_end_cycle;
+  arready_ = live && bench_.chance(p_arready);
+  awready_ = live && bench_.chance(p_awready);
+  wready_ = live && bench_.chance(p_wready);
+  top->i_axi_arready = arready_;
+  top->i_axi_awready = awready_;
+  top->i_axi_wready = wready_;
+
+  // pick a read response
+  r_pick_ = -1;
+  if (live) {
+    std::vector<int> due;
+    for (size_t i = 0; i < reads_.size(); ++i) {
+      const ReadTxn& t = reads_[i];
+      if (t.stale && hold_stale && !(first && first_cycle_stale)) continue;
+      if (!t.stale && t.due > bench_.cycle) continue;
+      if (t.spurious && top->o_axi_arvalid && top->o_axi_arid == t.id) continue;
+      due.push_back(int(i));
+    }
+    if (!due.empty()) {
+      if (in_order) {
+        r_pick_ = due[0];
+        for (int i : due)
+          if (reads_[i].due < reads_[r_pick_].due) r_pick_ = i;
+      } else {
+        r_pick_ = due[bench_.range(0, due.size() - 1)];
+      }
+    }
+  }
+  top->i_axi_rvalid = r_pick_ >= 0;
+  if (r_pick_ >= 0) {
+    const ReadTxn& t = reads_[r_pick_];
+    for (int i = 0; i < 8; ++i) {
+      uint32_t word;
+      memcpy(&word, t.data.bytes + 4 * i, 4);
+      top->i_axi_rdata[i] = word;
+    }
+    top->i_axi_rid = t.id;
+    top->i_axi_rresp = t.resp;
+    top->i_axi_rlast = 1;
+  } else {
+    for (int i = 0; i < 8; ++i) top->i_axi_rdata[i] = uint32_t(bench_.rng());
+    top->i_axi_rid = uint16_t(bench_.rng() & 0x3FF);
+    top->i_axi_rresp = 0;
+    top->i_axi_rlast = 0;
+  }
+
+  // pick a write response
+  b_pick_ = -1;
+  if (live) {
+    std::vector<int> due;
+    for (size_t i = 0; i < writes_.size(); ++i) {
+      const WriteRsp& t = writes_[i];
+      if (t.stale && hold_stale && !(first && first_cycle_stale)) continue;
+      if (!t.stale && t.due > bench_.cycle) continue;
+      if (t.spurious && top->o_axi_awvalid && top->o_axi_awid == t.id) continue;
+      due.push_back(int(i));
+    }
+    if (!due.empty()) b_pick_ = due[bench_.range(0, due.size() - 1)];
+  }
+  top->i_axi_bvalid = b_pick_ >= 0;
+  top->i_axi_bid = b_pick_ >= 0 ? writes_[b_pick_].id : uint16_t(bench_.rng() & 0x3FF);
+  top->i_axi_bresp = b_pick_ >= 0 ? writes_[b_pick_].resp : 0;
+}
+
+void Ddr::sample(Vmft_top* top) {
+  bool live = !bench_.in_reset;
+  if (live && (!top->o_axi_rready || !top->o_axi_bready))
+    bench_.error("o_axi_rready %d o_axi_bready %d out of reset, both must be high",
+                 top->o_axi_rready, top->o_axi_bready);
+  ar_fire_ = top->o_axi_arvalid && arready_;
+  aw_fire_ = top->o_axi_awvalid && awready_;
+  w_fire_ = top->o_axi_wvalid && wready_;
+  r_fire_ = r_pick_ >= 0 && top->o_axi_rready;
+  b_fire_ = b_pick_ >= 0 && top->o_axi_bready;
+  if (ar_fire_) {
+    ar_addr_ = top->o_axi_araddr;
+    ar_id_ = top->o_axi_arid;
+    if (top->o_axi_arlen != 0 || top->o_axi_arsize != 5 || top->o_axi_arburst != 1)
+      bench_.error("AR len %u size %u burst %u, expected 0, 5, INCR", top->o_axi_arlen,
+                   top->o_axi_arsize, top->o_axi_arburst);
+  }
+  if (aw_fire_) {
+    aw_addr_ = top->o_axi_awaddr;
+    aw_id_ = top->o_axi_awid;
+    if (top->o_axi_awlen != 0 || top->o_axi_awsize != 5 || top->o_axi_awburst != 1)
+      bench_.error("AW len %u size %u burst %u, expected 0, 5, INCR", top->o_axi_awlen,
+                   top->o_axi_awsize, top->o_axi_awburst);
+  }
+  if (w_fire_) {
+    for (int i = 0; i < 8; ++i) w_now_.data[i] = top->o_axi_wdata[i];
+    w_now_.strb = top->o_axi_wstrb;
+    w_now_.last = top->o_axi_wlast;
+  }
+  saw_arvalid_ = top->o_axi_arvalid;
+}
+
+void Ddr::update() {
+  const unsigned epoch = bench_.cfg.epoch;
+
+  if (ar_fire_) {
+    ++reads_accepted;
+    if (ar_addr_ & 31) bench_.error("AR address 0x%llx not 32-byte aligned", (unsigned long long)ar_addr_);
+    check_area(ar_addr_, "read");
+    if ((ar_id_ >> 6) != epoch) bench_.error("AR id 0x%x carries epoch %u, EPOCH is %u", ar_id_, ar_id_ >> 6, epoch);
+    unsigned slot = ar_id_ & 63;
+    if (read_slots_.count(slot)) bench_.error("AR id 0x%x reuses an outstanding read slot", ar_id_);
+    read_slots_.insert(slot);
+    if (read_slots_.size() > 64) bench_.error("more than 64 reads outstanding");
+    uint64_t b = ar_addr_ >> 5;
+    if (in_table(ar_addr_)) {
+      ++table_reads;
+      auto it = table_writes_.find(b);
+      if (it != table_writes_.end() && it->second > 0)
+        bench_.error("mapping beat 0x%llx read while a write of it is outstanding",
+                     (unsigned long long)ar_addr_);
+    }
+    ReadTxn t;
+    t.id = ar_id_;
+    t.addr = ar_addr_;
+    t.due = bench_.cycle + latency + (jitter ? bench_.range(0, jitter) : 0);
+    t.data = beat(b);
+    if (slverr_read_beats.count(b) || slverr_read_once.count(b)) {
+      slverr_read_once.erase(b);
+      t.resp = 2;
+      memset(t.data.bytes, 0xA5, 32);
+    }
+    reads_.push_back(t);
+  }
+
+  if (r_fire_) {
+    ReadTxn t = reads_[r_pick_];
+    reads_.erase(reads_.begin() + r_pick_);
+    if (t.stale) {
+      ++stale_delivered;
+    } else if (t.spurious) {
+      ++spurious_delivered;
+    } else {
+      read_slots_.erase(t.id & 63);
+      if (t.resp == 2) slverr_served.push_back({t.addr >> 5, bench_.cycle});
+    }
+  }
+
+  if (aw_fire_) {
+    if (aw_addr_ & 31) bench_.error("AW address 0x%llx not 32-byte aligned", (unsigned long long)aw_addr_);
+    check_area(aw_addr_, "write");
+    if ((aw_id_ >> 6) != epoch) bench_.error("AW id 0x%x carries epoch %u, EPOCH is %u", aw_id_, aw_id_ >> 6, epoch);
+    unsigned slot = aw_id_ & 63;
+    if (write_slots_.count(slot)) bench_.error("AW id 0x%x reuses an outstanding write slot", aw_id_);
+    write_slots_.insert(slot);
+    if (write_slots_.size() > 64) bench_.error("more than 64 writes outstanding");
+    if (in_table(aw_addr_)) {
+      int& n = table_writes_[aw_addr_ >> 5];
+      if (n > 0) bench_.error("second write of mapping beat 0x%llx while one is outstanding", (unsigned long long)aw_addr_);
+      ++n;
+    }
+    aw_.push_back({aw_id_, aw_addr_});
+  }
+  if (w_fire_) {
+    if (!w_now_.last) bench_.error("W beat without wlast");
+    w_.push_back(w_now_);
+  }
+  apply_writes();
+
+  if (b_fire_) {
+    WriteRsp t = writes_[b_pick_];
+    writes_.erase(writes_.begin() + b_pick_);
+    if (t.stale) {
+      ++stale_delivered;
+    } else if (t.spurious) {
+      ++spurious_delivered;
+    } else {
+      write_slots_.erase(t.id & 63);
+      if (in_table(t.addr)) --table_writes_[t.addr >> 5];
+    }
+  }
+}
+
+void Ddr::apply_writes() {
+  while (!aw_.empty() && !w_.empty()) {
+    WriteAddr a = aw_.front();
+    WriteData d = w_.front();
+    aw_.pop_front();
+    w_.pop_front();
+    Beat& target = beat(a.addr >> 5);
+    for (int i = 0; i < 32; ++i)
+      if ((d.strb >> i) & 1) target.bytes[i] = uint8_t(d.data[i / 4] >> (8 * (i % 4)));
+    WriteRsp r;
+    r.id = a.id;
+    r.addr = a.addr;
+    r.due = bench_.cycle + bench_.range(b_latency_min, b_latency_max);
+    writes_.push_back(r);
+  }
+}
+
+void Ddr::block_reset() {
+  // Writes whose data never came are dropped, and everything issued keeps its old id.
+  for (auto& t : reads_) t.stale = true;
+  for (auto& t : writes_) t.stale = true;
+  aw_.clear();
+  w_.clear();
+  read_slots_.clear();
+  write_slots_.clear();
+  table_writes_.clear();
+  unsigned old = bench_.cfg.epoch;
+  bool have_r = false, have_b = false;
+  for (auto& t : reads_) have_r |= t.stale && !t.spurious;
+  for (auto& t : writes_) have_b |= t.stale && !t.spurious;
+  if (!have_r) {
+    ReadTxn t;
+    t.id = uint16_t((old << 6) | 5);
+    t.addr = bench_.cfg.region_base;
+    t.due = 0;
+    t.stale = true;
+    memset(t.data.bytes, 0x3C, 32);
+    reads_.push_back(t);
+  }
+  if (!have_b) {
+    WriteRsp r;
+    r.id = uint16_t((old << 6) | 7);
+    r.addr = bench_.cfg.region_base;
+    r.due = 0;
+    r.stale = true;
+    writes_.push_back(r);
+  }
+  hold_stale = true;
+  first_cycle_stale = true;
+}
+
+void Ddr::power_cut() {
+  mem_.clear();
+  ++salt_;
+  reads_.clear();
+  writes_.clear();
+  aw_.clear();
+  w_.clear();
+  read_slots_.clear();
+  write_slots_.clear();
+  table_writes_.clear();
+  hold_stale = false;
+  first_cycle_stale = false;
+}
+
+size_t Ddr::stale_pending() const {
+  size_t n = 0;
+  for (auto& t : reads_) n += t.stale;
+  for (auto& t : writes_) n += t.stale;
+  return n;
+}
+
+void Ddr::inject_unknown_read_response() {
+  for (unsigned tries = 0; tries < 64; ++tries) {
+    unsigned slot = unsigned(bench_.range(0, 63));
+    if (read_slots_.count(slot)) continue;
+    bool queued = false;
+    for (auto& t : reads_) queued |= (t.id & 63) == slot && !t.stale;
+    if (queued) continue;
+    ReadTxn t;
+    t.id = uint16_t((bench_.cfg.epoch << 6) | slot);
+    t.addr = 0;
+    t.due = bench_.cycle;
+    t.spurious = true;
+    memset(t.data.bytes, 0x66, 32);
+    reads_.push_back(t);
+    return;
+  }
+}
+
+void Ddr::inject_unknown_write_response() {
+  for (unsigned tries = 0; tries < 64; ++tries) {
+    unsigned slot = unsigned(bench_.range(0, 63));
+    if (write_slots_.count(slot)) continue;
+    bool queued = false;
+    for (auto& t : writes_) queued |= (t.id & 63) == slot && !t.stale;
+    if (queued) continue;
+    WriteRsp r;
+    r.id = uint16_t((bench_.cfg.epoch << 6) | slot);
+    r.addr = 0;
+    r.due = bench_.cycle;
+    r.spurious = true;
+    writes_.push_back(r);
+    return;
+  }
+}
+
+bool Ddr::idle() const {
+  for (auto& t : reads_)
+    if (!t.stale) return false;
+  for (auto& t : writes_)
+    if (!t.stale) return false;
+  return aw_.empty() && w_.empty();
+}

@@ -1,0 +1,437 @@
+#include <algorithm>
+
+#include "tb.h"
+
+Model::Model(Bench& bench) : tag_cmd(1024), tag_rejects(1024), bench_(bench) {}
+
+void Model::format() {
+  lbas.clear();
+  poisoned_lbas.clear();
+  seqs.clear();
+  max_seq = 0;
+  job_seq.clear();
+  lba_versions.clear();
+  durable_index.clear();
+  sb_streams.clear();
+  sb_programmed.clear();
+  for (auto it = writes.begin(); it != writes.end();) {
+    if (it->second.freed) it = writes.erase(it);
+    else ++it;
+  }
+}
+
+void Model::reset() {
+  // everything in flight is lost with the block's state
+  for (auto& c : tag_cmd) c.reset();
+  for (auto& q : tag_rejects) q.clear();
+  cmds.clear();
+  writes.clear();
+  finished_writes.clear();
+  pending_programs.clear();
+  read_faults.clear();
+  expected_log.clear();
+  log_total = 0;
+  host_slots = pad_slots = meta_slots = reloc_slots = 0;
+  cmd_errors = 0;
+  format();
+}
+
+Model::LbaState Model::state(uint32_t lba) const {
+  auto it = lbas.find(lba);
+  return it == lbas.end() ? LbaState{} : it->second;
+}
+
+uint64_t Model::table_beat(uint32_t lba) const {
+  const Config& c = bench_.cfg;
+  return (c.region_base + 4096ull * c.table_page + 4ull * lba) >> 5;
+}
+
+void Model::accept(const Command& command, uint64_t cycle) {
+  auto c = std::make_shared<Cmd>();
+  c->command = command;
+  c->accept_cycle = cycle;
+  c->accept_index = ++accept_index;
+  cmds[command.id] = c;
+  unsigned tag = unsigned(command.tag);
+  unsigned op = command.opcode;
+  const Config& cfg = bench_.cfg;
+  Host& host = *bench_.host;
+
+  // validation in the order of the specification
+  if (op > OPC_FLUSH) c->reject = HST_BAD_OPCODE;
+  else if (tag_cmd[tag]) c->reject = HST_TAG_IN_USE;
+  else if (op != OPC_FLUSH && command.count == 0) c->reject = HST_BAD_COUNT;
+  else if (op != OPC_FLUSH && uint64_t(command.lba) + command.count > cfg.max_lba) c->reject = HST_BAD_RANGE;
+  if (bench_.verbose)
+    bench_.note("accept cmd %llu op %u tag %u lba %u count %u handle 0x%08x%s",
+                (unsigned long long)command.id, op, tag, command.lba, command.count,
+                uint32_t(command.handle), c->reject ? " (rejected)" : "");
+  if (c->reject) {
+    ++cmd_errors;
+    tag_rejects[tag].push_back(c);
+    return;
+  }
+  tag_cmd[tag] = c;
+
+  uint32_t h = uint32_t(command.handle);
+  switch (op) {
+    case OPC_READ:
+      for (uint32_t i = 0; i < command.count; ++i) {
+        LbaState st = state(command.lba + i);
+        c->units.push_back(UnitExpect{st.kind, st.token});
+        HandleInfo& info = host.handles[h + i];
+        if (info.use != HandleUse::FREE) bench_.error("read buffer 0x%08x handed out while in use", h + i);
+        info = HandleInfo{};
+        info.use = HandleUse::HOST_READ;
+        info.token = TOKEN_SENTINEL;
+        info.unit = command.id;
+        read_faults.erase(h + i);
+      }
+      break;
+    case OPC_WRITE:
+      for (uint32_t i = 0; i < command.count; ++i) {
+        uint64_t token = next_token++;
+        WriteUnit w{};
+        w.token = token;
+        w.lba = command.lba + i;
+        w.handle = h + i;
+        w.cmd = command.id;
+        w.accept_index = c->accept_index;
+        writes[token] = w;
+        HandleInfo& info = host.handles[h + i];
+        if (info.use != HandleUse::FREE) bench_.error("write buffer 0x%08x handed out while in use", h + i);
+        info = HandleInfo{};
+        info.use = HandleUse::HOST_WRITE;
+        info.token = token;
+        info.unit = token;
+        lbas[command.lba + i] = LbaState{1, token};
+        c->tokens.push_back(token);
+      }
+      break;
+    case OPC_DEALLOCATE:
+      for (uint32_t i = 0; i < command.count; ++i) lbas[command.lba + i] = LbaState{0, 0};
+      break;
+    case OPC_FLUSH:
+      c->flush_covers.assign(finished_writes.begin(), finished_writes.end());
+      break;
+  }
+}
+
+bool Model::slverr_between(uint32_t lba, uint64_t from, uint64_t to) const {
+  uint64_t beat = table_beat(lba);
+  for (const auto& s : bench_.ddr->slverr_served)
+    if (s.beat == beat && s.cycle >= from && s.cycle <= to) return true;
+  return false;
+}
+
+void Model::record(uint32_t cpl, uint64_t cycle) {
+  unsigned tag = cpl & 0x3FF;
+  unsigned offset = (cpl >> 10) & 0xFFFF;
+  unsigned status = (cpl >> 27) & 15;
+  bool final_record = cpl >> 31;
+  if (bench_.verbose) bench_.note("record tag %u offset %u status %u final %d", tag, offset, status, final_record);
+  if ((cpl >> 26) & 1) bench_.error("completion record 0x%08x has reserved bit 26 set", cpl);
+
+  // rejections
+  if (final_record && status >= HST_BAD_OPCODE && status <= HST_TAG_IN_USE) {
+    auto& q = tag_rejects[tag];
+    for (auto it = q.begin(); it != q.end(); ++it) {
+      if ((*it)->reject != status) continue;
+      if (offset != 0) bench_.error("rejection record of tag %u with offset %u", tag, offset);
+      (*it)->final_seen = true;
+      q.erase(it);
+      return;
+    }
+  }
+  auto c = tag_cmd[tag];
+  if (!c) {
+    if (!tag_rejects[tag].empty())
+      bench_.error("tag %u: record status %u, expected rejection %u", tag, status, tag_rejects[tag].front()->reject);
+    else
+      bench_.error("record 0x%08x for tag %u, which has no command in progress", cpl, tag);
+    return;
+  }
+  const Command& cmd = c->command;
+
+  if (!final_record) {
+    if (cmd.opcode != OPC_READ) {
+      bench_.error("unit record 0x%08x for tag %u, a command of opcode %u", cpl, tag, cmd.opcode);
+      return;
+    }
+    if (offset >= cmd.count) {
+      bench_.error("unit record of tag %u at offset %u past count %u", tag, offset, cmd.count);
+      return;
+    }
+    UnitExpect& u = c->units[offset];
+    if (u.record != 0xFF) bench_.error("second unit record for tag %u offset %u", tag, offset);
+    if (status != HST_DEALLOCATED && status != HST_MEDIA_ERROR)
+      bench_.error("unit record of tag %u offset %u with status %u", tag, offset, status);
+    u.record = uint8_t(status);
+    return;
+  }
+
+  if (offset != 0) bench_.error("final record of tag %u with offset %u", tag, offset);
+  c->final_seen = true;
+  c->final_cycle = cycle;
+  switch (cmd.opcode) {
+    case OPC_READ:
+      check_read_final(*c, status, cycle);
+      break;
+    case OPC_WRITE:
+      if (status != HST_OK) bench_.error("WRITE tag %u lba %u count %u completed with status %u", tag, cmd.lba, cmd.count, status);
+      for (uint64_t t : c->tokens) {
+        WriteUnit& w = writes[t];
+        if (cmd.fua) {
+          if (!w.programmed || w.program_cycle >= cycle)
+            bench_.error("FUA WRITE tag %u completed before lba %u was programmed", tag, w.lba);
+          make_durable(w);
+        } else {
+          finished_writes.insert(t);
+        }
+      }
+      break;
+    case OPC_DEALLOCATE:
+      if (status != HST_OK) bench_.error("DEALLOCATE tag %u completed with status %u", tag, status);
+      for (uint32_t i = 0; i < cmd.count; ++i) {
+        uint64_t& d = durable_index[cmd.lba + i];
+        d = std::max(d, c->accept_index);
+      }
+      break;
+    case OPC_FLUSH:
+      if (status != HST_OK) bench_.error("FLUSH tag %u completed with status %u", tag, status);
+      for (uint64_t t : c->flush_covers) {
+        auto it = writes.find(t);
+        if (it == writes.end()) continue;
+        WriteUnit& w = it->second;
+        if (!w.programmed || w.program_cycle >= cycle)
+          bench_.error("FLUSH tag %u completed before covered lba %u was programmed", tag, w.lba);
+        make_durable(w);
+        finished_writes.erase(t);
+      }
+      break;
+  }
+  if (cmd.opcode == OPC_READ) {
+    Host& host = *bench_.host;
+    for (uint32_t i = 0; i < cmd.count; ++i) {
+      host.handles[uint32_t(cmd.handle) + i] = HandleInfo{};
+      read_faults.erase(uint32_t(cmd.handle) + i);
+    }
+  }
+  tag_cmd[tag].reset();
+  cmds.erase(cmd.id);
+}
+
+void Model::make_durable(WriteUnit& w) {
+  w.durable = true;
+  uint64_t& d = durable_index[w.lba];
+  d = std::max(d, w.accept_index);
+}
+
+void Model::check_read_final(Cmd& c, unsigned status, uint64_t cycle) {
+  const Command& cmd = c.command;
+  Host& host = *bench_.host;
+  bool media = false;
+  for (uint32_t i = 0; i < cmd.count; ++i) {
+    UnitExpect& u = c.units[i];
+    uint32_t lba = cmd.lba + i;
+    uint32_t h = uint32_t(cmd.handle) + i;
+    bool slverr = slverr_between(lba, c.accept_cycle, cycle);
+    auto fault = read_faults.find(h);
+    unsigned expect = u.kind == 0 ? unsigned(HST_DEALLOCATED) : u.kind == 2 ? unsigned(HST_MEDIA_ERROR) : 0xFFu;
+
+    if (u.record == HST_MEDIA_ERROR && expect != HST_MEDIA_ERROR) {
+      if (slverr) {
+        // the lookup waited on a beat that answered SLVERR
+        expected_log.push_back(LogEntry{0x02, lba, 0});
+        ++log_total;
+        LbaState now = state(lba);
+        if (now.kind == u.kind && now.token == u.token) lbas[lba] = LbaState{2, 0};
+        poisoned_lbas.insert(lba);
+      } else if (u.kind == 1 && fault != read_faults.end()) {
+        auto w = writes.find(u.token);
+        expected_log.push_back(LogEntry{fault->second, lba, w == writes.end() ? 0 : w->second.ppa});
+        ++log_total;
+      } else {
+        bench_.error("READ tag %u lba %u: MEDIA_ERROR, expected %s", cmd.tag, lba,
+                     u.kind == 0 ? "DEALLOCATED" : "its data");
+      }
+    } else if (u.record != 0xFF && u.record != expect) {
+      bench_.error("READ tag %u lba %u: unit record %u, expected %s", cmd.tag, lba, u.record,
+                   expect == 0xFF ? "data" : expect == HST_DEALLOCATED ? "DEALLOCATED" : "MEDIA_ERROR");
+    } else if (u.record == 0xFF && expect != 0xFF) {
+      bench_.error("READ tag %u lba %u: no unit record, expected %s", cmd.tag, lba,
+                   expect == HST_DEALLOCATED ? "DEALLOCATED" : "MEDIA_ERROR");
+    } else if (u.record == 0xFF) {
+      HandleInfo* info = host.handle(h);
+      uint64_t got = info ? info->token : 0;
+      if (fault != read_faults.end()) {
+        bench_.error("READ tag %u lba %u: read failed on NAND (fault %u) but returned data", cmd.tag, lba, fault->second);
+      } else if (got != u.token) {
+        auto w = writes.find(u.token);
+        bench_.error("READ tag %u lba %u: buffer 0x%08x holds token 0x%llx, expected 0x%llx (written at %s)",
+                     cmd.tag, lba, h, (unsigned long long)got, (unsigned long long)u.token,
+                     w == writes.end() ? "?" : Ppa::from(w->second.ppa).str().c_str());
+      }
+      if (strict_poison && slverr)
+        bench_.error("READ tag %u lba %u waited on a mapping beat that answered SLVERR but was not poisoned", cmd.tag, lba);
+    }
+    if (u.record == HST_MEDIA_ERROR) media = true;
+  }
+  unsigned want = media ? HST_MEDIA_ERROR : HST_OK;
+  if (status != want) bench_.error("READ tag %u lba %u count %u: final status %u, expected %u", cmd.tag, cmd.lba, cmd.count, status, want);
+}
+
+void Model::read_fail(uint32_t handle, unsigned what) { read_faults[handle] = what; }
+
+unsigned Model::superblock_of(const Ppa& ppa) const {
+  const Config& cfg = bench_.cfg;
+  if (ppa.block < cfg.superblocks) return ppa.block;
+  unsigned plane_index = ppa.channel * 32 + ppa.die * 4 + ppa.plane;
+  uint64_t base = cfg.region_base + 4096ull * cfg.remap_page;
+  for (unsigned sb = 1; sb < cfg.superblocks; ++sb) {
+    uint32_t word = bench_.ddr->read32((base + 2ull * (512 * sb + plane_index)) & ~3ull);
+    unsigned block = ((512 * sb + plane_index) & 1) ? word >> 16 : word & 0xFFFF;
+    if (block == ppa.block) return sb;
+  }
+  return 0xFFFF;
+}
+
+void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t tag) {
+  (void)channel;
+  Oob o = Oob::from(op.oob);
+  Ppa p = Ppa::from(op.ppa);
+  unsigned sb = superblock_of(p);
+  if (!o.crc_ok())
+    bench_.error("PROGRAM %s with OOB CRC 0x%08x, expected 0x%08x", p.str().c_str(), o.crc, o.expected_crc());
+  if (o.reserved) bench_.error("PROGRAM %s with OOB reserved bits 0x%x", p.str().c_str(), o.reserved);
+
+  // sequence numbers: unique, consecutive within a group
+  if (o.seq == 0) bench_.error("PROGRAM %s with sequence number 0", p.str().c_str());
+  if (!seqs.insert(o.seq).second) bench_.error("PROGRAM %s repeats sequence number %llu", p.str().c_str(), (unsigned long long)o.seq);
+  auto js = job_seq.find(job);
+  if (js != job_seq.end() && o.seq != js->second + 1)
+    bench_.error("PROGRAM %s in job 0x%04x: sequence %llu after %llu", p.str().c_str(), tag,
+                 (unsigned long long)o.seq, (unsigned long long)js->second);
+  job_seq[job] = o.seq;
+  max_seq = std::max(max_seq, o.seq);
+
+  if (op.pad) {
+    if (o.kind != KIND_PAD || o.lba != NO_LBA) bench_.error("pad slot %s with OOB kind %u lba 0x%08x", p.str().c_str(), o.kind, o.lba);
+    ++pad_slots;
+    sb_programmed.insert(sb);
+    sb_streams[sb].insert(o.stream);
+    return;
+  }
+  HandleInfo* h = bench_.host->handle(op.handle);
+  if (o.kind == KIND_DATA) {
+    if (sb == 0) bench_.error("data slot %s in superblock 0", p.str().c_str());
+    if (o.stream == STREAM_RELOC) {
+      ++reloc_slots;
+      return;
+    }
+    if (o.stream != STREAM_HOT && !(o.stream == STREAM_COLD && bench_.cfg.hot_cold))
+      bench_.error("host slot %s in stream %u", p.str().c_str(), o.stream);
+    ++host_slots;
+    sb_programmed.insert(sb);
+    sb_streams[sb].insert(o.stream);
+    if (!h || h->use != HandleUse::HOST_WRITE) return;
+    auto it = writes.find(h->token);
+    if (it == writes.end()) return;
+    WriteUnit& w = it->second;
+    if (o.lba != w.lba) bench_.error("slot %s of handle 0x%08x carries lba %u, the write was to lba %u", p.str().c_str(), op.handle, o.lba, w.lba);
+    w.seq = o.seq;
+    w.stream = o.stream;
+
+    // sequence numbers follow acceptance order per lba
+    auto& versions = lba_versions[w.lba];
+    for (const auto& v : versions) {
+      if (v.first == w.accept_index) continue;
+      if ((v.first < w.accept_index) != (v.second < o.seq))
+        bench_.error("lba %u: write accepted %s an earlier one got sequence %llu against %llu", w.lba,
+                     v.first < w.accept_index ? "after" : "before", (unsigned long long)o.seq,
+                     (unsigned long long)v.second);
+    }
+    versions.push_back({w.accept_index, o.seq});
+    pending_programs[job].push_back({op, w.token});
+    return;
+  }
+  if (o.lba != NO_LBA) bench_.error("%u-kind slot %s with lba 0x%08x", o.kind, p.str().c_str(), o.lba);
+  if (o.kind == KIND_SUMMARY || o.kind == KIND_JOURNAL || o.kind == KIND_CHECKPOINT || o.kind == KIND_ANCHOR) {
+    ++meta_slots;
+    if (o.kind != KIND_SUMMARY) sb_streams[sb].insert(o.stream);
+    sb_programmed.insert(sb);
+    return;
+  }
+  bench_.error("PROGRAM %s with OOB kind %u", p.str().c_str(), o.kind);
+}
+
+void Model::program_done(uint64_t job, unsigned status, unsigned plane_mask) {
+  auto it = pending_programs.find(job);
+  job_seq.erase(job);
+  if (it == pending_programs.end()) return;
+  for (auto& entry : it->second) {
+    Ppa p = Ppa::from(entry.first.ppa);
+    if (status == CST_PROGRAM_FAIL && ((plane_mask >> p.plane) & 1)) continue;
+    auto w = writes.find(entry.second);
+    if (w == writes.end()) continue;
+    w->second.programmed = true;
+    w->second.ppa = entry.first.ppa;
+    w->second.program_cycle = bench_.cycle;
+  }
+  pending_programs.erase(it);
+}
+
+void Model::handle_freed(uint32_t handle, uint64_t cycle) {
+  HandleInfo* h = bench_.host->handle(handle);
+  if (!h || h->use != HandleUse::HOST_WRITE) {
+    bench_.error("handle 0x%08x released on o_hfree but the block does not hold it as a write buffer%s", handle,
+                 h && h->use == HandleUse::FREE ? " (released twice?)" : "");
+    return;
+  }
+  auto it = writes.find(h->token);
+  if (it != writes.end()) {
+    WriteUnit& w = it->second;
+    if (!w.programmed || w.program_cycle >= cycle)
+      bench_.error("handle 0x%08x of lba %u released before its slot was programmed", handle, w.lba);
+    w.freed = true;
+  }
+  *h = HandleInfo{};
+}
+
+void Model::erase_op(const Ppa& ppa) {
+  unsigned sb = superblock_of(ppa);
+  for (const auto& kv : writes) {
+    const WriteUnit& w = kv.second;
+    if (!w.programmed) continue;
+    auto d = durable_index.find(w.lba);
+    if (d != durable_index.end() && d->second > w.accept_index) continue;
+    LbaState now = state(w.lba);
+    if (now.kind == 2) continue;
+    if (superblock_of(Ppa::from(w.ppa)) != sb) continue;
+    bench_.error("ERASE of %s: superblock %u still holds lba %u at %s", ppa.str().c_str(), sb, w.lba,
+                 Ppa::from(w.ppa).str().c_str());
+    return;
+  }
+}
+
+uint32_t Model::expected_entry(uint32_t lba) const {
+  LbaState st = state(lba);
+  if (st.kind == 0) return ENTRY_UNMAPPED;
+  if (st.kind == 2) return ENTRY_POISON;
+  auto it = writes.find(st.token);
+  return it == writes.end() || !it->second.programmed ? 0 : it->second.ppa;
+}
+
+std::map<unsigned, unsigned> Model::expected_valid() const {
+  std::map<unsigned, unsigned> count;
+  for (const auto& kv : lbas) {
+    if (kv.second.kind != 1) continue;
+    auto it = writes.find(kv.second.token);
+    if (it == writes.end() || !it->second.programmed) {
+      bench_.error("lba %u: its newest write was never programmed", kv.first);
+      continue;
+    }
+    ++count[superblock_of(Ppa::from(it->second.ppa))];
+  }
+  return count;
+}

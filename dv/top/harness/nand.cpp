@@ -1,0 +1,587 @@
+#include <algorithm>
+#include <cstring>
+
+#include "Vmft_top.h"
+#include "tb.h"
+
+Nand::Nand(Bench& bench) : bench_(bench), channels_(NUM_CHANNELS) {
+  for (auto& ch : channels_) ch.dies.resize(8);
+  for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
+    presented_tags_[c] = 0;
+    presented_valid_[c] = false;
+  }
+}
+
+static uint64_t block_key(unsigned ch, unsigned die, unsigned plane, unsigned block) {
+  return (uint64_t(ch) << 24) | (uint64_t(die) << 20) | (uint64_t(plane) << 16) | block;
+}
+
+Nand::Block& Nand::block_of(unsigned ch, unsigned die, unsigned plane, unsigned block) {
+  auto it = blocks_.find(block_key(ch, die, plane, block));
+  if (it != blocks_.end()) return it->second;
+
+  // a block never erased here holds unknown content
+  Block fresh;
+  fresh.slots.resize(2048 * SLOTS_PER_PAGE);
+  for (auto& s : fresh.slots) {
+    s.state = 2;
+    for (auto& w : s.oob) w = uint32_t(bench_.rng());
+    s.content.token = TOKEN_TORN;
+  }
+  return blocks_.emplace(block_key(ch, die, plane, block), std::move(fresh)).first->second;
+}
+
+const Nand::Block* Nand::find_block(unsigned ch, unsigned die, unsigned plane, unsigned block) const {
+  auto it = blocks_.find(block_key(ch, die, plane, block));
+  return it == blocks_.end() ? nullptr : &it->second;
+}
+
+const Nand::Slot* Nand::slot_at(uint32_t ppa) const {
+  Ppa p = Ppa::from(ppa);
+  const Block* b = find_block(p.channel, p.die, p.plane, p.block);
+  if (!b) return nullptr;
+  return &b->slots[p.page * SLOTS_PER_PAGE + p.slot];
+}
+
+bool Nand::job_tag_free(uint16_t tag) const { return jobs_.find(tag) == jobs_.end(); }
+
+void Nand::drive(Vmft_top* top) {
+  bool live = !bench_.in_reset;
+  bool first = live && bench_.cycle == bench_.reset_end_cycle;
+  uint16_t ready = 0;
+  for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
+    channels_[c].ready = live && bench_.chance(p_op_ready);
+    if (channels_[c].ready) ready |= uint16_t(1u << c);
+  }
+  top->i_ch_op_ready = ready;
+
+  // tags the block presents now, so that no injected completion meets its own job
+  for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
+    presented_valid_[c] = (top->o_ch_op_valid >> c) & 1;
+    presented_tags_[c] = uint16_t(get_bits(top->o_ch_op.data(), c * OP_BITS, 16));
+  }
+
+  uint16_t valid = 0;
+  for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
+    Channel& ch = channels_[c];
+    ch.presenting = false;
+    ChCpl noise;
+    noise.tag = uint16_t(bench_.rng());
+    noise.status = unsigned(bench_.rng() & 7);
+    for (auto& w : noise.oob) w = uint32_t(bench_.rng());
+    if (live) {
+      for (size_t i = 0; i < ch.cpls.size(); ++i) {
+        CplItem& item = ch.cpls[i];
+        if (item.stale && hold_stale && !(first && first_cycle_stale)) continue;
+        if (!item.stale && item.due > bench_.cycle) continue;
+        if (!item.job && !item.stale) {
+          bool clash = false;
+          for (unsigned k = 0; k < NUM_CHANNELS; ++k)
+            clash |= presented_valid_[k] && presented_tags_[k] == item.cpl.tag;
+          if (clash) continue;
+        }
+        if (i != 0) std::swap(ch.cpls[0], ch.cpls[i]);
+        ch.presenting = true;
+        break;
+      }
+    }
+    if (ch.presenting) {
+      ch.cpls[0].cpl.to(top->i_ch_cpl.data(), c * CPL_BITS);
+      valid |= uint16_t(1u << c);
+    } else {
+      noise.to(top->i_ch_cpl.data(), c * CPL_BITS);
+    }
+  }
+  top->i_ch_cpl_valid = valid;
+}
+
+void Nand::sample(Vmft_top* top) {
+  bool live = !bench_.in_reset;
+  if (live && top->o_ch_cpl_ready != 0xFFFF)
+    bench_.error("o_ch_cpl_ready 0x%04x out of reset, every channel must be ready", top->o_ch_cpl_ready);
+  for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
+    Channel& ch = channels_[c];
+    bool valid = (top->o_ch_op_valid >> c) & 1;
+    ch.fire_op = valid && ch.ready;
+    if (ch.fire_op) ch.op = ChOp::from(top->o_ch_op.data(), c * OP_BITS);
+    ch.fire_cpl = ch.presenting && ((top->o_ch_cpl_ready >> c) & 1);
+  }
+}
+
+void Nand::update() {
+  for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
+    Channel& ch = channels_[c];
+    if (ch.fire_op) accept_op(c, ch.op);
+    if (ch.fire_cpl) {
+      CplItem item = ch.cpls.front();
+      ch.cpls.pop_front();
+      if (item.stale) {
+        ++stale_delivered;
+      } else if (!item.job) {
+        ++spurious_delivered;
+      } else {
+        Job& job = *item.job;
+        jobs_.erase(job.tag);
+        retired_.push_back(job.tag);
+        if (retired_.size() > 64) retired_.pop_front();
+        if (job.op == NOP_PROGRAM) bench_.model->program_done(job.id, item.cpl.status, item.cpl.plane_mask);
+        if (job.op == NOP_ERASE && item.cpl.status == CST_CLEAN) ++erases_done;
+      }
+    }
+  }
+
+  // dies
+  for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
+    for (unsigned d = 0; d < 8; ++d) {
+      Die& die = channels_[c].dies[d];
+      if (die.busy && die.busy_until <= bench_.cycle) {
+        execute(*die.busy);
+        CplItem item;
+        item.cpl = die.busy->cpl;
+        item.job = die.busy;
+        item.stale = die.busy->stale;
+        item.due = bench_.cycle + bench_.range(0, cpl_delay_max);
+        channels_[c].cpls.push_back(item);
+        die.busy.reset();
+      }
+      if (!die.busy && !die.queue.empty()) start(c, d);
+    }
+  }
+}
+
+void Nand::start(unsigned channel, unsigned d) {
+  Die& die = channels_[channel].dies[d];
+
+  // reads pass queued programs and erases, so jobs of one die complete out of order
+  auto pick = die.queue.begin();
+  for (auto it = die.queue.begin(); it != die.queue.end(); ++it)
+    if ((*it)->op == NOP_READ || (*it)->op == NOP_READ_OOB) {
+      pick = it;
+      break;
+    }
+  die.busy = *pick;
+  die.queue.erase(pick);
+  const Config& cfg = bench_.cfg;
+  unsigned time = die.busy->op == NOP_PROGRAM ? cfg.t_program
+                  : die.busy->op == NOP_ERASE ? cfg.t_erase
+                                              : cfg.t_read;
+  die.busy_until = bench_.cycle + time;
+}
+
+void Nand::accept_op(unsigned channel, const ChOp& op) {
+  Channel& ch = channels_[channel];
+  Ppa p = Ppa::from(op.ppa);
+  const Config& cfg = bench_.cfg;
+  if (p.channel != channel)
+    bench_.error("channel %u op names ppa %s of another channel", channel, p.str().c_str());
+  if (channel >= cfg.channels || p.die >= cfg.dies)
+    bench_.error("op on channel %u die %u outside the geometry in use", channel, p.die);
+  if (tag_epoch(op.tag) != cfg.epoch)
+    bench_.error("op tag 0x%04x carries epoch %u, EPOCH is %u", op.tag, tag_epoch(op.tag), cfg.epoch);
+
+  if (!ch.assembling.empty()) {
+    if (op.op != NOP_PROGRAM || op.tag != ch.assembling[0].tag) {
+      bench_.error("channel %u: op %u tag 0x%04x inside program job 0x%04x", channel, op.op, op.tag,
+                   ch.assembling[0].tag);
+      ch.assembling.clear();
+    }
+  }
+  if (op.op == NOP_PROGRAM) {
+    ch.assembling.push_back(op);
+    if (ch.assembling.size() > 3 * PLANES * SLOTS_PER_PAGE) {
+      bench_.error("channel %u: program job 0x%04x longer than one wordline", channel, op.tag);
+      ch.assembling.clear();
+      return;
+    }
+    if (!op.last) return;
+  } else if (!op.last) {
+    bench_.error("channel %u: %s op without last", channel, op.op == NOP_ERASE ? "ERASE" : "READ");
+  }
+
+  auto job = std::make_shared<Job>();
+  job->id = next_job_++;
+  job->tag = op.tag;
+  job->op = op.op;
+  job->channel = channel;
+  job->die = p.die;
+  job->accept_cycle = bench_.cycle;
+  if (op.op == NOP_PROGRAM) {
+    job->ops.swap(ch.assembling);
+  } else {
+    job->ops.push_back(op);
+  }
+  accept_job(channel, job);
+}
+
+void Nand::accept_job(unsigned channel, std::shared_ptr<Job> job) {
+  const ChOp& first = job->ops[0];
+  Ppa p = Ppa::from(first.ppa);
+  ++jobs_issued;
+
+  if (!job_tag_free(job->tag)) bench_.error("job tag 0x%04x is already outstanding", job->tag);
+
+  // an injected completion must never meet a real job of the same tag
+  for (auto& c : channels_)
+    for (auto it = c.cpls.begin(); it != c.cpls.end();)
+      if (!it->job && !it->stale && it->cpl.tag == job->tag) {
+        it = c.cpls.erase(it);
+      } else {
+        ++it;
+      }
+
+  // per-die limits
+  unsigned writes = 0, reads = 0;
+  for (auto& kv : jobs_) {
+    const Job& j = *kv.second;
+    if (j.channel != channel || j.die != job->die) continue;
+    if (j.op == NOP_PROGRAM || j.op == NOP_ERASE) ++writes;
+    else ++reads;
+  }
+  if ((job->op == NOP_PROGRAM || job->op == NOP_ERASE) && writes >= 1)
+    bench_.error("second program or erase job outstanding on channel %u die %u", channel, job->die);
+  if ((job->op == NOP_READ || job->op == NOP_READ_OOB) && reads >= 4)
+    bench_.error("fifth read job outstanding on channel %u die %u", channel, job->die);
+
+  Host& host = *bench_.host;
+  const Config& cfg = bench_.cfg;
+  auto region_handle = [&](uint32_t h) {
+    return h >= cfg.region_handle_base && h - cfg.region_handle_base < cfg.region_pages;
+  };
+
+  switch (job->op) {
+    case NOP_PROGRAM:
+      check_program_job(*job);
+      for (const ChOp& op : job->ops) {
+        if (!op.pad) {
+          HandleInfo* h = host.handle(op.handle);
+          bool ok = region_handle(op.handle) || host.hal_taken.count(op.handle) ||
+                    (h && h->use == HandleUse::HOST_WRITE);
+          if (!ok) bench_.error("PROGRAM from handle 0x%08x that the block does not hold", op.handle);
+        }
+        bench_.model->program_op(channel, op, job->id, job->tag);
+      }
+      break;
+    case NOP_READ: {
+      HandleInfo* h = host.handle(first.handle);
+      bool ok = region_handle(first.handle) || host.hal_taken.count(first.handle) ||
+                (h && h->use == HandleUse::HOST_READ);
+      if (!ok) bench_.error("READ into handle 0x%08x that is no read buffer of the block", first.handle);
+      break;
+    }
+    case NOP_READ_OOB:
+      if (first.handle != 0) bench_.error("READ_OOB with handle 0x%08x, expected 0", first.handle);
+      break;
+    case NOP_ERASE:
+      if (first.handle != 0) bench_.error("ERASE with handle 0x%08x, expected 0", first.handle);
+      if (p.page != 0 || p.slot != 0) bench_.error("ERASE of %s with page or slot set", p.str().c_str());
+      for (auto& kv : jobs_) {
+        const Job& j = *kv.second;
+        if (j.op != NOP_READ && j.op != NOP_READ_OOB) continue;
+        Ppa r = Ppa::from(j.ops[0].ppa);
+        if (r.channel == p.channel && r.die == p.die && r.plane == p.plane && r.block == p.block)
+          bench_.error("ERASE of %s while a read of the block is outstanding", p.str().c_str());
+      }
+      bench_.model->erase_op(p);
+      break;
+  }
+  jobs_[job->tag] = job;
+  channels_[channel].dies[job->die].queue.push_back(job);
+}
+
+void Nand::check_program_job(Job& job) {
+  const auto& ops = job.ops;
+  Ppa p0 = Ppa::from(ops[0].ppa);
+  const Config& cfg = bench_.cfg;
+
+  // one die, pages 3w to 3w + 2, planes in order, four slots in order
+  std::vector<unsigned> planes;
+  for (const ChOp& op : ops) {
+    Ppa p = Ppa::from(op.ppa);
+    if (p.page != p0.page) break;
+    if (planes.empty() || planes.back() != p.plane) planes.push_back(p.plane);
+  }
+  size_t expected = 3 * planes.size() * SLOTS_PER_PAGE;
+  bool shape = p0.page % 3 == 0 && ops.size() == expected && p0.page + 2 < cfg.pages;
+  std::map<unsigned, unsigned> block_of_plane;
+  for (size_t i = 0; shape && i < ops.size(); ++i) {
+    Ppa p = Ppa::from(ops[i].ppa);
+    unsigned page = p0.page + unsigned(i / (planes.size() * SLOTS_PER_PAGE));
+    unsigned plane = planes[(i / SLOTS_PER_PAGE) % planes.size()];
+    unsigned slot = unsigned(i % SLOTS_PER_PAGE);
+    if (p.die != p0.die || p.page != page || p.plane != plane || p.slot != slot) shape = false;
+    auto it = block_of_plane.find(p.plane);
+    if (it == block_of_plane.end()) block_of_plane[p.plane] = p.block;
+    else if (it->second != p.block) shape = false;
+    if (ops[i].tag != job.tag) shape = false;
+    if (ops[i].last != (i + 1 == ops.size())) shape = false;
+  }
+  for (size_t k = 1; k < planes.size(); ++k)
+    if (planes[k] <= planes[k - 1]) shape = false;
+  if (!shape) {
+    bench_.error("program job 0x%04x of %zu ops from %s is not one wordline ordered by page, plane, slot",
+                 job.tag, ops.size(), p0.str().c_str());
+    for (const ChOp& op : ops) bench_.note("  op %s last %d pad %d", Ppa::from(op.ppa).str().c_str(), op.last, op.pad);
+  }
+}
+
+void Nand::execute(Job& job) {
+  const Config& cfg = bench_.cfg;
+  Host& host = *bench_.host;
+  ChCpl& cpl = job.cpl;
+  cpl.tag = job.tag;
+  cpl.status = CST_CLEAN;
+  const ChOp& first = job.ops[0];
+  Ppa p = Ppa::from(first.ppa);
+  auto region_page = [&](uint32_t h) -> int64_t {
+    if (h >= cfg.region_handle_base && h - cfg.region_handle_base < cfg.region_pages)
+      return int64_t(h - cfg.region_handle_base);
+    return -1;
+  };
+
+  switch (job.op) {
+    case NOP_PROGRAM: {
+      // order and erase rules per plane block
+      std::map<unsigned, Block*> touched;
+      for (const ChOp& op : job.ops) {
+        Ppa q = Ppa::from(op.ppa);
+        if (!touched.count(q.plane)) {
+          Block& b = block_of(q.channel, q.die, q.plane, q.block);
+          touched[q.plane] = &b;
+          if (!b.erased && !job.stale)
+            bench_.error("PROGRAM of %s before its block was erased", q.str().c_str());
+          else if (q.page != b.next_page && !job.stale)
+            bench_.error("PROGRAM of %s out of order, next page of the block is %u", q.str().c_str(), b.next_page);
+        }
+      }
+      unsigned fail_mask = 0;
+      if (!job.stale && bench_.chance(p_program_fail)) {
+        unsigned all = 0;
+        for (auto& kv : touched) all |= 1u << kv.first;
+        while (!fail_mask) fail_mask = unsigned(bench_.rng()) & all;
+      }
+      for (const ChOp& op : job.ops) {
+        Ppa q = Ppa::from(op.ppa);
+        Block& b = *touched[q.plane];
+        Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
+        if ((fail_mask >> q.plane) & 1) {
+          s.state = 2;
+          for (auto& w : s.oob) w = uint32_t(bench_.rng());
+          s.content = Content{TOKEN_TORN, nullptr};
+          continue;
+        }
+        s.state = 1;
+        memcpy(s.oob, op.oob, sizeof s.oob);
+        s.content = Content{};
+        if (op.pad) {
+          s.content.token = TOKEN_PAD;
+        } else if (region_page(op.handle) >= 0) {
+          auto bytes = std::make_shared<std::vector<uint8_t>>(4096);
+          bench_.ddr->read_bytes(cfg.region_base + 4096ull * region_page(op.handle), bytes->data(), 4096);
+          s.content.bytes = bytes;
+          s.content.token = digest(*bytes);
+        } else if (HandleInfo* h = host.handle(op.handle)) {
+          s.content.token = h->token;
+        } else {
+          s.content.token = TOKEN_TORN;
+        }
+      }
+      for (auto& kv : touched) {
+        Block& b = *kv.second;
+        unsigned last_page = Ppa::from(job.ops.back().ppa).page;
+        b.next_page = std::max(b.next_page, last_page + 1);
+      }
+      if (fail_mask) {
+        cpl.status = CST_PROGRAM_FAIL;
+        cpl.plane_mask = fail_mask;
+      }
+      break;
+    }
+    case NOP_READ:
+    case NOP_READ_OOB: {
+      const Block* b = find_block(p.channel, p.die, p.plane, p.block);
+      Slot erased;
+      const Slot& s = b ? b->slots[p.page * SLOTS_PER_PAGE + p.slot] : erased;
+      memcpy(cpl.oob, s.oob, sizeof cpl.oob);
+      Content content = s.state == 1 ? s.content : Content{s.state == 0 ? TOKEN_EMPTY : TOKEN_TORN, nullptr};
+
+      NandFail fail;
+      auto it = fail_read_at.find(first.ppa);
+      if (!job.stale && it != fail_read_at.end()) {
+        fail = it->second;
+        fail_read_at.erase(it);
+      } else if (!job.stale) {
+        if (bench_.chance(p_uncorrectable)) fail.status = CST_UNCORRECTABLE;
+        else if (bench_.chance(p_oob_corrupt)) fail.corrupt_oob = true;
+        else if (bench_.chance(p_corrected)) {
+          fail.status = CST_CORRECTED;
+          fail.bucket = unsigned(bench_.range(0, 5));
+        }
+      }
+      cpl.status = fail.status;
+      cpl.bucket = fail.bucket;
+      if (fail.corrupt_oob) {
+        cpl.oob[bench_.range(0, 3)] ^= 1u << bench_.range(0, 31);
+        bench_.model->read_fail(first.handle, 6);
+      }
+      if (fail.status == CST_UNCORRECTABLE) {
+        content = Content{TOKEN_TORN, nullptr};
+        for (auto& w : cpl.oob) w = uint32_t(bench_.rng());
+        bench_.model->read_fail(first.handle, 1);
+      }
+      if (job.op == NOP_READ) {
+        int64_t page = region_page(first.handle);
+        if (page >= 0) {
+          std::vector<uint8_t> bytes(4096);
+          if (content.bytes) {
+            bytes = *content.bytes;
+          } else {
+            for (size_t i = 0; i < 4096; i += 8) {
+              uint64_t v = content.token ^ (i * 0x9E3779B97F4A7C15ull);
+              memcpy(&bytes[i], &v, 8);
+            }
+          }
+          bench_.ddr->write_bytes(cfg.region_base + 4096ull * uint64_t(page), bytes.data(), 4096);
+        } else if (HandleInfo* h = host.handle(first.handle)) {
+          h->token = content.token;
+        }
+      }
+      break;
+    }
+    case NOP_ERASE: {
+      Block& b = block_of(p.channel, p.die, p.plane, p.block);
+      if (!job.stale && bench_.chance(p_erase_fail)) {
+        cpl.status = CST_ERASE_FAIL;
+        cpl.plane_mask = 1u << p.plane;
+        b.erased = false;
+        b.bad = true;
+        break;
+      }
+      b.erased = true;
+      b.next_page = 0;
+      for (auto& s : b.slots) s = Slot{};
+      break;
+    }
+  }
+}
+
+void Nand::block_reset() {
+  // A program job cut short never reached the array. Started work runs on with its old tag.
+  for (auto& ch : channels_) {
+    ch.assembling.clear();
+    for (auto& die : ch.dies) {
+      if (die.busy) die.busy->stale = true;
+      for (auto& j : die.queue) j->stale = true;
+    }
+    for (auto it = ch.cpls.begin(); it != ch.cpls.end();) {
+      if (!it->job && !it->stale) {
+        it = ch.cpls.erase(it);
+        continue;
+      }
+      it->stale = true;
+      ++it;
+    }
+  }
+  unsigned old = bench_.cfg.epoch;
+  for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
+    bool any = false;
+    for (auto& item : channels_[c].cpls) any |= item.stale;
+    if (!any) {
+      CplItem item;
+      item.cpl.tag = uint16_t((old << 12) | (c << 4) | 3);
+      item.cpl.status = CST_CLEAN;
+      item.due = 0;
+      item.stale = true;
+      channels_[c].cpls.push_back(item);
+    }
+  }
+  jobs_.clear();
+  retired_.clear();
+  hold_stale = true;
+  first_cycle_stale = true;
+}
+
+void Nand::power_cut() {
+  // the operation in progress on each die is torn
+  for (auto& ch : channels_) {
+    ch.assembling.clear();
+    for (auto& die : ch.dies) {
+      if (die.busy) {
+        Job& job = *die.busy;
+        for (const ChOp& op : job.ops) {
+          Ppa q = Ppa::from(op.ppa);
+          Block& b = block_of(q.channel, q.die, q.plane, q.block);
+          if (job.op == NOP_PROGRAM) {
+            Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
+            s.state = 2;
+            for (auto& w : s.oob) w = bench_.chance(0.5) ? 0xFFFFFFFFu : uint32_t(bench_.rng());
+            s.content = Content{TOKEN_TORN, nullptr};
+            b.next_page = std::max(b.next_page, q.page + 1);
+          } else if (job.op == NOP_ERASE) {
+            b.erased = false;
+            for (auto& s : b.slots) {
+              s.state = 2;
+              for (auto& w : s.oob) w = uint32_t(bench_.rng());
+              s.content = Content{TOKEN_TORN, nullptr};
+            }
+          }
+        }
+      }
+      die.busy.reset();
+      die.queue.clear();
+    }
+    ch.cpls.clear();
+  }
+  jobs_.clear();
+  retired_.clear();
+  hold_stale = false;
+  first_cycle_stale = false;
+}
+
+size_t Nand::stale_pending() const {
+  size_t n = 0;
+  for (auto& ch : channels_) {
+    for (auto& item : ch.cpls) n += item.stale;
+    for (auto& die : ch.dies) {
+      n += die.busy && die.busy->stale;
+      for (auto& j : die.queue) n += j->stale;
+    }
+  }
+  return n;
+}
+
+bool Nand::inject_unknown(unsigned channel) {
+  for (unsigned tries = 0; tries < 64; ++tries) {
+    uint16_t tag = uint16_t((bench_.cfg.epoch << 12) | (bench_.rng() & 0xFFF));
+    if (!job_tag_free(tag)) continue;
+    CplItem item;
+    item.cpl.tag = tag;
+    item.cpl.status = unsigned(bench_.range(0, 4));
+    item.due = bench_.cycle;
+    channels_[channel].cpls.push_back(item);
+    return true;
+  }
+  return false;
+}
+
+bool Nand::inject_retired(unsigned channel) {
+  for (auto it = retired_.rbegin(); it != retired_.rend(); ++it) {
+    if (!job_tag_free(*it)) continue;
+    CplItem item;
+    item.cpl.tag = *it;
+    item.cpl.status = CST_CLEAN;
+    item.due = bench_.cycle;
+    channels_[channel].cpls.push_back(item);
+    return true;
+  }
+  return false;
+}
+
+bool Nand::idle() const {
+  if (!jobs_.empty()) return false;
+  for (auto& ch : channels_) {
+    if (!ch.assembling.empty()) return false;
+    for (auto& item : ch.cpls)
+      if (!item.stale) return false;
+  }
+  return true;
+}
