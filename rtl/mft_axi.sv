@@ -1,0 +1,428 @@
+module mft_axi
+  import mft_pkg::*;
+#(
+    parameter int unsigned READ_SLOTS = AXI_MAX_READS,
+    parameter int unsigned WRITE_SLOTS = AXI_MAX_WRITES,
+    // per-client limits, client c in bits 8c+7:8c
+    parameter logic [NUM_MC-1:0][7:0] READ_QUOTA = {8'd4, 8'd8, 8'd8, 8'd32, 8'd8, 8'd48},
+    parameter logic [NUM_MC-1:0][7:0] WRITE_QUOTA = {8'd4, 8'd8, 8'd16, 8'd32, 8'd8, 8'd48}
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input mft_cfg_t i_cfg,
+
+    // clients
+    input  logic        [NUM_MC-1:0] i_mem_rd_req_valid,
+    output logic        [NUM_MC-1:0] o_mem_rd_req_ready,
+    input  mem_rd_req_t [NUM_MC-1:0] i_mem_rd_req,
+    output logic        [NUM_MC-1:0] o_mem_rd_rsp_valid,
+    output mem_rd_rsp_t [NUM_MC-1:0] o_mem_rd_rsp,
+    input  logic        [NUM_MC-1:0] i_mem_wr_req_valid,
+    output logic        [NUM_MC-1:0] o_mem_wr_req_ready,
+    input  mem_wr_req_t [NUM_MC-1:0] i_mem_wr_req,
+    output logic        [NUM_MC-1:0] o_mem_wr_rsp_valid,
+    output mem_wr_rsp_t [NUM_MC-1:0] o_mem_wr_rsp,
+
+    // axi4 manager
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [           7:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
+    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [           7:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
+    output logic [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    input  logic                  i_axi_bvalid,
+    output logic                  o_axi_bready,
+    input  logic [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic [           1:0] i_axi_bresp,
+
+    output logic o_ev_dropped_axi
+);
+
+  localparam int unsigned CLIENT_W = 3;
+  localparam int unsigned QUOTA_W = 8;
+  localparam logic [2:0] BEAT_SIZE = 3'd5;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam int unsigned DROP_W = 4;
+
+  typedef logic [AXI_SLOT_W-1:0] slot_t;
+  typedef logic [CLIENT_W-1:0] client_t;
+
+  // outstanding tables
+  logic [READ_SLOTS-1:0] rd_busy_r;
+  logic [READ_SLOTS-1:0] rd_busy_nxt;
+  client_t rd_client_r[READ_SLOTS];
+  logic [MEM_TAG_W-1:0] rd_tag_r[READ_SLOTS];
+  logic [NUM_MC-1:0][QUOTA_W-1:0] rd_count_r;
+  slot_t rd_free_slot_r;
+  logic rd_free_any_r;
+
+  logic [WRITE_SLOTS-1:0] wr_busy_r;
+  logic [WRITE_SLOTS-1:0] wr_busy_nxt;
+  client_t wr_client_r[WRITE_SLOTS];
+  logic [MEM_TAG_W-1:0] wr_tag_r[WRITE_SLOTS];
+  logic [NUM_MC-1:0][QUOTA_W-1:0] wr_count_r;
+  slot_t wr_free_slot_r;
+  logic wr_free_any_r;
+
+  // address channel registers
+  logic ar_valid_r;
+  logic [AXI_ADDR_W-1:0] ar_addr_r;
+  slot_t ar_slot_r;
+  logic aw_valid_r;
+  logic w_valid_r;
+  logic [AXI_ADDR_W-1:0] aw_addr_r;
+  slot_t aw_slot_r;
+  logic [AXI_DATA_W-1:0] w_data_r;
+  logic [AXI_STRB_W-1:0] w_strb_r;
+
+  // response registers
+  logic r_valid_r;
+  logic [AXI_ID_W-1:0] r_id_r;
+  logic [AXI_DATA_W-1:0] r_data_r;
+  logic [1:0] r_resp_r;
+  logic b_valid_r;
+  logic [AXI_ID_W-1:0] b_id_r;
+  logic [1:0] b_resp_r;
+
+  logic [DROP_W-1:0] drop_pending_r;
+
+  // read issue
+  logic [NUM_MC-1:0] rd_eligible;
+  logic [NUM_MC-1:0] rd_gnt;
+  logic [CLIENT_W-1:0] rd_gnt_idx;
+  logic ar_free;
+  logic rd_take;
+  mem_rd_req_t rd_sel;
+
+  always_comb begin
+    for (int c = 0; c < NUM_MC; c++) begin
+      rd_eligible[c] = i_mem_rd_req_valid[c] && (rd_count_r[c] < READ_QUOTA[c]);
+    end
+  end
+
+  mft_rr_arb #(
+      .N(NUM_MC)
+  ) u_rd_arb (
+      .clk      (i_clk),
+      .rst_n    (i_rst_n),
+      .i_req    (rd_eligible),
+      .i_advance(rd_take),
+      .o_gnt    (rd_gnt),
+      .o_gnt_idx(rd_gnt_idx)
+  );
+
+  assign ar_free = !ar_valid_r || i_axi_arready;
+  assign rd_take = ar_free && rd_free_any_r && (rd_eligible != '0);
+  assign o_mem_rd_req_ready = rd_take ? rd_gnt : '0;
+  assign rd_sel = i_mem_rd_req[rd_gnt_idx];
+
+  // write issue
+  logic [NUM_MC-1:0] wr_eligible;
+  logic [NUM_MC-1:0] wr_gnt;
+  logic [CLIENT_W-1:0] wr_gnt_idx;
+  logic wr_stage_free;
+  logic wr_take;
+  mem_wr_req_t wr_sel;
+
+  always_comb begin
+    for (int c = 0; c < NUM_MC; c++) begin
+      wr_eligible[c] = i_mem_wr_req_valid[c] && (wr_count_r[c] < WRITE_QUOTA[c]);
+    end
+  end
+
+  mft_rr_arb #(
+      .N(NUM_MC)
+  ) u_wr_arb (
+      .clk      (i_clk),
+      .rst_n    (i_rst_n),
+      .i_req    (wr_eligible),
+      .i_advance(wr_take),
+      .o_gnt    (wr_gnt),
+      .o_gnt_idx(wr_gnt_idx)
+  );
+
+  // AW and W are offered together and each drops on its own handshake, so a subordinate
+  // that waits for both before accepting either still makes progress.
+  assign wr_stage_free = (!aw_valid_r || i_axi_awready) && (!w_valid_r || i_axi_wready);
+  assign wr_take = wr_stage_free && wr_free_any_r && (wr_eligible != '0);
+  assign o_mem_wr_req_ready = wr_take ? wr_gnt : '0;
+  assign wr_sel = i_mem_wr_req[wr_gnt_idx];
+
+  // response decode
+  slot_t r_slot;
+  slot_t b_slot;
+  logic r_match;
+  logic b_match;
+  logic r_release;
+  logic b_release;
+  logic r_drop;
+  logic b_drop;
+
+  assign r_slot = r_id_r[AXI_SLOT_W-1:0];
+  assign b_slot = b_id_r[AXI_SLOT_W-1:0];
+  assign r_match = (r_id_r[AXI_ID_W-1:AXI_SLOT_W] == i_cfg.epoch) && (32'(r_slot) < READ_SLOTS)
+      && rd_busy_r[r_slot];
+  assign b_match = (b_id_r[AXI_ID_W-1:AXI_SLOT_W] == i_cfg.epoch) && (32'(b_slot) < WRITE_SLOTS)
+      && wr_busy_r[b_slot];
+  assign r_release = r_valid_r && r_match;
+  assign b_release = b_valid_r && b_match;
+  assign r_drop = r_valid_r && !r_match;
+  assign b_drop = b_valid_r && !b_match;
+
+  always_comb begin
+    for (int c = 0; c < NUM_MC; c++) begin
+      o_mem_rd_rsp_valid[c] = r_release && (rd_client_r[r_slot] == CLIENT_W'(c));
+      o_mem_rd_rsp[c].data  = r_data_r;
+      o_mem_rd_rsp[c].resp  = r_resp_r;
+      o_mem_rd_rsp[c].tag   = rd_tag_r[r_slot];
+      o_mem_wr_rsp_valid[c] = b_release && (wr_client_r[b_slot] == CLIENT_W'(c));
+      o_mem_wr_rsp[c].resp  = b_resp_r;
+      o_mem_wr_rsp[c].tag   = wr_tag_r[b_slot];
+    end
+  end
+
+  // slot bookkeeping
+  slot_t rd_first_free;
+  slot_t wr_first_free;
+
+  always_comb begin
+    rd_first_free = '0;
+    for (int i = READ_SLOTS - 1; i >= 0; i--) begin
+      if (!rd_busy_nxt[i]) begin
+        rd_first_free = slot_t'(unsigned'(i));
+      end
+    end
+    wr_first_free = '0;
+    for (int i = WRITE_SLOTS - 1; i >= 0; i--) begin
+      if (!wr_busy_nxt[i]) begin
+        wr_first_free = slot_t'(unsigned'(i));
+      end
+    end
+  end
+
+  always_comb begin
+    rd_busy_nxt = rd_busy_r;
+    if (rd_take) begin
+      rd_busy_nxt[rd_free_slot_r] = 1'b1;
+    end
+    if (r_release) begin
+      rd_busy_nxt[r_slot] = 1'b0;
+    end
+    wr_busy_nxt = wr_busy_r;
+    if (wr_take) begin
+      wr_busy_nxt[wr_free_slot_r] = 1'b1;
+    end
+    if (b_release) begin
+      wr_busy_nxt[b_slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_busy_r      <= '0;
+      wr_busy_r      <= '0;
+      rd_free_slot_r <= '0;
+      wr_free_slot_r <= '0;
+      rd_free_any_r  <= 1'b0;
+      wr_free_any_r  <= 1'b0;
+      rd_count_r     <= '0;
+      wr_count_r     <= '0;
+    end else begin
+      rd_busy_r      <= rd_busy_nxt;
+      wr_busy_r      <= wr_busy_nxt;
+      rd_free_slot_r <= rd_first_free;
+      wr_free_slot_r <= wr_first_free;
+      rd_free_any_r  <= rd_busy_nxt != '1;
+      wr_free_any_r  <= wr_busy_nxt != '1;
+      for (int c = 0; c < NUM_MC; c++) begin
+        rd_count_r[c] <= rd_count_r[c] + QUOTA_W'(rd_take && rd_gnt[c])
+            - QUOTA_W'(r_release && (rd_client_r[r_slot] == CLIENT_W'(c)));
+        wr_count_r[c] <= wr_count_r[c] + QUOTA_W'(wr_take && wr_gnt[c])
+            - QUOTA_W'(b_release && (wr_client_r[b_slot] == CLIENT_W'(c)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_take) begin
+      rd_client_r[rd_free_slot_r] <= rd_gnt_idx;
+      rd_tag_r[rd_free_slot_r]    <= rd_sel.tag;
+    end
+    if (wr_take) begin
+      wr_client_r[wr_free_slot_r] <= wr_gnt_idx;
+      wr_tag_r[wr_free_slot_r]    <= wr_sel.tag;
+    end
+  end
+
+  // address and data channels
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+      aw_valid_r <= 1'b0;
+      w_valid_r  <= 1'b0;
+    end else begin
+      if (rd_take) begin
+        ar_valid_r <= 1'b1;
+      end else if (i_axi_arready) begin
+        ar_valid_r <= 1'b0;
+      end
+      if (wr_take) begin
+        aw_valid_r <= 1'b1;
+        w_valid_r  <= 1'b1;
+      end else begin
+        if (i_axi_awready) begin
+          aw_valid_r <= 1'b0;
+        end
+        if (i_axi_wready) begin
+          w_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_take) begin
+      ar_addr_r <= rd_sel.addr;
+      ar_slot_r <= rd_free_slot_r;
+    end
+    if (wr_take) begin
+      aw_addr_r <= wr_sel.addr;
+      aw_slot_r <= wr_free_slot_r;
+      w_data_r  <= wr_sel.data;
+      w_strb_r  <= wr_sel.strb;
+    end
+  end
+
+  assign o_axi_arvalid = ar_valid_r && i_rst_n;
+  assign o_axi_araddr  = ar_addr_r;
+  assign o_axi_arid    = {i_cfg.epoch, ar_slot_r};
+  assign o_axi_arlen   = 8'd0;
+  assign o_axi_arsize  = BEAT_SIZE;
+  assign o_axi_arburst = BURST_INCR;
+  assign o_axi_awvalid = aw_valid_r && i_rst_n;
+  assign o_axi_awaddr  = aw_addr_r;
+  assign o_axi_awid    = {i_cfg.epoch, aw_slot_r};
+  assign o_axi_awlen   = 8'd0;
+  assign o_axi_awsize  = BEAT_SIZE;
+  assign o_axi_awburst = BURST_INCR;
+  assign o_axi_wvalid  = w_valid_r && i_rst_n;
+  assign o_axi_wdata   = w_data_r;
+  assign o_axi_wstrb   = w_strb_r;
+  assign o_axi_wlast   = 1'b1;
+
+  // Valid and ready outputs are low while the reset input is, and responses are taken from the
+  // first cycle after reset, so these outputs follow the reset input as well as the registers.
+  assign o_axi_rready  = i_rst_n;
+  assign o_axi_bready  = i_rst_n;
+
+  // response capture
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= i_axi_rvalid;
+      b_valid_r <= i_axi_bvalid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_rvalid) begin
+      r_id_r   <= i_axi_rid;
+      r_data_r <= i_axi_rdata;
+      r_resp_r <= i_axi_rresp;
+    end
+    if (i_axi_bvalid) begin
+      b_id_r   <= i_axi_bid;
+      b_resp_r <= i_axi_bresp;
+    end
+  end
+
+  // drop events
+  // A read and a write response can be dropped in one cycle, so one of the two pulses waits.
+  logic [1:0] drops;
+  logic [DROP_W-1:0] drop_total;
+
+  assign drops = 2'(r_drop) + 2'(b_drop);
+  assign drop_total = drop_pending_r + DROP_W'(drops);
+  assign o_ev_dropped_axi = drop_total != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_pending_r <= '0;
+    end else begin
+      drop_pending_r <= drop_total - DROP_W'(o_ev_dropped_axi);
+    end
+  end
+
+  // rlast is implied by single-beat reads, and only the epoch of the configuration is used
+  logic unused_inputs;
+  assign unused_inputs = ^{i_axi_rlast, i_cfg};
+
+  // checks
+  initial begin
+    assert (READ_SLOTS <= 2 ** AXI_SLOT_W && WRITE_SLOTS <= 2 ** AXI_SLOT_W)
+    else $error("mft_axi: more slots than the ID holds");
+  end
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
+      {o_axi_araddr, o_axi_arid}
+  ));
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
+      {o_axi_awaddr, o_axi_awid}
+  ));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
+      {o_axi_wdata, o_axi_wstrb}
+  ));
+  a_w_follows_aw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_take |-> (!aw_valid_r || i_axi_awready) && (!w_valid_r || i_axi_wready));
+  a_read_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_take |-> !rd_busy_r[rd_free_slot_r]);
+  a_write_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_take |-> !wr_busy_r[wr_free_slot_r]);
+  a_one_read_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mem_rd_req_ready));
+  a_one_write_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mem_wr_req_ready));
+  a_one_read_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mem_rd_rsp_valid));
+  a_one_write_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mem_wr_rsp_valid));
+  a_drop_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pending_r != '1);
+
+  for (genvar c = 0; c < NUM_MC; c++) begin : g_quota_checks
+    a_read_quota :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_count_r[c] <= READ_QUOTA[c]);
+    a_write_quota :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_count_r[c] <= WRITE_QUOTA[c]);
+  end
+
+endmodule
