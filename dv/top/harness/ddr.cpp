@@ -176,9 +176,18 @@ void Ddr::update() {
     if (read_slots_.count(slot)) bench_.error("AR id 0x%x reuses an outstanding read slot", ar_id_);
     read_slots_.insert(slot);
     if (read_slots_.size() > 64) bench_.error("more than 64 reads outstanding");
+
+    // an injected response must never meet a real read of the same id
+    for (size_t i = 0; i < reads_.size(); ++i)
+      if (reads_[i].spurious && reads_[i].id == ar_id_) {
+        reads_.erase(reads_.begin() + i);
+        if (r_pick_ > int(i)) --r_pick_;
+        break;
+      }
     uint64_t b = ar_addr_ >> 5;
     if (in_table(ar_addr_)) {
       ++table_reads;
+      table_beats_read.insert(b);
       auto it = table_writes_.find(b);
       if (it != table_writes_.end() && it->second > 0)
         bench_.error("mapping beat 0x%llx read while a write of it is outstanding",
@@ -218,6 +227,12 @@ void Ddr::update() {
     if (write_slots_.count(slot)) bench_.error("AW id 0x%x reuses an outstanding write slot", aw_id_);
     write_slots_.insert(slot);
     if (write_slots_.size() > 64) bench_.error("more than 64 writes outstanding");
+    for (size_t i = 0; i < writes_.size(); ++i)
+      if (writes_[i].spurious && writes_[i].id == aw_id_) {
+        writes_.erase(writes_.begin() + i);
+        if (b_pick_ > int(i)) --b_pick_;
+        break;
+      }
     if (in_table(aw_addr_)) {
       int& n = table_writes_[aw_addr_ >> 5];
       if (n > 0) bench_.error("second write of mapping beat 0x%llx while one is outstanding", (unsigned long long)aw_addr_);

@@ -8,10 +8,10 @@
 #include "verilated.h"
 
 static std::string plusarg(VerilatedContext* context, const char* name, const char* fallback) {
-  std::string match = std::string("+") + name + "=";
+  std::string match = std::string(name) + "=";
   const char* value = context->commandArgsPlusMatch(match.c_str());
   if (!value || !*value) return fallback;
-  return std::string(value).substr(match.size());
+  return std::string(value).substr(match.size() + 1);
 }
 
 int main(int argc, char** argv) {

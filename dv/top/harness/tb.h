@@ -220,6 +220,7 @@ class Ddr {
   };
   std::vector<Served> slverr_served;
   uint64_t table_reads = 0;
+  std::set<uint64_t> table_beats_read;
   uint64_t reads_accepted = 0;
   bool idle() const;
   size_t outstanding_reads() const { return reads_.size(); }

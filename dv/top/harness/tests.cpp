@@ -538,7 +538,9 @@ void test_xlate_rate(Bench& b) {
   uint64_t misses = reads_at_last - reads_at_first;
   printf("read translation: %.2f cycles per translation over %u translations, %llu mapping reads (%s build)\n",
          cycles, last - first, (unsigned long long)misses, b.cfg.map_cache ? "cache" : "no cache");
-  if (misses < last - first) b.error("only %llu mapping reads for %u translations, so some hit", (unsigned long long)misses, last - first);
+  unsigned hits = 0;
+  for (unsigned i = 0; i < total; ++i) hits += !b.ddr->table_beats_read.count(b.model->table_beat(8 * (i + 16)));
+  if (hits) b.error("%u of %u translations read no mapping beat, so the run had cache hits", hits, total);
   if (cycles > 4.0) b.error("read translation takes %.2f cycles, the target is one every 4 cycles", cycles);
   b.settle(false);
   b.check_quiescent("after the translation run");
