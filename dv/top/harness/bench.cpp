@@ -311,8 +311,13 @@ void Bench::check_quiescent(const char* where) {
       error("%s reads %llu, expected %llu", c.name, (unsigned long long)got, (unsigned long long)c.expected);
   }
 
-  // error log
+  // error log and interrupt
   unsigned count = regs->read(reg::LOG_COUNT) & 63;
+  uint32_t irq_status = regs->read(reg::IRQ_STATUS), irq_enable = regs->read(reg::IRQ_ENABLE);
+  if (bool(irq_status & 1) != (count > 0))
+    error("IRQ_STATUS 0x%x with %u error log entries, bit 0 must show a non-empty log", irq_status, count);
+  if (top->o_irq != ((irq_status & irq_enable & 15) != 0))
+    error("o_irq %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", top->o_irq, irq_status, irq_enable);
   std::vector<Model::LogEntry> expected = model->expected_log;
   if (count != std::min<size_t>(expected.size(), 32))
     error("LOG_COUNT %u, expected %zu entries", count, expected.size());
@@ -330,6 +335,8 @@ void Bench::check_quiescent(const char* where) {
   }
   for (auto& e : expected) error("missing error log entry code 0x%02x lba %u ppa 0x%08x", e.code, e.lba, e.ppa);
   model->expected_log.clear();
+  if (count && (regs->read(reg::LOG_COUNT) & 63) != 0) error("LOG_COUNT not 0 after popping every entry");
+  if (count && (regs->read(reg::IRQ_STATUS) & 1)) error("IRQ_STATUS bit 0 still set with an empty log");
 
   // valid counts and superblock states
   std::map<unsigned, unsigned> valid = model->expected_valid();

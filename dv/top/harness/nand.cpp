@@ -166,6 +166,65 @@ void Nand::start(unsigned channel, unsigned d) {
                   : die.busy->op == NOP_ERASE ? cfg.t_erase
                                               : cfg.t_read;
   die.busy_until = bench_.cycle + time;
+
+  // the sequencer moves the source buffers to the die when the program starts
+  Job& job = *die.busy;
+  if (job.op == NOP_PROGRAM) {
+    Host& host = *bench_.host;
+    for (const ChOp& op : job.ops) {
+      Content c;
+      if (op.pad) {
+        c.token = TOKEN_PAD;
+      } else if (op.handle >= cfg.region_handle_base && op.handle - cfg.region_handle_base < cfg.region_pages) {
+        auto bytes = std::make_shared<std::vector<uint8_t>>(4096);
+        bench_.ddr->read_bytes(cfg.region_base + 4096ull * (op.handle - cfg.region_handle_base), bytes->data(), 4096);
+        c.bytes = bytes;
+        c.token = digest(*bytes);
+        if (!job.stale && Oob::from(op.oob).kind == KIND_SUMMARY) check_summary(job, op, *bytes);
+      } else if (HandleInfo* info = host.handle(op.handle)) {
+        c.token = info->token;
+      } else {
+        c.token = TOKEN_TORN;
+      }
+      job.source.push_back(c);
+    }
+  }
+}
+
+// Summary staging names the lba of every earlier slot of the die's block.
+void Nand::check_summary(const Job& job, const ChOp& op, const std::vector<uint8_t>& bytes) {
+  const Config& cfg = bench_.cfg;
+  Ppa p = Ppa::from(op.ppa);
+  uint32_t page = op.handle - cfg.region_handle_base;
+  if (page < cfg.summary_page || page >= cfg.summary_page + cfg.summary_pages()) {
+    bench_.error("summary slot %s programmed from region page %u outside summary staging", p.str().c_str(), page);
+    return;
+  }
+  unsigned area = (page - cfg.summary_page) / 32, within = (page - cfg.summary_page) % 32;
+  unsigned die_index = p.channel * 8 + p.die;
+  if (area / 4 != die_index) {
+    bench_.error("summary slot %s of die %u programmed from the staging of die %u", p.str().c_str(), die_index, area / 4);
+    return;
+  }
+  unsigned data_pages = cfg.pages - 3;
+  unsigned mismatches = 0;
+  for (unsigned word = 0; word < 1024; ++word) {
+    unsigned index = within * 1024 + word;
+    unsigned pg = index / 16, plane = (index / 4) % 4, slot = index % 4;
+    if (pg >= data_pages) break;
+    const Block* b = find_block(p.channel, p.die, plane, p.block);
+    if (!b) continue;
+    const Slot& s = b->slots[pg * SLOTS_PER_PAGE + slot];
+    if (s.state != 1) continue;
+    Oob o = Oob::from(s.oob);
+    uint32_t want = o.kind == KIND_DATA ? o.lba : NO_LBA;
+    uint32_t got = uint32_t(bytes[4 * word]) | (uint32_t(bytes[4 * word + 1]) << 8) |
+                   (uint32_t(bytes[4 * word + 2]) << 16) | (uint32_t(bytes[4 * word + 3]) << 24);
+    if (got != want && mismatches++ < 4)
+      bench_.error("summary of ch%u die%u block %u names lba 0x%08x for page %u plane %u slot %u, which holds 0x%08x",
+                   p.channel, p.die, p.block, got, pg, plane, slot, want);
+  }
+  (void)job;
 }
 
 void Nand::accept_op(unsigned channel, const ChOp& op) {
@@ -371,19 +430,7 @@ void Nand::execute(Job& job) {
         }
         s.state = 1;
         memcpy(s.oob, op.oob, sizeof s.oob);
-        s.content = Content{};
-        if (op.pad) {
-          s.content.token = TOKEN_PAD;
-        } else if (region_page(op.handle) >= 0) {
-          auto bytes = std::make_shared<std::vector<uint8_t>>(4096);
-          bench_.ddr->read_bytes(cfg.region_base + 4096ull * region_page(op.handle), bytes->data(), 4096);
-          s.content.bytes = bytes;
-          s.content.token = digest(*bytes);
-        } else if (HandleInfo* h = host.handle(op.handle)) {
-          s.content.token = h->token;
-        } else {
-          s.content.token = TOKEN_TORN;
-        }
+        s.content = job.source[size_t(&op - job.ops.data())];
       }
       for (auto& kv : touched) {
         Block& b = *kv.second;

@@ -347,6 +347,7 @@ class Nand {
     bool stale = false;
     uint64_t accept_cycle = 0;
     ChCpl cpl;
+    std::vector<Content> source;  // program data, taken when the array operation starts
   };
   struct Die {
     std::deque<std::shared_ptr<Job>> queue;
@@ -378,6 +379,7 @@ class Nand {
   void accept_op(unsigned channel, const ChOp& op);
   void accept_job(unsigned channel, std::shared_ptr<Job> job);
   void check_program_job(Job& job);
+  void check_summary(const Job& job, const ChOp& op, const std::vector<uint8_t>& bytes);
   void start(unsigned channel, unsigned die);
   void execute(Job& job);
   bool job_tag_free(uint16_t tag) const;

@@ -241,6 +241,13 @@ void test_basic(Bench& b) {
   submit(b, OPC_READ, 140, 70);
   wait_idle(b);
 
+  // a lone write is sealed and padded after PAD_IDLE without a FLUSH
+  submit(b, OPC_WRITE, 70, 1);
+  wait_idle(b);
+  uint64_t token = b.model->state(70).token;
+  b.run_until([&] { return b.model->writes[token].freed; }, b.cfg.pad_idle + 3 * b.cfg.t_program + 20000,
+              "programming of a partial group after PAD_IDLE");
+
   b.settle();
   b.check_quiescent("after directed traffic");
   b.sweep_reads(0, max, 64);
