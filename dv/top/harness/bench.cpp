@@ -67,7 +67,9 @@ void Bench::step() {
   check_reset_outputs();
 
   // payload held while valid waits for ready
-  if (!in_reset) {
+  if (in_reset) {
+    for (auto& s : stable_) s.held = false;
+  } else {
     uint32_t ar[3] = {uint32_t(top->o_axi_araddr), uint32_t(top->o_axi_araddr >> 32), top->o_axi_arid};
     check_stable(0, top->o_axi_arvalid, top->i_axi_arready, ar, 3, "AR");
     uint32_t aw[3] = {uint32_t(top->o_axi_awaddr), uint32_t(top->o_axi_awaddr >> 32), top->o_axi_awid};
@@ -242,7 +244,7 @@ void Bench::format_and_enable() {
         run(500);
         return false;
       },
-      3000000, "FORMAT");
+      600000, "FORMAT");
   note("FORMAT took %llu cycles", (unsigned long long)(cycle - start));
   if (!(status & (1u << 3))) error("STATUS 0x%x after FORMAT without format done", status);
   uint32_t irq = regs->read(reg::IRQ_STATUS);
@@ -266,12 +268,12 @@ void Bench::bring_up() {
 }
 
 void Bench::settle(bool flush) {
-  run_until([&] { return host->idle(); }, 2000000, "commands in progress");
+  run_until([&] { return host->idle(); }, 600000, "commands in progress");
   if (flush) {
     Command f;
     f.opcode = OPC_FLUSH;
     host->submit(f);
-    run_until([&] { return host->idle(); }, 2000000, "FLUSH");
+    run_until([&] { return host->idle(); }, 600000, "FLUSH");
   }
   run_until(
       [&] {
@@ -280,7 +282,7 @@ void Bench::settle(bool flush) {
           if (!kv.second.freed) return false;
         return true;
       },
-      2000000, "programs and handle releases after FLUSH");
+      600000, "programs and handle releases after FLUSH");
   run(64);
 }
 
@@ -385,5 +387,5 @@ void Bench::sweep_reads(uint32_t first, uint32_t count, uint32_t per_command) {
     c.count = std::min(per_command, first + count - lba);
     host->submit(c);
   }
-  run_until([&] { return host->idle(); }, 4000000, "read sweep");
+  run_until([&] { return host->idle(); }, 1000000, "read sweep");
 }

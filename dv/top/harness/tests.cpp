@@ -15,7 +15,7 @@ uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fu
   return b.host->submit(c);
 }
 
-void wait_idle(Bench& b) { b.run_until([&] { return b.host->idle(); }, 3000000, "host commands"); }
+void wait_idle(Bench& b) { b.run_until([&] { return b.host->idle(); }, 600000, "host commands"); }
 
 void wait_accepted(Bench& b) {
   b.run_until([&] { return b.host->queue.empty() && b.host->in_flight() > 0; }, 100000, "descriptor acceptance");
@@ -35,7 +35,7 @@ void random_traffic(Bench& b, const Traffic& t) {
   uint32_t max_lba = std::min<uint32_t>(b.cfg.max_lba, 4096);
   uint64_t units_issued = 0;
   for (unsigned n = 0; n < t.commands; ++n) {
-    b.run_until([&] { return b.host->queue.size() < 6; }, 2000000, "host queue");
+    b.run_until([&] { return b.host->queue.size() < 6; }, 600000, "host queue");
     double r = double(b.rng() % 10000) / 10000.0;
     uint64_t used = m.host_slots + m.pad_slots + m.meta_slots + units_issued;
     bool room = used + 200 < t.slot_budget;
@@ -267,7 +267,7 @@ void test_registers(Bench& b) {
   b.model->format();
   b.state_hint = ST_FORMATTING;
   b.regs->write(reg::CONTROL, 1u << 1);
-  b.run_until([&] { return b.top_irq(); }, 3000000, "format done interrupt");
+  b.run_until([&] { return b.top_irq(); }, 600000, "format done interrupt");
   uint32_t st = b.regs->read(reg::STATUS);
   if ((st & 7) != ST_READY || !(st & 8)) b.error("STATUS 0x%x at the format done interrupt", st);
   b.regs->write(reg::IRQ_STATUS, 0x2);
