@@ -27,6 +27,7 @@ int main(int argc, char** argv) {
   config.hot_cold = plusarg(context.get(), "hot_cold", "1") != "0";
   config.read_disturb = plusarg(context.get(), "read_disturb", "1") != "0";
   bool verbose = plusarg(context.get(), "verbose", "0") != "0";
+  unsigned scale = unsigned(std::strtoul(plusarg(context.get(), "scale", "1").c_str(), nullptr, 0));
 
   std::vector<std::string> names;
   std::stringstream list(tests);
@@ -46,6 +47,7 @@ int main(int argc, char** argv) {
     Bench bench(context.get(), top.get(), test_seed, config);
     bench.test_name = name;
     bench.verbose = verbose;
+    bench.scale = scale ? scale : 1;
     std::string aborted;
     try {
       it->second(bench);

@@ -472,7 +472,6 @@ void Nand::execute(Job& job) {
       }
       if (fail.status == CST_UNCORRECTABLE) {
         content = Content{TOKEN_TORN, nullptr};
-        for (auto& w : cpl.oob) w = uint32_t(bench_.rng());
         bench_.model->read_fail(first.handle, 1);
       }
       if (job.op == NOP_READ) {

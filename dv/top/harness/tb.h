@@ -612,6 +612,7 @@ class Bench {
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
   bool verbose = false;
+  unsigned scale = 1;  // longer random runs
 
   // random helpers
   bool chance(double p);

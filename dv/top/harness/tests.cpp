@@ -297,7 +297,7 @@ void test_random(Bench& b) {
   backpressure(b);
   Traffic t;
   t.commands = 250;
-  for (int phase = 0; phase < 3; ++phase) {
+  for (unsigned phase = 0; phase < 3 * b.scale; ++phase) {
     random_traffic(b, t);
     b.settle();
     b.check_quiescent("random phase");
