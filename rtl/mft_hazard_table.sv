@@ -90,7 +90,7 @@ module mft_hazard_table
     for (int i = 0; i < LBA_W; i++) begin
       h[i%BKT_W] = h[i%BKT_W] ^ lba[i];
     end
-    return h;
+    return h & BKT_W'(BUCKETS - 1);
   endfunction
 
   function automatic logic [BKT_W-1:0] hash_second(input lba_t lba);
@@ -101,7 +101,7 @@ module mft_hazard_table
     for (int i = 0; i < LBA_W; i++) begin
       h[(LBA_W-1-i)%BKT_W] = h[(LBA_W-1-i)%BKT_W] ^ mixed[i];
     end
-    return h;
+    return h & BKT_W'(BUCKETS - 1);
   endfunction
 
   // location encoding
@@ -673,7 +673,8 @@ module mft_hazard_table
   initial begin
     assert (UNITS >= 2 && 2 ** IDX_W == UNITS)
     else $error("mft_hazard_table: UNITS must be a power of two");
-    assert (BUCKETS >= 1 && CAM_ENTRIES >= 1 && QUEUE_DEPTH == 2 ** QPTR_W)
+    assert (BUCKETS >= 1 && (BUCKETS & (BUCKETS - 1)) == 0 && CAM_ENTRIES >= 1 &&
+            QUEUE_DEPTH == 2 ** QPTR_W)
     else $error("mft_hazard_table: bad sizes");
   end
 
