@@ -170,12 +170,12 @@ module mft_axi
   // response decode
   slot_t r_slot;
   slot_t b_slot;
-  logic r_match;
-  logic b_match;
-  logic r_release;
-  logic b_release;
-  logic r_drop;
-  logic b_drop;
+  logic  r_match;
+  logic  b_match;
+  logic  r_release;
+  logic  b_release;
+  logic  r_drop;
+  logic  b_drop;
 
   assign r_slot = r_id_r[AXI_SLOT_W-1:0];
   assign b_slot = b_id_r[AXI_SLOT_W-1:0];
@@ -405,8 +405,7 @@ module mft_axi
   a_read_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_take |-> !rd_busy_r[rd_free_slot_r]);
   a_write_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_take |-> !wr_busy_r[wr_free_slot_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_take |-> !wr_busy_r[wr_free_slot_r]);
   a_one_read_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mem_rd_req_ready));
   a_one_write_grant :
