@@ -103,7 +103,7 @@ module mft_intake
   logic                 release_prev_r;
   tag_t                 release_prev_tag_r;
 
-  assign cmd_fire = i_cmd_valid && cmd_ready_r;
+  assign cmd_fire = i_cmd_valid && o_cmd_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,7 +253,8 @@ module mft_intake
     end
   end
 
-  assign o_cmd_ready = cmd_ready_r;
+  // the state input gates ready directly, so a stop takes effect in its own cycle
+  assign o_cmd_ready = cmd_ready_r && i_running;
 
   // command table
   cmd_entry_t cmd_rd_data;
@@ -772,7 +773,7 @@ module mft_intake
       i_cmd
   ));
   a_ready_only_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> $past(i_running));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> i_running);
   a_cpl_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(

@@ -430,10 +430,9 @@ module intake_tb;
         cmd_valid <= 1'b0;
         last_progress = cycle;
       end
-      if (cmd_ready && !running_before) begin
+      if (cmd_ready && !running) begin
         fail("host port ready outside the running state");
       end
-      running_before = running;
       if (unit_valid && unit_ready) begin
         on_unit();
         last_progress = cycle;
@@ -488,7 +487,6 @@ module intake_tb;
   endtask
 
   int cmd_errors;
-  bit running_before;
 
   task automatic model_reset();
     for (int t = 0; t < NUM_TAGS; t++) begin

@@ -1,0 +1,252 @@
+mft_hazard
+----------
+
+The hazard table keeps every host unit between intake and its commit (writes and deallocates)
+or its translation (reads), chained per LBA in acceptance order. It is built from two pipelines
+that share the unit records: the LBA table (``mft_hazard_table``) finds or inserts the LBA of an
+arriving unit and links the unit behind the chain's tail, and the chain engine
+(``mft_hazard_chain``) applies every later event to one unit record and decides what the unit
+may do next. Both pipelines take one event per cycle.
+
+Unit records
+~~~~~~~~~~~~
+
+Each unit holds one of ``UNITS`` records (index ``hz_idx``, taken from a free list). A record is
+split over three RAMs so that each has one writer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Content
+     - Written by
+     - Size at default
+   * - Static record
+     - op, FUA, hot hint, LBA, handle, tag, offset, location of the LBA entry
+     - LBA table, at acceptance
+     - 16,384 x 109 bits
+   * - State record
+     - token and progress flags, S_low holder, programmed PPA
+     - chain engine
+     - 16,384 x 53 bits
+   * - Link
+     - valid bit and index of the next unit of the LBA
+     - chain engine
+     - 16,384 x 15 bits
+   * - Free list
+     - free record indices
+     - LBA table
+     - 16,384 x 14 bits (RAM FIFO)
+
+After reset the block clears both bucket banks and every link, and fills the free list, one
+index per cycle (16,384 cycles at default). The unit port stays low until this ends.
+
+LBA table
+~~~~~~~~~
+
+An LBA entry holds a valid bit, the LBA, the chain's tail index and the number of uncommitted
+writes in the chain. Entries sit in two banks of ``BUCKETS`` four-way buckets (2,048 each at
+default, 16,384 entries in all, one RAM word per bucket) and in ``CAM_ENTRIES`` overflow
+registers (16 at default). Each LBA has one candidate bucket per bank, from two different
+XOR-folding hashes. An LBA that is not present is inserted into the bank whose candidate bucket
+has more free ways (bank 0 on a tie), and into a free overflow register when both candidate
+buckets are full. An entry never moves, so its location is kept in the static record of every
+unit of the chain.
+
+The pipeline has three stages. The first picks an event and reads both candidate buckets (an
+arrival) or the bucket at a stored location (a release). The second folds in the bank write made
+in the cycle of the read, which the read missed. The third folds in the write of the previous
+cycle, compares the four ways of both buckets and the overflow registers, and writes the bucket
+back. Back-to-back units on one bucket therefore see each other's writes.
+
+.. list-table:: LBA table events
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - Arrival
+     - On a hit, the unit becomes the new tail and the old tail is passed on as its predecessor.
+       On a miss, a new entry is made with the unit as tail. A free record is taken and the
+       static record written.
+   * - Release
+     - Sent by the chain engine when a unit leaves its chain. A write decrements the entry's
+       write count. A unit that left with no successor is compared with the tail: if it is still
+       the tail the entry is freed, and the record returns to the free list. A unit that had a
+       successor returns its record at once.
+
+Arrivals wait in a four-entry queue and issue speculatively. An arrival that finds no free way in
+either bucket and no free overflow register, or no free record, fails in the third stage: the
+arrivals behind it are dropped from the pipeline and the queue issues again from the failed unit,
+so arrival order is kept. After a full-table failure (``o_table_full``) arrivals are held until a
+release frees an entry. Releases and all chain events keep running meanwhile, so a full table
+stalls only the unit channel. Units of one LBA never need more than one entry.
+
+Chain rules
+~~~~~~~~~~~
+
+Order within a chain is kept by three tokens that each unit passes to its successor. A unit
+passes a token as soon as it holds it and its own condition is met. If the unit has no successor
+yet, it records the token and the next arrival on the LBA inherits it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Token
+     - Meaning for the holder
+     - Passed on when the unit
+   * - Sequenced
+     - every earlier unit has a sequence number or is translated
+     - holds it and has its sequence number (write, deallocate) or is translated (read)
+   * - Clear
+     - no earlier write or deallocate is uncommitted
+     - holds it and is a read, or has committed
+   * - Head
+     - every earlier unit has left the chain
+     - holds it and has committed (write, deallocate) or is translated (read)
+
+The first unit of a chain holds all three. The tokens give the rules of the architecture:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Condition
+   * - LOOKUP of a read (client ``XC_HOST_READ``, cookie ``{epoch, hz_idx}``)
+     - Clear
+   * - Write or deallocate to placement (``punit``)
+     - Sequenced
+   * - UPDATE of a write (client ``XC_COMMIT``, new entry the programmed PPA)
+     - Head, sequence report and program report received
+   * - UPDATE of a deallocate (new entry UNMAPPED)
+     - Head and sequence report received
+   * - Leave the chain
+     - Head, and committed (write, deallocate) or translated (read)
+
+A write or deallocate therefore takes its sequence number only after every earlier unit has one
+and every earlier read is translated, a read waits for every earlier write or deallocate to
+commit, and UPDATEs of one LBA are issued in acceptance order, each after the previous one has
+committed. The response to an UPDATE means committed, because the translation engine answers an
+UPDATE in the cycle its result record is taken. The unit then sends its holder release, and a FUA
+write or a deallocate sends ``hz_done`` OK.
+
+``hot_hint`` is set for a write when the LBA entry counted an uncommitted write at the unit's
+arrival.
+
+Chain engine
+~~~~~~~~~~~~
+
+The engine is a two-stage pipeline: the first stage picks one event and reads the three unit
+RAMs, the second applies the event, evaluates the rules above, writes the state record, and
+emits at most one token message, one release and one send. Writes of the previous cycle are
+forwarded into the second stage. Events in priority order are: token messages (an internal
+queue), UPDATE responses, LOOKUP responses, program reports, sequence reports, deferred sends,
+and new units from the LBA table.
+
+Sends to placement and translation never stall the engine. A send goes out directly when its
+output FIFO has room (and, for the translation ports, a response credit) and nothing is deferred
+ahead of it. Otherwise the unit index is queued in a deferred-send FIFO of ``UNITS`` entries (one
+each for placement, LOOKUP and UPDATE), which cannot overflow because a unit is in at most one
+of them. Deferred entries re-enter the engine when their output has room. This keeps sequence
+and program reports and responses flowing while placement or the translation engine holds its
+ready low, which placement may do while it waits for those reports. The translation responses
+are valid only: each port has a response FIFO of ``RSP_DEPTH`` entries and a credit counter that
+counts requests from their send until their response leaves the FIFO.
+
+Events that produce ``hz_done``, read jobs or holder releases wait in the first stage until
+their output FIFO has room. These outputs do not depend on the hazard table's own progress.
+
+A LOOKUP response of UNMAPPED gives ``hz_done`` DEALLOCATED, POISON (or the poisoned flag) gives
+``hz_done`` MEDIA_ERROR, and any other entry gives a read job (class ``CLS_HOST_READ``,
+``NOP_READ``, the entry as PPA, the unit's handle, ``ctx`` a ``read_ctx_t``).
+
+Read epochs
+~~~~~~~~~~~
+
+Two counters hold the reads of each epoch. A read counts in the current epoch from the cycle its
+LOOKUP is queued for the translation port, and its epoch bit travels in the cookie and in the read
+job context. It leaves the count when its LOOKUP response resolves it without NAND, or when intake
+returns the read retire with the same bit. ``i_epoch_flip`` makes the other epoch current, and
+``o_epoch_drained`` is high while the count of the old epoch is zero. Garbage collection must flip
+only while the old epoch is drained.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_unit_valid``, ``o_unit_ready``, ``i_unit``
+     - in
+     - Units from intake (``host_unit_t``)
+   * - ``o_punit_valid``, ``i_punit_ready``, ``o_punit``
+     - out
+     - Writes and deallocates to placement (``place_unit_t``)
+   * - ``i_seq_report_*``, ``i_prog_report_*``
+     - in
+     - Sequence and program reports from placement
+   * - ``o_xlook_valid``, ``i_xlook_ready``, ``o_xlook``
+     - out
+     - LOOKUP requests on the translation client ``XC_HOST_READ``
+   * - ``i_xlook_rsp_valid``, ``i_xlook_rsp``
+     - in
+     - Their responses, valid only
+   * - ``o_xcommit_valid``, ``i_xcommit_ready``, ``o_xcommit``
+     - out
+     - UPDATE requests on the translation client ``XC_COMMIT``
+   * - ``i_xcommit_rsp_valid``, ``i_xcommit_rsp``
+     - in
+     - Their responses, valid only
+   * - ``o_hz_done_*``, ``o_read_job_*``, ``o_holder_release_*``
+     - out
+     - Unit done events to intake, read jobs to the scheduler, holder releases to placement
+   * - ``i_read_retire_valid``, ``i_read_retire``
+     - in
+     - Read retire from intake with the read's epoch bit
+   * - ``i_epoch_flip``, ``o_epoch_drained``, ``o_epoch``
+     - in, out
+     - Read epochs for garbage collection (``o_epoch`` is the current epoch)
+   * - ``o_table_full``
+     - out
+     - Arrivals are held on a full LBA table
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``UNITS``
+     - ``HZ_UNITS`` (16,384)
+     - Unit records, a power of two
+   * - ``BUCKETS``
+     - 2,048
+     - Four-way buckets per bank, a power of two
+   * - ``CAM_ENTRIES``
+     - 16
+     - Overflow entries
+   * - ``RSP_DEPTH``
+     - 8
+     - Response FIFO and credits per translation port
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/hazard``) runs the table at 64 records, four buckets per bank and
+two overflow entries against a model of intake, placement (sequence and program reports in
+random order), the translation engine (random latency, in order per entry, with its own mapping
+table) and the scheduler. It checks per LBA that UPDATEs follow acceptance order, that no LOOKUP
+passes an uncommitted write or deallocate, that no unit reaches placement before every earlier
+unit has its sequence number or translation, that every read returns the entry of the last
+earlier write or deallocate, that every unit completes once and every holder is released once,
+and that the old epoch never reads as drained while a read from before the flip is outstanding.
+It drives hot-LBA rewrite bursts, random backpressure on every port, a reset in mid-traffic, and
+a bucket overflow with placement held, which must stall the unit channel and resume.
+
+The ordering rules are also proved at small sizes with SymbiYosys (``dv/formal/hazard``): two
+records, one bucket per bank, one overflow entry, two LBAs and three arrivals, with every
+placement and translation answer free. The proof is bounded, and the depth reached is stated in
+the verification results. The same harness runs in simulation on random choices
+(``dv/unit/hazard_order``), where each rule is a concurrent assertion.

@@ -1,0 +1,32 @@
+[tasks]
+bmc
+prove
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 30
+prove: mode prove
+cover: mode cover
+cover: depth 36
+
+[engines]
+bmc: abc bmc3
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --ignore-assertions -D FORMAL mft_pkg.sv mft_fifo.sv mft_fifo_ram.sv mft_ram_1r1w.sv mft_hazard_table.sv mft_hazard_chain.sv mft_hazard.sv hazard_harness.sv --top hazard_harness -G UNITS=2 -G NUM_ORD=3
+read_verilog -formal -sv hazard_formal.sv
+prep -top hazard_formal
+
+[files]
+rtl/mft_pkg.sv
+rtl/common/mft_fifo.sv
+rtl/common/mft_fifo_ram.sv
+rtl/common/mft_ram_1r1w.sv
+rtl/mft_hazard_table.sv
+rtl/mft_hazard_chain.sv
+rtl/mft_hazard.sv
+dv/formal/hazard/hazard_harness.sv
+dv/formal/hazard/hazard_formal.sv
