@@ -2,12 +2,15 @@
 // from the ordering rules of the host path, per LBA and in acceptance order.
 // The models index their arrays with integers and read only the fields that they check.
 /* verilator lint_off UNUSEDSIGNAL */
-module hazard_tb;
+module hazard_tb #(
+    parameter int UNITS = 64,
+    parameter int BUCKETS = 4,
+    parameter int CAM_ENTRIES = 2
+);
   import mft_pkg::*;
 
-  localparam int UNITS = 64;
-  localparam int BUCKETS = 4;
-  localparam int CAM_ENTRIES = 2;
+  // the overflow phase fills the table only when it holds fewer LBAs than that phase writes
+  localparam bit OVERFLOW_EXPECTED = 2 * BUCKETS * 4 + CAM_ENTRIES < 48;
   localparam int RSP_DEPTH = 8;
   localparam int MAX_IDS = 1 << 16;
   localparam int NUM_LBAS = 4096;
@@ -946,7 +949,7 @@ module hazard_tb;
     if (open_holders != 0) begin
       fail($sformatf("%0d holders never released", open_holders));
     end
-    if (!saw_table_full) begin
+    if (OVERFLOW_EXPECTED && !saw_table_full) begin
       fail("bucket overflow never stalled the unit channel");
     end
     if (!epoch_drained) begin
