@@ -145,8 +145,8 @@ module regs_tb;
   endtask
 
   // the register table of the specification
-  task automatic add_spec(input logic [11:0] addr, input logic [31:0] reset, input logic [31:0] mask,
-                          input bit locked);
+  task automatic add_spec(input logic [11:0] addr, input logic [31:0] reset,
+                          input logic [31:0] mask, input bit locked);
     spec.push_back('{addr: addr, reset: reset, mask: mask, locked: locked});
   endtask
 
@@ -182,11 +182,11 @@ module regs_tb;
     int waited;
     @(negedge clk);
     awvalid = 1'b1;
-    awaddr = addr;
-    wvalid = 1'b1;
-    wdata = data;
-    wstrb = strb;
-    waited = 0;
+    awaddr  = addr;
+    wvalid  = 1'b1;
+    wdata   = data;
+    wstrb   = strb;
+    waited  = 0;
     do begin
       @(posedge clk);
       waited++;
@@ -194,8 +194,8 @@ module regs_tb;
     if (waited >= 50) fail($sformatf("write of %h not taken", addr));
     @(negedge clk);
     awvalid = 1'b0;
-    wvalid = 1'b0;
-    bready = 1'b1;
+    wvalid  = 1'b0;
+    bready  = 1'b1;
     while (!bvalid) @(negedge clk);
     if (bresp != resp) fail($sformatf("write of %h answered %0d, expected %0d", addr, bresp, resp));
     @(posedge clk);
@@ -206,11 +206,11 @@ module regs_tb;
   task automatic read(input logic [11:0] addr, output logic [31:0] data);
     @(negedge clk);
     arvalid = 1'b1;
-    araddr = addr;
+    araddr  = addr;
     do @(posedge clk); while (!arready);
     @(negedge clk);
     arvalid = 1'b0;
-    rready = 1'b1;
+    rready  = 1'b1;
     while (!rvalid) @(negedge clk);
     data = rdata;
     if (rresp != 2'b00) fail($sformatf("read of %h answered %0d", addr, rresp));
@@ -240,22 +240,22 @@ module regs_tb;
     log_valid = '0;
     repeat (3) @(negedge clk);
     // a read and a write offered in the first cycle after reset
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     arvalid = 1'b1;
-    araddr = 12'h000;
+    araddr  = 12'h000;
     awvalid = 1'b1;
-    awaddr = 12'h018;
-    wvalid = 1'b1;
-    wdata = 32'h5;
-    wstrb = 4'hF;
+    awaddr  = 12'h018;
+    wvalid  = 1'b1;
+    wdata   = 32'h5;
+    wstrb   = 4'hF;
     @(posedge clk);
     if (!arready || !awready || !wready) fail("access in the first cycle after reset not taken");
     @(negedge clk);
     arvalid = 1'b0;
     awvalid = 1'b0;
-    wvalid = 1'b0;
-    rready = 1'b1;
-    bready = 1'b1;
+    wvalid  = 1'b0;
+    rready  = 1'b1;
+    bready  = 1'b1;
     if (!rvalid || rdata != 32'h4D46_544C || !bvalid || bresp != 2'b00) begin
       fail("first access after reset answered wrongly");
     end
@@ -276,8 +276,8 @@ module regs_tb;
   initial begin
     logic [31:0] value;
     errors = 0;
-    cycle = 0;
-    rst_n = 1'b0;
+    cycle  = 0;
+    rst_n  = 1'b0;
     repeat (4) @(negedge clk);
     reset_block();
 
@@ -305,17 +305,18 @@ module regs_tb;
       write(spec[i].addr, ~value, 4'b0101, 2'b00);
       check_read(spec[i].addr, ((~value & 32'h00FF_00FF) | (value & 32'hFF00_FF00)) & spec[i].mask);
     end
-    if (cfg.age_limit != u_dut.age_limit_r || cfg.region_base[11:0] != 0) fail("configuration output");
+    if (cfg.age_limit != u_dut.age_limit_r || cfg.region_base[11:0] != 0)
+      fail("configuration output");
 
     // the lean build reads 0 from the hot window and read-disturb limit
     write(12'h090, 32'h1234_5678, 4'hF, 2'b00);
     @(negedge clk);
     arvalid = 1'b1;
-    araddr = 12'h090;
+    araddr  = 12'h090;
     do @(posedge clk); while (!lean_arready);
     @(negedge clk);
     arvalid = 1'b0;
-    rready = 1'b1;
+    rready  = 1'b1;
     while (!lean_rvalid) @(negedge clk);
     if (lean_rdata != 32'd0) fail("left-out hot window reads non-zero");
     @(negedge clk);
@@ -381,7 +382,13 @@ module regs_tb;
       @(negedge clk);
       log_valid = '1;
       for (int s = 0; s < NUM_LOG_SOURCES; s++) begin
-        log_in[s] = '{code: 8'(r + 1), source: 4'(s), info: 20'(r * 16 + s), lba: 32'(s), ppa: 32'(r)};
+        log_in[s] = '{
+            code: 8'(r + 1),
+            source: 4'(s),
+            info: 20'(r * 16 + s),
+            lba: 32'(s),
+            ppa: 32'(r)
+        };
       end
       if (log_ready != '1) fail("log port not ready");
     end
@@ -425,7 +432,7 @@ module regs_tb;
     // reset in the middle of a read
     @(negedge clk);
     arvalid = 1'b1;
-    araddr = 12'h00C;
+    araddr  = 12'h00C;
     @(negedge clk);
     reset_block();
     check_read(12'h00C, 32'd0);

@@ -1,0 +1,5 @@
+REBUILD_TOP     := rebuild_tb
+REBUILD_FILES   := dv/unit/sched/waivers.vlt rtl/mft_pkg.sv -f rtl/common.f -f rtl/rebuild.f dv/unit/rebuild/rebuild_tb.sv
+REBUILD_ARGS    := +seed=1
+REBUILD_MODE    := binary
+REBUILD_TIMEOUT := 60
