@@ -27,6 +27,10 @@
 #define MFT_JOURNAL_PAGE        0x054u
 #define MFT_REBUILD_PAGE        0x058u
 #define MFT_REMAP_PAGE          0x05Cu
+#define MFT_SB_SELECT           0x060u
+#define MFT_SB_VALID            0x064u
+#define MFT_SB_ERASES           0x068u
+#define MFT_SB_STATE            0x06Cu
 #define MFT_GC_POLICY           0x080u
 #define MFT_GC_START            0x084u
 #define MFT_RESERVE             0x088u
@@ -100,6 +104,10 @@
 #define MFT_MAX_LBA_LIMIT       0xF0000000u
 #define MFT_REGION_BASE_LO_MASK 0xFFFFF000u
 #define MFT_REGION_BASE_HI_MASK 0xFFu
+#define MFT_SB_STATE_STATE_MASK 0x7u
+#define MFT_SB_STATE_STREAM_SHIFT 4u
+#define MFT_SB_STATE_STREAM_MASK (0x3u << MFT_SB_STATE_STREAM_SHIFT)
+
 #define MFT_GC_POLICY_GREEDY    0u
 #define MFT_GC_POLICY_COST_BENEFIT 1u
 #define MFT_GC_START_MASK       0x7FFu

@@ -37,6 +37,13 @@ module mft_regs
     input  logic       i_rebuild_done,
     input  logic       i_fatal,
 
+    // superblock table readout
+    output sb_t         o_sb_select,
+    input  logic [16:0] i_sb_valid,
+    input  logic [19:0] i_sb_erases,
+    input  logic [2:0]  i_sb_state,
+    input  logic [1:0]  i_sb_stream,
+
     // events and error log
     input  mft_events_t                       i_events,
     input  logic        [NUM_LOG_SOURCES-1:0] i_log_valid,
@@ -73,6 +80,10 @@ module mft_regs
   localparam logic [WORD_W-1:0] A_JOURNAL_PAGE = 10'h015;
   localparam logic [WORD_W-1:0] A_REBUILD_PAGE = 10'h016;
   localparam logic [WORD_W-1:0] A_REMAP_PAGE = 10'h017;
+  localparam logic [WORD_W-1:0] A_SB_SELECT = 10'h018;
+  localparam logic [WORD_W-1:0] A_SB_VALID = 10'h019;
+  localparam logic [WORD_W-1:0] A_SB_ERASES = 10'h01A;
+  localparam logic [WORD_W-1:0] A_SB_STATE = 10'h01B;
   localparam logic [WORD_W-1:0] A_GC_POLICY = 10'h020;
   localparam logic [WORD_W-1:0] A_GC_START = 10'h021;
   localparam logic [WORD_W-1:0] A_RESERVE = 10'h022;
@@ -139,6 +150,7 @@ module mft_regs
   logic [31:0] summary_page_r;
   logic [31:0] journal_page_r;
   logic [31:0] rebuild_page_r;
+  sb_t sb_select_r;
   logic [31:0] remap_page_r;
   logic gc_policy_r;
   logic [10:0] gc_start_r;
@@ -258,6 +270,7 @@ module mft_regs
       summary_page_r   <= '0;
       journal_page_r   <= '0;
       rebuild_page_r   <= '0;
+      sb_select_r      <= '0;
       remap_page_r     <= '0;
       gc_policy_r      <= 1'b0;
       gc_start_r       <= 11'd8;
@@ -289,6 +302,7 @@ module mft_regs
         A_SUMMARY_PAGE: summary_page_r <= merged;
         A_JOURNAL_PAGE: journal_page_r <= merged;
         A_REBUILD_PAGE: rebuild_page_r <= merged;
+        A_SB_SELECT: sb_select_r <= merged[SB_W-1:0];
         A_REMAP_PAGE: remap_page_r <= merged;
         A_GC_POLICY: gc_policy_r <= wstrb[0] ? wdata[0] : gc_policy_r;
         A_GC_START: gc_start_r <= merged[10:0];
@@ -504,6 +518,8 @@ module mft_regs
     end
   end
 
+  assign o_sb_select = sb_select_r;
+
   assign log_head  = (log_count_r != '0) ? log_mem_r[log_rd_ptr_r] : '0;
 
   // register view, port 0 for reads and port 1 for the old value under a write
@@ -533,6 +549,10 @@ module mft_regs
         A_SUMMARY_PAGE: view_value[p] = summary_page_r;
         A_JOURNAL_PAGE: view_value[p] = journal_page_r;
         A_REBUILD_PAGE: view_value[p] = rebuild_page_r;
+        A_SB_SELECT: view_value[p] = 32'(sb_select_r);
+        A_SB_VALID: view_value[p] = 32'(i_sb_valid);
+        A_SB_ERASES: view_value[p] = 32'(i_sb_erases);
+        A_SB_STATE: view_value[p] = 32'({i_sb_stream, 1'b0, i_sb_state});
         A_REMAP_PAGE: view_value[p] = remap_page_r;
         A_GC_POLICY: view_value[p] = 32'(gc_policy_r);
         A_GC_START: view_value[p] = 32'(gc_start_r);

@@ -41,6 +41,7 @@ module regs_tb;
   logic rebuild_done;
   logic fatal;
   mft_events_t events;
+  sb_t sb_select;
   logic [NUM_LOG_SOURCES-1:0] log_valid;
   logic [NUM_LOG_SOURCES-1:0] log_ready;
   log_entry_t [NUM_LOG_SOURCES-1:0] log_in;
@@ -74,6 +75,11 @@ module regs_tb;
       .o_rebuild_start(rebuild_start),
       .i_rebuild_done (rebuild_done),
       .i_fatal        (fatal),
+      .o_sb_select    (sb_select),
+      .i_sb_valid     (17'(sb_select) + 17'd5),
+      .i_sb_erases    (20'(sb_select) + 20'd9),
+      .i_sb_state     (3'(sb_select)),
+      .i_sb_stream    (2'(sb_select)),
       .i_events       (events),
       .i_log_valid    (log_valid),
       .o_log_ready    (log_ready),
@@ -119,6 +125,11 @@ module regs_tb;
       .o_rebuild_start(),
       .i_rebuild_done (1'b0),
       .i_fatal        (1'b0),
+      .o_sb_select    (),
+      .i_sb_valid     ('0),
+      .i_sb_erases    ('0),
+      .i_sb_state     ('0),
+      .i_sb_stream    ('0),
       .i_events       ('0),
       .i_log_valid    ('0),
       .o_log_ready    (),
@@ -162,6 +173,7 @@ module regs_tb;
     add_spec(12'h040, 32'd0, 32'hFFFF_F000, 1);
     add_spec(12'h044, 32'd0, 32'h0000_00FF, 1);
     for (int a = 'h048; a <= 'h05C; a += 4) add_spec(12'(a), 32'd0, 32'hFFFF_FFFF, 1);
+    add_spec(12'h060, 32'd0, 32'h0000_03FF, 0);
     add_spec(12'h080, 32'd0, 32'h0000_0001, 0);
     add_spec(12'h084, 32'd8, 32'h0000_07FF, 0);
     add_spec(12'h088, 32'd4, 32'h0000_07FF, 0);
@@ -291,6 +303,13 @@ module regs_tb;
     foreach (spec[i]) check_read(spec[i].addr, spec[i].reset);
     for (int a = 'h100; a < 'h150; a += 4) check_read(12'(a), 32'd0);
     check_read(12'h200, 32'd0);
+
+    // superblock readout follows the select register
+    write(12'h060, 32'd7, 4'hF, 2'b00);
+    check_read(12'h064, 32'd12);
+    check_read(12'h068, 32'd16);
+    check_read(12'h06C, 32'h37);
+    write(12'h060, 32'd0, 4'hF, 2'b00);
     check_read(12'h3FC, 32'd0);
     write(12'h3FC, 32'hFFFF_FFFF, 4'hF, 2'b00);
     write(12'h000, 32'h0, 4'hF, 2'b00);
