@@ -1,0 +1,1 @@
+rtl/mft_blkmgr.sv
