@@ -1,0 +1,1170 @@
+// Placement and block manager together, against models of the hazard table, translation engine,
+// die scheduler, journal naming and DRAM written from the interface specification.
+module place_tb;
+  import mft_pkg::*;
+  import mft_place_pkg::*;
+
+  localparam int GROUPS = 40;
+  localparam int CHANNELS = 2;
+  localparam int DIES = 2;
+  localparam int PAGES = 9;
+  localparam int SUPERBLOCKS = 64;
+  localparam int NLBA = 96;
+  localparam int PHASE1_UNITS = 1500;
+  localparam int PHASE2_UNITS = 2500;
+  localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h10_0000_0000;
+  localparam handle_t REGION_HANDLE_BASE = 32'h8000_0000;
+  localparam int SUMMARY_PAGE = 16;
+  localparam int WATCHDOG = 3_000_000;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  int unsigned seed;
+  longint unsigned cycle;
+  int errors = 0;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+    forever #5 clk = ~clk;
+  end
+
+  // configuration
+  mft_cfg_t cfg;
+
+  initial begin
+    cfg = '0;
+    cfg.channels = 5'(CHANNELS);
+    cfg.dies = 4'(DIES);
+    cfg.superblocks = 11'(SUPERBLOCKS);
+    cfg.spares = 10'd8;
+    cfg.pages = 11'(PAGES);
+    cfg.max_lba = 32'(NLBA);
+    cfg.region_base = REGION_BASE;
+    cfg.region_handle_base = REGION_HANDLE_BASE;
+    cfg.summary_page = 32'(SUMMARY_PAGE);
+    cfg.reserve = 11'd2;
+    cfg.pad_idle = 32'd150;
+    cfg.hot_window = seq_t'(400);
+  end
+
+  // dut signals
+  logic punit_valid;
+  logic punit_ready;
+  place_unit_t punit;
+  logic stream_slot_ready;
+  logic stream_done_valid;
+  stream_done_t stream_done;
+  logic flush_valid;
+  logic flush_ready;
+  tag_t flush_tag;
+  logic flush_done_valid;
+  logic flush_done_ready;
+  tag_t flush_done;
+  logic jforce_valid;
+  logic jforce_ready;
+  seq_t jforce_seq;
+  logic ack_valid;
+  logic ack_ready;
+  unit_done_t ack;
+  logic seq_report_valid;
+  logic seq_report_ready;
+  seq_report_t seq_report;
+  logic prog_report_valid;
+  logic prog_report_ready;
+  prog_report_t prog_report;
+  logic release_valid;
+  logic release_ready;
+  holder_t release_holder;
+  logic hfree_valid;
+  logic hfree_ready;
+  handle_t hfree_handle;
+  logic xreq_valid;
+  logic xreq_ready;
+  xlate_req_t xreq;
+  logic xrsp_valid;
+  xlate_rsp_t xrsp;
+  logic alloc_req_valid;
+  logic alloc_req_ready;
+  stream_e alloc_req;
+  logic alloc_rsp_valid;
+  logic alloc_rsp_ready;
+  sb_t alloc_rsp;
+  logic event_valid;
+  logic event_ready;
+  logic event_close;
+  sb_t event_sb;
+  stream_e event_stream;
+  seq_t event_stamp;
+  logic blk_req_valid;
+  logic blk_req_ready;
+  sb_t blk_req_sb;
+  die_id_t blk_req_die;
+  logic blk_rsp_valid;
+  die_blocks_t blk_rsp;
+  logic sbinfo_req_valid;
+  logic sbinfo_req_ready;
+  ppa_t sbinfo_req;
+  logic sbinfo_rsp_valid;
+  sb_info_t sbinfo_rsp;
+  logic [SB_W:0] free_count;
+  logic name_req_valid;
+  logic name_req_ready;
+  sb_t name_req;
+  logic named_valid;
+  logic named_ready;
+  sb_t named;
+  logic job_valid;
+  logic job_ready;
+  sched_job_t job;
+  logic done_valid;
+  logic done_ready;
+  sched_done_t done;
+  logic grp_req_valid;
+  logic grp_req_ready;
+  group_t grp_req;
+  logic slot_valid;
+  logic slot_ready;
+  slot_op_t slot;
+  logic wr_req_valid;
+  logic wr_req_ready;
+  mem_wr_req_t wr_req;
+  logic wr_rsp_valid;
+  mem_wr_rsp_t wr_rsp;
+  seq_t seq_head;
+  seq_t slow;
+  logic log_valid;
+  logic log_ready;
+  log_entry_t log_entry;
+  logic ev_host;
+  logic ev_reloc;
+  logic ev_pad;
+  logic ev_meta;
+  logic free_push_valid;
+  logic free_push_ready;
+  sb_t free_push;
+  logic result_valid;
+  logic result_ready;
+  xlate_result_t result;
+  logic init_done;
+
+  mft_place #(
+      .HOT_COLD(1'b1),
+      .GROUPS  (GROUPS)
+  ) u_place (
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_cfg                 (cfg),
+      .i_punit_valid         (punit_valid),
+      .o_punit_ready         (punit_ready),
+      .i_punit               (punit),
+      .i_stream_slot_valid   (1'b0),
+      .o_stream_slot_ready   (stream_slot_ready),
+      .i_stream_slot         ('0),
+      .o_stream_done_valid   (stream_done_valid),
+      .i_stream_done_ready   (1'b1),
+      .o_stream_done         (stream_done),
+      .i_seal_req            ('0),
+      .i_flush_valid         (flush_valid),
+      .o_flush_ready         (flush_ready),
+      .i_flush               (flush_tag),
+      .o_flush_done_valid    (flush_done_valid),
+      .i_flush_done_ready    (flush_done_ready),
+      .o_flush_done          (flush_done),
+      .o_jforce_valid        (jforce_valid),
+      .i_jforce_ready        (jforce_ready),
+      .o_jforce_seq          (jforce_seq),
+      .o_ack_valid           (ack_valid),
+      .i_ack_ready           (ack_ready),
+      .o_ack                 (ack),
+      .o_seq_report_valid    (seq_report_valid),
+      .i_seq_report_ready    (seq_report_ready),
+      .o_seq_report          (seq_report),
+      .o_prog_report_valid   (prog_report_valid),
+      .i_prog_report_ready   (prog_report_ready),
+      .o_prog_report         (prog_report),
+      .i_holder_release_valid(release_valid),
+      .o_holder_release_ready(release_ready),
+      .i_holder_release      (release_holder),
+      .o_hfree_valid         (hfree_valid),
+      .i_hfree_ready         (hfree_ready),
+      .o_hfree_handle        (hfree_handle),
+      .o_xreq_valid          (xreq_valid),
+      .i_xreq_ready          (xreq_ready),
+      .o_xreq                (xreq),
+      .i_xrsp_valid          (xrsp_valid),
+      .i_xrsp                (xrsp),
+      .o_sb_alloc_req_valid  (alloc_req_valid),
+      .i_sb_alloc_req_ready  (alloc_req_ready),
+      .o_sb_alloc_req        (alloc_req),
+      .i_sb_alloc_rsp_valid  (alloc_rsp_valid),
+      .o_sb_alloc_rsp_ready  (alloc_rsp_ready),
+      .i_sb_alloc_rsp        (alloc_rsp),
+      .o_sb_event_valid      (event_valid),
+      .i_sb_event_ready      (event_ready),
+      .o_sb_event_close      (event_close),
+      .o_sb_event_sb         (event_sb),
+      .o_sb_event_stream     (event_stream),
+      .o_sb_event_stamp      (event_stamp),
+      .o_blk_req_valid       (blk_req_valid),
+      .i_blk_req_ready       (blk_req_ready),
+      .o_blk_req_sb          (blk_req_sb),
+      .o_blk_req_die         (blk_req_die),
+      .i_blk_rsp_valid       (blk_rsp_valid),
+      .i_blk_rsp             (blk_rsp),
+      .o_sbinfo_req_valid    (sbinfo_req_valid),
+      .i_sbinfo_req_ready    (sbinfo_req_ready),
+      .o_sbinfo_req          (sbinfo_req),
+      .i_sbinfo_rsp_valid    (sbinfo_rsp_valid),
+      .i_sbinfo_rsp          (sbinfo_rsp),
+      .i_free_count          (free_count),
+      .o_sb_name_req_valid   (name_req_valid),
+      .i_sb_name_req_ready   (name_req_ready),
+      .o_sb_name_req         (name_req),
+      .i_sb_named_valid      (named_valid),
+      .o_sb_named_ready      (named_ready),
+      .i_sb_named            (named),
+      .o_prog_job_valid      (job_valid),
+      .i_prog_job_ready      (job_ready),
+      .o_prog_job            (job),
+      .i_prog_done_valid     (done_valid),
+      .o_prog_done_ready     (done_ready),
+      .i_prog_done           (done),
+      .i_grp_req_valid       (grp_req_valid),
+      .o_grp_req_ready       (grp_req_ready),
+      .i_grp_req             (grp_req),
+      .o_slot_valid          (slot_valid),
+      .i_slot_ready          (slot_ready),
+      .o_slot                (slot),
+      .o_mem_wr_req_valid    (wr_req_valid),
+      .i_mem_wr_req_ready    (wr_req_ready),
+      .o_mem_wr_req          (wr_req),
+      .i_mem_wr_rsp_valid    (wr_rsp_valid),
+      .i_mem_wr_rsp          (wr_rsp),
+      .i_seq_set_valid       (1'b0),
+      .i_seq_set             ('0),
+      .o_seq_head            (seq_head),
+      .o_slow                (slow),
+      .o_log_valid           (log_valid),
+      .i_log_ready           (log_ready),
+      .o_log                 (log_entry),
+      .o_ev_host_slot        (ev_host),
+      .o_ev_reloc_slot       (ev_reloc),
+      .o_ev_pad_slot         (ev_pad),
+      .o_ev_meta_slot        (ev_meta)
+  );
+
+  mft_blkmgr u_blkmgr (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_cfg               (cfg),
+      .i_sb_alloc_req_valid(alloc_req_valid),
+      .o_sb_alloc_req_ready(alloc_req_ready),
+      .i_sb_alloc_req      (alloc_req),
+      .o_sb_alloc_rsp_valid(alloc_rsp_valid),
+      .i_sb_alloc_rsp_ready(alloc_rsp_ready),
+      .o_sb_alloc_rsp      (alloc_rsp),
+      .i_sb_event_valid    (event_valid),
+      .o_sb_event_ready    (event_ready),
+      .i_sb_event_close    (event_close),
+      .i_sb_event_sb       (event_sb),
+      .i_sb_event_stream   (event_stream),
+      .i_sb_event_stamp    (event_stamp),
+      .i_blk_req_valid     (blk_req_valid),
+      .o_blk_req_ready     (blk_req_ready),
+      .i_blk_req_sb        (blk_req_sb),
+      .i_blk_req_die       (blk_req_die),
+      .o_blk_rsp_valid     (blk_rsp_valid),
+      .o_blk_rsp           (blk_rsp),
+      .i_sbinfo_req_valid  (sbinfo_req_valid),
+      .o_sbinfo_req_ready  (sbinfo_req_ready),
+      .i_sbinfo_req        (sbinfo_req),
+      .o_sbinfo_rsp_valid  (sbinfo_rsp_valid),
+      .o_sbinfo_rsp        (sbinfo_rsp),
+      .i_free_push_valid   (free_push_valid),
+      .o_free_push_ready   (free_push_ready),
+      .i_free_push         (free_push),
+      .i_result_valid      (result_valid),
+      .o_result_ready      (result_ready),
+      .i_result            (result),
+      .i_spare_wr_valid    (1'b0),
+      .i_spare_wr_plane    ('0),
+      .i_spare_wr_index    ('0),
+      .i_spare_wr_used     (1'b0),
+      .i_spare_wr_sb       ('0),
+      .o_free_count        (free_count),
+      .o_init_done         (init_done)
+  );
+
+  // reference helpers
+  function automatic logic [31:0] crc32c_ref(input logic [95:0] data);
+    logic [31:0] c;
+    c = 32'hFFFF_FFFF;
+    for (int b = 0; b < 12; b++) begin
+      c = c ^ {24'h0, data[8*b+:8]};
+      for (int k = 0; k < 8; k++) begin
+        c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
+      end
+    end
+    return ~c;
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // unit_tab from the hazard side
+  typedef struct {
+    int id;
+    logic [31:0] lba;
+    bit dealloc;
+    bit fua;
+    bit hot_hint;
+    bit first_write;
+    handle_t handle;
+    bit acked;
+    bit seq_seen;
+    seq_t seq;
+    holder_t holder;
+    bit placed;
+    seq_t slot_seq;
+    ppa_t slot_ppa;
+    bit programmed;
+    bit prog_reported;
+    bit freed;
+    bit released;
+    int stream;
+  } unit_t;
+
+  unit_t unit_tab[int];
+  int by_handle[handle_t];
+  bit lba_busy[int];
+  bit lba_written[int];
+  entry_t map_entry[int];
+  seq_t map_seq[int];
+  int next_id;
+  int units_to_send;
+  bit have_unit;
+  int cur_id;
+
+  // pending model events
+  typedef struct {
+    longint unsigned due;
+    int id;
+  } timed_t;
+
+  timed_t release_q[$];
+  xlate_rsp_t xrsp_q[$];
+  longint unsigned xrsp_due[$];
+  sb_t named_q[$];
+  longint unsigned named_due[$];
+  mem_wr_req_t mem_q[$];
+  longint unsigned mem_due[$];
+  xlate_result_t result_q[$];
+  logic [31:0] dram[longint unsigned];
+
+  // scheduler model
+  typedef struct {
+    group_t group;
+    ppa_t ppa;
+    int cls;
+  } job_t;
+
+  job_t stream_q[$];
+  job_t flight_q[$];
+  longint unsigned flight_due[$];
+  int flight_ids[$][$];
+  job_t cur_job;
+  bit streaming;
+  bit grp_sent;
+  slot_op_t ops[$];
+  bit done_busy;
+  job_t done_job;
+  int done_units[$];
+  int unsigned done_pads;
+  int unsigned done_meta;
+  lba_t slot_lba[ppa_t];
+  int next_position[int];
+  int next_page[int];
+  bit sb_named[int];
+  seq_t seq_used[seq_t];
+  int stream_of_sb[int];
+  bit group_out[int];
+  bit fail_next;
+  int failed_groups;
+
+  // expected counters
+  int unsigned exp_host;
+  int unsigned exp_pad;
+  int unsigned exp_meta;
+  int unsigned got_host;
+  int unsigned got_pad;
+  int unsigned got_meta;
+  int unsigned got_logs;
+
+  // flush model
+  bit flush_pending;
+  bit flush_waiting;
+  int flush_cover[$];
+  int flushes_done;
+
+  // free pool feed
+  int free_next;
+  int job_hold;
+
+  task automatic reset_models();
+    unit_tab.delete();
+    by_handle.delete();
+    lba_busy.delete();
+    lba_written.delete();
+    map_entry.delete();
+    map_seq.delete();
+    release_q.delete();
+    xrsp_q.delete();
+    xrsp_due.delete();
+    named_q.delete();
+    named_due.delete();
+    mem_q.delete();
+    mem_due.delete();
+    result_q.delete();
+    dram.delete();
+    stream_q.delete();
+    flight_q.delete();
+    flight_due.delete();
+    flight_ids.delete();
+    done_units.delete();
+    streaming = 0;
+    grp_sent  = 0;
+    ops.delete();
+    done_busy = 0;
+    slot_lba.delete();
+    next_position.delete();
+    next_page.delete();
+    sb_named.delete();
+    seq_used.delete();
+    stream_of_sb.delete();
+    group_out.delete();
+    fail_next = 0;
+    exp_host = 0;
+    exp_pad = 0;
+    exp_meta = 0;
+    got_host = 0;
+    got_pad = 0;
+    got_meta = 0;
+    flush_pending = 0;
+    flush_waiting = 0;
+    flush_cover.delete();
+    have_unit = 0;
+    free_next = 1;
+    job_hold  = 0;
+    for (int l = 0; l < NLBA; l++) begin
+      map_entry[l] = ENTRY_UNMAPPED;
+      map_seq[l] = '0;
+      lba_busy[l] = 0;
+      lba_written[l] = 0;
+    end
+  endtask
+
+  // new unit on a free lba
+  task automatic make_unit();
+    int lba;
+    unit_t u;
+    int tries;
+    tries = 0;
+    do begin
+      lba = $urandom % NLBA;
+      tries++;
+    end while (lba_busy[lba] && tries < 20);
+    if (lba_busy[lba]) return;
+    u.id = next_id++;
+    u.lba = 32'(lba);
+    u.dealloc = chance(10);
+    u.fua = !u.dealloc && chance(10);
+    u.hot_hint = !u.dealloc && chance(25);
+    u.first_write = !u.dealloc && !lba_written[lba];
+    u.handle = 32'h1000_0000 + 32'(u.id);
+    u.acked = 0;
+    u.seq_seen = 0;
+    u.placed = 0;
+    u.programmed = 0;
+    u.prog_reported = 0;
+    u.freed = 0;
+    u.released = 0;
+    u.stream = -1;
+    unit_tab[u.id] = u;
+    if (!u.dealloc) begin
+      by_handle[u.handle] = u.id;
+      lba_written[lba] = 1;
+    end
+    lba_busy[lba] = 1;
+    cur_id = u.id;
+    have_unit = 1;
+    units_to_send--;
+  endtask
+
+  function automatic place_unit_t unit_payload(input int id);
+    place_unit_t p;
+    p.dealloc = unit_tab[id].dealloc;
+    p.fua = unit_tab[id].fua;
+    p.hot_hint = unit_tab[id].hot_hint;
+    p.lba = unit_tab[id].lba;
+    p.handle = unit_tab[id].dealloc ? '0 : unit_tab[id].handle;
+    p.hz_idx = hz_idx_t'(id);
+    p.tag = tag_t'(id);
+    p.offset = 16'(id >> 10);
+    return p;
+  endfunction
+
+  // commit of one unit: mapping change, result record and holder release
+  task automatic commit_unit(input int id);
+    int l;
+    entry_t new_entry;
+    l = int'(unit_tab[id].lba);
+    new_entry = unit_tab[id].dealloc ? ENTRY_UNMAPPED : entry_t'(unit_tab[id].slot_ppa);
+    if (unit_tab[id].seq > map_seq[l]) begin
+      if (map_entry[l] != ENTRY_UNMAPPED || new_entry != ENTRY_UNMAPPED) begin
+        result_q.push_back('{lba: unit_tab[id].lba, old_entry: map_entry[l],
+                           new_entry: new_entry, client: 3'(XC_COMMIT), poisoned: 1'b0,
+                           cookie: '0});
+      end
+      map_entry[l] = new_entry;
+      map_seq[l]   = unit_tab[id].seq;
+    end
+    unit_tab[id].released = 1;
+  endtask
+
+  // checks of one streamed group
+  task automatic check_group(input job_t j, input slot_op_t g[$], ref int ids[$]);
+    int   n;
+    int   die_id;
+    int   page_base;
+    int   block;
+    int   stream;
+    int   pos;
+    int   key;
+    int   kpages;
+    bit   summary;
+    seq_t base;
+    n = g.size();
+    ids.delete();
+    if (n != SLOTS_PER_GROUP) fail($sformatf("group %0d has %0d operations", j.group, n));
+    if (n == 0) return;
+    die_id = {g[0].ppa.channel, g[0].ppa.die};
+    page_base = int'(g[0].ppa.page);
+    block = int'(g[0].ppa.block);
+    stream = int'(g[0].oob.stream);
+    base = g[0].oob.seq;
+    summary = page_base == PAGES - 3;
+    kpages = (PAGES - 3 + 63) / 64;
+    if (g[0].ppa != j.ppa) fail("job ppa is not the first slot address");
+    if (j.cls != ((stream == STREAM_RELOC) ? CLS_RELOC : (stream == STREAM_META) ? CLS_META : CLS_HOST_PROG))
+      fail("job class does not match the stream");
+    if (stream != STREAM_META && !sb_named.exists(block))
+      fail($sformatf("superblock %0d programmed before it was named", block));
+    if (page_base % 3 != 0) fail("group does not start a wordline");
+
+    // stripe order inside the superblock, channel fastest
+    if (!stream_of_sb.exists(block)) stream_of_sb[block] = stream;
+    if (stream_of_sb[block] != stream) fail("superblock used by two streams");
+    if (!next_position.exists(block)) next_position[block] = 0;
+    pos = (page_base / 3) * CHANNELS * DIES + int'(g[0].ppa.die) * CHANNELS + int'(g[0].ppa.channel);
+    if (pos != next_position[block])
+      fail($sformatf(
+           "superblock %0d group at position %0d, expected %0d", block, pos, next_position[block]));
+    next_position[block] = pos + 1;
+    key = (die_id << 16) | block;
+    if (!next_page.exists(key)) next_page[key] = 0;
+    if (page_base != next_page[key]) fail("block not programmed in page order");
+    next_page[key] = page_base + 3;
+
+    for (int i = 0; i < n; i++) begin
+      slot_op_t o;
+      int pg;
+      int pl;
+      int sl;
+      o  = g[i];
+      pg = page_base + i / 16;
+      pl = (i / 4) % 4;
+      sl = i % 4;
+      if (o.ppa.channel != g[0].ppa.channel || o.ppa.die != g[0].ppa.die || int'(o.ppa.block) != block ||
+          int'(o.ppa.page) != pg || int'(o.ppa.plane) != pl || int'(o.ppa.slot) != sl)
+        fail($sformatf("operation %0d of group %0d at the wrong address %h", i, j.group, o.ppa));
+      if (o.last != (i == n - 1)) fail("last flag misplaced");
+      if (o.oob.seq != base + seq_t'(i)) fail("sequence numbers not consecutive in the group");
+      if (seq_used.exists(o.oob.seq)) fail($sformatf("sequence number %0d used twice", o.oob.seq));
+      seq_used[o.oob.seq] = o.oob.seq;
+      if (int'(o.oob.stream) != stream) fail("stream changes inside a group");
+      if (o.oob.reserved != '0) fail("reserved oob bits set");
+      if (o.oob.crc != crc32c_ref(o.oob[95:0]))
+        fail($sformatf("oob crc wrong in group %0d", j.group));
+      slot_lba[o.ppa] = o.oob.lba;
+      if (o.pad) begin
+        if (o.oob.kind != KIND_PAD || o.oob.lba != LBA_NONE) fail("pad slot with wrong oob");
+        if (i + 1 < n && !g[i+1].pad) fail("pad slot before a data slot");
+      end else if (summary) begin
+        handle_t h;
+        h = REGION_HANDLE_BASE + handle_t'(SUMMARY_PAGE + (4 * die_id + stream) * 32 + i);
+        if (i >= kpages) fail("summary group has too many summary slots");
+        if (o.oob.kind != KIND_SUMMARY || o.oob.lba != LBA_NONE)
+          fail("summary slot with wrong oob");
+        if (o.handle != h) fail($sformatf("summary slot handle %h, expected %h", o.handle, h));
+        // the staging page must hold every earlier slot's lba once the program is issued
+        for (int w = 0; w < 1024; w++) begin
+          int wp;
+          ppa_t p;
+          longint unsigned a;
+          wp = (i * 1024 + w) / 16;
+          if (wp >= PAGES - 3) break;
+          p = g[0].ppa;
+          p.page = 11'(wp);
+          p.plane = 2'(((i * 1024 + w) / 4) % 4);
+          p.slot = 2'((i * 1024 + w) % 4);
+          a = longint'(REGION_BASE) + 64'(4096 * (SUMMARY_PAGE + (4 * die_id + stream) * 32 + i) + 4 * w);
+          if (!slot_lba.exists(p)) begin
+            fail($sformatf("summary of slot %h programmed before the slot", p));
+          end else if (!dram.exists(a) || dram[a] != slot_lba[p]) begin
+            fail($sformatf(
+                 "summary staging word %0d of die %0d stream %0d holds %h, expected %h",
+                 w,
+                 die_id,
+                 stream,
+                 dram.exists(
+                     a
+                 ) ? dram[a] : 32'hx,
+                 slot_lba[p]
+                 ));
+          end
+        end
+      end else begin
+        int id;
+        if (o.oob.kind != KIND_DATA) fail("data slot with wrong kind");
+        if (!by_handle.exists(o.handle)) begin
+          fail($sformatf("unknown handle %h programmed", o.handle));
+        end else begin
+          id = by_handle[o.handle];
+          if (unit_tab[id].placed) fail("write programmed twice");
+          if (o.oob.lba != unit_tab[id].lba) fail("data slot lba does not match its write");
+          if (unit_tab[id].hot_hint && stream != STREAM_HOT)
+            fail("hot-hinted write not in the hot stream");
+          if (unit_tab[id].first_write && !unit_tab[id].hot_hint && stream != STREAM_COLD)
+            fail("write of an unmapped lba not in the cold stream");
+          unit_tab[id].placed   = 1;
+          unit_tab[id].slot_seq = o.oob.seq;
+          unit_tab[id].slot_ppa = o.ppa;
+          unit_tab[id].stream   = stream;
+          if (unit_tab[id].seq_seen && unit_tab[id].seq != o.oob.seq)
+            fail("sequence report differs from the oob");
+          ids.push_back(id);
+        end
+      end
+    end
+  endtask
+
+  // one model step per cycle: drive at the falling edge, then sample what the rising edge takes
+  bit running;
+  bit traffic;
+  int flush_every;
+
+  always @(negedge clk) begin
+    if (!rst_n || !running) begin
+      punit_valid <= 1'b0;
+      flush_valid <= 1'b0;
+      release_valid <= 1'b0;
+      xrsp_valid <= 1'b0;
+      named_valid <= 1'b0;
+      job_ready <= 1'b0;
+      done_valid <= 1'b0;
+      grp_req_valid <= 1'b0;
+      slot_ready <= 1'b0;
+      wr_req_ready <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      free_push_valid <= 1'b0;
+      result_valid <= 1'b0;
+      name_req_ready <= 1'b0;
+      ack_ready <= 1'b0;
+      seq_report_ready <= 1'b0;
+      prog_report_ready <= 1'b0;
+      hfree_ready <= 1'b0;
+      xreq_ready <= 1'b0;
+      jforce_ready <= 1'b0;
+      flush_done_ready <= 1'b0;
+      log_ready <= 1'b0;
+    end else begin
+      cycle++;
+
+      // drive
+      if (!have_unit && traffic && units_to_send > 0 && chance(60)) make_unit();
+      punit_valid <= have_unit;
+      if (have_unit) punit <= unit_payload(cur_id);
+
+      if (!flush_pending && traffic && flush_every > 0 && ($urandom % flush_every) == 0) begin
+        flush_pending = 1;
+        flush_tag <= tag_t'($urandom);
+      end
+      flush_valid   <= flush_pending && !flush_waiting;
+
+      release_valid <= 1'b0;
+      if (release_q.size() > 0 && release_q[0].due <= cycle && chance(80)) begin
+        release_valid  <= 1'b1;
+        release_holder <= unit_tab[release_q[0].id].holder;
+      end
+
+      xrsp_valid <= 1'b0;
+      for (int i = 0; i < xrsp_q.size(); i++) begin
+        if (xrsp_due[i] <= cycle) begin
+          xrsp_valid <= 1'b1;
+          xrsp <= xrsp_q[i];
+          xrsp_q.delete(i);
+          xrsp_due.delete(i);
+          break;
+        end
+      end
+
+      named_valid <= 1'b0;
+      if (named_q.size() > 0 && named_due[0] <= cycle) begin
+        named_valid <= 1'b1;
+        named <= named_q[0];
+        sb_named[int'(named_q[0])] = 1;
+        named_q.pop_front();
+        named_due.pop_front();
+      end
+
+      wr_rsp_valid <= 1'b0;
+      for (int i = 0; i < mem_q.size(); i++) begin
+        if (mem_due[i] <= cycle) begin
+          for (int w = 0; w < 8; w++) begin
+            if (mem_q[i].strb[4*w+:4] == 4'hF)
+              dram[longint'(mem_q[i].addr)+4*w] = mem_q[i].data[32*w+:32];
+            else if (mem_q[i].strb[4*w+:4] != 4'h0) fail("partial word strobe");
+          end
+          wr_rsp_valid <= 1'b1;
+          wr_rsp <= '{resp: AXI_RESP_OKAY, tag: mem_q[i].tag};
+          mem_q.delete(i);
+          mem_due.delete(i);
+          break;
+        end
+      end
+
+      // scheduler: stream one group at a time, complete in any order
+      if (!streaming && stream_q.size() > 0) begin
+        cur_job   = stream_q.pop_front();
+        streaming = 1;
+        grp_sent  = 0;
+        ops.delete();
+      end
+      grp_req_valid <= streaming && !grp_sent;
+      grp_req <= cur_job.group;
+      slot_ready <= chance(70);
+      // the scheduler stops taking jobs now and then, so sealed groups pile up
+      if (job_hold > 0) job_hold--;
+      else if (($urandom % 700) == 0) job_hold = 100 + ($urandom % 1200);
+      job_ready <= job_hold == 0 && chance(70);
+      if (!done_busy && flight_q.size() > 0) begin
+        int pick;
+        pick = $urandom % flight_q.size();
+        if (flight_due[pick] <= cycle) begin
+          done_busy  = 1;
+          done_job   = flight_q[pick];
+          done_units = flight_ids[pick];
+          flight_q.delete(pick);
+          flight_due.delete(pick);
+          flight_ids.delete(pick);
+        end
+      end
+      done_valid <= done_busy;
+      if (done_busy) begin
+        done <= '0;
+        done.ctx <= SCHED_CTX_W'(done_job.group);
+        done.status <= (fail_next && done_units.size() > 0) ? 3'(CST_PROGRAM_FAIL) : 3'(CST_CLEAN);
+        done.plane_mask <= (fail_next && done_units.size() > 0) ? 4'b0001 : 4'b0000;
+      end
+
+      wr_req_ready <= chance(60);
+      name_req_ready <= chance(50);
+      ack_ready <= chance(70);
+      seq_report_ready <= chance(70);
+      prog_report_ready <= chance(70);
+      hfree_ready <= chance(70);
+      xreq_ready <= chance(60);
+      jforce_ready <= chance(50);
+      flush_done_ready <= chance(60);
+      log_ready <= 1'b1;
+
+      result_valid <= result_q.size() > 0;
+      if (result_q.size() > 0) result <= result_q[0];
+
+      free_push_valid <= init_done && free_next < SUPERBLOCKS;
+      free_push <= sb_t'(free_next);
+
+      #1;
+
+      // sample
+      if (punit_valid && punit_ready) begin
+        have_unit = 0;
+      end
+      if (flush_valid && flush_ready) begin
+        flush_waiting = 1;
+        flush_cover.delete();
+        foreach (unit_tab[id]) begin
+          if (unit_tab[id].acked) flush_cover.push_back(id);
+        end
+      end
+      if (flush_done_valid && flush_done_ready) begin
+        if (!flush_waiting) fail("flush done without a flush");
+        if (flush_done != flush_tag) fail("flush done with the wrong tag");
+        foreach (flush_cover[k]) begin
+          if (!unit_tab[flush_cover[k]].released)
+            fail($sformatf("flush done before write %0d committed", flush_cover[k]));
+        end
+        flush_waiting = 0;
+        flush_pending = 0;
+        flushes_done++;
+      end
+      if (ack_valid && ack_ready) begin
+        int id;
+        id = int'(ack.tag) | (int'(ack.offset) << 10);
+        if (!unit_tab.exists(id) || unit_tab[id].dealloc || unit_tab[id].fua)
+          fail("acknowledge of a unit that has none");
+        else if (unit_tab[id].acked) fail("unit acknowledged twice");
+        else unit_tab[id].acked = 1;
+        if (ack.status != HST_OK) fail("acknowledge status not OK");
+      end
+      if (seq_report_valid && seq_report_ready) begin
+        int id;
+        id = int'(seq_report.hz_idx);
+        if (!unit_tab.exists(id) || unit_tab[id].seq_seen) begin
+          fail("sequence report for no waiting unit");
+        end else begin
+          unit_tab[id].seq_seen = 1;
+          unit_tab[id].seq = seq_report.seq;
+          unit_tab[id].holder = seq_report.holder;
+          lba_busy[int'(unit_tab[id].lba)] = 0;
+          if (unit_tab[id].placed && unit_tab[id].slot_seq != seq_report.seq)
+            fail("sequence report differs from the oob");
+          if (unit_tab[id].dealloc) begin
+            if (seq_used.exists(seq_report.seq)) fail("deallocate sequence number reused");
+            seq_used[seq_report.seq] = seq_report.seq;
+            release_q.push_back('{due: cycle + 5 + ($urandom % 60), id: id});
+          end
+        end
+      end
+      if (prog_report_valid && prog_report_ready) begin
+        int id;
+        id = int'(prog_report.hz_idx);
+        if (!unit_tab.exists(
+                id
+            ) || unit_tab[id].dealloc || !unit_tab[id].programmed ||
+                unit_tab[id].prog_reported) begin
+          fail($sformatf(
+               "program report for no programmed write %0d (exists %0d programmed %0d reported %0d)",
+               id,
+               unit_tab.exists(
+                   id
+               ),
+               unit_tab.exists(
+                   id
+               ) ? unit_tab[id].programmed : 0,
+               unit_tab.exists(
+                   id
+               ) ? unit_tab[id].prog_reported : 0
+               ));
+          if (unit_tab.exists(id))
+            $display(
+                "unit placed %0d ppa %h seq %0d seqseen %0d lba %0d handle %h",
+                unit_tab[id].placed,
+                unit_tab[id].slot_ppa,
+                unit_tab[id].slot_seq,
+                unit_tab[id].seq_seen,
+                unit_tab[id].lba,
+                unit_tab[id].handle
+            );
+        end else begin
+          unit_tab[id].prog_reported = 1;
+          if (prog_report.ppa != unit_tab[id].slot_ppa)
+            fail("program report ppa differs from the slot");
+          if (!unit_tab[id].seq_seen) fail("program report before the sequence report");
+          release_q.push_back('{due: cycle + 5 + ($urandom % 80), id: id});
+        end
+      end
+      if (release_valid && release_ready) begin
+        commit_unit(release_q[0].id);
+        void'(release_q.pop_front());
+      end
+      if (hfree_valid && hfree_ready) begin
+        if (!by_handle.exists(hfree_handle)) fail("unknown handle released");
+        else begin
+          int id;
+          id = by_handle[hfree_handle];
+          if (unit_tab[id].freed) fail("handle released twice");
+          if (!unit_tab[id].programmed) fail("handle released before its program completed");
+          unit_tab[id].freed = 1;
+        end
+      end
+      if (xreq_valid && xreq_ready) begin
+        if (xreq.op != XOP_LOOKUP) fail("classifier sent other than LOOKUP");
+        xrsp_q.push_back('{old_entry: map_entry[int'(xreq.lba)], success: 1'b1, poisoned: 1'b0,
+                         cookie: xreq.cookie});
+        xrsp_due.push_back(cycle + 3 + ($urandom % 40));
+      end
+      if (xrsp_valid) begin
+        // the response carries the entry at response time
+      end
+      if (name_req_valid && name_req_ready) begin
+        named_q.push_back(name_req);
+        named_due.push_back(cycle + 1 + ($urandom % 40));
+      end
+      if (alloc_rsp_valid && alloc_rsp_ready) begin
+        if (alloc_req_valid) fail("allocation answered while a request is pending");
+      end
+      if (alloc_req_valid && alloc_req_ready) begin
+        if ((alloc_req == STREAM_HOT || alloc_req == STREAM_COLD) && free_count <= cfg.reserve)
+          fail("host stream got a superblock at the reserve");
+      end
+      if (wr_req_valid && wr_req_ready) begin
+        if (wr_req.addr[4:0] != '0) fail("unaligned staging write");
+        mem_q.push_back(wr_req);
+        mem_due.push_back(cycle + 20 + (chance(10) ? 400 + ($urandom % 1200) : ($urandom % 150)));
+      end
+      if (free_push_valid && free_push_ready) free_next++;
+      if (result_valid && result_ready) void'(result_q.pop_front());
+      if (job_valid && job_ready) begin
+        job_t j;
+        j.group = job.group;
+        j.ppa   = job.ppa;
+        j.cls   = int'(job.cls);
+        if (job.op != NOP_PROGRAM) fail("job is not a program");
+        if (job.ctx != SCHED_CTX_W'(job.group)) fail("job context is not its group");
+        if (group_out.exists(int'(job.group)) && group_out[int'(job.group)])
+          fail("group issued twice");
+        group_out[int'(job.group)] = 1;
+        stream_q.push_back(j);
+        // hold the scheduler at the end of a superblock, when summary jobs become ready
+        if (int'(job.ppa.page) == PAGES - 6 && chance(40)) job_hold = 500 + ($urandom % 3000);
+      end
+      if (grp_req_valid && grp_req_ready) grp_sent = 1;
+      if (slot_valid && slot_ready) begin
+        if (!streaming || !grp_sent) fail("slot operation without a group request");
+        ops.push_back(slot);
+        if (slot.last) begin
+          int ids[$];
+          check_group(cur_job, ops, ids);
+          flight_q.push_back(cur_job);
+          flight_ids.push_back(ids);
+          flight_due.push_back(cycle + 20 + ($urandom % 300));
+          streaming = 0;
+        end
+      end
+      if (done_valid && done_ready) begin
+        bit failed;
+        failed = done.status != CST_CLEAN;
+        group_out[int'(done_job.group)] = 0;
+        if (!failed) begin
+          foreach (done_units[k]) unit_tab[done_units[k]].programmed = 1;
+          exp_host += done_units.size();
+          for (int i = 0; i < 48; i++) begin
+            ppa_t p;
+            p = done_job.ppa;
+            p.page = done_job.ppa.page + 11'(i / 16);
+            p.plane = 2'((i / 4) % 4);
+            p.slot = 2'(i % 4);
+            if (int'(done_job.ppa.page) == PAGES - 3 && i < (PAGES - 3 + 63) / 64) exp_meta++;
+            else if (i >= done_units.size()) exp_pad++;
+          end
+        end else begin
+          failed_groups++;
+          fail_next = 0;
+        end
+        done_busy = 0;
+      end
+      if (ev_host) got_host++;
+      if (ev_pad) got_pad++;
+      if (ev_meta) got_meta++;
+      if (ev_reloc) fail("relocation slot counted without relocation traffic");
+      if (stream_done_valid) fail("relocation or metadata completion without traffic");
+      if (log_valid && log_ready) begin
+        got_logs++;
+        if (log_entry.code != LOG_PROGRAM_FAIL || log_entry.source != SRC_PLACE)
+          fail("unexpected log entry");
+      end
+    end
+  end
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: test did not finish");
+  end
+
+  function automatic bit all_settled();
+    foreach (unit_tab[id]) begin
+      if (!unit_tab[id].released) return 0;
+      if (!unit_tab[id].dealloc && !unit_tab[id].freed) return 0;
+    end
+    return !have_unit && !flush_pending && release_q.size() == 0 && stream_q.size() == 0 &&
+        flight_q.size() == 0 && !streaming && !done_busy && mem_q.size() == 0;
+  endfunction
+
+  task automatic final_checks(input string phase);
+    foreach (unit_tab[id]) begin
+      if (!unit_tab[id].dealloc) begin
+        if (!unit_tab[id].fua && !unit_tab[id].acked)
+          fail($sformatf("%s: write %0d never acknowledged", phase, id));
+        if (!unit_tab[id].prog_reported) fail($sformatf("%s: write %0d never reported", phase, id));
+        if (!unit_tab[id].freed) fail($sformatf("%s: write %0d handle never released", phase, id));
+      end
+    end
+    // every sequence number below the head is used exactly once
+    for (seq_t s = 1; s < seq_head; s++) begin
+      if (!seq_used.exists(s)) begin
+        int missing;
+        missing = 0;
+        for (seq_t t = s; t < seq_head; t++) if (!seq_used.exists(t)) missing++;
+        $display(
+            "stage state %0d job_valid %0d summary %0d area busy %0d; issue head_valid %b go %b",
+            u_place.u_stage.state_r, u_place.u_stage.job_valid, u_place.u_stage.job.summary,
+            u_place.u_stage.busy_r[u_place.u_stage.job_area], u_place.u_issue.head_valid,
+            u_place.u_issue.go);
+        $display("outstanding %0d out_valid %0d assembling %0d summary_ready %0d mem_q %0d",
+                 u_place.u_stage.outstanding_r, u_place.u_stage.out_valid,
+                 u_place.u_stage.assembling_r, u_place.u_stage.i_summary_ready, mem_q.size());
+        fail($sformatf(
+             "%s: sequence number %0d never used, %0d missing below head %0d",
+             phase,
+             s,
+             missing,
+             seq_head
+             ));
+        break;
+      end
+    end
+    // valid counts against the mapping model
+    begin
+      int expected[int];
+      for (int l = 0; l < NLBA; l++) begin
+        if (map_entry[l] != ENTRY_UNMAPPED) begin
+          int sb;
+          sb = int'(map_entry[l][22:13]);
+          expected[sb] = expected.exists(sb) ? expected[sb] + 1 : 1;
+        end
+      end
+      for (int sb = 1; sb < SUPERBLOCKS; sb++) begin
+        int counted;
+        counted = int'(24'(u_blkmgr.u_inc_counts.mem_r[sb] - u_blkmgr.u_dec_counts.mem_r[sb]));
+        if (counted != (expected.exists(sb) ? expected[sb] : 0))
+          fail($sformatf(
+               "%s: superblock %0d valid count %0d, expected %0d",
+               phase,
+               sb,
+               counted,
+               expected.exists(
+                   sb
+               ) ? expected[sb] : 0
+               ));
+      end
+    end
+    if (slow != seq_head)
+      fail($sformatf("%s: S_low %0d is not the head %0d at rest", phase, slow, seq_head));
+    if (got_host != exp_host)
+      fail($sformatf("%s: %0d host slot events, expected %0d", phase, got_host, exp_host));
+    if (got_pad != exp_pad)
+      fail($sformatf("%s: %0d pad slot events, expected %0d", phase, got_pad, exp_pad));
+    if (got_meta != exp_meta)
+      fail($sformatf("%s: %0d meta slot events, expected %0d", phase, got_meta, exp_meta));
+    $display("%s: %0d unit_tab, %0d host, %0d pad, %0d summary slots, %0d flushes, head %0d",
+             phase, unit_tab.num(), got_host, got_pad, got_meta, flushes_done, seq_head);
+  endtask
+
+  task automatic start_phase(input int count, input int flush_rate);
+    reset_models();
+    units_to_send = count;
+    flush_every = flush_rate;
+    traffic = 1;
+  endtask
+
+  task automatic wait_settled(input string phase);
+    longint unsigned start;
+    int quiet;
+    start = cycle;
+    while (units_to_send > 0 || have_unit) @(posedge clk);
+    // a last flush seals the open groups
+    flush_every = 0;
+    while (flush_pending) @(posedge clk);
+    flush_pending = 1;
+    while (flush_pending) @(posedge clk);
+    // summary groups follow their staging writes, so the models must stay quiet for a while
+    quiet = 0;
+    while (quiet < 2500) begin
+      @(posedge clk);
+      quiet = all_settled() ? quiet + 1 : 0;
+    end
+    $display("%s settled after %0d cycles", phase, cycle - start);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (crc32c_ref(96'h0) == 32'h0) $fatal(1, "reference crc broken");
+    begin
+      logic [71:0] check;
+      logic [31:0] c;
+      check = {"9", "8", "7", "6", "5", "4", "3", "2", "1"};
+      c = 32'hFFFF_FFFF;
+      for (int b = 0; b < 9; b++) begin
+        c = c ^ {24'h0, check[8*b+:8]};
+        for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'h82F6_3B78) : (c >> 1);
+      end
+      if (~c != 32'hE306_9283) $fatal(1, "reference crc check value wrong: %h", ~c);
+    end
+    running = 0;
+    traffic = 0;
+    next_id = 0;
+    flushes_done = 0;
+    failed_groups = 0;
+    got_logs = 0;
+    reset_models();
+    repeat (5) @(posedge clk);
+    rst_n   = 1'b1;
+    running = 1;
+
+    // phase 1, cut by a reset in mid-traffic
+    start_phase(PHASE1_UNITS, 3000);
+    while (units_to_send >= PHASE1_UNITS / 2) @(posedge clk);
+    repeat ($urandom % 50) @(posedge clk);
+    $display("reset at cycle %0d with %0d unit_tab in flight", cycle, unit_tab.num());
+    rst_n   = 1'b0;
+    running = 0;
+    repeat (3) @(posedge clk);
+    rst_n   = 1'b1;
+    running = 1;
+
+    // phase 2 from a clean model
+    start_phase(PHASE2_UNITS, 2000);
+    wait_settled("phase 2");
+    final_checks("phase 2");
+
+    // a failed program keeps its handles and reports nothing
+    fail_next = 1;
+    units_to_send = 1;
+    traffic = 1;
+    while (units_to_send > 0 || have_unit) @(posedge clk);
+    flush_pending = 1;
+    repeat (3000) @(posedge clk);
+    if (failed_groups != 1) fail("program failure not injected");
+    if (got_logs != 1) fail($sformatf("%0d program failure log entries, expected 1", got_logs));
+    foreach (unit_tab[id]) begin
+      if (!unit_tab[id].dealloc && unit_tab[id].freed) begin
+        if (!unit_tab[id].programmed) fail("handle of a failed group released");
+      end
+    end
+
+    if (errors == 0) $display("place_tb: PASS");
+    else $fatal(1, "place_tb: FAIL with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,329 @@
+module mft_place_done
+  import mft_pkg::*;
+  import mft_place_pkg::*;
+#(
+    parameter  int unsigned GROUPS      = NUM_GROUPS,
+    localparam int unsigned SLOT_ADDR_W = $clog2(GROUPS * SLOTS_PER_GROUP)
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input mft_cfg_t i_cfg,
+
+    // group buffer writes
+    input logic                          i_slot_wr_en,
+    input logic        [SLOT_ADDR_W-1:0] i_slot_wr_addr,
+    input place_slot_t                   i_slot_wr,
+    input logic                          i_meta_wr_en,
+    input group_t                        i_meta_wr_group,
+    input group_meta_t                   i_meta_wr,
+
+    input  logic        i_prog_done_valid,
+    output logic        o_prog_done_ready,
+    input  sched_done_t i_prog_done,
+
+    output logic         o_prog_report_valid,
+    input  logic         i_prog_report_ready,
+    output prog_report_t o_prog_report,
+    output logic         o_hfree_valid,
+    input  logic         i_hfree_ready,
+    output handle_t      o_hfree_handle,
+    output logic         o_stream_done_valid,
+    input  logic         i_stream_done_ready,
+    output stream_done_t o_stream_done,
+
+    output logic                 o_release_valid,
+    output group_release_t       o_release,
+    output logic                 o_summary_done_valid,
+    output logic           [1:0] o_summary_done_stream,
+    output die_id_t              o_summary_done_die,
+
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log,
+
+    output logic o_ev_host_slot,
+    output logic o_ev_reloc_slot,
+    output logic o_ev_pad_slot,
+    output logic o_ev_meta_slot
+);
+
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef enum logic [2:0] {
+    IDLE,
+    META,
+    WALK,
+    FAIL,
+    FINISH
+  } state_e;
+
+  state_e state_r;
+  group_t group_r;
+  logic success_r;
+  group_meta_t meta;
+  logic accept;
+  fill_t index;
+  logic [1:0] page;
+  logic [PLANE_W-1:0] plane;
+  logic [SLOT_W-1:0] slot;
+  logic last;
+  logic op_issue;
+  logic op_data;
+  logic op_host;
+  logic op_stream;
+  logic [OUT_COUNT_W-1:0] report_count;
+  logic [OUT_COUNT_W-1:0] hfree_count;
+  logic [OUT_COUNT_W-1:0] stream_count;
+  logic room;
+  logic op_valid_r;
+  logic [PAGE_W-1:0] summary_pages;
+
+  assign accept = i_prog_done_valid && o_prog_done_ready;
+  assign o_prog_done_ready = state_r == IDLE;
+
+  mft_ram_1r1w #(
+      .WIDTH($bits(group_meta_t)),
+      .DEPTH(GROUPS)
+  ) u_meta (
+      .clk      (i_clk),
+      .rst_n    (i_rst_n),
+      .i_rd_en  (accept),
+      .i_rd_addr(i_prog_done.ctx[$clog2(GROUPS)-1:0]),
+      .o_rd_data(meta),
+      .i_wr_en  (i_meta_wr_en),
+      .i_wr_addr(i_meta_wr_group[$clog2(GROUPS)-1:0]),
+      .i_wr_data(i_meta_wr)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= IDLE;
+    end else begin
+      case (state_r)
+        IDLE: if (accept) state_r <= META;
+        META: state_r <= success_r ? WALK : FAIL;
+        WALK: if (op_issue && last) state_r <= FINISH;
+        FAIL: if (i_log_ready) state_r <= meta.summary ? FINISH : IDLE;
+        default: state_r <= IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      group_r   <= i_prog_done.ctx[GROUP_W-1:0];
+      success_r <= i_prog_done.status == CST_CLEAN || i_prog_done.status == CST_CORRECTED;
+    end
+  end
+
+  mft_place_walk u_walk (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(state_r == META),
+      .i_mask (meta.blocks.plane_mask),
+      .i_slots(meta.slots),
+      .i_step (op_issue),
+      .o_index(index),
+      .o_page (page),
+      .o_plane(plane),
+      .o_slot (slot),
+      .o_last (last)
+  );
+
+  // one slot a cycle while its outputs have room
+  assign op_data = index < meta.fill;
+  assign op_host = meta.stream == STREAM_HOT || meta.stream == STREAM_COLD;
+  assign op_stream = !op_host;
+  assign room = report_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
+      hfree_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
+      stream_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
+  assign op_issue = state_r == WALK && room;
+  assign summary_pages = (i_cfg.pages + PAGE_W'(60)) >> 6;
+
+  // slot read
+  logic [SLOT_ADDR_W-1:0] rd_addr;
+  place_slot_t rd_data;
+  logic op_data_r;
+  logic op_summary_r;
+  ppa_t op_ppa_r;
+
+  assign rd_addr = SLOT_ADDR_W'(group_r) * SLOT_ADDR_W'(SLOTS_PER_GROUP) + SLOT_ADDR_W'(index);
+
+  mft_ram_1r1w #(
+      .WIDTH($bits(place_slot_t)),
+      .DEPTH(GROUPS * SLOTS_PER_GROUP)
+  ) u_slots (
+      .clk      (i_clk),
+      .rst_n    (i_rst_n),
+      .i_rd_en  (op_issue && op_data),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd_data),
+      .i_wr_en  (i_slot_wr_en),
+      .i_wr_addr(i_slot_wr_addr),
+      .i_wr_data(i_slot_wr)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+    end else begin
+      op_valid_r <= op_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_issue) begin
+      op_data_r <= op_data;
+      op_summary_r <= meta.summary && PAGE_W'(index) < summary_pages;
+      op_ppa_r <= '{
+          channel: meta.die_id[DIE_ID_W-1-:CHANNEL_W],
+          die: meta.die_id[DIE_W-1:0],
+          plane: plane,
+          block: meta.blocks.block[plane],
+          page: meta.page_base + PAGE_W'(page),
+          slot: slot
+      };
+    end
+  end
+
+  // reports, handle releases and other streams' completions
+  logic report_push;
+  logic hfree_push;
+  logic stream_push;
+  prog_report_t report_in;
+  stream_done_t stream_in;
+
+  assign report_push = op_valid_r && op_data_r && op_host;
+  assign hfree_push = report_push;
+  assign stream_push = op_valid_r && op_data_r && op_stream;
+  assign report_in = '{hz_idx: rd_data.aux[HZ_IDX_W-1:0], ppa: op_ppa_r};
+  assign stream_in = '{
+          stream: meta.stream,
+          kind: rd_data.kind,
+          lba: rd_data.lba,
+          handle: rd_data.handle,
+          aux: rd_data.aux,
+          ppa: op_ppa_r
+      };
+  mft_fifo #(
+      .WIDTH($bits(prog_report_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_report (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(report_push),
+      .o_ready(),
+      .i_data (report_in),
+      .o_valid(o_prog_report_valid),
+      .i_ready(i_prog_report_ready),
+      .o_data (o_prog_report),
+      .o_count(report_count),
+      .o_empty(),
+      .o_full ()
+  );
+  mft_fifo #(
+      .WIDTH(HANDLE_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_hfree (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(hfree_push),
+      .o_ready(),
+      .i_data (rd_data.handle),
+      .o_valid(o_hfree_valid),
+      .i_ready(i_hfree_ready),
+      .o_data (o_hfree_handle),
+      .o_count(hfree_count),
+      .o_empty(),
+      .o_full ()
+  );
+  mft_fifo #(
+      .WIDTH($bits(stream_done_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_stream (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(stream_push),
+      .o_ready(),
+      .i_data (stream_in),
+      .o_valid(o_stream_done_valid),
+      .i_ready(i_stream_done_ready),
+      .o_data (o_stream_done),
+      .o_count(stream_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // slot counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_ev_host_slot  <= 1'b0;
+      o_ev_reloc_slot <= 1'b0;
+      o_ev_pad_slot   <= 1'b0;
+      o_ev_meta_slot  <= 1'b0;
+    end else begin
+      o_ev_host_slot <= op_valid_r && op_data_r && op_host;
+      o_ev_reloc_slot <= op_valid_r && op_data_r && meta.stream == STREAM_RELOC;
+      o_ev_meta_slot <= op_valid_r && (op_summary_r && !op_data_r ||
+          op_data_r && meta.stream == STREAM_META);
+      o_ev_pad_slot <= op_valid_r && !op_data_r && !op_summary_r;
+    end
+  end
+
+  // failed programs keep their group and handles
+  ppa_t fail_ppa;
+  logic [PLANE_W-1:0] fail_plane;
+
+  assign fail_plane = first_plane(meta.blocks.plane_mask);
+  assign fail_ppa = '{
+          channel: meta.die_id[DIE_ID_W-1-:CHANNEL_W],
+          die: meta.die_id[DIE_W-1:0],
+          plane: fail_plane,
+          block: meta.blocks.block[fail_plane],
+          page: meta.page_base,
+          slot: '0
+      };
+  assign o_log_valid = state_r == FAIL;
+  assign o_log = '{
+          code: LOG_PROGRAM_FAIL,
+          source: SRC_PLACE,
+          info: 20'(group_r),
+          lba: '0,
+          ppa: fail_ppa
+      };
+
+  assign o_release_valid = state_r == FINISH && success_r;
+  assign o_release = '{group: group_r, stream: meta.stream};
+  assign o_summary_done_valid = state_r == FINISH && meta.summary;
+  assign o_summary_done_stream = meta.stream;
+  assign o_summary_done_die = meta.die_id;
+
+  logic unused_meta;
+  assign unused_meta = ^{i_cfg, i_meta_wr_group, meta.seq_base, meta.sb, i_prog_done.bucket, i_prog_done.plane_mask,
+                         i_prog_done.oob, i_prog_done.ctx[SCHED_CTX_W-1:GROUP_W]};
+
+  // checks
+  a_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_prog_done_valid && !o_prog_done_ready |=> i_prog_done_valid && $stable(
+      i_prog_done
+  ));
+  a_done_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_prog_done_valid |-> i_prog_done.ctx < GROUPS);
+  a_report_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_valid_r |-> report_count < OUT_COUNT_W'(OUT_DEPTH) && hfree_count < OUT_COUNT_W'(OUT_DEPTH) &&
+      stream_count < OUT_COUNT_W'(OUT_DEPTH));
+  a_log_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_log_valid && !i_log_ready |=> o_log_valid && $stable(
+      o_log
+  ));
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_ev_host_slot, o_ev_reloc_slot, o_ev_pad_slot, o_ev_meta_slot}
+  ));
+
+endmodule

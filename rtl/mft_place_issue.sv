@@ -1,0 +1,383 @@
+module mft_place_issue
+  import mft_pkg::*;
+  import mft_place_pkg::*;
+#(
+    parameter  int unsigned GROUPS      = NUM_GROUPS,
+    localparam int unsigned SLOT_ADDR_W = $clog2(GROUPS * SLOTS_PER_GROUP)
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input mft_cfg_t i_cfg,
+
+    // group buffer writes
+    input logic                          i_slot_wr_en,
+    input logic        [SLOT_ADDR_W-1:0] i_slot_wr_addr,
+    input place_slot_t                   i_slot_wr,
+    input logic                          i_meta_wr_en,
+    input group_t                        i_meta_wr_group,
+    input group_meta_t                   i_meta_wr,
+
+    // sealed data groups and staged summary groups
+    input  logic       i_data_valid,
+    output logic       o_data_ready,
+    input  issue_job_t i_data,
+    input  logic       i_summary_valid,
+    output logic       o_summary_ready,
+    input  issue_job_t i_summary,
+
+    input open_index_t [NUM_STREAMS-1:0] i_named_count,
+
+    // program jobs
+    output logic       o_prog_job_valid,
+    input  logic       i_prog_job_ready,
+    output sched_job_t o_prog_job,
+
+    // slot operations of a group
+    input  logic     i_grp_req_valid,
+    output logic     o_grp_req_ready,
+    input  group_t   i_grp_req,
+    output logic     o_slot_valid,
+    input  logic     i_slot_ready,
+    output slot_op_t o_slot
+);
+
+  localparam int unsigned QUEUES = NUM_STREAMS + 1;
+  localparam int unsigned QUEUE_W = $clog2(QUEUES);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned STAGE_PAGES_W = 5;
+
+  // per-stream queues in seal order, and one queue of summary groups
+  logic [QUEUES-1:0] push;
+  logic [QUEUES-1:0] ready;
+  logic [QUEUES-1:0] head_valid;
+  logic [QUEUES-1:0] pop;
+  logic [QUEUES-1:0] go;
+  order_t dispatched_r[NUM_STREAMS];
+  issue_job_t head[QUEUES];
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    open_index_t distance;
+
+    if (q < NUM_STREAMS) begin : g_data
+      assign push[q] = i_data_valid && i_data.stream == 2'(q);
+    end else begin : g_summary
+      assign push[q] = i_summary_valid;
+    end
+
+    mft_fifo_ram #(
+        .WIDTH($bits(issue_job_t)),
+        .DEPTH(GROUPS)
+    ) u_queue (
+        .clk    (i_clk),
+        .rst_n  (i_rst_n),
+        .i_valid(push[q]),
+        .o_ready(ready[q]),
+        .i_data ((q < NUM_STREAMS) ? i_data : i_summary),
+        .o_valid(head_valid[q]),
+        .i_ready(pop[q]),
+        .o_data (head[q]),
+        .o_count(),
+        .o_empty(),
+        .o_full ()
+    );
+
+    // a superblock is named once the named count has passed its open index
+    assign distance = i_named_count[head[q].stream] - head[q].open_index;
+    if (q < NUM_STREAMS) begin : g_data_go
+      assign go[q] = head[q].stream == STREAM_META || (distance != '0 && !distance[OPEN_INDEX_W-1]);
+    end else begin : g_summary_go
+      order_t behind;
+
+      // a summary group follows every data group its stream sealed before it
+      assign behind = dispatched_r[head[q].stream] - head[q].order;
+      assign go[q] = (head[q].stream == STREAM_META ||
+          (distance != '0 && !distance[OPEN_INDEX_W-1])) && !behind[ORDER_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        dispatched_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (pop[s]) begin
+          dispatched_r[s] <= dispatched_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_data_ready = &ready[NUM_STREAMS-1:0];
+  assign o_summary_ready = ready[NUM_STREAMS];
+
+  // dispatch
+  logic job_valid_r;
+  sched_job_t job_r;
+  logic job_load;
+  logic [QUEUES-1:0] grant;
+  logic [QUEUE_W-1:0] grant_index;
+
+  mft_rr_arb #(
+      .N(QUEUES)
+  ) u_arb (
+      .clk      (i_clk),
+      .rst_n    (i_rst_n),
+      .i_req    (head_valid & go),
+      .i_advance(job_load),
+      .o_gnt    (grant),
+      .o_gnt_idx(grant_index)
+  );
+
+  assign job_load = (!job_valid_r || i_prog_job_ready) && grant != '0;
+  assign pop = job_load ? grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
+    end else if (job_load) begin
+      job_valid_r <= 1'b1;
+    end else if (i_prog_job_ready) begin
+      job_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_load) begin
+      job_r <= '{
+          cls: job_class(head[grant_index].stream),
+          op: NOP_PROGRAM,
+          ppa: head[grant_index].ppa,
+          handle: '0,
+          group: head[grant_index].group,
+          ctx: SCHED_CTX_W'(head[grant_index].group)
+      };
+    end
+  end
+
+  assign o_prog_job_valid = job_valid_r;
+  assign o_prog_job = job_r;
+
+  // group records
+  group_meta_t meta_rd_data;
+  logic meta_rd_en;
+
+  mft_ram_1r1w #(
+      .WIDTH($bits(group_meta_t)),
+      .DEPTH(GROUPS)
+  ) u_meta (
+      .clk      (i_clk),
+      .rst_n    (i_rst_n),
+      .i_rd_en  (meta_rd_en),
+      .i_rd_addr(i_grp_req[$clog2(GROUPS)-1:0]),
+      .o_rd_data(meta_rd_data),
+      .i_wr_en  (i_meta_wr_en),
+      .i_wr_addr(i_meta_wr_group[$clog2(GROUPS)-1:0]),
+      .i_wr_data(i_meta_wr)
+  );
+
+  // group stream
+  typedef enum logic [1:0] {
+    IDLE,
+    META,
+    STREAM
+  } stream_state_e;
+
+  stream_state_e state_r;
+  group_t group_r;
+  fill_t index;
+  logic [1:0] page;
+  logic [PLANE_W-1:0] plane;
+  logic [SLOT_W-1:0] slot;
+  logic last;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic op_issue;
+  logic op_valid_r;
+  logic [PAGE_W-1:0] summary_pages;
+
+  assign o_grp_req_ready = state_r == IDLE;
+  assign meta_rd_en = i_grp_req_valid && o_grp_req_ready;
+  assign summary_pages = (i_cfg.pages + PAGE_W'(60)) >> 6;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= IDLE;
+    end else begin
+      case (state_r)
+        IDLE:    if (meta_rd_en) state_r <= META;
+        META:    state_r <= STREAM;
+        default: if (op_issue && last) state_r <= IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (meta_rd_en) begin
+      group_r <= i_grp_req;
+    end
+  end
+
+  mft_place_walk u_walk (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_start(state_r == META),
+      .i_mask (meta_rd_data.blocks.plane_mask),
+      .i_slots(meta_rd_data.slots),
+      .i_step (op_issue),
+      .o_index(index),
+      .o_page (page),
+      .o_plane(plane),
+      .o_slot (slot),
+      .o_last (last)
+  );
+
+  assign op_issue = state_r == STREAM &&
+      (out_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH));
+
+  // operation fields, one cycle behind the slot read
+  logic [SLOT_ADDR_W-1:0] rd_addr;
+  place_slot_t rd_data;
+  logic op_data_r;
+  logic op_summary_r;
+  logic op_last_r;
+  ppa_t op_ppa_r;
+  seq_t op_seq_r;
+  handle_t op_handle_r;
+  logic op_is_data;
+  logic op_is_summary;
+  slot_op_t op_out;
+  logic [8*OOB_CRC_BYTES-1:0] crc_data;
+  logic [31:0] crc;
+
+  assign op_is_data = index < meta_rd_data.fill;
+  assign op_is_summary = meta_rd_data.summary && PAGE_W'(index) < summary_pages;
+  assign rd_addr = SLOT_ADDR_W'(group_r) * SLOT_ADDR_W'(SLOTS_PER_GROUP) + SLOT_ADDR_W'(index);
+
+  mft_ram_1r1w #(
+      .WIDTH($bits(place_slot_t)),
+      .DEPTH(GROUPS * SLOTS_PER_GROUP)
+  ) u_slots (
+      .clk      (i_clk),
+      .rst_n    (i_rst_n),
+      .i_rd_en  (op_issue && op_is_data),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd_data),
+      .i_wr_en  (i_slot_wr_en),
+      .i_wr_addr(i_slot_wr_addr),
+      .i_wr_data(i_slot_wr)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+    end else begin
+      op_valid_r <= op_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_issue) begin
+      op_data_r <= op_is_data;
+      op_summary_r <= op_is_summary;
+      op_last_r <= last;
+      op_ppa_r <= '{
+          channel: meta_rd_data.die_id[DIE_ID_W-1-:CHANNEL_W],
+          die: meta_rd_data.die_id[DIE_W-1:0],
+          plane: plane,
+          block: meta_rd_data.blocks.block[plane],
+          page: meta_rd_data.page_base + PAGE_W'(page),
+          slot: slot
+      };
+      op_seq_r <= meta_rd_data.seq_base + SEQ_W'(index);
+      op_handle_r <= i_cfg.region_handle_base + i_cfg.summary_page +
+          HANDLE_W'({meta_rd_data.die_id, meta_rd_data.stream, STAGE_PAGES_W'(0)}) + HANDLE_W'(index);
+    end
+  end
+
+  // oob and crc
+  always_comb begin
+    op_out.ppa = op_ppa_r;
+    op_out.pad = !op_data_r && !op_summary_r;
+    op_out.last = op_last_r;
+    op_out.oob.reserved = '0;
+    op_out.oob.stream = meta_rd_data.stream;
+    op_out.oob.seq = op_seq_r;
+    if (op_data_r) begin
+      op_out.handle   = rd_data.handle;
+      op_out.oob.kind = rd_data.kind;
+      op_out.oob.lba  = rd_data.lba;
+    end else if (op_summary_r) begin
+      op_out.handle   = op_handle_r;
+      op_out.oob.kind = KIND_SUMMARY;
+      op_out.oob.lba  = LBA_NONE;
+    end else begin
+      op_out.handle   = '0;
+      op_out.oob.kind = KIND_PAD;
+      op_out.oob.lba  = LBA_NONE;
+    end
+    op_out.oob.crc = crc;
+  end
+
+  assign crc_data = {
+    11'h000,
+    op_data_r ? rd_data.kind : (op_summary_r ? KIND_SUMMARY : KIND_PAD),
+    meta_rd_data.stream,
+    op_seq_r,
+    op_data_r ? rd_data.lba : LBA_NONE
+  };
+
+  mft_crc32c #(
+      .BYTES(OOB_CRC_BYTES)
+  ) u_crc (
+      .i_data(crc_data),
+      .o_crc (crc)
+  );
+
+  logic out_ready;
+
+  mft_fifo #(
+      .WIDTH($bits(slot_op_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(op_valid_r),
+      .o_ready(out_ready),
+      .i_data (op_out),
+      .o_valid(o_slot_valid),
+      .i_ready(i_slot_ready),
+      .o_data (o_slot),
+      .o_count(out_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  logic unused_aux;
+  assign unused_aux = ^{i_cfg, i_meta_wr_group, i_grp_req, rd_data.aux, meta_rd_data.sb};
+
+  // checks
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~ready) == '0);
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_valid_r |-> out_ready);
+  a_job_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_prog_job_valid && !i_prog_job_ready |=> o_prog_job_valid && $stable(
+      o_prog_job
+  ));
+  a_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_data_valid && !o_data_ready |=> i_data_valid && $stable(
+      i_data
+  ));
+  a_grp_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grp_req_valid && !o_grp_req_ready |=> i_grp_req_valid && $stable(
+      i_grp_req
+  ));
+  a_group_has_ops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STREAM |-> meta_rd_data.slots != '0);
+
+endmodule

@@ -1,0 +1,145 @@
+package mft_place_pkg;
+
+  import mft_pkg::*;
+
+  localparam int unsigned NUM_STREAMS = 4;
+  localparam int unsigned FILL_W = 6;
+  localparam int unsigned OPEN_INDEX_W = 8;
+  localparam int unsigned AUX_W = 32;
+  localparam int unsigned ORDER_W = 16;
+  localparam lba_t LBA_NONE = 32'hFFFF_FFFF;
+
+  typedef logic [FILL_W-1:0] fill_t;
+  typedef logic [OPEN_INDEX_W-1:0] open_index_t;
+  typedef logic [ORDER_W-1:0] order_t;
+
+  // slot record written at placement
+  typedef struct packed {
+    logic [2:0]       kind;
+    lba_t             lba;
+    handle_t          handle;
+    logic [AUX_W-1:0] aux;
+  } place_slot_t;
+
+  // group record written at seal
+  typedef struct packed {
+    logic [1:0]        stream;
+    logic              summary;
+    seq_t              seq_base;
+    fill_t             slots;
+    fill_t             fill;
+    sb_t               sb;
+    logic [PAGE_W-1:0] page_base;
+    die_id_t           die_id;
+    die_blocks_t       blocks;
+  } group_meta_t;
+
+  // sequence report work, a sealed host group or one deallocate
+  typedef struct packed {
+    logic    dealloc;
+    group_t  group;
+    hz_idx_t hz_idx;
+    seq_t    seq;
+    fill_t   count;
+    holder_t holder;
+  } report_job_t;
+
+  // summary staging work, one sealed group
+  typedef struct packed {
+    group_t                    group;
+    logic [1:0]                stream;
+    logic                      summary;
+    die_id_t                   die_id;
+    logic [PAGE_W-1:0]         page_base;
+    logic [PLANES_PER_DIE-1:0] plane_mask;
+    fill_t                     fill;
+    open_index_t               open_index;
+    order_t                    order;
+    ppa_t                      ppa;
+  } stage_job_t;
+
+  // program job waiting for its superblock name, a summary job also for the data groups
+  // of its stream sealed before it
+  typedef struct packed {
+    group_t      group;
+    logic [1:0]  stream;
+    open_index_t open_index;
+    order_t      order;
+    ppa_t        ppa;
+  } issue_job_t;
+
+  // host unit after the hot/cold decision
+  typedef struct packed {
+    logic        cold;
+    place_unit_t unit;
+  } class_unit_t;
+
+  // relocation or metadata slot offered to placement
+  typedef struct packed {
+    logic [1:0]       stream;
+    logic [2:0]       kind;
+    lba_t             lba;
+    handle_t          handle;
+    logic [AUX_W-1:0] aux;
+  } stream_slot_t;
+
+  // relocation or metadata slot after its program succeeded
+  typedef struct packed {
+    logic [1:0]       stream;
+    logic [2:0]       kind;
+    lba_t             lba;
+    handle_t          handle;
+    logic [AUX_W-1:0] aux;
+    ppa_t             ppa;
+  } stream_done_t;
+
+  // group buffer released by one of its two owners
+  typedef struct packed {
+    group_t     group;
+    logic [1:0] stream;
+  } group_release_t;
+
+  function automatic fill_t group_slots(input logic [PLANES_PER_DIE-1:0] mask);
+    fill_t planes;
+    planes = '0;
+    for (int p = 0; p < PLANES_PER_DIE; p++) begin
+      planes = planes + fill_t'(mask[p]);
+    end
+    return (planes << 3) + (planes << 2);
+  endfunction
+
+  function automatic logic [PLANE_W-1:0] first_plane(input logic [PLANES_PER_DIE-1:0] mask);
+    logic [PLANE_W-1:0] plane;
+    plane = '0;
+    for (int p = PLANES_PER_DIE - 1; p >= 0; p--) begin
+      if (mask[p]) begin
+        plane = PLANE_W'(p);
+      end
+    end
+    return plane;
+  endfunction
+
+  // next good plane after the given one, with bit PLANE_W set when none is left
+  function automatic logic [PLANE_W:0] next_plane(input logic [PLANES_PER_DIE-1:0] mask,
+                                                  input logic [PLANE_W-1:0] plane);
+    logic [PLANE_W:0] next;
+    next = {1'b1, first_plane(mask)};
+    for (int p = PLANES_PER_DIE - 1; p >= 0; p--) begin
+      if (mask[p] && PLANE_W'(p) > plane) begin
+        next = {1'b0, PLANE_W'(p)};
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic logic [2:0] job_class(input logic [1:0] stream);
+    logic [2:0] cls;
+    case (stream)
+      STREAM_RELOC: cls = CLS_RELOC;
+      STREAM_META:  cls = CLS_META;
+      default:      cls = CLS_HOST_PROG;
+    endcase
+    return cls;
+  endfunction
+
+endpackage
