@@ -1,0 +1,262 @@
+mft_place
+---------
+
+Placement turns host writes and deallocates, and later relocation and metadata slots, into
+sealed groups with sequence numbers and OOB, hands the die scheduler one program job per group,
+and reports programmed slots back to the hazard table. It is built from a placement core that
+takes one event per cycle and owns every stream's cursor, and from engines around it that each
+read their own copy of the group buffers: the sequence reporter, the summary staging writer,
+the job issuer and slot streamer, and the completion handler. The hot/cold classifier sits in
+front of the core, and the S_low ring and the flush sequencer beside it.
+
+.. list-table:: Sub-modules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``mft_place_classify``
+     - Hot/cold decision of each host write, with a pending buffer for out-of-order lookups
+   * - ``mft_place_core``
+     - Streams, superblocks, cursors, group pool, open and seal, sequence counter, PAD_IDLE,
+       acknowledges
+   * - ``mft_place_ring``
+     - S_low holders and S_low
+   * - ``mft_place_flush``
+     - FLUSH sealing, the recorded head H and the flush done answer
+   * - ``mft_place_report``
+     - Sequence reports of sealed host slots and deallocates
+   * - ``mft_place_stage``
+     - Summary staging writes to DRAM, summary fences
+   * - ``mft_place_issue``
+     - Program jobs in seal order, superblock naming, slot operations with OOB and CRC-32C
+   * - ``mft_place_done``
+     - Program completions, program reports, handle releases, slot counters
+   * - ``mft_place_walk``
+     - Operation order of a group over its good planes (page, then plane, then slot)
+
+Group buffers
+~~~~~~~~~~~~~
+
+The pool holds ``GROUPS`` buffers (192 at default) of 48 slots. A slot written at placement is
+stored in four RAMs, one per reader, at address ``48 group + position``. Every group also has a
+record written at seal, kept in two copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Content
+     - Reader
+     - Size at default
+   * - Slot, issue copy
+     - kind, LBA, handle, aux (hazard entry or expected old PPA)
+     - slot streamer
+     - 9,216 x 99 bits
+   * - Slot, completion copy
+     - kind, LBA, handle, aux
+     - completion handler
+     - 9,216 x 99 bits
+   * - Hazard entries
+     - ``hz_idx``
+     - sequence reporter
+     - 9,216 x 14 bits
+   * - Slot LBAs
+     - LBA
+     - summary staging writer
+     - 9,216 x 32 bits
+   * - Group record, two copies
+     - stream, summary flag, sequence base, operations, data slots, superblock, first page, die,
+       good planes and blocks
+     - slot streamer, completion handler
+     - 192 x 135 bits each
+   * - Job queues
+     - group, stream, superblock open index, order, first PPA
+     - job issuer
+     - five RAM FIFOs of 192 x 66 bits
+
+A buffer comes from a register FIFO of free indices, filled with every index after reset (one
+per cycle). A stream may take one while it holds fewer than two, or while more buffers are free
+than the other streams still need to reach two each. A buffer returns to the pool when both the
+completion handler and the staging writer are done with it. A failed program never returns its
+buffer.
+
+Placement core
+~~~~~~~~~~~~~~
+
+Each stream keeps its current superblock, the next one once taken, a cursor (first page of the
+wordline, channel and die of the next group), the block list of the cursor's die fetched ahead,
+the open group (buffer, fill, operations, address) and, for the host streams, an idle counter.
+The cursor walks a superblock stripe by stripe. Within a stripe the channel changes fastest:
+(ch 0, die 0), (ch 1, die 0), ..., (ch ``GEO_CHANNELS`` - 1, die 0), (ch 0, die 1), and so on.
+Wordlines 0 to ``GEO_PAGES``/3 - 2 hold data and the last one holds the summary.
+
+Every cycle the core runs one event, picked in this order:
+
+1. A stream event, lowest stream first: a requested seal of its open group, the next summary
+   group of its summary stripe, or the change to its next superblock.
+2. A host unit from the classifier or a slot from the relocation and metadata port, alternating
+   when both can go.
+
+A slot either fills the open group of its stream or opens a group at the cursor (taking a
+buffer and the prefetched block list in the same cycle) and then advances the cursor. A slot
+that fills the group seals it in the same cycle, so one slot per cycle reaches a sealed group as
+long as buffers, block lists and superblocks are ready. A host write that is not FUA is
+acknowledged when it is placed. A deallocate takes the next sequence number at once, joins the
+S_low ring and is reported, and is not placed.
+
+Sealing a group sets its sequence base to the sequence head and adds the group's operation
+count (12 per good plane) to the head, so the group's operations take consecutive numbers in
+operation order: data slots first, then pads. The seal writes the group record, queues the
+staging work, queues the program job (data groups) and, for a host group, allocates an S_low
+holder and queues its sequence reports. A group is sealed when it is full, when the flush
+sequencer or the ``i_seal_req`` port asks, or after ``PAD_IDLE`` cycles without a new slot in a
+host stream. A group never spans two superblocks, so no seal is needed at a superblock change.
+
+When the cursor reaches the summary stripe and the stream has no open group, the core makes one
+summary group per die, one per cycle, each opened and sealed at once with no data slots. After
+the last one it changes to the next superblock and sends the close event (stamp: the sequence
+head). A stream asks blkmgr for its next superblock when the cursor enters the last data stripe,
+so the data stream does not wait at the change. The first superblock of a stream is taken when
+its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
+and blkmgr refuses it otherwise, so host placement stops at the reserve. On every allocation
+the core sends the open event (stamp: the sequence head) and, for a host or relocation stream,
+a naming request to the journal.
+
+The sequence counter starts at 1 after reset and is loaded by ``i_seq_set`` (format or rebuild).
+
+Hot/cold classifier
+~~~~~~~~~~~~~~~~~~~
+
+With ``HOT_COLD`` = 0 the classifier is a wire and every host write goes to the hot stream. With
+``HOT_COLD`` = 1 a write with the hot hint and every deallocate pass straight to the core. Any
+other write is stored in a pending buffer of ``CLASSIFY_DEPTH`` entries (64, one RAM) and sends a
+LOOKUP on the ``XC_CLASSIFY`` port with the entry index as cookie. An UNMAPPED or POISON old entry,
+or a poisoned response, makes the write cold. Any other old entry goes to blkmgr's superblock
+info port, and the write is hot when the sequence head minus the superblock's open stamp is below
+``HOT_WINDOW`` (and the PPA names a superblock). Decided writes leave in decision order, so
+responses that return out of order never hold back a later write. Every queue of the classifier
+has one place per pending entry, so the valid-only responses always find room.
+
+S_low ring
+~~~~~~~~~~
+
+A holder is an entry of a ring of ``HOLDERS`` entries (256 at default); ``holder_t`` carries its
+index. A sealed host group takes a new holder whose count is its number of host slots. A
+deallocate shares the newest holder while that holder is a deallocate holder with a live count
+below 32, and takes a new one otherwise. Each holder release decrements its count. The head moves
+past holders whose count is zero, and S_low is the sequence number of the head holder (read from
+a 256 x 48-bit RAM, with a bypass for the holder written in the same cycle) or the sequence head
+when the ring is empty. Holders are created in sequence order, so the head holds the lowest
+number. A shared holder keeps the number of its first deallocate, which can only hold S_low lower
+than needed. The core stalls a seal or deallocate while the ring is full.
+
+Flush
+~~~~~
+
+An accepted FLUSH raises the seal request of both host streams. Once neither has an open group
+left to seal, the sequencer records the tag and H, the sequence head at that moment, in a queue
+of four. The oldest entry waits until S_low is at least H, then asks the journal to make durable
+every page with deallocate or poison records below H (``o_jforce``, answered by ready; the top
+ties it high until the journal exists), and then sends flush done. H only grows, so flushes
+complete in acceptance order.
+
+Sequence reports
+~~~~~~~~~~~~~~~~
+
+The sequence reporter takes one queue entry at a time: a sealed host group sends one report per
+host slot (sequence base plus position, hazard entry read from its RAM, the group's holder), and
+a deallocate sends its single report. It sends one report per cycle into a four-entry output
+queue, issuing a read only when the queue has room for it.
+
+Summary staging
+~~~~~~~~~~~~~~~
+
+The staging writer takes sealed groups in seal order from a queue with a place for every buffer.
+For a data group it walks the 48 words of the group's wordline in the staging area of its
+(stream, die) and writes each 32-byte beat in full: the placed slot's LBA, or ``0xFFFF_FFFF`` for
+a pad or an absent plane. This is one word per cycle and six writes per group. Beats go to the
+``MC_PLACE`` write port from a four-entry queue under sixteen tags, and each tag keeps the
+address for the error log.
+
+A summary group stops the writer until every staging write issued so far has its response, then
+goes to the job issuer, and marks its (stream, die) area busy. A later data group of the same
+area waits until that summary program completes, because the sequencer reads the staging pages
+when it programs them and the new superblock would overwrite them. Groups of other areas behind
+it wait too, and the group buffers they hold return to the pool later. Data programs never wait
+for the staging writer.
+
+Summary group operation k of die d in stream s is a summary slot for k below
+ceil((``GEO_PAGES`` - 3) / 64), with handle ``REGION_HANDLE_BASE + SUMMARY_PAGE + (4 d + s) 32 +
+k`` and kind summary, and a pad otherwise.
+
+Program jobs and slot operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Data groups enter the job queue of their stream when sealed, and summary groups enter a fifth
+queue when staged. A queue head may go when its superblock is named: each stream counts its
+superblock allocations and the names returned (the journal answers in request order), and a
+group carries the open index of its superblock. A summary group also waits until every data
+group its stream sealed before it has gone, so each die's blocks see their pages in order. A
+round-robin arbiter over the five heads fills the program job register: class by stream, op
+PROGRAM, PPA of the group's first slot, group index in ``group`` and ``ctx``.
+
+When sched names a group on the group stream, the streamer reads its record and then sends one
+slot operation per cycle in operation order (page, then plane over the good planes, then slot),
+with ``last`` on the final one. The operation's OOB holds the LBA (``0xFFFF_FFFF`` for pad and
+summary slots), the sequence base plus the position, the stream, the kind and the CRC-32C of
+bytes 0 to 11. Pads have ``pad`` set and handle 0. One group streams at a time.
+
+Program completions
+~~~~~~~~~~~~~~~~~~~
+
+A completion with status clean or corrected walks the group's operations, one per cycle, and
+pulses one slot counter per operation: ``host_slot`` for a host data slot, ``reloc_slot`` for a
+relocation data slot, ``meta_slot`` for a summary slot or a metadata data slot, ``pad_slot`` for
+a pad. Each host data slot sends a program report (hazard entry and PPA) and releases its handle
+on the handle free port. A relocation or metadata data slot leaves on the stream done port
+instead. The group buffer then returns to the pool, and a summary group frees its staging area.
+
+Any other status makes a ``LOG_PROGRAM_FAIL`` entry (PPA of the group's first slot, group index
+in the information field) and holds the group: no report, no handle release, and the buffer and
+the S_low holder stay taken. This is incomplete until the error handler re-places the slots. A
+summary group frees its staging area even when its program fails, so the writer cannot stop for
+good.
+
+Ports
+~~~~~
+
+Besides the channels of the unit list, ``mft_place`` has these ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_stream_slot_*``
+     - in
+     - Relocation and metadata slots (``stream_slot_t``: stream, kind, LBA, handle, aux), valid/ready
+   * - ``o_stream_done_*``
+     - out
+     - Their completions with the programmed PPA (``stream_done_t``), valid/ready
+   * - ``i_seal_req``
+     - in
+     - One pulse per stream seals its open group
+   * - ``o_jforce_*``
+     - out
+     - Flush journal hook, valid/ready, payload the recorded head H
+   * - ``i_seq_set_valid``, ``i_seq_set``
+     - in
+     - Loads the sequence counter
+   * - ``o_seq_head``, ``o_slow``
+     - out
+     - Sequence head and S_low
+   * - ``i_free_count``
+     - in
+     - Free superblocks, from blkmgr
+   * - ``o_sb_event_close``, ``_sb``, ``_stream``, ``_stamp``
+     - out
+     - Superblock event fields
+   * - ``o_blk_req_sb``, ``o_blk_req_die``
+     - out
+     - Block list request fields
