@@ -65,7 +65,7 @@ module mft_hazard
   localparam int WAY_LOC_W = 1 + BKT_W + 2;
   localparam int LOC_W = 1 + ((WAY_LOC_W > CAM_W) ? WAY_LOC_W : CAM_W);
   localparam int STATIC_W = 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W;
-  localparam int INIT_COUNT = (UNITS > BUCKETS) ? UNITS : BUCKETS;
+  localparam int INIT_COUNT = (UNITS + 1 > BUCKETS) ? UNITS + 1 : BUCKETS;
   localparam int INIT_W = $clog2(INIT_COUNT + 1);
 
   // clear the bucket banks and fill the free list after reset

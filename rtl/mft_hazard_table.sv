@@ -12,7 +12,7 @@ module mft_hazard_table
     localparam int WAY_LOC_W   = 1 + BKT_W + 2,
     localparam int LOC_W       = 1 + ((WAY_LOC_W > CAM_W) ? WAY_LOC_W : CAM_W),
     localparam int STATIC_W    = 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W,
-    localparam int INIT_W      = $clog2(((UNITS > BUCKETS) ? UNITS : BUCKETS) + 1)
+    localparam int INIT_W      = $clog2(((UNITS + 1 > BUCKETS) ? UNITS + 1 : BUCKETS) + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -518,8 +518,9 @@ module mft_hazard_table
       bank_wr_addr[0] = BKT_W'(i_init_index);
       bank_wr_addr[1] = BKT_W'(i_init_index);
       bank_wr_data = '0;
-      free_push = 32'(i_init_index) < UNITS;
-      free_push_idx = IDX_W'(i_init_index);
+      // the free list takes no push in the first cycle after reset, so it fills one behind
+      free_push = i_init_index != '0 && 32'(i_init_index) <= UNITS;
+      free_push_idx = IDX_W'(i_init_index - 1'b1);
       blocked_nxt = 1'b0;
     end else if (ev_t2_r.kind == EV_ARRIVE && !arrive_fail) begin
       q_commit = 1'b1;
@@ -701,6 +702,8 @@ module mft_hazard_table
   a_issue_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (q_issue_ptr_r - q_head_ptr_r) <= (q_wr_ptr_r - q_head_ptr_r));
+  a_free_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> unused_free_ready);
   a_free_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_valid);
   a_no_arrival_during_init :

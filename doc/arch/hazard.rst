@@ -39,7 +39,7 @@ split over three RAMs so that each has one writer.
      - 16,384 x 14 bits (RAM FIFO)
 
 After reset the block clears both bucket banks and every link, and fills the free list, one
-index per cycle (16,384 cycles at default). The unit port stays low until this ends.
+index per cycle (16,385 cycles at default). The unit port stays low until this ends.
 
 LBA table
 ~~~~~~~~~
