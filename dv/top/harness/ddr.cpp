@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstring>
 
 #include "Vmft_top.h"
@@ -193,6 +194,9 @@ void Ddr::update() {
         bench_.error("mapping beat 0x%llx read while a write of it is outstanding",
                      (unsigned long long)ar_addr_);
     }
+    if (bench_.verbose && in_table(ar_addr_))
+      bench_.note("AR id 0x%03x mapping beat 0x%llx (lba %llu)", ar_id_, (unsigned long long)ar_addr_,
+                  (unsigned long long)((ar_addr_ - bench_.cfg.region_base - 4096ull * bench_.cfg.table_page) / 4));
     ReadTxn t;
     t.id = ar_id_;
     t.addr = ar_addr_;
@@ -206,6 +210,7 @@ void Ddr::update() {
     reads_.push_back(t);
   }
 
+  reads_in_flight_max = std::max(reads_in_flight_max, read_slots_.size());
   if (r_fire_) {
     ReadTxn t = reads_[r_pick_];
     reads_.erase(reads_.begin() + r_pick_);
@@ -215,7 +220,10 @@ void Ddr::update() {
       ++spurious_delivered;
     } else {
       read_slots_.erase(t.id & 63);
-      if (t.resp == 2) slverr_served.push_back({t.addr >> 5, bench_.cycle});
+      if (t.resp == 2) {
+        slverr_served.push_back({t.addr >> 5, bench_.cycle});
+        if (bench_.verbose) bench_.note("R id 0x%03x addr 0x%llx answered SLVERR", t.id, (unsigned long long)t.addr);
+      }
     }
   }
 

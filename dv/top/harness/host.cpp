@@ -105,6 +105,10 @@ void Host::sample(Vmft_top* top) {
     }
   }
   cmd_fire_ = presenting_ && top->o_cmd_ready;
+  if (presenting_ && !bench_.in_reset) {
+    ++cmd_valid_cycles;
+    if (!top->o_cmd_ready) ++cmd_stall_cycles;
+  }
   cpl_fire_ = top->o_cpl_valid && cpl_ready_;
   cpl_ = top->o_cpl;
   hfree_fire_ = top->o_hfree_valid && hfree_ready_;

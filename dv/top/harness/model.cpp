@@ -239,6 +239,9 @@ void Model::check_read_final(Cmd& c, unsigned status, uint64_t cycle) {
     auto fault = read_faults.find(h);
     unsigned expect = u.kind == 0 ? unsigned(HST_DEALLOCATED) : u.kind == 2 ? unsigned(HST_MEDIA_ERROR) : 0xFFu;
 
+    if (strict_poison && slverr && u.record != HST_MEDIA_ERROR)
+      bench_.error("READ tag %u lba %u: its mapping beat answered SLVERR during the read, but the unit %s", cmd.tag, lba,
+                   u.record == HST_DEALLOCATED ? "returned DEALLOCATED" : "returned data");
     if (u.record == HST_MEDIA_ERROR && expect != HST_MEDIA_ERROR) {
       if (slverr) {
         // the lookup waited on a beat that answered SLVERR
@@ -272,8 +275,6 @@ void Model::check_read_final(Cmd& c, unsigned status, uint64_t cycle) {
                      cmd.tag, lba, h, (unsigned long long)got, (unsigned long long)u.token,
                      w == writes.end() ? "?" : Ppa::from(w->second.ppa).str().c_str());
       }
-      if (strict_poison && slverr)
-        bench_.error("READ tag %u lba %u waited on a mapping beat that answered SLVERR but was not poisoned", cmd.tag, lba);
     }
     if (u.record == HST_MEDIA_ERROR) media = true;
   }

@@ -220,6 +220,7 @@ class Ddr {
   };
   std::vector<Served> slverr_served;
   uint64_t table_reads = 0;
+  size_t reads_in_flight_max = 0;
   std::set<uint64_t> table_beats_read;
   uint64_t reads_accepted = 0;
   bool idle() const;
@@ -415,6 +416,7 @@ class Host {
   bool idle() const;
   size_t in_flight() const;
   uint64_t accepted = 0, finals = 0;
+  uint64_t cmd_valid_cycles = 0, cmd_stall_cycles = 0;
   uint64_t last_final_cycle = 0;
   std::function<void(uint64_t cycle)> on_final;
 

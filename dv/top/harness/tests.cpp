@@ -390,7 +390,13 @@ void test_poison(Bench& b) {
   submit(b, OPC_READ, far, 1);
   wait_idle(b);
   b.ddr->slverr_read_beats.clear();
-  if (!m.poisoned_lbas.count(far)) b.error("lba %u was not poisoned by the SLVERR on its mapping beat", far);
+  bool served = false;
+  for (auto& s : b.ddr->slverr_served) served |= s.beat == m.table_beat(far);
+  if (!served)
+    b.error("the READ of lba %u issued no read of its mapping beat 0x%llx, so SLVERR could not be injected", far,
+            (unsigned long long)(m.table_beat(far) << 5));
+  else if (!m.poisoned_lbas.count(far))
+    b.error("lba %u was not poisoned by the SLVERR on its mapping beat", far);
   submit(b, OPC_READ, far - 3, 8);
   wait_idle(b);
 
@@ -532,11 +538,22 @@ void test_xlate_rate(Bench& b) {
   // unmapped lbas, one per mapping beat, none touched since FORMAT
   const unsigned total = 3000, first = 500, last = 2500;
   std::vector<uint64_t> finals;
-  uint64_t reads_at_first = 0, reads_at_last = 0;
+  uint64_t reads_at_first = 0, reads_at_last = 0, valid_first = 0, stall_first = 0, valid_last = 0, stall_last = 0;
+  size_t in_flight = 0;
   b.host->on_final = [&](uint64_t cycle) {
     finals.push_back(cycle);
-    if (finals.size() == first) reads_at_first = b.ddr->table_reads;
-    if (finals.size() == last) reads_at_last = b.ddr->table_reads;
+    if (finals.size() == first) {
+      reads_at_first = b.ddr->table_reads;
+      valid_first = b.host->cmd_valid_cycles;
+      stall_first = b.host->cmd_stall_cycles;
+      b.ddr->reads_in_flight_max = 0;
+    }
+    if (finals.size() == last) {
+      reads_at_last = b.ddr->table_reads;
+      valid_last = b.host->cmd_valid_cycles;
+      stall_last = b.host->cmd_stall_cycles;
+      in_flight = b.ddr->reads_in_flight_max;
+    }
   };
   for (unsigned i = 0; i < total; ++i) submit(b, OPC_READ, 8 * (i + 16), 1);
   wait_idle(b);
@@ -545,6 +562,8 @@ void test_xlate_rate(Bench& b) {
   uint64_t misses = reads_at_last - reads_at_first;
   printf("read translation: %.2f cycles per translation over %u translations, %llu mapping reads (%s build)\n",
          cycles, last - first, (unsigned long long)misses, b.cfg.map_cache ? "cache" : "no cache");
+  printf("read translation: at most %zu mapping reads in flight, descriptor port stalled %llu of %llu cycles with a descriptor waiting\n",
+         in_flight, (unsigned long long)(stall_last - stall_first), (unsigned long long)(valid_last - valid_first));
   unsigned hits = 0;
   for (unsigned i = 0; i < total; ++i) hits += !b.ddr->table_beats_read.count(b.model->table_beat(8 * (i + 16)));
   if (hits) b.error("%u of %u translations read no mapping beat, so the run had cache hits", hits, total);
