@@ -1,0 +1,40 @@
+mft_axi
+-------
+
+The AXI4 manager carries single-beat reads and writes of the memory clients to the DRAM port.
+Each client has a read port and a write port indexed by ``mem_client_e``, and its responses come
+back on valid-only ports with the client's tag.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``READ_SLOTS``, ``WRITE_SLOTS``
+     - 64, 64
+     - Outstanding reads and writes
+   * - ``READ_QUOTA``
+     - xlate 48, place 8, rebuild 32, journal 8, gc 8, wear 4
+     - Outstanding reads per client
+   * - ``WRITE_QUOTA``
+     - xlate 48, place 8, rebuild 32, journal 16, gc 8, wear 4
+     - Outstanding writes per client
+
+A client is eligible while its count is below its quota, and a round-robin arbiter grants one
+eligible read and one eligible write per cycle when a slot is free and the address stage can
+take it. The first free slot is found one cycle ahead from a busy bitmap. A slot stores the
+client and the tag. The ID is ``{EPOCH, slot}``.
+
+A read goes into one AR register. A write loads the AW and W registers together, and each
+drops its valid on its own handshake, so a subordinate that waits for both before accepting
+either still makes progress, and W beats follow AW order because a new pair is loaded only when
+both have gone. ``o_axi_rready`` and ``o_axi_bready`` follow the reset input, so they are high
+from the first cycle after reset, and the valid outputs are low while the reset input is low.
+
+R and B beats are registered and then matched. A response whose epoch differs from ``EPOCH``,
+or whose slot is not outstanding, is dropped and pulses ``o_ev_dropped_axi``. A read and a write
+dropped in the same cycle give two pulses in consecutive cycles. Otherwise the response goes to
+its client with the stored tag, and the slot and the client's count are released.
+
+The module does not log AXI errors. Each client logs the errors that affect it.

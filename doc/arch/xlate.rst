@@ -1,0 +1,308 @@
+mft_xlate
+---------
+
+The translation engine owns the mapping table. It takes one request per cycle from six
+clients, applies every request on one entry in the order it accepted them, and reports each
+applied change once on the result stream. A request that finds its beat neither in the cache nor
+in the beat buffer reads the 256-bit beat (eight entries) from DRAM, and later requests to that
+beat wait on the same read.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_xreq_valid``, ``o_xreq_ready``, ``i_xreq``
+     - in, out, in
+     - ``xlate_req_t`` [``NUM_XC``]
+     - Requests, one port per ``xlate_client_e``
+   * - ``o_xrsp_valid``, ``o_xrsp``
+     - out
+     - ``xlate_rsp_t`` [``NUM_XC``]
+     - Responses, valid only
+   * - ``o_result_valid``, ``i_result_ready``, ``o_result``
+     - out, in, out
+     - ``xlate_result_t``
+     - Applied changes in application order
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``
+     -
+     - ``mem_rd_req_t``, ``mem_rd_rsp_t``
+     - Beat reads, client ``MC_XLATE`` of ``mft_axi``. The tag is the beat buffer slot.
+   * - ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
+     -
+     - ``mem_wr_req_t``, ``mem_wr_rsp_t``
+     - Beat writes with byte strobes, tagged by slot
+   * - ``o_log_valid``, ``i_log_ready``, ``o_log``
+     - out, in, out
+     - ``log_entry_t``
+     - Error log, source ``SRC_XLATE``
+   * - ``o_idle``
+     - out
+     - 1
+     - No request, slot or result in the engine. Status only.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``MAP_CACHE``
+     - 1
+     - Build the 64K-entry cache
+   * - ``MISSES``
+     - 48
+     - Miss entries (beats read and not yet replayed)
+   * - ``HOLD_BEATS``
+     - 64
+     - Beat buffer slots beyond the miss entries
+   * - ``POOL``
+     - 128
+     - Requests waiting on a beat
+   * - ``CACHE_SETS``
+     - 2048
+     - Sets of four 8-entry lines
+   * - ``SEGMENT_BEATS``
+     - 128
+     - Beats per table segment (1,024 LBAs, one table page)
+
+The entry of LBA l is the 32-bit word at ``REGION_BASE + 4096 TABLE_PAGE + 4 l``. The walk
+request (``XOP_WALK``) names a segment in its ``lba`` field. Segment s covers LBAs ``1024 s`` to
+``1024 s + 1023``.
+
+Responses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request and outcome
+     - ``old_entry``
+     - ``success``
+     - Result record
+     - Response time
+   * - LOOKUP
+     - entry
+     - 1
+     - none
+     - when applied
+   * - UPDATE
+     - entry before
+     - 1
+     - old, new
+     - when the record is taken
+   * - CAS, entry equals ``expected``
+     - entry before
+     - 1
+     - old, new
+     - when the record is taken
+   * - CAS, entry differs
+     - entry
+     - 0
+     - none
+     - when applied
+   * - LOOKUP after SLVERR
+     - POISON
+     - 1
+     - POISON to POISON, poisoned
+     - when applied
+   * - UPDATE after SLVERR
+     - POISON
+     - 1
+     - POISON to new, poisoned
+     - when the record is taken
+   * - CAS after SLVERR
+     - POISON
+     - 0
+     - POISON to POISON, poisoned
+     - when applied
+   * - any, after DECERR or another failed read
+     - POISON
+     - 0
+     - none, nothing written
+     - when applied
+   * - WALK
+     - 0
+     - 1
+     - none
+     - when every owed table write has its response
+
+``poisoned`` in a response is set exactly when ``old_entry`` is POISON. A LOOKUP with ``success``
+0 therefore marks an AXI error, which the host path reports as INTERNAL_ERROR. A record's
+``old_entry`` is POISON when the entry was poisoned by the change, because the value in DRAM is
+unknown. Records of one entry leave in acceptance order, and records of different entries in
+application order.
+
+Pipeline
+~~~~~~~~
+
+The engine has four stages, and no request owns a state machine.
+
+1. The input arbiter grants one client per cycle round-robin and pushes the request into a
+   two-entry FIFO. Acceptance into this FIFO is the arrival order.
+2. The front stage takes, in this priority, a cache fill, a walk probe or the next request. It
+   compares the beat with every slot of the beat buffer and, with the cache, reads the set's
+   tags and four lines. The compare result is kept exact while the item waits, because every
+   slot that is freed or assigned in the same cycle is laid over it.
+3. The decision stage picks one action per cycle: replay the next request waiting on a returned
+   beat, handle a retire, or act on the front item. A miss or an attach can go alongside a
+   replay. Freeing a clean slot, queueing its fill and dropping a stale retire also go
+   alongside, unless the front item names that slot.
+4. The execute stage reads the beat from the buffer, applies the request with the
+   ``mft_xlate_apply`` datapath, writes the beat back, pushes the result record, the response,
+   the log entry and the DRAM write. It waits when the result, log or write FIFO is full, when a
+   returning beat holds the buffer's write port, or when a response would meet a take-time
+   response to the same client.
+
+A beat written by the execute stage in the cycle that the decision stage reads it is forwarded
+into the execute stage, so back-to-back requests on one beat see each other's change.
+
+Actions on the front item:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - A slot holds the beat and its queue is empty and the entry is known
+     - apply from the slot
+   * - A slot holds the beat, and its queue is not empty or the entry is unknown
+     - attach to the slot's queue
+   * - No slot, cache hit
+     - apply to the cache line
+   * - No slot, no hit
+     - take a free slot and a miss entry, read the beat, attach
+   * - Walk
+     - start the probes (cache build) or go to the execute stage
+
+Beat buffer
+~~~~~~~~~~~
+
+The beat buffer has ``MISSES + HOLD_BEATS`` slots (112 by default) in one 1R1W RAM of 256-bit
+words. A slot's tag, state and queue pointers sit in flops, because the front stage compares all
+tags at once. At most ``MISSES`` slots count as miss entries, from the read until the last
+attached request is replayed. The other slots hold changed beats until their write response
+returns, which is the write-hold buffer, and with the cache they also hold lines evicted dirty,
+which is the write-back buffer.
+
+.. list-table:: Slot state
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - valid, beat
+     - The slot holds this beat
+   * - reading
+     - A read is outstanding
+   * - queued, head, tail
+     - Requests wait in the pool, linked from head to tail
+   * - known
+     - Entries whose value the slot holds (all after a good read)
+   * - dirty
+     - Entries changed since the last write was issued
+   * - writing
+     - A write is outstanding
+   * - read and write responses
+     - The last response of each kind, for replay and logging
+   * - retire pending
+     - A write response or the end of a replay needs a decision
+   * - fill pending
+     - A fill of this slot waits in the fill queue
+
+Requests that wait are kept in a pool of ``POOL`` entries (a 1R1W RAM) with a next pointer per
+entry in flops, so attaching and replaying are each one access. A returned beat is written into
+its slot and the slot joins the replay queue, and the decision stage replays its requests one per
+cycle from the head.
+
+A change to a slot with no write outstanding is written at once with the strobes of every
+changed entry. A change to a slot being written only marks the entry dirty. When the write
+response arrives the slot is retired: a dirty slot is written again, a slot with requests that
+wait for an unknown entry reads the beat again, and any other slot is freed (without the cache)
+or filled into the cache (with it). A replayed slot is written once after its last request, not
+once per change. So at most one write of a beat is outstanding, and a beat is never read while
+a write of it is outstanding, because a slot that is writing has no read and a beat has at most
+one slot.
+
+Read errors
+~~~~~~~~~~~
+
+A read answered SLVERR leaves every entry of its slot unknown. Each replayed request whose entry
+is unknown is poisoned as in the table above, the entry becomes known with its new value, and an
+error log entry LOG_POISON is made with the LBA. Later requests on the same entry see the
+written value. The slot is then written with the strobes of the poisoned entries only, so the
+other entries of the beat in DRAM are untouched. A request that arrives while the slot is held
+and needs an unknown entry waits in the slot's queue and is replayed after the beat is read again
+once the write has its response.
+
+A read answered DECERR (or EXOKAY) fails every request replayed from it, writes nothing and logs
+LOG_AXI_ERROR once with the beat address.
+
+A write answered SLVERR or DECERR is logged as LOG_AXI_ERROR (information bit 2 set, bits 1:0 the
+response) and is not retried. The changes it carried were already answered, and the beat's
+content in DRAM is undefined for the changed entries once the slot leaves the buffer.
+
+Cache
+~~~~~
+
+With ``MAP_CACHE`` set, 2,048 sets of four ways hold 8-entry lines. The tags of a set (valid, an
+18-bit tag and an 8-bit dirty mask per way) and three pseudo-LRU bits form one 111-bit word of a
+1R1W RAM, and each way's lines are one 256-bit 1R1W bank, so every write is a whole word and no
+write mask is needed. A 2,048-bit register marks the sets written since reset, and a set never
+written reads as empty.
+
+The front stage reads the set, and the decision stage checks the tags. Because the set read
+misses a write made by the execute stage in the same cycle, that write is laid over the read
+data, and a front item waits one cycle while the execute stage holds a cache change to its set.
+
+.. list-table:: Cache actions
+   :header-rows: 1
+
+   * - Action
+     - Effect
+   * - Hit
+     - The request is applied to the line, the entry's dirty bit is set, pseudo-LRU points away
+       from the way
+   * - Fill
+     - A slot that is clean, not writing and fully known after its replay or write is put into
+       the first empty way or the pseudo-LRU way. A dirty victim moves into the same slot, which
+       takes the victim's beat and writes it with its dirty strobes.
+   * - Probe
+     - A walk probe that finds a dirty line of its segment moves it into a free slot and writes
+       it. The line is invalidated.
+
+A beat is never in the cache and in a slot at once. Changes applied while a beat sits in a
+slot are written through the slot, so only cache hits leave dirty lines.
+
+Clean walk
+~~~~~~~~~~
+
+Writes owed are counted in two epochs. A change that makes a clean slot dirty, and every
+eviction write, counts in the current epoch and is discharged by the write response that carries
+it. The walk ends in the execute stage, where it flips the epoch, and it responds once the
+count of the old epoch is zero. Without the cache this is the whole walk. With the cache, the walk
+first sends one probe per cycle through the front stage for the 128 beats of its segment, and
+the last probe ends it. One walk runs at a time, and a later walk waits in the decision stage.
+So the response arrives when every table write issued before the walk ended, write-hold and
+write-back beats included, has its response.
+
+Throughput
+~~~~~~~~~~
+
+A miss uses the decision stage twice (allocation and replay), and the allocation can go
+alongside a replay. With a 150-cycle DRAM the 48 miss entries hold about 40 reads for one
+translation every 4 cycles. The unit test measures 3.3 cycles per translation with every
+lookup missing in both builds, and about 0.13 commits per cycle beside 0.17 lookups per cycle
+on sparse LBAs (``make test-xlate``, ``make test-xlate_nocache``).
+
+Checks
+~~~~~~
+
+The module's assertions cover the handshakes of its outputs, one slot per beat, exact match
+vectors, one outstanding write per beat, no read of a slot being written, the miss limit, the
+pool and slot candidates, that a CAS changes its entry only when it held the expected value, and
+that a direct apply never passes a queued request.
