@@ -166,6 +166,7 @@ module hazard_tb #(
   int last_commit_cycle[NUM_LBAS];
   entry_t map[NUM_LBAS];
   int hz_owner[UNITS];
+  bit record_used[UNITS];
   int holders_due[1024];
 
   int cycle;
@@ -460,6 +461,7 @@ module hazard_tb #(
       fail($sformatf("hazard index %0d given to two live units", punit.hz_idx));
     end
     hz_owner[int'(punit.hz_idx)%UNITS] = id;
+    record_used[int'(punit.hz_idx)%UNITS] = 1'b1;
     placed.push_back(id);
   endtask
 
@@ -484,6 +486,7 @@ module hazard_tb #(
     key_lba[next_read_key%MAX_IDS] = l;
     key_state[next_read_key%MAX_IDS] = 1;
     cookie_key[int'(xlook.cookie)%UNITS] = next_read_key;
+    record_used[int'(xlook.cookie)%UNITS] = 1'b1;
     outstanding_reads.push_back(next_read_key);
     next_read_key++;
   endtask
@@ -948,6 +951,14 @@ module hazard_tb #(
     end
     if (open_holders != 0) begin
       fail($sformatf("%0d holders never released", open_holders));
+    end
+    // a long run on a small table must have used every unit record
+    if (next_id > 16 * UNITS) begin
+      for (int i = 0; i < UNITS; i++) begin
+        if (!record_used[i]) begin
+          fail($sformatf("unit record %0d never used", i));
+        end
+      end
     end
     if (OVERFLOW_EXPECTED && !saw_table_full) begin
       fail("bucket overflow never stalled the unit channel");
