@@ -26,7 +26,7 @@ void Bench::error(const char* format, ...) {
   va_end(args);
   printf("[%llu] ERROR %s: %s\n", (unsigned long long)cycle, test_name.c_str(), text);
   fflush(stdout);
-  if (++errors >= 25) throw TestAbort{"too many errors"};
+  if (++errors >= 40) throw TestAbort{"too many errors"};
 }
 
 void Bench::note(const char* format, ...) {
@@ -342,23 +342,34 @@ void Bench::check_quiescent(const char* where) {
 
   // valid counts and superblock states
   std::map<unsigned, unsigned> valid = model->expected_valid();
+  unsigned bad_valid = 0, bad_state = 0;
+  std::string first_valid, first_state;
   for (unsigned sb = 1; sb < cfg.superblocks; ++sb) {
     regs->write(reg::SB_SELECT, sb);
     run(10);
     uint32_t got = regs->read(reg::SB_VALID) & 0x1FFFF;
     uint32_t st = regs->read(reg::SB_STATE);
     unsigned want = valid.count(sb) ? valid[sb] : 0;
-    if (got != want) error("superblock %u: SB_VALID %u, expected %u mapping entries in it", sb, got, want);
-    unsigned s = st & 7, stream = (st >> 4) & 3;
-    if (model->sb_programmed.count(sb)) {
-      if (s != 1 && s != 2 && s != 3) error("superblock %u holds programmed slots but SB_STATE is 0x%x", sb, st);
-      auto& streams = model->sb_streams[sb];
-      if (streams.size() == 1 && !streams.count(stream))
-        error("superblock %u: SB_STATE stream %u, slots were programmed in stream %u", sb, stream, *streams.begin());
-    } else if (s != 0 && s != 1) {
-      error("superblock %u holds no slot but SB_STATE is 0x%x", sb, st);
+    char text[160];
+    if (got != want && bad_valid++ < 3) {
+      snprintf(text, sizeof text, " superblock %u reads %u, expected %u;", sb, got, want);
+      first_valid += text;
     }
+    unsigned s = st & 7, stream = (st >> 4) & 3;
+    bool ok = true;
+    if (model->sb_programmed.count(sb)) {
+      auto& streams = model->sb_streams[sb];
+      ok = (s == 1 || s == 2 || s == 3) && !(streams.size() == 1 && !streams.count(stream));
+      snprintf(text, sizeof text, " superblock %u reads 0x%x, holds slots of stream %u;", sb, st,
+               streams.empty() ? 0u : *streams.begin());
+    } else {
+      ok = s == 0 || s == 1;
+      snprintf(text, sizeof text, " superblock %u reads 0x%x, holds no slot;", sb, st);
+    }
+    if (!ok && bad_state++ < 3) first_state += text;
   }
+  if (bad_valid) error("SB_VALID differs from the mapping entries in %u superblocks:%s", bad_valid, first_valid.c_str());
+  if (bad_state) error("SB_STATE wrong in %u superblocks:%s", bad_state, first_state.c_str());
 
   // the dram copy of the table is current without the cache
   if (!cfg.map_cache) {
