@@ -150,7 +150,8 @@ Channels between units
    * - done
      - sched, client
      - ``sched_done_t``
-     - valid/ready, one port per ``sched_client_e``. ``ctx`` is returned as given.
+     - valid/ready, one port per ``sched_client_e``. ``ctx`` and the job's PPA are returned as
+       given.
    * - group stream
      - sched, place / place, sched
      - ``group_t`` / ``slot_op_t``

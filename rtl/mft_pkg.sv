@@ -357,6 +357,7 @@ package mft_pkg;
     logic [2:0]                bucket;
     logic [PLANES_PER_DIE-1:0] plane_mask;
     oob_t                      oob;
+    ppa_t                      ppa;
     logic [SCHED_CTX_W-1:0]    ctx;
   } sched_done_t;
 

@@ -59,6 +59,7 @@ module mft_sched
   logic [1:0] bind_client;
   logic [1:0] bind_op;
   logic [SCHED_CTX_W-1:0] bind_ctx;
+  ppa_t bind_ppa;
   logic unused_cfg;
 
   // geometry limits play no part here, a job names its own die
@@ -123,6 +124,7 @@ module mft_sched
       .o_bind_client  (bind_client),
       .o_bind_op      (bind_op),
       .o_bind_ctx     (bind_ctx),
+      .o_bind_ppa     (bind_ppa),
       .o_grp_req_valid(o_grp_req_valid),
       .i_grp_req_ready(i_grp_req_ready),
       .o_grp_req      (o_grp_req),
@@ -151,6 +153,7 @@ module mft_sched
       .i_bind_client   (bind_client),
       .i_bind_op       (bind_op),
       .i_bind_ctx      (bind_ctx),
+      .i_bind_ppa      (bind_ppa),
       .i_ch_cpl_valid  (i_ch_cpl_valid),
       .o_ch_cpl_ready  (o_ch_cpl_ready),
       .i_ch_cpl        (i_ch_cpl),

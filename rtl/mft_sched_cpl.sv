@@ -19,6 +19,7 @@ module mft_sched_cpl
     input  logic    [            1:0]      i_bind_client,
     input  logic    [            1:0]      i_bind_op,
     input  logic    [SCHED_CTX_W-1:0]      i_bind_ctx,
+    input  ppa_t                           i_bind_ppa,
 
     // channel completions
     input  logic    [NUM_CHANNELS-1:0] i_ch_cpl_valid,
@@ -56,6 +57,7 @@ module mft_sched_cpl
 
   typedef struct packed {
     logic [SCHED_CTX_W-1:0] ctx;
+    ppa_t                   ppa;
     logic [1:0]             op;
   } bind_t;
 
@@ -252,7 +254,7 @@ module mft_sched_cpl
       .i_wr_data(bind_wdata)
   );
 
-  assign bind_wdata = '{ctx: i_bind_ctx, op: i_bind_op};
+  assign bind_wdata = '{ctx: i_bind_ctx, ppa: i_bind_ppa, op: i_bind_op};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,6 +275,7 @@ module mft_sched_cpl
           bucket: d1_result.bucket,
           plane_mask: d1_result.plane_mask,
           oob: d1_result.oob,
+          ppa: bind_rd.ppa,
           ctx: bind_rd.ctx
       };
 

@@ -35,6 +35,7 @@ module mft_sched_issue
     output logic    [            1:0] o_bind_client,
     output logic    [            1:0] o_bind_op,
     output logic    [SCHED_CTX_W-1:0] o_bind_ctx,
+    output ppa_t                      o_bind_ppa,
 
     // group stream
     output logic     o_grp_req_valid,
@@ -258,6 +259,7 @@ module mft_sched_issue
   assign o_bind_client = i_out_client;
   assign o_bind_op = i_out_job.op;
   assign o_bind_ctx = i_out_job.ctx;
+  assign o_bind_ppa = i_out_job.ppa;
 
   // group stream
   always_ff @(posedge i_clk) begin

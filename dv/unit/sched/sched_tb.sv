@@ -241,6 +241,7 @@ module sched_tb;
     wanted.bucket = item.cpl.bucket;
     wanted.plane_mask = item.cpl.plane_mask;
     wanted.oob = item.cpl.oob;
+    wanted.ppa = rec[ctx].job.ppa;
     wanted.ctx = ctx;
     rec[ctx].wanted = wanted;
     return item;
