@@ -101,6 +101,19 @@ journal page written until all step-6 records are durable carries the recovered 
 set in its header, so a second power cut during or just after rebuild finds the old superblocks
 again. Only then do S_low and the scan set advance and ``ENABLE`` become possible.
 
+The protocol model (see Protocol models) settled the rest of the rebuild's choices:
+
+* The sequence counter restarts at the larger of the last durable page's sequence head and one
+  above the highest sequence number the scan found.
+* New journal pages start at the first missing page number, under a new generation. The anchor
+  keeps every generation back to the oldest live J, and replay takes a page only if it belongs to
+  the newest generation that starts at or below its number.
+* Rebuild loads only a checkpoint copy named by a checkpoint record in the replayed journal.
+* A superblock with a durable open record comes back closed without summary. One without a
+  durable open record comes back free, which is safe because no group of it was programmed.
+* A write whose only copy sits in an unreadable slot is lost, and its LBA returns the previous
+  copy. The scan logs every unreadable page it skips.
+
 mft_errh
 ~~~~~~~~
 
