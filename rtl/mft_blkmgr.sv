@@ -58,7 +58,14 @@ module mft_blkmgr
     input sb_t                            i_spare_wr_sb,
 
     output logic [SB_W:0] o_free_count,
-    output logic          o_init_done
+    output logic          o_init_done,
+
+    // superblock readout
+    input  sb_t         i_sb_select,
+    output logic [16:0] o_sb_valid,
+    output logic [19:0] o_sb_erases,
+    output logic [ 2:0] o_sb_state,
+    output logic [ 1:0] o_sb_stream
 );
 
   localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS);
@@ -66,6 +73,8 @@ module mft_blkmgr
   localparam int unsigned REVERSE_ADDR_W = $clog2(REVERSE_DEPTH);
   localparam int unsigned SWEEP_W = (REVERSE_ADDR_W > SB_W) ? REVERSE_ADDR_W : SB_W;
   localparam int unsigned FREE_COUNT_W = SB_W + 1;
+  localparam int unsigned READOUT_VALID_W = 17;
+  localparam int unsigned READOUT_ERASE_W = 20;
 
   typedef logic [VALID_W-1:0] count_t;
 
@@ -225,6 +234,18 @@ module mft_blkmgr
   assign o_blk_rsp_valid = blk_rsp_valid_r;
   assign o_blk_rsp = blk_rsp_r;
 
+  // readout turns
+  typedef enum logic [1:0] {
+    READOUT_TABLE,
+    READOUT_INC,
+    READOUT_DEC
+  } readout_e;
+
+  readout_e readout_turn_r;
+  logic readout_table_rd;
+  logic readout_inc_rd;
+  logic readout_dec_rd;
+
   // superblock table updates
   typedef enum logic [1:0] {
     TABLE_IDLE,
@@ -243,6 +264,7 @@ module mft_blkmgr
   sb_entry_t table_rd_data;
   sb_entry_t table_wr_data;
   logic table_rd_en;
+  sb_t table_rd_addr;
   logic table_wr_en;
   sb_t table_wr_addr;
 
@@ -297,7 +319,8 @@ module mft_blkmgr
     end
   end
 
-  assign table_rd_en   = table_state_r == TABLE_READ;
+  assign table_rd_en   = table_state_r == TABLE_READ || readout_table_rd;
+  assign table_rd_addr = (table_state_r == TABLE_READ) ? table_op_sb_r : i_sb_select;
   assign table_wr_en   = sweep_table || table_state_r == TABLE_WRITE;
   assign table_wr_addr = sweep_table ? sweep_addr_r[SB_W-1:0] : table_op_sb_r;
 
@@ -308,7 +331,7 @@ module mft_blkmgr
       .clk      (i_clk),
       .rst_n    (i_rst_n),
       .i_rd_en  (table_rd_en),
-      .i_rd_addr(table_op_sb_r),
+      .i_rd_addr(table_rd_addr),
       .o_rd_data(table_rd_data),
       .i_wr_en  (table_wr_en),
       .i_wr_addr(table_wr_addr),
@@ -532,6 +555,10 @@ module mft_blkmgr
   count_t inc_wr_data;
   logic count_rd_dec;
   logic count_rd_inc;
+  logic count_rd_en_dec;
+  logic count_rd_en_inc;
+  sb_t count_rd_addr_dec;
+  sb_t count_rd_addr_inc;
 
   assign count_rd_dec = res_advance && res_old_r.mapped;
   assign count_rd_inc = res_advance && res_new_r.mapped;
@@ -578,14 +605,19 @@ module mft_blkmgr
     inc_wr_data_r <= inc_wr_data;
   end
 
+  assign count_rd_en_dec   = count_rd_dec || readout_dec_rd;
+  assign count_rd_en_inc   = count_rd_inc || readout_inc_rd;
+  assign count_rd_addr_dec = count_rd_dec ? res_old_r.sb : i_sb_select;
+  assign count_rd_addr_inc = count_rd_inc ? res_new_r.sb : i_sb_select;
+
   mft_ram_1r1w #(
       .WIDTH(VALID_W),
       .DEPTH(NUM_SUPERBLOCKS)
   ) u_dec_counts (
       .clk      (i_clk),
       .rst_n    (i_rst_n),
-      .i_rd_en  (count_rd_dec),
-      .i_rd_addr(res_old_r.sb),
+      .i_rd_en  (count_rd_en_dec),
+      .i_rd_addr(count_rd_addr_dec),
       .o_rd_data(dec_rd_data),
       .i_wr_en  (dec_wr_en),
       .i_wr_addr(sweep_table ? sweep_addr_r[SB_W-1:0] : dec_sb_r),
@@ -598,13 +630,76 @@ module mft_blkmgr
   ) u_inc_counts (
       .clk      (i_clk),
       .rst_n    (i_rst_n),
-      .i_rd_en  (count_rd_inc),
-      .i_rd_addr(res_new_r.sb),
+      .i_rd_en  (count_rd_en_inc),
+      .i_rd_addr(count_rd_addr_inc),
       .o_rd_data(inc_rd_data),
       .i_wr_en  (inc_wr_en),
       .i_wr_addr(sweep_table ? sweep_addr_r[SB_W-1:0] : inc_sb_r),
       .i_wr_data(inc_wr_data)
   );
+
+  // superblock readout, one RAM a turn and only while its read port is idle
+  logic readout_table_r;
+  logic readout_inc_r;
+  logic readout_dec_r;
+  logic [READOUT_VALID_W-1:0] readout_inc_count_r;
+  logic [READOUT_VALID_W-1:0] readout_dec_count_r;
+  logic [READOUT_VALID_W-1:0] readout_valid_r;
+  logic [READOUT_ERASE_W-1:0] readout_erases_r;
+  logic [2:0] readout_state_r;
+  logic [1:0] readout_stream_r;
+
+  assign readout_table_rd = !sweep_r && readout_turn_r == READOUT_TABLE &&
+      table_state_r != TABLE_READ;
+  assign readout_inc_rd = !sweep_r && readout_turn_r == READOUT_INC && !count_rd_inc;
+  assign readout_dec_rd = !sweep_r && readout_turn_r == READOUT_DEC && !count_rd_dec;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readout_turn_r  <= READOUT_TABLE;
+      readout_table_r <= 1'b0;
+      readout_inc_r   <= 1'b0;
+      readout_dec_r   <= 1'b0;
+    end else begin
+      case (readout_turn_r)
+        READOUT_TABLE: readout_turn_r <= READOUT_INC;
+        READOUT_INC:   readout_turn_r <= READOUT_DEC;
+        default:       readout_turn_r <= READOUT_TABLE;
+      endcase
+      readout_table_r <= readout_table_rd;
+      readout_inc_r   <= readout_inc_rd;
+      readout_dec_r   <= readout_dec_rd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readout_inc_count_r <= '0;
+      readout_dec_count_r <= '0;
+      readout_valid_r     <= '0;
+      readout_erases_r    <= '0;
+      readout_state_r     <= '0;
+      readout_stream_r    <= '0;
+    end else begin
+      if (readout_inc_r) begin
+        readout_inc_count_r <= READOUT_VALID_W'(inc_rd_data);
+      end
+      if (readout_dec_r) begin
+        readout_dec_count_r <= READOUT_VALID_W'(dec_rd_data);
+      end
+      if (readout_table_r) begin
+        readout_erases_r <= table_rd_data.erase_count;
+        readout_state_r  <= table_rd_data.state;
+        readout_stream_r <= table_rd_data.stream;
+      end
+      readout_valid_r <= readout_inc_count_r - readout_dec_count_r;
+    end
+  end
+
+  assign o_sb_valid  = readout_valid_r;
+  assign o_sb_erases = readout_erases_r;
+  assign o_sb_state  = readout_state_r;
+  assign o_sb_stream = readout_stream_r;
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, i_blk_req_die, res_old_r.direct, res_old_r.spare, res_new_r.direct,
@@ -649,6 +744,14 @@ module mft_blkmgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_push_valid |-> i_free_push != '0);
   a_one_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(res_grant && info_grant));
+  a_readout_not_consumed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(dec_en_r && readout_dec_r) && !(inc_en_r && readout_inc_r) &&
+      !(table_state_r == TABLE_WRITE && readout_table_r));
+  a_readout_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_sb_valid, o_sb_erases, o_sb_state, o_sb_stream}
+  ));
 
 `ifndef SYNTHESIS
   // valid-count model for the range invariant
@@ -685,6 +788,29 @@ module mft_blkmgr
   a_valid_within_capacity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       inc_en_r |-> valid_next_new <= int'(capacity_r));
+
+  // cycles since the last select change or count write, up to the readout's settling bound
+  localparam int READOUT_SETTLE = 7;
+
+  sb_t select_last_r;
+  int  readout_quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    select_last_r <= i_sb_select;
+    if (!i_rst_n || i_sb_select != select_last_r || dec_wr_en || inc_wr_en) begin
+      readout_quiet_r <= 0;
+    end else if (readout_quiet_r < READOUT_SETTLE) begin
+      readout_quiet_r <= readout_quiet_r + 1;
+    end
+  end
+
+  logic readout_settled;
+
+  assign readout_settled = readout_quiet_r >= READOUT_SETTLE - 1 && i_sb_select == select_last_r;
+
+  a_readout_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      readout_settled |-> o_sb_valid == READOUT_VALID_W'(valid_model[i_sb_select]));
 `endif
 
 endmodule

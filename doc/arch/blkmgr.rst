@@ -62,6 +62,20 @@ so the update takes the previous write's value when both name the same superbloc
 A simulation model of the counts checks that no count falls below zero or rises above the
 capacity.
 
+Superblock readout
+~~~~~~~~~~~~~~~~~~
+
+The readout registers show the entry named by ``i_sb_select`` for the superblock registers of
+the register file. A three-cycle turn visits the superblock table, the increment RAM and the
+decrement RAM, and the RAM whose turn it is gets read at the selected address only if its own
+update leaves the read port idle in that cycle. Because an update uses its read data only in the
+cycle after its own read, a readout read never reaches the value that an update or its
+forwarding takes. A readout read in the cycle of a write to the same entry returns the old value
+until the next turn. At a quiet point the outputs show the selected superblock at most five
+cycles after the select changes. The outputs are zero from reset until the clearing sweep ends.
+A simulation check compares the valid count with the count model once seven cycles have passed
+without a select change or count write.
+
 Address to superblock
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -108,3 +122,9 @@ Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
    * - ``o_init_done``
      - out
      - Table clearing after reset has ended
+   * - ``i_sb_select``
+     - in
+     - Superblock shown by the readout
+   * - ``o_sb_valid``, ``o_sb_erases``, ``o_sb_state``, ``o_sb_stream``
+     - out
+     - Valid count (17 bits), erase count, state and last opened stream of the selected superblock

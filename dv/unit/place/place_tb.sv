@@ -147,6 +147,11 @@ module place_tb;
   logic result_ready;
   xlate_result_t result;
   logic init_done;
+  sb_t sb_select;
+  logic [16:0] sb_valid;
+  logic [19:0] sb_erases;
+  logic [2:0] sb_state;
+  logic [1:0] sb_stream;
 
   mft_place #(
       .HOT_COLD(1'b1),
@@ -293,7 +298,12 @@ module place_tb;
       .i_spare_wr_used     (1'b0),
       .i_spare_wr_sb       ('0),
       .o_free_count        (free_count),
-      .o_init_done         (init_done)
+      .o_init_done         (init_done),
+      .i_sb_select         (sb_select),
+      .o_sb_valid          (sb_valid),
+      .o_sb_erases         (sb_erases),
+      .o_sb_state          (sb_state),
+      .o_sb_stream         (sb_stream)
   );
 
   // reference helpers
@@ -418,6 +428,12 @@ module place_tb;
   int free_next;
   int job_hold;
 
+  // superblock table model and readout select
+  int sb_model_state[int];
+  int sb_model_erases[int];
+  int sb_model_stream[int];
+  bit readout_check;
+
   task automatic reset_models();
     unit_tab.delete();
     by_handle.delete();
@@ -463,6 +479,14 @@ module place_tb;
     have_unit = 0;
     free_next = 1;
     job_hold  = 0;
+    sb_model_state.delete();
+    sb_model_erases.delete();
+    sb_model_stream.delete();
+    for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
+      sb_model_state[sb]  = SBS_FREE;
+      sb_model_erases[sb] = 0;
+      sb_model_stream[sb] = 0;
+    end
     for (int l = 0; l < NLBA; l++) begin
       map_entry[l] = ENTRY_UNMAPPED;
       map_seq[l] = '0;
@@ -802,6 +826,9 @@ module place_tb;
       free_push_valid <= init_done && free_next < SUPERBLOCKS;
       free_push <= sb_t'(free_next);
 
+      // the readout follows a new superblock every few cycles while traffic runs
+      if (!readout_check && chance(30)) sb_select <= sb_t'($urandom % SUPERBLOCKS);
+
       #1;
 
       // sample
@@ -931,7 +958,19 @@ module place_tb;
         mem_q.push_back(wr_req);
         mem_due.push_back(cycle + 20 + (chance(10) ? 400 + ($urandom % 1200) : ($urandom % 150)));
       end
-      if (free_push_valid && free_push_ready) free_next++;
+      if (free_push_valid && free_push_ready) begin
+        free_next++;
+        sb_model_state[int'(free_push)] = SBS_FREE;
+        sb_model_erases[int'(free_push)]++;
+      end
+      if (event_valid && event_ready) begin
+        if (event_close) begin
+          sb_model_state[int'(event_sb)] = SBS_CLOSED;
+        end else begin
+          sb_model_state[int'(event_sb)]  = SBS_OPEN;
+          sb_model_stream[int'(event_sb)] = int'(event_stream);
+        end
+      end
       if (result_valid && result_ready) void'(result_q.pop_front());
       if (job_valid && job_ready) begin
         job_t j;
@@ -1079,6 +1118,68 @@ module place_tb;
              phase, unit_tab.num(), got_host, got_pad, got_meta, flushes_done, seq_head);
   endtask
 
+  function automatic int expected_valid(input int sb);
+    int count;
+    count = 0;
+    for (int l = 0; l < NLBA; l++) begin
+      if (map_entry[l] != ENTRY_UNMAPPED && int'(map_entry[l][22:13]) == sb) count++;
+    end
+    return count;
+  endfunction
+
+  // superblock readout at a quiet point, seven cycles after each select change because the
+  // register file's select register takes one of the eight the registers allow
+  task automatic check_readout(input string phase);
+    int checked;
+    checked = 0;
+    readout_check = 1;
+    for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
+      if (sb > 2 && sb < SUPERBLOCKS - 1 && expected_valid(sb) == 0 && chance(75)) continue;
+      @(negedge clk);
+      sb_select = sb_t'(sb);
+      repeat (7) @(posedge clk);
+      #1;
+      checked++;
+      if (int'(sb_valid) != expected_valid(sb))
+        fail($sformatf(
+             "%s: readout of superblock %0d valid %0d, expected %0d",
+             phase,
+             sb,
+             sb_valid,
+             expected_valid(
+                 sb
+             )
+             ));
+      if (int'(sb_erases) != sb_model_erases[sb])
+        fail($sformatf(
+             "%s: readout of superblock %0d erases %0d, expected %0d",
+             phase,
+             sb,
+             sb_erases,
+             sb_model_erases[sb]
+             ));
+      if (int'(sb_state) != sb_model_state[sb])
+        fail($sformatf(
+             "%s: readout of superblock %0d state %0d, expected %0d",
+             phase,
+             sb,
+             sb_state,
+             sb_model_state[sb]
+             ));
+      if ((sb_model_state[sb] == SBS_OPEN || sb_model_state[sb] == SBS_CLOSED) &&
+          int'(sb_stream) != sb_model_stream[sb])
+        fail($sformatf(
+             "%s: readout of superblock %0d stream %0d, expected %0d",
+             phase,
+             sb,
+             sb_stream,
+             sb_model_stream[sb]
+             ));
+    end
+    readout_check = 0;
+    $display("%s: readout of %0d superblocks checked", phase, checked);
+  endtask
+
   task automatic start_phase(input int count, input int flush_rate);
     reset_models();
     units_to_send = count;
@@ -1122,6 +1223,8 @@ module place_tb;
     end
     running = 0;
     traffic = 0;
+    readout_check = 0;
+    sb_select = '0;
     next_id = 0;
     flushes_done = 0;
     failed_groups = 0;
@@ -1146,6 +1249,7 @@ module place_tb;
     start_phase(PHASE2_UNITS, 2000);
     wait_settled("phase 2");
     final_checks("phase 2");
+    check_readout("phase 2");
 
     // a failed program keeps its handles and reports nothing
     fail_next = 1;
