@@ -245,7 +245,7 @@ module mft_rebuild
   assign o_done_ready = running_r && !clearing_r && !log_valid_r
       && (free_count <= FREE_COUNT_W'(FREE_DEPTH - 2));
   assign done_take = i_done_valid && o_done_ready;
-  assign done_ppa = ppa_t'(i_done.ctx);
+  assign done_ppa = i_done.ppa;
   assign done_failed = !(i_done.status == CST_CLEAN || i_done.status == CST_CORRECTED);
 
   mft_ram_1r1w #(
@@ -323,7 +323,7 @@ module mft_rebuild
       .o_full (unused_free_full)
   );
 
-  assign unused_inputs = ^{i_done.bucket, i_done.plane_mask, i_done.oob, i_mem_wr_rsp.tag,
+  assign unused_inputs = ^{i_done.bucket, i_done.plane_mask, i_done.oob, i_done.ctx, i_mem_wr_rsp.tag,
                            i_cfg.epoch, i_cfg.spares, i_cfg.pages, i_cfg.region_handle_base,
                            i_cfg.summary_page, i_cfg.journal_page, i_cfg.rebuild_page,
                            i_cfg.remap_page, i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve,

@@ -157,6 +157,7 @@ module rebuild_tb;
           sched_done_t d;
           d = '0;
           d.ctx = job_q[i];
+          d.ppa = ppa_t'(job_q[i]);
           d.status = (int'($urandom % 100) < fail_rate) ? CST_ERASE_FAIL : CST_CLEAN;
           done_q.push_back(d);
           job_q.delete(i);
