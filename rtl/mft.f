@@ -1,0 +1,12 @@
+rtl/mft_pkg.sv
+-f rtl/common.f
+-f rtl/intake.f
+-f rtl/hazard.f
+-f rtl/xlate.f
+-f rtl/axi.f
+-f rtl/place.f
+-f rtl/blkmgr.f
+-f rtl/sched.f
+-f rtl/regs.f
+-f rtl/rebuild.f
+rtl/mft_top.sv

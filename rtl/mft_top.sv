@@ -1,0 +1,745 @@
+module mft_top
+  import mft_pkg::*;
+#(
+    parameter bit MAP_CACHE = 1'b1,
+    parameter bit HOT_COLD = 1'b1,
+    parameter bit READ_DISTURB = 1'b1
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+
+    // host commands and completions
+    input  logic                                   i_cmd_valid,
+    output logic                                   o_cmd_ready,
+    input  host_desc_t                             i_cmd,
+    output logic                                   o_cpl_valid,
+    input  logic                                   i_cpl_ready,
+    output host_cpl_t                              o_cpl,
+
+    // buffer handles
+    input  logic                                   i_hal_valid,
+    output logic                                   o_hal_ready,
+    input  handle_t                                i_hal_handle,
+    output logic                                   o_hfree_valid,
+    input  logic                                   i_hfree_ready,
+    output handle_t                                o_hfree_handle,
+
+    // axi4 manager
+    output logic                                   o_axi_arvalid,
+    input  logic                                   i_axi_arready,
+    output logic [AXI_ADDR_W-1:0]                  o_axi_araddr,
+    output logic [AXI_ID_W-1:0]                    o_axi_arid,
+    output logic [7:0]                             o_axi_arlen,
+    output logic [2:0]                             o_axi_arsize,
+    output logic [1:0]                             o_axi_arburst,
+    input  logic                                   i_axi_rvalid,
+    output logic                                   o_axi_rready,
+    input  logic [AXI_DATA_W-1:0]                  i_axi_rdata,
+    input  logic [AXI_ID_W-1:0]                    i_axi_rid,
+    input  logic [1:0]                             i_axi_rresp,
+    input  logic                                   i_axi_rlast,
+    output logic                                   o_axi_awvalid,
+    input  logic                                   i_axi_awready,
+    output logic [AXI_ADDR_W-1:0]                  o_axi_awaddr,
+    output logic [AXI_ID_W-1:0]                    o_axi_awid,
+    output logic [7:0]                             o_axi_awlen,
+    output logic [2:0]                             o_axi_awsize,
+    output logic [1:0]                             o_axi_awburst,
+    output logic                                   o_axi_wvalid,
+    input  logic                                   i_axi_wready,
+    output logic [AXI_DATA_W-1:0]                  o_axi_wdata,
+    output logic [AXI_STRB_W-1:0]                  o_axi_wstrb,
+    output logic                                   o_axi_wlast,
+    input  logic                                   i_axi_bvalid,
+    output logic                                   o_axi_bready,
+    input  logic [AXI_ID_W-1:0]                    i_axi_bid,
+    input  logic [1:0]                             i_axi_bresp,
+
+    // nand channel queues
+    output logic [NUM_CHANNELS-1:0]                o_ch_op_valid,
+    input  logic [NUM_CHANNELS-1:0]                i_ch_op_ready,
+    output ch_op_t [NUM_CHANNELS-1:0]              o_ch_op,
+    input  logic [NUM_CHANNELS-1:0]                i_ch_cpl_valid,
+    output logic [NUM_CHANNELS-1:0]                o_ch_cpl_ready,
+    input  ch_cpl_t [NUM_CHANNELS-1:0]             i_ch_cpl,
+
+    // axi4-lite registers
+    input  logic                                   i_axil_awvalid,
+    output logic                                   o_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0]                 i_axil_awaddr,
+    input  logic                                   i_axil_wvalid,
+    output logic                                   o_axil_wready,
+    input  logic [AXIL_DATA_W-1:0]                 i_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0]               i_axil_wstrb,
+    output logic                                   o_axil_bvalid,
+    input  logic                                   i_axil_bready,
+    output logic [1:0]                             o_axil_bresp,
+    input  logic                                   i_axil_arvalid,
+    output logic                                   o_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0]                 i_axil_araddr,
+    output logic                                   o_axil_rvalid,
+    input  logic                                   i_axil_rready,
+    output logic [AXIL_DATA_W-1:0]                 o_axil_rdata,
+    output logic [1:0]                             o_axil_rresp,
+
+    output logic                                   o_irq
+);
+
+
+  // configuration and state
+  mft_cfg_t cfg;
+  blk_state_e state;
+  logic running;
+  logic format_start;
+  logic format_done;
+  logic rebuild_start;
+  logic rebuild_done;
+  logic fatal;
+  sb_t sb_select;
+  logic [16:0] sb_valid;
+  logic [19:0] sb_erases;
+  logic [2:0] sb_state;
+  logic [1:0] sb_stream;
+
+  // events and log
+  mft_events_t events;
+  logic [NUM_LOG_SOURCES-1:0] log_valid;
+  logic [NUM_LOG_SOURCES-1:0] log_ready;
+  log_entry_t [NUM_LOG_SOURCES-1:0] log_entry;
+  logic ev_host_slot;
+  logic ev_reloc_slot;
+  logic ev_pad_slot;
+  logic ev_meta_slot;
+  logic ev_erase;
+  logic ev_cmd_error;
+  logic ev_dropped_cpl;
+  logic ev_dropped_axi;
+
+  // intake and hazard
+  logic unit_valid;
+  logic unit_ready;
+  host_unit_t unit;
+  logic flush_valid;
+  logic flush_ready;
+  tag_t flush_tag;
+  logic flush_done_valid;
+  logic flush_done_ready;
+  tag_t flush_done_tag;
+  logic ack_valid;
+  logic ack_ready;
+  unit_done_t ack;
+  logic hz_done_valid;
+  logic hz_done_ready;
+  unit_done_t hz_done;
+  logic read_retire_valid;
+  logic read_retire;
+
+  // hazard and placement
+  logic punit_valid;
+  logic punit_ready;
+  place_unit_t punit;
+  logic seq_report_valid;
+  logic seq_report_ready;
+  seq_report_t seq_report;
+  logic prog_report_valid;
+  logic prog_report_ready;
+  prog_report_t prog_report;
+  logic holder_release_valid;
+  logic holder_release_ready;
+  holder_t holder_release;
+
+  // translation engine
+  logic [NUM_XC-1:0] xreq_valid;
+  logic [NUM_XC-1:0] xreq_ready;
+  xlate_req_t [NUM_XC-1:0] xreq;
+  logic [NUM_XC-1:0] xrsp_valid;
+  xlate_rsp_t [NUM_XC-1:0] xrsp;
+  logic result_valid;
+  logic result_ready;
+  xlate_result_t result;
+
+  // memory clients
+  logic [NUM_MC-1:0] mem_rd_req_valid;
+  logic [NUM_MC-1:0] mem_rd_req_ready;
+  mem_rd_req_t [NUM_MC-1:0] mem_rd_req;
+  logic [NUM_MC-1:0] mem_rd_rsp_valid;
+  mem_rd_rsp_t [NUM_MC-1:0] mem_rd_rsp;
+  logic [NUM_MC-1:0] mem_wr_req_valid;
+  logic [NUM_MC-1:0] mem_wr_req_ready;
+  mem_wr_req_t [NUM_MC-1:0] mem_wr_req;
+  logic [NUM_MC-1:0] mem_wr_rsp_valid;
+  mem_wr_rsp_t [NUM_MC-1:0] mem_wr_rsp;
+
+  // die scheduler clients
+  logic [NUM_SC-1:0] job_valid;
+  logic [NUM_SC-1:0] job_ready;
+  sched_job_t [NUM_SC-1:0] job;
+  logic [NUM_SC-1:0] done_valid;
+  logic [NUM_SC-1:0] done_ready;
+  sched_done_t [NUM_SC-1:0] done;
+  logic grp_req_valid;
+  logic grp_req_ready;
+  group_t grp_req;
+  logic slot_valid;
+  logic slot_ready;
+  slot_op_t slot;
+
+  // placement and block manager
+  logic sb_alloc_req_valid;
+  logic sb_alloc_req_ready;
+  stream_e sb_alloc_req;
+  logic sb_alloc_rsp_valid;
+  logic sb_alloc_rsp_ready;
+  sb_t sb_alloc_rsp;
+  logic sb_event_valid;
+  logic sb_event_ready;
+  logic sb_event_close;
+  sb_t sb_event_sb;
+  stream_e sb_event_stream;
+  seq_t sb_event_stamp;
+  logic blk_req_valid;
+  logic blk_req_ready;
+  sb_t blk_req_sb;
+  die_id_t blk_req_die;
+  logic blk_rsp_valid;
+  die_blocks_t blk_rsp;
+  logic sbinfo_req_valid;
+  logic sbinfo_req_ready;
+  ppa_t sbinfo_req;
+  logic sbinfo_rsp_valid;
+  sb_info_t sbinfo_rsp;
+  logic [SB_W:0] free_count;
+  logic free_push_valid;
+  logic free_push_ready;
+  sb_t free_push;
+  logic sb_name_req_valid;
+  logic sb_name_req_ready;
+  sb_t sb_name_req;
+  logic sb_named_valid;
+  logic sb_named_ready;
+  sb_t sb_named;
+  logic jforce_valid;
+  seq_t jforce_seq;
+
+  // register file
+  mft_regs #(
+      .HOT_COLD    (HOT_COLD),
+      .READ_DISTURB(READ_DISTURB)
+  ) u_regs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_axil_awvalid (i_axil_awvalid),
+      .o_axil_awready (o_axil_awready),
+      .i_axil_awaddr  (i_axil_awaddr),
+      .i_axil_wvalid  (i_axil_wvalid),
+      .o_axil_wready  (o_axil_wready),
+      .i_axil_wdata   (i_axil_wdata),
+      .i_axil_wstrb   (i_axil_wstrb),
+      .o_axil_bvalid  (o_axil_bvalid),
+      .i_axil_bready  (i_axil_bready),
+      .o_axil_bresp   (o_axil_bresp),
+      .i_axil_arvalid (i_axil_arvalid),
+      .o_axil_arready (o_axil_arready),
+      .i_axil_araddr  (i_axil_araddr),
+      .o_axil_rvalid  (o_axil_rvalid),
+      .i_axil_rready  (i_axil_rready),
+      .o_axil_rdata   (o_axil_rdata),
+      .o_axil_rresp   (o_axil_rresp),
+      .o_irq          (o_irq),
+      .o_cfg          (cfg),
+      .o_state        (state),
+      .o_running      (running),
+      .o_format_start (format_start),
+      .i_format_done  (format_done),
+      .o_rebuild_start(rebuild_start),
+      .i_rebuild_done (rebuild_done),
+      .i_fatal        (fatal),
+      .o_sb_select    (sb_select),
+      .i_sb_valid     (sb_valid),
+      .i_sb_erases    (sb_erases),
+      .i_sb_state     (sb_state),
+      .i_sb_stream    (sb_stream),
+      .i_events       (events),
+      .i_log_valid    (log_valid),
+      .o_log_ready    (log_ready),
+      .i_log          (log_entry)
+  );
+
+  always_comb begin
+    events             = '0;
+    events.host_slot   = ev_host_slot;
+    events.reloc_slot  = ev_reloc_slot;
+    events.pad_slot    = ev_pad_slot;
+    events.meta_slot   = ev_meta_slot;
+    events.erase       = ev_erase;
+    events.cmd_error   = ev_cmd_error;
+    events.dropped_cpl = ev_dropped_cpl;
+    events.dropped_axi = ev_dropped_axi;
+  end
+
+  // host intake
+  mft_intake u_intake (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_running          (running),
+      .i_cfg              (cfg),
+      .i_cmd_valid        (i_cmd_valid),
+      .o_cmd_ready        (o_cmd_ready),
+      .i_cmd              (i_cmd),
+      .o_cpl_valid        (o_cpl_valid),
+      .i_cpl_ready        (i_cpl_ready),
+      .o_cpl              (o_cpl),
+      .o_unit_valid       (unit_valid),
+      .i_unit_ready       (unit_ready),
+      .o_unit             (unit),
+      .o_flush_valid      (flush_valid),
+      .i_flush_ready      (flush_ready),
+      .o_flush            (flush_tag),
+      .i_flush_done_valid (flush_done_valid),
+      .o_flush_done_ready (flush_done_ready),
+      .i_flush_done       (flush_done_tag),
+      .i_ack_valid        (ack_valid),
+      .o_ack_ready        (ack_ready),
+      .i_ack              (ack),
+      .i_hz_done_valid    (hz_done_valid),
+      .o_hz_done_ready    (hz_done_ready),
+      .i_hz_done          (hz_done),
+      .i_read_done_valid  (done_valid[SC_HOST]),
+      .o_read_done_ready  (done_ready[SC_HOST]),
+      .i_read_done        (done[SC_HOST]),
+      .o_read_retire_valid(read_retire_valid),
+      .o_read_retire      (read_retire),
+      .o_log_valid        (log_valid[SRC_INTAKE]),
+      .i_log_ready        (log_ready[SRC_INTAKE]),
+      .o_log              (log_entry[SRC_INTAKE]),
+      .o_ev_cmd_error     (ev_cmd_error)
+  );
+
+  // same-lba hazard table
+  // Read lookups get enough response credit to cover the 150-cycle DRAM at one per 4 cycles.
+  mft_hazard #(
+      .RSP_DEPTH(64)
+  ) u_hazard (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_unit_valid          (unit_valid),
+      .o_unit_ready          (unit_ready),
+      .i_unit                (unit),
+      .o_punit_valid         (punit_valid),
+      .i_punit_ready         (punit_ready),
+      .o_punit               (punit),
+      .i_seq_report_valid    (seq_report_valid),
+      .o_seq_report_ready    (seq_report_ready),
+      .i_seq_report          (seq_report),
+      .i_prog_report_valid   (prog_report_valid),
+      .o_prog_report_ready   (prog_report_ready),
+      .i_prog_report         (prog_report),
+      .o_xlook_valid         (xreq_valid[XC_HOST_READ]),
+      .i_xlook_ready         (xreq_ready[XC_HOST_READ]),
+      .o_xlook               (xreq[XC_HOST_READ]),
+      .i_xlook_rsp_valid     (xrsp_valid[XC_HOST_READ]),
+      .i_xlook_rsp           (xrsp[XC_HOST_READ]),
+      .o_xcommit_valid       (xreq_valid[XC_COMMIT]),
+      .i_xcommit_ready       (xreq_ready[XC_COMMIT]),
+      .o_xcommit             (xreq[XC_COMMIT]),
+      .i_xcommit_rsp_valid   (xrsp_valid[XC_COMMIT]),
+      .i_xcommit_rsp         (xrsp[XC_COMMIT]),
+      .o_hz_done_valid       (hz_done_valid),
+      .i_hz_done_ready       (hz_done_ready),
+      .o_hz_done             (hz_done),
+      .o_read_job_valid      (job_valid[SC_HOST]),
+      .i_read_job_ready      (job_ready[SC_HOST]),
+      .o_read_job            (job[SC_HOST]),
+      .o_holder_release_valid(holder_release_valid),
+      .i_holder_release_ready(holder_release_ready),
+      .o_holder_release      (holder_release),
+      .i_read_retire_valid   (read_retire_valid),
+      .i_read_retire         (read_retire),
+      .i_epoch_flip          (1'b0),
+      .o_epoch_drained       (),
+      .o_epoch               (),
+      .o_table_full          ()
+  );
+
+  // translation engine
+  mft_xlate #(
+      .MAP_CACHE(MAP_CACHE)
+  ) u_xlate (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_xreq_valid      (xreq_valid),
+      .o_xreq_ready      (xreq_ready),
+      .i_xreq            (xreq),
+      .o_xrsp_valid      (xrsp_valid),
+      .o_xrsp            (xrsp),
+      .o_result_valid    (result_valid),
+      .i_result_ready    (result_ready),
+      .o_result          (result),
+      .o_mem_rd_req_valid(mem_rd_req_valid[MC_XLATE]),
+      .i_mem_rd_req_ready(mem_rd_req_ready[MC_XLATE]),
+      .o_mem_rd_req      (mem_rd_req[MC_XLATE]),
+      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MC_XLATE]),
+      .i_mem_rd_rsp      (mem_rd_rsp[MC_XLATE]),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MC_XLATE]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MC_XLATE]),
+      .o_mem_wr_req      (mem_wr_req[MC_XLATE]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_XLATE]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MC_XLATE]),
+      .o_log_valid       (log_valid[SRC_XLATE]),
+      .i_log_ready       (log_ready[SRC_XLATE]),
+      .o_log             (log_entry[SRC_XLATE]),
+      .o_idle            ()
+  );
+
+  // clients of later units
+  assign xreq_valid[XC_GC]      = 1'b0;
+  assign xreq[XC_GC]            = '0;
+  assign xreq_valid[XC_JOURNAL] = 1'b0;
+  assign xreq[XC_JOURNAL]       = '0;
+  assign xreq_valid[XC_REBUILD] = 1'b0;
+  assign xreq[XC_REBUILD]       = '0;
+
+  // placement
+  mft_place #(
+      .HOT_COLD(HOT_COLD)
+  ) u_place (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_cfg                 (cfg),
+      .i_punit_valid         (punit_valid),
+      .o_punit_ready         (punit_ready),
+      .i_punit               (punit),
+      .i_stream_slot_valid   (1'b0),
+      .o_stream_slot_ready   (),
+      .i_stream_slot         ('0),
+      .o_stream_done_valid   (),
+      .i_stream_done_ready   (1'b1),
+      .o_stream_done         (),
+      .i_seal_req            ('0),
+      .i_flush_valid         (flush_valid),
+      .o_flush_ready         (flush_ready),
+      .i_flush               (flush_tag),
+      .o_flush_done_valid    (flush_done_valid),
+      .i_flush_done_ready    (flush_done_ready),
+      .o_flush_done          (flush_done_tag),
+      .o_jforce_valid        (jforce_valid),
+      .i_jforce_ready        (1'b1),
+      .o_jforce_seq          (jforce_seq),
+      .o_ack_valid           (ack_valid),
+      .i_ack_ready           (ack_ready),
+      .o_ack                 (ack),
+      .o_seq_report_valid    (seq_report_valid),
+      .i_seq_report_ready    (seq_report_ready),
+      .o_seq_report          (seq_report),
+      .o_prog_report_valid   (prog_report_valid),
+      .i_prog_report_ready   (prog_report_ready),
+      .o_prog_report         (prog_report),
+      .i_holder_release_valid(holder_release_valid),
+      .o_holder_release_ready(holder_release_ready),
+      .i_holder_release      (holder_release),
+      .o_hfree_valid         (o_hfree_valid),
+      .i_hfree_ready         (i_hfree_ready),
+      .o_hfree_handle        (o_hfree_handle),
+      .o_xreq_valid          (xreq_valid[XC_CLASSIFY]),
+      .i_xreq_ready          (xreq_ready[XC_CLASSIFY]),
+      .o_xreq                (xreq[XC_CLASSIFY]),
+      .i_xrsp_valid          (xrsp_valid[XC_CLASSIFY]),
+      .i_xrsp                (xrsp[XC_CLASSIFY]),
+      .o_sb_alloc_req_valid  (sb_alloc_req_valid),
+      .i_sb_alloc_req_ready  (sb_alloc_req_ready),
+      .o_sb_alloc_req        (sb_alloc_req),
+      .i_sb_alloc_rsp_valid  (sb_alloc_rsp_valid),
+      .o_sb_alloc_rsp_ready  (sb_alloc_rsp_ready),
+      .i_sb_alloc_rsp        (sb_alloc_rsp),
+      .o_sb_event_valid      (sb_event_valid),
+      .i_sb_event_ready      (sb_event_ready),
+      .o_sb_event_close      (sb_event_close),
+      .o_sb_event_sb         (sb_event_sb),
+      .o_sb_event_stream     (sb_event_stream),
+      .o_sb_event_stamp      (sb_event_stamp),
+      .o_blk_req_valid       (blk_req_valid),
+      .i_blk_req_ready       (blk_req_ready),
+      .o_blk_req_sb          (blk_req_sb),
+      .o_blk_req_die         (blk_req_die),
+      .i_blk_rsp_valid       (blk_rsp_valid),
+      .i_blk_rsp             (blk_rsp),
+      .o_sbinfo_req_valid    (sbinfo_req_valid),
+      .i_sbinfo_req_ready    (sbinfo_req_ready),
+      .o_sbinfo_req          (sbinfo_req),
+      .i_sbinfo_rsp_valid    (sbinfo_rsp_valid),
+      .i_sbinfo_rsp          (sbinfo_rsp),
+      .i_free_count          (free_count),
+      .o_sb_name_req_valid   (sb_name_req_valid),
+      .i_sb_name_req_ready   (sb_name_req_ready),
+      .o_sb_name_req         (sb_name_req),
+      .i_sb_named_valid      (sb_named_valid),
+      .o_sb_named_ready      (sb_named_ready),
+      .i_sb_named            (sb_named),
+      .o_prog_job_valid      (job_valid[SC_PLACE]),
+      .i_prog_job_ready      (job_ready[SC_PLACE]),
+      .o_prog_job            (job[SC_PLACE]),
+      .i_prog_done_valid     (done_valid[SC_PLACE]),
+      .o_prog_done_ready     (done_ready[SC_PLACE]),
+      .i_prog_done           (done[SC_PLACE]),
+      .i_grp_req_valid       (grp_req_valid),
+      .o_grp_req_ready       (grp_req_ready),
+      .i_grp_req             (grp_req),
+      .o_slot_valid          (slot_valid),
+      .i_slot_ready          (slot_ready),
+      .o_slot                (slot),
+      .o_mem_wr_req_valid    (mem_wr_req_valid[MC_PLACE]),
+      .i_mem_wr_req_ready    (mem_wr_req_ready[MC_PLACE]),
+      .o_mem_wr_req          (mem_wr_req[MC_PLACE]),
+      .i_mem_wr_rsp_valid    (mem_wr_rsp_valid[MC_PLACE]),
+      .i_mem_wr_rsp          (mem_wr_rsp[MC_PLACE]),
+      .i_seq_set_valid       (format_start),
+      .i_seq_set             (SEQ_W'(1)),
+      .o_seq_head            (),
+      .o_slow                (),
+      .o_log_valid           (log_valid[SRC_PLACE]),
+      .i_log_ready           (log_ready[SRC_PLACE]),
+      .o_log                 (log_entry[SRC_PLACE]),
+      .o_ev_host_slot        (ev_host_slot),
+      .o_ev_reloc_slot       (ev_reloc_slot),
+      .o_ev_pad_slot         (ev_pad_slot),
+      .o_ev_meta_slot        (ev_meta_slot)
+  );
+
+  // The journal is not built yet, so a naming request is answered at once through a short
+  // queue, and forced pages are taken without a wait.
+  mft_fifo #(
+      .WIDTH(SB_W),
+      .DEPTH(2)
+  ) u_name_queue (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(sb_name_req_valid),
+      .o_ready(sb_name_req_ready),
+      .i_data (sb_name_req),
+      .o_valid(sb_named_valid),
+      .i_ready(sb_named_ready),
+      .o_data (sb_named),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // block manager
+  mft_blkmgr u_blkmgr (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cfg               (cfg),
+      .i_sb_alloc_req_valid(sb_alloc_req_valid),
+      .o_sb_alloc_req_ready(sb_alloc_req_ready),
+      .i_sb_alloc_req      (sb_alloc_req),
+      .o_sb_alloc_rsp_valid(sb_alloc_rsp_valid),
+      .i_sb_alloc_rsp_ready(sb_alloc_rsp_ready),
+      .o_sb_alloc_rsp      (sb_alloc_rsp),
+      .i_sb_event_valid    (sb_event_valid),
+      .o_sb_event_ready    (sb_event_ready),
+      .i_sb_event_close    (sb_event_close),
+      .i_sb_event_sb       (sb_event_sb),
+      .i_sb_event_stream   (sb_event_stream),
+      .i_sb_event_stamp    (sb_event_stamp),
+      .i_blk_req_valid     (blk_req_valid),
+      .o_blk_req_ready     (blk_req_ready),
+      .i_blk_req_sb        (blk_req_sb),
+      .i_blk_req_die       (blk_req_die),
+      .o_blk_rsp_valid     (blk_rsp_valid),
+      .o_blk_rsp           (blk_rsp),
+      .i_sbinfo_req_valid  (sbinfo_req_valid),
+      .o_sbinfo_req_ready  (sbinfo_req_ready),
+      .i_sbinfo_req        (sbinfo_req),
+      .o_sbinfo_rsp_valid  (sbinfo_rsp_valid),
+      .o_sbinfo_rsp        (sbinfo_rsp),
+      .i_free_push_valid   (free_push_valid),
+      .o_free_push_ready   (free_push_ready),
+      .i_free_push         (free_push),
+      .i_result_valid      (result_valid),
+      .o_result_ready      (result_ready),
+      .i_result            (result),
+      .i_spare_wr_valid    (1'b0),
+      .i_spare_wr_plane    ('0),
+      .i_spare_wr_index    ('0),
+      .i_spare_wr_used     (1'b0),
+      .i_spare_wr_sb       ('0),
+      .o_free_count        (free_count),
+      .o_init_done         (),
+      .i_sb_select         (sb_select),
+      .o_sb_valid          (sb_valid),
+      .o_sb_erases         (sb_erases),
+      .o_sb_state          (sb_state),
+      .o_sb_stream         (sb_stream)
+  );
+
+  // die scheduler
+  mft_sched u_sched (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (cfg),
+      .i_job_valid     (job_valid),
+      .o_job_ready     (job_ready),
+      .i_job           (job),
+      .o_done_valid    (done_valid),
+      .i_done_ready    (done_ready),
+      .o_done          (done),
+      .o_grp_req_valid (grp_req_valid),
+      .i_grp_req_ready (grp_req_ready),
+      .o_grp_req       (grp_req),
+      .i_slot_valid    (slot_valid),
+      .o_slot_ready    (slot_ready),
+      .i_slot          (slot),
+      .o_ch_op_valid   (o_ch_op_valid),
+      .i_ch_op_ready   (i_ch_op_ready),
+      .o_ch_op         (o_ch_op),
+      .i_ch_cpl_valid  (i_ch_cpl_valid),
+      .o_ch_cpl_ready  (o_ch_cpl_ready),
+      .i_ch_cpl        (i_ch_cpl),
+      .o_ev_dropped_cpl(ev_dropped_cpl),
+      .o_ev_erase      (ev_erase)
+  );
+
+  assign job_valid[SC_GC]  = 1'b0;
+  assign job[SC_GC]        = '0;
+  assign done_ready[SC_GC] = 1'b1;
+
+  // format and rebuild
+  mft_rebuild u_rebuild (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_format_start    (format_start),
+      .o_format_done     (format_done),
+      .i_rebuild_start   (rebuild_start),
+      .o_rebuild_done    (rebuild_done),
+      .o_fatal           (fatal),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MC_REBUILD]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MC_REBUILD]),
+      .o_mem_wr_req      (mem_wr_req[MC_REBUILD]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_REBUILD]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MC_REBUILD]),
+      .o_job_valid       (job_valid[SC_REBUILD]),
+      .i_job_ready       (job_ready[SC_REBUILD]),
+      .o_job             (job[SC_REBUILD]),
+      .i_done_valid      (done_valid[SC_REBUILD]),
+      .o_done_ready      (done_ready[SC_REBUILD]),
+      .i_done            (done[SC_REBUILD]),
+      .o_free_push_valid (free_push_valid),
+      .i_free_push_ready (free_push_ready),
+      .o_free_push       (free_push),
+      .o_log_valid       (log_valid[SRC_REBUILD]),
+      .i_log_ready       (log_ready[SRC_REBUILD]),
+      .o_log             (log_entry[SRC_REBUILD])
+  );
+
+  // memory ports of later units
+  assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
+  assign mem_rd_req[MC_PLACE]         = '0;
+  assign mem_rd_req_valid[MC_REBUILD] = 1'b0;
+  assign mem_rd_req[MC_REBUILD]       = '0;
+  assign mem_rd_req_valid[MC_JOURNAL] = 1'b0;
+  assign mem_rd_req[MC_JOURNAL]       = '0;
+  assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
+  assign mem_wr_req[MC_JOURNAL]       = '0;
+  assign mem_rd_req_valid[MC_GC]      = 1'b0;
+  assign mem_rd_req[MC_GC]            = '0;
+  assign mem_wr_req_valid[MC_GC]      = 1'b0;
+  assign mem_wr_req[MC_GC]            = '0;
+  assign mem_rd_req_valid[MC_WEAR]    = 1'b0;
+  assign mem_rd_req[MC_WEAR]          = '0;
+  assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
+  assign mem_wr_req[MC_WEAR]          = '0;
+
+  // axi manager
+  mft_axi u_axi (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_mem_rd_req_valid(mem_rd_req_valid),
+      .o_mem_rd_req_ready(mem_rd_req_ready),
+      .i_mem_rd_req      (mem_rd_req),
+      .o_mem_rd_rsp_valid(mem_rd_rsp_valid),
+      .o_mem_rd_rsp      (mem_rd_rsp),
+      .i_mem_wr_req_valid(mem_wr_req_valid),
+      .o_mem_wr_req_ready(mem_wr_req_ready),
+      .i_mem_wr_req      (mem_wr_req),
+      .o_mem_wr_rsp_valid(mem_wr_rsp_valid),
+      .o_mem_wr_rsp      (mem_wr_rsp),
+      .o_axi_arvalid     (o_axi_arvalid),
+      .i_axi_arready     (i_axi_arready),
+      .o_axi_araddr      (o_axi_araddr),
+      .o_axi_arid        (o_axi_arid),
+      .o_axi_arlen       (o_axi_arlen),
+      .o_axi_arsize      (o_axi_arsize),
+      .o_axi_arburst     (o_axi_arburst),
+      .i_axi_rvalid      (i_axi_rvalid),
+      .o_axi_rready      (o_axi_rready),
+      .i_axi_rdata       (i_axi_rdata),
+      .i_axi_rid         (i_axi_rid),
+      .i_axi_rresp       (i_axi_rresp),
+      .i_axi_rlast       (i_axi_rlast),
+      .o_axi_awvalid     (o_axi_awvalid),
+      .i_axi_awready     (i_axi_awready),
+      .o_axi_awaddr      (o_axi_awaddr),
+      .o_axi_awid        (o_axi_awid),
+      .o_axi_awlen       (o_axi_awlen),
+      .o_axi_awsize      (o_axi_awsize),
+      .o_axi_awburst     (o_axi_awburst),
+      .o_axi_wvalid      (o_axi_wvalid),
+      .i_axi_wready      (i_axi_wready),
+      .o_axi_wdata       (o_axi_wdata),
+      .o_axi_wstrb       (o_axi_wstrb),
+      .o_axi_wlast       (o_axi_wlast),
+      .i_axi_bvalid      (i_axi_bvalid),
+      .o_axi_bready      (o_axi_bready),
+      .i_axi_bid         (i_axi_bid),
+      .i_axi_bresp       (i_axi_bresp),
+      .o_ev_dropped_axi  (ev_dropped_axi)
+  );
+
+  // log sources of later units
+  assign log_valid[SRC_HAZARD]  = 1'b0;
+  assign log_entry[SRC_HAZARD]  = '0;
+  assign log_valid[SRC_BLKMGR]  = 1'b0;
+  assign log_entry[SRC_BLKMGR]  = '0;
+  assign log_valid[SRC_GC]      = 1'b0;
+  assign log_entry[SRC_GC]      = '0;
+  assign log_valid[SRC_WEAR]    = 1'b0;
+  assign log_entry[SRC_WEAR]    = '0;
+  assign log_valid[SRC_JOURNAL] = 1'b0;
+  assign log_entry[SRC_JOURNAL] = '0;
+  assign log_valid[SRC_SCHED]   = 1'b0;
+  assign log_entry[SRC_SCHED]   = '0;
+  assign log_valid[SRC_ERRH]    = 1'b0;
+  assign log_entry[SRC_ERRH]    = '0;
+  assign log_valid[SRC_AXI]     = 1'b0;
+  assign log_entry[SRC_AXI]     = '0;
+
+  // The relocation pool comes with garbage collection, so no handle is taken yet.
+  assign o_hal_ready = 1'b0;
+
+  // outputs towards units not built yet
+  logic unused_later;
+  assign unused_later = ^{
+    i_hal_valid,
+    i_hal_handle,
+    state,
+    log_ready,
+    xreq_ready[XC_REBUILD:XC_GC],
+    xrsp_valid[XC_REBUILD:XC_GC],
+    xrsp[XC_REBUILD:XC_GC],
+    mem_rd_req_ready[MC_WEAR:MC_PLACE],
+    mem_rd_rsp_valid[MC_WEAR:MC_PLACE],
+    mem_rd_rsp[MC_WEAR:MC_PLACE],
+    mem_wr_req_ready[MC_WEAR:MC_JOURNAL],
+    mem_wr_rsp_valid[MC_WEAR:MC_JOURNAL],
+    mem_wr_rsp[MC_WEAR:MC_JOURNAL],
+    job_ready[SC_GC],
+    done_valid[SC_GC],
+    done[SC_GC],
+    jforce_valid,
+    jforce_seq
+  };
+
+endmodule
