@@ -480,6 +480,7 @@ module mft_intake
     logic               uncorrectable;
     lba_t               oob_start;
     logic               epoch;
+    ppa_t               ppa;
   } event_t;
 
   event_t ev_r;
@@ -493,6 +494,7 @@ module mft_intake
     ev_in.uncorrectable = !read_clean;
     ev_in.oob_start = read_head.oob.lba - lba_t'(read_ctx.offset);
     ev_in.epoch = read_ctx.read_epoch;
+    ev_in.ppa = read_head.ppa;
     ev_in.status = HST_OK;
     if (src_gnt[SRC_REJECT]) begin
       ev_in.src = 3'(SRC_REJECT);
@@ -537,6 +539,7 @@ module mft_intake
     ev_r.uncorrectable <= ev_in.uncorrectable;
     ev_r.oob_start     <= ev_in.oob_start;
     ev_r.epoch         <= ev_in.epoch;
+    ev_r.ppa           <= ev_in.ppa;
   end
 
   // unit counts per command, with the write of the previous event forwarded
@@ -712,8 +715,7 @@ module mft_intake
     log_in.source = SRC_INTAKE;
     log_in.info = {ev_r.tag, ev_r.offset[9:0]};
     log_in.lba = cmd_rd_data.lba + lba_t'(ev_r.offset);
-    // the read done does not carry its address
-    log_in.ppa = '0;
+    log_in.ppa = ev_r.ppa;
   end
 
   mft_fifo #(

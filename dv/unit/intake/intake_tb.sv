@@ -312,6 +312,10 @@ module intake_tb;
           logs_due++;
         end
         e.read.oob = oob;
+        e.read.ppa = ppa_t'(rnd(32'hFFFF_FFFF));
+        if (flaw < 14) begin
+          log_want.push_back('{lba: unit.lba, ppa: e.read.ppa});
+        end
         e.read.ctx = SCHED_CTX_W'(ctx);
         retires_due[ctx.read_epoch]++;
       end
@@ -453,7 +457,10 @@ module intake_tb;
       if (log_valid && log_ready) begin
         logs_seen++;
         if (log_entry.source != SRC_INTAKE ||
-            (log_entry.code != LOG_UNCORRECTABLE_READ && log_entry.code != LOG_BAD_OOB)) begin
+            (log_entry.code != LOG_UNCORRECTABLE_READ && log_entry.code != LOG_BAD_OOB) ||
+            !log_expected(
+                log_entry.lba, log_entry.ppa
+            )) begin
           fail("unexpected log entry");
         end
       end
@@ -488,6 +495,24 @@ module intake_tb;
 
   int cmd_errors;
 
+  // every media error on a NAND read is logged with its LBA and address
+  typedef struct {
+    lba_t lba;
+    ppa_t ppa;
+  } log_want_t;
+
+  log_want_t log_want[$];
+
+  function automatic bit log_expected(input lba_t lba, input logic [31:0] ppa);
+    foreach (log_want[k]) begin
+      if (log_want[k].lba == lba && log_want[k].ppa == ppa) begin
+        log_want.delete(k);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic model_reset();
     for (int t = 0; t < NUM_TAGS; t++) begin
       tag_owner[t] = -1;
@@ -506,6 +531,7 @@ module intake_tb;
     reject_q.delete();
     flush_q.delete();
     logs_due = 0;
+    log_want.delete();
     logs_seen = 0;
     retires_due = '{0, 0};
     retires_seen = '{0, 0};
@@ -528,11 +554,20 @@ module intake_tb;
         !read_done_valid && !flush_done_valid;
   endfunction
 
+  function automatic bit open_commands();
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (tag_owner[t] >= 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic drain();
     int start;
     gen_enable = 1'b0;
     start = cycle;
-    while (!quiet() || cpl_valid) begin
+    while (!quiet() || cpl_valid || open_commands()) begin
       @(posedge clk);
       step();
       if (cycle - start > 100000) begin
@@ -546,7 +581,15 @@ module intake_tb;
   task automatic check_counts(input string phase);
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (tag_owner[t] >= 0) begin
-        fail($sformatf("%s: command %0d never completed", phase, tag_owner[t]));
+        fail($sformatf(
+             "%s: command %0d never completed (opcode %0d count %0d units %0d done %0d)",
+             phase,
+             tag_owner[t],
+             cmds[tag_owner[t]].opcode,
+             cmds[tag_owner[t]].count,
+             cmds[tag_owner[t]].units_seen,
+             cmds[tag_owner[t]].events_done
+             ));
       end
     end
     if (rejects_counted != rejects_seen || cmd_errors != rejects_seen) begin
