@@ -306,3 +306,14 @@ The module's assertions cover the handshakes of its outputs, one slot per beat, 
 vectors, one outstanding write per beat, no read of a slot being written, the miss limit, the
 pool and slot candidates, that a CAS changes its entry only when it held the expected value, and
 that a direct apply never passes a queued request.
+
+A bounded proof with SymbiYosys (``dv/formal/xlate``, ``sby -f xlate.sby`` in that folder)
+checks the engine without the cache at 2 miss entries, 2 further slots and 4 pool entries, with
+three clients over two beats and a memory that answers reads in any order with any response.
+It proves to a depth of 15 cycles, from reset, that every record of a tracked entry belongs to
+a request still waiting and passes none accepted before it, that a CAS changes the entry only
+when the entry held the expected value, that each record's old value is the previous record's
+new value (or the DRAM value), that one write of a beat is outstanding at a time, and that no
+beat is read while it is written. Write errors are left out of the proof, because they leave the
+entry undefined. The concurrent assertions of the RTL are not read by the proof, and run in the
+unit test instead.

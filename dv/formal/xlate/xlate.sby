@@ -1,0 +1,24 @@
+[options]
+mode bmc
+depth 15
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top xlate_fv mft_pkg.sv xlate_dut.sv xlate_fv.sv
+delete =xlate_dut
+read_slang --ignore-assertions --top mft_xlate -G MAP_CACHE=0 -G MISSES=2 -G HOLD_BEATS=2 -G POOL=4 mft_pkg.sv mft_ram_1r1w.sv mft_fifo.sv mft_rr_arb.sv mft_xlate_apply.sv mft_xlate_cache.sv mft_xlate.sv
+rename mft_xlate xlate_dut
+prep -top xlate_fv
+
+[files]
+../../../rtl/mft_pkg.sv
+../../../rtl/common/mft_ram_1r1w.sv
+../../../rtl/common/mft_fifo.sv
+../../../rtl/common/mft_rr_arb.sv
+../../../rtl/mft_xlate_apply.sv
+../../../rtl/mft_xlate_cache.sv
+../../../rtl/mft_xlate.sv
+xlate_dut.sv
+xlate_fv.sv
