@@ -58,7 +58,7 @@ MODE_cpp := --cc --exe --build
 MODEL_FILES ?= $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT := 300
 
-.PHONY: all lint test elab mutants model ci clean test-report check-tools FORCE
+.PHONY: all lint test elab mutants formal model ci clean test-report check-tools FORCE
 all: lint test
 
 lint: $(addprefix lint.,$(CHECK_ITEMS))
@@ -131,6 +131,21 @@ test-%: FORCE
 
 mutants:
 	@dv/mutants/run.sh
+
+# bounded and unbounded proofs, one SymbiYosys job per folder of dv/formal
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_TIMEOUT ?= 900
+
+formal: $(addprefix formal-,$(notdir $(patsubst %/,%,$(dir $(FORMAL_JOBS)))))
+	@if [ -z "$(FORMAL_JOBS)" ]; then echo "formal: no SymbiYosys job found"; exit 1; fi
+
+formal-%: FORCE
+	@rm -rf $(CURDIR)/$(BUILD)/formal/$* && mkdir -p $(CURDIR)/$(BUILD)/formal
+	@cd dv/formal/$* && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$* $(notdir $(wildcard dv/formal/$*/*.sby)) \
+	  > $(CURDIR)/$(BUILD)/formal/$*.log 2>&1; rc=$$?; \
+	  status=$$(cat $(CURDIR)/$(BUILD)/formal/$*/status 2>/dev/null || echo "no status"); \
+	  echo "formal: $* $$status (exit $$rc)"; \
+	  [ $$rc -eq 0 ] && [ "$${status%% *}" = PASS ]
 
 model: $(patsubst %.m,$(BUILD)/model/%.run,$(MODEL_FILES))
 	@if [ -z "$(MODEL_FILES)" ]; then echo "model: no Murphi model found"; exit 1; fi
