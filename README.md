@@ -1,0 +1,94 @@
+# Manaslu-FTL
+
+Manaslu-FTL is a hardware flash translation layer for a 16-channel, 128-die enterprise TLC NVMe
+SSD, written in SystemVerilog. It maps 4 KiB LBAs to NAND slots through a mapping table in DRAM,
+places host writes in open superblocks as one-shot wordline groups, and schedules reads, programs
+and erases on per-die queues. It never touches user data: host buffers travel as buffer handles.
+
+```
+                 host commands / completions        AXI4-Lite, irq
+                          |                               |
+                    +-----v------+                  +-----v-----+
+                    | mft_intake |                  | mft_regs  |--> configuration to all units
+                    +-----+------+                  +-----------+
+                          | units
+                    +-----v------+   lookup, update   +-----------+   AXI4 256-bit
+                    | mft_hazard |<------------------>| mft_xlate |<--> mft_axi <--> DRAM
+                    +--+------+--+                    +-----+-----+
+               reads   |      | writes, deallocates         | result stream
+                       |  +---v-------+  superblocks  +-----v------+
+                       |  | mft_place |<------------->| mft_blkmgr |
+                       |  +---+-------+               +-----^------+
+                       |      | program jobs                | free pool
+                    +--v------v--+                   +------+------+
+                    | mft_sched  |<------------------| mft_rebuild |  (format)
+                    +-----+------+   erase jobs      +-------------+
+                          |
+              16 channel operation queues and completions
+```
+
+## Features
+
+- Host command port with 128-bit descriptors (READ, WRITE, DEALLOCATE, FLUSH, FUA), validation
+  of opcode, tag, count and range, splitting into 4 KiB units, 1,024 tags and completion records.
+- Same-LBA hazard table with 16,384 unit records in two-choice hashed buckets and an overflow
+  table. It keeps arrival order per LBA, lets a rewrite take its sequence number as soon as the
+  earlier write has one, and issues commits in chain order.
+- Translation engine with LOOKUP, UPDATE and CAS, 48 misses in flight with requests merged per
+  DRAM beat, a write-hold buffer, SLVERR poisoning and an optional 64K-entry 4-way write-back cache.
+- Placement over four streams (host hot, host cold, relocation, metadata) with 192 group buffers,
+  one-shot TLC wordline groups filled stripe by stripe, sequence numbers, OOB with CRC-32C,
+  per-die summary wordlines from DRAM staging, padding on FLUSH and idle, the S_low ring and a
+  hot/cold classifier by the age of the replaced copy.
+- Block manager with the superblock table, free pool and reserve, valid counts from the
+  translation result stream and a register readout.
+- Die scheduler with per-die queues in a 4,096-entry descriptor RAM, class priority with aging,
+  per-die limits, and op tags carrying a generation bit and the reset epoch.
+- AXI4 manager with per-client quotas, 64 reads and 64 writes outstanding, and epoch-tagged IDs.
+- Register file with geometry, windows, policies, 64-bit counters, an error log and an interrupt.
+- FORMAT: table initialisation, erase of every superblock and free-pool fill.
+
+Build options of `mft_top`: `MAP_CACHE`, `HOT_COLD` and `READ_DISTURB`, each 1 by default. The four
+shipped builds are the default and each option set to 0 alone, and every one is linted,
+elaborated and tested.
+
+The specification is in `doc/`: `interface.rst` (ports, formats, registers, ordering),
+`architecture.rst` (units and the channels between them), `design_review.rst`, `models.rst`
+(protocol models) and `test_plan.rst`. Software sees the block through `include/mft_regs.h`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Read translation, no cache hits, 150-cycle DRAM, default build | 1 per 4 cycles | 1 per 3.23 cycles | `make test` (test `top_default`, case `xlate_rate`) |
+| Read translation, build without the cache | 1 per 4 cycles | see the known-issues list | `make test` (test `top_nocache`, case `xlate_rate`) |
+| Read translation at the unit, default / without cache | 1 per 4 cycles | 1 per 3.30 / 3.28 cycles | `make test` (tests `xlate`, `xlate_nocache`) |
+| Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.129 / 0.134 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
+
+The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
+12 pages per block, 16 superblocks, 2 spares). Write amplification, power-loss recovery and
+placement wait are not measured yet, because garbage collection, the journal and rebuild are not
+built.
+
+## Building and testing
+
+The test command is `make ci`, which runs, in order:
+
+- `make lint`: Verilator `-Wall` and slang on each shipped build, with the waivers and their
+  reasons in `rtl/lint_waivers.vlt`.
+- `make test`: every unit and top-level test, on fixed seeds. It ends with a line
+  `N passed, N failed`. Tests in the known-issues list run and are reported without failing.
+- `make elab`: the synthesis tool's lint of the whole design on each shipped build, refusing
+  latches, combinational loops and undriven or multiply driven nets.
+- `make mutants`: one-line RTL faults from `dv/mutants/mutants.tsv`, each planted in a copy of
+  the RTL and run against the test named in its row.
+
+Outside CI, `make formal` runs the SymbiYosys proofs in `dv/formal` and `make model` the Murphi
+models in `dv/murphi`. `.ci/run` installs what the targets need and calls `make ci`. The tools
+used for synthesis, simulation and equivalence, and which step runs on which tool, are listed in
+`tools/README.rst`. `dv/README.rst` describes how tests are added.
+
+## Known issues
+
+The known-issues list is `dv/known_issues.txt`: features not built yet, missed targets and
+failing tests, a line and a reason each.
