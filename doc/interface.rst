@@ -525,7 +525,9 @@ Error handling seen at the ports
      - Every LBA whose request waited on that beat is poisoned: LOOKUP returns POISON, an UPDATE
        writes its new value, a relocation CAS fails, and the entry is written with POISON (or the
        update's value). An error log entry is made per poisoned LBA. The poison stays until the
-       LBA is rewritten or deallocated.
+       LBA is rewritten or deallocated. Where the failed read hid the entry's previous value,
+       the superblock of the previous copy keeps counting it in its valid count until garbage
+       collection checks that superblock slot by slot.
    * - Other AXI error responses
      - Error log entry, and the operation behind it fails with its own status
    * - Program failure
