@@ -100,134 +100,25 @@ module mft_place_core
     input  die_blocks_t i_blk_rsp
 );
 
-  localparam int unsigned POOL_COUNT_W = $clog2(GROUPS + 1);
-  localparam int unsigned HELD_W = POOL_COUNT_W;
   localparam int unsigned STREAM_W = $clog2(NUM_STREAMS);
-  localparam int unsigned NAME_DEPTH = 8;
-  localparam int unsigned INDEX_W = $clog2(GROUPS);
-
-  typedef enum logic [1:0] {
-    PF_EMPTY,
-    PF_WAIT,
-    PF_READY
-  } prefetch_e;
-
-  typedef struct packed {
-    logic       close;
-    sb_t        sb;
-    logic [1:0] stream;
-    seq_t       stamp;
-  } sb_event_t;
-
-  function automatic logic is_host(input logic [STREAM_W-1:0] stream);
-    return stream == STREAM_HOT || stream == STREAM_COLD;
-  endfunction
 
   // group pool
   logic init_r;
-  group_t init_group_r;
-  logic pool_push;
-  group_t pool_push_group;
-  logic pool_valid;
   logic pool_pop;
   group_t pool_head;
-  logic [POOL_COUNT_W-1:0] pool_count;
-  logic [GROUPS-1:0] done_flag_r;
-  logic [GROUPS-1:0] staged_flag_r;
-  logic done_frees;
-  logic stage_frees;
-  logic stage_release;
-  logic [INDEX_W-1:0] done_index;
-  logic [INDEX_W-1:0] stage_index;
-  logic [HELD_W-1:0] held_r[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] pool_ok;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_r <= 1'b1;
-      init_group_r <= '0;
-    end else if (init_r) begin
-      init_group_r <= init_group_r + 1'b1;
-      if (32'(init_group_r) == GROUPS - 1) begin
-        init_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_stage_release_ready = !i_done_release_valid && !init_r;
-  assign stage_release = i_stage_release_valid && o_stage_release_ready;
-  assign done_index = i_done_release.group[INDEX_W-1:0];
-  assign stage_index = i_stage_release.group[INDEX_W-1:0];
-  assign done_frees = i_done_release_valid && staged_flag_r[done_index];
-  assign stage_frees = stage_release && done_flag_r[stage_index];
-  assign pool_push = init_r || done_frees || stage_frees;
-  assign pool_push_group = init_r ? init_group_r :
-      (done_frees ? i_done_release.group : i_stage_release.group);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_flag_r   <= '0;
-      staged_flag_r <= '0;
-    end else begin
-      if (i_done_release_valid) begin
-        done_flag_r[done_index]   <= !done_frees;
-        staged_flag_r[done_index] <= 1'b0;
-      end
-      if (stage_release) begin
-        staged_flag_r[stage_index] <= !stage_frees;
-        done_flag_r[stage_index]   <= 1'b0;
-      end
-    end
-  end
-
-  mft_fifo #(
-      .WIDTH(GROUP_W),
-      .DEPTH(GROUPS)
-  ) u_pool (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(pool_push),
-      .o_ready(),
-      .i_data (pool_push_group),
-      .o_valid(pool_valid),
-      .i_ready(pool_pop),
-      .o_data (pool_head),
-      .o_count(pool_count),
-      .o_empty(),
-      .o_full ()
-  );
-
-  // two buffers stay available to every stream that holds fewer
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      logic [POOL_COUNT_W-1:0] others;
-      others = '0;
-      for (int t = 0; t < NUM_STREAMS; t++) begin
-        if (t != s && held_r[t] < HELD_W'(GROUP_RESERVE)) begin
-          others = others + (HELD_W'(GROUP_RESERVE) - held_r[t]);
-        end
-      end
-      pool_ok[s] = pool_valid && !init_r &&
-          (held_r[s] < HELD_W'(GROUP_RESERVE) || pool_count > others);
-    end
-  end
-
   // stream state
-  logic [NUM_STREAMS-1:0] cur_valid_r;
-  logic [NUM_STREAMS-1:0] next_valid_r;
+  logic [NUM_STREAMS-1:0] cur_valid;
+  logic [NUM_STREAMS-1:0] next_valid;
+  sb_t [NUM_STREAMS-1:0] cur_sb;
+  open_index_t [NUM_STREAMS-1:0] cur_index;
+  logic [NUM_STREAMS-1:0] pf_ready;
+  die_blocks_t [NUM_STREAMS-1:0] pf_blocks;
+  logic [NUM_STREAMS-1:0][PAGE_W-1:0] cursor_page;
+  die_id_t [NUM_STREAMS-1:0] cursor_die;
   logic [NUM_STREAMS-1:0] grp_valid_r;
   logic [NUM_STREAMS-1:0] seal_req_r;
-  sb_t cur_sb_r[NUM_STREAMS];
-  sb_t next_sb_r[NUM_STREAMS];
-  open_index_t cur_index_r[NUM_STREAMS];
-  open_index_t next_index_r[NUM_STREAMS];
-  open_index_t open_count_r[NUM_STREAMS];
-  open_index_t named_count_r[NUM_STREAMS];
-  logic [PAGE_W-1:0] cursor_page_r[NUM_STREAMS];
-  logic [CHANNEL_W-1:0] cursor_ch_r[NUM_STREAMS];
-  logic [DIE_W-1:0] cursor_die_r[NUM_STREAMS];
-  prefetch_e pf_state_r[NUM_STREAMS];
-  die_blocks_t pf_blocks_r[NUM_STREAMS];
   group_t grp_id_r[NUM_STREAMS];
   fill_t grp_fill_r[NUM_STREAMS];
   fill_t grp_slots_r[NUM_STREAMS];
@@ -240,34 +131,13 @@ module mft_place_core
   order_t sealed_r[NUM_STREAMS];
   seq_t seq_head_r;
 
-  // positions in a superblock
-  logic [PAGE_W-1:0] summary_page;
-  logic [PAGE_W-1:0] last_data_page;
+  // cursor positions in a superblock
   logic [NUM_STREAMS-1:0] in_data;
   logic [NUM_STREAMS-1:0] in_summary;
   logic [NUM_STREAMS-1:0] past_end;
 
-  assign summary_page   = i_cfg.pages - PAGE_W'(PAGES_PER_WORDLINE);
-  assign last_data_page = i_cfg.pages - PAGE_W'(2 * PAGES_PER_WORDLINE);
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      in_data[s] = cursor_page_r[s] < summary_page;
-      in_summary[s] = cursor_page_r[s] == summary_page;
-      past_end[s] = cursor_page_r[s] == i_cfg.pages;
-    end
-  end
-
-  // queues towards blkmgr and the journal
-  logic event_push;
-  sb_event_t event_in;
+  // acknowledge queue and superblock events
   logic event_ready;
-  sb_event_t event_out;
-  logic name_push;
-  logic name_ready;
-  logic pend_ready;
-  logic pend_valid;
-  logic [1:0] pend_stream;
   logic ack_push;
   logic ack_ready;
   unit_done_t ack_in;
@@ -296,16 +166,16 @@ module mft_place_core
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      open_ok[s] = pf_state_r[s] == PF_READY && pool_ok[s];
+      open_ok[s] = pf_ready[s] && pool_ok[s];
       seal_ok[s] = i_stage_ready && i_issue_ready &&
           (!is_host(STREAM_W'(s)) || (i_hold_ready && i_report_ready));
       fills[s] = grp_valid_r[s] && (grp_fill_r[s] + 1'b1 == grp_slots_r[s]);
-      slot_ok[s] = (grp_valid_r[s] || (cur_valid_r[s] && in_data[s] && open_ok[s])) &&
+      slot_ok[s] = (grp_valid_r[s] || (cur_valid[s] && in_data[s] && open_ok[s])) &&
           (!fills[s] || seal_ok[s]);
       m_seal[s] = seal_req_r[s] && grp_valid_r[s] && seal_ok[s];
-      m_summary[s] = cur_valid_r[s] && in_summary[s] && !grp_valid_r[s] && open_ok[s] &&
+      m_summary[s] = cur_valid[s] && in_summary[s] && !grp_valid_r[s] && open_ok[s] &&
           i_stage_ready;
-      m_switch[s] = cur_valid_r[s] && past_end[s] && next_valid_r[s] && event_ready;
+      m_switch[s] = cur_valid[s] && past_end[s] && next_valid[s] && event_ready;
     end
   end
 
@@ -390,12 +260,12 @@ module mft_place_core
     if (seal_summary) begin
       seal_group = pool_head;
       seal_fill = '0;
-      seal_slots = group_slots(pf_blocks_r[seal_s].plane_mask);
-      seal_blocks = pf_blocks_r[seal_s];
-      seal_page = cursor_page_r[seal_s];
-      seal_die = {cursor_ch_r[seal_s], cursor_die_r[seal_s]};
-      seal_sb = cur_sb_r[seal_s];
-      seal_index = cur_index_r[seal_s];
+      seal_slots = group_slots(pf_blocks[seal_s].plane_mask);
+      seal_blocks = pf_blocks[seal_s];
+      seal_page = cursor_page[seal_s];
+      seal_die = cursor_die[seal_s];
+      seal_sb = cur_sb[seal_s];
+      seal_index = cur_index[seal_s];
     end else begin
       seal_group = grp_id_r[seal_s];
       seal_fill = grp_fill_r[seal_s] + fill_t'(slot_en);
@@ -495,15 +365,8 @@ module mft_place_core
       .o_full ()
   );
 
-  // superblock allocation
-  logic alloc_busy_r;
-  logic alloc_req_r;
-  logic [STREAM_W-1:0] alloc_stream_r;
+  // superblocks, names and events
   logic [NUM_STREAMS-1:0] demand;
-  logic [NUM_STREAMS-1:0] want_sb;
-  logic alloc_take;
-  logic alloc_load;
-  logic [STREAM_W-1:0] alloc_pick;
 
   always_comb begin
     demand = '0;
@@ -513,192 +376,100 @@ module mft_place_core
     if (i_stream_valid) begin
       demand[i_stream.stream] = 1'b1;
     end
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      want_sb[s] = ((!cur_valid_r[s] && demand[s]) ||
-          (cur_valid_r[s] && !next_valid_r[s] && cursor_page_r[s] >= last_data_page)) &&
-          (!is_host(STREAM_W'(s)) || i_free_count > i_cfg.reserve);
-    end
-    alloc_pick = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (want_sb[s]) begin
-        alloc_pick = STREAM_W'(s);
-      end
-    end
   end
 
-  assign alloc_load = !alloc_busy_r && want_sb != '0 && !init_r;
-  assign o_sb_alloc_req_valid = alloc_req_r;
-  assign o_sb_alloc_req = stream_e'(alloc_stream_r);
-  assign o_sb_alloc_rsp_ready = alloc_busy_r && !alloc_req_r && event_ready && name_ready &&
-      pend_ready && !switch_en;
-  assign alloc_take = i_sb_alloc_rsp_valid && o_sb_alloc_rsp_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      alloc_busy_r <= 1'b0;
-      alloc_req_r <= 1'b0;
-      alloc_stream_r <= '0;
-    end else begin
-      if (alloc_load) begin
-        alloc_busy_r <= 1'b1;
-        alloc_req_r <= 1'b1;
-        alloc_stream_r <= alloc_pick;
-      end else if (alloc_take) begin
-        alloc_busy_r <= 1'b0;
-      end
-      if (alloc_req_r && i_sb_alloc_req_ready) begin
-        alloc_req_r <= 1'b0;
-      end
-    end
-  end
-
-  // open and close events
-  assign event_push = switch_en || alloc_take;
-  assign event_in = switch_en ?
-      '{close: 1'b1, sb: cur_sb_r[maint_s], stream: maint_s, stamp: seq_head_r} :
-      '{close: 1'b0, sb: i_sb_alloc_rsp, stream: alloc_stream_r, stamp: seq_head_r};
-  mft_fifo #(
-      .WIDTH($bits(sb_event_t)),
-      .DEPTH(2)
-  ) u_events (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(event_push),
-      .o_ready(event_ready),
-      .i_data (event_in),
-      .o_valid(o_sb_event_valid),
-      .i_ready(i_sb_event_ready),
-      .o_data (event_out),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
+  mft_place_super u_super (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_init              (init_r),
+      .i_cfg               (i_cfg),
+      .i_demand            (demand),
+      .i_free_count        (i_free_count),
+      .i_switch_valid      (switch_en),
+      .i_switch_stream     (maint_s),
+      .i_seq_head          (seq_head_r),
+      .o_event_ready       (event_ready),
+      .o_cur_valid         (cur_valid),
+      .o_next_valid        (next_valid),
+      .o_cur_sb            (cur_sb),
+      .o_cur_index         (cur_index),
+      .i_open_valid        (open_en),
+      .i_open_stream       (open_s),
+      .o_cursor_page       (cursor_page),
+      .o_cursor_die        (cursor_die),
+      .o_in_data           (in_data),
+      .o_in_summary        (in_summary),
+      .o_past_end          (past_end),
+      .o_sb_alloc_req_valid(o_sb_alloc_req_valid),
+      .i_sb_alloc_req_ready(i_sb_alloc_req_ready),
+      .o_sb_alloc_req      (o_sb_alloc_req),
+      .i_sb_alloc_rsp_valid(i_sb_alloc_rsp_valid),
+      .o_sb_alloc_rsp_ready(o_sb_alloc_rsp_ready),
+      .i_sb_alloc_rsp      (i_sb_alloc_rsp),
+      .o_sb_event_valid    (o_sb_event_valid),
+      .i_sb_event_ready    (i_sb_event_ready),
+      .o_sb_event_close    (o_sb_event_close),
+      .o_sb_event_sb       (o_sb_event_sb),
+      .o_sb_event_stream   (o_sb_event_stream),
+      .o_sb_event_stamp    (o_sb_event_stamp),
+      .o_sb_name_req_valid (o_sb_name_req_valid),
+      .i_sb_name_req_ready (i_sb_name_req_ready),
+      .o_sb_name_req       (o_sb_name_req),
+      .i_sb_named_valid    (i_sb_named_valid),
+      .o_sb_named_ready    (o_sb_named_ready),
+      .i_sb_named          (i_sb_named),
+      .o_named_count       (o_named_count)
   );
-
-  assign o_sb_event_close = event_out.close;
-  assign o_sb_event_sb = event_out.sb;
-  assign o_sb_event_stream = stream_e'(event_out.stream);
-  assign o_sb_event_stamp = event_out.stamp;
-
-  // superblock names, answered in request order
-  assign name_push = alloc_take && alloc_stream_r != STREAM_W'(STREAM_META);
-  mft_fifo #(
-      .WIDTH(SB_W),
-      .DEPTH(2)
-  ) u_names (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(name_push),
-      .o_ready(name_ready),
-      .i_data (i_sb_alloc_rsp),
-      .o_valid(o_sb_name_req_valid),
-      .i_ready(i_sb_name_req_ready),
-      .o_data (o_sb_name_req),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
-  );
-  mft_fifo #(
-      .WIDTH(STREAM_W),
-      .DEPTH(NAME_DEPTH)
-  ) u_name_pending (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(name_push),
-      .o_ready(pend_ready),
-      .i_data (alloc_stream_r),
-      .o_valid(pend_valid),
-      .i_ready(i_sb_named_valid),
-      .o_data (pend_stream),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
-  );
-
-  assign o_sb_named_ready = 1'b1;
-
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      o_named_count[s] = named_count_r[s];
-    end
-  end
 
   // block lists a group ahead
-  logic blk_valid_r;
-  sb_t blk_sb_r;
-  die_id_t blk_die_r;
-  logic blk_load;
-  logic [STREAM_W-1:0] blk_pick;
-  logic [NUM_STREAMS-1:0] pf_need;
-  logic order_valid;
-  logic [STREAM_W-1:0] order_stream;
+  mft_place_blocks u_blocks (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cur_valid    (cur_valid),
+      .i_past_end     (past_end),
+      .i_cur_sb       (cur_sb),
+      .i_cursor_die   (cursor_die),
+      .i_switch_valid (switch_en),
+      .i_open_valid   (open_en),
+      .i_open_stream  (open_s),
+      .o_ready        (pf_ready),
+      .o_blocks       (pf_blocks),
+      .o_blk_req_valid(o_blk_req_valid),
+      .i_blk_req_ready(i_blk_req_ready),
+      .o_blk_req_sb   (o_blk_req_sb),
+      .o_blk_req_die  (o_blk_req_die),
+      .i_blk_rsp_valid(i_blk_rsp_valid),
+      .i_blk_rsp      (i_blk_rsp)
+  );
 
-  always_comb begin
-    blk_pick = '0;
-    for (int s = NUM_STREAMS - 1; s >= 0; s--) begin
-      pf_need[s] = pf_state_r[s] == PF_EMPTY && cur_valid_r[s] && !past_end[s] && !switch_en;
-      if (pf_need[s]) begin
-        blk_pick = STREAM_W'(s);
-      end
-    end
-  end
-
-  assign blk_load = (!blk_valid_r || i_blk_req_ready) && pf_need != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_valid_r <= 1'b0;
-    end else if (blk_load) begin
-      blk_valid_r <= 1'b1;
-    end else if (i_blk_req_ready) begin
-      blk_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (blk_load) begin
-      blk_sb_r  <= cur_sb_r[blk_pick];
-      blk_die_r <= {cursor_ch_r[blk_pick], cursor_die_r[blk_pick]};
-    end
-  end
-
-  assign o_blk_req_valid = blk_valid_r;
-  assign o_blk_req_sb = blk_sb_r;
-  assign o_blk_req_die = blk_die_r;
-  mft_fifo #(
-      .WIDTH(STREAM_W),
-      .DEPTH(NUM_STREAMS)
-  ) u_blk_order (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(blk_load),
-      .o_ready(),
-      .i_data (blk_pick),
-      .o_valid(order_valid),
-      .i_ready(i_blk_rsp_valid),
-      .o_data (order_stream),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
+  // group pool
+  mft_place_pool #(
+      .GROUPS       (GROUPS),
+      .GROUP_RESERVE(GROUP_RESERVE)
+  ) u_pool (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_open_valid         (pool_pop),
+      .i_open_stream        (open_s),
+      .o_head               (pool_head),
+      .o_open_ok            (pool_ok),
+      .o_init               (init_r),
+      .i_done_release_valid (i_done_release_valid),
+      .i_done_release       (i_done_release),
+      .i_stage_release_valid(i_stage_release_valid),
+      .o_stage_release_ready(o_stage_release_ready),
+      .i_stage_release      (i_stage_release)
   );
 
   // per-stream registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cur_valid_r  <= '0;
-      next_valid_r <= '0;
-      grp_valid_r  <= '0;
-      seal_req_r   <= '0;
-      seq_head_r   <= seq_t'(1);
+      grp_valid_r <= '0;
+      seal_req_r  <= '0;
+      seq_head_r  <= seq_t'(1);
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        open_count_r[s] <= '0;
-        named_count_r[s] <= '0;
-        cursor_page_r[s] <= '0;
-        cursor_ch_r[s] <= '0;
-        cursor_die_r[s] <= '0;
-        pf_state_r[s] <= PF_EMPTY;
         grp_fill_r[s] <= '0;
-        held_r[s] <= '0;
-        sealed_r[s] <= '0;
+        sealed_r[s]   <= '0;
       end
       idle_r[0] <= '0;
       idle_r[1] <= '0;
@@ -736,21 +507,6 @@ module mft_place_core
       end
 
       // group open, fill and seal
-      if (open_en) begin
-        held_r[open_s] <= held_r[open_s] + 1'b1;
-        pf_state_r[open_s] <= PF_EMPTY;
-        if ({1'b0, cursor_ch_r[open_s]} + 1'b1 < i_cfg.channels) begin
-          cursor_ch_r[open_s] <= cursor_ch_r[open_s] + 1'b1;
-        end else begin
-          cursor_ch_r[open_s] <= '0;
-          if ({1'b0, cursor_die_r[open_s]} + 1'b1 < i_cfg.dies) begin
-            cursor_die_r[open_s] <= cursor_die_r[open_s] + 1'b1;
-          end else begin
-            cursor_die_r[open_s]  <= '0;
-            cursor_page_r[open_s] <= cursor_page_r[open_s] + PAGE_W'(PAGES_PER_WORDLINE);
-          end
-        end
-      end
       if (slot_en) begin
         if (!grp_valid_r[slot_s]) begin
           grp_valid_r[slot_s] <= 1'b1;
@@ -765,73 +521,18 @@ module mft_place_core
         grp_valid_r[maint_s] <= 1'b0;
       end
 
-      // releases
-      if (done_frees || stage_frees) begin
-        if (open_en && open_s == (done_frees ? i_done_release.stream : i_stage_release.stream)) begin
-          held_r[open_s] <= held_r[open_s];
-        end else begin
-          held_r[done_frees ? i_done_release.stream : i_stage_release.stream] <=
-              held_r[done_frees ? i_done_release.stream : i_stage_release.stream] - 1'b1;
-        end
-      end
-
-      // block lists
-      if (blk_load) begin
-        pf_state_r[blk_pick] <= PF_WAIT;
-      end
-      if (i_blk_rsp_valid) begin
-        pf_state_r[order_stream] <= PF_READY;
-      end
-
-      // superblocks
-      if (alloc_take) begin
-        open_count_r[alloc_stream_r] <= open_count_r[alloc_stream_r] + 1'b1;
-        if (!cur_valid_r[alloc_stream_r]) begin
-          cur_valid_r[alloc_stream_r]   <= 1'b1;
-          cursor_page_r[alloc_stream_r] <= '0;
-          cursor_ch_r[alloc_stream_r]   <= '0;
-          cursor_die_r[alloc_stream_r]  <= '0;
-        end else begin
-          next_valid_r[alloc_stream_r] <= 1'b1;
-        end
-      end
-      if (switch_en) begin
-        next_valid_r[maint_s]  <= 1'b0;
-        cursor_page_r[maint_s] <= '0;
-        cursor_ch_r[maint_s]   <= '0;
-        cursor_die_r[maint_s]  <= '0;
-      end
-      if (i_sb_named_valid) begin
-        named_count_r[pend_stream] <= named_count_r[pend_stream] + 1'b1;
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (slot_en && !grp_valid_r[slot_s]) begin
       grp_id_r[slot_s] <= pool_head;
-      grp_slots_r[slot_s] <= group_slots(pf_blocks_r[slot_s].plane_mask);
-      grp_blocks_r[slot_s] <= pf_blocks_r[slot_s];
-      grp_page_r[slot_s] <= cursor_page_r[slot_s];
-      grp_die_r[slot_s] <= {cursor_ch_r[slot_s], cursor_die_r[slot_s]};
-      grp_sb_r[slot_s] <= cur_sb_r[slot_s];
-      grp_index_r[slot_s] <= cur_index_r[slot_s];
-    end
-    if (i_blk_rsp_valid) begin
-      pf_blocks_r[order_stream] <= i_blk_rsp;
-    end
-    if (alloc_take) begin
-      if (!cur_valid_r[alloc_stream_r]) begin
-        cur_sb_r[alloc_stream_r] <= i_sb_alloc_rsp;
-        cur_index_r[alloc_stream_r] <= open_count_r[alloc_stream_r];
-      end else begin
-        next_sb_r[alloc_stream_r] <= i_sb_alloc_rsp;
-        next_index_r[alloc_stream_r] <= open_count_r[alloc_stream_r];
-      end
-    end
-    if (switch_en) begin
-      cur_sb_r[maint_s] <= next_sb_r[maint_s];
-      cur_index_r[maint_s] <= next_index_r[maint_s];
+      grp_slots_r[slot_s] <= group_slots(pf_blocks[slot_s].plane_mask);
+      grp_blocks_r[slot_s] <= pf_blocks[slot_s];
+      grp_page_r[slot_s] <= cursor_page[slot_s];
+      grp_die_r[slot_s] <= cursor_die[slot_s];
+      grp_sb_r[slot_s] <= cur_sb[slot_s];
+      grp_index_r[slot_s] <= cur_index[slot_s];
     end
   end
 
@@ -839,15 +540,13 @@ module mft_place_core
   assign o_seal_pending = seal_req_r[1:0];
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_sb_named};
+  assign unused_inputs = ^i_cfg;
 
   // checks
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {maint_en, host_en, stream_en}
   ));
-  a_pool_on_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_en |-> pool_valid);
   a_queues_on_seal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       seal_en |-> i_stage_ready && (seal_summary || i_issue_ready));
@@ -858,31 +557,8 @@ module mft_place_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stream_valid |-> !is_host(
       i_stream.stream
   ));
-  a_named_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_named_valid |-> pend_valid);
-  a_blk_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_rsp_valid |-> order_valid);
-  a_alloc_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sb_alloc_rsp_valid |-> alloc_busy_r && !alloc_req_r);
-  a_no_group_past_summary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      open_en |-> cursor_page_r[open_s] <= summary_page);
   a_fill_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_en |-> slot_fill < fill_t'(SLOTS_PER_GROUP));
-  a_release_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_done_release_valid |-> !done_flag_r[done_index]);
-  a_alloc_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sb_alloc_req_valid && !i_sb_alloc_req_ready |=> o_sb_alloc_req_valid && $stable(
-      o_sb_alloc_req
-  ));
-  a_blk_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_blk_req_valid && !i_blk_req_ready |=> o_blk_req_valid && $stable(
-      {o_blk_req_sb, o_blk_req_die}
-  ));
   a_host_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_host_valid && !o_host_ready |=> i_host_valid && $stable(

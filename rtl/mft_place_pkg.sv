@@ -132,6 +132,10 @@ package mft_place_pkg;
     return next;
   endfunction
 
+  function automatic logic is_host(input logic [1:0] stream);
+    return stream == STREAM_HOT || stream == STREAM_COLD;
+  endfunction
+
   function automatic logic [2:0] job_class(input logic [1:0] stream);
     logic [2:0] cls;
     case (stream)

@@ -1,6 +1,9 @@
 rtl/mft_place_pkg.sv
 rtl/mft_place_walk.sv
 rtl/mft_place_classify.sv
+rtl/mft_place_pool.sv
+rtl/mft_place_super.sv
+rtl/mft_place_blocks.sv
 rtl/mft_place_core.sv
 rtl/mft_place_ring.sv
 rtl/mft_place_flush.sv

@@ -34,6 +34,33 @@ After reset the block clears every table, one address per cycle for the length o
 spare table (16,384 cycles at default). ``o_init_done`` rises when the sweep ends, and every
 ready stays low until then.
 
+The block is built from four sub-modules around the clearing sweep and the block list responder
+of ``mft_blkmgr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``mft_blkmgr_table``
+     - Superblock table, free pool, allocation, capacity
+   * - ``mft_blkmgr_locate``
+     - Address to superblock, reverse spare table, open stamps and the superblock info port
+   * - ``mft_blkmgr_counts``
+     - Valid increment and decrement RAMs with their update pipeline
+   * - ``mft_blkmgr_readout``
+     - Readout turns and registers
+
+``mft_blkmgr_table`` takes open and close events and free pushes one at a time through its read
+and write cycles, and answers allocation requests from the free pool. It tells the readout when
+its update holds the table's read port. ``mft_blkmgr_locate`` decodes every translation result
+record and info request, performs the reverse spare lookups, and passes each decoded record to
+the counts as one valid pulse with the old and new superblock and their mapped flags. It also
+writes the open stamp of each open event that the table takes. ``mft_blkmgr_counts`` applies
+those records to the two count RAMs and holds the count model. ``mft_blkmgr_readout`` chooses the
+RAM of each turn, grants the read only when the owner's update leaves the port idle, and
+registers the results.
+
 Free pool and allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -17,8 +17,13 @@ front of the core, and the S_low ring and the flush sequencer beside it.
    * - ``mft_place_classify``
      - Hot/cold decision of each host write, with a pending buffer for out-of-order lookups
    * - ``mft_place_core``
-     - Streams, superblocks, cursors, group pool, open and seal, sequence counter, PAD_IDLE,
-       acknowledges
+     - Event choice, group open, fill and seal, sequence counter, PAD_IDLE, acknowledges
+   * - ``mft_place_pool``
+     - Free group buffers and the buffers each stream holds
+   * - ``mft_place_super``
+     - Superblock allocation, open and close events, naming, cursors
+   * - ``mft_place_blocks``
+     - Block lists fetched a group ahead
    * - ``mft_place_ring``
      - S_low holders and S_low
    * - ``mft_place_flush``
@@ -123,6 +128,18 @@ the core sends the open event (stamp: the sequence head) and, for a host or relo
 a naming request to the journal.
 
 The sequence counter starts at 1 after reset and is loaded by ``i_seq_set`` (format or rebuild).
+
+The core keeps the open groups and the event choice, and three sub-modules hold the rest of the
+stream state. ``mft_place_pool`` holds the free buffer FIFO, the two owner flags of every buffer
+and the count of buffers each stream holds, and tells the core per stream whether a buffer may be
+taken. ``mft_place_super`` holds each stream's current and next superblock with their open
+indices, the cursor, the single outstanding allocation request, the event queue towards blkmgr,
+and the naming queue with its record of requesting streams, from which it counts the names
+returned per stream. It moves the cursor on every group open and resets it when a stream takes
+its first superblock or changes to the next one. ``mft_place_blocks`` holds one block list per
+stream, each empty, requested or ready. It requests the list of the lowest stream whose cursor
+has none, keeps the requesting streams in a FIFO because blkmgr answers in order, and empties a
+stream's list when a group of that stream opens.
 
 Hot/cold classifier
 ~~~~~~~~~~~~~~~~~~~

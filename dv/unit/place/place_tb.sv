@@ -1093,7 +1093,8 @@ module place_tb;
       end
       for (int sb = 1; sb < SUPERBLOCKS; sb++) begin
         int counted;
-        counted = int'(24'(u_blkmgr.u_inc_counts.mem_r[sb] - u_blkmgr.u_dec_counts.mem_r[sb]));
+        counted = int'(24'(u_blkmgr.u_counts.u_inc_counts.mem_r[sb] -
+                           u_blkmgr.u_counts.u_dec_counts.mem_r[sb]));
         if (counted != (expected.exists(sb) ? expected[sb] : 0))
           fail($sformatf(
                "%s: superblock %0d valid count %0d, expected %0d",

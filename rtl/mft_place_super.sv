@@ -1,0 +1,325 @@
+module mft_place_super
+  import mft_pkg::*;
+  import mft_place_pkg::*;
+#(
+    localparam int unsigned STREAM_W = $clog2(NUM_STREAMS)
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input logic     i_init,
+    input mft_cfg_t i_cfg,
+
+    // superblock needs of the streams
+    input logic [NUM_STREAMS-1:0] i_demand,
+    input logic [         SB_W:0] i_free_count,
+
+    // cursor, moved on at every group open
+    input  logic                                  i_open_valid,
+    input  logic    [   STREAM_W-1:0]             i_open_stream,
+    output logic    [NUM_STREAMS-1:0][PAGE_W-1:0] o_cursor_page,
+    output die_id_t [NUM_STREAMS-1:0]             o_cursor_die,
+    output logic    [NUM_STREAMS-1:0]             o_in_data,
+    output logic    [NUM_STREAMS-1:0]             o_in_summary,
+    output logic    [NUM_STREAMS-1:0]             o_past_end,
+
+    // change to the next superblock, with its close event
+    input  logic                i_switch_valid,
+    input  logic [STREAM_W-1:0] i_switch_stream,
+    input  seq_t                i_seq_head,
+    output logic                o_event_ready,
+
+    // superblocks of each stream
+    output logic        [NUM_STREAMS-1:0] o_cur_valid,
+    output logic        [NUM_STREAMS-1:0] o_next_valid,
+    output sb_t         [NUM_STREAMS-1:0] o_cur_sb,
+    output open_index_t [NUM_STREAMS-1:0] o_cur_index,
+
+    // blkmgr and journal
+    output logic                          o_sb_alloc_req_valid,
+    input  logic                          i_sb_alloc_req_ready,
+    output stream_e                       o_sb_alloc_req,
+    input  logic                          i_sb_alloc_rsp_valid,
+    output logic                          o_sb_alloc_rsp_ready,
+    input  sb_t                           i_sb_alloc_rsp,
+    output logic                          o_sb_event_valid,
+    input  logic                          i_sb_event_ready,
+    output logic                          o_sb_event_close,
+    output sb_t                           o_sb_event_sb,
+    output stream_e                       o_sb_event_stream,
+    output seq_t                          o_sb_event_stamp,
+    output logic                          o_sb_name_req_valid,
+    input  logic                          i_sb_name_req_ready,
+    output sb_t                           o_sb_name_req,
+    input  logic                          i_sb_named_valid,
+    output logic                          o_sb_named_ready,
+    input  sb_t                           i_sb_named,
+    output open_index_t [NUM_STREAMS-1:0] o_named_count
+);
+
+  localparam int unsigned NAME_DEPTH = 8;
+
+  typedef struct packed {
+    logic       close;
+    sb_t        sb;
+    logic [1:0] stream;
+    seq_t       stamp;
+  } sb_event_t;
+
+  logic [NUM_STREAMS-1:0] cur_valid_r;
+  logic [NUM_STREAMS-1:0] next_valid_r;
+  sb_t cur_sb_r[NUM_STREAMS];
+  sb_t next_sb_r[NUM_STREAMS];
+  open_index_t cur_index_r[NUM_STREAMS];
+  open_index_t next_index_r[NUM_STREAMS];
+  open_index_t open_count_r[NUM_STREAMS];
+  open_index_t named_count_r[NUM_STREAMS];
+
+  // cursor of each stream
+  logic [PAGE_W-1:0] cursor_page_r[NUM_STREAMS];
+  logic [CHANNEL_W-1:0] cursor_ch_r[NUM_STREAMS];
+  logic [DIE_W-1:0] cursor_die_r[NUM_STREAMS];
+  logic [PAGE_W-1:0] summary_page;
+  logic [PAGE_W-1:0] last_data_page;
+  logic [NUM_STREAMS-1:0] near_end;
+
+  assign summary_page   = i_cfg.pages - PAGE_W'(PAGES_PER_WORDLINE);
+  assign last_data_page = i_cfg.pages - PAGE_W'(2 * PAGES_PER_WORDLINE);
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_in_data[s] = cursor_page_r[s] < summary_page;
+      o_in_summary[s] = cursor_page_r[s] == summary_page;
+      o_past_end[s] = cursor_page_r[s] == i_cfg.pages;
+      near_end[s] = cursor_page_r[s] >= last_data_page;
+      o_cursor_page[s] = cursor_page_r[s];
+      o_cursor_die[s] = {cursor_ch_r[s], cursor_die_r[s]};
+    end
+  end
+
+  // allocation requests
+  logic alloc_busy_r;
+  logic alloc_req_r;
+  logic [STREAM_W-1:0] alloc_stream_r;
+  logic [NUM_STREAMS-1:0] want_sb;
+  logic alloc_take;
+  logic alloc_load;
+  logic [STREAM_W-1:0] alloc_pick;
+  logic event_push;
+  sb_event_t event_in;
+  logic event_ready;
+  sb_event_t event_out;
+  logic name_push;
+  logic name_ready;
+  logic pend_ready;
+  logic pend_valid;
+  logic [1:0] pend_stream;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      want_sb[s] = ((!cur_valid_r[s] && i_demand[s]) ||
+          (cur_valid_r[s] && !next_valid_r[s] && near_end[s])) &&
+          (!is_host(STREAM_W'(s)) || i_free_count > i_cfg.reserve);
+    end
+    alloc_pick = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (want_sb[s]) begin
+        alloc_pick = STREAM_W'(s);
+      end
+    end
+  end
+
+  assign alloc_load = !alloc_busy_r && want_sb != '0 && !i_init;
+  assign o_sb_alloc_req_valid = alloc_req_r;
+  assign o_sb_alloc_req = stream_e'(alloc_stream_r);
+  assign o_sb_alloc_rsp_ready = alloc_busy_r && !alloc_req_r && event_ready && name_ready &&
+      pend_ready && !i_switch_valid;
+  assign alloc_take = i_sb_alloc_rsp_valid && o_sb_alloc_rsp_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_busy_r <= 1'b0;
+      alloc_req_r <= 1'b0;
+      alloc_stream_r <= '0;
+    end else begin
+      if (alloc_load) begin
+        alloc_busy_r <= 1'b1;
+        alloc_req_r <= 1'b1;
+        alloc_stream_r <= alloc_pick;
+      end else if (alloc_take) begin
+        alloc_busy_r <= 1'b0;
+      end
+      if (alloc_req_r && i_sb_alloc_req_ready) begin
+        alloc_req_r <= 1'b0;
+      end
+    end
+  end
+
+  // open and close events
+  assign event_push = i_switch_valid || alloc_take;
+  assign event_in = i_switch_valid ?
+      '{
+          close: 1'b1,
+          sb: cur_sb_r[i_switch_stream],
+          stream: i_switch_stream,
+          stamp: i_seq_head
+      } :
+      '{close: 1'b0, sb: i_sb_alloc_rsp, stream: alloc_stream_r, stamp: i_seq_head};
+  mft_fifo #(
+      .WIDTH($bits(sb_event_t)),
+      .DEPTH(2)
+  ) u_events (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(event_push),
+      .o_ready(event_ready),
+      .i_data (event_in),
+      .o_valid(o_sb_event_valid),
+      .i_ready(i_sb_event_ready),
+      .o_data (event_out),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_event_ready = event_ready;
+  assign o_sb_event_close = event_out.close;
+  assign o_sb_event_sb = event_out.sb;
+  assign o_sb_event_stream = stream_e'(event_out.stream);
+  assign o_sb_event_stamp = event_out.stamp;
+
+  // superblock names, answered in request order
+  assign name_push = alloc_take && alloc_stream_r != STREAM_W'(STREAM_META);
+  mft_fifo #(
+      .WIDTH(SB_W),
+      .DEPTH(2)
+  ) u_names (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(name_push),
+      .o_ready(name_ready),
+      .i_data (i_sb_alloc_rsp),
+      .o_valid(o_sb_name_req_valid),
+      .i_ready(i_sb_name_req_ready),
+      .o_data (o_sb_name_req),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+  mft_fifo #(
+      .WIDTH(STREAM_W),
+      .DEPTH(NAME_DEPTH)
+  ) u_name_pending (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(name_push),
+      .o_ready(pend_ready),
+      .i_data (alloc_stream_r),
+      .o_valid(pend_valid),
+      .i_ready(i_sb_named_valid),
+      .o_data (pend_stream),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_sb_named_ready = 1'b1;
+
+  // current and next superblock of each stream, and the cursor that walks it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r  <= '0;
+      next_valid_r <= '0;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        open_count_r[s]  <= '0;
+        named_count_r[s] <= '0;
+        cursor_page_r[s] <= '0;
+        cursor_ch_r[s]   <= '0;
+        cursor_die_r[s]  <= '0;
+      end
+    end else begin
+      if (i_open_valid) begin
+        if ({1'b0, cursor_ch_r[i_open_stream]} + 1'b1 < i_cfg.channels) begin
+          cursor_ch_r[i_open_stream] <= cursor_ch_r[i_open_stream] + 1'b1;
+        end else begin
+          cursor_ch_r[i_open_stream] <= '0;
+          if ({1'b0, cursor_die_r[i_open_stream]} + 1'b1 < i_cfg.dies) begin
+            cursor_die_r[i_open_stream] <= cursor_die_r[i_open_stream] + 1'b1;
+          end else begin
+            cursor_die_r[i_open_stream] <= '0;
+            cursor_page_r[i_open_stream] <= cursor_page_r[i_open_stream] +
+                PAGE_W'(PAGES_PER_WORDLINE);
+          end
+        end
+      end
+      if (alloc_take) begin
+        open_count_r[alloc_stream_r] <= open_count_r[alloc_stream_r] + 1'b1;
+        if (!cur_valid_r[alloc_stream_r]) begin
+          cur_valid_r[alloc_stream_r]   <= 1'b1;
+          cursor_page_r[alloc_stream_r] <= '0;
+          cursor_ch_r[alloc_stream_r]   <= '0;
+          cursor_die_r[alloc_stream_r]  <= '0;
+        end else begin
+          next_valid_r[alloc_stream_r] <= 1'b1;
+        end
+      end
+      if (i_switch_valid) begin
+        next_valid_r[i_switch_stream]  <= 1'b0;
+        cursor_page_r[i_switch_stream] <= '0;
+        cursor_ch_r[i_switch_stream]   <= '0;
+        cursor_die_r[i_switch_stream]  <= '0;
+      end
+      if (i_sb_named_valid) begin
+        named_count_r[pend_stream] <= named_count_r[pend_stream] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc_take) begin
+      if (!cur_valid_r[alloc_stream_r]) begin
+        cur_sb_r[alloc_stream_r] <= i_sb_alloc_rsp;
+        cur_index_r[alloc_stream_r] <= open_count_r[alloc_stream_r];
+      end else begin
+        next_sb_r[alloc_stream_r] <= i_sb_alloc_rsp;
+        next_index_r[alloc_stream_r] <= open_count_r[alloc_stream_r];
+      end
+    end
+    if (i_switch_valid) begin
+      cur_sb_r[i_switch_stream] <= next_sb_r[i_switch_stream];
+      cur_index_r[i_switch_stream] <= next_index_r[i_switch_stream];
+    end
+  end
+
+  assign o_cur_valid  = cur_valid_r;
+  assign o_next_valid = next_valid_r;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      o_cur_sb[s] = cur_sb_r[s];
+      o_cur_index[s] = cur_index_r[s];
+      o_named_count[s] = named_count_r[s];
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{i_cfg, i_sb_named};
+
+  // checks
+  a_named_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_named_valid |-> pend_valid);
+  a_alloc_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sb_alloc_rsp_valid |-> alloc_busy_r && !alloc_req_r);
+  a_alloc_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sb_alloc_req_valid && !i_sb_alloc_req_ready |=> o_sb_alloc_req_valid && $stable(
+      o_sb_alloc_req
+  ));
+  a_no_group_past_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_open_valid |-> cursor_page_r[i_open_stream] <= summary_page);
+  a_switch_has_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_switch_valid |-> cur_valid_r[i_switch_stream] && next_valid_r[i_switch_stream]);
+
+endmodule
