@@ -323,6 +323,13 @@ module place_tb;
     return ($urandom % 100) < percent;
   endfunction
 
+  typedef int id_list_t[$];
+
+  function automatic bit holds_unit(input id_list_t ids, input int id);
+    foreach (ids[k]) if (ids[k] == id) return 1;
+    return 0;
+  endfunction
+
   task automatic fail(input string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
@@ -406,7 +413,8 @@ module place_tb;
   seq_t seq_used[seq_t];
   int stream_of_sb[int];
   bit group_out[int];
-  bit fail_next;
+  bit write_only;
+  int fail_id;
   int failed_groups;
 
   // expected counters
@@ -466,7 +474,8 @@ module place_tb;
     seq_used.delete();
     stream_of_sb.delete();
     group_out.delete();
-    fail_next = 0;
+    write_only = 0;
+    fail_id = -1;
     exp_host = 0;
     exp_pad = 0;
     exp_meta = 0;
@@ -508,7 +517,7 @@ module place_tb;
     if (lba_busy[lba]) return;
     u.id = next_id++;
     u.lba = 32'(lba);
-    u.dealloc = chance(10);
+    u.dealloc = chance(10) && !write_only;
     u.fua = !u.dealloc && chance(10);
     u.hot_hint = !u.dealloc && chance(25);
     u.first_write = !u.dealloc && !lba_written[lba];
@@ -805,8 +814,8 @@ module place_tb;
       if (done_busy) begin
         done <= '0;
         done.ctx <= SCHED_CTX_W'(done_job.group);
-        done.status <= (fail_next && done_units.size() > 0) ? 3'(CST_PROGRAM_FAIL) : 3'(CST_CLEAN);
-        done.plane_mask <= (fail_next && done_units.size() > 0) ? 4'b0001 : 4'b0000;
+        done.status <= holds_unit(done_units, fail_id) ? 3'(CST_PROGRAM_FAIL) : 3'(CST_CLEAN);
+        done.plane_mask <= holds_unit(done_units, fail_id) ? 4'b0001 : 4'b0000;
       end
 
       wr_req_ready <= chance(60);
@@ -1016,8 +1025,9 @@ module place_tb;
             else if (i >= done_units.size()) exp_pad++;
           end
         end else begin
+          if (!holds_unit(done_units, fail_id)) fail("program failure on a group not chosen");
           failed_groups++;
-          fail_next = 0;
+          fail_id = -1;
         end
         done_busy = 0;
       end
@@ -1252,12 +1262,16 @@ module place_tb;
     final_checks("phase 2");
     check_readout("phase 2");
 
-    // a failed program keeps its handles and reports nothing
-    fail_next = 1;
+    // a failed program keeps its handles and reports nothing; the failure is injected on the
+    // program of one chosen write, so it does not depend on the random sequence
+    write_only = 1;
     units_to_send = 1;
     traffic = 1;
-    while (units_to_send > 0 || have_unit) @(posedge clk);
+    while (units_to_send > 0) @(posedge clk);
+    fail_id = cur_id;
+    while (have_unit) @(posedge clk);
     flush_pending = 1;
+    while (failed_groups == 0) @(posedge clk);
     repeat (3000) @(posedge clk);
     if (failed_groups != 1) fail("program failure not injected");
     if (got_logs != 1) fail($sformatf("%0d program failure log entries, expected 1", got_logs));
