@@ -162,6 +162,34 @@ The engine has four stages, and no request owns a state machine.
 A beat written by the execute stage in the cycle that the decision stage reads it is forwarded
 into the execute stage, so back-to-back requests on one beat see each other's change.
 
+Sub-modules
+~~~~~~~~~~~
+
+``mft_xlate`` holds the table location register, the cache and the wiring of five sub-modules.
+Types and encodings shared between them (the request item, the stage kinds and actions, the strobe
+and pseudo-LRU functions) are in ``mft_xlate_pkg``.
+
+``mft_xlate_front`` is the intake. It holds the round-robin arbiter and the input FIFO, the
+front mux and the decision stage input register with its match vector, which it keeps exact
+across the slot table events of each cycle.
+
+``mft_xlate_decide`` is the decision stage. It chooses the action of the front item and of the
+retire candidate, selects between replay, retire and front, and raises the slot table events
+(free, assign). It owns the pool RAM, the read request FIFO, the fill queue and the read
+address of the beat buffer.
+
+``mft_xlate_slots`` manages the miss entries and the beat buffer. It holds the slot table, the
+pool links, the free slot, pool and retire candidates, the count of outstanding reads, the beat
+buffer RAM with its write port shared between returned beats and the execute stage, and the
+replay FIFO.
+
+``mft_xlate_exec`` is the execute stage. It loads the stage register, applies the request with
+``mft_xlate_apply``, decides when the stage fires, and issues the beat writes of the write-hold
+and write-back buffers, the error log entries and the cache update.
+
+``mft_xlate_result`` holds the result FIFO, drives the responses of all three kinds, runs the
+walk and its probes, and counts the writes owed per epoch.
+
 Actions on the front item:
 
 .. list-table::
@@ -302,10 +330,10 @@ on sparse LBAs (``make test-xlate``, ``make test-xlate_nocache``).
 Checks
 ~~~~~~
 
-The module's assertions cover the handshakes of its outputs, one slot per beat, exact match
-vectors, one outstanding write per beat, no read of a slot being written, the miss limit, the
-pool and slot candidates, that a CAS changes its entry only when it held the expected value, and
-that a direct apply never passes a queued request.
+The assertions of the sub-modules cover the handshakes of the outputs, one slot per beat, exact
+match vectors, one outstanding write per beat, no read of a slot being written, the miss limit,
+the pool and slot candidates, that a CAS changes its entry only when it held the expected value,
+and that a direct apply never passes a queued request.
 
 A bounded proof with SymbiYosys (``dv/formal/xlate``, ``sby -f xlate.sby`` in that folder)
 checks the engine without the cache at 2 miss entries, 2 further slots and 4 pool entries, with

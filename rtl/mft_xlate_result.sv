@@ -1,0 +1,239 @@
+module mft_xlate_result
+  import mft_pkg::*;
+  import mft_xlate_pkg::*;
+#(
+    parameter bit MAP_CACHE = 1'b1,
+    parameter int unsigned SLOTS = 112,
+    parameter int unsigned SEGMENT_BEATS = 128,
+    localparam int unsigned LEVEL_W = $clog2(SLOTS) + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // execute stage
+    input logic   i_w_fire,
+    input logic   i_x_record,
+    input logic   i_x_rsp_now,
+    input logic   i_x_rsp_at_take,
+    input item_t  i_x_item,
+    input entry_t i_x_old,
+    input entry_t i_x_written,
+    input logic   i_x_success,
+    input logic   i_x_poison_now,
+    input logic   i_x_walk_end,
+    input logic   i_owe_inc,
+
+    // result queue
+    output logic          o_res_fifo_ready,
+    output logic          o_res_head_valid,
+    output result_entry_t o_res_head,
+
+    // walk start and probes
+    input  logic  i_walk_start,
+    input  item_t i_q_item,
+    input  logic  i_probe_take,
+    output logic  o_probe_valid,
+    output beat_t o_probe_beat,
+    output logic  o_probe_last,
+    output logic  o_walk_busy,
+    output logic  o_walk_pending,
+    output logic  o_epoch,
+
+    // write responses
+    input logic i_mem_wr_rsp_valid,
+    input logic i_write_rsp_epoch,
+
+    // applied changes
+    output logic          o_result_valid,
+    input  logic          i_result_ready,
+    output xlate_result_t o_result,
+
+    // responses
+    output logic       [NUM_XC-1:0] o_xrsp_valid,
+    output xlate_rsp_t [NUM_XC-1:0] o_xrsp
+);
+
+  // result queue
+  result_entry_t res_push_data;
+  logic res_push;
+
+  always_comb begin
+    res_push_data.rsp_at_take   = i_x_rsp_at_take;
+    res_push_data.rec.lba       = i_x_item.lba;
+    res_push_data.rec.old_entry = i_x_old;
+    res_push_data.rec.new_entry = i_x_written;
+    res_push_data.rec.client    = i_x_item.client;
+    res_push_data.rec.poisoned  = i_x_poison_now;
+    res_push_data.rec.cookie    = i_x_item.cookie;
+  end
+
+  assign res_push = i_w_fire && i_x_record;
+
+  mft_fifo #(
+      .WIDTH($bits(result_entry_t)),
+      .DEPTH(4)
+  ) u_result_fifo (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(res_push),
+      .o_ready(o_res_fifo_ready),
+      .i_data (res_push_data),
+      .o_valid(o_res_head_valid),
+      .i_ready(i_result_ready),
+      .o_data (o_res_head),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_result_valid = o_res_head_valid;
+  assign o_result = o_res_head.rec;
+
+  // responses
+  logic take_rsp;
+  xlate_rsp_t take_payload;
+  xlate_rsp_t now_payload;
+  xlate_rsp_t walk_payload;
+  logic now_rsp;
+  logic walk_rsp;
+  logic walk_busy_r;
+  logic walk_pending_r;
+  logic probe_active_r;
+  logic epoch_r;
+  logic walk_epoch_r;
+  logic [CLIENT_W-1:0] walk_client_r;
+  logic [XL_COOKIE_W-1:0] walk_cookie_r;
+  logic [1:0][LEVEL_W-1:0] owed_r;
+
+  assign take_rsp = o_res_head_valid && i_result_ready && o_res_head.rsp_at_take;
+  assign now_rsp  = i_w_fire && i_x_rsp_now;
+
+  always_comb begin
+    take_payload.old_entry = o_res_head.rec.old_entry;
+    take_payload.success   = 1'b1;
+    take_payload.poisoned  = o_res_head.rec.old_entry == ENTRY_POISON;
+    take_payload.cookie    = o_res_head.rec.cookie;
+    now_payload.old_entry  = i_x_old;
+    now_payload.success    = i_x_success;
+    now_payload.poisoned   = i_x_old == ENTRY_POISON;
+    now_payload.cookie     = i_x_item.cookie;
+    walk_payload.old_entry = '0;
+    walk_payload.success   = 1'b1;
+    walk_payload.poisoned  = 1'b0;
+    walk_payload.cookie    = walk_cookie_r;
+  end
+
+  // the walk answers once every write owed from before its end has its response
+  assign walk_rsp = walk_pending_r && (owed_r[walk_epoch_r] == '0)
+      && !(now_rsp && i_x_item.client == walk_client_r)
+      && !(o_res_head_valid && o_res_head.rsp_at_take && o_res_head.rec.client == walk_client_r);
+
+  always_comb begin
+    for (int c = 0; c < NUM_XC; c++) begin
+      o_xrsp_valid[c] = 1'b0;
+      o_xrsp[c] = now_payload;
+      if (take_rsp && o_res_head.rec.client == CLIENT_W'(c)) begin
+        o_xrsp_valid[c] = 1'b1;
+        o_xrsp[c] = take_payload;
+      end
+      if (now_rsp && i_x_item.client == CLIENT_W'(c)) begin
+        o_xrsp_valid[c] = 1'b1;
+      end
+      if (walk_rsp && walk_client_r == CLIENT_W'(c)) begin
+        o_xrsp_valid[c] = 1'b1;
+        o_xrsp[c] = walk_payload;
+      end
+    end
+  end
+
+  // walk
+  beat_t probe_beat_r;
+  logic [$clog2(SEGMENT_BEATS+1)-1:0] probe_left_r;
+
+  assign o_probe_valid = probe_active_r;
+  assign o_probe_beat  = probe_beat_r;
+  assign o_probe_last  = probe_left_r == 1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_busy_r <= 1'b0;
+      walk_pending_r <= 1'b0;
+      probe_active_r <= 1'b0;
+      epoch_r <= 1'b0;
+    end else begin
+      if (i_walk_start) begin
+        walk_busy_r <= 1'b1;
+        probe_active_r <= MAP_CACHE;
+      end
+      if (i_probe_take && o_probe_last) begin
+        probe_active_r <= 1'b0;
+      end
+      if (i_w_fire && i_x_walk_end) begin
+        walk_pending_r <= 1'b1;
+        epoch_r <= !epoch_r;
+      end
+      if (walk_rsp) begin
+        walk_pending_r <= 1'b0;
+        walk_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_walk_start) begin
+      walk_client_r <= i_q_item.client;
+      walk_cookie_r <= i_q_item.cookie;
+      probe_beat_r  <= BEAT_W'(i_q_item.lba) << $clog2(SEGMENT_BEATS);
+      probe_left_r  <= ($clog2(SEGMENT_BEATS + 1))'(SEGMENT_BEATS);
+    end else if (i_probe_take) begin
+      probe_beat_r <= probe_beat_r + 1'b1;
+      probe_left_r <= probe_left_r - 1'b1;
+    end
+    if (i_w_fire && i_x_walk_end) begin
+      walk_epoch_r <= epoch_r;
+    end
+  end
+
+  // writes owed per epoch: a change counts from the moment it is applied until the write that
+  // carries it has its response
+  logic owe_dec;
+
+  assign owe_dec = i_mem_wr_rsp_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        owed_r[e] <= owed_r[e] + LEVEL_W'(i_owe_inc && epoch_r == e[0])
+            - LEVEL_W'(owe_dec && i_write_rsp_epoch == e[0]);
+      end
+    end
+  end
+
+  // only the address, client and cookie of an item are used here
+  logic unused_items;
+  assign unused_items = ^{i_x_item, i_q_item};
+
+  assign o_walk_busy = walk_busy_r;
+  assign o_walk_pending = walk_pending_r;
+  assign o_epoch = epoch_r;
+
+  // checks
+  a_one_response_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        take_rsp && now_rsp && o_res_head.rec.client == i_x_item.client,
+        walk_rsp && now_rsp && i_x_item.client == walk_client_r
+      }
+  ));
+  a_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      owed_r[0] <= LEVEL_W'(SLOTS) && owed_r[1] <= LEVEL_W'(SLOTS));
+  a_result_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_result_valid && !i_result_ready |=> o_result_valid && $stable(
+      o_result
+  ));
+
+endmodule

@@ -1,0 +1,427 @@
+module mft_xlate_slots
+  import mft_pkg::*;
+  import mft_xlate_pkg::*;
+#(
+    parameter int unsigned MISSES = XL_MISSES,
+    parameter int unsigned SLOTS = 112,
+    parameter int unsigned POOL = 128,
+    localparam int unsigned SLOT_IDX_W = $clog2(SLOTS),
+    localparam int unsigned POOL_W = $clog2(POOL),
+    localparam int unsigned LEVEL_W = SLOT_IDX_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // slot table
+    output logic   [SLOTS-1:0]      o_slot_valid,
+    output beat_t  [SLOTS-1:0]      o_slot_beat,
+    output logic   [SLOTS-1:0]      o_slot_reading,
+    output logic   [SLOTS-1:0]      o_slot_queued,
+    output emask_t [SLOTS-1:0]      o_slot_known,
+    output emask_t [SLOTS-1:0]      o_slot_dirty,
+    output logic   [SLOTS-1:0]      o_slot_writing,
+    output logic   [SLOTS-1:0]      o_slot_write_error,
+    output logic   [SLOTS-1:0]      o_retire_pending,
+    output logic   [SLOTS-1:0]      o_slot_fill,
+    output logic   [SLOTS-1:0][1:0] o_slot_read_resp,
+    output logic   [SLOTS-1:0][1:0] o_slot_write_resp,
+    output logic                    o_write_rsp_epoch,
+
+    // candidates for the decision stage
+    output logic [SLOT_IDX_W-1:0] o_slot_cand,
+    output logic                  o_slot_cand_ok,
+    output logic [    POOL_W-1:0] o_pool_cand,
+    output logic                  o_pool_cand_ok,
+    output logic [SLOT_IDX_W-1:0] o_retire_cand,
+    output logic                  o_retire_cand_ok,
+    output logic [   LEVEL_W-1:0] o_reading_count,
+
+    // decision stage events
+    input logic                       i_ev_free,
+    input logic      [SLOT_IDX_W-1:0] i_ev_free_slot,
+    input logic                       i_ev_assign,
+    input logic      [SLOT_IDX_W-1:0] i_ev_assign_slot,
+    input beat_t                      i_ev_beat,
+    input logic                       i_sel_q,
+    input q_action_e                  i_q_action,
+    input logic      [SLOT_IDX_W-1:0] i_q_slot,
+    input logic      [SLOT_IDX_W-1:0] i_q_fill_slot,
+    input logic                       i_sel_replay,
+    input logic                       i_sel_retire,
+    input logic                       i_rt_fire,
+    input retire_e                    i_rt_action,
+    input logic      [SLOT_IDX_W-1:0] i_rt_slot,
+    input logic                       i_pool_take,
+    input logic                       i_replay_pop,
+
+    // replay source
+    output logic                  o_replay_valid,
+    output logic [SLOT_IDX_W-1:0] o_replay_slot,
+    output logic [    POOL_W-1:0] o_replay_head,
+    output logic                  o_replay_last,
+    output logic                  o_replay_started,
+
+    // execute stage
+    input logic                    i_w_fire,
+    input logic                    i_w_data_write,
+    input work_e                   i_w_kind,
+    input logic   [SLOT_IDX_W-1:0] i_w_slot,
+    input line_t                   i_w_data_new,
+    input logic   [           2:0] i_x_entry,
+    input logic                    i_x_write_issue,
+    input emask_t                  i_x_dirty_after,
+    input logic                    i_epoch,
+
+    // beat buffer
+    input  logic                   i_data_rd_en,
+    input  logic  [SLOT_IDX_W-1:0] i_data_rd_addr,
+    output line_t                  o_data_rd_data,
+    output logic                   o_ret_write,
+
+    // memory responses
+    input logic        i_mem_rd_rsp_valid,
+    input mem_rd_rsp_t i_mem_rd_rsp,
+    input logic        i_mem_wr_rsp_valid,
+    input mem_wr_rsp_t i_mem_wr_rsp
+);
+
+  typedef logic [SLOT_IDX_W-1:0] slot_t;
+  typedef logic [POOL_W-1:0] pool_t;
+
+  // slot table
+  logic [SLOTS-1:0] slot_valid_r;
+  beat_t [SLOTS-1:0] slot_beat_r;
+  logic [SLOTS-1:0] slot_reading_r;
+  logic [SLOTS-1:0] slot_queued_r;
+  pool_t slot_head_r[SLOTS];
+  pool_t slot_tail_r[SLOTS];
+  emask_t [SLOTS-1:0] slot_known_r;
+  emask_t [SLOTS-1:0] slot_dirty_r;
+  logic [SLOTS-1:0] slot_dirty_epoch_r;
+  logic [SLOTS-1:0] slot_write_epoch_r;
+  logic [SLOTS-1:0] slot_writing_r;
+  logic [SLOTS-1:0][1:0] slot_read_resp_r;
+  logic [SLOTS-1:0][1:0] slot_write_resp_r;
+  logic [SLOTS-1:0] slot_write_error_r;
+  logic [SLOTS-1:0] retire_pending_r;
+  logic [SLOTS-1:0] slot_fill_r;
+
+  // request pool
+  logic [POOL-1:0] pool_free_r;
+  pool_t pool_next_r[POOL];
+
+  // candidates
+  slot_t slot_cand_r;
+  logic slot_cand_ok_r;
+  pool_t pool_cand_r;
+  logic pool_cand_ok_r;
+  slot_t retire_cand_r;
+  logic retire_cand_ok_r;
+  logic [LEVEL_W-1:0] reading_count_r;
+  logic replay_started_r;
+
+  assign o_replay_head = slot_head_r[o_replay_slot];
+  assign o_replay_last = o_replay_head == slot_tail_r[o_replay_slot];
+
+  // beat buffer
+  logic  data_wr_en;
+  slot_t data_wr_addr;
+  line_t data_wr_data;
+
+  // returned beats own the write port, and the execute stage waits a cycle if it needs it
+  assign o_ret_write = i_mem_rd_rsp_valid && (i_mem_rd_rsp.resp == AXI_RESP_OKAY);
+
+  always_comb begin
+    data_wr_en   = o_ret_write || (i_w_data_write && i_w_fire);
+    data_wr_addr = o_ret_write ? slot_t'(i_mem_rd_rsp.tag) : i_w_slot;
+    data_wr_data = o_ret_write ? i_mem_rd_rsp.data : i_w_data_new;
+  end
+
+  mft_ram_1r1w #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(SLOTS)
+  ) u_beats (
+      .clk      (i_clk),
+      .rst_n    (i_rst_n),
+      .i_rd_en  (i_data_rd_en),
+      .i_rd_addr(i_data_rd_addr),
+      .o_rd_data(o_data_rd_data),
+      .i_wr_en  (data_wr_en),
+      .i_wr_addr(data_wr_addr),
+      .i_wr_data(data_wr_data)
+  );
+
+  // slots whose beat has returned, in return order
+  logic replay_fifo_ready;
+
+  mft_fifo #(
+      .WIDTH(SLOT_IDX_W),
+      .DEPTH(MISSES)
+  ) u_replay_fifo (
+      .clk    (i_clk),
+      .rst_n  (i_rst_n),
+      .i_valid(i_mem_rd_rsp_valid),
+      .o_ready(replay_fifo_ready),
+      .i_data (slot_t'(i_mem_rd_rsp.tag)),
+      .o_valid(o_replay_valid),
+      .i_ready(i_replay_pop),
+      .o_data (o_replay_slot),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_started_r <= 1'b0;
+    end else if (i_sel_replay) begin
+      replay_started_r <= !o_replay_last;
+    end
+  end
+
+  // slot table updates
+  slot_t rsp_slot;
+  slot_t wrsp_slot;
+
+  assign rsp_slot  = slot_t'(i_mem_rd_rsp.tag);
+  assign wrsp_slot = slot_t'(i_mem_wr_rsp.tag);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      slot_reading_r <= '0;
+      slot_queued_r <= '0;
+      slot_writing_r <= '0;
+      slot_write_error_r <= '0;
+      retire_pending_r <= '0;
+      slot_fill_r <= '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        slot_dirty_r[i] <= '0;
+        slot_known_r[i] <= '0;
+      end
+    end else begin
+      // decision stage
+      if (i_ev_free) begin
+        slot_valid_r[i_ev_free_slot] <= 1'b0;
+      end
+      if (i_ev_assign) begin
+        slot_valid_r[i_ev_assign_slot] <= 1'b1;
+        slot_beat_r[i_ev_assign_slot]  <= i_ev_beat;
+        slot_known_r[i_ev_assign_slot] <= '1;
+        slot_dirty_r[i_ev_assign_slot] <= '0;
+      end
+      if (i_sel_q && i_q_action == QA_MISS) begin
+        slot_reading_r[slot_cand_r] <= 1'b1;
+        slot_queued_r[slot_cand_r] <= 1'b1;
+        slot_head_r[slot_cand_r] <= pool_cand_r;
+        slot_tail_r[slot_cand_r] <= pool_cand_r;
+        slot_known_r[slot_cand_r] <= '0;
+      end
+      if (i_sel_q && i_q_action == QA_ATTACH) begin
+        slot_queued_r[i_q_slot] <= 1'b1;
+        slot_tail_r[i_q_slot]   <= pool_cand_r;
+        if (!slot_queued_r[i_q_slot]) begin
+          slot_head_r[i_q_slot] <= pool_cand_r;
+        end
+      end
+      if (i_sel_replay) begin
+        slot_head_r[o_replay_slot] <= pool_next_r[o_replay_head];
+        if (o_replay_last) begin
+          slot_queued_r[o_replay_slot] <= 1'b0;
+          retire_pending_r[o_replay_slot] <= 1'b1;
+        end
+      end
+      if (i_rt_fire && i_rt_action == RT_INSTALL) begin
+        slot_fill_r[i_rt_slot] <= 1'b1;
+      end
+      if (i_sel_q && i_q_action == QA_FILL) begin
+        slot_fill_r[i_q_fill_slot] <= 1'b0;
+      end
+      if (i_rt_fire) begin
+        retire_pending_r[i_rt_slot]   <= 1'b0;
+        slot_write_error_r[i_rt_slot] <= 1'b0;
+        if (i_rt_action == RT_REREAD) begin
+          slot_reading_r[i_rt_slot] <= 1'b1;
+        end
+      end
+
+      // execute stage
+      if (i_w_fire && i_w_data_write && (i_w_kind == W_APPLY || i_w_kind == W_REPLAY)) begin
+        slot_known_r[i_w_slot][i_x_entry] <= 1'b1;
+        if (slot_dirty_r[i_w_slot] == '0) begin
+          slot_dirty_epoch_r[i_w_slot] <= i_epoch;
+        end
+        slot_dirty_r[i_w_slot] <= i_x_write_issue ? '0 : i_x_dirty_after;
+      end
+      if (i_x_write_issue) begin
+        slot_writing_r[i_w_slot] <= 1'b1;
+        slot_write_epoch_r[i_w_slot] <= (i_w_kind == W_FILL || i_w_kind == W_PROBE
+            || slot_dirty_r[i_w_slot] == '0) ? i_epoch : slot_dirty_epoch_r[i_w_slot];
+        if (i_w_kind == W_WRITE) begin
+          slot_dirty_r[i_w_slot] <= '0;
+        end
+      end
+
+      // memory responses
+      if (i_mem_rd_rsp_valid) begin
+        slot_reading_r[rsp_slot] <= 1'b0;
+        slot_known_r[rsp_slot] <= (i_mem_rd_rsp.resp == AXI_RESP_OKAY) ? '1 : '0;
+        slot_read_resp_r[rsp_slot] <= i_mem_rd_rsp.resp;
+      end
+      if (i_mem_wr_rsp_valid) begin
+        slot_writing_r[wrsp_slot] <= 1'b0;
+        retire_pending_r[wrsp_slot] <= 1'b1;
+        slot_write_resp_r[wrsp_slot] <= i_mem_wr_rsp.resp;
+        if (i_mem_wr_rsp.resp != AXI_RESP_OKAY) begin
+          slot_write_error_r[wrsp_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // pool links
+  logic [POOL-1:0] pool_free_nxt;
+
+  always_comb begin
+    pool_free_nxt = pool_free_r;
+    if (i_pool_take) begin
+      pool_free_nxt[pool_cand_r] = 1'b0;
+    end
+    if (i_sel_replay) begin
+      pool_free_nxt[o_replay_head] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sel_q && i_q_action == QA_ATTACH && slot_queued_r[i_q_slot]) begin
+      pool_next_r[slot_tail_r[i_q_slot]] <= pool_cand_r;
+    end
+  end
+
+  // candidates for the next cycle
+  logic [SLOTS-1:0] slot_valid_nxt;
+  logic [SLOTS-1:0] retire_nxt;
+  slot_t slot_first;
+  pool_t pool_first;
+  slot_t retire_first;
+
+  always_comb begin
+    slot_valid_nxt = slot_valid_r;
+    if (i_ev_free) begin
+      slot_valid_nxt[i_ev_free_slot] = 1'b0;
+    end
+    if (i_ev_assign) begin
+      slot_valid_nxt[i_ev_assign_slot] = 1'b1;
+    end
+    retire_nxt = retire_pending_r;
+    if (i_rt_fire) begin
+      retire_nxt[i_rt_slot] = 1'b0;
+    end
+    if (i_sel_replay && o_replay_last) begin
+      retire_nxt[o_replay_slot] = 1'b1;
+    end
+    if (i_mem_wr_rsp_valid) begin
+      retire_nxt[wrsp_slot] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    slot_first   = '0;
+    retire_first = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (!slot_valid_nxt[i]) begin
+        slot_first = slot_t'(unsigned'(i));
+      end
+      if (retire_nxt[i]) begin
+        retire_first = slot_t'(unsigned'(i));
+      end
+    end
+    pool_first = '0;
+    for (int i = POOL - 1; i >= 0; i--) begin
+      if (pool_free_nxt[i]) begin
+        pool_first = pool_t'(unsigned'(i));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pool_free_r <= '1;
+      slot_cand_ok_r <= 1'b0;
+      pool_cand_ok_r <= 1'b0;
+      retire_cand_ok_r <= 1'b0;
+      slot_cand_r <= '0;
+      pool_cand_r <= '0;
+      retire_cand_r <= '0;
+      reading_count_r <= '0;
+    end else begin
+      pool_free_r <= pool_free_nxt;
+      slot_cand_ok_r <= slot_valid_nxt != '1;
+      pool_cand_ok_r <= pool_free_nxt != '0;
+      retire_cand_ok_r <= retire_nxt != '0;
+      slot_cand_r <= slot_first;
+      pool_cand_r <= pool_first;
+      retire_cand_r <= retire_first;
+      reading_count_r <= reading_count_r
+          + LEVEL_W'((i_sel_q && i_q_action == QA_MISS)
+          || (i_sel_retire && i_rt_action == RT_REREAD))
+          - LEVEL_W'(i_replay_pop);
+    end
+  end
+
+  assign o_slot_valid = slot_valid_r;
+  assign o_slot_beat = slot_beat_r;
+  assign o_slot_reading = slot_reading_r;
+  assign o_slot_queued = slot_queued_r;
+  assign o_slot_known = slot_known_r;
+  assign o_slot_dirty = slot_dirty_r;
+  assign o_slot_writing = slot_writing_r;
+  assign o_slot_write_error = slot_write_error_r;
+  assign o_retire_pending = retire_pending_r;
+  assign o_slot_fill = slot_fill_r;
+  assign o_slot_read_resp = slot_read_resp_r;
+  assign o_slot_write_resp = slot_write_resp_r;
+  assign o_write_rsp_epoch = slot_write_epoch_r[wrsp_slot];
+  assign o_slot_cand = slot_cand_r;
+  assign o_slot_cand_ok = slot_cand_ok_r;
+  assign o_pool_cand = pool_cand_r;
+  assign o_pool_cand_ok = pool_cand_ok_r;
+  assign o_retire_cand = retire_cand_r;
+  assign o_retire_cand_ok = retire_cand_ok_r;
+  assign o_reading_count = reading_count_r;
+  assign o_replay_started = replay_started_r;
+
+  // checks
+  a_read_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_rd_rsp_valid |-> 32'(rsp_slot) < SLOTS && slot_reading_r[rsp_slot]
+      && replay_fifo_ready);
+  a_write_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_wr_rsp_valid |-> 32'(wrsp_slot) < SLOTS && slot_writing_r[wrsp_slot]);
+  // a miss entry is held from its read until its last attached request is replayed
+  a_miss_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reading_count_r <= LEVEL_W'(MISSES));
+  a_replay_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_replay_valid |-> slot_queued_r[o_replay_slot] && !slot_reading_r[o_replay_slot]);
+  a_pool_free_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pool_take |-> pool_free_r[pool_cand_r]);
+  a_slot_free_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sel_q && i_q_action == QA_MISS |-> !slot_valid_r[slot_cand_r]);
+  a_free_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ev_free |-> !retire_pending_r[i_ev_free_slot]
+      || (i_rt_fire && i_rt_slot == i_ev_free_slot));
+  a_retire_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rt_fire |-> slot_valid_r[i_rt_slot] && !slot_reading_r[i_rt_slot]);
+  a_free_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ev_free && !(i_ev_assign && i_ev_assign_slot == i_ev_free_slot)
+      |-> !slot_writing_r[i_ev_free_slot]
+      && slot_dirty_r[i_ev_free_slot] == '0 && !slot_queued_r[i_ev_free_slot]);
+
+endmodule
