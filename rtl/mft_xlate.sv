@@ -92,6 +92,8 @@ module mft_xlate
 
   // front and decision stage
   logic in_valid;
+  logic accept;
+  item_t accept_item;
   logic fill_valid;
   slot_t fill_slot;
   logic fill_pop;
@@ -198,6 +200,8 @@ module mft_xlate
       .o_xreq_ready    (o_xreq_ready),
       .i_xreq          (i_xreq),
       .o_in_valid      (in_valid),
+      .o_accept        (accept),
+      .o_accept_item   (accept_item),
       .i_fill_valid    (fill_valid),
       .i_fill_slot     (fill_slot),
       .o_fill_pop      (fill_pop),
@@ -471,6 +475,8 @@ module mft_xlate
       .o_res_fifo_ready  (res_fifo_ready),
       .o_res_head_valid  (res_head_valid),
       .o_res_head        (res_head),
+      .i_accept          (accept),
+      .i_accept_item     (accept_item),
       .i_walk_start      (sel_q && q_action == QA_WALK),
       .i_q_item          (q_item),
       .i_probe_take      (probe_take),

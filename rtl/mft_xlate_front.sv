@@ -14,6 +14,8 @@ module mft_xlate_front
     output logic       [NUM_XC-1:0] o_xreq_ready,
     input  xlate_req_t [NUM_XC-1:0] i_xreq,
     output logic                    o_in_valid,
+    output logic                    o_accept,
+    output item_t                   o_accept_item,
 
     // cache fills and walk probes
     input  logic                   i_fill_valid,
@@ -69,6 +71,8 @@ module mft_xlate_front
 
   assign in_push = in_ready && (i_xreq_valid != '0);
   assign o_xreq_ready = in_ready ? arb_gnt : '0;
+  assign o_accept = in_push;
+  assign o_accept_item = in_item;
 
   always_comb begin
     in_item.op        = i_xreq[arb_idx].op;

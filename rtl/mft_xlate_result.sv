@@ -28,6 +28,10 @@ module mft_xlate_result
     output logic          o_res_head_valid,
     output result_entry_t o_res_head,
 
+    // requests accepted, for the order check
+    input logic  i_accept,
+    input item_t i_accept_item,
+
     // walk start and probes
     input  logic  i_walk_start,
     input  item_t i_q_item,
@@ -211,9 +215,9 @@ module mft_xlate_result
     end
   end
 
-  // only the address, client and cookie of an item are used here
+  // only the address, client and cookie of an item are used here, and acceptance only by checks
   logic unused_items;
-  assign unused_items = ^{i_x_item, i_q_item};
+  assign unused_items = ^{i_x_item, i_q_item, i_accept, i_accept_item};
 
   assign o_walk_busy = walk_busy_r;
   assign o_walk_pending = walk_pending_r;
@@ -235,5 +239,136 @@ module mft_xlate_result
       o_result_valid && !i_result_ready |=> o_result_valid && $stable(
       o_result
   ));
+
+`ifndef SYNTHESIS
+  // Order check on one tracked entry. The entry is taken from a request accepted while nothing
+  // of the previous one is in flight and no other request of its bucket (low LBA bits) is in
+  // flight, so no earlier request to it can still arrive. Requests to it are numbered at
+  // acceptance, must be applied in that order, and their records must leave in that order.
+  localparam int unsigned TRACK_DEPTH = 64;
+  localparam int unsigned RECORD_DEPTH = 8;
+  localparam int unsigned BUCKETS = 256;
+
+  typedef struct packed {
+    logic [CLIENT_W-1:0]    client;
+    logic [XL_COOKIE_W-1:0] cookie;
+  } track_id_t;
+
+  typedef struct packed {
+    track_id_t   id;
+    int unsigned seq;
+  } track_record_t;
+
+  logic track_valid_r;
+  logic track_lost_r;
+  lba_t track_lba_r;
+  int unsigned accepted_r;
+  int unsigned applied_r;
+  int unsigned left_seq_r;
+  logic left_any_r;
+  track_id_t track_ring_r[TRACK_DEPTH];
+  track_record_t record_ring_r[RECORD_DEPTH];
+  int unsigned record_wr_r;
+  int unsigned record_rd_r;
+  int unsigned in_flight_r[BUCKETS];
+  logic any_apply;
+  logic bucket_accept;
+  logic bucket_done;
+  logic bucket_left;
+  int unsigned accept_bucket;
+  int unsigned done_bucket;
+  int unsigned left_bucket;
+
+  logic track_idle;
+  logic track_accept;
+  logic track_apply;
+  logic track_record;
+  logic track_leave;
+  track_id_t apply_id;
+  track_id_t leave_id;
+  track_record_t record_head;
+
+  assign track_idle = (accepted_r == applied_r) && (record_wr_r == record_rd_r);
+  assign track_accept = i_accept && i_accept_item.op != XOP_WALK && ((track_idle
+      && in_flight_r[accept_bucket] == 0)
+      || (track_valid_r && i_accept_item.lba == track_lba_r));
+  assign any_apply = i_w_fire && (i_x_record || i_x_rsp_now);
+
+  // a request is in flight until it is applied without a record, or until its record leaves
+  assign bucket_accept = i_accept && i_accept_item.op != XOP_WALK;
+  assign bucket_done = any_apply && !i_x_record;
+  assign bucket_left = o_result_valid && i_result_ready;
+  assign accept_bucket = i_accept_item.lba % BUCKETS;
+  assign done_bucket = i_x_item.lba % BUCKETS;
+  assign left_bucket = o_result.lba % BUCKETS;
+  assign track_apply = track_valid_r && any_apply && i_x_item.lba == track_lba_r;
+  assign track_record = track_apply && i_x_record;
+  assign track_leave = track_valid_r && o_result_valid && i_result_ready
+      && o_result.lba == track_lba_r;
+  assign apply_id = '{client: i_x_item.client, cookie: i_x_item.cookie};
+  assign leave_id = '{client: o_result.client, cookie: o_result.cookie};
+  assign record_head = record_ring_r[record_rd_r%RECORD_DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_valid_r <= 1'b0;
+      track_lost_r <= 1'b0;
+      accepted_r <= 0;
+      applied_r <= 0;
+      record_wr_r <= 0;
+      record_rd_r <= 0;
+      left_any_r <= 1'b0;
+      for (int b = 0; b < BUCKETS; b++) begin
+        in_flight_r[b] <= 0;
+      end
+    end else begin
+      for (int b = 0; b < BUCKETS; b++) begin
+        in_flight_r[b] <= in_flight_r[b] + ((bucket_accept && accept_bucket == b) ? 1 : 0)
+            - ((bucket_done && done_bucket == b) ? 1 : 0)
+            - ((bucket_left && left_bucket == b) ? 1 : 0);
+      end
+      if (track_accept) begin
+        track_valid_r <= 1'b1;
+        track_lba_r <= i_accept_item.lba;
+        accepted_r <= accepted_r + 1;
+        track_ring_r[accepted_r%TRACK_DEPTH] <= '{
+            client: i_accept_item.client,
+            cookie: i_accept_item.cookie
+        };
+        if (track_idle) begin
+          track_lost_r <= 1'b0;
+          left_any_r   <= 1'b0;
+        end else if (accepted_r - applied_r >= TRACK_DEPTH) begin
+          track_lost_r <= 1'b1;
+        end
+      end
+      if (track_apply) begin
+        applied_r <= applied_r + 1;
+      end
+      if (track_record) begin
+        record_ring_r[record_wr_r%RECORD_DEPTH] <= '{id: apply_id, seq: applied_r};
+        record_wr_r <= record_wr_r + 1;
+      end
+      if (track_leave) begin
+        record_rd_r <= record_rd_r + 1;
+        left_seq_r  <= record_head.seq;
+        left_any_r  <= 1'b1;
+      end
+    end
+  end
+
+  // no update of one entry passes another
+  a_entry_applied_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_apply && !track_lost_r |-> applied_r != accepted_r
+      && apply_id == track_ring_r[applied_r%TRACK_DEPTH]);
+  a_entry_records_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_leave && !track_lost_r |-> record_wr_r != record_rd_r && leave_id == record_head.id
+      && (!left_any_r || record_head.seq > left_seq_r));
+  a_entry_records_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_wr_r - record_rd_r <= RECORD_DEPTH);
+`endif
 
 endmodule

@@ -335,6 +335,14 @@ match vectors, one outstanding write per beat, no read of a slot being written, 
 the pool and slot candidates, that a CAS changes its entry only when it held the expected value,
 and that a direct apply never passes a queued request.
 
+The order of one entry is checked in simulation by ``mft_xlate_result``. It tracks one entry at
+a time, taken from a request accepted while no other request of the same 256-entry bucket (the
+low LBA bits) is in flight, so no earlier request to the entry can still arrive. A request is in
+flight until it is applied without a record, or until its record leaves. Requests to the tracked
+entry are numbered at acceptance. Each must be applied in that order with its own client and
+cookie, and each record must leave in that order. The check pauses if more than 64 requests to
+the entry are in flight, and starts again with the next entry once they have drained.
+
 A bounded proof with SymbiYosys (``dv/formal/xlate``, ``sby -f xlate.sby`` in that folder)
 checks the engine without the cache at 2 miss entries, 2 further slots and 4 pool entries, with
 three clients over two beats and a memory that answers reads in any order with any response.
