@@ -343,6 +343,12 @@ entry are numbered at acceptance. Each must be applied in that order with its ow
 cookie, and each record must leave in that order. The check pauses if more than 64 requests to
 the entry are in flight, and starts again with the next entry once they have drained.
 
+The unit test also drives bursts of back-to-back LOOKUP, UPDATE and CAS requests from five
+clients on one beat, half of them on one entry, with a quarter of the traffic on other beats of
+the same cache set. The beat's miss entry is allocated, replayed, held for its write and freed
+many times under this traffic, and read errors make it wait for a second read. The outcomes are
+checked against the test's model of the table.
+
 A bounded proof with SymbiYosys (``dv/formal/xlate``, ``sby -f xlate.sby`` in that folder)
 checks the engine without the cache at 2 miss entries, 2 further slots and 4 pool entries, with
 three clients over two beats and a memory that answers reads in any order with any response.

@@ -214,7 +214,8 @@ module xlate_tb
   int p_error_write = 1;
   int jitter = 40;
   int limit[NUM_XC];
-  int lba_mode = 0;  // 0 dense collisions, 1 fresh beats in order, 2 sparse random
+  int lba_mode = 0;  // 0 dense collisions, 1 fresh beats in order, 2 sparse random, 3 one beat
+  int unsigned burst_beat = 5;
   int unsigned fresh_next;
   bit walks_on = 1'b1;
 
@@ -342,7 +343,15 @@ module xlate_tb
         fresh_next++;
         return FRESH_LBA + (fresh_next << 3) + (rnd() % 8);
       end
-      default: return (rnd() % (1 << 24)) + 32'h0100_0000;
+      2: return (rnd() % (1 << 24)) + 32'h0100_0000;
+      default: begin
+        // mostly one beat and one entry of it, beside beats of its cache set that push it out
+        beat = burst_beat;
+        if (chance(25)) begin
+          beat = ((1 + rnd() % 7) << 11) | (burst_beat % 16);
+        end
+        return (beat << 3) | (chance(50) ? 3 : rnd() % 8);
+      end
     endcase
   endfunction
 
@@ -1035,6 +1044,7 @@ module xlate_tb
 
   int  seed;
   int  functional_cycles;
+  int  burst_checked;
   real read_cycles;
   real commit_rate;
   real mixed_lookup_rate;
@@ -1093,6 +1103,32 @@ module xlate_tb
     end
     $display("functional: %0d outcomes checked, %0d dropped responses, %0d errors", checked,
              drops_seen, errors);
+
+    // Back-to-back requests of every kind on one beat and its entries, while its miss entry is
+    // allocated, replayed, held for its write and freed again. A second miss entry for the
+    // beat would lose a change, which the outcome check sees.
+    start_phase();
+    lba_mode = 3;
+    for (int c = 0; c < NUM_XC; c++) begin
+      p_issue[c] = 100;
+      limit[c]   = 16;
+    end
+    p_issue[XC_JOURNAL] = 1;
+    limit[XC_JOURNAL] = 1;
+    burst_checked = checked;
+    for (int b = 0; b < 4; b++) begin
+      burst_beat = (b << 11) | (3 * b + 5);
+      traffic_on = 1;
+      wait_cycles(functional_cycles / 4);
+      drain("bursts on one beat");
+    end
+    walk_all();
+    drain("walks after the bursts");
+    check_phase(1);
+    final_dram_check();
+    $display("bursts on one beat: %0d outcomes checked, %0d errors", checked - burst_checked,
+             errors);
+    set_functional();
 
     // read translation with every lookup missing
     set_measured();
