@@ -111,16 +111,27 @@ test-report:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-test-%: FORCE
+# A test folder may set <NAME>_REUSE to another test's name to run that test's simulator, so that
+# several cases of one slow build can be reported apart.
+build_of = $(or $($(call upper,$(1))_REUSE),$(1))
+
+build-%: FORCE
 	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
 	@if [ -z "$($(T)_TOP)" ] || [ -z "$($(T)_FILES)" ] || [ -z "$(MODE_$($(T)_MODE))" ]; then \
 	  echo "$*: test.mk must set $(T)_TOP, $(T)_FILES and $(T)_MODE (binary or cpp)" | tee $(TEST_DIR)/build.log; \
-	  echo "no build" > $(TEST_DIR)/result; \
-	elif ! $(VERILATOR) $(SIM_FLAGS) $(MODE_$($(T)_MODE)) $($(T)_VFLAGS) --Mdir $(TEST_DIR)/obj -o sim \
+	elif $(VERILATOR) $(SIM_FLAGS) $(MODE_$($(T)_MODE)) $($(T)_VFLAGS) --Mdir $(TEST_DIR)/obj -o sim \
 	    --top-module $($(T)_TOP) $(WAIVERS) $($(T)_FILES) > $(TEST_DIR)/build.log 2>&1; then \
+	  touch $(TEST_DIR)/built; \
+	fi
+
+.SECONDEXPANSION:
+test-%: build-$$(call build_of,$$*)
+	@mkdir -p $(TEST_DIR) && rm -f $(TEST_DIR)/result $(TEST_DIR)/run.log
+	@sim=$(BUILD)/test/$(call build_of,$*); \
+	if [ ! -f $$sim/built ]; then \
 	  echo "no build" > $(TEST_DIR)/result; \
 	else \
-	  timeout -k 10 $(or $($(T)_TIMEOUT),300) $(TEST_DIR)/obj/sim +verilator+rand+reset+2 \
+	  timeout -k 10 $(or $($(T)_TIMEOUT),300) $$sim/obj/sim +verilator+rand+reset+2 \
 	    +verilator+seed+$(or $($(T)_SEED),1) $($(T)_ARGS) > $(TEST_DIR)/run.log 2>&1; \
 	  rc=$$?; \
 	  case $$rc in 0) echo pass;; 124|137) echo timeout;; 12[5-9]|1[3-9]?|2??) echo "crash $$rc";; \
