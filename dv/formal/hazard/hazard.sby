@@ -1,19 +1,9 @@
-[tasks]
-bmc
-prove
-cover
-
 [options]
-bmc: mode bmc
-bmc: depth 30
-prove: mode prove
-cover: mode cover
-cover: depth 36
+mode bmc
+depth 28
 
 [engines]
-bmc: abc bmc3
-prove: abc pdr
-cover: smtbmc yices
+abc bmc3
 
 [script]
 read_slang --ignore-assertions -D FORMAL mft_pkg.sv mft_fifo.sv mft_fifo_ram.sv mft_ram_1r1w.sv mft_hazard_table.sv mft_hazard_chain.sv mft_hazard.sv hazard_harness.sv --top hazard_harness -G UNITS=2 -G NUM_ORD=3

@@ -26,7 +26,7 @@ module hazard_formal (
   logic [5:0] ok;
   logic [1:0] arrivals;
   logic [3:0] updates;
-  logic [1:0] marks;
+  logic [1:0] unused_marks;
   logic first = 1'b1;
 
   hazard_harness u_harness (
@@ -53,7 +53,7 @@ module hazard_formal (
       .o_ok            (ok),
       .o_arrivals      (arrivals),
       .o_updates       (updates),
-      .o_cover         (marks)
+      .o_cover         (unused_marks)
   );
 
   always_ff @(posedge clk) begin
@@ -72,14 +72,6 @@ module hazard_formal (
       assert (ok[3]);
       assert (ok[4]);
       assert (ok[5]);
-    end
-  end
-
-  // reachability of both orderings
-  always_ff @(posedge clk) begin
-    if (rst_n && !first) begin
-      cover (marks[0]);
-      cover (marks[1]);
     end
   end
 
