@@ -459,7 +459,9 @@ carrying its tag and the error, after which nothing in the block has changed:
    BAD_RANGE.
 
 Rejected descriptors are counted in ``CMD_ERRORS``. A tag is in progress from the cycle its
-descriptor is accepted until its final record is taken by the host.
+descriptor is accepted until its final record is taken by the host, so a descriptor accepted in
+the cycle its tag's final record is taken is rejected with TAG_IN_USE. A rejected descriptor
+never puts its tag in progress.
 
 Splitting and completion
 ------------------------
