@@ -72,15 +72,17 @@ yet is marked "not yet written", with the unit it waits for.
      - Corruption or hang
      - Op tags and AXI IDs carry a reset epoch, and other-epoch responses are dropped and counted.
        Completion and response channels are ready whenever out of reset.
-     - Die scheduler unit test (stale and duplicate tags), top-level reset test with stale
-       completions and AXI responses.
+     - Unit test ``sched`` (other-epoch, unknown, retired and duplicate tags), and the cases
+       ``drops`` and ``reset`` of the top-level tests ``top_*`` (stale completions and AXI
+       responses after a reset).
    * - DR-09
      - The first group of a new host superblock waits for a durable page naming it, while that
        page seals only when full.
      - Hang
      - Any wait on a durable page forces it, and the next host superblock is taken a stripe early.
-     - Top-level queue-depth-one write, read and FLUSH after FORMAT with a cycle watchdog. The
-       forcing itself waits for the journal.
+     - Case ``basic`` of the top-level tests: write, then read and FLUSH right after FORMAT,
+       under the cycle watchdog. The same at a superblock change, and the forcing of the naming
+       page, wait for the journal.
    * - DR-10
      - A slow last group of one superblock while two more fill above S_low needs more scan-set
        places than the plan allowed.
@@ -91,8 +93,8 @@ yet is marked "not yet written", with the unit it waits for.
      - A rewrite of a hot LBA waits for the earlier write's program and commit.
      - Placement wait target missed
      - A later unit takes its sequence number once the earlier one has one, and commits after it.
-     - Hazard table unit test (hot-LBA rewrite bursts). Placement-wait measurement not yet
-       written (garbage collection).
+     - Unit test ``hazard`` (hot-LBA rewrite bursts) and case ``random`` of the top-level tests.
+       The placement-wait measurement is not yet written (garbage collection).
    * - DR-12
      - A fully valid wear victim adds its whole capacity to pacing per host slot.
      - Placement wait missed, or hang
@@ -112,7 +114,8 @@ yet is marked "not yet written", with the unit it waits for.
      - Miss entries held until the write response carry too few commits per cycle.
      - Budget unreachable
      - Miss entries free on data return, changed beats wait in the write-hold buffer.
-     - Translation engine unit test, measured commit rate beside the read-translation figure.
+     - Unit tests ``xlate`` and ``xlate_nocache``, which measure the commit rate beside the
+       read-translation figure.
    * - SR-1
      - Rebuild's recovered writes are journaled in pages whose header S_low and scan set no
        longer reach the old superblocks. A second power cut then loses flushed writes.
@@ -152,7 +155,8 @@ yet is marked "not yet written", with the unit it waits for.
        stalls for a program time.
      - Placement wait target missed
      - 16,384 unit records, two-choice buckets and a small overflow table.
-     - Hazard table unit test (occupancy at full size).
+     - Unit tests ``hazard`` (a full bucket stalls intake and resumes) and ``hazard_full``
+       (default sizes, every unit record used).
 
 Rows SR-1 to SR-6 come from a second reading of the plan. Each was worked through the plan and
 held there.
