@@ -48,9 +48,6 @@ module mft_hazard_table
 );
 
   localparam int WAYS = 4;
-  localparam int WAY_W = 1 + (IDX_W + 1) + LBA_W + IDX_W;
-  localparam int BUCKET_W = WAYS * WAY_W;
-  localparam int QPTR_W = $clog2(QUEUE_DEPTH);
   localparam int NEW_W = 2 * IDX_W + 1;
   localparam int NEW_COUNT_W = $clog2(NEW_DEPTH + 1);
   localparam int FREE_COUNT_W = $clog2(UNITS + 1);
@@ -83,27 +80,6 @@ module mft_hazard_table
     logic [BKT_W-1:0] bucket1;
   } table_ev_t;
 
-  // hashes
-  function automatic logic [BKT_W-1:0] hash_first(input lba_t lba);
-    logic [BKT_W-1:0] h;
-    h = '0;
-    for (int i = 0; i < LBA_W; i++) begin
-      h[i%BKT_W] = h[i%BKT_W] ^ lba[i];
-    end
-    return h & BKT_W'(BUCKETS - 1);
-  endfunction
-
-  function automatic logic [BKT_W-1:0] hash_second(input lba_t lba);
-    lba_t mixed;
-    logic [BKT_W-1:0] h;
-    mixed = lba ^ {lba[18:0], lba[31:19]} ^ (lba >> 7) ^ {lba[4:0], lba[31:5]};
-    h = '0;
-    for (int i = 0; i < LBA_W; i++) begin
-      h[(LBA_W-1-i)%BKT_W] = h[(LBA_W-1-i)%BKT_W] ^ mixed[i];
-    end
-    return h & BKT_W'(BUCKETS - 1);
-  endfunction
-
   // location encoding
   function automatic logic [LOC_W-1:0] loc_way(input logic bank, input logic [BKT_W-1:0] bucket,
                                                input logic [1:0] way);
@@ -121,117 +97,89 @@ module mft_hazard_table
     return loc;
   endfunction
 
-  function automatic logic [2:0] ways_used(input bucket_t bucket);
-    logic [2:0] n;
-    n = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      n = n + 3'(bucket[w].valid);
-    end
-    return n;
-  endfunction
+  logic                                     ev_arrive_ok;
+  logic                                     ev_release_ok;
+  table_ev_t                                ev_a;
+  table_ev_t                                ev_t1_r;
+  table_ev_t                                ev_t2_r;
+  bucket_t    [             1:0]            bank_t2;
+  logic       [             1:0]            bank_wr_en;
+  logic       [             1:0][BKT_W-1:0] bank_wr_addr;
+  bucket_t    [             1:0]            bank_wr_data;
+  logic       [             1:0][BKT_W-1:0] bank_rd_addr;
+  logic       [             1:0][BKT_W-1:0] bank_t1_addr;
+  logic       [             1:0][BKT_W-1:0] bank_t2_addr;
+  logic       [             1:0][BKT_W-1:0] hash_bucket;
 
-  logic                          ev_arrive_ok;
-  logic                          ev_release_ok;
-  table_ev_t                     ev_a;
-  table_ev_t                     ev_t1_r;
-  table_ev_t                     ev_t2_r;
-  bucket_t    [             1:0] bank_rdata;
-  bucket_t    [             1:0] bank_t1;
-  bucket_t    [             1:0] bank_t2_r;
-  bucket_t    [             1:0] bank_t2;
-  logic       [             1:0] last_wr_valid_r;
-  logic       [       BKT_W-1:0] last_wr_addr_r     [          2];
-  bucket_t    [             1:0] last_wr_data_r;
-  logic       [             1:0] bank_wr_en;
-  logic       [       BKT_W-1:0] bank_wr_addr       [          2];
-  bucket_t    [             1:0] bank_wr_data;
-  logic       [       BKT_W-1:0] bank_rd_addr       [          2];
-
-  entry_t                        cam_r              [CAM_ENTRIES];
-  entry_t                        cam_data_r         [CAM_ENTRIES];
-  logic       [ CAM_ENTRIES-1:0] cam_valid_r;
-  logic                          cam_wr_en;
-  logic       [       CAM_W-1:0] cam_wr_index;
-  entry_t                        cam_wr_data;
+  logic                                     cam_wr_en;
+  logic       [       CAM_W-1:0]            cam_wr_index;
+  entry_t                                   cam_wr_data;
 
   // unit queue with replay
-  host_unit_t                    queue_r            [QUEUE_DEPTH];
-  logic       [        QPTR_W:0] q_wr_ptr_r;
-  logic       [        QPTR_W:0] q_head_ptr_r;
-  logic       [        QPTR_W:0] q_issue_ptr_r;
-  logic       [        QPTR_W:0] q_issue_ptr_nxt;
-  logic       [        QPTR_W:0] q_count_nxt;
-  logic                          q_ready_r;
-  logic                          q_push;
-  logic                          q_commit;
-  logic                          blocked_r;
-  logic                          blocked_nxt;
+  logic                                     q_pending;
+  host_unit_t                               q_issue_unit;
+  logic                                     q_commit;
+  logic                                     q_empty;
+  logic                                     blocked_r;
+  logic                                     blocked_nxt;
 
   // free list
-  logic                          free_push;
-  logic       [       IDX_W-1:0] free_push_idx;
-  logic                          free_pop;
-  logic                          free_valid;
-  logic       [       IDX_W-1:0] free_head;
-  logic       [FREE_COUNT_W-1:0] free_count;
+  logic                                     free_push;
+  logic       [       IDX_W-1:0]            free_push_idx;
+  logic                                     free_pop;
+  logic                                     free_valid;
+  logic       [       IDX_W-1:0]            free_head;
+  logic       [FREE_COUNT_W-1:0]            free_count;
 
   // new unit queue
-  logic                          new_push;
-  logic       [       NEW_W-1:0] new_push_data;
-  logic                          new_fifo_ready;
-  logic       [       NEW_W-1:0] new_fifo_data;
-  logic       [ NEW_COUNT_W-1:0] new_count;
+  logic                                     new_push;
+  logic       [       NEW_W-1:0]            new_push_data;
+  logic                                     new_fifo_ready;
+  logic       [       NEW_W-1:0]            new_fifo_data;
+  logic       [ NEW_COUNT_W-1:0]            new_count;
 
   // release queue
-  logic                          rel_valid;
-  logic                          rel_pop;
-  logic       [   RELEASE_W-1:0] rel_data;
-  logic                          rel_check;
-  logic                          rel_write;
-  logic       [       IDX_W-1:0] rel_idx;
-  logic       [       LOC_W-1:0] rel_loc;
+  logic                                     rel_valid;
+  logic                                     rel_pop;
+  logic       [   RELEASE_W-1:0]            rel_data;
+  logic                                     rel_check;
+  logic                                     rel_write;
+  logic       [       IDX_W-1:0]            rel_idx;
+  logic       [       LOC_W-1:0]            rel_loc;
 
-  logic                          static_wr_en;
-  logic       [    STATIC_W-1:0] static_wr_data;
+  logic                                     static_wr_en;
+  logic       [    STATIC_W-1:0]            static_wr_data;
 
-  logic                          arrive_fail;
-  logic                          arrive_fail_full;
-  logic       [             1:0] arrivals_in_flight;
+  logic                                     arrive_fail;
+  logic                                     arrive_fail_full;
+  logic       [             1:0]            arrivals_in_flight;
 
   // replay queue
-  assign q_push = i_unit_valid && q_ready_r;
-
-  always_comb begin
-    q_count_nxt = q_wr_ptr_r - q_head_ptr_r + (QPTR_W + 1)'(q_push) - (QPTR_W + 1)'(q_commit);
-  end
+  mft_hazard_table_queue #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_init_valid(i_init_valid),
+      .i_unit_valid(i_unit_valid),
+      .o_unit_ready(o_unit_ready),
+      .i_unit      (i_unit),
+      .o_pending   (q_pending),
+      .o_issue_unit(q_issue_unit),
+      .i_issue     (ev_arrive_ok),
+      .i_commit    (q_commit),
+      .i_fail      (arrive_fail),
+      .o_empty     (q_empty)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      q_wr_ptr_r    <= '0;
-      q_head_ptr_r  <= '0;
-      q_issue_ptr_r <= '0;
-      q_ready_r     <= 1'b0;
-      blocked_r     <= 1'b0;
+      blocked_r <= 1'b0;
     end else begin
-      if (q_push) begin
-        q_wr_ptr_r <= q_wr_ptr_r + 1'b1;
-      end
-      if (q_commit) begin
-        q_head_ptr_r <= q_head_ptr_r + 1'b1;
-      end
-      q_issue_ptr_r <= q_issue_ptr_nxt;
-      q_ready_r     <= !i_init_valid && (q_count_nxt < (QPTR_W + 1)'(QUEUE_DEPTH));
-      blocked_r     <= blocked_nxt;
+      blocked_r <= blocked_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (q_push) begin
-      queue_r[q_wr_ptr_r[QPTR_W-1:0]] <= i_unit;
-    end
-  end
-
-  assign o_unit_ready = q_ready_r;
   assign o_blocked = blocked_r;
 
   // admission
@@ -241,7 +189,7 @@ module mft_hazard_table
 
   assign ev_release_ok = rel_valid && !i_init_valid;
   assign ev_arrive_ok = !ev_release_ok && !i_init_valid && !blocked_r &&
-      (q_issue_ptr_r != q_wr_ptr_r) &&
+      q_pending &&
       (32'(new_count) + 32'(arrivals_in_flight) < NEW_DEPTH) &&
       (32'(free_count) > 32'(arrivals_in_flight));
   assign rel_pop = ev_release_ok;
@@ -259,68 +207,18 @@ module mft_hazard_table
       ev_a.bucket1 = rel_loc[2+:BKT_W];
     end else if (ev_arrive_ok) begin
       ev_a.kind = EV_ARRIVE;
-      ev_a.unit = queue_r[q_issue_ptr_r[QPTR_W-1:0]];
-      ev_a.bucket0 = hash_first(ev_a.unit.lba);
-      ev_a.bucket1 = hash_second(ev_a.unit.lba);
-    end
-  end
-
-  always_comb begin
-    q_issue_ptr_nxt = q_issue_ptr_r;
-    if (ev_arrive_ok) begin
-      q_issue_ptr_nxt = q_issue_ptr_r + 1'b1;
-    end
-    if (arrive_fail) begin
-      q_issue_ptr_nxt = q_head_ptr_r;
-    end
-  end
-
-  // bucket banks
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    mft_ram_1r1w #(
-        .WIDTH(BUCKET_W),
-        .DEPTH(BUCKETS)
-    ) u_ram (
-        .clk      (i_clk),
-        .rst_n    (i_rst_n),
-        .i_rd_en  (ev_a.kind != EV_NONE),
-        .i_rd_addr(bank_rd_addr[b]),
-        .o_rd_data(bank_rdata[b]),
-        .i_wr_en  (bank_wr_en[b]),
-        .i_wr_addr(bank_wr_addr[b]),
-        .i_wr_data(bank_wr_data[b])
-    );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        last_wr_valid_r[b] <= 1'b0;
-      end else begin
-        last_wr_valid_r[b] <= bank_wr_en[b];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      last_wr_addr_r[b] <= bank_wr_addr[b];
-      last_wr_data_r[b] <= bank_wr_data[b];
-    end
-
-    // each stage folds in the write that its read missed
-    always_comb begin
-      bank_t1[b] = bank_rdata[b];
-      if (last_wr_valid_r[b] && last_wr_addr_r[b] == (b == 0 ? ev_t1_r.bucket0 : ev_t1_r.bucket1))
-      begin
-        bank_t1[b] = last_wr_data_r[b];
-      end
-      bank_t2[b] = bank_t2_r[b];
-      if (last_wr_valid_r[b] && last_wr_addr_r[b] == (b == 0 ? ev_t2_r.bucket0 : ev_t2_r.bucket1))
-      begin
-        bank_t2[b] = last_wr_data_r[b];
-      end
+      ev_a.unit = q_issue_unit;
+      ev_a.bucket0 = hash_bucket[0];
+      ev_a.bucket1 = hash_bucket[1];
     end
   end
 
   assign bank_rd_addr[0] = ev_a.bucket0;
   assign bank_rd_addr[1] = ev_a.bucket1;
+  assign bank_t1_addr[0] = ev_t1_r.bucket0;
+  assign bank_t1_addr[1] = ev_t1_r.bucket1;
+  assign bank_t2_addr[0] = ev_t2_r.bucket0;
+  assign bank_t2_addr[1] = ev_t2_r.bucket1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,16 +252,15 @@ module mft_hazard_table
     ev_t2_r.write_done <= ev_t1_r.write_done;
     ev_t2_r.bucket0    <= ev_t1_r.bucket0;
     ev_t2_r.bucket1    <= ev_t1_r.bucket1;
-    bank_t2_r          <= bank_t1;
   end
 
   // decision
   logic   [       WAYS-1:0] hit0;
   logic   [       WAYS-1:0] hit1;
   logic   [CAM_ENTRIES-1:0] hit_cam;
-  logic   [       WAYS-1:0] free0;
-  logic   [       WAYS-1:0] free1;
-  logic   [CAM_ENTRIES-1:0] free_cam;
+  logic                     free_cam_any;
+  entry_t                   cam_hit_entry;
+  entry_t                   cam_rem_entry;
   logic   [            2:0] used0;
   logic   [            2:0] used1;
   logic                     any_hit;
@@ -388,67 +285,59 @@ module mft_hazard_table
   logic   [      LOC_W-1:0] arrive_loc;
   logic                     hot;
 
-  always_comb begin
-    hit0  = '0;
-    hit1  = '0;
-    free0 = '0;
-    free1 = '0;
-    for (int w = 0; w < WAYS; w++) begin
-      hit0[w]  = bank_t2[0][w].valid && bank_t2[0][w].lba == ev_t2_r.unit.lba;
-      hit1[w]  = bank_t2[1][w].valid && bank_t2[1][w].lba == ev_t2_r.unit.lba;
-      free0[w] = !bank_t2[0][w].valid;
-      free1[w] = !bank_t2[1][w].valid;
-    end
-    hit_cam  = '0;
-    free_cam = '0;
-    for (int k = 0; k < CAM_ENTRIES; k++) begin
-      hit_cam[k]  = cam_r[k].valid && cam_r[k].lba == ev_t2_r.unit.lba;
-      free_cam[k] = !cam_r[k].valid;
-    end
-    used0 = ways_used(bank_t2[0]);
-    used1 = ways_used(bank_t2[1]);
-  end
+  // bucket banks, with the writes their reads missed folded in
+  mft_hazard_table_bank #(
+      .BUCKETS    (BUCKETS),
+      .lba_entry_t(entry_t)
+  ) u_bank (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_hash_lba (q_issue_unit.lba),
+      .o_hash     (hash_bucket),
+      .i_rd_en    (ev_a.kind != EV_NONE),
+      .i_rd_bucket(bank_rd_addr),
+      .i_t1_bucket(bank_t1_addr),
+      .i_t2_bucket(bank_t2_addr),
+      .i_lba      (ev_t2_r.unit.lba),
+      .i_wr_en    (bank_wr_en),
+      .i_wr_bucket(bank_wr_addr),
+      .i_wr_data  (bank_wr_data),
+      .o_bucket   (bank_t2),
+      .o_hit0     (hit0),
+      .o_hit1     (hit1),
+      .o_used0    (used0),
+      .o_used1    (used1),
+      .o_hit_way  (hit_way),
+      .o_hit_bank (hit_bank),
+      .o_free_way0(free_way0),
+      .o_free_way1(free_way1)
+  );
 
-  always_comb begin
-    hit_way   = '0;
-    hit_bank  = 1'b0;
-    free_way0 = '0;
-    free_way1 = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (hit0[w]) begin
-        hit_way  = 2'(w);
-        hit_bank = 1'b0;
-      end
-      if (free0[w]) begin
-        free_way0 = 2'(w);
-      end
-      if (free1[w]) begin
-        free_way1 = 2'(w);
-      end
-    end
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (hit1[w]) begin
-        hit_way  = 2'(w);
-        hit_bank = 1'b1;
-      end
-    end
-    hit_cam_index  = '0;
-    free_cam_index = '0;
-    for (int k = CAM_ENTRIES - 1; k >= 0; k--) begin
-      if (hit_cam[k]) begin
-        hit_cam_index = CAM_W'(k);
-      end
-      if (free_cam[k]) begin
-        free_cam_index = CAM_W'(k);
-      end
-    end
-  end
+  // overflow entries
+  mft_hazard_table_cam #(
+      .CAM_ENTRIES(CAM_ENTRIES),
+      .lba_entry_t(entry_t)
+  ) u_cam (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_lba       (ev_t2_r.unit.lba),
+      .o_hit       (hit_cam),
+      .o_hit_index (hit_cam_index),
+      .o_hit_entry (cam_hit_entry),
+      .o_free_any  (free_cam_any),
+      .o_free_index(free_cam_index),
+      .i_rd_index  (rem_cam_index),
+      .o_rd_entry  (cam_rem_entry),
+      .i_wr_en     (cam_wr_en),
+      .i_wr_index  (cam_wr_index),
+      .i_wr_data   (cam_wr_data)
+  );
 
   // insert into the emptier bank, then the overflow entries
   assign any_hit = (hit0 != '0) || (hit1 != '0) || (hit_cam != '0);
   assign insert_bank0 = !any_hit && used0 != 3'd4 && (used1 == 3'd4 || used0 <= used1);
   assign insert_bank1 = !any_hit && !insert_bank0 && used1 != 3'd4;
-  assign insert_cam = !any_hit && used0 == 3'd4 && used1 == 3'd4 && free_cam != '0;
+  assign insert_cam = !any_hit && used0 == 3'd4 && used1 == 3'd4 && free_cam_any;
   assign is_write = ev_t2_r.unit.op == UOP_WRITE;
 
   assign arrive_fail_full = ev_t2_r.kind == EV_ARRIVE && !any_hit && !insert_bank0 &&
@@ -457,7 +346,7 @@ module mft_hazard_table
 
   always_comb begin
     if (hit_cam != '0) begin
-      old_entry  = cam_r[hit_cam_index];
+      old_entry  = cam_hit_entry;
       arrive_loc = loc_cam(hit_cam_index);
     end else if (hit0 != '0 || hit1 != '0) begin
       old_entry  = bank_t2[hit_bank][hit_way];
@@ -480,7 +369,7 @@ module mft_hazard_table
     rem_way = ev_t2_r.loc[1:0];
     rem_cam_index = ev_t2_r.loc[CAM_W-1:0];
     if (ev_t2_r.loc[LOC_W-1]) begin
-      rem_entry = cam_r[rem_cam_index];
+      rem_entry = cam_rem_entry;
     end else begin
       rem_entry = bank_t2[rem_bank][rem_way];
     end
@@ -555,54 +444,7 @@ module mft_hazard_table
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cam_valid_r <= '0;
-    end else if (cam_wr_en) begin
-      cam_valid_r[cam_wr_index] <= cam_wr_data.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cam_wr_en) begin
-      cam_data_r[cam_wr_index] <= cam_wr_data;
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < CAM_ENTRIES; k++) begin
-      cam_r[k] = cam_data_r[k];
-      cam_r[k].valid = cam_valid_r[k];
-    end
-  end
-
-  // free unit records
-  logic unused_free_ready;
-  logic unused_free_empty;
-  logic unused_free_full;
-  logic unused_new_empty;
-  logic unused_new_full;
-  logic unused_release_empty;
-  logic unused_release_full;
-
-  mft_fifo_ram #(
-      .WIDTH(IDX_W),
-      .DEPTH(UNITS)
-  ) u_free (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(free_push),
-      .o_ready(unused_free_ready),
-      .i_data (free_push_idx),
-      .o_valid(free_valid),
-      .i_ready(free_pop),
-      .o_data (free_head),
-      .o_count(free_count),
-      .o_empty(unused_free_empty),
-      .o_full (unused_free_full)
-  );
-
-  // unit records
+  // free list and static unit records
   assign static_wr_data = {
     ev_t2_r.unit.op,
     ev_t2_r.unit.fua,
@@ -614,19 +456,29 @@ module mft_hazard_table
     arrive_loc
   };
 
-  mft_ram_1r1w #(
-      .WIDTH(STATIC_W),
-      .DEPTH(UNITS)
-  ) u_static (
-      .clk      (i_clk),
-      .rst_n    (i_rst_n),
-      .i_rd_en  (i_static_rd_en),
-      .i_rd_addr(i_static_rd_addr),
-      .o_rd_data(o_static_rd_data),
-      .i_wr_en  (static_wr_en),
-      .i_wr_addr(free_head),
-      .i_wr_data(static_wr_data)
+  mft_hazard_table_rec #(
+      .UNITS   (UNITS),
+      .STATIC_W(STATIC_W)
+  ) u_rec (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_free_push     (free_push),
+      .i_free_push_idx (free_push_idx),
+      .i_free_pop      (free_pop),
+      .o_free_valid    (free_valid),
+      .o_free_head     (free_head),
+      .o_free_count    (free_count),
+      .i_static_wr_en  (static_wr_en),
+      .i_static_wr_data(static_wr_data),
+      .i_static_rd_en  (i_static_rd_en),
+      .i_static_rd_addr(i_static_rd_addr),
+      .o_static_rd_data(o_static_rd_data)
   );
+
+  logic unused_new_empty;
+  logic unused_new_full;
+  logic unused_release_empty;
+  logic unused_release_full;
 
   // accepted units
   assign new_push_data = {free_head, old_entry.tail, any_hit};
@@ -674,17 +526,11 @@ module mft_hazard_table
   initial begin
     assert (UNITS >= 2 && 2 ** IDX_W == UNITS)
     else $error("mft_hazard_table: UNITS must be a power of two");
-    assert (BUCKETS >= 1 && (BUCKETS & (BUCKETS - 1)) == 0 && CAM_ENTRIES >= 1 &&
-            QUEUE_DEPTH == 2 ** QPTR_W)
+    assert (BUCKETS >= 1 && (BUCKETS & (BUCKETS - 1)) == 0 && CAM_ENTRIES >= 1)
     else $error("mft_hazard_table: bad sizes");
   end
 
 `ifndef FORMAL
-  a_unit_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_unit_valid && !o_unit_ready |=> i_unit_valid && $stable(
-      i_unit
-  ));
   a_new_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_push |-> new_fifo_ready);
   a_release_room :
@@ -694,18 +540,7 @@ module mft_hazard_table
       {hit0, hit1, hit_cam}
   ));
   a_fail_is_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_t2_r.kind == EV_ARRIVE |-> q_head_ptr_r != q_wr_ptr_r);
-  a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (q_wr_ptr_r - q_head_ptr_r) <= (QPTR_W + 1)'(QUEUE_DEPTH));
-  a_issue_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (q_issue_ptr_r - q_head_ptr_r) <= (q_wr_ptr_r - q_head_ptr_r));
-  a_free_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> unused_free_ready);
-  a_free_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> free_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_t2_r.kind == EV_ARRIVE |-> !q_empty);
   a_no_arrival_during_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_init_valid |-> ev_t2_r.kind == EV_NONE && ev_t1_r.kind == EV_NONE);

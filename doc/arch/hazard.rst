@@ -81,6 +81,14 @@ so arrival order is kept. After a full-table failure (``o_table_full``) arrivals
 release frees an entry. Releases and all chain events keep running meanwhile, so a full table
 stalls only the unit channel. Units of one LBA never need more than one entry.
 
+The LBA table is built from four sub-modules. ``mft_hazard_table_queue`` holds the arrival queue
+with its write, issue and head pointers, and moves the issue pointer back to the head when an
+arrival fails. ``mft_hazard_table_bank`` holds both bucket banks, forms the two candidate buckets
+of an LBA, folds the missed bank writes into the second and third stages, and compares the four
+ways of both buckets. ``mft_hazard_table_cam`` holds the overflow registers and gives the
+matching register and the lowest free one. ``mft_hazard_table_rec`` holds the free list and the
+static record RAM, which is written at the head of the free list.
+
 Chain rules
 ~~~~~~~~~~~
 
@@ -154,6 +162,16 @@ counts requests from their send until their response leaves the FIFO.
 
 Events that produce ``hz_done``, read jobs or holder releases wait in the first stage until
 their output FIFO has room. These outputs do not depend on the hazard table's own progress.
+
+The chain engine is built from four sub-modules around the report and response FIFOs and the
+epoch counters. ``mft_hazard_chain_pick`` is the first stage: it holds the token message queue,
+admits one event in the priority order above, and registers it for the second stage.
+``mft_hazard_chain_rec`` holds the state record and link RAMs and forwards the previous cycle's
+writes. ``mft_hazard_chain_rule`` is the token engine of the second stage, which applies the
+event, evaluates the rules and builds the payloads of every output. ``mft_hazard_chain_send``
+holds the output FIFOs, the three deferred-send FIFOs and the translation credit counters, and
+decides whether a send goes out directly or is deferred. The event kinds and the state record
+type are shared through the package ``mft_hazard_pkg``.
 
 A LOOKUP response of UNMAPPED gives ``hz_done`` DEALLOCATED, POISON (or the poisoned flag) gives
 ``hz_done`` MEDIA_ERROR, and any other entry gives a read job (class ``CLS_HOST_READ``,

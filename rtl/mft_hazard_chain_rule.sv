@@ -1,0 +1,326 @@
+module mft_hazard_chain_rule
+  import mft_pkg::*;
+  import mft_hazard_pkg::*;
+#(
+    parameter  int UNITS    = HZ_UNITS,
+    parameter  int LOC_W    = 16,
+    parameter  int INIT_W   = 16,
+    localparam int IDX_W    = $clog2(UNITS),
+    localparam int STATIC_W = 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic              i_init_valid,
+    input logic [INIT_W-1:0] i_init_index,
+
+    // second stage event
+    input chain_ev_e             i_kind,
+    input logic      [IDX_W-1:0] i_ridx,
+    input logic      [IDX_W-1:0] i_sidx,
+    input logic                  i_linked,
+    input logic      [      2:0] i_tokens,
+    input holder_t               i_holder,
+    input entry_t                i_entry,
+    input logic                  i_unmapped,
+    input logic                  i_poison,
+    input logic                  i_epoch,
+
+    // unit records
+    input logic [STATIC_W-1:0] i_static,
+    input dyn_t                i_dyn,
+    input logic                i_next_valid,
+    input logic [   IDX_W-1:0] i_next_idx,
+    input logic                i_read_epoch,
+
+    output logic             o_dyn_wr_en,
+    output logic [IDX_W-1:0] o_dyn_wr_addr,
+    output dyn_t             o_dyn_wr_data,
+    output logic             o_next_wr_en,
+    output logic [IDX_W-1:0] o_next_wr_addr,
+    output logic             o_next_wr_valid,
+    output logic [IDX_W-1:0] o_next_wr_idx,
+
+    // token message to the successor
+    output logic             o_follow_push,
+    output logic [IDX_W-1:0] o_follow_idx,
+    output logic [      2:0] o_follow_tokens,
+
+    output logic             o_release_valid,
+    output logic             o_release_check,
+    output logic             o_release_write,
+    output logic [IDX_W-1:0] o_release_idx,
+    output logic [LOC_W-1:0] o_release_loc,
+
+    // sends
+    output logic                    o_want_punit,
+    output logic                    o_want_look,
+    output logic                    o_want_update,
+    output logic                    o_emit_punit,
+    output logic                    o_emit_look,
+    output logic                    o_emit_update,
+    output logic        [IDX_W-1:0] o_unit_idx,
+    output place_unit_t             o_punit_data,
+    output xlate_req_t              o_look_data,
+    output xlate_req_t              o_commit_data,
+
+    output logic       o_done_push,
+    output unit_done_t o_done_data,
+    output logic       o_job_push,
+    output sched_job_t o_job_data,
+    output logic       o_holder_push,
+    output holder_t    o_holder_data,
+
+    // reads resolved without NAND
+    output logic o_retire_resolved,
+    output logic o_retire_resolved_epoch
+);
+
+  typedef struct packed {
+    logic [1:0]         op;
+    logic               fua;
+    logic               hot;
+    lba_t               lba;
+    handle_t            handle;
+    tag_t               tag;
+    logic [COUNT_W-1:0] offset;
+    logic [LOC_W-1:0]   loc;
+  } static_t;
+
+  static_t st;
+  dyn_t dyn_x;
+
+  assign st = static_t'(i_static);
+  assign dyn_x = i_dyn;
+
+  // decision
+  dyn_t u;
+  logic [IDX_W-1:0] unit_idx;
+  logic is_read;
+  logic is_dealloc;
+  logic evaluate;
+  logic next_valid;
+  logic want_release;
+  logic want_update;
+  logic pass_seq;
+  logic pass_clear;
+  logic pass_head;
+  logic want_punit;
+  logic want_look;
+
+  always_comb begin
+    u = dyn_x;
+    unit_idx = i_ridx;
+    next_valid = i_next_valid;
+    evaluate = 1'b1;
+    is_read = st.op == UOP_READ;
+    is_dealloc = st.op == UOP_DEALLOCATE;
+    o_done_push = 1'b0;
+    o_done_data = '0;
+    o_done_data.tag = st.tag;
+    o_done_data.offset = st.offset;
+    o_done_data.status = HST_OK;
+    o_job_push = 1'b0;
+    o_holder_push = 1'b0;
+    o_release_valid = 1'b0;
+    o_release_check = 1'b0;
+    o_release_write = 1'b0;
+    o_release_idx = i_ridx;
+    o_release_loc = st.loc;
+    o_next_wr_en = 1'b0;
+    o_next_wr_addr = i_ridx;
+    o_next_wr_valid = 1'b0;
+    o_next_wr_idx = '0;
+    o_retire_resolved = 1'b0;
+    o_retire_resolved_epoch = i_epoch;
+    o_emit_punit = 1'b0;
+    o_emit_look = 1'b0;
+    o_emit_update = 1'b0;
+
+    case (i_kind)
+      CE_NEW: begin
+        unit_idx = i_sidx;
+        next_valid = 1'b0;
+        u = '0;
+        if (i_linked) begin
+          u.tok_seq   = dyn_x.passed_seq;
+          u.tok_clear = dyn_x.passed_clear;
+          u.tok_head  = dyn_x.popped;
+          if (dyn_x.popped) begin
+            o_release_valid = 1'b1;
+          end else begin
+            o_next_wr_en    = 1'b1;
+            o_next_wr_valid = 1'b1;
+            o_next_wr_idx   = i_sidx;
+          end
+        end else begin
+          u.tok_seq   = 1'b1;
+          u.tok_clear = 1'b1;
+          u.tok_head  = 1'b1;
+        end
+      end
+      CE_TOKEN: begin
+        u.tok_seq   = u.tok_seq || i_tokens[2];
+        u.tok_clear = u.tok_clear || i_tokens[1];
+        u.tok_head  = u.tok_head || i_tokens[0];
+      end
+      CE_SEQ: begin
+        u.resolved = 1'b1;
+        u.holder   = i_holder;
+      end
+      CE_PROG: begin
+        u.programmed = 1'b1;
+        u.ppa = i_entry;
+      end
+      CE_LOOK_RSP: begin
+        u.resolved = 1'b1;
+        u.done = 1'b1;
+        if (i_unmapped || i_poison) begin
+          o_done_push = 1'b1;
+          o_done_data.status = i_unmapped ? HST_DEALLOCATED : HST_MEDIA_ERROR;
+          o_retire_resolved = 1'b1;
+        end else begin
+          o_job_push = 1'b1;
+        end
+      end
+      CE_COMMIT_RSP: begin
+        u.done = 1'b1;
+        o_holder_push = 1'b1;
+        o_done_push = is_dealloc || st.fua;
+      end
+      CE_EMIT_PUNIT: begin
+        evaluate = 1'b0;
+        o_emit_punit = 1'b1;
+      end
+      CE_EMIT_LOOK: begin
+        evaluate = 1'b0;
+        o_emit_look = 1'b1;
+      end
+      CE_EMIT_UPDATE: begin
+        evaluate = 1'b0;
+        o_emit_update = 1'b1;
+      end
+      default: begin
+        evaluate = 1'b0;
+      end
+    endcase
+
+    // rules of the chain
+    want_release = evaluate && !u.released && (is_read ? u.tok_clear : u.tok_seq);
+    want_update = evaluate && !is_read && !u.update_sent && u.tok_head && u.resolved &&
+        (is_dealloc || u.programmed);
+    pass_seq = evaluate && !u.passed_seq && u.tok_seq && u.resolved;
+    pass_clear = evaluate && !u.passed_clear && u.tok_clear && (is_read || u.done);
+    pass_head = evaluate && !u.popped && u.tok_head && u.done;
+
+    u.released = u.released || want_release;
+    u.update_sent = u.update_sent || want_update;
+    u.passed_seq = u.passed_seq || pass_seq;
+    u.passed_clear = u.passed_clear || pass_clear;
+    u.popped = u.popped || pass_head;
+
+    want_punit = want_release && !is_read;
+    want_look = want_release && is_read;
+
+    if (pass_head) begin
+      o_release_valid = 1'b1;
+      o_release_idx   = unit_idx;
+      o_release_write = st.op == UOP_WRITE;
+      if (next_valid) begin
+        o_next_wr_en    = 1'b1;
+        o_next_wr_addr  = unit_idx;
+        o_next_wr_valid = 1'b0;
+        o_next_wr_idx   = '0;
+      end else begin
+        o_release_check = 1'b1;
+      end
+    end
+
+    o_dyn_wr_en   = evaluate;
+    o_dyn_wr_addr = unit_idx;
+    o_dyn_wr_data = u;
+    if (i_init_valid) begin
+      o_next_wr_en    = 32'(i_init_index) < UNITS;
+      o_next_wr_addr  = IDX_W'(i_init_index);
+      o_next_wr_valid = 1'b0;
+      o_next_wr_idx   = '0;
+    end
+  end
+
+  assign o_follow_push = evaluate && next_valid && (pass_seq || pass_clear || pass_head);
+  assign o_follow_idx = i_next_idx;
+  assign o_follow_tokens = {pass_seq, pass_clear, pass_head};
+
+  assign o_want_punit = want_punit;
+  assign o_want_look = want_look;
+  assign o_want_update = want_update;
+  assign o_unit_idx = unit_idx;
+
+  // payloads
+  always_comb begin
+    o_punit_data = '0;
+    o_punit_data.dealloc = is_dealloc;
+    o_punit_data.fua = st.fua && !is_dealloc;
+    o_punit_data.hot_hint = st.hot;
+    o_punit_data.lba = st.lba;
+    o_punit_data.handle = is_dealloc ? '0 : st.handle;
+    o_punit_data.hz_idx = hz_idx_t'(unit_idx);
+    o_punit_data.tag = st.tag;
+    o_punit_data.offset = st.offset;
+
+    o_look_data = '0;
+    o_look_data.op = XOP_LOOKUP;
+    o_look_data.lba = st.lba;
+    o_look_data.cookie = XL_COOKIE_W'(unit_idx);
+    o_look_data.cookie[XL_COOKIE_W-1] = i_read_epoch;
+
+    o_commit_data = '0;
+    o_commit_data.op = XOP_UPDATE;
+    o_commit_data.lba = st.lba;
+    o_commit_data.new_entry = is_dealloc ? ENTRY_UNMAPPED : u.ppa;
+    o_commit_data.cookie = XL_COOKIE_W'(unit_idx);
+
+    o_job_data = '0;
+    o_job_data.cls = CLS_HOST_READ;
+    o_job_data.op = NOP_READ;
+    o_job_data.ppa = i_entry;
+    o_job_data.handle = st.handle;
+    o_job_data.ctx = read_ctx_t'{
+        reserved: '0,
+        read_epoch: i_epoch,
+        tag: st.tag,
+        offset: st.offset
+    };
+
+    o_holder_data = u.holder;
+  end
+
+  // checks
+`ifndef FORMAL
+  a_one_send :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(want_release && want_update));
+  a_link_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_NEW && i_linked |-> !i_next_valid);
+  a_seq_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_SEQ |-> st.op != UOP_READ && dyn_x.released && !dyn_x.resolved);
+  a_prog_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_PROG |-> st.op == UOP_WRITE && dyn_x.released && !dyn_x.programmed);
+  a_lookup_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_LOOK_RSP |-> is_read && dyn_x.released && !dyn_x.done);
+  a_commit_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_COMMIT_RSP |-> !is_read && dyn_x.update_sent && !dyn_x.done);
+  a_token_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_TOKEN |->
+      (i_tokens & {dyn_x.tok_seq, dyn_x.tok_clear, dyn_x.tok_head}) == '0);
+  a_head_has_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      evaluate && u.tok_head |-> u.tok_seq && u.tok_clear);
+`endif
+
+endmodule

@@ -1,0 +1,35 @@
+package mft_hazard_pkg;
+  import mft_pkg::*;
+
+  // chain engine events
+  typedef enum logic [3:0] {
+    CE_NONE        = 4'd0,
+    CE_NEW         = 4'd1,
+    CE_TOKEN       = 4'd2,
+    CE_SEQ         = 4'd3,
+    CE_PROG        = 4'd4,
+    CE_LOOK_RSP    = 4'd5,
+    CE_COMMIT_RSP  = 4'd6,
+    CE_EMIT_PUNIT  = 4'd7,
+    CE_EMIT_LOOK   = 4'd8,
+    CE_EMIT_UPDATE = 4'd9
+  } chain_ev_e;
+
+  // tokens: all earlier units sequenced, no earlier write or deallocate open, head of chain
+  typedef struct packed {
+    logic    tok_seq;
+    logic    tok_clear;
+    logic    tok_head;
+    logic    released;
+    logic    resolved;
+    logic    programmed;
+    logic    update_sent;
+    logic    done;
+    logic    passed_seq;
+    logic    passed_clear;
+    logic    popped;
+    holder_t holder;
+    entry_t  ppa;
+  } dyn_t;
+
+endpackage
