@@ -1,5 +1,6 @@
 module mft_intake
   import mft_pkg::*;
+  import mft_intake_pkg::*;
 #(
     parameter int SPLIT_DEPTH = 8,
     parameter int CPL_DEPTH   = 8
@@ -51,765 +52,101 @@ module mft_intake
     output logic o_ev_cmd_error
 );
 
-  localparam int SPLIT_COUNT_W = $clog2(SPLIT_DEPTH + 1);
-  localparam int CPL_PTR_W = $clog2(CPL_DEPTH);
-  localparam int IN_DEPTH = 2;
-  localparam int LOG_DEPTH = 4;
-  localparam int NUM_SRC = 5;
-  localparam int SRC_REJECT = 0;
-  localparam int SRC_FLUSH = 1;
-  localparam int SRC_ACK = 2;
-  localparam int SRC_HZ_DONE = 3;
-  localparam int SRC_READ = 4;
-
-  typedef struct packed {
-    logic [1:0]         op;
-    lba_t               lba;
-    logic [COUNT_W-1:0] count;
-  } cmd_entry_t;
-
-  typedef struct packed {
-    logic [COUNT_W-1:0] done;
-    logic               media_error;
-  } progress_t;
-
-  typedef struct packed {
-    logic [1:0]         op;
-    logic               fua;
-    lba_t               lba;
-    handle_t            handle;
-    tag_t               tag;
-    logic [COUNT_W-1:0] count;
-  } split_t;
-
-  typedef struct packed {
-    tag_t       tag;
-    logic [3:0] status;
-  } reject_t;
-
-  typedef struct packed {
-    host_cpl_t record;
-    logic      release_tag;
-  } cpl_entry_t;
-
-  // descriptor capture
-  logic                 cmd_ready_r;
-  logic                 desc_valid_r;
-  host_desc_t           desc_r;
-  logic       [LBA_W:0] desc_end_r;
-  logic                 cmd_fire;
-  logic                 release_fire;
-  tag_t                 release_tag;
-  logic                 release_prev_r;
-  tag_t                 release_prev_tag_r;
-
-  assign cmd_fire = i_cmd_valid && o_cmd_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      desc_valid_r   <= 1'b0;
-      release_prev_r <= 1'b0;
-    end else begin
-      desc_valid_r   <= cmd_fire;
-      release_prev_r <= release_fire;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cmd_fire) begin
-      desc_r     <= i_cmd;
-      desc_end_r <= {1'b0, i_cmd.lba} + (LBA_W + 1)'(i_cmd.count);
-    end
-    release_prev_tag_r <= release_tag;
-  end
-
-  // validation in the specified order
-  logic [NUM_TAGS-1:0] in_use_r;
-  logic [NUM_TAGS-1:0] fresh_r;
-  logic                bad_opcode;
-  logic                tag_busy;
-  logic                bad_count;
-  logic                bad_range;
-  logic                is_flush;
-  logic                accept;
-  logic                reject;
-  logic [         3:0] reject_status;
-
-  assign is_flush = desc_r.opcode == OPC_FLUSH;
-  assign bad_opcode = desc_r.opcode > OPC_FLUSH;
-  // a final record taken in the descriptor's own cycle still held the tag
-  assign tag_busy = in_use_r[desc_r.tag] || (release_prev_r && release_prev_tag_r == desc_r.tag);
-  assign bad_count = !is_flush && desc_r.count == '0;
-  assign bad_range = !is_flush && desc_end_r > {1'b0, i_cfg.max_lba};
-  assign reject = desc_valid_r && (bad_opcode || tag_busy || bad_count || bad_range);
-  assign accept = desc_valid_r && !reject;
-
-  always_comb begin
-    if (bad_opcode) begin
-      reject_status = HST_BAD_OPCODE;
-    end else if (tag_busy) begin
-      reject_status = HST_TAG_IN_USE;
-    end else if (bad_count) begin
-      reject_status = HST_BAD_COUNT;
-    end else begin
-      reject_status = HST_BAD_RANGE;
-    end
-  end
-
-  assign o_ev_cmd_error = reject;
-
-  // queues behind validation
-  logic                        split_push;
-  split_t                      split_in;
-  logic                        split_valid;
-  logic                        split_pop;
-  split_t                      split_head;
-  logic    [SPLIT_COUNT_W-1:0] split_count;
-  logic                        flush_push;
-  logic    [SPLIT_COUNT_W-1:0] flush_count;
-  logic                        reject_valid;
-  logic                        reject_pop;
-  reject_t                     reject_head;
-  logic    [SPLIT_COUNT_W-1:0] reject_count;
-  logic                        unused_split_ready;
-  logic                        unused_split_empty;
-  logic                        unused_split_full;
-  logic                        unused_flush_ready;
-  logic                        unused_flush_empty;
-  logic                        unused_flush_full;
-  logic                        unused_reject_ready;
-  logic                        unused_reject_empty;
-  logic                        unused_reject_full;
-
-  assign split_push = accept && !is_flush;
-  assign flush_push = accept && is_flush;
-  assign split_in = '{
-          op: desc_r.opcode[1:0],
-          fua: desc_r.fua && desc_r.opcode == OPC_WRITE,
-          lba: desc_r.lba,
-          handle: desc_r.handle,
-          tag: desc_r.tag,
-          count: desc_r.count
-      };
-
-  mft_fifo #(
-      .WIDTH($bits(split_t)),
-      .DEPTH(SPLIT_DEPTH)
-  ) u_split_fifo (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(split_push),
-      .o_ready(unused_split_ready),
-      .i_data (split_in),
-      .o_valid(split_valid),
-      .i_ready(split_pop),
-      .o_data (split_head),
-      .o_count(split_count),
-      .o_empty(unused_split_empty),
-      .o_full (unused_split_full)
-  );
-
-  mft_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(SPLIT_DEPTH)
-  ) u_flush_fifo (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(flush_push),
-      .o_ready(unused_flush_ready),
-      .i_data (desc_r.tag),
-      .o_valid(o_flush_valid),
-      .i_ready(i_flush_ready),
-      .o_data (o_flush),
-      .o_count(flush_count),
-      .o_empty(unused_flush_empty),
-      .o_full (unused_flush_full)
-  );
-
-  mft_fifo #(
-      .WIDTH($bits(reject_t)),
-      .DEPTH(SPLIT_DEPTH)
-  ) u_reject_fifo (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(reject),
-      .o_ready(unused_reject_ready),
-      .i_data ({desc_r.tag, reject_status}),
-      .o_valid(reject_valid),
-      .i_ready(reject_pop),
-      .o_data (reject_head),
-      .o_count(reject_count),
-      .o_empty(unused_reject_empty),
-      .o_full (unused_reject_full)
-  );
-
-  // the descriptor in validation and the one being taken may both land in one queue
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_ready_r <= 1'b0;
-    end else begin
-      cmd_ready_r <= i_running && 32'(split_count) + 3 <= SPLIT_DEPTH &&
-          32'(flush_count) + 3 <= SPLIT_DEPTH && 32'(reject_count) + 3 <= SPLIT_DEPTH;
-    end
-  end
-
-  // the state input gates ready directly, so a stop takes effect in its own cycle
-  assign o_cmd_ready = cmd_ready_r && i_running;
-
-  // command table
-  cmd_entry_t cmd_rd_data;
-  tag_t       event_tag;
+  split_t     split_head;
+  logic       split_valid;
+  logic       split_pop;
+  reject_t    reject_head;
+  logic       reject_valid;
+  logic       reject_pop;
   logic       event_admit;
+  tag_t       event_tag;
+  cmd_entry_t cmd_entry;
+  logic       progress_wr_en;
+  tag_t       progress_tag;
+  logic       fresh;
+  logic       release_fire;
+  tag_t       release_tag;
 
-  mft_ram_1r1w #(
-      .WIDTH($bits(cmd_entry_t)),
-      .DEPTH(NUM_TAGS)
-  ) u_cmd_ram (
-      .clk      (i_clk),
-      .rst_n    (i_rst_n),
-      .i_rd_en  (event_admit),
-      .i_rd_addr(event_tag),
-      .o_rd_data(cmd_rd_data),
-      .i_wr_en  (accept),
-      .i_wr_addr(desc_r.tag),
-      .i_wr_data({desc_r.opcode[1:0], desc_r.lba, is_flush ? COUNT_W'(1) : desc_r.count})
+  // validation, tag table and command table
+  mft_intake_check #(
+      .SPLIT_DEPTH(SPLIT_DEPTH)
+  ) u_check (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_running       (i_running),
+      .i_cfg           (i_cfg),
+      .i_cmd_valid     (i_cmd_valid),
+      .o_cmd_ready     (o_cmd_ready),
+      .i_cmd           (i_cmd),
+      .o_split_valid   (split_valid),
+      .i_split_pop     (split_pop),
+      .o_split         (split_head),
+      .o_flush_valid   (o_flush_valid),
+      .i_flush_ready   (i_flush_ready),
+      .o_flush         (o_flush),
+      .o_reject_valid  (reject_valid),
+      .i_reject_pop    (reject_pop),
+      .o_reject        (reject_head),
+      .o_ev_cmd_error  (o_ev_cmd_error),
+      .i_event_admit   (event_admit),
+      .i_event_tag     (event_tag),
+      .o_cmd_entry     (cmd_entry),
+      .i_progress_wr_en(progress_wr_en),
+      .i_progress_tag  (progress_tag),
+      .o_fresh         (fresh),
+      .i_release_fire  (release_fire),
+      .i_release_tag   (release_tag)
   );
 
-  // splitting, one unit per cycle across commands
-  logic                     split_active_r;
-  split_t                   split_cur_r;
-  logic       [COUNT_W-1:0] split_offset_r;
-  logic                     unit_push;
-  logic                     unit_room;
-  logic                     split_last;
-  host_unit_t               unit_out;
-  logic       [        1:0] unused_unit_count;
-  logic                     unused_unit_empty;
-  logic                     unused_unit_full;
-
-  assign unit_push  = split_active_r && unit_room;
-  assign split_last = split_offset_r == split_cur_r.count - 1'b1;
-  assign split_pop  = split_valid && (!split_active_r || (unit_push && split_last));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      split_active_r <= 1'b0;
-    end else if (split_pop) begin
-      split_active_r <= 1'b1;
-    end else if (unit_push && split_last) begin
-      split_active_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (split_pop) begin
-      split_cur_r    <= split_head;
-      split_offset_r <= '0;
-    end else if (unit_push) begin
-      split_cur_r.lba    <= split_cur_r.lba + 1'b1;
-      split_cur_r.handle <= split_cur_r.handle + 1'b1;
-      split_offset_r     <= split_offset_r + 1'b1;
-    end
-  end
-
-  assign unit_out = '{
-          op: unit_op_e'(split_cur_r.op),
-          fua: split_cur_r.fua,
-          lba: split_cur_r.lba,
-          handle: split_cur_r.handle,
-          tag: split_cur_r.tag,
-          offset: split_offset_r
-      };
-
-  mft_fifo #(
-      .WIDTH($bits(host_unit_t)),
-      .DEPTH(2)
-  ) u_unit_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(unit_push),
-      .o_ready(unit_room),
-      .i_data (unit_out),
-      .o_valid(o_unit_valid),
-      .i_ready(i_unit_ready),
-      .o_data (o_unit),
-      .o_count(unused_unit_count),
-      .o_empty(unused_unit_empty),
-      .o_full (unused_unit_full)
+  // splitting into units
+  mft_intake_split u_split (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_split_valid(split_valid),
+      .o_split_pop  (split_pop),
+      .i_split      (split_head),
+      .o_unit_valid (o_unit_valid),
+      .i_unit_ready (i_unit_ready),
+      .o_unit       (o_unit)
   );
 
-  // completion events
-  logic                      flush_done_valid;
-  tag_t                      flush_done_head;
-  logic                      ack_valid;
-  unit_done_t                ack_head;
-  logic                      hz_done_valid;
-  unit_done_t                hz_done_head;
-  logic                      read_valid;
-  sched_done_t               read_head;
-  logic        [NUM_SRC-1:0] src_pop;
-  logic        [        1:0] unused_in_count  [4];
-  logic        [        3:0] unused_in_empty;
-  logic        [        3:0] unused_in_full;
-
-  mft_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(IN_DEPTH)
-  ) u_flush_done_in (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(i_flush_done_valid),
-      .o_ready(o_flush_done_ready),
-      .i_data (i_flush_done),
-      .o_valid(flush_done_valid),
-      .i_ready(src_pop[SRC_FLUSH]),
-      .o_data (flush_done_head),
-      .o_count(unused_in_count[0]),
-      .o_empty(unused_in_empty[0]),
-      .o_full (unused_in_full[0])
+  // completion events, read checks and records
+  mft_intake_done #(
+      .CPL_DEPTH(CPL_DEPTH)
+  ) u_done (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_cpl_valid        (o_cpl_valid),
+      .i_cpl_ready        (i_cpl_ready),
+      .o_cpl              (o_cpl),
+      .i_flush_done_valid (i_flush_done_valid),
+      .o_flush_done_ready (o_flush_done_ready),
+      .i_flush_done       (i_flush_done),
+      .i_ack_valid        (i_ack_valid),
+      .o_ack_ready        (o_ack_ready),
+      .i_ack              (i_ack),
+      .i_hz_done_valid    (i_hz_done_valid),
+      .o_hz_done_ready    (o_hz_done_ready),
+      .i_hz_done          (i_hz_done),
+      .i_read_done_valid  (i_read_done_valid),
+      .o_read_done_ready  (o_read_done_ready),
+      .i_read_done        (i_read_done),
+      .o_read_retire_valid(o_read_retire_valid),
+      .o_read_retire      (o_read_retire),
+      .o_log_valid        (o_log_valid),
+      .i_log_ready        (i_log_ready),
+      .o_log              (o_log),
+      .i_reject_valid     (reject_valid),
+      .o_reject_pop       (reject_pop),
+      .i_reject           (reject_head),
+      .o_event_admit      (event_admit),
+      .o_event_tag        (event_tag),
+      .i_cmd_entry        (cmd_entry),
+      .o_progress_wr_en   (progress_wr_en),
+      .o_progress_tag     (progress_tag),
+      .i_fresh            (fresh),
+      .o_release_fire     (release_fire),
+      .o_release_tag      (release_tag)
   );
-
-  mft_fifo #(
-      .WIDTH($bits(unit_done_t)),
-      .DEPTH(IN_DEPTH)
-  ) u_ack_in (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(i_ack_valid),
-      .o_ready(o_ack_ready),
-      .i_data (i_ack),
-      .o_valid(ack_valid),
-      .i_ready(src_pop[SRC_ACK]),
-      .o_data (ack_head),
-      .o_count(unused_in_count[1]),
-      .o_empty(unused_in_empty[1]),
-      .o_full (unused_in_full[1])
-  );
-
-  mft_fifo #(
-      .WIDTH($bits(unit_done_t)),
-      .DEPTH(IN_DEPTH)
-  ) u_hz_done_in (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(i_hz_done_valid),
-      .o_ready(o_hz_done_ready),
-      .i_data (i_hz_done),
-      .o_valid(hz_done_valid),
-      .i_ready(src_pop[SRC_HZ_DONE]),
-      .o_data (hz_done_head),
-      .o_count(unused_in_count[2]),
-      .o_empty(unused_in_empty[2]),
-      .o_full (unused_in_full[2])
-  );
-
-  mft_fifo #(
-      .WIDTH($bits(sched_done_t)),
-      .DEPTH(IN_DEPTH)
-  ) u_read_in (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(i_read_done_valid),
-      .o_ready(o_read_done_ready),
-      .i_data (i_read_done),
-      .o_valid(read_valid),
-      .i_ready(src_pop[SRC_READ]),
-      .o_data (read_head),
-      .o_count(unused_in_count[3]),
-      .o_empty(unused_in_empty[3]),
-      .o_full (unused_in_full[3])
-  );
-
-  // admission needs room for two records and a log entry behind the event in flight
-  logic [CPL_PTR_W:0] cpl_count_r;
-  logic [$clog2(LOG_DEPTH+1)-1:0] log_count;
-  logic room;
-  logic log_room;
-  logic [NUM_SRC-1:0] src_req;
-  logic [NUM_SRC-1:0] src_gnt;
-  logic [$clog2(NUM_SRC)-1:0] unused_gnt_idx;
-
-  assign room = 32'(cpl_count_r) + 4 <= CPL_DEPTH;
-  assign log_room = 32'(log_count) + 2 <= LOG_DEPTH;
-  assign src_req = {
-    read_valid && room && log_room,
-    hz_done_valid && room,
-    ack_valid && room,
-    flush_done_valid && room,
-    reject_valid && room
-  };
-
-  mft_rr_arb #(
-      .N(NUM_SRC)
-  ) u_arb (
-      .clk      (i_clk),
-      .rst_n    (i_rst_n),
-      .i_req    (src_req),
-      .i_advance(1'b1),
-      .o_gnt    (src_gnt),
-      .o_gnt_idx(unused_gnt_idx)
-  );
-
-  assign src_pop = src_gnt;
-  assign reject_pop = src_gnt[SRC_REJECT];
-  assign event_admit = src_gnt != '0;
-
-  // read checks start at admission: OOB CRC and the command start the OOB implies
-  read_ctx_t        read_ctx;
-  logic      [31:0] oob_crc;
-  logic             read_clean;
-
-  assign read_ctx   = read_ctx_t'(read_head.ctx);
-  assign read_clean = read_head.status == CST_CLEAN || read_head.status == CST_CORRECTED;
-
-  mft_crc32c #(
-      .BYTES(OOB_CRC_BYTES)
-  ) u_crc (
-      .i_data(read_head.oob[8*OOB_CRC_BYTES-1:0]),
-      .o_crc (oob_crc)
-  );
-
-  typedef struct packed {
-    logic               valid;
-    logic [2:0]         src;
-    tag_t               tag;
-    logic [COUNT_W-1:0] offset;
-    logic [3:0]         status;
-    logic               read_ok;
-    logic               crc_ok;
-    logic               uncorrectable;
-    lba_t               oob_start;
-    logic               epoch;
-    ppa_t               ppa;
-  } event_t;
-
-  event_t ev_r;
-  event_t ev_in;
-
-  always_comb begin
-    ev_in = '0;
-    ev_in.valid = event_admit;
-    ev_in.crc_ok = oob_crc == read_head.oob.crc;
-    ev_in.read_ok = read_clean;
-    ev_in.uncorrectable = !read_clean;
-    ev_in.oob_start = read_head.oob.lba - lba_t'(read_ctx.offset);
-    ev_in.epoch = read_ctx.read_epoch;
-    ev_in.ppa = read_head.ppa;
-    ev_in.status = HST_OK;
-    if (src_gnt[SRC_REJECT]) begin
-      ev_in.src = 3'(SRC_REJECT);
-      ev_in.tag = reject_head.tag;
-      ev_in.status = reject_head.status;
-    end else if (src_gnt[SRC_FLUSH]) begin
-      ev_in.src = 3'(SRC_FLUSH);
-      ev_in.tag = flush_done_head;
-    end else if (src_gnt[SRC_ACK]) begin
-      ev_in.src = 3'(SRC_ACK);
-      ev_in.tag = ack_head.tag;
-      ev_in.offset = ack_head.offset;
-    end else if (src_gnt[SRC_HZ_DONE]) begin
-      ev_in.src = 3'(SRC_HZ_DONE);
-      ev_in.tag = hz_done_head.tag;
-      ev_in.offset = hz_done_head.offset;
-      ev_in.status = hz_done_head.status;
-    end else begin
-      ev_in.src = 3'(SRC_READ);
-      ev_in.tag = read_ctx.tag;
-      ev_in.offset = read_ctx.offset;
-    end
-  end
-
-  assign event_tag = ev_in.tag;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ev_r.valid <= 1'b0;
-    end else begin
-      ev_r.valid <= ev_in.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ev_r.src           <= ev_in.src;
-    ev_r.tag           <= ev_in.tag;
-    ev_r.offset        <= ev_in.offset;
-    ev_r.status        <= ev_in.status;
-    ev_r.read_ok       <= ev_in.read_ok;
-    ev_r.crc_ok        <= ev_in.crc_ok;
-    ev_r.uncorrectable <= ev_in.uncorrectable;
-    ev_r.oob_start     <= ev_in.oob_start;
-    ev_r.epoch         <= ev_in.epoch;
-    ev_r.ppa           <= ev_in.ppa;
-  end
-
-  // unit counts per command, with the write of the previous event forwarded
-  progress_t progress_rd_data;
-  progress_t progress;
-  progress_t progress_next;
-  logic      progress_wr_en;
-  logic      last_wr_r;
-  tag_t      last_wr_tag_r;
-  progress_t last_wr_data_r;
-
-  mft_ram_1r1w #(
-      .WIDTH($bits(progress_t)),
-      .DEPTH(NUM_TAGS)
-  ) u_progress_ram (
-      .clk      (i_clk),
-      .rst_n    (i_rst_n),
-      .i_rd_en  (event_admit),
-      .i_rd_addr(event_tag),
-      .o_rd_data(progress_rd_data),
-      .i_wr_en  (progress_wr_en),
-      .i_wr_addr(ev_r.tag),
-      .i_wr_data(progress_next)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_wr_r <= 1'b0;
-    end else begin
-      last_wr_r <= progress_wr_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    last_wr_tag_r  <= ev_r.tag;
-    last_wr_data_r <= progress_next;
-  end
-
-  always_comb begin
-    progress = progress_rd_data;
-    if (last_wr_r && last_wr_tag_r == ev_r.tag) begin
-      progress = last_wr_data_r;
-    end
-    if (fresh_r[ev_r.tag]) begin
-      progress = '0;
-    end
-  end
-
-  // decision
-  logic       is_reject;
-  logic       unit_record;
-  logic [3:0] unit_status;
-  logic       final_record;
-  logic       media_error;
-  logic       read_event;
-  logic       read_bad;
-  logic       lba_ok;
-
-  assign is_reject = ev_r.src == 3'(SRC_REJECT);
-  assign read_event = ev_r.src == 3'(SRC_READ);
-  assign lba_ok = ev_r.oob_start == cmd_rd_data.lba;
-  assign read_bad = read_event && !(ev_r.read_ok && ev_r.crc_ok && lba_ok);
-
-  always_comb begin
-    unit_record = 1'b0;
-    unit_status = HST_OK;
-    media_error = 1'b0;
-    if (read_bad) begin
-      unit_record = 1'b1;
-      unit_status = HST_MEDIA_ERROR;
-      media_error = 1'b1;
-    end else if (ev_r.src == 3'(SRC_HZ_DONE) && ev_r.status != HST_OK) begin
-      unit_record = 1'b1;
-      unit_status = ev_r.status;
-      media_error = ev_r.status == HST_MEDIA_ERROR;
-    end
-    progress_next.done = progress.done + 1'b1;
-    progress_next.media_error = progress.media_error || media_error;
-    progress_wr_en = ev_r.valid && !is_reject;
-    final_record = ev_r.valid && (is_reject || progress_next.done == cmd_rd_data.count);
-  end
-
-  // tag state
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_use_r <= '0;
-      fresh_r  <= '0;
-    end else begin
-      if (release_fire) begin
-        in_use_r[release_tag] <= 1'b0;
-      end
-      if (progress_wr_en) begin
-        fresh_r[ev_r.tag] <= 1'b0;
-      end
-      if (accept) begin
-        in_use_r[desc_r.tag] <= 1'b1;
-        fresh_r[desc_r.tag]  <= 1'b1;
-      end
-    end
-  end
-
-  // completion records, two pushes and one pop a cycle
-  cpl_entry_t cpl_r[CPL_DEPTH];
-  logic [CPL_PTR_W-1:0] cpl_wr_r;
-  logic [CPL_PTR_W-1:0] cpl_rd_r;
-  cpl_entry_t first_in;
-  cpl_entry_t second_in;
-  logic [1:0] cpl_pushes;
-  logic cpl_pop;
-  logic [3:0] final_status;
-
-  assign final_status = is_reject ? ev_r.status :
-      (progress_next.media_error && cmd_rd_data.op == OPC_READ[1:0]) ? HST_MEDIA_ERROR : HST_OK;
-
-  always_comb begin
-    first_in = '0;
-    second_in = '0;
-    first_in.record.tag = ev_r.tag;
-    second_in.record.tag = ev_r.tag;
-    second_in.record.final_record = 1'b1;
-    second_in.record.status = final_status;
-    second_in.release_tag = !is_reject;
-    if (ev_r.valid && unit_record) begin
-      first_in.record.offset = ev_r.offset;
-      first_in.record.status = unit_status;
-      cpl_pushes = final_record ? 2'd2 : 2'd1;
-    end else begin
-      first_in   = second_in;
-      cpl_pushes = final_record ? 2'd1 : 2'd0;
-    end
-  end
-
-  assign cpl_pop = o_cpl_valid && i_cpl_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cpl_wr_r    <= '0;
-      cpl_rd_r    <= '0;
-      cpl_count_r <= '0;
-    end else begin
-      cpl_wr_r    <= cpl_wr_r + CPL_PTR_W'(cpl_pushes);
-      cpl_rd_r    <= cpl_rd_r + CPL_PTR_W'(cpl_pop);
-      cpl_count_r <= cpl_count_r + (CPL_PTR_W + 1)'(cpl_pushes) - (CPL_PTR_W + 1)'(cpl_pop);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cpl_pushes != 2'd0) begin
-      cpl_r[cpl_wr_r] <= first_in;
-    end
-    if (cpl_pushes == 2'd2) begin
-      cpl_r[cpl_wr_r+1'b1] <= second_in;
-    end
-  end
-
-  assign o_cpl_valid = cpl_count_r != '0;
-  assign o_cpl = cpl_r[cpl_rd_r].record;
-  assign release_fire = cpl_pop && cpl_r[cpl_rd_r].release_tag;
-  assign release_tag = cpl_r[cpl_rd_r].record.tag;
-
-  // read retire and error log
-  log_entry_t log_in;
-  logic       log_push;
-  logic       unused_log_ready;
-  logic       unused_log_empty;
-  logic       unused_log_full;
-
-  assign log_push = ev_r.valid && read_bad;
-
-  always_comb begin
-    log_in = '0;
-    log_in.code = ev_r.uncorrectable ? LOG_UNCORRECTABLE_READ : LOG_BAD_OOB;
-    log_in.source = SRC_INTAKE;
-    log_in.info = {ev_r.tag, ev_r.offset[9:0]};
-    log_in.lba = cmd_rd_data.lba + lba_t'(ev_r.offset);
-    log_in.ppa = ev_r.ppa;
-  end
-
-  mft_fifo #(
-      .WIDTH($bits(log_entry_t)),
-      .DEPTH(LOG_DEPTH)
-  ) u_log (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
-      .i_valid(log_push),
-      .o_ready(unused_log_ready),
-      .i_data (log_in),
-      .o_valid(o_log_valid),
-      .i_ready(i_log_ready),
-      .o_data (o_log),
-      .o_count(log_count),
-      .o_empty(unused_log_empty),
-      .o_full (unused_log_full)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_read_retire_valid <= 1'b0;
-      o_read_retire       <= 1'b0;
-    end else begin
-      o_read_retire_valid <= ev_r.valid && read_event;
-      o_read_retire       <= ev_r.epoch;
-    end
-  end
-
-  logic unused_bits;
-
-  assign unused_bits = ^{
-    i_cfg,
-    desc_r.reserved_95_80,
-    desc_r.reserved_31_18,
-    desc_r.reserved_7_5,
-    read_head.bucket,
-    read_head.plane_mask,
-    read_head.oob.seq,
-    read_head.oob.stream,
-    read_head.oob.kind,
-    read_head.oob.reserved,
-    read_ctx.reserved,
-    ack_head.status,
-    ev_r.offset[COUNT_W-1:10]
-  };
-
-  // checks
-  initial begin
-    assert (CPL_DEPTH == 2 ** CPL_PTR_W && CPL_DEPTH >= 4 && SPLIT_DEPTH >= 4)
-    else $error("mft_intake: bad queue sizes");
-  end
-
-  a_cmd_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
-      i_cmd
-  ));
-  a_ready_only_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> i_running);
-  a_cpl_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
-      o_cpl
-  ));
-  a_unit_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_unit_valid && !i_unit_ready |=> o_unit_valid && $stable(
-      o_unit
-  ));
-  a_flush_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_flush_valid && !i_flush_ready |=> o_flush_valid && $stable(
-      o_flush
-  ));
-  a_log_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_log_valid && !i_log_ready |=> o_log_valid && $stable(
-      o_log
-  ));
-  a_queues_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!split_push || unused_split_ready) && (!flush_push || unused_flush_ready) &&
-      (!reject || unused_reject_ready) && (!log_push || unused_log_ready));
-  a_cpl_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cpl_count_r) <= CPL_DEPTH);
-  a_event_for_live_tag :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_r.valid && !is_reject |-> in_use_r[ev_r.tag]);
-  a_no_extra_unit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_r.valid && !is_reject |-> progress.done < cmd_rd_data.count);
-  a_split_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      split_active_r |-> split_offset_r < split_cur_r.count);
 
 endmodule

@@ -5,6 +5,13 @@ Intake takes host descriptors, checks them, splits valid commands into 4 KiB uni
 hazard table, and builds the completion records. It keeps the host tag table and, for every
 command in progress, the number of units that have finished.
 
+The unit is built from three sub-modules. ``mft_intake_check`` captures and validates
+descriptors, holds the split, flush and reject queues, the in-use and fresh bits of every tag
+and the command table. ``mft_intake_split`` turns each valid command into units.
+``mft_intake_done`` admits the completion events, runs the read checks, keeps the progress table
+and the completion and log queues, and returns the tag of every final record that the host takes.
+The types shared between them are in the package ``mft_intake_pkg``.
+
 Validation
 ~~~~~~~~~~
 
