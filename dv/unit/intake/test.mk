@@ -1,5 +1,5 @@
 INTAKE_TOP     := intake_tb
-INTAKE_FILES   := dv/unit/hazard/waivers.vlt rtl/mft_pkg.sv -f rtl/common.f -f rtl/intake.f dv/unit/intake/intake_tb.sv
+INTAKE_FILES   := rtl/mft_pkg.sv -f rtl/common.f -f rtl/intake.f dv/unit/intake/intake_tb.sv
 INTAKE_ARGS    := +seed=1
 INTAKE_MODE    := binary
 INTAKE_TIMEOUT := 120
