@@ -413,4 +413,32 @@ module mft_place_classify
       i_punit
   ));
 
+  // merge fairness
+  if (HOT_COLD) begin : g_merge_checks
+    logic class_load;
+    logic direct_load;
+    logic conflict;
+    logic last_known_r;
+    logic last_class_r;
+
+    assign class_load = g_split.out_load && g_split.take_class;
+    assign direct_load = g_split.out_load && g_split.direct_go && !g_split.take_class;
+    assign conflict = g_split.out_load && g_split.class_valid && g_split.direct_go;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        last_known_r <= 1'b0;
+        last_class_r <= 1'b0;
+      end else if (class_load || direct_load) begin
+        last_known_r <= 1'b1;
+        last_class_r <= class_load;
+      end
+    end
+
+    // a conflict goes to the path that did not fill the output last, so neither path starves
+    a_merge_alternates :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        conflict && last_known_r |-> class_load != last_class_r);
+  end
+
 endmodule

@@ -16,6 +16,7 @@ module place_tb;
   localparam handle_t REGION_HANDLE_BASE = 32'h8000_0000;
   localparam int SUMMARY_PAGE = 16;
   localparam int WATCHDOG = 3_000_000;
+  localparam int SPARE_SLOTS = 32;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -79,6 +80,13 @@ module place_tb;
   logic hfree_valid;
   logic hfree_ready;
   handle_t hfree_handle;
+  stream_slot_t stream_slot;
+  seq_t seq_set;
+  logic [DIE_ID_W+PLANE_W-1:0] spare_wr_plane;
+  logic spare_wr_valid;
+  logic [$clog2(SPARE_SLOTS)-1:0] spare_wr_index;
+  logic spare_wr_used;
+  sb_t spare_wr_sb;
   logic xreq_valid;
   logic xreq_ready;
   xlate_req_t xreq;
@@ -165,7 +173,7 @@ module place_tb;
       .i_punit               (punit),
       .i_stream_slot_valid   (1'b0),
       .o_stream_slot_ready   (stream_slot_ready),
-      .i_stream_slot         ('0),
+      .i_stream_slot         (stream_slot),
       .o_stream_done_valid   (stream_done_valid),
       .i_stream_done_ready   (1'b1),
       .o_stream_done         (stream_done),
@@ -247,7 +255,7 @@ module place_tb;
       .i_mem_wr_rsp_valid    (wr_rsp_valid),
       .i_mem_wr_rsp          (wr_rsp),
       .i_seq_set_valid       (1'b0),
-      .i_seq_set             ('0),
+      .i_seq_set             (seq_set),
       .o_seq_head            (seq_head),
       .o_slow                (slow),
       .o_log_valid           (log_valid),
@@ -292,11 +300,11 @@ module place_tb;
       .i_result_valid      (result_valid),
       .o_result_ready      (result_ready),
       .i_result            (result),
-      .i_spare_wr_valid    (1'b0),
-      .i_spare_wr_plane    ('0),
-      .i_spare_wr_index    ('0),
-      .i_spare_wr_used     (1'b0),
-      .i_spare_wr_sb       ('0),
+      .i_spare_wr_valid    (spare_wr_valid),
+      .i_spare_wr_plane    (spare_wr_plane),
+      .i_spare_wr_index    (spare_wr_index),
+      .i_spare_wr_used     (spare_wr_used),
+      .i_spare_wr_sb       (spare_wr_sb),
       .o_free_count        (free_count),
       .o_init_done         (init_done),
       .i_sb_select         (sb_select),
@@ -318,6 +326,18 @@ module place_tb;
     end
     return ~c;
   endfunction
+
+  // payload of a channel whose valid is low, any value is legal there
+  function automatic logic [511:0] noise();
+    logic [511:0] v;
+    for (int k = 0; k < 16; k++) v[32*k+:32] = $urandom;
+    return v;
+  endfunction
+
+  task automatic scramble_idle_inputs();
+    stream_slot <= noise();
+    seq_set <= noise();
+  endtask
 
   function automatic bit chance(input int percent);
     return ($urandom % 100) < percent;
@@ -384,6 +404,17 @@ module place_tb;
   mem_wr_req_t mem_q[$];
   longint unsigned mem_due[$];
   xlate_result_t result_q[$];
+
+  // reverse spare table writes and the counts they add
+  typedef struct {
+    logic [DIE_ID_W+PLANE_W-1:0] plane;
+    logic [$clog2(SPARE_SLOTS)-1:0] index;
+    logic used;
+    sb_t sb;
+  } spare_wr_t;
+
+  spare_wr_t spare_q[$];
+  int spare_valid[int];
   logic [31:0] dram[longint unsigned];
 
   // scheduler model
@@ -428,6 +459,7 @@ module place_tb;
 
   // flush model
   bit flush_pending;
+  tag_t flush_want;
   bit flush_waiting;
   int flush_cover[$];
   int flushes_done;
@@ -728,27 +760,44 @@ module place_tb;
       jforce_ready <= 1'b0;
       flush_done_ready <= 1'b0;
       log_ready <= 1'b0;
+      punit <= noise();
+      flush_tag <= noise();
+      release_holder <= noise();
+      xrsp <= noise();
+      named <= noise();
+      done <= noise();
+      grp_req <= noise();
+      wr_rsp <= noise();
+      free_push <= noise();
+      result <= noise();
+      scramble_idle_inputs();
+      spare_wr_valid <= 1'b0;
+      {spare_wr_plane, spare_wr_index, spare_wr_used, spare_wr_sb} <= noise();
     end else begin
       cycle++;
+      scramble_idle_inputs();
 
       // drive
       if (!have_unit && traffic && units_to_send > 0 && chance(60)) make_unit();
       punit_valid <= have_unit;
-      if (have_unit) punit <= unit_payload(cur_id);
+      punit <= have_unit ? unit_payload(cur_id) : noise();
 
       if (!flush_pending && traffic && flush_every > 0 && ($urandom % flush_every) == 0) begin
         flush_pending = 1;
-        flush_tag <= tag_t'($urandom);
+        flush_want = tag_t'($urandom);
       end
-      flush_valid   <= flush_pending && !flush_waiting;
+      flush_valid <= flush_pending && !flush_waiting;
+      flush_tag <= flush_pending && !flush_waiting ? flush_want : noise();
 
       release_valid <= 1'b0;
+      release_holder <= noise();
       if (release_q.size() > 0 && release_q[0].due <= cycle && chance(80)) begin
         release_valid  <= 1'b1;
         release_holder <= unit_tab[release_q[0].id].holder;
       end
 
       xrsp_valid <= 1'b0;
+      xrsp <= noise();
       for (int i = 0; i < xrsp_q.size(); i++) begin
         if (xrsp_due[i] <= cycle) begin
           xrsp_valid <= 1'b1;
@@ -760,6 +809,7 @@ module place_tb;
       end
 
       named_valid <= 1'b0;
+      named <= noise();
       if (named_q.size() > 0 && named_due[0] <= cycle) begin
         named_valid <= 1'b1;
         named <= named_q[0];
@@ -769,6 +819,7 @@ module place_tb;
       end
 
       wr_rsp_valid <= 1'b0;
+      wr_rsp <= noise();
       for (int i = 0; i < mem_q.size(); i++) begin
         if (mem_due[i] <= cycle) begin
           for (int w = 0; w < 8; w++) begin
@@ -792,7 +843,7 @@ module place_tb;
         ops.delete();
       end
       grp_req_valid <= streaming && !grp_sent;
-      grp_req <= cur_job.group;
+      grp_req <= streaming && !grp_sent ? cur_job.group : noise();
       slot_ready <= chance(70);
       // the scheduler stops taking jobs now and then, so sealed groups pile up
       if (job_hold > 0) job_hold--;
@@ -811,6 +862,7 @@ module place_tb;
         end
       end
       done_valid <= done_busy;
+      done <= noise();
       if (done_busy) begin
         done <= '0;
         done.ctx <= SCHED_CTX_W'(done_job.group);
@@ -830,10 +882,20 @@ module place_tb;
       log_ready <= 1'b1;
 
       result_valid <= result_q.size() > 0;
-      if (result_q.size() > 0) result <= result_q[0];
+      result <= result_q.size() > 0 ? result_q[0] : noise();
+
+      spare_wr_valid <= spare_q.size() > 0;
+      {spare_wr_plane, spare_wr_index, spare_wr_used, spare_wr_sb} <= noise();
+      if (spare_q.size() > 0) begin
+        spare_wr_plane <= spare_q[0].plane;
+        spare_wr_index <= spare_q[0].index;
+        spare_wr_used  <= spare_q[0].used;
+        spare_wr_sb    <= spare_q[0].sb;
+        void'(spare_q.pop_front());
+      end
 
       free_push_valid <= init_done && free_next < SUPERBLOCKS;
-      free_push <= sb_t'(free_next);
+      free_push <= init_done && free_next < SUPERBLOCKS ? sb_t'(free_next) : noise();
 
       // the readout follows a new superblock every few cycles while traffic runs
       if (!readout_check && chance(30)) sb_select <= sb_t'($urandom % SUPERBLOCKS);
@@ -853,7 +915,7 @@ module place_tb;
       end
       if (flush_done_valid && flush_done_ready) begin
         if (!flush_waiting) fail("flush done without a flush");
-        if (flush_done != flush_tag) fail("flush done with the wrong tag");
+        if (flush_done != flush_want) fail("flush done with the wrong tag");
         foreach (flush_cover[k]) begin
           if (!unit_tab[flush_cover[k]].released)
             fail($sformatf("flush done before write %0d committed", flush_cover[k]));
@@ -1135,6 +1197,7 @@ module place_tb;
     for (int l = 0; l < NLBA; l++) begin
       if (map_entry[l] != ENTRY_UNMAPPED && int'(map_entry[l][22:13]) == sb) count++;
     end
+    if (spare_valid.exists(sb)) count += spare_valid[sb];
     return count;
   endfunction
 
@@ -1217,6 +1280,68 @@ module place_tb;
     $display("%s settled after %0d cycles", phase, cycle - start);
   endtask
 
+  function automatic logic [DIE_ID_W+PLANE_W-1:0] plane_key(input int channel, input int die,
+                                                            input int plane);
+    return {CHANNEL_W'(channel), DIE_W'(die), PLANE_W'(plane)};
+  endfunction
+
+  // mapping entry on a spare block, the top blocks of each plane
+  function automatic entry_t spare_entry(input logic [DIE_ID_W+PLANE_W-1:0] plane, input int index,
+                                         input int page);
+    ppa_t p;
+    p = '0;
+    {p.channel, p.die, p.plane} = plane;
+    p.block = BLOCK_W'(BLOCKS_PER_PLANE - 1 - index);
+    p.page = PAGE_W'(page);
+    return entry_t'(p);
+  endfunction
+
+  task automatic spare_result(input int lba, input entry_t old_entry, input entry_t new_entry);
+    result_q.push_back('{lba: lba_t'(lba), old_entry: old_entry, new_entry: new_entry,
+                       client: 3'(XC_COMMIT), poisoned: 1'b0, cookie: '0});
+  endtask
+
+  // results on spare blocks, at lbas the host traffic never uses
+  task automatic spare_write(input logic [DIE_ID_W+PLANE_W-1:0] plane, input int index,
+                             input bit used, input int sb);
+    spare_q.push_back('{plane: plane, index: index, used: used, sb: sb_t'(sb)});
+  endtask
+
+  task automatic spare_phase();
+    longint unsigned start;
+    entry_t first;
+    entry_t second;
+    entry_t unused;
+    entry_t third;
+    spare_write(plane_key(0, 0, 3), 4, 1, 5);
+    spare_write(plane_key(0, 1, 2), 17, 1, 9);
+    spare_write(plane_key(1, 0, 1), 30, 0, 12);
+    spare_write(plane_key(1, 1, 0), 0, 1, 12);
+    while (spare_q.size() > 0) @(posedge clk);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+
+    // new copies on spares, moves between spares, and an unused spare entry
+    first  = spare_entry(plane_key(0, 0, 3), 4, 0);
+    second = spare_entry(plane_key(0, 1, 2), 17, 2);
+    unused = spare_entry(plane_key(1, 0, 1), 30, 1);
+    third  = spare_entry(plane_key(1, 1, 0), 0, 5);
+    spare_result(NLBA, ENTRY_UNMAPPED, first);
+    spare_result(NLBA + 1, ENTRY_UNMAPPED, second);
+    spare_result(NLBA, first, unused);
+    spare_result(NLBA + 2, ENTRY_UNMAPPED, third);
+    spare_result(NLBA + 3, ENTRY_UNMAPPED, first);
+    spare_result(NLBA + 1, second, third);
+    spare_valid[5] = 1;
+    spare_valid[12] = 2;
+
+    start = cycle;
+    while (result_q.size() > 0 && cycle - start < 2000) @(posedge clk);
+    if (result_q.size() > 0)
+      fail($sformatf("%0d spare results not taken after 2000 cycles", result_q.size()));
+    check_readout("spares");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1280,6 +1405,8 @@ module place_tb;
         if (!unit_tab[id].programmed) fail("handle of a failed group released");
       end
     end
+
+    spare_phase();
 
     if (errors == 0) $display("place_tb: PASS");
     else $fatal(1, "place_tb: FAIL with %0d errors", errors);
