@@ -569,5 +569,9 @@ module mft_place_core
       i_stream_valid && !o_stream_ready |=> i_stream_valid && $stable(
       i_stream
   ));
+  a_seal_reset_value :
+  assert property (@(posedge i_clk) !$past(i_rst_n, 2) && !$past(i_rst_n) |-> $past(
+      o_seal_pending
+  ) == '0);
 
 endmodule
