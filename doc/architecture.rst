@@ -43,9 +43,35 @@ outstanding so that the receiver always has room.
    * - ``mft_axi``
      - AXI4 manager: client arbitration, IDs, outstanding limits, response routing
 
-Common modules sit in ``rtl/common``: a register FIFO and a RAM-backed FIFO, a one-port and a
-1R1W RAM wrapper without write mask, a round-robin arbiter and a CRC-32C network. Every RAM above
-4,096 bits is one of the two wrappers.
+Common modules sit in ``rtl/common``. Every RAM above 4,096 bits is one of the two RAM wrappers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Behaviour
+   * - ``mft_fifo``
+     - Register FIFO of at most 4,096 bits. Flags are registered, so ``o_ready`` and ``o_valid``
+       depend on no input of the far side, and a full FIFO takes no push in the cycle it pops.
+       Both stay low during reset and in the first cycle after it. Full rate needs a depth of
+       two or more.
+   * - ``mft_fifo_ram``
+     - The same ports with storage in ``mft_ram_1r1w`` and a two-entry output stage, so
+       ``o_data`` comes from a register. An entry reaches ``o_valid`` three cycles after its
+       push, and ``o_count`` includes the output stage. Full rate needs a depth of four or more.
+   * - ``mft_ram_sp``
+     - One-port RAM without write mask. Read data arrives in the next cycle and holds through
+       write and idle cycles. Contents are never reset.
+   * - ``mft_ram_1r1w``
+     - One read and one write port without write mask. Read data arrives in the next cycle. A
+       read of the address written in the same cycle returns the old data. Contents are never
+       reset.
+   * - ``mft_rr_arb``
+     - Round-robin arbiter with a grant combinational from the requests. The search starts after
+       the last accepted grant, and ``i_advance`` without a grant changes nothing.
+   * - ``mft_crc32c``
+     - CRC-32C over ``BYTES`` bytes, byte 0 in bits 7:0, as an XOR network. A caller registers
+       the result where timing needs it.
 
 Channels between units
 ======================

@@ -127,8 +127,8 @@ module mft_hazard_chain
       .WIDTH($bits(seq_report_t)),
       .DEPTH(IN_DEPTH)
   ) u_seq_in (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_seq_report_valid),
       .o_ready(o_seq_report_ready),
       .i_data (i_seq_report),
@@ -144,8 +144,8 @@ module mft_hazard_chain
       .WIDTH($bits(prog_report_t)),
       .DEPTH(IN_DEPTH)
   ) u_prog_in (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_prog_report_valid),
       .o_ready(o_prog_report_ready),
       .i_data (i_prog_report),
@@ -176,8 +176,8 @@ module mft_hazard_chain
       .WIDTH($bits(look_rsp_t)),
       .DEPTH(RSP_DEPTH)
   ) u_look_rsp (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_xlook_rsp_valid),
       .o_ready(look_rsp_ready),
       .i_data (look_rsp_in),
@@ -193,8 +193,8 @@ module mft_hazard_chain
       .WIDTH(IDX_W),
       .DEPTH(RSP_DEPTH)
   ) u_commit_rsp (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_xcommit_rsp_valid),
       .o_ready(commit_rsp_ready),
       .i_data (i_xcommit_rsp.cookie[IDX_W-1:0]),

@@ -100,8 +100,8 @@ module mft_hazard_chain_send
         .WIDTH(IDX_W),
         .DEPTH(UNITS)
     ) u_fifo (
-        .clk    (i_clk),
-        .rst_n  (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_valid(defer_push[q]),
         .o_ready(defer_ready[q]),
         .i_data (defer_push_idx),
@@ -158,8 +158,8 @@ module mft_hazard_chain_send
       .WIDTH($bits(place_unit_t)),
       .DEPTH(OUT_DEPTH)
   ) u_punit_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(punit_push),
       .o_ready(punit_ready),
       .i_data (i_punit_data),
@@ -175,8 +175,8 @@ module mft_hazard_chain_send
       .WIDTH($bits(xlate_req_t)),
       .DEPTH(OUT_DEPTH)
   ) u_look_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(look_push),
       .o_ready(look_ready),
       .i_data (i_look_data),
@@ -192,8 +192,8 @@ module mft_hazard_chain_send
       .WIDTH($bits(xlate_req_t)),
       .DEPTH(OUT_DEPTH)
   ) u_commit_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(commit_push),
       .o_ready(commit_ready),
       .i_data (i_commit_data),
@@ -209,8 +209,8 @@ module mft_hazard_chain_send
       .WIDTH($bits(unit_done_t)),
       .DEPTH(OUT_DEPTH)
   ) u_done_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_done_push),
       .o_ready(done_ready),
       .i_data (i_done_data),
@@ -226,8 +226,8 @@ module mft_hazard_chain_send
       .WIDTH($bits(sched_job_t)),
       .DEPTH(OUT_DEPTH)
   ) u_job_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_job_push),
       .o_ready(job_ready),
       .i_data (i_job_data),
@@ -243,8 +243,8 @@ module mft_hazard_chain_send
       .WIDTH($bits(holder_t)),
       .DEPTH(OUT_DEPTH)
   ) u_holder_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_holder_push),
       .o_ready(holder_ready),
       .i_data (i_holder_data),

@@ -487,8 +487,8 @@ module mft_hazard_table
       .WIDTH(NEW_W),
       .DEPTH(NEW_DEPTH)
   ) u_new (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(new_push),
       .o_ready(new_fifo_ready),
       .i_data (new_push_data),
@@ -507,8 +507,8 @@ module mft_hazard_table
       .WIDTH(RELEASE_W),
       .DEPTH(RELEASE_DEPTH)
   ) u_release (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_release_valid),
       .o_ready(o_release_ready),
       .i_data ({i_release_check, i_release_write, i_release_idx, i_release_loc}),

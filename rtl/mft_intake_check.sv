@@ -138,8 +138,8 @@ module mft_intake_check
       .WIDTH($bits(split_t)),
       .DEPTH(SPLIT_DEPTH)
   ) u_split_fifo (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(split_push),
       .o_ready(unused_split_ready),
       .i_data (split_in),
@@ -155,8 +155,8 @@ module mft_intake_check
       .WIDTH(TAG_W),
       .DEPTH(SPLIT_DEPTH)
   ) u_flush_fifo (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(flush_push),
       .o_ready(unused_flush_ready),
       .i_data (desc_r.tag),
@@ -172,8 +172,8 @@ module mft_intake_check
       .WIDTH($bits(reject_t)),
       .DEPTH(SPLIT_DEPTH)
   ) u_reject_fifo (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(reject),
       .o_ready(unused_reject_ready),
       .i_data ({desc_r.tag, reject_status}),
@@ -203,8 +203,8 @@ module mft_intake_check
       .WIDTH($bits(cmd_entry_t)),
       .DEPTH(NUM_TAGS)
   ) u_cmd_ram (
-      .clk      (i_clk),
-      .rst_n    (i_rst_n),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_rd_en  (i_event_admit),
       .i_rd_addr(i_event_tag),
       .o_rd_data(o_cmd_entry),

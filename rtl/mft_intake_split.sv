@@ -67,8 +67,8 @@ module mft_intake_split
       .WIDTH($bits(host_unit_t)),
       .DEPTH(2)
   ) u_unit_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(unit_push),
       .o_ready(unit_room),
       .i_data (unit_out),

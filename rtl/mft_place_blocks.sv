@@ -85,8 +85,8 @@ module mft_place_blocks
       .WIDTH(STREAM_W),
       .DEPTH(NUM_STREAMS)
   ) u_blk_order (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(blk_load),
       .o_ready(),
       .i_data (blk_pick),

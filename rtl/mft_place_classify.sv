@@ -73,8 +73,8 @@ module mft_place_classify
         .WIDTH($bits(place_unit_t)),
         .DEPTH(2)
     ) u_in (
-        .clk    (i_clk),
-        .rst_n  (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_valid(i_punit_valid),
         .o_ready(o_punit_ready),
         .i_data (i_punit),
@@ -112,8 +112,8 @@ module mft_place_classify
         .WIDTH(INDEX_W),
         .DEPTH(PENDING)
     ) u_free (
-        .clk    (i_clk),
-        .rst_n  (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_valid(free_push),
         .o_ready(),
         .i_data (free_push_index),
@@ -168,8 +168,8 @@ module mft_place_classify
         .WIDTH($bits(place_unit_t)),
         .DEPTH(PENDING)
     ) u_pending (
-        .clk      (i_clk),
-        .rst_n    (i_rst_n),
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
         .i_rd_en  (pend_rd_en),
         .i_rd_addr(pend_rd_index),
         .o_rd_data(pend_rd_data),
@@ -194,8 +194,8 @@ module mft_place_classify
         .WIDTH($bits(decision_t)),
         .DEPTH(PENDING)
     ) u_cold (
-        .clk    (i_clk),
-        .rst_n  (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_valid(i_xrsp_valid && xrsp_cold),
         .o_ready(),
         .i_data ({xrsp_index, 1'b1}),
@@ -210,8 +210,8 @@ module mft_place_classify
         .WIDTH($bits(query_t)),
         .DEPTH(PENDING)
     ) u_query (
-        .clk    (i_clk),
-        .rst_n  (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_valid(i_xrsp_valid && !xrsp_cold),
         .o_ready(),
         .i_data ({xrsp_index, ppa_t'(i_xrsp.old_entry)}),
@@ -240,8 +240,8 @@ module mft_place_classify
         .WIDTH(INDEX_W),
         .DEPTH(PENDING)
     ) u_order (
-        .clk    (i_clk),
-        .rst_n  (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_valid(query_valid && i_sbinfo_req_ready),
         .o_ready(),
         .i_data (query.index),
@@ -272,8 +272,8 @@ module mft_place_classify
         .WIDTH($bits(decision_t)),
         .DEPTH(PENDING)
     ) u_aged (
-        .clk    (i_clk),
-        .rst_n  (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_valid(age_valid_r),
         .o_ready(),
         .i_data ({age_index_r, !(age_mapped_r && age_r < i_cfg.hot_window)}),
@@ -329,8 +329,8 @@ module mft_place_classify
         .WIDTH($bits(class_unit_t)),
         .DEPTH(2)
     ) u_class (
-        .clk    (i_clk),
-        .rst_n  (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_valid(read_valid_r),
         .o_ready(),
         .i_data ({read_cold_r, pend_rd_data}),

@@ -352,8 +352,8 @@ module mft_place_core
       .WIDTH($bits(unit_done_t)),
       .DEPTH(4)
   ) u_ack (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(ack_push),
       .o_ready(ack_ready),
       .i_data (ack_in),

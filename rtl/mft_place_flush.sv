@@ -70,8 +70,8 @@ module mft_place_flush
       .WIDTH($bits(flush_wait_t)),
       .DEPTH(DEPTH)
   ) u_wait (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(wait_push),
       .o_ready(wait_ready),
       .i_data ({seal_tag_r, i_seq_head}),

@@ -91,8 +91,8 @@ module mft_place_pool
       .WIDTH(GROUP_W),
       .DEPTH(GROUPS)
   ) u_pool (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(pool_push),
       .o_ready(),
       .i_data (pool_push_group),

@@ -46,8 +46,8 @@ module mft_place_report
       .WIDTH($bits(report_job_t)),
       .DEPTH(DEPTH)
   ) u_jobs (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(i_job_valid),
       .o_ready(o_job_ready),
       .i_data (i_job),
@@ -63,8 +63,8 @@ module mft_place_report
       .WIDTH($bits(hz_idx_t)),
       .DEPTH(GROUPS * SLOTS_PER_GROUP)
   ) u_hz_idx (
-      .clk      (i_clk),
-      .rst_n    (i_rst_n),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_rd_en  (issue && !job.dealloc),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
@@ -111,8 +111,8 @@ module mft_place_report
       .WIDTH($bits(seq_report_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(stage_valid_r),
       .o_ready(out_ready),
       .i_data (out_in),

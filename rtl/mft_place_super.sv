@@ -168,8 +168,8 @@ module mft_place_super
       .WIDTH($bits(sb_event_t)),
       .DEPTH(2)
   ) u_events (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(event_push),
       .o_ready(event_ready),
       .i_data (event_in),
@@ -193,8 +193,8 @@ module mft_place_super
       .WIDTH(SB_W),
       .DEPTH(2)
   ) u_names (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(name_push),
       .o_ready(name_ready),
       .i_data (i_sb_alloc_rsp),
@@ -209,8 +209,8 @@ module mft_place_super
       .WIDTH(STREAM_W),
       .DEPTH(NAME_DEPTH)
   ) u_name_pending (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(name_push),
       .o_ready(pend_ready),
       .i_data (alloc_stream_r),

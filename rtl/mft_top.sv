@@ -512,8 +512,8 @@ module mft_top
       .WIDTH(SB_W),
       .DEPTH(2)
   ) u_name_queue (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(sb_name_req_valid),
       .o_ready(sb_name_req_ready),
       .i_data (sb_name_req),

@@ -411,8 +411,8 @@ module mft_xlate_exec
       .WIDTH($bits(log_entry_t)),
       .DEPTH(2)
   ) u_log_fifo (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(o_w_fire && x_log),
       .o_ready(log_fifo_ready),
       .i_data (log_push_data),
@@ -447,8 +447,8 @@ module mft_xlate_exec
       .WIDTH($bits(mem_wr_req_t)),
       .DEPTH(2)
   ) u_wr_fifo (
-      .clk    (i_clk),
-      .rst_n  (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_valid(o_w_fire && x_write),
       .o_ready(wr_fifo_ready),
       .i_data (wr_push_data),

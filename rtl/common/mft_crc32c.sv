@@ -1,6 +1,3 @@
-// CRC-32C (Castagnoli) over BYTES bytes with byte 0 in i_data[7:0]. Each byte is shifted in
-// least significant bit first, with the register preset to all ones and inverted at the end.
-// The loops unroll into an XOR network, and a caller registers o_crc where timing needs it.
 module mft_crc32c #(
     parameter int BYTES = 12
 ) (

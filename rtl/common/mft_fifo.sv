@@ -1,12 +1,9 @@
-// Flags are registered, so o_ready and o_valid drive no logic from the far side. A full FIFO
-// takes no push in the cycle it pops. o_ready and o_valid stay low during reset and in the
-// first cycle after it.
 module mft_fifo #(
     parameter int WIDTH = 8,
     parameter int DEPTH = 4
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     input  logic                       i_valid,
     output logic                       o_ready,
     input  logic [          WIDTH-1:0] i_data,
@@ -48,8 +45,8 @@ module mft_fifo #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       count_r  <= '0;
@@ -73,7 +70,7 @@ module mft_fifo #(
   end
 
   // storage
-  always_ff @(posedge clk) begin
+  always_ff @(posedge i_clk) begin
     if (push) begin
       entry_r[wr_ptr_r] <= i_data;
     end
@@ -95,29 +92,29 @@ module mft_fifo #(
   end
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_r != FULL_COUNT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r != FULL_COUNT);
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0);
   a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (empty_r == (count_r == '0)) && (full_r == (count_r == FULL_COUNT)));
   a_valid_follows_count :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid |-> !o_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !o_empty);
   a_ready_follows_count :
-  assert property (@(posedge clk) disable iff (!rst_n) o_ready |-> !o_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !o_full);
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_ready |=> o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
   a_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_ready |=> $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data));
 
   // bounds that the register width already enforces are left out
   if (DEPTH + 1 != 2 ** COUNT_W) begin : g_count_check
     a_count_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) count_r <= FULL_COUNT);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT);
   end
   if (DEPTH != 2 ** PTR_W && DEPTH > 1) begin : g_pointer_check
     a_pointers :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_ptr_r <= LAST_PTR && rd_ptr_r <= LAST_PTR);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r <= LAST_PTR && rd_ptr_r <= LAST_PTR);
   end
 
 endmodule

@@ -1,12 +1,9 @@
-// Storage sits in mft_ram_1r1w, and a two-entry output stage is filled ahead of the consumer
-// so that o_data is a register. An entry reaches o_valid three cycles after its push. Flags
-// are registered as in mft_fifo, and o_count includes the entries held in the output stage.
 module mft_fifo_ram #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 1024
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     input  logic                       i_valid,
     output logic                       o_ready,
     input  logic [          WIDTH-1:0] i_data,
@@ -56,8 +53,8 @@ module mft_fifo_ram #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_ram (
-      .clk      (clk),
-      .rst_n    (rst_n),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_rd_en  (read),
       .i_rd_addr(rd_ptr_r),
       .o_rd_data(ram_rd_data),
@@ -90,8 +87,8 @@ module mft_fifo_ram #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       wr_ptr_r       <= '0;
       rd_ptr_r       <= '0;
       ram_count_r    <= '0;
@@ -121,7 +118,7 @@ module mft_fifo_ram #(
   end
 
   // output stage
-  always_ff @(posedge clk) begin
+  always_ff @(posedge i_clk) begin
     if (read_pending_r && (stage_count_r == 2'd0 || (stage_count_r == 2'd1 && pop))) begin
       head_r <= ram_rd_data;
     end else if (pop && stage_count_r == 2'd2) begin
@@ -146,30 +143,30 @@ module mft_fifo_ram #(
   end
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_r != FULL_COUNT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r != FULL_COUNT);
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> stage_count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> stage_count_r != '0);
   a_no_stage_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_claimed <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_claimed <= 2'd2);
   a_levels_agree :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r == ram_count_r + COUNT_W'(stage_claimed));
   a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (empty_r == (count_r == '0)) && (full_r == (count_r == FULL_COUNT)));
   a_valid_follows_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid == (stage_count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (stage_count_r != '0));
   a_ready_follows_count :
-  assert property (@(posedge clk) disable iff (!rst_n) o_ready |-> !o_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !o_full);
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_ready |=> o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
   a_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_ready |=> $stable(o_data));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data));
 
   // bounds that the register width already enforces are left out
   if (DEPTH + 1 != 2 ** COUNT_W) begin : g_count_check
     a_count_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) count_r <= FULL_COUNT);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT);
   end
 
 endmodule

@@ -1,14 +1,10 @@
-// Behavioural model of the RAM with one read and one write port. A read returns its data in
-// the next cycle and o_rd_data holds it until the next read. A read of the address written in
-// the same cycle returns the old data, so callers forward around it. rst_n only gates the
-// checks, and the contents are never reset.
 module mft_ram_1r1w #(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 1024,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_rd_en,
     input  logic [ADDR_W-1:0] i_rd_addr,
     output logic [ WIDTH-1:0] o_rd_data,
@@ -20,7 +16,9 @@ module mft_ram_1r1w #(
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rd_data_r;
 
-  always_ff @(posedge clk) begin
+  // A read of the address written in the same cycle returns the old data, as the macro does,
+  // so callers forward around it.
+  always_ff @(posedge i_clk) begin
     if (i_rd_en) begin
       rd_data_r <= mem_r[i_rd_addr];
     end
@@ -34,13 +32,13 @@ module mft_ram_1r1w #(
   // checks
   if (DEPTH != 2 ** ADDR_W) begin : g_address_check
     a_read_address_range :
-    assert property (@(posedge clk) disable iff (!rst_n) i_rd_en |-> 32'(i_rd_addr) < DEPTH);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> 32'(i_rd_addr) < DEPTH);
     a_write_address_range :
-    assert property (@(posedge clk) disable iff (!rst_n) i_wr_en |-> 32'(i_wr_addr) < DEPTH);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> 32'(i_wr_addr) < DEPTH);
   end
 
   a_known_control :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_rd_en, i_wr_en}
   ) && (!i_rd_en || !$isunknown(
       i_rd_addr

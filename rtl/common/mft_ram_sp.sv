@@ -1,13 +1,10 @@
-// Behavioural model of the one-port RAM. A read returns its data in the next cycle, and
-// o_rdata holds its last read data through write and idle cycles. rst_n only gates the
-// checks, and the contents are never reset.
 module mft_ram_sp #(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 1024,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
+    input  logic              i_clk,
+    input  logic              i_rst_n,
     input  logic              i_en,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
@@ -18,7 +15,7 @@ module mft_ram_sp #(
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge i_clk) begin
     if (i_en) begin
       if (i_we) begin
         mem_r[i_addr] <= i_wdata;
@@ -33,11 +30,11 @@ module mft_ram_sp #(
   // checks
   if (DEPTH != 2 ** ADDR_W) begin : g_address_check
     a_address_range :
-    assert property (@(posedge clk) disable iff (!rst_n) i_en |-> 32'(i_addr) < DEPTH);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> 32'(i_addr) < DEPTH);
   end
 
   a_known_control :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       i_en
   ) && (!i_en || !$isunknown(
       {i_we, i_addr}

@@ -1,11 +1,9 @@
-// The grant is combinational from i_req. The search starts at the requester after the last
-// accepted grant, and i_advance without a grant leaves the order unchanged.
 module mft_rr_arb #(
     parameter int N = 4,
     localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
+    input  logic             i_clk,
+    input  logic             i_rst_n,
     input  logic [    N-1:0] i_req,
     input  logic             i_advance,
     output logic [    N-1:0] o_gnt,
@@ -57,8 +55,8 @@ module mft_rr_arb #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       mask_r <= '1;
     end else begin
       mask_r <= mask_nxt;
@@ -70,13 +68,13 @@ module mft_rr_arb #(
 
   // checks
   a_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_gnt));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
   a_grant_to_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) (o_gnt & ~i_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0);
   a_grant_when_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (i_req != '0) == (o_gnt != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req != '0) == (o_gnt != '0));
   a_index :
-  assert property (@(posedge clk) disable iff (!rst_n) o_gnt == '0 || o_gnt[o_gnt_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gnt == '0 || o_gnt[o_gnt_idx]);
 
   // a held request is granted within N accepted grants
   localparam logic [IDX_W:0] WAIT_LIMIT = (IDX_W + 1)'(N);
@@ -84,8 +82,8 @@ module mft_rr_arb #(
   for (genvar r = 0; r < N; r++) begin : g_fairness
     logic [IDX_W:0] wait_count_r;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || !i_req[r] || (i_advance && o_gnt[r])) begin
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_req[r] || (i_advance && o_gnt[r])) begin
         wait_count_r <= '0;
       end else if (i_advance && o_gnt != '0) begin
         wait_count_r <= wait_count_r + 1'b1;
@@ -93,7 +91,7 @@ module mft_rr_arb #(
     end
 
     a_fair :
-    assert property (@(posedge clk) disable iff (!rst_n) wait_count_r < WAIT_LIMIT);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_count_r < WAIT_LIMIT);
   end
 
 endmodule

@@ -37,8 +37,8 @@ module common_fifo_check #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_dut (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .i_clk    (clk),
+        .i_rst_n  (rst_n),
         .i_valid(i_valid),
         .o_ready(o_ready),
         .i_data (i_data),
@@ -54,8 +54,8 @@ module common_fifo_check #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_dut (
-        .clk    (clk),
-        .rst_n  (rst_n),
+        .i_clk    (clk),
+        .i_rst_n  (rst_n),
         .i_valid(i_valid),
         .o_ready(o_ready),
         .i_data (i_data),
