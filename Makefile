@@ -143,16 +143,17 @@ test-%: build-$$(call build_of,$$*)
 mutants:
 	@dv/mutants/run.sh
 
-# bounded and unbounded proofs, one SymbiYosys job per folder of dv/formal
+# bounded and unbounded proofs, one SymbiYosys job per folder of dv/formal, run from the top
+# folder, so the file lists of the jobs name paths from there
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 2700
 
 formal: $(addprefix formal-,$(notdir $(patsubst %/,%,$(dir $(FORMAL_JOBS)))))
 	@if [ -z "$(FORMAL_JOBS)" ]; then echo "formal: no SymbiYosys job found"; exit 1; fi
 
 formal-%: FORCE
 	@rm -rf $(CURDIR)/$(BUILD)/formal/$* && mkdir -p $(CURDIR)/$(BUILD)/formal
-	@cd dv/formal/$* && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$* $(notdir $(wildcard dv/formal/$*/*.sby)) \
+	@timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$* $(wildcard dv/formal/$*/*.sby) \
 	  > $(CURDIR)/$(BUILD)/formal/$*.log 2>&1; rc=$$?; \
 	  status=$$(cat $(CURDIR)/$(BUILD)/formal/$*/status 2>/dev/null || echo "no status"); \
 	  echo "formal: $* $$status (exit $$rc)"; \

@@ -266,7 +266,7 @@ a bucket overflow with placement held, which must stall the unit channel and res
 The ordering rules are also proved at small sizes with SymbiYosys (``dv/formal/hazard``): two
 records, one bucket per bank, one overflow entry, two LBAs and three arrivals, with every placement
 and translation answer free. The proof is bounded at 28 cycles from reset (about 30 minutes) and
-runs from the repository root with ``sby -f -d build/hazard/formal dv/formal/hazard/hazard.sby``.
+runs under ``make formal-hazard``.
 Within that bound an UPDATE issued without the head token fails by cycle 23 and a LOOKUP issued
 without the clear token by cycle 18. The same harness runs in simulation on random choices
 (``dv/unit/hazard_order``), where each rule is a concurrent assertion.

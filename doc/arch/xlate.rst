@@ -349,7 +349,7 @@ the same cache set. The beat's miss entry is allocated, replayed, held for its w
 many times under this traffic, and read errors make it wait for a second read. The outcomes are
 checked against the test's model of the table.
 
-A bounded proof with SymbiYosys (``dv/formal/xlate``, ``sby -f xlate.sby`` in that folder)
+A bounded proof with SymbiYosys (``dv/formal/xlate``, run by ``make formal-xlate``)
 checks the engine without the cache at 2 miss entries, 2 further slots and 4 pool entries, with
 three clients over two beats and a memory that answers reads in any order with any response.
 It proves to a depth of 15 cycles, from reset, that every record of a tracked entry belongs to

@@ -13,18 +13,18 @@ rename mft_xlate xlate_dut
 prep -top xlate_fv
 
 [files]
-../../../rtl/mft_pkg.sv
-../../../rtl/mft_xlate_pkg.sv
-../../../rtl/common/mft_ram_1r1w.sv
-../../../rtl/common/mft_fifo.sv
-../../../rtl/common/mft_rr_arb.sv
-../../../rtl/mft_xlate_apply.sv
-../../../rtl/mft_xlate_cache.sv
-../../../rtl/mft_xlate_front.sv
-../../../rtl/mft_xlate_decide.sv
-../../../rtl/mft_xlate_slots.sv
-../../../rtl/mft_xlate_exec.sv
-../../../rtl/mft_xlate_result.sv
-../../../rtl/mft_xlate.sv
-xlate_dut.sv
-xlate_fv.sv
+rtl/mft_pkg.sv
+rtl/mft_xlate_pkg.sv
+rtl/common/mft_ram_1r1w.sv
+rtl/common/mft_fifo.sv
+rtl/common/mft_rr_arb.sv
+rtl/mft_xlate_apply.sv
+rtl/mft_xlate_cache.sv
+rtl/mft_xlate_front.sv
+rtl/mft_xlate_decide.sv
+rtl/mft_xlate_slots.sv
+rtl/mft_xlate_exec.sv
+rtl/mft_xlate_result.sv
+rtl/mft_xlate.sv
+dv/formal/xlate/xlate_dut.sv
+dv/formal/xlate/xlate_fv.sv
