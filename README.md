@@ -61,12 +61,16 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Read translation, no cache hits, 150-cycle DRAM, default build | 1 per 4 cycles | 1 per 3.23 cycles | `make test` (test `top_default`, case `xlate_rate`) |
-| Read translation, build without the cache | 1 per 4 cycles | see the known-issues list | `make test` (test `top_nocache`, case `xlate_rate`) |
+| Read translation, build without the cache | 1 per 4 cycles | 1 per 3.24 cycles | `make test` (test `top_nocache`, case `xlate_rate`) |
 | Read translation at the unit, default / without cache | 1 per 4 cycles | 1 per 3.30 / 3.28 cycles | `make test` (tests `xlate`, `xlate_nocache`) |
-| Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.129 / 0.134 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
+| Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.129 / 0.133 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
+| Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
+| Mutants | 30 drawn, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
-12 pages per block, 16 superblocks, 2 spares). Write amplification, power-loss recovery and
+12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
+NAND times (read 200, program 1,500, erase 1,000 cycles). The proofs of `make formal` are bounded:
+the translation engine's to depth 15, the hazard table's to depth 28 (about half an hour). Write amplification, power-loss recovery and
 placement wait are not measured yet, because garbage collection, the journal and rebuild are not
 built.
 
