@@ -122,8 +122,8 @@ module mft_axi
   mft_rr_arb #(
       .N(NUM_MC)
   ) u_rd_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_req    (rd_eligible),
       .i_advance(rd_take),
       .o_gnt    (rd_gnt),
@@ -152,8 +152,8 @@ module mft_axi
   mft_rr_arb #(
       .N(NUM_MC)
   ) u_wr_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_req    (wr_eligible),
       .i_advance(wr_take),
       .o_gnt    (wr_gnt),

@@ -134,8 +134,8 @@ module mft_blkmgr
       .VALID_W(VALID_W),
       .ERASE_W(ERASE_W)
   ) u_table (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_cfg               (i_cfg),
       .i_sweep             (sweep_r),
       .i_sweep_table       (sweep_table),
@@ -177,8 +177,8 @@ module mft_blkmgr
   mft_blkmgr_locate #(
       .SPARE_SLOTS(SPARE_SLOTS)
   ) u_locate (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_cfg             (i_cfg),
       .i_sweep           (sweep_r),
       .i_sweep_table     (sweep_table),
@@ -220,8 +220,8 @@ module mft_blkmgr
       .VALID_W        (VALID_W),
       .READOUT_VALID_W(READOUT_VALID_W)
   ) u_counts (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_sweep_table     (sweep_table),
       .i_sweep_sb        (sweep_addr_r[SB_W-1:0]),
       .i_count_valid     (count_valid),
@@ -248,8 +248,8 @@ module mft_blkmgr
       .READOUT_VALID_W(READOUT_VALID_W),
       .READOUT_ERASE_W(READOUT_ERASE_W)
   ) u_readout (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_sweep          (sweep_r),
       .i_table_update_rd(table_update_rd),
       .i_table_update_wr(table_update_wr),

@@ -115,8 +115,8 @@ module mft_blkmgr_counts
       .WIDTH(VALID_W),
       .DEPTH(NUM_SUPERBLOCKS)
   ) u_dec_counts (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (count_rd_en_dec),
       .i_rd_addr(count_rd_addr_dec),
       .o_rd_data(dec_rd_data),
@@ -129,8 +129,8 @@ module mft_blkmgr_counts
       .WIDTH(VALID_W),
       .DEPTH(NUM_SUPERBLOCKS)
   ) u_inc_counts (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (count_rd_en_inc),
       .i_rd_addr(count_rd_addr_inc),
       .o_rd_data(inc_rd_data),

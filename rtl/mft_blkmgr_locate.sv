@@ -97,8 +97,8 @@ module mft_blkmgr_locate
       .WIDTH($bits(spare_entry_t)),
       .DEPTH(REVERSE_DEPTH)
   ) u_reverse (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (reverse_rd_en),
       .i_rd_addr(reverse_rd_addr),
       .o_rd_data(reverse_rd_data),
@@ -248,8 +248,8 @@ module mft_blkmgr_locate
       .WIDTH(SEQ_W),
       .DEPTH(NUM_SUPERBLOCKS)
   ) u_stamps (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (info_advance),
       .i_rd_addr(info_r.sb),
       .o_rd_data(stamp_rd_data),

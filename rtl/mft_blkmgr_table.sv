@@ -85,7 +85,7 @@ module mft_blkmgr_table
       .WIDTH(SB_W),
       .DEPTH(NUM_SUPERBLOCKS)
   ) u_free_pool (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(free_in_valid),
       .o_ready(free_in_ready),
@@ -213,8 +213,8 @@ module mft_blkmgr_table
       .WIDTH($bits(sb_entry_t)),
       .DEPTH(NUM_SUPERBLOCKS)
   ) u_table (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (table_rd_en),
       .i_rd_addr(table_rd_addr),
       .o_rd_data(table_rd_data),

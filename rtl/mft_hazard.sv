@@ -103,8 +103,8 @@ module mft_hazard
       .BUCKETS    (BUCKETS),
       .CAM_ENTRIES(CAM_ENTRIES)
   ) u_table (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_init_valid    (init_valid_r),
       .i_init_index    (init_index_r),
       .i_unit_valid    (i_unit_valid),
@@ -134,8 +134,8 @@ module mft_hazard
       .RSP_DEPTH(RSP_DEPTH),
       .INIT_W   (INIT_W)
   ) u_chain (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_init_valid          (init_valid_r),
       .i_init_index          (init_index_r),
       .i_new_valid           (new_valid),

@@ -127,7 +127,7 @@ module mft_hazard_chain
       .WIDTH($bits(seq_report_t)),
       .DEPTH(IN_DEPTH)
   ) u_seq_in (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_seq_report_valid),
       .o_ready(o_seq_report_ready),
@@ -144,7 +144,7 @@ module mft_hazard_chain
       .WIDTH($bits(prog_report_t)),
       .DEPTH(IN_DEPTH)
   ) u_prog_in (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_prog_report_valid),
       .o_ready(o_prog_report_ready),
@@ -176,7 +176,7 @@ module mft_hazard_chain
       .WIDTH($bits(look_rsp_t)),
       .DEPTH(RSP_DEPTH)
   ) u_look_rsp (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_xlook_rsp_valid),
       .o_ready(look_rsp_ready),
@@ -193,7 +193,7 @@ module mft_hazard_chain
       .WIDTH(IDX_W),
       .DEPTH(RSP_DEPTH)
   ) u_commit_rsp (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_xcommit_rsp_valid),
       .o_ready(commit_rsp_ready),
@@ -241,8 +241,8 @@ module mft_hazard_chain
   mft_hazard_chain_pick #(
       .UNITS(UNITS)
   ) u_pick (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_init_valid        (i_init_valid),
       .i_new_valid         (i_new_valid),
       .o_new_ready         (o_new_ready),
@@ -318,8 +318,8 @@ module mft_hazard_chain
   mft_hazard_chain_rec #(
       .UNITS(UNITS)
   ) u_rec (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_rd_en        (rd_en),
       .i_rd_addr      (rd_idx),
       .i_fwd_addr     (ev_ridx),
@@ -361,8 +361,8 @@ module mft_hazard_chain
       .LOC_W (LOC_W),
       .INIT_W(INIT_W)
   ) u_rule (
-      .i_clk                  (i_clk),
-      .i_rst_n                (i_rst_n),
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
       .i_init_valid           (i_init_valid),
       .i_init_index           (i_init_index),
       .i_kind                 (ev_kind),
@@ -423,8 +423,8 @@ module mft_hazard_chain
       .RSP_DEPTH(RSP_DEPTH),
       .OUT_DEPTH(OUT_DEPTH)
   ) u_send (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_want_punit          (want_punit),
       .i_want_look           (want_look),
       .i_want_update         (want_update),

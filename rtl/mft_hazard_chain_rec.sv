@@ -50,8 +50,8 @@ module mft_hazard_chain_rec
       .WIDTH($bits(dyn_t)),
       .DEPTH(UNITS)
   ) u_dyn (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (i_rd_en),
       .i_rd_addr(i_rd_addr),
       .o_rd_data(dyn_rdata),
@@ -64,8 +64,8 @@ module mft_hazard_chain_rec
       .WIDTH($bits(link_t)),
       .DEPTH(UNITS)
   ) u_next (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (i_rd_en),
       .i_rd_addr(i_rd_addr),
       .o_rd_data(next_rdata),

@@ -100,7 +100,7 @@ module mft_hazard_chain_send
         .WIDTH(IDX_W),
         .DEPTH(UNITS)
     ) u_fifo (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(defer_push[q]),
         .o_ready(defer_ready[q]),
@@ -158,7 +158,7 @@ module mft_hazard_chain_send
       .WIDTH($bits(place_unit_t)),
       .DEPTH(OUT_DEPTH)
   ) u_punit_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(punit_push),
       .o_ready(punit_ready),
@@ -175,7 +175,7 @@ module mft_hazard_chain_send
       .WIDTH($bits(xlate_req_t)),
       .DEPTH(OUT_DEPTH)
   ) u_look_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(look_push),
       .o_ready(look_ready),
@@ -192,7 +192,7 @@ module mft_hazard_chain_send
       .WIDTH($bits(xlate_req_t)),
       .DEPTH(OUT_DEPTH)
   ) u_commit_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(commit_push),
       .o_ready(commit_ready),
@@ -209,7 +209,7 @@ module mft_hazard_chain_send
       .WIDTH($bits(unit_done_t)),
       .DEPTH(OUT_DEPTH)
   ) u_done_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_done_push),
       .o_ready(done_ready),
@@ -226,7 +226,7 @@ module mft_hazard_chain_send
       .WIDTH($bits(sched_job_t)),
       .DEPTH(OUT_DEPTH)
   ) u_job_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_job_push),
       .o_ready(job_ready),
@@ -243,7 +243,7 @@ module mft_hazard_chain_send
       .WIDTH($bits(holder_t)),
       .DEPTH(OUT_DEPTH)
   ) u_holder_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_holder_push),
       .o_ready(holder_ready),

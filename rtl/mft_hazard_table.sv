@@ -158,8 +158,8 @@ module mft_hazard_table
   mft_hazard_table_queue #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_init_valid(i_init_valid),
       .i_unit_valid(i_unit_valid),
       .o_unit_ready(o_unit_ready),
@@ -290,8 +290,8 @@ module mft_hazard_table
       .BUCKETS    (BUCKETS),
       .lba_entry_t(entry_t)
   ) u_bank (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_hash_lba (q_issue_unit.lba),
       .o_hash     (hash_bucket),
       .i_rd_en    (ev_a.kind != EV_NONE),
@@ -318,8 +318,8 @@ module mft_hazard_table
       .CAM_ENTRIES(CAM_ENTRIES),
       .lba_entry_t(entry_t)
   ) u_cam (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_lba       (ev_t2_r.unit.lba),
       .o_hit       (hit_cam),
       .o_hit_index (hit_cam_index),
@@ -460,8 +460,8 @@ module mft_hazard_table
       .UNITS   (UNITS),
       .STATIC_W(STATIC_W)
   ) u_rec (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_free_push     (free_push),
       .i_free_push_idx (free_push_idx),
       .i_free_pop      (free_pop),
@@ -487,7 +487,7 @@ module mft_hazard_table
       .WIDTH(NEW_W),
       .DEPTH(NEW_DEPTH)
   ) u_new (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(new_push),
       .o_ready(new_fifo_ready),
@@ -507,7 +507,7 @@ module mft_hazard_table
       .WIDTH(RELEASE_W),
       .DEPTH(RELEASE_DEPTH)
   ) u_release (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_release_valid),
       .o_ready(o_release_ready),

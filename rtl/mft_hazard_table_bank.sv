@@ -87,8 +87,8 @@ module mft_hazard_table_bank
         .WIDTH(BUCKET_W),
         .DEPTH(BUCKETS)
     ) u_ram (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (i_rd_en),
         .i_rd_addr(i_rd_bucket[b]),
         .o_rd_data(bank_rdata[b]),

@@ -33,7 +33,7 @@ module mft_hazard_table_rec
       .WIDTH(IDX_W),
       .DEPTH(UNITS)
   ) u_free (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_free_push),
       .o_ready(free_ready),
@@ -50,8 +50,8 @@ module mft_hazard_table_rec
       .WIDTH(STATIC_W),
       .DEPTH(UNITS)
   ) u_static (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (i_static_rd_en),
       .i_rd_addr(i_static_rd_addr),
       .o_rd_data(o_static_rd_data),

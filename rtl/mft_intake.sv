@@ -71,8 +71,8 @@ module mft_intake
   mft_intake_check #(
       .SPLIT_DEPTH(SPLIT_DEPTH)
   ) u_check (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_running       (i_running),
       .i_cfg           (i_cfg),
       .i_cmd_valid     (i_cmd_valid),
@@ -100,8 +100,8 @@ module mft_intake
 
   // splitting into units
   mft_intake_split u_split (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_split_valid(split_valid),
       .o_split_pop  (split_pop),
       .i_split      (split_head),
@@ -114,8 +114,8 @@ module mft_intake
   mft_intake_done #(
       .CPL_DEPTH(CPL_DEPTH)
   ) u_done (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
       .o_cpl_valid        (o_cpl_valid),
       .i_cpl_ready        (i_cpl_ready),
       .o_cpl              (o_cpl),

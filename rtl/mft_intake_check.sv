@@ -138,7 +138,7 @@ module mft_intake_check
       .WIDTH($bits(split_t)),
       .DEPTH(SPLIT_DEPTH)
   ) u_split_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(split_push),
       .o_ready(unused_split_ready),
@@ -155,7 +155,7 @@ module mft_intake_check
       .WIDTH(TAG_W),
       .DEPTH(SPLIT_DEPTH)
   ) u_flush_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(flush_push),
       .o_ready(unused_flush_ready),
@@ -172,7 +172,7 @@ module mft_intake_check
       .WIDTH($bits(reject_t)),
       .DEPTH(SPLIT_DEPTH)
   ) u_reject_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(reject),
       .o_ready(unused_reject_ready),
@@ -203,8 +203,8 @@ module mft_intake_check
       .WIDTH($bits(cmd_entry_t)),
       .DEPTH(NUM_TAGS)
   ) u_cmd_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (i_event_admit),
       .i_rd_addr(i_event_tag),
       .o_rd_data(o_cmd_entry),

@@ -94,7 +94,7 @@ module mft_intake_done
       .WIDTH(TAG_W),
       .DEPTH(IN_DEPTH)
   ) u_flush_done_in (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_flush_done_valid),
       .o_ready(o_flush_done_ready),
@@ -111,7 +111,7 @@ module mft_intake_done
       .WIDTH($bits(unit_done_t)),
       .DEPTH(IN_DEPTH)
   ) u_ack_in (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_ack_valid),
       .o_ready(o_ack_ready),
@@ -128,7 +128,7 @@ module mft_intake_done
       .WIDTH($bits(unit_done_t)),
       .DEPTH(IN_DEPTH)
   ) u_hz_done_in (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_hz_done_valid),
       .o_ready(o_hz_done_ready),
@@ -145,7 +145,7 @@ module mft_intake_done
       .WIDTH($bits(sched_done_t)),
       .DEPTH(IN_DEPTH)
   ) u_read_in (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_read_done_valid),
       .o_ready(o_read_done_ready),
@@ -180,8 +180,8 @@ module mft_intake_done
   mft_rr_arb #(
       .N(NUM_SRC)
   ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_req    (src_req),
       .i_advance(1'b1),
       .o_gnt    (src_gnt),
@@ -293,8 +293,8 @@ module mft_intake_done
       .WIDTH($bits(progress_t)),
       .DEPTH(NUM_TAGS)
   ) u_progress_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (event_admit),
       .i_rd_addr(event_tag),
       .o_rd_data(progress_rd_data),
@@ -441,7 +441,7 @@ module mft_intake_done
       .WIDTH($bits(log_entry_t)),
       .DEPTH(LOG_DEPTH)
   ) u_log (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(log_push),
       .o_ready(unused_log_ready),

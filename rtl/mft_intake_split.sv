@@ -67,7 +67,7 @@ module mft_intake_split
       .WIDTH($bits(host_unit_t)),
       .DEPTH(2)
   ) u_unit_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(unit_push),
       .o_ready(unit_room),

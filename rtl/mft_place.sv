@@ -145,8 +145,8 @@ module mft_place
       .HOT_COLD(HOT_COLD),
       .PENDING (CLASSIFY_DEPTH)
   ) u_classify (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_cfg             (i_cfg),
       .i_seq_head        (seq_head),
       .i_punit_valid     (i_punit_valid),
@@ -201,8 +201,8 @@ module mft_place
   mft_place_core #(
       .GROUPS(GROUPS)
   ) u_core (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_cfg                (i_cfg),
       .i_host_valid         (host_valid),
       .o_host_ready         (host_ready),
@@ -279,8 +279,8 @@ module mft_place
   mft_place_ring #(
       .ENTRIES(HOLDERS)
   ) u_ring (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_hold_valid   (hold_valid),
       .i_hold_dealloc (hold_dealloc),
       .i_hold_count   (hold_count),
@@ -295,8 +295,8 @@ module mft_place
   );
 
   mft_place_flush u_flush (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_flush_valid     (i_flush_valid),
       .o_flush_ready     (o_flush_ready),
       .i_flush           (i_flush),
@@ -316,8 +316,8 @@ module mft_place
   mft_place_report #(
       .GROUPS(GROUPS)
   ) u_report (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_slot_wr_en      (slot_wr_en),
       .i_slot_wr_addr    (slot_wr_addr),
       .i_slot_wr_hz_idx  (slot_wr.aux[HZ_IDX_W-1:0]),
@@ -343,8 +343,8 @@ module mft_place
   mft_place_stage #(
       .GROUPS(GROUPS)
   ) u_stage (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_cfg                (i_cfg),
       .i_slot_wr_en         (slot_wr_en),
       .i_slot_wr_addr       (slot_wr_addr),
@@ -375,8 +375,8 @@ module mft_place
   mft_place_issue #(
       .GROUPS(GROUPS)
   ) u_issue (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_cfg           (i_cfg),
       .i_slot_wr_en    (slot_wr_en),
       .i_slot_wr_addr  (slot_wr_addr),
@@ -410,8 +410,8 @@ module mft_place
   mft_place_done #(
       .GROUPS(GROUPS)
   ) u_done (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_cfg                (i_cfg),
       .i_slot_wr_en         (slot_wr_en),
       .i_slot_wr_addr       (slot_wr_addr),

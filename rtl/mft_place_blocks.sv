@@ -85,7 +85,7 @@ module mft_place_blocks
       .WIDTH(STREAM_W),
       .DEPTH(NUM_STREAMS)
   ) u_blk_order (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(blk_load),
       .o_ready(),

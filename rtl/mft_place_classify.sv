@@ -73,7 +73,7 @@ module mft_place_classify
         .WIDTH($bits(place_unit_t)),
         .DEPTH(2)
     ) u_in (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(i_punit_valid),
         .o_ready(o_punit_ready),
@@ -112,7 +112,7 @@ module mft_place_classify
         .WIDTH(INDEX_W),
         .DEPTH(PENDING)
     ) u_free (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(free_push),
         .o_ready(),
@@ -168,8 +168,8 @@ module mft_place_classify
         .WIDTH($bits(place_unit_t)),
         .DEPTH(PENDING)
     ) u_pending (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (pend_rd_en),
         .i_rd_addr(pend_rd_index),
         .o_rd_data(pend_rd_data),
@@ -194,7 +194,7 @@ module mft_place_classify
         .WIDTH($bits(decision_t)),
         .DEPTH(PENDING)
     ) u_cold (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(i_xrsp_valid && xrsp_cold),
         .o_ready(),
@@ -210,7 +210,7 @@ module mft_place_classify
         .WIDTH($bits(query_t)),
         .DEPTH(PENDING)
     ) u_query (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(i_xrsp_valid && !xrsp_cold),
         .o_ready(),
@@ -240,7 +240,7 @@ module mft_place_classify
         .WIDTH(INDEX_W),
         .DEPTH(PENDING)
     ) u_order (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(query_valid && i_sbinfo_req_ready),
         .o_ready(),
@@ -272,7 +272,7 @@ module mft_place_classify
         .WIDTH($bits(decision_t)),
         .DEPTH(PENDING)
     ) u_aged (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(age_valid_r),
         .o_ready(),
@@ -329,7 +329,7 @@ module mft_place_classify
         .WIDTH($bits(class_unit_t)),
         .DEPTH(2)
     ) u_class (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(read_valid_r),
         .o_ready(),

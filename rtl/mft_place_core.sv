@@ -352,7 +352,7 @@ module mft_place_core
       .WIDTH($bits(unit_done_t)),
       .DEPTH(4)
   ) u_ack (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(ack_push),
       .o_ready(ack_ready),
@@ -379,8 +379,8 @@ module mft_place_core
   end
 
   mft_place_super u_super (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_init              (init_r),
       .i_cfg               (i_cfg),
       .i_demand            (demand),
@@ -423,8 +423,8 @@ module mft_place_core
 
   // block lists a group ahead
   mft_place_blocks u_blocks (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_cur_valid    (cur_valid),
       .i_past_end     (past_end),
       .i_cur_sb       (cur_sb),
@@ -447,8 +447,8 @@ module mft_place_core
       .GROUPS       (GROUPS),
       .GROUP_RESERVE(GROUP_RESERVE)
   ) u_pool (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_open_valid         (pool_pop),
       .i_open_stream        (open_s),
       .o_head               (pool_head),

@@ -86,8 +86,8 @@ module mft_place_done
       .WIDTH($bits(group_meta_t)),
       .DEPTH(GROUPS)
   ) u_meta (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (accept),
       .i_rd_addr(i_prog_done.ctx[$clog2(GROUPS)-1:0]),
       .o_rd_data(meta),
@@ -154,8 +154,8 @@ module mft_place_done
       .WIDTH($bits(place_slot_t)),
       .DEPTH(GROUPS * SLOTS_PER_GROUP)
   ) u_slots (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (op_issue && op_data),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
@@ -210,7 +210,7 @@ module mft_place_done
       .WIDTH($bits(prog_report_t)),
       .DEPTH(OUT_DEPTH)
   ) u_report (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(report_push),
       .o_ready(),
@@ -226,7 +226,7 @@ module mft_place_done
       .WIDTH(HANDLE_W),
       .DEPTH(OUT_DEPTH)
   ) u_hfree (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(hfree_push),
       .o_ready(),
@@ -242,7 +242,7 @@ module mft_place_done
       .WIDTH($bits(stream_done_t)),
       .DEPTH(OUT_DEPTH)
   ) u_stream (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(stream_push),
       .o_ready(),

@@ -70,7 +70,7 @@ module mft_place_flush
       .WIDTH($bits(flush_wait_t)),
       .DEPTH(DEPTH)
   ) u_wait (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(wait_push),
       .o_ready(wait_ready),

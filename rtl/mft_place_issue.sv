@@ -69,7 +69,7 @@ module mft_place_issue
         .WIDTH($bits(issue_job_t)),
         .DEPTH(GROUPS)
     ) u_queue (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(push[q]),
         .o_ready(ready[q]),
@@ -123,8 +123,8 @@ module mft_place_issue
   mft_rr_arb #(
       .N(QUEUES)
   ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_req    (head_valid & go),
       .i_advance(job_load),
       .o_gnt    (grant),
@@ -168,8 +168,8 @@ module mft_place_issue
       .WIDTH($bits(group_meta_t)),
       .DEPTH(GROUPS)
   ) u_meta (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (meta_rd_en),
       .i_rd_addr(i_grp_req[$clog2(GROUPS)-1:0]),
       .o_rd_data(meta_rd_data),
@@ -259,8 +259,8 @@ module mft_place_issue
       .WIDTH($bits(place_slot_t)),
       .DEPTH(GROUPS * SLOTS_PER_GROUP)
   ) u_slots (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (op_issue && op_is_data),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
@@ -341,7 +341,7 @@ module mft_place_issue
       .WIDTH($bits(slot_op_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(op_valid_r),
       .o_ready(out_ready),

@@ -91,7 +91,7 @@ module mft_place_pool
       .WIDTH(GROUP_W),
       .DEPTH(GROUPS)
   ) u_pool (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(pool_push),
       .o_ready(),

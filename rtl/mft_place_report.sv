@@ -46,7 +46,7 @@ module mft_place_report
       .WIDTH($bits(report_job_t)),
       .DEPTH(DEPTH)
   ) u_jobs (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_job_valid),
       .o_ready(o_job_ready),
@@ -63,8 +63,8 @@ module mft_place_report
       .WIDTH($bits(hz_idx_t)),
       .DEPTH(GROUPS * SLOTS_PER_GROUP)
   ) u_hz_idx (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (issue && !job.dealloc),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
@@ -111,7 +111,7 @@ module mft_place_report
       .WIDTH($bits(seq_report_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(stage_valid_r),
       .o_ready(out_ready),

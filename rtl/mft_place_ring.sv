@@ -111,8 +111,8 @@ module mft_place_ring
       .WIDTH(SEQ_W),
       .DEPTH(ENTRIES)
   ) u_seq (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (1'b1),
       .i_rd_addr(head_nxt),
       .o_rd_data(seq_rd_data),

@@ -73,7 +73,7 @@ module mft_place_stage
       .WIDTH($bits(stage_job_t)),
       .DEPTH(GROUPS)
   ) u_jobs (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_job_valid),
       .o_ready(o_job_ready),
@@ -193,8 +193,8 @@ module mft_place_stage
       .WIDTH(LBA_W),
       .DEPTH(GROUPS * SLOTS_PER_GROUP)
   ) u_lba (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (word_issue && word_read),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
@@ -254,7 +254,7 @@ module mft_place_stage
       .WIDTH($bits(beat_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(word_valid_r && beat_end_r),
       .o_ready(out_ready),
@@ -316,7 +316,7 @@ module mft_place_stage
       .WIDTH($bits(log_entry_t)),
       .DEPTH(2)
   ) u_log (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(rsp_error && log_ready),
       .o_ready(log_ready),

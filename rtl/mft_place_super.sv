@@ -168,7 +168,7 @@ module mft_place_super
       .WIDTH($bits(sb_event_t)),
       .DEPTH(2)
   ) u_events (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(event_push),
       .o_ready(event_ready),
@@ -193,7 +193,7 @@ module mft_place_super
       .WIDTH(SB_W),
       .DEPTH(2)
   ) u_names (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(name_push),
       .o_ready(name_ready),
@@ -209,7 +209,7 @@ module mft_place_super
       .WIDTH(STREAM_W),
       .DEPTH(NAME_DEPTH)
   ) u_name_pending (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(name_push),
       .o_ready(pend_ready),

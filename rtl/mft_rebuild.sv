@@ -252,8 +252,8 @@ module mft_rebuild
       .WIDTH($bits(sb_count_t)),
       .DEPTH(NUM_SUPERBLOCKS)
   ) u_count_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (done_take),
       .i_rd_addr(done_ppa.block),
       .o_rd_data(count_rd),
@@ -310,7 +310,7 @@ module mft_rebuild
       .WIDTH(SB_W),
       .DEPTH(FREE_DEPTH)
   ) u_free_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(sb_complete && !count_new.failed),
       .o_ready(free_ready),

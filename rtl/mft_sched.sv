@@ -76,8 +76,8 @@ module mft_sched
       .CLASS_RESERVE(CLASS_RESERVE),
       .SIDE_W       (3)
   ) u_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_age_limit (i_cfg.age_limit),
       .i_job_valid (i_job_valid),
       .o_job_ready (o_job_ready),
@@ -100,8 +100,8 @@ module mft_sched
   mft_sched_issue #(
       .CH_DEPTH(CH_DEPTH)
   ) u_issue (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_epoch        (i_cfg.epoch),
       .i_nonempty     (nonempty),
       .i_busy         (busy),
@@ -139,8 +139,8 @@ module mft_sched
   mft_sched_cpl #(
       .DONE_DEPTH(DONE_DEPTH)
   ) u_cpl (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_epoch         (i_cfg.epoch),
       .o_slot_free     (slot_free),
       .o_slot_gen      (slot_gen),

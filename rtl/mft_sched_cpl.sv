@@ -154,8 +154,8 @@ module mft_sched_cpl
         .WIDTH($bits(result_t)),
         .DEPTH(LOCALS)
     ) u_result_ram (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (deliver && (channel_idx == CHANNEL_W'(c))),
         .i_rd_addr(deliver_local[c]),
         .o_rd_data(result_rd[c]),
@@ -206,8 +206,8 @@ module mft_sched_cpl
     mft_rr_arb #(
         .N(LOCALS)
     ) u_slot_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_req    (deliver_req[c]),
         .i_advance(deliver && channel_gnt[c]),
         .o_gnt    (unused_deliver_gnt[c]),
@@ -219,8 +219,8 @@ module mft_sched_cpl
   mft_rr_arb #(
       .N(NUM_CHANNELS)
   ) u_channel_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_req    (channel_req),
       .i_advance(deliver),
       .o_gnt    (channel_gnt),
@@ -244,8 +244,8 @@ module mft_sched_cpl
       .WIDTH($bits(bind_t)),
       .DEPTH(NUM_DIES * 8)
   ) u_bind_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (deliver),
       .i_rd_addr({deliver_die, deliver_slot}),
       .o_rd_data(bind_rd),
@@ -284,7 +284,7 @@ module mft_sched_cpl
         .WIDTH($bits(sched_done_t)),
         .DEPTH(DONE_DEPTH)
     ) u_done_fifo (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(d1_valid_r && (d1_client_r == 2'(k))),
         .o_ready(done_fifo_ready[k]),

@@ -157,8 +157,8 @@ module mft_sched_issue
     mft_rr_arb #(
         .N(DIES_PER_CHANNEL)
     ) u_die_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_req    (die_req[c]),
         .i_advance(commit && channel_gnt[c]),
         .o_gnt    (unused_die_gnt[c]),
@@ -197,8 +197,8 @@ module mft_sched_issue
   mft_rr_arb #(
       .N(NUM_CHANNELS)
   ) u_channel_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_req    (cand_ok),
       .i_advance(commit),
       .o_gnt    (channel_gnt),
@@ -329,7 +329,7 @@ module mft_sched_issue
         .WIDTH($bits(ch_op_t)),
         .DEPTH(CH_DEPTH)
     ) u_op_fifo (
-        .i_clk    (i_clk),
+        .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
         .i_valid(ch_push[c]),
         .o_ready(ch_fifo_ready[c]),

@@ -199,8 +199,8 @@ module mft_sched_queue
   mft_rr_arb #(
       .N(NUM_SC)
   ) u_client_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_req    (job_ok),
       .i_advance(accept),
       .o_gnt    (client_gnt),
@@ -240,7 +240,7 @@ module mft_sched_queue
       .WIDTH(DESC_W),
       .DEPTH(DESCRIPTORS)
   ) u_recycle (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(recycle_push),
       .o_ready(recycle_ready),
@@ -269,7 +269,7 @@ module mft_sched_queue
       .WIDTH($bits(enq_t)),
       .DEPTH(2)
   ) u_enq_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(accept),
       .o_ready(enq_fifo_ready),
@@ -305,8 +305,8 @@ module mft_sched_queue
       .WIDTH($bits(meta_t)),
       .DEPTH(LISTS)
   ) u_meta_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (a_valid),
       .i_rd_addr(a_list),
       .o_rd_data(meta_rd),
@@ -319,8 +319,8 @@ module mft_sched_queue
       .WIDTH($bits(desc_entry_t)),
       .DEPTH(DESCRIPTORS)
   ) u_desc_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (b_valid_r && !b_enq_r),
       .i_rd_addr(meta_rd.head),
       .o_rd_data(desc_rd),
@@ -337,8 +337,8 @@ module mft_sched_queue
       .WIDTH($bits(link_t)),
       .DEPTH(DESCRIPTORS)
   ) u_link_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (b_valid_r && !b_enq_r),
       .i_rd_addr(meta_rd.head),
       .o_rd_data(link_rd),
@@ -409,8 +409,8 @@ module mft_sched_queue
       .WIDTH(32),
       .DEPTH(LISTS)
   ) u_stamp_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (1'b1),
       .i_rd_addr(sweep_list),
       .o_rd_data(stamp_rd),

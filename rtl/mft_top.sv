@@ -226,8 +226,8 @@ module mft_top
       .HOT_COLD    (HOT_COLD),
       .READ_DISTURB(READ_DISTURB)
   ) u_regs (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
       .i_axil_awvalid (i_axil_awvalid),
       .o_axil_awready (o_axil_awready),
       .i_axil_awaddr  (i_axil_awaddr),
@@ -279,8 +279,8 @@ module mft_top
 
   // host intake
   mft_intake u_intake (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
       .i_running          (running),
       .i_cfg              (cfg),
       .i_cmd_valid        (i_cmd_valid),
@@ -320,8 +320,8 @@ module mft_top
   mft_hazard #(
       .RSP_DEPTH(64)
   ) u_hazard (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_unit_valid          (unit_valid),
       .o_unit_ready          (unit_ready),
       .i_unit                (unit),
@@ -365,8 +365,8 @@ module mft_top
   mft_xlate #(
       .MAP_CACHE(MAP_CACHE)
   ) u_xlate (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_cfg             (cfg),
       .i_xreq_valid      (xreq_valid),
       .o_xreq_ready      (xreq_ready),
@@ -404,8 +404,8 @@ module mft_top
   mft_place #(
       .HOT_COLD(HOT_COLD)
   ) u_place (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_cfg                 (cfg),
       .i_punit_valid         (punit_valid),
       .o_punit_ready         (punit_ready),
@@ -512,7 +512,7 @@ module mft_top
       .WIDTH(SB_W),
       .DEPTH(2)
   ) u_name_queue (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(sb_name_req_valid),
       .o_ready(sb_name_req_ready),
@@ -527,8 +527,8 @@ module mft_top
 
   // block manager
   mft_blkmgr u_blkmgr (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_cfg               (cfg),
       .i_sb_alloc_req_valid(sb_alloc_req_valid),
       .o_sb_alloc_req_ready(sb_alloc_req_ready),
@@ -575,8 +575,8 @@ module mft_top
 
   // die scheduler
   mft_sched u_sched (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_cfg           (cfg),
       .i_job_valid     (job_valid),
       .o_job_ready     (job_ready),
@@ -606,8 +606,8 @@ module mft_top
 
   // format and rebuild
   mft_rebuild u_rebuild (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_cfg             (cfg),
       .i_format_start    (format_start),
       .o_format_done     (format_done),
@@ -653,8 +653,8 @@ module mft_top
 
   // axi manager
   mft_axi u_axi (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_cfg             (cfg),
       .i_mem_rd_req_valid(mem_rd_req_valid),
       .o_mem_rd_req_ready(mem_rd_req_ready),

@@ -193,8 +193,8 @@ module mft_xlate
   mft_xlate_front #(
       .SLOTS(SLOTS)
   ) u_front (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_table_base    (table_base_r),
       .i_xreq_valid    (i_xreq_valid),
       .o_xreq_ready    (o_xreq_ready),
@@ -235,8 +235,8 @@ module mft_xlate
       .SLOTS    (SLOTS),
       .POOL     (POOL)
   ) u_decide (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_table_base      (table_base_r),
       .i_q_valid         (q_valid),
       .i_q_kind          (q_kind),
@@ -310,8 +310,8 @@ module mft_xlate
       .SLOTS (SLOTS),
       .POOL  (POOL)
   ) u_slots (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .o_slot_valid      (slot_valid),
       .o_slot_beat       (slot_beat),
       .o_slot_reading    (slot_reading),
@@ -377,8 +377,8 @@ module mft_xlate
       .SLOTS     (SLOTS),
       .CACHE_SETS(CACHE_SETS)
   ) u_exec (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
       .i_table_base       (table_base_r),
       .i_sel_replay       (sel_replay),
       .i_sel_retire       (sel_retire),
@@ -459,8 +459,8 @@ module mft_xlate
       .SLOTS        (SLOTS),
       .SEGMENT_BEATS(SEGMENT_BEATS)
   ) u_result (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_w_fire          (w_fire),
       .i_x_record        (x_record),
       .i_x_rsp_now       (x_rsp_now),
@@ -502,8 +502,8 @@ module mft_xlate
         .SETS  (CACHE_SETS),
         .BEAT_W(BEAT_W)
     ) u_cache (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
         .i_load        (q_load),
         .i_load_set    (front_beat[SET_W-1:0]),
         .i_beat        (q_beat),

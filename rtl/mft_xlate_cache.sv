@@ -58,8 +58,8 @@ module mft_xlate_cache
       .WIDTH(WORD_W),
       .DEPTH(SETS)
   ) u_tags (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (i_load),
       .i_rd_addr(load_set),
       .o_rd_data(word_rd),
@@ -73,8 +73,8 @@ module mft_xlate_cache
         .WIDTH(AXI_DATA_W),
         .DEPTH(SETS)
     ) u_bank (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
         .i_rd_en  (i_load),
         .i_rd_addr(load_set),
         .o_rd_data(line_rd[w]),

@@ -281,8 +281,8 @@ module mft_xlate_decide
       .WIDTH($bits(item_t)),
       .DEPTH(POOL)
   ) u_pool (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (o_sel_replay),
       .i_rd_addr(i_replay_head),
       .o_rd_data(o_pool_rd_data),
@@ -312,7 +312,7 @@ module mft_xlate_decide
       .WIDTH($bits(mem_rd_req_t)),
       .DEPTH(2)
   ) u_rd_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(rd_push),
       .o_ready(rd_fifo_ready),
@@ -330,7 +330,7 @@ module mft_xlate_decide
       .WIDTH(SLOT_IDX_W),
       .DEPTH(SLOTS)
   ) u_fill_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(o_rt_fire && o_rt_action == RT_INSTALL),
       .o_ready(fill_fifo_ready),

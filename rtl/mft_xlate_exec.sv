@@ -411,7 +411,7 @@ module mft_xlate_exec
       .WIDTH($bits(log_entry_t)),
       .DEPTH(2)
   ) u_log_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(o_w_fire && x_log),
       .o_ready(log_fifo_ready),
@@ -447,7 +447,7 @@ module mft_xlate_exec
       .WIDTH($bits(mem_wr_req_t)),
       .DEPTH(2)
   ) u_wr_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(o_w_fire && x_write),
       .o_ready(wr_fifo_ready),

@@ -61,8 +61,8 @@ module mft_xlate_front
   mft_rr_arb #(
       .N(NUM_XC)
   ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_req    (i_xreq_valid),
       .i_advance(in_push),
       .o_gnt    (arb_gnt),
@@ -90,7 +90,7 @@ module mft_xlate_front
       .WIDTH($bits(item_t)),
       .DEPTH(2)
   ) u_in_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(in_push),
       .o_ready(in_ready),

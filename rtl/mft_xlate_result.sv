@@ -77,7 +77,7 @@ module mft_xlate_result
       .WIDTH($bits(result_entry_t)),
       .DEPTH(4)
   ) u_result_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(res_push),
       .o_ready(o_res_fifo_ready),

@@ -141,8 +141,8 @@ module mft_xlate_slots
       .WIDTH(AXI_DATA_W),
       .DEPTH(SLOTS)
   ) u_beats (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (i_data_rd_en),
       .i_rd_addr(i_data_rd_addr),
       .o_rd_data(o_data_rd_data),
@@ -158,7 +158,7 @@ module mft_xlate_slots
       .WIDTH(SLOT_IDX_W),
       .DEPTH(MISSES)
   ) u_replay_fifo (
-      .i_clk    (i_clk),
+      .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(i_mem_rd_rsp_valid),
       .o_ready(replay_fifo_ready),

@@ -53,8 +53,8 @@ module mft_fifo_ram #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_ram (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
       .i_rd_en  (read),
       .i_rd_addr(rd_ptr_r),
       .o_rd_data(ram_rd_data),

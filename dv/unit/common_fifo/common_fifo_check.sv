@@ -37,7 +37,7 @@ module common_fifo_check #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_dut (
-        .i_clk    (clk),
+        .i_clk  (clk),
         .i_rst_n  (rst_n),
         .i_valid(i_valid),
         .o_ready(o_ready),
@@ -54,7 +54,7 @@ module common_fifo_check #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_dut (
-        .i_clk    (clk),
+        .i_clk  (clk),
         .i_rst_n  (rst_n),
         .i_valid(i_valid),
         .o_ready(o_ready),

@@ -34,7 +34,7 @@ module common_ram_check #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_dut (
-        .i_clk    (clk),
+        .i_clk  (clk),
         .i_rst_n  (rst_n),
         .i_en   (en),
         .i_we   (we),
@@ -47,8 +47,8 @@ module common_ram_check #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
     ) u_dut (
-        .i_clk      (clk),
-        .i_rst_n    (rst_n),
+        .i_clk    (clk),
+        .i_rst_n  (rst_n),
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_addr),
         .o_rd_data(rdata),

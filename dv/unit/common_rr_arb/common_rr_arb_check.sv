@@ -23,8 +23,8 @@ module common_rr_arb_check #(
   mft_rr_arb #(
       .N(N)
   ) u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
       .i_req    (req),
       .i_advance(advance),
       .o_gnt    (gnt),
