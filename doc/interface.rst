@@ -647,6 +647,9 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
      - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``
 
 Firmware must keep the areas disjoint. The block never reads or writes DRAM outside them.
+Before FORMAT, firmware writes the block remap: the block of superblock n on each plane is n,
+unless the factory marked that block bad, in which case the entry names a spare block of the
+same plane, or ``0xFFFF`` when none is left.
 
 Journal formats
 ===============
