@@ -88,7 +88,6 @@ module mft_top
 
   // configuration and state
   mft_cfg_t cfg;
-  blk_state_e state;
   logic running;
   logic format_start;
   logic format_done;
@@ -247,7 +246,7 @@ module mft_top
       .o_axil_rresp   (o_axil_rresp),
       .o_irq          (o_irq),
       .o_cfg          (cfg),
-      .o_state        (state),
+      .o_state        (),
       .o_running      (running),
       .o_format_start (format_start),
       .i_format_done  (format_done),
@@ -724,7 +723,6 @@ module mft_top
   assign unused_later = ^{
     i_hal_valid,
     i_hal_handle,
-    state,
     log_ready,
     xreq_ready[XC_REBUILD:XC_GC],
     xrsp_valid[XC_REBUILD:XC_GC],
