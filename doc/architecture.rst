@@ -166,9 +166,63 @@ Channels between units
      - valid/ready both ways. Place asks when a host or relocation superblock is opened, and
        sends no group of it to sched before the journal answers that a durable page names it.
    * - free push
-     - rebuild or gc, blkmgr
+     - rebuild, blkmgr
      - ``sb_t``
-     - valid/ready. An erased superblock enters the free pool.
+     - valid/ready. A superblock erased by FORMAT enters the free pool.
+   * - victim request, victim response
+     - gc, blkmgr / blkmgr, gc
+     - ``victim_req_t`` / ``victim_rsp_t``
+     - valid/ready request, valid-only response, one outstanding. A claimed victim leaves both
+       selection trees.
+   * - superblock command
+     - gc, blkmgr / blkmgr, gc
+     - ``sb_cmd_t`` / ``sb_cmd_rsp_t``
+     - valid/ready command, valid-only response, one outstanding. Erased superblocks enter the
+       free pool here.
+   * - collector block list
+     - gc, blkmgr
+     - (superblock, die) / ``die_blocks_t``
+     - as the block list of place, for claimed victims only
+   * - relocation slots, stream done
+     - gc, place / place, gc
+     - ``stream_slot_t`` / ``stream_done_t``
+     - valid/ready both ways. Stream relocation, ``aux`` the victim PPA. A copy comes back once
+       its program succeeded.
+   * - relocation seal
+     - gc, place
+     - pulse
+     - Seals the open relocation group (``i_seal_req`` of the relocation stream)
+   * - handle allocate
+     - block port, gc
+     - ``handle_t``
+     - valid/ready, the collector's private pool, ready only while running
+   * - read epoch
+     - gc, hazard
+     - flip pulse / drained level
+     - The collector flips only while the old epoch is drained.
+   * - journal barrier
+     - gc, journal / journal, gc
+     - none
+     - valid/ready both ways, answered in order once the page holding the last record appended
+       before the request is durable
+   * - durable S_low
+     - journal, gc
+     - ``seq_t``
+     - S_low of the last durable journal page
+   * - host pacing
+     - place, gc / gc, place
+     - pulse / level
+     - One pulse per host write taken by placement. While the hold is high placement takes no
+       host write (deallocates still go).
+   * - maintenance victims
+     - wear, gc
+     - ``maint_req_t``
+     - valid/ready, one refresh or wear victim at a time
+   * - recount
+     - rebuild, blkmgr
+     - start / wanted, done
+     - valid/ready start, levels and pulses back. The walk itself runs on translation client
+       ``XC_REBUILD``.
    * - job
      - client, sched
      - ``sched_job_t``
@@ -219,8 +273,11 @@ Each piece of state has one owner, and others reach it only through the channels
      - xlate
    * - Open superblocks, cursors, group buffers, sequence counter, S_low ring
      - place
-   * - Superblock table, free pool, valid and erase counts, spare tables
+   * - Superblock table, free pool, valid and erase counts, selection trees, block lists,
+       reverse spare table, recount shadow counts
      - blkmgr
+   * - Victim contexts, relocation handle pool, pacing counter
+     - gc
    * - Descriptor RAM, die queues, op tags
      - sched
    * - AXI outstanding slots
@@ -237,6 +294,7 @@ Units
 .. include:: arch/axi.rst
 .. include:: arch/place.rst
 .. include:: arch/blkmgr.rst
+.. include:: arch/gc.rst
 .. include:: arch/sched.rst
 .. include:: arch/regs.rst
 .. include:: arch/rebuild.rst

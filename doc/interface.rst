@@ -645,6 +645,10 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
    * - Block remap
      - ``REMAP_PAGE``
      - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``
+   * - Garbage collection staging
+     - ``GC_PAGE``
+     - 64 pages: the summaries of the victim die being checked, 32 pages for each of the two
+       collector contexts
 
 Firmware must keep the areas disjoint. The block never reads or writes DRAM outside them.
 Before FORMAT, firmware writes the block remap: the block of superblock n on each plane is n,
@@ -751,7 +755,7 @@ reset value on reset.
      - RO
      - 0
      - 2:0 state (0 idle, 1 formatting, 2 rebuilding, 3 ready, 4 running, 5 failed), 3 format
-       done, 4 rebuild done, 5 fatal error
+       done, 4 rebuild done, 5 fatal error, 6 valid-count recount wanted or running
    * - 0x010
      - EPOCH
      - RW locked
@@ -858,7 +862,12 @@ reset value on reset.
      - RO
      - 0
      - 2:0 state (0 free, 1 open, 2 closed, 3 closed without summary, 4 victim, 5 erasing,
-       6 parked), 5:4 stream of an open or closed superblock
+       6 parked, 7 retired), 5:4 stream of an open or closed superblock
+   * - 0x070
+     - GC_PAGE
+     - RW locked
+     - 0
+     - Region page of garbage collection staging
    * - 0x080
      - GC_POLICY
      - RW
@@ -997,7 +1006,11 @@ reset value on reset.
 
 The superblock registers read the superblock table at most 8 cycles after ``SB_SELECT`` is
 written, and are meant for firmware diagnostics and the testbench's valid-count check at quiet
-points. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + PAD_SLOTS) / HOST_SLOTS``.
+points. An SLVERR that poisons a mapped entry hides the superblock of its previous copy, whose
+count then runs one above the entries that point into it. The block recounts every valid count
+with a walk of the mapping table after such an event, and ``STATUS`` bit 6 is set until the
+recount has ended. Once it is clear, every valid count equals the number of mapping entries that
+point into its superblock. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + PAD_SLOTS) / HOST_SLOTS``.
 
 .. list-table:: Error log codes
    :header-rows: 1

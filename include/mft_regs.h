@@ -27,6 +27,7 @@
 #define MFT_JOURNAL_PAGE        0x054u
 #define MFT_REBUILD_PAGE        0x058u
 #define MFT_REMAP_PAGE          0x05Cu
+#define MFT_GC_PAGE             0x070u
 #define MFT_SB_SELECT           0x060u
 #define MFT_SB_VALID            0x064u
 #define MFT_SB_ERASES           0x068u

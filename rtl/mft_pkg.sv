@@ -291,10 +291,11 @@ package mft_pkg;
     MC_REBUILD = 3'd2,
     MC_JOURNAL = 3'd3,
     MC_GC      = 3'd4,
-    MC_WEAR    = 3'd5
+    MC_WEAR    = 3'd5,
+    MC_BLKMGR  = 3'd6
   } mem_client_e;
 
-  localparam int unsigned NUM_MC = 6;
+  localparam int unsigned NUM_MC = 7;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
@@ -400,6 +401,73 @@ package mft_pkg;
     logic mapped;
   } sb_info_t;
 
+  // valid counts and capacities in slots
+  localparam int unsigned COUNT_SLOTS_W = 24;
+  localparam int unsigned ERASES_W = 20;
+  typedef logic [COUNT_SLOTS_W-1:0] slots_t;
+
+  // internal: collector to block manager
+  typedef enum logic [1:0] {
+    VR_POLICY = 2'd0,
+    VR_WEAR   = 2'd1,
+    VR_NAMED  = 2'd2
+  } victim_kind_e;
+
+  typedef struct packed {
+    logic [1:0] kind;
+    sb_t        sb;
+  } victim_req_t;
+
+  typedef struct packed {
+    logic       found;
+    sb_t        sb;
+    logic [1:0] stream;
+    slots_t     valid;
+    slots_t     capacity;
+    seq_t       close_stamp;
+  } victim_rsp_t;
+
+  typedef enum logic [2:0] {
+    SBC_READ    = 3'd0,
+    SBC_ERASING = 3'd1,
+    SBC_ERASED  = 3'd2,
+    SBC_PARK    = 3'd3,
+    SBC_RETIRE  = 3'd4,
+    SBC_RELEASE = 3'd5
+  } sb_cmd_e;
+
+  typedef struct packed {
+    logic [2:0] op;
+    sb_t        sb;
+  } sb_cmd_t;
+
+  typedef struct packed {
+    sb_t                 sb;
+    slots_t              valid;
+    logic [ERASES_W-1:0] erases;
+  } sb_cmd_rsp_t;
+
+  // internal: leaf update of the selection trees
+  typedef struct packed {
+    sb_t                 sb;
+    logic                member;
+    slots_t              valid;
+    slots_t              capacity;
+    seq_t                close_stamp;
+    logic [ERASES_W-1:0] erases;
+  } select_leaf_t;
+
+  // internal: maintenance victims towards the collector
+  typedef enum logic {
+    MV_REFRESH = 1'b0,
+    MV_WEAR    = 1'b1
+  } maint_kind_e;
+
+  typedef struct packed {
+    logic kind;
+    sb_t  sb;
+  } maint_req_t;
+
   // configuration from the register file
   typedef struct packed {
     logic [EPOCH_W-1:0]    epoch;
@@ -416,6 +484,7 @@ package mft_pkg;
     logic [31:0]           journal_page;
     logic [31:0]           rebuild_page;
     logic [31:0]           remap_page;
+    logic [31:0]           gc_page;
     logic                  gc_policy;
     logic [10:0]           gc_start;
     logic [10:0]           reserve;

@@ -326,7 +326,7 @@ module mft_rebuild
   assign unused_inputs = ^{i_done.bucket, i_done.plane_mask, i_done.oob, i_done.ctx, i_mem_wr_rsp.tag,
                            i_cfg.epoch, i_cfg.spares, i_cfg.pages, i_cfg.region_handle_base,
                            i_cfg.summary_page, i_cfg.journal_page, i_cfg.rebuild_page,
-                           i_cfg.remap_page, i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve,
+                           i_cfg.remap_page, i_cfg.gc_page, i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve,
                            i_cfg.pad_idle, i_cfg.hot_window, i_cfg.wl_spread,
                            i_cfg.refresh_bucket, i_cfg.rd_limit, i_cfg.ckpt_interval,
                            i_cfg.age_limit, i_cfg.maint_share, i_cfg.table_page[31:28]};

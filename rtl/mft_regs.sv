@@ -84,6 +84,7 @@ module mft_regs
   localparam logic [WORD_W-1:0] A_SB_VALID = 10'h019;
   localparam logic [WORD_W-1:0] A_SB_ERASES = 10'h01A;
   localparam logic [WORD_W-1:0] A_SB_STATE = 10'h01B;
+  localparam logic [WORD_W-1:0] A_GC_PAGE = 10'h01C;
   localparam logic [WORD_W-1:0] A_GC_POLICY = 10'h020;
   localparam logic [WORD_W-1:0] A_GC_START = 10'h021;
   localparam logic [WORD_W-1:0] A_RESERVE = 10'h022;
@@ -123,7 +124,7 @@ module mft_regs
 
   function automatic logic is_locked_reg(input logic [WORD_W-1:0] word);
     return word == A_EPOCH || (word >= A_GEO_CHANNELS && word <= A_MAX_LBA)
-        || (word >= A_REGION_BASE_LO && word <= A_REMAP_PAGE);
+        || (word >= A_REGION_BASE_LO && word <= A_REMAP_PAGE) || word == A_GC_PAGE;
   endfunction
 
   // register state
@@ -152,6 +153,7 @@ module mft_regs
   logic [31:0] rebuild_page_r;
   sb_t sb_select_r;
   logic [31:0] remap_page_r;
+  logic [31:0] gc_page_r;
   logic gc_policy_r;
   logic [10:0] gc_start_r;
   logic [10:0] reserve_r;
@@ -272,6 +274,7 @@ module mft_regs
       rebuild_page_r   <= '0;
       sb_select_r      <= '0;
       remap_page_r     <= '0;
+      gc_page_r        <= '0;
       gc_policy_r      <= 1'b0;
       gc_start_r       <= 11'd8;
       reserve_r        <= 11'd4;
@@ -304,6 +307,7 @@ module mft_regs
         A_REBUILD_PAGE: rebuild_page_r <= merged;
         A_SB_SELECT: sb_select_r <= merged[SB_W-1:0];
         A_REMAP_PAGE: remap_page_r <= merged;
+        A_GC_PAGE: gc_page_r <= merged;
         A_GC_POLICY: gc_policy_r <= wstrb[0] ? wdata[0] : gc_policy_r;
         A_GC_START: gc_start_r <= merged[10:0];
         A_RESERVE: reserve_r <= merged[10:0];
@@ -419,6 +423,7 @@ module mft_regs
     o_cfg.journal_page = journal_page_r;
     o_cfg.rebuild_page = rebuild_page_r;
     o_cfg.remap_page = remap_page_r;
+    o_cfg.gc_page = gc_page_r;
     o_cfg.gc_policy = gc_policy_r;
     o_cfg.gc_start = gc_start_r;
     o_cfg.reserve = reserve_r;
@@ -554,6 +559,7 @@ module mft_regs
         A_SB_ERASES: view_value[p] = 32'(i_sb_erases);
         A_SB_STATE: view_value[p] = 32'({i_sb_stream, 1'b0, i_sb_state});
         A_REMAP_PAGE: view_value[p] = remap_page_r;
+        A_GC_PAGE: view_value[p] = gc_page_r;
         A_GC_POLICY: view_value[p] = 32'(gc_policy_r);
         A_GC_START: view_value[p] = 32'(gc_start_r);
         A_RESERVE: view_value[p] = 32'(reserve_r);

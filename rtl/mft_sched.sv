@@ -66,7 +66,7 @@ module mft_sched
   assign unused_cfg = ^{i_cfg.channels, i_cfg.dies, i_cfg.superblocks, i_cfg.spares,
                         i_cfg.pages, i_cfg.max_lba, i_cfg.region_base,
                         i_cfg.region_handle_base, i_cfg.table_page, i_cfg.summary_page,
-                        i_cfg.journal_page, i_cfg.rebuild_page, i_cfg.remap_page,
+                        i_cfg.journal_page, i_cfg.rebuild_page, i_cfg.remap_page, i_cfg.gc_page,
                         i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve, i_cfg.pad_idle,
                         i_cfg.hot_window, i_cfg.wl_spread, i_cfg.refresh_bucket,
                         i_cfg.rd_limit, i_cfg.ckpt_interval, i_cfg.maint_share};

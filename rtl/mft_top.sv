@@ -649,6 +649,10 @@ module mft_top
   assign mem_rd_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
   assign mem_wr_req[MC_WEAR]          = '0;
+  assign mem_rd_req_valid[MC_BLKMGR]  = 1'b0;
+  assign mem_rd_req[MC_BLKMGR]        = '0;
+  assign mem_wr_req_valid[MC_BLKMGR]  = 1'b0;
+  assign mem_wr_req[MC_BLKMGR]        = '0;
 
   // axi manager
   mft_axi u_axi (
@@ -727,12 +731,12 @@ module mft_top
     xreq_ready[XC_REBUILD:XC_GC],
     xrsp_valid[XC_REBUILD:XC_GC],
     xrsp[XC_REBUILD:XC_GC],
-    mem_rd_req_ready[MC_WEAR:MC_PLACE],
-    mem_rd_rsp_valid[MC_WEAR:MC_PLACE],
-    mem_rd_rsp[MC_WEAR:MC_PLACE],
-    mem_wr_req_ready[MC_WEAR:MC_JOURNAL],
-    mem_wr_rsp_valid[MC_WEAR:MC_JOURNAL],
-    mem_wr_rsp[MC_WEAR:MC_JOURNAL],
+    mem_rd_req_ready[MC_BLKMGR:MC_PLACE],
+    mem_rd_rsp_valid[MC_BLKMGR:MC_PLACE],
+    mem_rd_rsp[MC_BLKMGR:MC_PLACE],
+    mem_wr_req_ready[MC_BLKMGR:MC_JOURNAL],
+    mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
+    mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],
     job_ready[SC_GC],
     done_valid[SC_GC],
     done[SC_GC],

@@ -15,10 +15,10 @@ back on valid-only ports with the client's tag.
      - 64, 64
      - Outstanding reads and writes
    * - ``READ_QUOTA``
-     - xlate 48, place 8, rebuild 32, journal 8, gc 8, wear 4
+     - xlate 48, place 8, rebuild 32, journal 8, gc 16, wear 4, blkmgr 8
      - Outstanding reads per client
    * - ``WRITE_QUOTA``
-     - xlate 48, place 8, rebuild 32, journal 16, gc 8, wear 4
+     - xlate 48, place 8, rebuild 32, journal 16, gc 8, wear 4, blkmgr 4
      - Outstanding writes per client
 
 A client is eligible while its count is below its quota, and a round-robin arbiter grants one

@@ -1,9 +1,10 @@
 mft_blkmgr
 ----------
 
-The block manager owns the superblock table, the free pool and the valid counts. In this
-version every plane of every superblock is good, so superblock n uses block n on every plane.
-Selection trees, bad-block replacement and erase-count policies come with garbage collection.
+The block manager owns the superblock table, the free pool, the valid and erase counts, the
+selection trees that give garbage collection its victims, and the tables that map a superblock
+to its blocks. The sections below up to "Block lists" describe the table and counts as built
+for the main path. The sections from "Selection trees" on fix what garbage collection adds.
 
 Tables
 ~~~~~~
@@ -155,3 +156,144 @@ Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
    * - ``o_sb_valid``, ``o_sb_erases``, ``o_sb_state``, ``o_sb_stream``
      - out
      - Valid count (17 bits), erase count, state and last opened stream of the selected superblock
+
+Selection trees
+~~~~~~~~~~~~~~~
+
+``mft_blkmgr_select`` keeps one leaf per superblock and two tournament trees over them. The
+victim tree ranks the leaves in the victim set, and the wear tree ranks the leaves in the wear
+set. A superblock is in both sets while it is closed or closed without summary, its stream is
+hot, cold or relocation, and it is not superblock 0. The block manager sends a leaf update
+whenever one of these inputs of a superblock changes: state, valid count, capacity, close stamp
+or erase count.
+
+.. list-table:: Ports of ``mft_blkmgr_select``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_policy``
+     - in
+     - 0 greedy, 1 cost-benefit
+   * - ``i_seq_head``
+     - in
+     - Sequence head, the clock of the ages
+   * - ``i_upd_valid``, ``o_upd_ready``, ``i_upd``
+     - in, out, in
+     - Leaf update (``select_leaf_t``: superblock, member, valid count, capacity, close stamp,
+       erase count), valid/ready
+   * - ``o_victim_valid``, ``o_victim_sb``
+     - out
+     - Root of the victim tree, valid while the victim set is not empty
+   * - ``o_wear_valid``, ``o_wear_sb``, ``o_wear_erases``
+     - out
+     - Root of the wear tree: the member with the lowest erase count, and that count
+
+A leaf holds the last update of its superblock, and every leaf is out of both sets after reset.
+The module clears its leaves in its first ``LEAVES`` cycles after reset and keeps
+``o_upd_ready`` low until then. It takes at most one update per cycle. After an update is taken
+the roots reflect it within ``ROOT_LATENCY`` (16) cycles.
+
+The wear tree returns the member with the lowest erase count. In greedy policy the victim tree
+returns the member with the lowest valid count. In cost-benefit policy it returns the member
+with the highest score
+
+``score = L(capacity - valid) + L(age) - L(valid) + 16,384``
+
+where ``age`` is ``i_seq_head`` minus the close stamp (0 when the stamp is ahead), a member
+with valid count 0 scores 65,535, and a member whose valid count is at or above its capacity
+scores 0. ``L`` is a base-2 logarithm in 8 fractional bits from a constant table: for ``x`` of 1
+or more with its highest one at bit ``e``, ``L(x) = 256 e + T(f)``, where ``f`` is the six bits
+below bit ``e`` (missing bits are 0) and ``T(f) = round(256 log2(1 + f / 64))``. ``L(0)`` is 0.
+Ties in every tree go to the lowest superblock number.
+
+Scores age while no update arrives, so every cycle that takes no update rescores one leaf in
+round-robin order with the current ``i_seq_head`` and policy. A policy change takes effect
+through the same rescoring. Once no update has been taken for ``LEAVES + ROOT_LATENCY`` cycles,
+the victim root is exactly the best member under the current ``i_seq_head`` and policy, if
+``i_seq_head`` and policy held still over that time.
+
+Victims and superblock commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The collector claims a victim on the victim request channel. ``VR_POLICY`` claims the victim
+root, ``VR_WEAR`` the wear root and ``VR_NAMED`` the superblock it names. The claim succeeds when
+the superblock is in the victim set at the time the table is read, since a root can lag the
+table. A successful claim sets the state to victim, takes the leaf out of both sets, and
+answers with ``found`` 1, the stream, valid count, capacity and close stamp. Otherwise the
+answer has ``found`` 0. One request is answered at a time, in order.
+
+.. list-table:: Superblock commands
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``SBC_READ``
+     - Answers the valid count and erase count, no change
+   * - ``SBC_ERASING``
+     - State erasing
+   * - ``SBC_ERASED``
+     - State free, erase count plus one, pushed into the free pool
+   * - ``SBC_PARK``
+     - State parked. A parked superblock stays out of both sets and the pool.
+   * - ``SBC_RETIRE``
+     - State reserved (retired), out of both sets and the pool
+   * - ``SBC_RELEASE``
+     - A victim goes back to closed (or closed without summary) and rejoins both sets
+
+Every command is answered once on the valid-only response with the superblock's valid count and
+erase count after the command. ``o_erase_max`` gives the highest erase count of any superblock,
+for the wear unit's spread check.
+
+Block remap and block lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block of superblock n on plane p is the 16-bit entry at byte ``2 (512 n + p)`` of the block
+remap in DRAM (interface specification, DRAM layout), where p is ``4 {channel, die} + plane``.
+The entry is n for a good block, a spare block number for a replaced block, and ``0xFFFF`` for a
+plane that is absent from the superblock. FORMAT reads the remap, erases only present blocks,
+and writes one reverse spare table entry for each entry that names a spare. The block manager
+reads the remap on its memory client ``MC_BLKMGR`` and keeps the block lists of every superblock
+that is allocated to a stream or claimed as a victim on chip, loaded before the allocation or
+claim is answered. Capacity is computed from the loaded list: present planes times
+(``GEO_PAGES`` - 3) times 4, summed over the dies in use.
+
+A block list request names a superblock and a die. Placement may name only a superblock that
+was allocated to it and not yet closed, and the collector only its claimed victims. The answer
+comes in request order, at most four cycles after the request is taken, with the block of each
+plane and a plane mask of the present planes. The collector has its own request port.
+
+Valid-count recount
+~~~~~~~~~~~~~~~~~~~
+
+An SLVERR on a mapping read hides the entry that was there, so the superblock that held the
+previous copy keeps counting it. The translation result record of such a change has
+``poisoned`` set. Every poisoned record, except a walk record (below), marks a recount as
+wanted, and ``o_recount_busy`` is high while a recount is wanted or running. The register file
+shows it as ``STATUS.RECOUNT``.
+
+The rebuild unit runs the recount as a walk: it sends a LOOKUP for every LBA below ``MAX_LBA``,
+in LBA order, on translation client ``XC_REBUILD``, and never sends LBA ``x`` while the lowest
+LBA whose LOOKUP has not responded is ``x - 64`` or lower. A LOOKUP of client ``XC_REBUILD``
+puts a walk record (LBA, old entry = new entry = the entry, client ``XC_REBUILD``) on the result
+stream in application order. The block manager keeps a second set of counts, the shadow, which
+the walk start clears. A walk record adds one to the shadow count of its entry's superblock and
+marks its LBA walked in a 64-bit window above the lowest LBA not yet walked. Every other record
+updates the live counts as before, and the shadow counts only when its LBA is already walked.
+When every LBA is walked, the shadow becomes the live set. No entry can change between its
+walk record and a later record in a way the shadow misses, because both travel in application
+order, so the recount ends with every count exactly equal to the number of entries that point
+into its superblock. A walk record is no change, so it leaves the live counts as they were.
+
+.. list-table:: Recount channel, rebuild to blkmgr
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``i_recount_start_valid``, ``o_recount_start_ready``
+     - Start of a walk. Ready once the shadow is cleared. Clears the wanted flag.
+   * - ``o_recount_wanted``
+     - A recount is wanted and none runs
+   * - ``o_recount_done``
+     - Pulse when the shadow has become live

@@ -2,42 +2,9 @@ Units of later releases
 -----------------------
 
 The units below are specified here and are not built yet. The known-issues list in the README
-names them. Until they exist, the top ties their channels off: no victim is collected, the
-journal answers every superblock-naming request at once, and a program failure holds its group.
-
-mft_gc
-~~~~~~
-
-Garbage collection runs the policy victim when the free count falls below ``GC_START``. The
-block manager keeps a pipelined tournament tree over all closed data superblocks that updates
-one leaf per cycle. Greedy policy returns the smallest valid count. Cost-benefit returns the
-largest ``log(capacity - valid) + log(age) - log(valid)``, summed from constant log tables, so no
-divide is needed. Ages grow with time, so every idle update slot of the tree rescores one leaf in
-round-robin order. Metadata superblocks and superblock 0 never enter the tree and are reclaimed
-only by journal truncation.
-
-A host superblock is eligible only when its last sequence number is below the S_low of the last
-durable journal page. For each die of the victim, the summary slots are read into region pages
-and fetched over AXI. A summary slot that is uncorrectable or whose OOB fails its CRC is replaced
-by an OOB-only read of every slot it covers. Every slot with an LBA is checked by LOOKUP, and a
-slot that still holds the mapping is read into a handle from the private pool (filled from the
-allocate port when the block is enabled), placed on the relocation stream, and installed by CAS
-with the victim's address as the expected value once programmed. A failed CAS means the host
-overwrote the LBA, and the copy is dead. An uncorrectable relocation read is logged, and the
-LBA is set to POISON by CAS.
-
-A victim is erased only when every slot is checked and every relocation resolved, the journal
-page holding the last record appended by then is durable (forced if need be), the valid count
-is zero, and no host read translated before the erase decision is outstanding. The decision
-flips the read epoch in the hazard table and waits for the old epoch to drain. A victim that
-still has valid slots after a full pass is parked and logged.
-
-A second context runs one maintenance victim (refresh before wear) at a time and takes at most
-``MAINT_SHARE`` of the relocation slots. Pacing counts only policy victims: a counter, cleared
-when a policy victim starts, adds the victim's valid count per host slot placed and subtracts
-``capacity - valid`` per relocated slot. Host slots wait while it exceeds a window that shrinks
-linearly to zero as the free count falls from ``GC_START`` to ``RESERVE``. Below ``RESERVE``
-host placement stops, and ``RESERVE`` covers one maintenance victim besides the policy victim.
+names them. Until they exist, the top stands in for their channels: the journal answers every
+superblock-naming request and every barrier at once and gives the current S_low as the durable
+one, no maintenance victim is offered, and a program failure holds its group.
 
 mft_wear
 ~~~~~~~~

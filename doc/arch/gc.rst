@@ -1,0 +1,168 @@
+mft_gc
+------
+
+The collector frees superblocks. It takes victims from the block manager, reads each victim's
+summaries, checks every slot that names an LBA against the mapping table, copies the slots that
+still hold their mapping to the relocation stream, installs each copy by CAS, and erases the
+victim once nothing maps into it. Two contexts run side by side: the policy context, which works
+on the victim the selection tree gives, and the maintenance context, which works on one refresh
+or wear victim at a time.
+
+Victims
+~~~~~~~
+
+The policy context starts a victim while the block is running, the free count is below
+``GC_START`` and it has no victim in progress. It asks the block manager for ``VR_POLICY``. A
+response with ``found`` 0 means no closed data superblock exists, and the context asks again
+after 256 cycles. The maintenance context takes one request from ``i_maint`` at a time and asks
+for ``VR_NAMED`` with its superblock. A request for a superblock that is not closed is answered
+with ``found`` 0 and the maintenance request is dropped.
+
+A taken victim is in state victim and out of both selection trees. It is not collected at once
+in two cases:
+
+* A host victim (stream hot or cold) waits until its close stamp is at or below
+  ``i_durable_slow``, the S_low of the last durable journal page. Every host slot of the victim
+  then has its mapping change in a durable page.
+* A relocation victim waits until every relocation the collector placed before the victim was
+  taken has resolved. New relocations of the maintenance context wait during that time. This
+  keeps a copy whose CAS is still due from being erased under it.
+
+Slot checks
+~~~~~~~~~~~
+
+For each die of the victim the collector gets the die's block list from the block manager, reads
+the summary slots of the die's last wordline into its staging pages (region page
+``GC_PAGE + 32 c + k`` for context c and summary slot k, through the handle
+``REGION_HANDLE_BASE + GC_PAGE + 32 c + k``) and fetches them over its memory read port. Summary
+slot k holds the LBAs of pages ``64 k`` to ``64 k + 63`` in the word layout of summary staging
+(interface specification, DRAM layout). A summary read that completes uncorrectable, or whose
+OOB fails its CRC or is not of kind summary, is replaced by an ``READ_OOB`` of every slot it
+covers, and a slot whose OOB fails its CRC is treated as holding no LBA. Only slots of kind data
+with an LBA below ``MAX_LBA`` are checked. In a superblock closed without summary every data
+slot is read with ``READ_OOB``.
+
+Each checked slot sends a LOOKUP of its LBA. A slot whose entry equals the slot's PPA is live. A
+live slot is read (``NOP_READ``, class relocation) into a handle from the collector's pool and
+offered to placement on the relocation stream with kind data, its LBA, the handle, and the
+victim PPA in ``aux``. When placement reports the copy programmed on the stream done port, the
+collector sends ``CAS(lba, expected = victim PPA, new = copy PPA)``. A failed CAS means the
+host changed the LBA meanwhile, so the copy is dead. Either way the handle returns to the pool.
+
+A relocation read that completes uncorrectable, or whose OOB fails its CRC or names another
+LBA, is logged as ``LOG_RELOC_UNCORRECTABLE`` with the LBA and the victim PPA, and the LBA is set
+to POISON by ``CAS(lba, expected = victim PPA, new = POISON)``. Its handle returns to the pool.
+
+Many slots are in flight at once: summary fetches, LOOKUPs, relocation reads and CASes overlap
+across dies, so the relocation stream is fed at one slot per cycle when the pacing asks for it.
+When a victim has no slot left to offer, the collector pulses ``o_seal_reloc`` so that placement
+seals and pads the open relocation group and the last copies resolve.
+
+Handle pool
+~~~~~~~~~~~
+
+While the block is running the collector takes handles on the allocate port (``i_hal_*``) until
+its pool holds ``GC_HANDLES`` (default 64). The pool is private, so the collector never waits on
+host buffers. Handles leave the pool only for relocation reads and return once their copy is
+resolved.
+
+Erase
+~~~~~
+
+A victim is erased only when all of the following hold, checked in this order:
+
+1. Every slot is checked and every relocation resolved.
+2. The journal page holding the last record appended by then is durable. The collector asks on
+   the journal barrier channel and waits for its answer.
+3. The valid count read back with ``SBC_READ`` is zero. A count above zero parks the victim
+   (``SBC_PARK``, ``LOG_PARKED``), but only once no valid-count recount is pending or running
+   (``i_recount_busy`` low), because a hidden poisoned copy can hold a count above the true
+   number of entries until the recount ends. The count is then read again.
+4. No host read translated before the erase decision is outstanding. The collector waits for
+   ``i_epoch_drained``, pulses ``o_epoch_flip`` and waits for ``i_epoch_drained`` again.
+
+The collector then sends ``SBC_ERASING`` and one ERASE job (class erase) per block of the
+victim from its block lists. When every erase completes clean it sends ``SBC_ERASED``, which
+puts the superblock in the free pool and adds one to its erase count. An erase that fails is
+logged as ``LOG_ERASE_FAIL`` with the block's PPA, and the superblock is retired with
+``SBC_RETIRE`` and leaves the pool until the error handler replaces its blocks.
+
+Pacing
+~~~~~~
+
+A 48-bit counter is cleared when a policy victim is taken. It adds the victim's valid count for
+every host write placed (``i_host_placed``) and subtracts ``capacity - valid`` for every slot the
+policy context offers to placement, saturating at zero. Host writes are held (``o_host_hold``)
+while a policy victim is in progress and
+
+``counter * (GC_START - RESERVE) > valid * capacity * (free - RESERVE)``
+
+with ``free`` the free count, clamped at ``RESERVE``. The products are computed over pipeline
+stages, so the hold lags the counter by a few cycles. The window thus shrinks linearly to zero
+as the free count falls from ``GC_START`` to ``RESERVE``. The maintenance context is left out of
+the counter and offers at most ``MAINT_SHARE``/256 of the relocation slots while the policy
+context has slots to offer.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg``, ``i_running``
+     - in
+     - Configuration, block running
+   * - ``o_victim_req_*``, ``i_victim_rsp_*``
+     - out, in
+     - Victim request (``victim_req_t``, valid/ready) and response (``victim_rsp_t``, valid
+       only, one outstanding)
+   * - ``o_sb_cmd_*``, ``i_sb_cmd_rsp_*``
+     - out, in
+     - Superblock command (``sb_cmd_t``, valid/ready) and response (``sb_cmd_rsp_t``, valid
+       only, one outstanding)
+   * - ``o_blk_req_*``, ``i_blk_rsp_*``
+     - out, in
+     - Block list request (superblock, die) and response (``die_blocks_t``), the collector's
+       own port on the block manager
+   * - ``i_free_count``, ``i_recount_busy``
+     - in
+     - Free superblocks, valid-count recount pending or running
+   * - ``o_xreq_*``, ``i_xrsp_*``
+     - out, in
+     - Translation client ``XC_GC``
+   * - ``o_job_*``, ``i_done_*``
+     - out, in
+     - Scheduler client ``SC_GC``
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``
+     - out, in
+     - Memory read client ``MC_GC``
+   * - ``o_stream_slot_*``, ``i_stream_done_*``
+     - out, in
+     - Relocation slots to placement, their programmed copies back
+   * - ``o_seal_reloc``
+     - out
+     - Pulse that seals the open relocation group
+   * - ``i_hal_*``
+     - in
+     - Buffer-handle allocate port of the block
+   * - ``o_epoch_flip``, ``i_epoch_drained``
+     - out, in
+     - Read epochs of the hazard table
+   * - ``o_jbar_*``, ``i_jbar_done_*``
+     - out, in
+     - Journal barrier request and its answer, valid/ready both ways, answered in order
+   * - ``i_durable_slow``
+     - in
+     - S_low of the last durable journal page
+   * - ``i_host_placed``, ``o_host_hold``
+     - in, out
+     - One pulse per host write taken by placement, hold of host writes
+   * - ``i_maint_*``
+     - in
+     - Maintenance victims (``maint_req_t``, valid/ready)
+   * - ``o_log_*``
+     - out
+     - Error log source ``SRC_GC``
