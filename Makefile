@@ -51,7 +51,7 @@ include $(TEST_MKS)
 upper = $(shell echo '$(1)' | tr a-z A-Z)
 T = $(call upper,$*)
 TEST_DIR = $(BUILD)/test/$*
-SIM_FLAGS := --assert -Wall -O2 -CFLAGS -O2 --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
+SIM_FLAGS := --assert -Wall -O2 -CFLAGS -O1 --x-assign unique --x-initial unique -j $(VERILATOR_JOBS)
 MODE_binary := --binary --timing
 MODE_cpp := --cc --exe --build
 
