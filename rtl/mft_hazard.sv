@@ -64,7 +64,7 @@ module mft_hazard
   localparam int CAM_W = (CAM_ENTRIES > 1) ? $clog2(CAM_ENTRIES) : 1;
   localparam int WAY_LOC_W = 1 + BKT_W + 2;
   localparam int LOC_W = 1 + ((WAY_LOC_W > CAM_W) ? WAY_LOC_W : CAM_W);
-  localparam int STATIC_W = 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W;
+  localparam int STATIC_W = 1 + 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W;
   localparam int INIT_COUNT = (UNITS + 1 > BUCKETS) ? UNITS + 1 : BUCKETS;
   localparam int INIT_W = $clog2(INIT_COUNT + 1);
 
@@ -87,6 +87,7 @@ module mft_hazard
   logic [   IDX_W-1:0] new_idx;
   logic [   IDX_W-1:0] new_prev;
   logic                new_linked;
+  logic [STATIC_W-1:0] new_static;
   logic                static_rd_en;
   logic [   IDX_W-1:0] static_rd_addr;
   logic [STATIC_W-1:0] static_rd_data;
@@ -95,6 +96,7 @@ module mft_hazard
   logic                release_check;
   logic                release_write;
   logic [   IDX_W-1:0] release_idx;
+  logic                release_gen;
   logic [   LOC_W-1:0] release_loc;
   logic [         2:0] release_count;
 
@@ -103,8 +105,8 @@ module mft_hazard
       .BUCKETS    (BUCKETS),
       .CAM_ENTRIES(CAM_ENTRIES)
   ) u_table (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_init_valid    (init_valid_r),
       .i_init_index    (init_index_r),
       .i_unit_valid    (i_unit_valid),
@@ -115,6 +117,7 @@ module mft_hazard
       .i_release_check (release_check),
       .i_release_write (release_write),
       .i_release_idx   (release_idx),
+      .i_release_gen   (release_gen),
       .i_release_loc   (release_loc),
       .o_release_count (release_count),
       .o_new_valid     (new_valid),
@@ -122,6 +125,7 @@ module mft_hazard
       .o_new_idx       (new_idx),
       .o_new_prev      (new_prev),
       .o_new_linked    (new_linked),
+      .o_new_static    (new_static),
       .i_static_rd_en  (static_rd_en),
       .i_static_rd_addr(static_rd_addr),
       .o_static_rd_data(static_rd_data),
@@ -134,8 +138,8 @@ module mft_hazard
       .RSP_DEPTH(RSP_DEPTH),
       .INIT_W   (INIT_W)
   ) u_chain (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
       .i_init_valid          (init_valid_r),
       .i_init_index          (init_index_r),
       .i_new_valid           (new_valid),
@@ -143,6 +147,7 @@ module mft_hazard
       .i_new_idx             (new_idx),
       .i_new_prev            (new_prev),
       .i_new_linked          (new_linked),
+      .i_new_static          (new_static),
       .o_static_rd_en        (static_rd_en),
       .o_static_rd_addr      (static_rd_addr),
       .i_static_rd_data      (static_rd_data),
@@ -151,6 +156,7 @@ module mft_hazard
       .o_release_check       (release_check),
       .o_release_write       (release_write),
       .o_release_idx         (release_idx),
+      .o_release_gen         (release_gen),
       .o_release_loc         (release_loc),
       .i_release_count       (release_count),
       .o_punit_valid         (o_punit_valid),

@@ -9,7 +9,7 @@ module mft_hazard_chain
     parameter  int EPOCH_CNT_W = 20,
     localparam int IDX_W       = $clog2(UNITS),
     parameter  int INIT_W      = 16,
-    localparam int STATIC_W    = 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W
+    localparam int STATIC_W    = 1 + 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,11 +18,12 @@ module mft_hazard_chain
     input logic [INIT_W-1:0] i_init_index,
 
     // accepted units
-    input  logic             i_new_valid,
-    output logic             o_new_ready,
-    input  logic [IDX_W-1:0] i_new_idx,
-    input  logic [IDX_W-1:0] i_new_prev,
-    input  logic             i_new_linked,
+    input  logic                i_new_valid,
+    output logic                o_new_ready,
+    input  logic [   IDX_W-1:0] i_new_idx,
+    input  logic [   IDX_W-1:0] i_new_prev,
+    input  logic                i_new_linked,
+    input  logic [STATIC_W-1:0] i_new_static,
 
     // unit records
     output logic                o_static_rd_en,
@@ -35,6 +36,7 @@ module mft_hazard_chain
     output logic             o_release_check,
     output logic             o_release_write,
     output logic [IDX_W-1:0] o_release_idx,
+    output logic             o_release_gen,
     output logic [LOC_W-1:0] o_release_loc,
     input  logic [      2:0] i_release_count,
 
@@ -128,7 +130,7 @@ module mft_hazard_chain
       .DEPTH(IN_DEPTH)
   ) u_seq_in (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_seq_report_valid),
       .o_ready(o_seq_report_ready),
       .i_data (i_seq_report),
@@ -145,7 +147,7 @@ module mft_hazard_chain
       .DEPTH(IN_DEPTH)
   ) u_prog_in (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_prog_report_valid),
       .o_ready(o_prog_report_ready),
       .i_data (i_prog_report),
@@ -177,7 +179,7 @@ module mft_hazard_chain
       .DEPTH(RSP_DEPTH)
   ) u_look_rsp (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_xlook_rsp_valid),
       .o_ready(look_rsp_ready),
       .i_data (look_rsp_in),
@@ -194,7 +196,7 @@ module mft_hazard_chain
       .DEPTH(RSP_DEPTH)
   ) u_commit_rsp (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_xcommit_rsp_valid),
       .o_ready(commit_rsp_ready),
       .i_data (i_xcommit_rsp.cookie[IDX_W-1:0]),
@@ -207,48 +209,51 @@ module mft_hazard_chain
   );
 
   // first stage: event choice and record reads
-  logic                  defer_punit_valid;
-  logic                  defer_punit_pop;
-  logic      [IDX_W-1:0] defer_punit_idx;
-  logic                  defer_look_valid;
-  logic                  defer_look_pop;
-  logic      [IDX_W-1:0] defer_look_idx;
-  logic                  defer_update_valid;
-  logic                  defer_update_pop;
-  logic      [IDX_W-1:0] defer_update_idx;
-  logic                  follow_push;
-  logic      [IDX_W-1:0] follow_idx;
-  logic      [      2:0] follow_tokens;
-  logic                  room_done;
-  logic                  room_job;
-  logic                  room_holder;
-  logic                  emit_punit_ok;
-  logic                  emit_look_ok;
-  logic                  emit_update_ok;
-  logic                  rd_en;
-  logic      [IDX_W-1:0] rd_idx;
-  chain_ev_e             ev_kind;
-  logic      [IDX_W-1:0] ev_ridx;
-  logic      [IDX_W-1:0] ev_sidx;
-  logic                  ev_linked;
-  logic      [      2:0] ev_tokens;
-  holder_t               ev_holder;
-  entry_t                ev_entry;
-  logic                  ev_unmapped;
-  logic                  ev_poison;
-  logic                  ev_epoch;
+  logic                     defer_punit_valid;
+  logic                     defer_punit_pop;
+  logic      [   IDX_W-1:0] defer_punit_idx;
+  logic                     defer_look_valid;
+  logic                     defer_look_pop;
+  logic      [   IDX_W-1:0] defer_look_idx;
+  logic                     defer_update_valid;
+  logic                     defer_update_pop;
+  logic      [   IDX_W-1:0] defer_update_idx;
+  logic                     follow_push;
+  logic      [   IDX_W-1:0] follow_idx;
+  logic      [         2:0] follow_tokens;
+  logic                     room_done;
+  logic                     room_job;
+  logic                     room_holder;
+  logic                     emit_punit_ok;
+  logic                     emit_look_ok;
+  logic                     emit_update_ok;
+  logic                     rd_en;
+  logic      [   IDX_W-1:0] rd_idx;
+  chain_ev_e                ev_kind;
+  logic      [   IDX_W-1:0] ev_ridx;
+  logic      [         2:0] ev_tokens;
+  holder_t                  ev_holder;
+  entry_t                   ev_entry;
+  logic                     ev_unmapped;
+  logic                     ev_poison;
+  logic                     ev_epoch;
+  logic                     ev_fast;
+  logic      [   IDX_W-1:0] ev_new_idx;
+  logic      [STATIC_W-1:0] ev_new_static;
 
   mft_hazard_chain_pick #(
-      .UNITS(UNITS)
+      .UNITS   (UNITS),
+      .STATIC_W(STATIC_W)
   ) u_pick (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_init_valid        (i_init_valid),
       .i_new_valid         (i_new_valid),
       .o_new_ready         (o_new_ready),
       .i_new_idx           (i_new_idx),
       .i_new_prev          (i_new_prev),
       .i_new_linked        (i_new_linked),
+      .i_new_static        (i_new_static),
       .i_seq_valid         (seq_valid),
       .o_seq_pop           (seq_pop),
       .i_seq_idx           (seq_head.hz_idx[IDX_W-1:0]),
@@ -288,20 +293,21 @@ module mft_hazard_chain
       .i_emit_update_ok    (emit_update_ok),
       .o_rd_en             (rd_en),
       .o_rd_idx            (rd_idx),
-      .o_static_rd_idx     (o_static_rd_addr),
       .o_kind              (ev_kind),
       .o_ridx              (ev_ridx),
-      .o_sidx              (ev_sidx),
-      .o_linked            (ev_linked),
       .o_tokens            (ev_tokens),
       .o_holder            (ev_holder),
       .o_entry             (ev_entry),
       .o_unmapped          (ev_unmapped),
       .o_poison            (ev_poison),
-      .o_epoch             (ev_epoch)
+      .o_epoch             (ev_epoch),
+      .o_fast              (ev_fast),
+      .o_new_idx           (ev_new_idx),
+      .o_new_static        (ev_new_static)
   );
 
-  assign o_static_rd_en = rd_en;
+  assign o_static_rd_en   = rd_en;
+  assign o_static_rd_addr = rd_idx;
 
   // unit state records
   dyn_t             dyn_x;
@@ -318,8 +324,8 @@ module mft_hazard_chain
   mft_hazard_chain_rec #(
       .UNITS(UNITS)
   ) u_rec (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_rd_en        (rd_en),
       .i_rd_addr      (rd_idx),
       .i_fwd_addr     (ev_ridx),
@@ -343,7 +349,8 @@ module mft_hazard_chain
   logic                    emit_punit;
   logic                    emit_look;
   logic                    emit_update;
-  logic        [IDX_W-1:0] unit_idx;
+  logic        [IDX_W-1:0] send_idx;
+  logic        [IDX_W-1:0] update_idx;
   place_unit_t             punit_data;
   xlate_req_t              look_data;
   xlate_req_t              commit_data;
@@ -361,20 +368,21 @@ module mft_hazard_chain
       .LOC_W (LOC_W),
       .INIT_W(INIT_W)
   ) u_rule (
-      .i_clk                (i_clk),
-      .i_rst_n              (i_rst_n),
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
       .i_init_valid           (i_init_valid),
       .i_init_index           (i_init_index),
       .i_kind                 (ev_kind),
       .i_ridx                 (ev_ridx),
-      .i_sidx                 (ev_sidx),
-      .i_linked               (ev_linked),
       .i_tokens               (ev_tokens),
       .i_holder               (ev_holder),
       .i_entry                (ev_entry),
       .i_unmapped             (ev_unmapped),
       .i_poison               (ev_poison),
       .i_epoch                (ev_epoch),
+      .i_fast                 (ev_fast),
+      .i_new_idx              (ev_new_idx),
+      .i_new_static           (ev_new_static),
       .i_static               (i_static_rd_data),
       .i_dyn                  (dyn_x),
       .i_next_valid           (next_x_valid),
@@ -394,6 +402,7 @@ module mft_hazard_chain
       .o_release_check        (o_release_check),
       .o_release_write        (o_release_write),
       .o_release_idx          (o_release_idx),
+      .o_release_gen          (o_release_gen),
       .o_release_loc          (o_release_loc),
       .o_want_punit           (want_punit),
       .o_want_look            (want_look),
@@ -401,7 +410,8 @@ module mft_hazard_chain
       .o_emit_punit           (emit_punit),
       .o_emit_look            (emit_look),
       .o_emit_update          (emit_update),
-      .o_unit_idx             (unit_idx),
+      .o_send_idx             (send_idx),
+      .o_update_idx           (update_idx),
       .o_punit_data           (punit_data),
       .o_look_data            (look_data),
       .o_commit_data          (commit_data),
@@ -423,15 +433,16 @@ module mft_hazard_chain
       .RSP_DEPTH(RSP_DEPTH),
       .OUT_DEPTH(OUT_DEPTH)
   ) u_send (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
       .i_want_punit          (want_punit),
       .i_want_look           (want_look),
       .i_want_update         (want_update),
       .i_emit_punit          (emit_punit),
       .i_emit_look           (emit_look),
       .i_emit_update         (emit_update),
-      .i_unit_idx            (unit_idx),
+      .i_send_idx            (send_idx),
+      .i_update_idx          (update_idx),
       .i_punit_data          (punit_data),
       .i_look_data           (look_data),
       .i_commit_data         (commit_data),

@@ -2,19 +2,21 @@ module mft_hazard_chain_pick
   import mft_pkg::*;
   import mft_hazard_pkg::*;
 #(
-    parameter  int UNITS = HZ_UNITS,
-    localparam int IDX_W = $clog2(UNITS)
+    parameter  int UNITS    = HZ_UNITS,
+    parameter  int STATIC_W = 128,
+    localparam int IDX_W    = $clog2(UNITS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_init_valid,
 
     // event sources
-    input  logic             i_new_valid,
-    output logic             o_new_ready,
-    input  logic [IDX_W-1:0] i_new_idx,
-    input  logic [IDX_W-1:0] i_new_prev,
-    input  logic             i_new_linked,
+    input  logic                i_new_valid,
+    output logic                o_new_ready,
+    input  logic [   IDX_W-1:0] i_new_idx,
+    input  logic [   IDX_W-1:0] i_new_prev,
+    input  logic                i_new_linked,
+    input  logic [STATIC_W-1:0] i_new_static,
 
     input  logic                i_seq_valid,
     output logic                o_seq_pop,
@@ -65,19 +67,21 @@ module mft_hazard_chain_pick
     // first stage reads
     output logic             o_rd_en,
     output logic [IDX_W-1:0] o_rd_idx,
-    output logic [IDX_W-1:0] o_static_rd_idx,
 
     // second stage event
     output chain_ev_e             o_kind,
     output logic      [IDX_W-1:0] o_ridx,
-    output logic      [IDX_W-1:0] o_sidx,
-    output logic                  o_linked,
     output logic      [      2:0] o_tokens,
     output holder_t               o_holder,
     output entry_t                o_entry,
     output logic                  o_unmapped,
     output logic                  o_poison,
-    output logic                  o_epoch
+    output logic                  o_epoch,
+
+    // second stage arrival, beside the event on the fast lane when unlinked
+    output logic                o_fast,
+    output logic [   IDX_W-1:0] o_new_idx,
+    output logic [STATIC_W-1:0] o_new_static
 );
 
   localparam int FOLLOW_DEPTH = 8;
@@ -86,8 +90,6 @@ module mft_hazard_chain_pick
   typedef struct packed {
     chain_ev_e        kind;
     logic [IDX_W-1:0] ridx;
-    logic [IDX_W-1:0] sidx;
-    logic             linked;
     logic [2:0]       tokens;
     holder_t          holder;
     entry_t           entry;
@@ -171,6 +173,7 @@ module mft_hazard_chain_pick
   logic admit_emit_look;
   logic admit_emit_punit;
   logic admit_new;
+  logic admit_fast;
 
   assign room_follow = 32'(follow_count_r) + 3 <= FOLLOW_DEPTH;
   assign room_release = 32'(i_release_count) + 2 <= 4;
@@ -206,10 +209,15 @@ module mft_hazard_chain_pick
       admit_emit_look = 1'b1;
     end else if (i_defer_punit_valid && emit_punit_ok) begin
       admit_emit_punit = 1'b1;
-    end else if (i_new_valid && room_release) begin
+    end else if (i_new_valid && i_new_linked && room_release) begin
       admit_new = 1'b1;
     end
   end
+
+  // An unlinked arrival writes no record, so it is taken beside any event that sends neither a
+  // place unit nor a LOOKUP, which keeps the unit rate at one per cycle under sequence reports.
+  assign admit_fast = !i_init_valid && i_new_valid && !i_new_linked && !admit_token &&
+      !admit_emit_look && !admit_emit_punit;
 
   assign follow_pop = admit_token;
   assign o_commit_rsp_pop = admit_commit;
@@ -219,7 +227,7 @@ module mft_hazard_chain_pick
   assign o_defer_update_pop = admit_emit_update;
   assign o_defer_look_pop = admit_emit_look;
   assign o_defer_punit_pop = admit_emit_punit;
-  assign o_new_ready = admit_new;
+  assign o_new_ready = admit_new || admit_fast;
 
   always_comb begin
     ev_r = '0;
@@ -256,29 +264,37 @@ module mft_hazard_chain_pick
       ev_r.kind = CE_EMIT_PUNIT;
       ev_r.ridx = i_defer_punit_idx;
     end else if (admit_new) begin
-      ev_r.kind   = CE_NEW;
-      ev_r.ridx   = i_new_prev;
-      ev_r.linked = i_new_linked;
+      ev_r.kind = CE_NEW;
+      ev_r.ridx = i_new_prev;
     end
-    ev_r.sidx = (ev_r.kind == CE_NEW) ? i_new_idx : ev_r.ridx;
   end
 
-  assign o_rd_en = ev_r.kind != CE_NONE;
+  assign o_rd_en  = ev_r.kind != CE_NONE;
   assign o_rd_idx = ev_r.ridx;
-  assign o_static_rd_idx = ev_r.sidx;
+
+  logic                fast_r;
+  logic [   IDX_W-1:0] new_idx_r;
+  logic [STATIC_W-1:0] new_static_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_x_r.kind <= CE_NONE;
+      fast_r      <= 1'b0;
     end else begin
       ev_x_r.kind <= ev_r.kind;
+      fast_r      <= admit_fast;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_new_ready) begin
+      new_idx_r    <= i_new_idx;
+      new_static_r <= i_new_static;
     end
   end
 
   always_ff @(posedge i_clk) begin
     ev_x_r.ridx     <= ev_r.ridx;
-    ev_x_r.sidx     <= ev_r.sidx;
-    ev_x_r.linked   <= ev_r.linked;
     ev_x_r.tokens   <= ev_r.tokens;
     ev_x_r.holder   <= ev_r.holder;
     ev_x_r.entry    <= ev_r.entry;
@@ -289,14 +305,15 @@ module mft_hazard_chain_pick
 
   assign o_kind = ev_x_r.kind;
   assign o_ridx = ev_x_r.ridx;
-  assign o_sidx = ev_x_r.sidx;
-  assign o_linked = ev_x_r.linked;
   assign o_tokens = ev_x_r.tokens;
   assign o_holder = ev_x_r.holder;
   assign o_entry = ev_x_r.entry;
   assign o_unmapped = ev_x_r.unmapped;
   assign o_poison = ev_x_r.poison;
   assign o_epoch = ev_x_r.epoch;
+  assign o_fast = fast_r;
+  assign o_new_idx = new_idx_r;
+  assign o_new_static = new_static_r;
 
   // checks
 `ifndef FORMAL
@@ -305,7 +322,10 @@ module mft_hazard_chain_pick
       32'(follow_count_r) <= FOLLOW_DEPTH &&
       (!follow_push || follow_pop || 32'(follow_count_r) < FOLLOW_DEPTH));
   a_no_event_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_valid |-> ev_x_r.kind == CE_NONE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_init_valid |-> ev_x_r.kind == CE_NONE && !fast_r);
+  a_one_arrival :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(admit_new && admit_fast));
 `endif
 
 endmodule

@@ -6,7 +6,7 @@ module mft_hazard_chain_rule
     parameter  int LOC_W    = 16,
     parameter  int INIT_W   = 16,
     localparam int IDX_W    = $clog2(UNITS),
-    localparam int STATIC_W = 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W
+    localparam int STATIC_W = 1 + 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,14 +17,17 @@ module mft_hazard_chain_rule
     // second stage event
     input chain_ev_e             i_kind,
     input logic      [IDX_W-1:0] i_ridx,
-    input logic      [IDX_W-1:0] i_sidx,
-    input logic                  i_linked,
     input logic      [      2:0] i_tokens,
     input holder_t               i_holder,
     input entry_t                i_entry,
     input logic                  i_unmapped,
     input logic                  i_poison,
     input logic                  i_epoch,
+
+    // arrival of the second stage, on the fast lane when unlinked
+    input logic                i_fast,
+    input logic [   IDX_W-1:0] i_new_idx,
+    input logic [STATIC_W-1:0] i_new_static,
 
     // unit records
     input logic [STATIC_W-1:0] i_static,
@@ -50,6 +53,7 @@ module mft_hazard_chain_rule
     output logic             o_release_check,
     output logic             o_release_write,
     output logic [IDX_W-1:0] o_release_idx,
+    output logic             o_release_gen,
     output logic [LOC_W-1:0] o_release_loc,
 
     // sends
@@ -59,7 +63,8 @@ module mft_hazard_chain_rule
     output logic                    o_emit_punit,
     output logic                    o_emit_look,
     output logic                    o_emit_update,
-    output logic        [IDX_W-1:0] o_unit_idx,
+    output logic        [IDX_W-1:0] o_send_idx,
+    output logic        [IDX_W-1:0] o_update_idx,
     output place_unit_t             o_punit_data,
     output xlate_req_t              o_look_data,
     output xlate_req_t              o_commit_data,
@@ -77,6 +82,7 @@ module mft_hazard_chain_rule
 );
 
   typedef struct packed {
+    logic               gen;
     logic [1:0]         op;
     logic               fua;
     logic               hot;
@@ -87,11 +93,29 @@ module mft_hazard_chain_rule
     logic [LOC_W-1:0]   loc;
   } static_t;
 
-  static_t st;
+  static_t st_rec;
+  static_t st_new;
+  logic [1:0] unit_op;
   dyn_t dyn_x;
 
-  assign st = static_t'(i_static);
-  assign dyn_x = i_dyn;
+  assign st_rec  = static_t'(i_static);
+  assign st_new  = static_t'(i_new_static);
+  assign unit_op = (i_kind == CE_NEW) ? st_new.op : st_rec.op;
+
+  // An unlinked arrival does not write its state record, so a record whose generation differs
+  // from its static record still holds its previous use and reads as the arrival state.
+  always_comb begin
+    dyn_x = i_dyn;
+    if (i_dyn.gen != st_rec.gen) begin
+      dyn_x = '0;
+      dyn_x.gen = st_rec.gen;
+      dyn_x.tok_seq = 1'b1;
+      dyn_x.tok_clear = 1'b1;
+      dyn_x.tok_head = 1'b1;
+      dyn_x.released = 1'b1;
+      dyn_x.passed_clear = st_rec.op == UOP_READ;
+    end
+  end
 
   // decision
   dyn_t u;
@@ -113,12 +137,12 @@ module mft_hazard_chain_rule
     unit_idx = i_ridx;
     next_valid = i_next_valid;
     evaluate = 1'b1;
-    is_read = st.op == UOP_READ;
-    is_dealloc = st.op == UOP_DEALLOCATE;
+    is_read = unit_op == UOP_READ;
+    is_dealloc = unit_op == UOP_DEALLOCATE;
     o_done_push = 1'b0;
     o_done_data = '0;
-    o_done_data.tag = st.tag;
-    o_done_data.offset = st.offset;
+    o_done_data.tag = st_rec.tag;
+    o_done_data.offset = st_rec.offset;
     o_done_data.status = HST_OK;
     o_job_push = 1'b0;
     o_holder_push = 1'b0;
@@ -126,7 +150,8 @@ module mft_hazard_chain_rule
     o_release_check = 1'b0;
     o_release_write = 1'b0;
     o_release_idx = i_ridx;
-    o_release_loc = st.loc;
+    o_release_gen = st_rec.gen;
+    o_release_loc = st_rec.loc;
     o_next_wr_en = 1'b0;
     o_next_wr_addr = i_ridx;
     o_next_wr_valid = 1'b0;
@@ -139,24 +164,19 @@ module mft_hazard_chain_rule
 
     case (i_kind)
       CE_NEW: begin
-        unit_idx = i_sidx;
+        unit_idx = i_new_idx;
         next_valid = 1'b0;
         u = '0;
-        if (i_linked) begin
-          u.tok_seq   = dyn_x.passed_seq;
-          u.tok_clear = dyn_x.passed_clear;
-          u.tok_head  = dyn_x.popped;
-          if (dyn_x.popped) begin
-            o_release_valid = 1'b1;
-          end else begin
-            o_next_wr_en    = 1'b1;
-            o_next_wr_valid = 1'b1;
-            o_next_wr_idx   = i_sidx;
-          end
+        u.gen = st_new.gen;
+        u.tok_seq = dyn_x.passed_seq;
+        u.tok_clear = dyn_x.passed_clear;
+        u.tok_head = dyn_x.popped;
+        if (dyn_x.popped) begin
+          o_release_valid = 1'b1;
         end else begin
-          u.tok_seq   = 1'b1;
-          u.tok_clear = 1'b1;
-          u.tok_head  = 1'b1;
+          o_next_wr_en    = 1'b1;
+          o_next_wr_valid = 1'b1;
+          o_next_wr_idx   = i_new_idx;
         end
       end
       CE_TOKEN: begin
@@ -186,7 +206,7 @@ module mft_hazard_chain_rule
       CE_COMMIT_RSP: begin
         u.done = 1'b1;
         o_holder_push = 1'b1;
-        o_done_push = is_dealloc || st.fua;
+        o_done_push = is_dealloc || st_rec.fua;
       end
       CE_EMIT_PUNIT: begin
         evaluate = 1'b0;
@@ -225,7 +245,7 @@ module mft_hazard_chain_rule
     if (pass_head) begin
       o_release_valid = 1'b1;
       o_release_idx   = unit_idx;
-      o_release_write = st.op == UOP_WRITE;
+      o_release_write = unit_op == UOP_WRITE;
       if (next_valid) begin
         o_next_wr_en    = 1'b1;
         o_next_wr_addr  = unit_idx;
@@ -240,6 +260,9 @@ module mft_hazard_chain_rule
     o_dyn_wr_addr = unit_idx;
     o_dyn_wr_data = u;
     if (i_init_valid) begin
+      o_dyn_wr_en     = 32'(i_init_index) < UNITS;
+      o_dyn_wr_addr   = IDX_W'(i_init_index);
+      o_dyn_wr_data   = '0;
       o_next_wr_en    = 32'(i_init_index) < UNITS;
       o_next_wr_addr  = IDX_W'(i_init_index);
       o_next_wr_valid = 1'b0;
@@ -251,45 +274,63 @@ module mft_hazard_chain_rule
   assign o_follow_idx = i_next_idx;
   assign o_follow_tokens = {pass_seq, pass_clear, pass_head};
 
-  assign o_want_punit = want_punit;
-  assign o_want_look = want_look;
+  // the fast lane sends the first request of an unlinked arrival
+  static_t send_st;
+  logic send_new;
+  logic send_read;
+  logic send_dealloc;
+  logic [IDX_W-1:0] send_idx;
+
+  assign send_new = i_fast || i_kind == CE_NEW;
+  assign send_st = send_new ? st_new : st_rec;
+  assign send_idx = send_new ? i_new_idx : i_ridx;
+  assign send_read = send_st.op == UOP_READ;
+  assign send_dealloc = send_st.op == UOP_DEALLOCATE;
+
+  logic unused_send_bits;
+
+  assign unused_send_bits = ^{send_st.gen, send_st.loc};
+
+  assign o_want_punit = want_punit || (i_fast && !send_read);
+  assign o_want_look = want_look || (i_fast && send_read);
   assign o_want_update = want_update;
-  assign o_unit_idx = unit_idx;
+  assign o_send_idx = send_idx;
+  assign o_update_idx = i_ridx;
 
   // payloads
   always_comb begin
     o_punit_data = '0;
-    o_punit_data.dealloc = is_dealloc;
-    o_punit_data.fua = st.fua && !is_dealloc;
-    o_punit_data.hot_hint = st.hot;
-    o_punit_data.lba = st.lba;
-    o_punit_data.handle = is_dealloc ? '0 : st.handle;
-    o_punit_data.hz_idx = hz_idx_t'(unit_idx);
-    o_punit_data.tag = st.tag;
-    o_punit_data.offset = st.offset;
+    o_punit_data.dealloc = send_dealloc;
+    o_punit_data.fua = send_st.fua && !send_dealloc;
+    o_punit_data.hot_hint = send_st.hot;
+    o_punit_data.lba = send_st.lba;
+    o_punit_data.handle = send_dealloc ? '0 : send_st.handle;
+    o_punit_data.hz_idx = hz_idx_t'(send_idx);
+    o_punit_data.tag = send_st.tag;
+    o_punit_data.offset = send_st.offset;
 
     o_look_data = '0;
     o_look_data.op = XOP_LOOKUP;
-    o_look_data.lba = st.lba;
-    o_look_data.cookie = XL_COOKIE_W'(unit_idx);
+    o_look_data.lba = send_st.lba;
+    o_look_data.cookie = XL_COOKIE_W'(send_idx);
     o_look_data.cookie[XL_COOKIE_W-1] = i_read_epoch;
 
     o_commit_data = '0;
     o_commit_data.op = XOP_UPDATE;
-    o_commit_data.lba = st.lba;
+    o_commit_data.lba = st_rec.lba;
     o_commit_data.new_entry = is_dealloc ? ENTRY_UNMAPPED : u.ppa;
-    o_commit_data.cookie = XL_COOKIE_W'(unit_idx);
+    o_commit_data.cookie = XL_COOKIE_W'(i_ridx);
 
     o_job_data = '0;
     o_job_data.cls = CLS_HOST_READ;
     o_job_data.op = NOP_READ;
     o_job_data.ppa = i_entry;
-    o_job_data.handle = st.handle;
+    o_job_data.handle = st_rec.handle;
     o_job_data.ctx = read_ctx_t'{
         reserved: '0,
         read_epoch: i_epoch,
-        tag: st.tag,
-        offset: st.offset
+        tag: st_rec.tag,
+        offset: st_rec.offset
     };
 
     o_holder_data = u.holder;
@@ -300,14 +341,21 @@ module mft_hazard_chain_rule
   a_one_send :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(want_release && want_update));
   a_link_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kind == CE_NEW |-> !i_next_valid);
+  a_fast_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kind == CE_NEW && i_linked |-> !i_next_valid);
+      i_fast |-> i_kind != CE_NEW && !want_punit && !want_look);
+  a_no_head_at_arrival :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kind == CE_NEW |-> !pass_head);
+  a_fast_record_unused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fast && i_kind != CE_NONE |-> i_ridx != i_new_idx);
   a_seq_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kind == CE_SEQ |-> st.op != UOP_READ && dyn_x.released && !dyn_x.resolved);
+      i_kind == CE_SEQ |-> unit_op != UOP_READ && dyn_x.released && !dyn_x.resolved);
   a_prog_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_kind == CE_PROG |-> st.op == UOP_WRITE && dyn_x.released && !dyn_x.programmed);
+      i_kind == CE_PROG |-> unit_op == UOP_WRITE && dyn_x.released && !dyn_x.programmed);
   a_lookup_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_kind == CE_LOOK_RSP |-> is_read && dyn_x.released && !dyn_x.done);

@@ -16,7 +16,8 @@ module mft_hazard_chain_send
     input  logic                    i_emit_punit,
     input  logic                    i_emit_look,
     input  logic                    i_emit_update,
-    input  logic        [IDX_W-1:0] i_unit_idx,
+    input  logic        [IDX_W-1:0] i_send_idx,
+    input  logic        [IDX_W-1:0] i_update_idx,
     input  place_unit_t             i_punit_data,
     input  xlate_req_t              i_look_data,
     input  xlate_req_t              i_commit_data,
@@ -85,7 +86,7 @@ module mft_hazard_chain_send
 
   // deferred sends, at most one entry per unit
   logic [NUM_DEFER-1:0] defer_push;
-  logic [IDX_W-1:0] defer_push_idx;
+  logic [IDX_W-1:0] defer_push_idx[NUM_DEFER];
   logic [NUM_DEFER-1:0] defer_valid;
   logic [NUM_DEFER-1:0] defer_ready;
   logic [NUM_DEFER-1:0] defer_empty;
@@ -101,10 +102,10 @@ module mft_hazard_chain_send
         .DEPTH(UNITS)
     ) u_fifo (
         .i_clk  (i_clk),
-        .i_rst_n  (i_rst_n),
+        .i_rst_n(i_rst_n),
         .i_valid(defer_push[q]),
         .o_ready(defer_ready[q]),
-        .i_data (defer_push_idx),
+        .i_data (defer_push_idx[q]),
         .o_valid(defer_valid[q]),
         .i_ready(defer_pop[q]),
         .o_data (defer_head[q]),
@@ -159,7 +160,7 @@ module mft_hazard_chain_send
       .DEPTH(OUT_DEPTH)
   ) u_punit_out (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(punit_push),
       .o_ready(punit_ready),
       .i_data (i_punit_data),
@@ -176,7 +177,7 @@ module mft_hazard_chain_send
       .DEPTH(OUT_DEPTH)
   ) u_look_out (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(look_push),
       .o_ready(look_ready),
       .i_data (i_look_data),
@@ -193,7 +194,7 @@ module mft_hazard_chain_send
       .DEPTH(OUT_DEPTH)
   ) u_commit_out (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(commit_push),
       .o_ready(commit_ready),
       .i_data (i_commit_data),
@@ -210,7 +211,7 @@ module mft_hazard_chain_send
       .DEPTH(OUT_DEPTH)
   ) u_done_out (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_done_push),
       .o_ready(done_ready),
       .i_data (i_done_data),
@@ -227,7 +228,7 @@ module mft_hazard_chain_send
       .DEPTH(OUT_DEPTH)
   ) u_job_out (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_job_push),
       .o_ready(job_ready),
       .i_data (i_job_data),
@@ -244,7 +245,7 @@ module mft_hazard_chain_send
       .DEPTH(OUT_DEPTH)
   ) u_holder_out (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_holder_push),
       .o_ready(holder_ready),
       .i_data (i_holder_data),
@@ -299,7 +300,9 @@ module mft_hazard_chain_send
   assign defer_push[DEFER_PUNIT] = i_want_punit && !direct_punit;
   assign defer_push[DEFER_LOOK] = i_want_look && !direct_look;
   assign defer_push[DEFER_UPDATE] = i_want_update && !direct_update;
-  assign defer_push_idx = i_unit_idx;
+  assign defer_push_idx[DEFER_PUNIT] = i_send_idx;
+  assign defer_push_idx[DEFER_LOOK] = i_send_idx;
+  assign defer_push_idx[DEFER_UPDATE] = i_update_idx;
   assign o_look_push = look_push;
 
   // checks

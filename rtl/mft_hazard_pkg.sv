@@ -17,6 +17,7 @@ package mft_hazard_pkg;
 
   // tokens: all earlier units sequenced, no earlier write or deallocate open, head of chain
   typedef struct packed {
+    logic    gen;
     logic    tok_seq;
     logic    tok_clear;
     logic    tok_head;

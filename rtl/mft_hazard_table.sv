@@ -11,7 +11,7 @@ module mft_hazard_table
     localparam int CAM_W       = (CAM_ENTRIES > 1) ? $clog2(CAM_ENTRIES) : 1,
     localparam int WAY_LOC_W   = 1 + BKT_W + 2,
     localparam int LOC_W       = 1 + ((WAY_LOC_W > CAM_W) ? WAY_LOC_W : CAM_W),
-    localparam int STATIC_W    = 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W,
+    localparam int STATIC_W    = 1 + 2 + 1 + 1 + LBA_W + HANDLE_W + TAG_W + COUNT_W + LOC_W,
     localparam int INIT_W      = $clog2(((UNITS + 1 > BUCKETS) ? UNITS + 1 : BUCKETS) + 1)
 ) (
     input logic i_clk,
@@ -30,15 +30,17 @@ module mft_hazard_table
     input  logic             i_release_check,
     input  logic             i_release_write,
     input  logic [IDX_W-1:0] i_release_idx,
+    input  logic             i_release_gen,
     input  logic [LOC_W-1:0] i_release_loc,
     output logic [      2:0] o_release_count,
 
     // accepted units towards the chains
-    output logic             o_new_valid,
-    input  logic             i_new_ready,
-    output logic [IDX_W-1:0] o_new_idx,
-    output logic [IDX_W-1:0] o_new_prev,
-    output logic             o_new_linked,
+    output logic                o_new_valid,
+    input  logic                i_new_ready,
+    output logic [   IDX_W-1:0] o_new_idx,
+    output logic [   IDX_W-1:0] o_new_prev,
+    output logic                o_new_linked,
+    output logic [STATIC_W-1:0] o_new_static,
 
     input  logic                i_static_rd_en,
     input  logic [   IDX_W-1:0] i_static_rd_addr,
@@ -48,11 +50,11 @@ module mft_hazard_table
 );
 
   localparam int WAYS = 4;
-  localparam int NEW_W = 2 * IDX_W + 1;
+  localparam int NEW_W = STATIC_W + 2 * IDX_W + 1;
   localparam int NEW_COUNT_W = $clog2(NEW_DEPTH + 1);
   localparam int FREE_COUNT_W = $clog2(UNITS + 1);
   localparam int RELEASE_DEPTH = 4;
-  localparam int RELEASE_W = 2 + IDX_W + LOC_W;
+  localparam int RELEASE_W = 3 + IDX_W + LOC_W;
 
   typedef struct packed {
     logic             valid;
@@ -73,6 +75,7 @@ module mft_hazard_table
     table_ev_e        kind;
     host_unit_t       unit;
     logic [IDX_W-1:0] idx;
+    logic             gen;
     logic [LOC_W-1:0] loc;
     logic             check;
     logic             write_done;
@@ -126,9 +129,11 @@ module mft_hazard_table
   // free list
   logic                                     free_push;
   logic       [       IDX_W-1:0]            free_push_idx;
+  logic                                     free_push_gen;
   logic                                     free_pop;
   logic                                     free_valid;
   logic       [       IDX_W-1:0]            free_head;
+  logic                                     free_gen;
   logic       [FREE_COUNT_W-1:0]            free_count;
 
   // new unit queue
@@ -145,6 +150,7 @@ module mft_hazard_table
   logic                                     rel_check;
   logic                                     rel_write;
   logic       [       IDX_W-1:0]            rel_idx;
+  logic                                     rel_gen;
   logic       [       LOC_W-1:0]            rel_loc;
 
   logic                                     static_wr_en;
@@ -158,8 +164,8 @@ module mft_hazard_table
   mft_hazard_table_queue #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_init_valid(i_init_valid),
       .i_unit_valid(i_unit_valid),
       .o_unit_ready(o_unit_ready),
@@ -202,6 +208,7 @@ module mft_hazard_table
       ev_a.check = rel_check;
       ev_a.write_done = rel_write;
       ev_a.idx = rel_idx;
+      ev_a.gen = rel_gen;
       ev_a.loc = rel_loc;
       ev_a.bucket0 = rel_loc[2+:BKT_W];
       ev_a.bucket1 = rel_loc[2+:BKT_W];
@@ -240,6 +247,7 @@ module mft_hazard_table
   always_ff @(posedge i_clk) begin
     ev_t1_r.unit       <= ev_a.unit;
     ev_t1_r.idx        <= ev_a.idx;
+    ev_t1_r.gen        <= ev_a.gen;
     ev_t1_r.loc        <= ev_a.loc;
     ev_t1_r.check      <= ev_a.check;
     ev_t1_r.write_done <= ev_a.write_done;
@@ -247,6 +255,7 @@ module mft_hazard_table
     ev_t1_r.bucket1    <= ev_a.bucket1;
     ev_t2_r.unit       <= ev_t1_r.unit;
     ev_t2_r.idx        <= ev_t1_r.idx;
+    ev_t2_r.gen        <= ev_t1_r.gen;
     ev_t2_r.loc        <= ev_t1_r.loc;
     ev_t2_r.check      <= ev_t1_r.check;
     ev_t2_r.write_done <= ev_t1_r.write_done;
@@ -290,8 +299,8 @@ module mft_hazard_table
       .BUCKETS    (BUCKETS),
       .lba_entry_t(entry_t)
   ) u_bank (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_hash_lba (q_issue_unit.lba),
       .o_hash     (hash_bucket),
       .i_rd_en    (ev_a.kind != EV_NONE),
@@ -318,8 +327,8 @@ module mft_hazard_table
       .CAM_ENTRIES(CAM_ENTRIES),
       .lba_entry_t(entry_t)
   ) u_cam (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_lba       (ev_t2_r.unit.lba),
       .o_hit       (hit_cam),
       .o_hit_index (hit_cam_index),
@@ -400,6 +409,7 @@ module mft_hazard_table
     static_wr_en = 1'b0;
     free_push = 1'b0;
     free_push_idx = ev_t2_r.idx;
+    free_push_gen = !ev_t2_r.gen;
     blocked_nxt = blocked_r;
 
     if (i_init_valid) begin
@@ -410,6 +420,7 @@ module mft_hazard_table
       // the free list takes no push in the first cycle after reset, so it fills one behind
       free_push = i_init_index != '0 && 32'(i_init_index) <= UNITS;
       free_push_idx = IDX_W'(i_init_index - 1'b1);
+      free_push_gen = 1'b1;
       blocked_nxt = 1'b0;
     end else if (ev_t2_r.kind == EV_ARRIVE && !arrive_fail) begin
       q_commit = 1'b1;
@@ -446,6 +457,7 @@ module mft_hazard_table
 
   // free list and static unit records
   assign static_wr_data = {
+    free_gen,
     ev_t2_r.unit.op,
     ev_t2_r.unit.fua,
     hot,
@@ -460,13 +472,15 @@ module mft_hazard_table
       .UNITS   (UNITS),
       .STATIC_W(STATIC_W)
   ) u_rec (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_free_push     (free_push),
       .i_free_push_idx (free_push_idx),
+      .i_free_push_gen (free_push_gen),
       .i_free_pop      (free_pop),
       .o_free_valid    (free_valid),
       .o_free_head     (free_head),
+      .o_free_gen      (free_gen),
       .o_free_count    (free_count),
       .i_static_wr_en  (static_wr_en),
       .i_static_wr_data(static_wr_data),
@@ -480,15 +494,15 @@ module mft_hazard_table
   logic unused_release_empty;
   logic unused_release_full;
 
-  // accepted units
-  assign new_push_data = {free_head, old_entry.tail, any_hit};
+  // accepted units carry their static record, so the chain engine needs no read of it at arrival
+  assign new_push_data = {static_wr_data, free_head, old_entry.tail, any_hit};
 
   mft_fifo #(
       .WIDTH(NEW_W),
       .DEPTH(NEW_DEPTH)
   ) u_new (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(new_push),
       .o_ready(new_fifo_ready),
       .i_data (new_push_data),
@@ -500,7 +514,7 @@ module mft_hazard_table
       .o_full (unused_new_full)
   );
 
-  assign {o_new_idx, o_new_prev, o_new_linked} = new_fifo_data;
+  assign {o_new_static, o_new_idx, o_new_prev, o_new_linked} = new_fifo_data;
 
   // releases from the chains
   mft_fifo #(
@@ -508,10 +522,10 @@ module mft_hazard_table
       .DEPTH(RELEASE_DEPTH)
   ) u_release (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_release_valid),
       .o_ready(o_release_ready),
-      .i_data ({i_release_check, i_release_write, i_release_idx, i_release_loc}),
+      .i_data ({i_release_check, i_release_write, i_release_idx, i_release_gen, i_release_loc}),
       .o_valid(rel_valid),
       .i_ready(rel_pop),
       .o_data (rel_data),
@@ -520,7 +534,7 @@ module mft_hazard_table
       .o_full (unused_release_full)
   );
 
-  assign {rel_check, rel_write, rel_idx, rel_loc} = rel_data;
+  assign {rel_check, rel_write, rel_idx, rel_gen, rel_loc} = rel_data;
 
   // checks
   initial begin

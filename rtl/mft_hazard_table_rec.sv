@@ -12,9 +12,11 @@ module mft_hazard_table_rec
     // free record indices
     input  logic                    i_free_push,
     input  logic [       IDX_W-1:0] i_free_push_idx,
+    input  logic                    i_free_push_gen,
     input  logic                    i_free_pop,
     output logic                    o_free_valid,
     output logic [       IDX_W-1:0] o_free_head,
+    output logic                    o_free_gen,
     output logic [FREE_COUNT_W-1:0] o_free_count,
 
     // static records, written at the free head
@@ -29,18 +31,19 @@ module mft_hazard_table_rec
   logic unused_free_empty;
   logic unused_free_full;
 
+  // each free index carries the generation of its next use
   mft_fifo_ram #(
-      .WIDTH(IDX_W),
+      .WIDTH(IDX_W + 1),
       .DEPTH(UNITS)
   ) u_free (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_free_push),
       .o_ready(free_ready),
-      .i_data (i_free_push_idx),
+      .i_data ({i_free_push_gen, i_free_push_idx}),
       .o_valid(o_free_valid),
       .i_ready(i_free_pop),
-      .o_data (o_free_head),
+      .o_data ({o_free_gen, o_free_head}),
       .o_count(o_free_count),
       .o_empty(unused_free_empty),
       .o_full (unused_free_full)

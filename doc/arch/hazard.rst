@@ -6,7 +6,9 @@ or its translation (reads), chained per LBA in acceptance order. It is built fro
 that share the unit records: the LBA table (``mft_hazard_table``) finds or inserts the LBA of an
 arriving unit and links the unit behind the chain's tail, and the chain engine
 (``mft_hazard_chain``) applies every later event to one unit record and decides what the unit
-may do next. Both pipelines take one event per cycle.
+may do next. The LBA table takes one event per cycle. The chain engine takes one event per cycle
+and, beside it, the arrival of a unit that starts a new chain, so the unit channel keeps one unit
+per cycle while placement returns a sequence report for every write.
 
 Unit records
 ~~~~~~~~~~~~
@@ -22,24 +24,34 @@ split over three RAMs so that each has one writer.
      - Written by
      - Size at default
    * - Static record
-     - op, FUA, hot hint, LBA, handle, tag, offset, location of the LBA entry
+     - generation, op, FUA, hot hint, LBA, handle, tag, offset, location of the LBA entry
      - LBA table, at acceptance
-     - 16,384 x 109 bits
+     - 16,384 x 110 bits
    * - State record
-     - token and progress flags, S_low holder, programmed PPA
+     - generation, token and progress flags, S_low holder, programmed PPA
      - chain engine
-     - 16,384 x 53 bits
+     - 16,384 x 54 bits
    * - Link
      - valid bit and index of the next unit of the LBA
      - chain engine
      - 16,384 x 15 bits
    * - Free list
-     - free record indices
+     - free record indices, each with the generation of its next use
      - LBA table
-     - 16,384 x 14 bits (RAM FIFO)
+     - 16,384 x 15 bits (RAM FIFO)
 
-After reset the block clears both bucket banks and every link, and fills the free list, one
-index per cycle (16,385 cycles at default). The unit port stays low until this ends.
+After reset the block clears both bucket banks, every state record and every link, and fills the
+free list, one index per cycle (16,385 cycles at default). The unit port stays low until this
+ends.
+
+A record's generation bit alternates with each use. The free list hands it out with the index, the
+LBA table writes it into the static record, and the chain engine writes the unit's generation into
+every state record it writes. The first unit of a chain does not write its state record (see
+Chain engine), so while a state record's generation differs from that of its static record, the
+record still holds its previous use and is read as the state that such an arrival leaves: all
+three tokens, request sent, and the clear token passed for a read. Every use writes its state
+record at least once before it leaves, so the bits differ again at the next allocation. Reset
+clears the state records to generation 0 and fills the free list with generation 1.
 
 LBA table
 ~~~~~~~~~
@@ -148,7 +160,21 @@ RAMs, the second applies the event, evaluates the rules above, writes the state 
 emits at most one token message, one release and one send. Writes of the previous cycle are
 forwarded into the second stage. Events in priority order are: token messages (an internal
 queue), UPDATE responses, LOOKUP responses, program reports, sequence reports, deferred sends,
-and new units from the LBA table.
+and new units linked behind a predecessor.
+
+A new unit that starts a chain (no predecessor in its LBA entry) needs neither a record read nor
+a record write: it holds all three tokens and only sends its place unit or LOOKUP. The LBA table
+passes the unit's static record along with the index, and such a unit takes the fast lane, which
+runs beside the event of the main pipeline in every cycle in which that event can send neither a
+place unit nor a LOOKUP (a token message or a deferred place unit or LOOKUP). Its send goes out
+directly or is deferred like any other. A new unit linked behind a predecessor takes the main
+pipeline as the lowest-priority event: it reads the predecessor's state record and static record,
+inherits the tokens that the predecessor passed while it had no successor, and either links
+behind the predecessor or returns the predecessor's record if it has already left.
+
+So units of distinct LBAs enter at one per cycle while sequence reports take the main pipeline at
+the same rate. Linked units share the main pipeline with the reports, and releases share the LBA
+table's slot with arrivals, so a burst on hot LBAs or a stream of commits lowers the unit rate.
 
 Sends to placement and translation never stall the engine. A send goes out directly when its
 output FIFO has room (and, for the translation ports, a response credit) and nothing is deferred
@@ -168,7 +194,8 @@ epoch counters. ``mft_hazard_chain_pick`` is the first stage: it holds the token
 admits one event in the priority order above, and registers it for the second stage.
 ``mft_hazard_chain_rec`` holds the state record and link RAMs and forwards the previous cycle's
 writes. ``mft_hazard_chain_rule`` is the token engine of the second stage, which applies the
-event, evaluates the rules and builds the payloads of every output. ``mft_hazard_chain_send``
+event, substitutes the arrival state for a record of an older generation, evaluates the rules and
+builds the payloads of every output, including the send of the fast lane. ``mft_hazard_chain_send``
 holds the output FIFOs, the three deferred-send FIFOs and the translation credit counters, and
 decides whether a send goes out directly or is deferred. The event kinds and the state record
 type are shared through the package ``mft_hazard_pkg``.
@@ -262,6 +289,12 @@ earlier write or deallocate, that every unit completes once and every holder is 
 and that the old epoch never reads as drained while a read from before the flip is outstanding.
 It drives hot-LBA rewrite bursts, random backpressure on every port, a reset in mid-traffic, and
 a bucket overflow with placement held, which must stall the unit channel and resume.
+The same testbench runs at default sizes as ``hazard_full``.
+
+The fill test (``dv/unit/hazard_fill``) offers writes of distinct random LBAs at default sizes
+to a placement model that returns one sequence report per place unit and no program report. The
+first 9,216 writes (the group-buffer slots) must be taken without a single stall cycle, each
+must reach placement once with its own record, and nothing may commit.
 
 The ordering rules are also proved at small sizes with SymbiYosys (``dv/formal/hazard``): two
 records, one bucket per bank, one overflow entry, two LBAs and three arrivals, with every placement
