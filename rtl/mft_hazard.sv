@@ -244,6 +244,62 @@ module mft_hazard
       (!i_prog_report_valid || 32'(i_prog_report.hz_idx) < UNITS));
   a_ready_low_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_valid_r |-> !o_unit_ready);
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> {
+    o_unit_ready,
+    o_punit_valid,
+    o_seq_report_ready,
+    o_prog_report_ready,
+    o_xlook_valid,
+    o_xcommit_valid,
+    o_hz_done_valid,
+    o_read_job_valid,
+    o_holder_release_valid
+  } == '0);
+  a_flip_when_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_epoch_flip |-> o_epoch_drained);
+
+`ifndef SYNTHESIS
+  // requests open on the valid-only channels
+  int unsigned look_open_r;
+  int unsigned commit_open_r;
+  int unsigned reads_open_r[2];
+
+  read_ctx_t job_ctx;
+  logic unused_ctx;
+
+  assign job_ctx = read_ctx_t'(o_read_job.ctx);
+  assign unused_ctx = ^{job_ctx.reserved, job_ctx.tag, job_ctx.offset};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_open_r   <= 0;
+      commit_open_r <= 0;
+      reads_open_r  <= '{0, 0};
+    end else begin
+      look_open_r <= look_open_r + 32'(o_xlook_valid && i_xlook_ready) - 32'(i_xlook_rsp_valid);
+      commit_open_r <= commit_open_r + 32'(o_xcommit_valid && i_xcommit_ready) -
+          32'(i_xcommit_rsp_valid);
+      for (int e = 0; e < 2; e++) begin
+        reads_open_r[e] <= reads_open_r[e] +
+            32'(o_read_job_valid && i_read_job_ready && job_ctx.read_epoch == 1'(e)) -
+            32'(i_read_retire_valid && i_read_retire == 1'(e));
+      end
+    end
+  end
+
+  a_look_rsp_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xlook_rsp_valid |-> look_open_r != 0);
+  a_commit_rsp_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_xcommit_rsp_valid |-> commit_open_r != 0);
+  a_rsp_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      look_open_r <= RSP_DEPTH && commit_open_r <= RSP_DEPTH);
+  a_retire_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read_retire_valid |-> reads_open_r[i_read_retire] != 0);
+`endif
 `endif
 
 endmodule
