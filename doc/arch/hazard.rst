@@ -164,16 +164,16 @@ and new units linked behind a predecessor.
 
 A new unit that starts a chain (no predecessor in its LBA entry) needs neither a record read nor
 a record write: it holds all three tokens and only sends its place unit or LOOKUP. The LBA table
-passes the unit's static record along with the index, and such a unit takes the fast lane, which
-runs beside the event of the main pipeline in every cycle in which that event can send neither a
-place unit nor a LOOKUP (a token message or a deferred place unit or LOOKUP). Its send goes out
-directly or is deferred like any other. A new unit linked behind a predecessor takes the main
+passes the unit's static record along with the index, and such a unit takes the fast lane beside
+the event of the main pipeline. Only a token message or a deferred place unit or LOOKUP can send
+on the same outputs, so the fast lane waits in the cycles in which the main pipeline takes one of
+these. Its send goes out directly or is deferred like any other. A new unit linked behind a predecessor takes the main
 pipeline as the lowest-priority event: it reads the predecessor's state record and static record,
 inherits the tokens that the predecessor passed while it had no successor, and either links
 behind the predecessor or returns the predecessor's record if it has already left.
 
-So units of distinct LBAs enter at one per cycle while sequence reports take the main pipeline at
-the same rate. Linked units share the main pipeline with the reports, and releases share the LBA
+Units of distinct LBAs therefore enter at one per cycle while sequence reports take the main
+pipeline at the same rate. Linked units share the main pipeline with the reports, and releases share the LBA
 table's slot with arrivals, so a burst on hot LBAs or a stream of commits lowers the unit rate.
 
 Sends to placement and translation never stall the engine. A send goes out directly when its
