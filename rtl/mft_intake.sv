@@ -149,4 +149,65 @@ module mft_intake
       .o_release_tag      (release_tag)
   );
 
+  // checks
+  a_cpl_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+      o_cpl
+  ));
+  a_unit_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_unit_valid && !i_unit_ready |=> o_unit_valid && $stable(
+      o_unit
+  ));
+  a_flush_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_flush_valid && !i_flush_ready |=> o_flush_valid && $stable(
+      o_flush
+  ));
+  a_log_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_log_valid && !i_log_ready |=> o_log_valid && $stable(
+      o_log
+  ));
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> {
+    o_cmd_ready,
+    o_cpl_valid,
+    o_unit_valid,
+    o_flush_valid,
+    o_flush_done_ready,
+    o_ack_ready,
+    o_hz_done_ready,
+    o_read_done_ready,
+    o_read_retire_valid,
+    o_log_valid
+  } == '0);
+
+`ifndef SYNTHESIS
+  // read dones taken and not yet retired, per epoch
+  int unsigned retire_owed_r[2];
+  read_ctx_t   done_ctx;
+  logic        unused_ctx;
+
+  assign done_ctx   = read_ctx_t'(i_read_done.ctx);
+  assign unused_ctx = ^{done_ctx.reserved, done_ctx.tag, done_ctx.offset};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_owed_r <= '{0, 0};
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        retire_owed_r[e] <= retire_owed_r[e] +
+            32'(i_read_done_valid && o_read_done_ready && done_ctx.read_epoch == 1'(e)) -
+            32'(o_read_retire_valid && o_read_retire == 1'(e));
+      end
+    end
+  end
+
+  a_retire_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_read_retire_valid |-> retire_owed_r[o_read_retire] != 0);
+`endif
+
 endmodule
