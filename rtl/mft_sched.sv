@@ -164,4 +164,48 @@ module mft_sched
       .o_ev_erase      (o_ev_erase)
   );
 
+  // checks
+  a_grp_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grp_req_valid && !i_grp_req_ready |=> o_grp_req_valid && $stable(
+      o_grp_req
+  ));
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> {
+    o_job_ready, o_done_valid, o_grp_req_valid, o_slot_ready, o_ch_op_valid, o_ch_cpl_ready
+  } == '0);
+
+  for (genvar c = 0; c < NUM_SC; c++) begin : g_client_checks
+    a_done_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_done_valid[c] && !i_done_ready[c] |=> o_done_valid[c] && $stable(
+        o_done[c]
+    ));
+
+`ifndef SYNTHESIS
+    // jobs taken and not yet done
+    int unsigned open_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        open_r <= 0;
+      end else begin
+        open_r <= open_r + 32'(i_job_valid[c] && o_job_ready[c]) -
+            32'(o_done_valid[c] && i_done_ready[c]);
+      end
+    end
+
+    a_done_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid[c] |-> open_r != 0);
+`endif
+  end
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel_checks
+    a_ch_op_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ch_op_valid[ch] && !i_ch_op_ready[ch] |=> o_ch_op_valid[ch] && $stable(
+        o_ch_op[ch]
+    ));
+  end
+
 endmodule
