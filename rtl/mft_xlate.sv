@@ -565,4 +565,81 @@ module mft_xlate
     else $error("mft_xlate: cache larger than the table");
   end
 
+  a_result_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_result_valid && !i_result_ready |=> o_result_valid && $stable(
+      o_result
+  ));
+  a_mem_rd_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_rd_req_valid && !i_mem_rd_req_ready |=> o_mem_rd_req_valid && $stable(
+      o_mem_rd_req
+  ));
+  a_mem_wr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(
+      o_mem_wr_req
+  ));
+  a_log_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_log_valid && !i_log_ready |=> o_log_valid && $stable(
+      o_log
+  ));
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> {
+    o_xreq_ready, o_xrsp_valid, o_result_valid, o_mem_rd_req_valid, o_mem_wr_req_valid, o_log_valid
+  } == '0);
+  a_change_answered_at_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_result_valid && i_result_ready && !o_result.poisoned |->
+      o_xrsp_valid[o_result.client] && o_xrsp[o_result.client].cookie == o_result.cookie &&
+      o_xrsp[o_result.client].old_entry == o_result.old_entry);
+
+`ifndef SYNTHESIS
+  // table reads and writes taken and not yet answered
+  int unsigned mem_rd_open_r;
+  int unsigned mem_wr_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mem_rd_open_r <= 0;
+      mem_wr_open_r <= 0;
+    end else begin
+      mem_rd_open_r <= mem_rd_open_r + 32'(o_mem_rd_req_valid && i_mem_rd_req_ready) -
+          32'(i_mem_rd_rsp_valid);
+      mem_wr_open_r <= mem_wr_open_r + 32'(o_mem_wr_req_valid && i_mem_wr_req_ready) -
+          32'(i_mem_wr_rsp_valid);
+    end
+  end
+
+  a_mem_rd_answer_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_rd_rsp_valid |-> mem_rd_open_r != 0);
+  a_mem_wr_answer_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_wr_rsp_valid |-> mem_wr_open_r != 0);
+`endif
+
+  for (genvar c = 0; c < NUM_XC; c++) begin : g_client_checks
+    a_poisoned_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_xrsp_valid[c] |-> o_xrsp[c].poisoned == (o_xrsp[c].old_entry == ENTRY_POISON));
+
+`ifndef SYNTHESIS
+    // requests taken and not yet answered
+    int unsigned open_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        open_r <= 0;
+      end else begin
+        open_r <= open_r + 32'(i_xreq_valid[c] && o_xreq_ready[c]) - 32'(o_xrsp_valid[c]);
+      end
+    end
+
+    a_answer_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_xrsp_valid[c] |-> open_r != 0);
+`endif
+  end
+
 endmodule
