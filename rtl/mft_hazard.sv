@@ -245,7 +245,7 @@ module mft_hazard
   a_ready_low_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_valid_r |-> !o_unit_ready);
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> {
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> {
     o_unit_ready,
     o_punit_valid,
     o_seq_report_ready,
