@@ -298,7 +298,7 @@ must reach placement once with its own record, and nothing may commit.
 
 The ordering rules are also proved at small sizes with SymbiYosys (``dv/formal/hazard``): two
 records, one bucket per bank, one overflow entry, two LBAs and three arrivals, with every placement
-and translation answer free. The proof is bounded at 28 cycles from reset (about 30 minutes) and
+and translation answer free. The proof is bounded at 28 cycles from reset (about 40 minutes) and
 runs under ``make formal-hazard``.
 Within that bound an UPDATE issued without the head token fails by cycle 23 and a LOOKUP issued
 without the clear token by cycle 18. The same harness runs in simulation on random choices
