@@ -9,3 +9,6 @@ SYNTH_LINT = $(SYNTH) lint --top $(1) --rules chip --no-latches \
 
 # commands that the targets above need on PATH
 TOOL_COMMANDS := $(SYNTH)
+
+# synthesis of a whole design on the platform libraries, with the settings in the SYN_* variables
+SYNTH_RUN = $(SYNTH) tools/synth.tcl
