@@ -13,21 +13,44 @@ module mft_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [WIDTH-1:0] rd_data_r;
+`ifdef MFT_ASAP7_MACROS
+  localparam bit MACROS = WIDTH * DEPTH > 4096;
+`else
+  localparam bit MACROS = 1'b0;
+`endif
 
-  // A read of the address written in the same cycle returns the old data, as the macro does,
-  // so callers forward around it.
-  always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      rd_data_r <= mem_r[i_rd_addr];
+  if (MACROS) begin : g_macros
+`ifdef MFT_ASAP7_MACROS
+    mft_ram_1r1w_asap7 #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macros (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_rd_en),
+        .i_rd_addr(i_rd_addr),
+        .o_rd_data(o_rd_data),
+        .i_wr_en  (i_wr_en),
+        .i_wr_addr(i_wr_addr),
+        .i_wr_data(i_wr_data)
+    );
+`endif
+  end else begin : g_registers
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    // A read of the address written in the same cycle returns the old data, as the macro does,
+    // so callers forward around it.
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_data_r <= mem_r[i_rd_addr];
+      end
+      if (i_wr_en) begin
+        mem_r[i_wr_addr] <= i_wr_data;
+      end
     end
-    if (i_wr_en) begin
-      mem_r[i_wr_addr] <= i_wr_data;
-    end
+
+    assign o_rd_data = rd_data_r;
   end
-
-  assign o_rd_data = rd_data_r;
 
   // checks
   if (DEPTH != 2 ** ADDR_W) begin : g_address_check

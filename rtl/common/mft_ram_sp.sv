@@ -12,20 +12,42 @@ module mft_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem_r[DEPTH];
-  logic [WIDTH-1:0] rdata_r;
+`ifdef MFT_ASAP7_MACROS
+  localparam bit MACROS = WIDTH * DEPTH > 4096;
+`else
+  localparam bit MACROS = 1'b0;
+`endif
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem_r[i_addr] <= i_wdata;
-      end else begin
-        rdata_r <= mem_r[i_addr];
+  if (MACROS) begin : g_macros
+`ifdef MFT_ASAP7_MACROS
+    mft_ram_sp_asap7 #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macros (
+        .i_clk  (i_clk),
+        .i_en   (i_en),
+        .i_we   (i_we),
+        .i_addr (i_addr),
+        .i_wdata(i_wdata),
+        .o_rdata(o_rdata)
+    );
+`endif
+  end else begin : g_registers
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem_r[i_addr];
+        end
       end
     end
-  end
 
-  assign o_rdata = rdata_r;
+    assign o_rdata = rdata_r;
+  end
 
   // checks
   if (DEPTH != 2 ** ADDR_W) begin : g_address_check
