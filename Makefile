@@ -58,7 +58,7 @@ MODE_cpp := --cc --exe --build
 MODEL_FILES ?= $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT := 300
 
-.PHONY: all lint test elab mutants formal model ci clean test-report check-tools FORCE
+.PHONY: all lint test elab mutants formal model synth ci clean test-report check-tools FORCE
 all: lint test
 
 lint: $(addprefix lint.,$(CHECK_ITEMS))
@@ -171,6 +171,37 @@ $(BUILD)/model/%.run: %.m FORCE
 	@timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1; rc=$$?; \
 	  tail -n 5 $(BUILD)/model/$*.log; \
 	  if [ $$rc -eq 124 ]; then echo "model: $< ran past $(MODEL_TIMEOUT) s"; fi; \
+	  exit $$rc
+
+# synthesis of the default build on ASAP7 at the slow corner, outside CI
+# RAMs over 4,096 bits become the platform's fakeram and fakeregfile macros, whose libraries are
+# read after the standard cells because the first library sets the units.
+ASAP7 = $(FLOW_HOME)/platforms/asap7
+SYN_CELL_LIBS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_64x21 \
+  fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39
+
+synth: export SYN_TOP := mft_top
+synth: export SYN_OUT := $(BUILD)/syn
+synth: export SYN_LISTS := syn/mft_top.f
+synth: export SYN_SDC := syn/mft_top.sdc
+synth: export SYN_DEFINES := MFT_ASAP7_MACROS
+synth: export SYN_PARAMS := $(PARAMS_default)
+synth: export SYN_LIBS = $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_,$(SYN_CELL_LIBS))
+synth: export SYN_MACRO_LIBS = $(addprefix $(ASAP7)/lib/NLDM/,$(addsuffix .lib,$(SYN_MACROS)))
+synth: export SYN_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef \
+  $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(addprefix $(ASAP7)/lef/,$(addsuffix .lef,$(SYN_MACROS)))
+synth: export SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+synth: export SYN_THREADS := 4
+synth: export SYN_UNITS := u_intake u_hazard u_xlate u_axi u_place u_blkmgr u_sched u_regs u_rebuild
+synth:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "synth: FLOW_HOME does not name the flow scripts"; exit 1; fi
+	@rm -rf $(BUILD)/syn && mkdir -p $(BUILD)/syn
+	@echo "synth: mft_top build default, log in $(BUILD)/syn/synth.log"
+	@$(SYNTH_RUN) > $(BUILD)/syn/synth.log 2>&1; rc=$$?; \
+	  if [ -f $(BUILD)/syn/summary.txt ]; then cat $(BUILD)/syn/summary.txt; else tail -n 20 $(BUILD)/syn/synth.log; fi; \
+	  if [ $$rc -ne 0 ]; then echo "synth: FAILED (exit $$rc)"; fi; \
 	  exit $$rc
 
 check-tools:

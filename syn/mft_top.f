@@ -1,0 +1,3 @@
+-f rtl/mft.f
+rtl/common/mft_ram_1r1w_asap7.sv
+rtl/common/mft_ram_sp_asap7.sv
