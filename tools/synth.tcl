@@ -53,6 +53,10 @@ foreach lef [setting SYN_LEFS] {
   read_lef [need_file $lef]
 }
 set_dont_use [setting SYN_DONT_USE]
+
+# Wide nets into register data pins are buffered here rather than left to layout, so that the
+# timing reports see them as layout will build them.
+set_layout_estimate -figures {pin_trees 8}
 set_thread_count [setting SYN_THREADS]
 
 # design
