@@ -15,6 +15,10 @@ set_input_delay -clock core_clock -min [expr {0.05 * $clock_period}] $data_input
 set_output_delay -clock core_clock -max [expr {0.30 * $clock_period}] [all_outputs]
 set_output_delay -clock core_clock -min [expr {0.05 * $clock_period}] [all_outputs]
 
+# design rules
+set_max_fanout 32 [current_design]
+set_max_transition 320 [current_design]
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
