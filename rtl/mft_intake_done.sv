@@ -214,7 +214,8 @@ module mft_intake_done
     logic [COUNT_W-1:0] offset;
     logic [3:0]         status;
     logic               read_ok;
-    logic               crc_ok;
+    logic [31:0]        crc;
+    logic [31:0]        crc_expected;
     logic               uncorrectable;
     lba_t               oob_start;
     logic               epoch;
@@ -227,7 +228,8 @@ module mft_intake_done
   always_comb begin
     ev_in = '0;
     ev_in.valid = event_admit;
-    ev_in.crc_ok = oob_crc == read_head.oob.crc;
+    ev_in.crc = oob_crc;
+    ev_in.crc_expected = read_head.oob.crc;
     ev_in.read_ok = read_clean;
     ev_in.uncorrectable = !read_clean;
     ev_in.oob_start = read_head.oob.lba - lba_t'(read_ctx.offset);
@@ -273,7 +275,8 @@ module mft_intake_done
     ev_r.offset        <= ev_in.offset;
     ev_r.status        <= ev_in.status;
     ev_r.read_ok       <= ev_in.read_ok;
-    ev_r.crc_ok        <= ev_in.crc_ok;
+    ev_r.crc           <= ev_in.crc;
+    ev_r.crc_expected  <= ev_in.crc_expected;
     ev_r.uncorrectable <= ev_in.uncorrectable;
     ev_r.oob_start     <= ev_in.oob_start;
     ev_r.epoch         <= ev_in.epoch;
@@ -335,11 +338,13 @@ module mft_intake_done
   logic       read_event;
   logic       read_bad;
   logic       lba_ok;
+  logic       crc_ok;
 
   assign is_reject = ev_r.src == 3'(SRC_REJECT);
   assign read_event = ev_r.src == 3'(SRC_READ);
   assign lba_ok = ev_r.oob_start == cmd_rd_data.lba;
-  assign read_bad = read_event && !(ev_r.read_ok && ev_r.crc_ok && lba_ok);
+  assign crc_ok = ev_r.crc == ev_r.crc_expected;
+  assign read_bad = read_event && !(ev_r.read_ok && crc_ok && lba_ok);
 
   always_comb begin
     unit_record = 1'b0;

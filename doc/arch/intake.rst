@@ -100,8 +100,8 @@ event in flight, and a read done only when the log queue has room too, so a host
 
 A read done is good when its status is CLEAN or CORRECTED, the CRC-32C over OOB bytes 0 to 11
 matches, and the OOB LBA equals the command's first LBA plus the unit offset. The CRC and the
-difference ``oob.lba - offset`` are computed at admission, so the second stage compares with the
-command table output only. A bad read is logged with code 0x01 when uncorrectable and 0x06 otherwise, with the unit's
+difference ``oob.lba - offset`` are computed at admission, and the second stage compares the CRC
+with the OOB's own and the difference with the command table output. A bad read is logged with code 0x01 when uncorrectable and 0x06 otherwise, with the unit's
 LBA, the PPA from the read done, and the tag and low offset bits as information. Every read done
 also sends the read retire to the hazard table with the context's epoch bit.
 
