@@ -194,6 +194,7 @@ module mft_regs
 
   // counters
   logic [NUM_COUNTERS-1:0][63:0] counter_r;
+  mft_events_t events_r;
   logic [NUM_COUNTERS-1:0][31:0] high_latch_r;
   logic [NUM_COUNTERS-1:0][SOURCE_COUNT_W-1:0] counter_inc;
   logic [$clog2(NUM_COUNTERS)-1:0] rd_counter;
@@ -438,16 +439,26 @@ module mft_regs
   end
 
   // counters
+  // The event pulses come from logic deep inside the units, so they are registered before the
+  // 64-bit increment.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r <= '0;
+    end else begin
+      events_r <= i_events;
+    end
+  end
+
   always_comb begin
     counter_inc = '0;
-    counter_inc[0] = SOURCE_COUNT_W'(i_events.host_slot);
-    counter_inc[1] = SOURCE_COUNT_W'(i_events.reloc_slot);
-    counter_inc[2] = SOURCE_COUNT_W'(i_events.pad_slot);
-    counter_inc[3] = SOURCE_COUNT_W'(i_events.meta_slot);
-    counter_inc[4] = SOURCE_COUNT_W'(i_events.erase);
-    counter_inc[5] = SOURCE_COUNT_W'(i_events.cmd_error);
-    counter_inc[6] = SOURCE_COUNT_W'(i_events.dropped_cpl);
-    counter_inc[7] = SOURCE_COUNT_W'(i_events.dropped_axi);
+    counter_inc[0] = SOURCE_COUNT_W'(events_r.host_slot);
+    counter_inc[1] = SOURCE_COUNT_W'(events_r.reloc_slot);
+    counter_inc[2] = SOURCE_COUNT_W'(events_r.pad_slot);
+    counter_inc[3] = SOURCE_COUNT_W'(events_r.meta_slot);
+    counter_inc[4] = SOURCE_COUNT_W'(events_r.erase);
+    counter_inc[5] = SOURCE_COUNT_W'(events_r.cmd_error);
+    counter_inc[6] = SOURCE_COUNT_W'(events_r.dropped_cpl);
+    counter_inc[7] = SOURCE_COUNT_W'(events_r.dropped_axi);
     counter_inc[8] = log_offered;
     counter_inc[9] = log_offered - log_stored;
   end
