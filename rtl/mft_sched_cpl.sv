@@ -185,12 +185,22 @@ module mft_sched_cpl
 
   assign o_ev_dropped_cpl = drop_pending_r != '0;
 
+  // client room
+  // The room is registered, so the pick does not wait on its own choice of the cycle before. It
+  // counts a delivery that may still come from that cycle, so it asks for one entry more.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      client_room <= '0;
+    end else begin
+      for (int k = 0; k < NUM_SC; k++) begin
+        client_room[k] <= (32'(done_count[k]) + 32'(d1_valid_r && (d1_client_r == 2'(k))) + 1)
+            < DONE_DEPTH;
+      end
+    end
+  end
+
   // delivery pick: round robin over completed slots, then over channels
   always_comb begin
-    for (int k = 0; k < NUM_SC; k++) begin
-      client_room[k] = (done_count[k] + DONE_COUNT_W'(d1_valid_r && (d1_client_r == 2'(k))))
-          < DONE_COUNT_W'(DONE_DEPTH);
-    end
     deliver_req = '0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       for (int d = 0; d < DIES_PER_CHANNEL; d++) begin

@@ -81,6 +81,8 @@ module mft_sched_queue
 
   logic [NUM_DIES-1:0][NUM_CLASSES-1:0] nonempty_r;
   logic [NUM_DIES-1:0][NUM_CLASSES-1:0] busy_r;
+  logic [NUM_DIES-1:0][NUM_CLASSES-1:0] busy_b;
+  logic [NUM_DIES-1:0][NUM_CLASSES-1:0] busy;
   logic [NUM_DIES-1:0][NUM_CLASSES-1:0] aged_r;
   logic [NUM_DIES-1:0][NUM_CLASSES-1:0][1:0] head_op_r;
 
@@ -282,8 +284,20 @@ module mft_sched_queue
       .o_full (unused_enq_full)
   );
 
+  // A list is busy from the cycle its operation enters the pipeline until stage c. The flag is
+  // set from the stage b register rather than from the entry choice, which keeps the flag decode
+  // off the path through the picker, so stage b is added in from its own register.
+  always_comb begin
+    busy_b = '0;
+    if (b_valid_r) begin
+      busy_b[b_list_r.die][b_list_r.cls] = 1'b1;
+    end
+  end
+
+  assign busy = busy_r | busy_b;
+
   // one list operation enters the pipeline per cycle, enqueue and dequeue taking turns
-  assign enq_wants = enq_valid && !busy_r[enq_head.list.die][enq_head.list.cls];
+  assign enq_wants = enq_valid && !busy[enq_head.list.die][enq_head.list.cls];
   assign o_deq_ready = !enq_wants || prefer_deq_r;
   assign deq_go = i_deq_valid && o_deq_ready;
   assign enq_go = enq_wants && !deq_go;
@@ -460,8 +474,8 @@ module mft_sched_queue
       aged_r     <= '0;
       head_op_r  <= '0;
     end else begin
-      if (a_valid) begin
-        busy_r[a_list.die][a_list.cls] <= 1'b1;
+      if (b_valid_r) begin
+        busy_r[b_list_r.die][b_list_r.cls] <= 1'b1;
       end
       if (c_valid_r) begin
         busy_r[c_list_r.die][c_list_r.cls] <= 1'b0;
@@ -478,7 +492,7 @@ module mft_sched_queue
   end
 
   assign o_nonempty = nonempty_r;
-  assign o_busy = busy_r;
+  assign o_busy = busy;
   assign o_aged = aged_r;
   assign o_head_op = head_op_r;
 
@@ -506,7 +520,7 @@ module mft_sched_queue
 
   a_deq_list_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      deq_go |-> !busy_r[i_deq_die][i_deq_cls] && nonempty_r[i_deq_die][i_deq_cls]);
+      deq_go |-> !busy[i_deq_die][i_deq_cls] && nonempty_r[i_deq_die][i_deq_cls]);
   a_deq_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> i_deq_cls < 3'(NUM_CLASSES));
   a_one_list_op :
@@ -518,6 +532,9 @@ module mft_sched_queue
   a_flag_update_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       a_valid && c_valid_r |-> a_list != c_list_r);
+  a_flag_set_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid_r && c_valid_r |-> b_list_r != c_list_r);
   a_descriptors_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (count_r[0] + count_r[1] + count_r[2] + count_r[3] + count_r[4]) <= ALL_DESCRIPTORS);

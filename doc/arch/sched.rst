@@ -100,7 +100,8 @@ taking turns when both wait. Stage A reads the list RAM (an enqueue also writes 
 stage B has head and tail (an enqueue links the old tail, a dequeue reads descriptor and link at
 the head) and stage C writes the list RAM, the head stamp and the flags and frees the index of a
 dequeued job. A list is ``busy`` from stage A to stage C and takes no second operation, so the
-pipeline needs no forwarding. A list holds one job exactly when head equals tail. Jobs of one
+pipeline needs no forwarding. The flag register is set from stage B, and the picker and the
+enqueue side see it together with the list in stage B. A list holds one job exactly when head equals tail. Jobs of one
 die and class therefore leave in arrival order, which placement relies on for page order.
 
 Aging
@@ -147,8 +148,11 @@ pulses ``o_ev_dropped_cpl`` once a cycle until it is empty. A completion from be
 every slot free and is dropped, whatever its epoch.
 
 Delivery picks one done slot a cycle, round-robin within each channel and then over channels,
-among slots whose client queue has room. It frees the slot and reads the result and tag RAMs, and
-the next cycle pushes a ``sched_done_t`` with the job's ``ctx`` into the client's queue. A tag slot
+among slots whose client queue has room. Room is registered from the cycle before and counts a
+delivery of that cycle that may still be on its way, so a queue of ``DONE_DEPTH`` entries takes
+deliveries only while it holds fewer than ``DONE_DEPTH - 1``. Delivery frees the slot and reads
+the result and tag RAMs, and the next cycle pushes a ``sched_done_t`` with the job's ``ctx`` into
+the client's queue. A tag slot
 is therefore held until the client can take its completion, so the limits of one PROGRAM or ERASE
 and four reads per die hold at the sequencer too. ``o_ev_erase`` pulses at that push for an
 ERASE whose status is clean (or corrected).
