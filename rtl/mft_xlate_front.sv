@@ -141,7 +141,6 @@ module mft_xlate_front
   slot_t q_fill_slot_r;
   logic q_probe_last_r;
   logic [SLOTS-1:0] q_match_r;
-  logic [AXI_ADDR_W-1:0] q_addr_r;
 
   assign o_q_load   = !q_valid_r || i_q_take;
   assign front_take = front_valid && o_q_load;
@@ -182,7 +181,6 @@ module mft_xlate_front
       q_fill_slot_r  <= front_slot;
       q_probe_last_r <= i_probe_last;
       q_match_r      <= front_match;
-      q_addr_r       <= beat_address(o_front_beat, i_table_base);
     end else begin
       q_match_r <= q_match_kept;
     end
@@ -195,7 +193,10 @@ module mft_xlate_front
   assign o_q_fill_slot = q_fill_slot_r;
   assign o_q_probe_last = q_probe_last_r;
   assign o_q_match = q_match_r;
-  assign o_q_addr = q_addr_r;
+
+  // The address is summed behind the register, because the beat is chosen late in the cycle
+  // and only the read request queue takes the address.
+  assign o_q_addr = beat_address(q_beat_r, i_table_base);
 
   // checks
   a_one_slot_per_beat :

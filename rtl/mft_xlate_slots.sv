@@ -299,20 +299,34 @@ module mft_xlate_slots
   end
 
   // candidates for the next cycle
-  logic [SLOTS-1:0] slot_valid_nxt;
+  // The lowest free slot and pool entry are searched in the registered tables, once as they
+  // stand and once without the current candidate, which is the only one taken in a cycle. The
+  // entry freed in the cycle is then compared against the result, so the late events pass through
+  // one compare and not through a full search.
+  logic [SLOTS-1:0] slot_busy_after;
+  logic [POOL-1:0] pool_free_after;
   logic [SLOTS-1:0] retire_nxt;
   slot_t slot_first;
+  slot_t slot_first_after;
   pool_t pool_first;
+  pool_t pool_first_after;
   slot_t retire_first;
+  logic slot_taken;
+  logic slot_freed;
+  slot_t slot_base;
+  logic slot_base_ok;
+  pool_t pool_base;
+  logic pool_base_ok;
+  slot_t slot_cand_nxt;
+  logic slot_cand_ok_nxt;
+  pool_t pool_cand_nxt;
+  logic pool_cand_ok_nxt;
 
   always_comb begin
-    slot_valid_nxt = slot_valid_r;
-    if (i_ev_free) begin
-      slot_valid_nxt[i_ev_free_slot] = 1'b0;
-    end
-    if (i_ev_assign) begin
-      slot_valid_nxt[i_ev_assign_slot] = 1'b1;
-    end
+    slot_busy_after = slot_valid_r;
+    slot_busy_after[slot_cand_r] = 1'b1;
+    pool_free_after = pool_free_r;
+    pool_free_after[pool_cand_r] = 1'b0;
     retire_nxt = retire_pending_r;
     if (i_rt_fire) begin
       retire_nxt[i_rt_slot] = 1'b0;
@@ -326,23 +340,47 @@ module mft_xlate_slots
   end
 
   always_comb begin
-    slot_first   = '0;
+    slot_first = '0;
+    slot_first_after = '0;
     retire_first = '0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (!slot_valid_nxt[i]) begin
+      if (!slot_valid_r[i]) begin
         slot_first = slot_t'(unsigned'(i));
+      end
+      if (!slot_busy_after[i]) begin
+        slot_first_after = slot_t'(unsigned'(i));
       end
       if (retire_nxt[i]) begin
         retire_first = slot_t'(unsigned'(i));
       end
     end
     pool_first = '0;
+    pool_first_after = '0;
     for (int i = POOL - 1; i >= 0; i--) begin
-      if (pool_free_nxt[i]) begin
+      if (pool_free_r[i]) begin
         pool_first = pool_t'(unsigned'(i));
+      end
+      if (pool_free_after[i]) begin
+        pool_first_after = pool_t'(unsigned'(i));
       end
     end
   end
+
+  // A fill that evicts frees and assigns its own slot, which stays valid. Any other assign
+  // takes the candidate.
+  assign slot_taken = i_ev_assign && i_ev_assign_slot == slot_cand_r;
+  assign slot_freed = i_ev_free && !(i_ev_assign && i_ev_assign_slot == i_ev_free_slot);
+  assign slot_base = slot_taken ? slot_first_after : slot_first;
+  assign slot_base_ok = slot_taken ? slot_busy_after != '1 : slot_valid_r != '1;
+  assign slot_cand_nxt = (slot_freed && (!slot_base_ok || i_ev_free_slot < slot_base)) ?
+      i_ev_free_slot : slot_base;
+  assign slot_cand_ok_nxt = slot_base_ok || slot_freed;
+
+  assign pool_base = i_pool_take ? pool_first_after : pool_first;
+  assign pool_base_ok = i_pool_take ? pool_free_after != '0 : pool_free_r != '0;
+  assign pool_cand_nxt = (i_sel_replay && (!pool_base_ok || o_replay_head < pool_base)) ?
+      o_replay_head : pool_base;
+  assign pool_cand_ok_nxt = pool_base_ok || i_sel_replay;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -356,11 +394,11 @@ module mft_xlate_slots
       reading_count_r <= '0;
     end else begin
       pool_free_r <= pool_free_nxt;
-      slot_cand_ok_r <= slot_valid_nxt != '1;
-      pool_cand_ok_r <= pool_free_nxt != '0;
+      slot_cand_ok_r <= slot_cand_ok_nxt;
+      pool_cand_ok_r <= pool_cand_ok_nxt;
       retire_cand_ok_r <= retire_nxt != '0;
-      slot_cand_r <= slot_first;
-      pool_cand_r <= pool_first;
+      slot_cand_r <= slot_cand_nxt;
+      pool_cand_r <= pool_cand_nxt;
       retire_cand_r <= retire_first;
       reading_count_r <= reading_count_r
           + LEVEL_W'((i_sel_q && i_q_action == QA_MISS)
@@ -411,6 +449,10 @@ module mft_xlate_slots
   a_slot_free_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sel_q && i_q_action == QA_MISS |-> !slot_valid_r[slot_cand_r]);
+  // the candidate search counts on every other assigned slot being valid already
+  a_assign_other_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ev_assign && i_ev_assign_slot != slot_cand_r |-> slot_valid_r[i_ev_assign_slot]);
   a_free_not_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ev_free |-> !retire_pending_r[i_ev_free_slot]

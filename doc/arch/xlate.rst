@@ -182,6 +182,9 @@ address of the beat buffer.
 pool links, the free slot, pool and retire candidates, the count of outstanding reads, the beat
 buffer RAM with its write port shared between returned beats and the execute stage, and the
 replay FIFO.
+The free slot and pool candidates are registered and searched in the registered tables, with a
+second search that leaves out the current candidate for the cycle in which it is taken. An entry
+freed in one cycle can therefore be a candidate two cycles later, not one.
 
 ``mft_xlate_exec`` is the execute stage. It loads the stage register, applies the request with
 ``mft_xlate_apply``, decides when the stage fires, and issues the beat writes of the write-hold
