@@ -13,14 +13,10 @@ module mft_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
+  // Synthesis for ASAP7 maps a RAM over 4,096 bits to the platform macros. Simulation keeps the
+  // array at the top of the wrapper, where testbenches look into it.
 `ifdef MFT_ASAP7_MACROS
-  localparam bit MACROS = WIDTH * DEPTH > 4096;
-`else
-  localparam bit MACROS = 1'b0;
-`endif
-
-  if (MACROS) begin : g_macros
-`ifdef MFT_ASAP7_MACROS
+  if (WIDTH * DEPTH > 4096) begin : g_macros
     mft_ram_1r1w_asap7 #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -33,13 +29,10 @@ module mft_ram_1r1w #(
         .i_wr_addr(i_wr_addr),
         .i_wr_data(i_wr_data)
     );
-`endif
   end else begin : g_registers
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rd_data_r;
 
-    // A read of the address written in the same cycle returns the old data, as the macro does,
-    // so callers forward around it.
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
         rd_data_r <= mem_r[i_rd_addr];
@@ -51,6 +44,23 @@ module mft_ram_1r1w #(
 
     assign o_rd_data = rd_data_r;
   end
+`else
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] rd_data_r;
+
+  // A read of the address written in the same cycle returns the old data, as the macro does,
+  // so callers forward around it.
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) begin
+      rd_data_r <= mem_r[i_rd_addr];
+    end
+    if (i_wr_en) begin
+      mem_r[i_wr_addr] <= i_wr_data;
+    end
+  end
+
+  assign o_rd_data = rd_data_r;
+`endif
 
   // checks
   if (DEPTH != 2 ** ADDR_W) begin : g_address_check

@@ -12,14 +12,10 @@ module mft_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  // Synthesis for ASAP7 maps a RAM over 4,096 bits to the platform macros. Simulation keeps the
+  // array at the top of the wrapper, where testbenches look into it.
 `ifdef MFT_ASAP7_MACROS
-  localparam bit MACROS = WIDTH * DEPTH > 4096;
-`else
-  localparam bit MACROS = 1'b0;
-`endif
-
-  if (MACROS) begin : g_macros
-`ifdef MFT_ASAP7_MACROS
+  if (WIDTH * DEPTH > 4096) begin : g_macros
     mft_ram_sp_asap7 #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)
@@ -31,7 +27,6 @@ module mft_ram_sp #(
         .i_wdata(i_wdata),
         .o_rdata(o_rdata)
     );
-`endif
   end else begin : g_registers
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
@@ -48,6 +43,22 @@ module mft_ram_sp #(
 
     assign o_rdata = rdata_r;
   end
+`else
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      if (i_we) begin
+        mem_r[i_addr] <= i_wdata;
+      end else begin
+        rdata_r <= mem_r[i_addr];
+      end
+    end
+  end
+
+  assign o_rdata = rdata_r;
+`endif
 
   // checks
   if (DEPTH != 2 ** ADDR_W) begin : g_address_check
