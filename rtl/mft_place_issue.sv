@@ -45,6 +45,7 @@ module mft_place_issue
   localparam int unsigned QUEUE_W = $clog2(QUEUES);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned CRC_HALF_W = 4 * OOB_CRC_BYTES;
   localparam int unsigned STAGE_PAGES_W = 5;
 
   // per-stream queues in seal order, and one queue of summary groups
@@ -194,6 +195,7 @@ module mft_place_issue
   logic last;
   logic [OUT_COUNT_W-1:0] out_count;
   logic op_issue;
+  logic crc_valid_r;
   logic op_valid_r;
   logic [PAGE_W-1:0] summary_pages;
 
@@ -234,7 +236,7 @@ module mft_place_issue
   );
 
   assign op_issue = state_r == STREAM &&
-      (out_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH));
+      (out_count + OUT_COUNT_W'(op_valid_r) + OUT_COUNT_W'(crc_valid_r) < OUT_COUNT_W'(OUT_DEPTH));
 
   // operation fields, one cycle behind the slot read
   logic [SLOT_ADDR_W-1:0] rd_addr;
@@ -249,7 +251,13 @@ module mft_place_issue
   logic op_is_summary;
   slot_op_t op_out;
   logic [8*OOB_CRC_BYTES-1:0] crc_data;
+  slot_op_t crc_op_r;
+  logic [8*OOB_CRC_BYTES-1:0] crc_data_r;
   logic [31:0] crc;
+  logic [31:0] crc_low;
+  logic [31:0] crc_high;
+  logic [31:0] crc_zero;
+  slot_op_t out_op;
 
   assign op_is_data = index < meta_rd_data.fill;
   assign op_is_summary = meta_rd_data.summary && PAGE_W'(index) < summary_pages;
@@ -317,7 +325,7 @@ module mft_place_issue
       op_out.oob.kind = KIND_PAD;
       op_out.oob.lba  = LBA_NONE;
     end
-    op_out.oob.crc = crc;
+    op_out.oob.crc = '0;
   end
 
   assign crc_data = {
@@ -328,12 +336,52 @@ module mft_place_issue
     op_data_r ? rd_data.lba : LBA_NONE
   };
 
+  // The CRC has a stage of its own, because its XOR network does not fit behind the slot RAM
+  // read in one cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      crc_valid_r <= 1'b0;
+    end else begin
+      crc_valid_r <= op_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_valid_r) begin
+      crc_op_r   <= op_out;
+      crc_data_r <= crc_data;
+    end
+  end
+
+  // CRC-32C is affine in its data, crc(a ^ b) = crc(a) ^ crc(b) ^ crc(0), so the two halves of
+  // the bytes are summed apart and joined, which halves the depth of the XOR network.
   mft_crc32c #(
       .BYTES(OOB_CRC_BYTES)
-  ) u_crc (
-      .i_data(crc_data),
-      .o_crc (crc)
+  ) u_crc_low (
+      .i_data({CRC_HALF_W'(0), crc_data_r[CRC_HALF_W-1:0]}),
+      .o_crc (crc_low)
   );
+
+  mft_crc32c #(
+      .BYTES(OOB_CRC_BYTES)
+  ) u_crc_high (
+      .i_data({crc_data_r[2*CRC_HALF_W-1:CRC_HALF_W], CRC_HALF_W'(0)}),
+      .o_crc (crc_high)
+  );
+
+  mft_crc32c #(
+      .BYTES(OOB_CRC_BYTES)
+  ) u_crc_zero (
+      .i_data('0),
+      .o_crc (crc_zero)
+  );
+
+  assign crc = crc_low ^ crc_high ^ crc_zero;
+
+  always_comb begin
+    out_op = crc_op_r;
+    out_op.oob.crc = crc;
+  end
 
   logic out_ready;
 
@@ -343,9 +391,9 @@ module mft_place_issue
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_valid(op_valid_r),
+      .i_valid(crc_valid_r),
       .o_ready(out_ready),
-      .i_data (op_out),
+      .i_data (out_op),
       .o_valid(o_slot_valid),
       .i_ready(i_slot_ready),
       .o_data (o_slot),
@@ -361,7 +409,7 @@ module mft_place_issue
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (push & ~ready) == '0);
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_valid_r |-> out_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_valid_r |-> out_ready);
   a_job_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_prog_job_valid && !i_prog_job_ready |=> o_prog_job_valid && $stable(
