@@ -311,17 +311,36 @@ module mft_sched_cpl
   assign o_ev_erase = d1_valid_r && (bind_rd.op == NOP_ERASE)
       && (d1_result.status == CST_CLEAN || d1_result.status == CST_CORRECTED);
 
+  // An allocation comes at the end of the picker's path, so it is registered and written into
+  // the slot states a cycle later. Until then the slot is shown as taken.
+  logic alloc_valid_r;
+  die_id_t alloc_die_r;
+  logic [2:0] alloc_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_valid_r <= 1'b0;
+    end else begin
+      alloc_valid_r <= i_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    alloc_die_r  <= i_alloc_die;
+    alloc_slot_r <= i_alloc_slot;
+  end
+
   // slot states: each transition has one source and needs a distinct current state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= '0;
       gen_r   <= '0;
     end else begin
-      if (i_alloc_valid) begin
+      if (alloc_valid_r) begin
         for (int s = 0; s < TAG_SLOTS; s++) begin
-          if (i_alloc_slot == 3'(s)) begin
-            state_r[i_alloc_die][s] <= TS_ISSUED;
-            gen_r[i_alloc_die][s]   <= !gen_r[i_alloc_die][s];
+          if (alloc_slot_r == 3'(s)) begin
+            state_r[alloc_die_r][s] <= TS_ISSUED;
+            gen_r[alloc_die_r][s]   <= !gen_r[alloc_die_r][s];
           end
         end
       end
@@ -359,8 +378,9 @@ module mft_sched_cpl
   always_comb begin
     for (int d = 0; d < NUM_DIES; d++) begin
       for (int s = 0; s < TAG_SLOTS; s++) begin
-        o_slot_free[d][s] = state_r[d][s] == TS_FREE;
-        o_slot_gen[d][s]  = gen_r[d][s];
+        o_slot_free[d][s] = state_r[d][s] == TS_FREE
+            && !(alloc_valid_r && alloc_die_r == die_id_t'(d) && alloc_slot_r == 3'(s));
+        o_slot_gen[d][s] = gen_r[d][s];
       end
     end
   end
@@ -368,7 +388,11 @@ module mft_sched_cpl
   // checks
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid |-> i_alloc_slot < 3'(TAG_SLOTS) && state_r[i_alloc_die][i_alloc_slot] == TS_FREE);
+      i_alloc_valid |-> i_alloc_slot < 3'(TAG_SLOTS) && state_r[i_alloc_die][i_alloc_slot] == TS_FREE
+      && !(alloc_valid_r && {alloc_die_r, alloc_slot_r} == {i_alloc_die, i_alloc_slot}));
+  a_alloc_applied_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_valid_r |-> state_r[alloc_die_r][alloc_slot_r] == TS_FREE);
   a_bind_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_bind_valid |-> i_bind_slot < 3'(TAG_SLOTS) && state_r[i_bind_die][i_bind_slot] == TS_ISSUED);
