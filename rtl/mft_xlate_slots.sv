@@ -305,12 +305,20 @@ module mft_xlate_slots
   // one compare and not through a full search.
   logic [SLOTS-1:0] slot_busy_after;
   logic [POOL-1:0] pool_free_after;
-  logic [SLOTS-1:0] retire_nxt;
+  logic [SLOTS-1:0] retire_after;
   slot_t slot_first;
   slot_t slot_first_after;
   pool_t pool_first;
   pool_t pool_first_after;
   slot_t retire_first;
+  slot_t retire_first_after;
+  slot_t retire_base;
+  logic retire_base_ok;
+  slot_t retire_mid;
+  logic retire_mid_ok;
+  logic retire_replayed;
+  slot_t retire_cand_nxt;
+  logic retire_cand_ok_nxt;
   logic slot_taken;
   logic slot_freed;
   slot_t slot_base;
@@ -327,22 +335,15 @@ module mft_xlate_slots
     slot_busy_after[slot_cand_r] = 1'b1;
     pool_free_after = pool_free_r;
     pool_free_after[pool_cand_r] = 1'b0;
-    retire_nxt = retire_pending_r;
-    if (i_rt_fire) begin
-      retire_nxt[i_rt_slot] = 1'b0;
-    end
-    if (i_sel_replay && o_replay_last) begin
-      retire_nxt[o_replay_slot] = 1'b1;
-    end
-    if (i_mem_wr_rsp_valid) begin
-      retire_nxt[wrsp_slot] = 1'b1;
-    end
+    retire_after = retire_pending_r;
+    retire_after[retire_cand_r] = 1'b0;
   end
 
   always_comb begin
     slot_first = '0;
     slot_first_after = '0;
     retire_first = '0;
+    retire_first_after = '0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (!slot_valid_r[i]) begin
         slot_first = slot_t'(unsigned'(i));
@@ -350,8 +351,11 @@ module mft_xlate_slots
       if (!slot_busy_after[i]) begin
         slot_first_after = slot_t'(unsigned'(i));
       end
-      if (retire_nxt[i]) begin
+      if (retire_pending_r[i]) begin
         retire_first = slot_t'(unsigned'(i));
+      end
+      if (retire_after[i]) begin
+        retire_first_after = slot_t'(unsigned'(i));
       end
     end
     pool_first = '0;
@@ -376,6 +380,18 @@ module mft_xlate_slots
       i_ev_free_slot : slot_base;
   assign slot_cand_ok_nxt = slot_base_ok || slot_freed;
 
+  // The retire candidate is the slot that fires, and a slot whose write returns or whose last
+  // request replays joins the pending set.
+  assign retire_base = i_rt_fire ? retire_first_after : retire_first;
+  assign retire_base_ok = i_rt_fire ? retire_after != '0 : retire_pending_r != '0;
+  assign retire_mid = (i_mem_wr_rsp_valid && (!retire_base_ok || wrsp_slot < retire_base)) ?
+      wrsp_slot : retire_base;
+  assign retire_mid_ok = retire_base_ok || i_mem_wr_rsp_valid;
+  assign retire_replayed = i_sel_replay && o_replay_last;
+  assign retire_cand_nxt = (retire_replayed && (!retire_mid_ok || o_replay_slot < retire_mid)) ?
+      o_replay_slot : retire_mid;
+  assign retire_cand_ok_nxt = retire_mid_ok || retire_replayed;
+
   assign pool_base = i_pool_take ? pool_first_after : pool_first;
   assign pool_base_ok = i_pool_take ? pool_free_after != '0 : pool_free_r != '0;
   assign pool_cand_nxt = (i_sel_replay && (!pool_base_ok || o_replay_head < pool_base)) ?
@@ -396,10 +412,10 @@ module mft_xlate_slots
       pool_free_r <= pool_free_nxt;
       slot_cand_ok_r <= slot_cand_ok_nxt;
       pool_cand_ok_r <= pool_cand_ok_nxt;
-      retire_cand_ok_r <= retire_nxt != '0;
+      retire_cand_ok_r <= retire_cand_ok_nxt;
       slot_cand_r <= slot_cand_nxt;
       pool_cand_r <= pool_cand_nxt;
-      retire_cand_r <= retire_first;
+      retire_cand_r <= retire_cand_nxt;
       reading_count_r <= reading_count_r
           + LEVEL_W'((i_sel_q && i_q_action == QA_MISS)
           || (i_sel_retire && i_rt_action == RT_REREAD))
@@ -449,6 +465,8 @@ module mft_xlate_slots
   a_slot_free_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sel_q && i_q_action == QA_MISS |-> !slot_valid_r[slot_cand_r]);
+  a_retire_fires_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rt_fire |-> i_rt_slot == retire_cand_r);
   // the candidate search counts on every other assigned slot being valid already
   a_assign_other_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
