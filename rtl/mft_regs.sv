@@ -194,9 +194,9 @@ module mft_regs
 
   // counters
   logic [NUM_COUNTERS-1:0][63:0] counter_r;
-  mft_events_t events_r;
   logic [NUM_COUNTERS-1:0][31:0] high_latch_r;
   logic [NUM_COUNTERS-1:0][SOURCE_COUNT_W-1:0] counter_inc;
+  logic [NUM_COUNTERS-1:0][SOURCE_COUNT_W-1:0] counter_inc_r;
   logic [$clog2(NUM_COUNTERS)-1:0] rd_counter;
   logic rd_counter_hit;
 
@@ -439,28 +439,28 @@ module mft_regs
   end
 
   // counters
-  // The event pulses come from logic deep inside the units, so they are registered before the
-  // 64-bit increment.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      events_r <= '0;
-    end else begin
-      events_r <= i_events;
-    end
-  end
-
   always_comb begin
     counter_inc = '0;
-    counter_inc[0] = SOURCE_COUNT_W'(events_r.host_slot);
-    counter_inc[1] = SOURCE_COUNT_W'(events_r.reloc_slot);
-    counter_inc[2] = SOURCE_COUNT_W'(events_r.pad_slot);
-    counter_inc[3] = SOURCE_COUNT_W'(events_r.meta_slot);
-    counter_inc[4] = SOURCE_COUNT_W'(events_r.erase);
-    counter_inc[5] = SOURCE_COUNT_W'(events_r.cmd_error);
-    counter_inc[6] = SOURCE_COUNT_W'(events_r.dropped_cpl);
-    counter_inc[7] = SOURCE_COUNT_W'(events_r.dropped_axi);
+    counter_inc[0] = SOURCE_COUNT_W'(i_events.host_slot);
+    counter_inc[1] = SOURCE_COUNT_W'(i_events.reloc_slot);
+    counter_inc[2] = SOURCE_COUNT_W'(i_events.pad_slot);
+    counter_inc[3] = SOURCE_COUNT_W'(i_events.meta_slot);
+    counter_inc[4] = SOURCE_COUNT_W'(i_events.erase);
+    counter_inc[5] = SOURCE_COUNT_W'(i_events.cmd_error);
+    counter_inc[6] = SOURCE_COUNT_W'(i_events.dropped_cpl);
+    counter_inc[7] = SOURCE_COUNT_W'(i_events.dropped_axi);
     counter_inc[8] = log_offered;
     counter_inc[9] = log_offered - log_stored;
+  end
+
+  // The increments come from logic deep inside the units and from the log's room, so they are
+  // registered before the 64-bit adds.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_inc_r <= '0;
+    end else begin
+      counter_inc_r <= counter_inc;
+    end
   end
 
   assign rd_counter = rd_word[$clog2(NUM_COUNTERS):1] - A_COUNTERS[$clog2(NUM_COUNTERS):1];
@@ -472,7 +472,7 @@ module mft_regs
       high_latch_r <= '0;
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
-        counter_r[i] <= counter_r[i] + 64'(counter_inc[i]);
+        counter_r[i] <= counter_r[i] + 64'(counter_inc_r[i]);
       end
       if (read && rd_counter_hit && !rd_word[0]) begin
         high_latch_r[rd_counter] <= counter_r[rd_counter][63:32];

@@ -103,9 +103,10 @@ REBUILD is accepted and ends in the failed state.
 Counters and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The ten counters are 64-bit incrementers. The eight event counters add their pulse one cycle
-after it, because the pulses are registered before the increment. ``LOG_ENTRIES`` adds every entry offered on the log ports in the cycle (kept or lost) and
-``LOG_LOST`` the entries that found no room. A read of a low word returns the low word and
+The ten counters are 64-bit incrementers. The eight event counters add their pulse,
+``LOG_ENTRIES`` adds every entry offered on the log ports in the cycle (kept or lost) and
+``LOG_LOST`` the entries that found no room. The increments are registered before the add, so a
+counter shows an event two cycles after its pulse. A read of a low word returns the low word and
 copies the high word of the same cycle into that counter's own latch, which every read of the
 high word returns.
 
