@@ -45,7 +45,10 @@ module mft_place_issue
   localparam int unsigned QUEUE_W = $clog2(QUEUES);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned CRC_HALF_W = 4 * OOB_CRC_BYTES;
+  localparam int unsigned CRC_W = 8 * OOB_CRC_BYTES;
+  localparam logic [CRC_W-1:0] CRC_EARLY_MASK = {
+    {(CRC_W - 2 - SEQ_W - LBA_W) {1'b0}}, {(2 + SEQ_W) {1'b1}}, {LBA_W{1'b0}}
+  };
   localparam int unsigned STAGE_PAGES_W = 5;
 
   // per-stream queues in seal order, and one queue of summary groups
@@ -254,8 +257,9 @@ module mft_place_issue
   slot_op_t crc_op_r;
   logic [8*OOB_CRC_BYTES-1:0] crc_data_r;
   logic [31:0] crc;
-  logic [31:0] crc_low;
-  logic [31:0] crc_high;
+  logic [31:0] crc_early;
+  logic [31:0] crc_early_r;
+  logic [31:0] crc_late;
   logic [31:0] crc_zero;
   slot_op_t out_op;
 
@@ -336,8 +340,8 @@ module mft_place_issue
     op_data_r ? rd_data.lba : LBA_NONE
   };
 
-  // The CRC has a stage of its own, because its XOR network does not fit behind the slot RAM
-  // read in one cycle.
+  // The CRC is finished in a stage of its own, because its XOR network does not fit behind the
+  // slot RAM read in one cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       crc_valid_r <= 1'b0;
@@ -348,25 +352,28 @@ module mft_place_issue
 
   always_ff @(posedge i_clk) begin
     if (op_valid_r) begin
-      crc_op_r   <= op_out;
-      crc_data_r <= crc_data;
+      crc_op_r    <= op_out;
+      crc_data_r  <= crc_data;
+      crc_early_r <= crc_early;
     end
   end
 
-  // CRC-32C is affine in its data, crc(a ^ b) = crc(a) ^ crc(b) ^ crc(0), so the two halves of
-  // the bytes are summed apart and joined, which halves the depth of the XOR network.
+  // CRC-32C is affine in its data, crc(a ^ b) = crc(a) ^ crc(b) ^ crc(0). The part over the
+  // sequence number and stream, which are known before the slot RAM read, is summed in the cycle
+  // of the read, and the part over kind and LBA in the next, so neither cycle holds the whole
+  // XOR network.
   mft_crc32c #(
       .BYTES(OOB_CRC_BYTES)
-  ) u_crc_low (
-      .i_data({CRC_HALF_W'(0), crc_data_r[CRC_HALF_W-1:0]}),
-      .o_crc (crc_low)
+  ) u_crc_early (
+      .i_data(crc_data & CRC_EARLY_MASK),
+      .o_crc (crc_early)
   );
 
   mft_crc32c #(
       .BYTES(OOB_CRC_BYTES)
-  ) u_crc_high (
-      .i_data({crc_data_r[2*CRC_HALF_W-1:CRC_HALF_W], CRC_HALF_W'(0)}),
-      .o_crc (crc_high)
+  ) u_crc_late (
+      .i_data(crc_data_r & ~CRC_EARLY_MASK),
+      .o_crc (crc_late)
   );
 
   mft_crc32c #(
@@ -376,7 +383,7 @@ module mft_place_issue
       .o_crc (crc_zero)
   );
 
-  assign crc = crc_low ^ crc_high ^ crc_zero;
+  assign crc = crc_early_r ^ crc_late ^ crc_zero;
 
   always_comb begin
     out_op = crc_op_r;
