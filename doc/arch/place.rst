@@ -221,9 +221,10 @@ When sched names a group on the group stream, the streamer reads its record and 
 slot operation per cycle in operation order (page, then plane over the good planes, then slot),
 with ``last`` on the final one. The operation's OOB holds the LBA (``0xFFFF_FFFF`` for pad and
 summary slots), the sequence base plus the position, the stream, the kind and the CRC-32C of
-bytes 0 to 11. Pads have ``pad`` set and handle 0. One group streams at a time. The CRC is
-computed in a stage of its own after the slot RAM read, so an operation enters the two-cycle
-output queue two cycles after the streamer issues it.
+bytes 0 to 11. Pads have ``pad`` set and handle 0. One group streams at a time. The CRC over
+sequence number and stream is summed in the cycle of the slot RAM read, and the part over kind
+and LBA in a stage of its own after it, so an operation enters the output queue two cycles after
+the streamer issues it.
 
 Program completions
 ~~~~~~~~~~~~~~~~~~~
