@@ -120,12 +120,28 @@ module mft_sched_issue
   logic slot_take;
   ch_op_t slot_op;
 
-  assign stream_busy = |prog_active_r;
+  // A commit comes at the end of the picker's path, so it reaches the channel counts and the
+  // program flags from a register a cycle later, and is counted from that register meanwhile.
+  logic commit_r;
+  logic commit_program_r;
+  logic [CHANNEL_W-1:0] commit_channel_r;
+  logic [NUM_CHANNELS-1:0] prog_active;
+  logic [NUM_CHANNELS-1:0] read_landing;
 
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      channel_ok[c] = !prog_active_r[c]
-          && (({1'b0, ch_count[c]} + {1'b0, pending_r[c]}) < (CH_COUNT_W + 1)'(CH_DEPTH));
+      prog_active[c] = prog_active_r[c]
+          || (commit_r && commit_program_r && commit_channel_r == CHANNEL_W'(c));
+      read_landing[c] = commit_r && !commit_program_r && commit_channel_r == CHANNEL_W'(c);
+    end
+  end
+
+  assign stream_busy = |prog_active;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      channel_ok[c] = !prog_active[c] && (({1'b0, ch_count[c]} + {1'b0, pending_r[c]}
+          + (CH_COUNT_W + 1)'(read_landing[c])) < (CH_COUNT_W + 1)'(CH_DEPTH));
     end
   end
 
@@ -345,17 +361,30 @@ module mft_sched_issue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      commit_r <= 1'b0;
+    end else begin
+      commit_r <= commit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    commit_program_r <= commit_program;
+    commit_channel_r <= channel_idx;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       prog_active_r <= '0;
       pending_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (commit && commit_program && channel_idx == CHANNEL_W'(c)) begin
+        if (commit_r && commit_program_r && commit_channel_r == CHANNEL_W'(c)) begin
           prog_active_r[c] <= 1'b1;
         end else if (slot_take && i_slot.last && stream_channel_r == CHANNEL_W'(c)) begin
           prog_active_r[c] <= 1'b0;
         end
         pending_r[c] <= pending_r[c]
-            + CH_COUNT_W'(commit && !commit_program && channel_idx == CHANNEL_W'(c))
+            + CH_COUNT_W'(read_landing[c])
             - CH_COUNT_W'(i_out_valid && !out_program && i_out_job.ppa.channel == CHANNEL_W'(c));
       end
     end
@@ -363,7 +392,7 @@ module mft_sched_issue
 
   // checks
   a_one_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(prog_active_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(prog_active));
   a_stream_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stream_state_r != ST_IDLE |-> prog_active_r[stream_channel_r]);
