@@ -229,6 +229,11 @@ module mft_place_classify
     // superblock age against the hot window
     logic order_valid;
     index_t order_index;
+    logic stamp_valid_r;
+    index_t stamp_index_r;
+    logic stamp_mapped_r;
+    seq_t stamp_r;
+    seq_t stamp_head_r;
     logic age_valid_r;
     index_t age_index_r;
     logic age_mapped_r;
@@ -253,19 +258,29 @@ module mft_place_classify
         .o_full ()
     );
 
+    // The stamp arrives late from the block manager, so the response is registered before the
+    // 48-bit subtract.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        age_valid_r <= 1'b0;
+        stamp_valid_r <= 1'b0;
+        age_valid_r   <= 1'b0;
       end else begin
-        age_valid_r <= i_sbinfo_rsp_valid;
+        stamp_valid_r <= i_sbinfo_rsp_valid;
+        age_valid_r   <= stamp_valid_r;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (i_sbinfo_rsp_valid) begin
-        age_index_r <= order_index;
-        age_mapped_r <= i_sbinfo_rsp.mapped;
-        age_r <= i_seq_head - i_sbinfo_rsp.open_stamp;
+        stamp_index_r <= order_index;
+        stamp_mapped_r <= i_sbinfo_rsp.mapped;
+        stamp_r <= i_sbinfo_rsp.open_stamp;
+        stamp_head_r <= i_seq_head;
+      end
+      if (stamp_valid_r) begin
+        age_index_r <= stamp_index_r;
+        age_mapped_r <= stamp_mapped_r;
+        age_r <= stamp_head_r - stamp_r;
       end
     end
     mft_fifo #(
