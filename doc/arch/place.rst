@@ -151,8 +151,8 @@ LOOKUP on the ``XC_CLASSIFY`` port with the entry index as cookie. An UNMAPPED o
 or a poisoned response, makes the write cold. Any other old entry goes to blkmgr's superblock
 info port, and the write is hot when the sequence head minus the superblock's open stamp is below
 ``HOT_WINDOW`` (and the PPA names a superblock). The info response is registered before the age
-is computed, so its write is decided in the second cycle after the response. Decided writes leave in decision order, so
-responses that return out of order never hold back a later write. Every queue of the classifier
+is computed, so its write is decided in the second cycle after the response. Decided writes leave
+in decision order, so responses that return out of order never hold back a later write. Every queue of the classifier
 has one place per pending entry, so the valid-only responses always find room.
 
 S_low ring
