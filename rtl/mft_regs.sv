@@ -196,6 +196,7 @@ module mft_regs
   logic [NUM_COUNTERS-1:0][63:0] counter_r;
   logic [NUM_COUNTERS-1:0][31:0] high_latch_r;
   logic [NUM_COUNTERS-1:0][SOURCE_COUNT_W-1:0] counter_inc;
+  logic [NUM_COUNTERS-1:0][SOURCE_COUNT_W-1:0] counter_inc_r;
   logic [$clog2(NUM_COUNTERS)-1:0] rd_counter;
   logic rd_counter_hit;
 
@@ -452,6 +453,16 @@ module mft_regs
     counter_inc[9] = log_offered - log_stored;
   end
 
+  // The increments come from logic deep inside the units and from the log's room, so they are
+  // registered before the 64-bit adds.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_inc_r <= '0;
+    end else begin
+      counter_inc_r <= counter_inc;
+    end
+  end
+
   assign rd_counter = rd_word[$clog2(NUM_COUNTERS):1] - A_COUNTERS[$clog2(NUM_COUNTERS):1];
   assign rd_counter_hit = rd_word >= A_COUNTERS && rd_word < A_COUNTERS + WORD_W'(2 * NUM_COUNTERS);
 
@@ -461,7 +472,7 @@ module mft_regs
       high_latch_r <= '0;
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
-        counter_r[i] <= counter_r[i] + 64'(counter_inc[i]);
+        counter_r[i] <= counter_r[i] + 64'(counter_inc_r[i]);
       end
       if (read && rd_counter_hit && !rd_word[0]) begin
         high_latch_r[rd_counter] <= counter_r[rd_counter][63:32];

@@ -150,8 +150,9 @@ other write is stored in a pending buffer of ``CLASSIFY_DEPTH`` entries (64, one
 LOOKUP on the ``XC_CLASSIFY`` port with the entry index as cookie. An UNMAPPED or POISON old entry,
 or a poisoned response, makes the write cold. Any other old entry goes to blkmgr's superblock
 info port, and the write is hot when the sequence head minus the superblock's open stamp is below
-``HOT_WINDOW`` (and the PPA names a superblock). Decided writes leave in decision order, so
-responses that return out of order never hold back a later write. Every queue of the classifier
+``HOT_WINDOW`` (and the PPA names a superblock). The info response is registered before the age
+is computed, so its write is decided in the second cycle after the response. Decided writes leave
+in decision order, so responses that return out of order never hold back a later write. Every queue of the classifier
 has one place per pending entry, so the valid-only responses always find room.
 
 S_low ring
@@ -221,7 +222,10 @@ When sched names a group on the group stream, the streamer reads its record and 
 slot operation per cycle in operation order (page, then plane over the good planes, then slot),
 with ``last`` on the final one. The operation's OOB holds the LBA (``0xFFFF_FFFF`` for pad and
 summary slots), the sequence base plus the position, the stream, the kind and the CRC-32C of
-bytes 0 to 11. Pads have ``pad`` set and handle 0. One group streams at a time.
+bytes 0 to 11. Pads have ``pad`` set and handle 0. One group streams at a time. The CRC over
+sequence number and stream is summed in the cycle of the slot RAM read, and the part over kind
+and LBA in a stage of its own after it, so an operation enters the output queue two cycles after
+the streamer issues it.
 
 Program completions
 ~~~~~~~~~~~~~~~~~~~

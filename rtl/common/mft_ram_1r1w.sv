@@ -13,6 +13,38 @@ module mft_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
+  // Synthesis for ASAP7 maps a RAM over 4,096 bits to the platform macros. Simulation keeps the
+  // array at the top of the wrapper, where testbenches look into it.
+`ifdef MFT_ASAP7_MACROS
+  if (WIDTH * DEPTH > 4096) begin : g_macros
+    mft_ram_1r1w_asap7 #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macros (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_rd_en),
+        .i_rd_addr(i_rd_addr),
+        .o_rd_data(o_rd_data),
+        .i_wr_en  (i_wr_en),
+        .i_wr_addr(i_wr_addr),
+        .i_wr_data(i_wr_data)
+    );
+  end else begin : g_registers
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rd_data_r <= mem_r[i_rd_addr];
+      end
+      if (i_wr_en) begin
+        mem_r[i_wr_addr] <= i_wr_data;
+      end
+    end
+
+    assign o_rd_data = rd_data_r;
+  end
+`else
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rd_data_r;
 
@@ -28,6 +60,7 @@ module mft_ram_1r1w #(
   end
 
   assign o_rd_data = rd_data_r;
+`endif
 
   // checks
   if (DEPTH != 2 ** ADDR_W) begin : g_address_check
