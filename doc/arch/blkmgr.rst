@@ -202,10 +202,11 @@ with the highest score
 ``score = L(capacity - valid) + L(age) - L(valid) + 16,384``
 
 where ``age`` is ``i_seq_head`` minus the close stamp (0 when the stamp is ahead), a member
-with valid count 0 scores 65,535, and a member whose valid count is at or above its capacity
-scores 0. ``L`` is a base-2 logarithm in 8 fractional bits from a constant table: for ``x`` of 1
-or more with its highest one at bit ``e``, ``L(x) = 256 e + T(f)``, where ``f`` is the six bits
-below bit ``e`` (missing bits are 0) and ``T(f) = round(256 log2(1 + f / 64))``. ``L(0)`` is 0.
+with valid count 0 scores 65,535, and any other member whose valid count is at or above its
+capacity scores 0. ``L`` is a base-2 logarithm in 8 fractional bits from a constant table: for
+``x`` of 1 or more with its highest one at bit ``e``, ``L(x) = 256 e + T(f)``, where ``f`` is the
+six bits below bit ``e`` (missing bits are 0) and ``T(f) = round(256 log2(1 + f / 64))``.
+``L(0)`` is 0.
 Ties in every tree go to the lowest superblock number.
 
 Scores age while no update arrives, so every cycle that takes no update rescores one leaf in
@@ -213,6 +214,49 @@ round-robin order with the current ``i_seq_head`` and policy. A policy change ta
 through the same rescoring. Once no update has been taken for ``LEAVES + ROOT_LATENCY`` cycles,
 the victim root is exactly the best member under the current ``i_seq_head`` and policy, if
 ``i_seq_head`` and policy held still over that time.
+
+The number of leaves is the parameter ``LEAVES`` (1,024 by default, at least 2), and the
+superblock of an update must be below it. The tree has n = ceil(log2 ``LEAVES``) levels above
+the leaves. The module takes one item per cycle into one
+pipeline: a clear during the sweep, the update taken in that cycle, or else the rescore of the
+next leaf. A rescore reads its fields from a per-leaf copy of the update, which every clear and
+update writes. Because that read is issued one cycle ahead, a rescore of the leaf written in the
+previous cycle takes the fields of that write instead.
+
+.. list-table:: Pipeline of ``mft_blkmgr_select``
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Entry
+     - Choice of clear, update or rescore, and the leaf copy write or read
+   * - Score 1
+     - Age (48-bit subtraction), free slots (capacity - valid), valid count 0, valid count at or
+       above capacity
+   * - Score 2
+     - Leading-one detects of free slots, age and valid count
+   * - Score 3
+     - Fraction bits and table reads, giving the three values of ``L``
+   * - Score 4
+     - Score, victim key and wear key
+   * - Level 0
+     - Leaf keys written, sibling leaf read
+   * - Level k
+     - Path node compared with its sibling and written, sibling at level k read (k from 1 to
+       n - 1)
+   * - Root
+     - Last compare, written to the root registers
+
+The victim key is the valid count in greedy policy and 65,535 minus the score in cost-benefit
+policy, so both trees keep the lower key. Each level stage writes the node on the path of its
+leaf and reads the sibling node, and the next stage compares the two. Every node is thus
+recomputed from both stored children, so updates in flight on a shared path need no forwarding
+and the root is exact once the last of them leaves the pipeline. A clear writes empty nodes up
+to the root. A level that holds more than 4,096 bits is kept in a 1R1W RAM, and smaller levels in
+registers. At 1,024 leaves the leaf copies (117 bits a leaf), the leaf keys (45 bits) and levels
+1 to 4 (66 bits a node) are RAMs. An update taken at clock edge t reaches the root registers at
+edge t + 5 + n (t + 15 at 1,024 leaves). The roots show no member from reset until
+an update reaches them after the sweep.
 
 Victims and superblock commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
