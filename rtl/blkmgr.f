@@ -2,7 +2,6 @@ rtl/mft_blkmgr_table.sv
 rtl/mft_blkmgr_locate.sv
 rtl/mft_blkmgr_counts.sv
 rtl/mft_blkmgr_readout.sv
-rtl/mft_blkmgr_select_store.sv
 rtl/mft_blkmgr_select_log.sv
 rtl/mft_blkmgr_select_score.sv
 rtl/mft_blkmgr_select_tree.sv

@@ -144,7 +144,7 @@ module mft_blkmgr_select
   end
 
   // leaf copies
-  mft_blkmgr_select_store #(
+  mft_ram_1r1w #(
       .WIDTH($bits(leaf_copy_t)),
       .DEPTH(LEAVES)
   ) u_copies (

@@ -119,10 +119,10 @@ module mft_blkmgr_select_tree
     if (level == 0) begin : g_leaves
       leaf_node_t stored;
 
-      mft_blkmgr_select_store #(
+      mft_ram_1r1w #(
           .WIDTH($bits(leaf_node_t)),
           .DEPTH(NODES)
-      ) u_store (
+      ) u_leaves (
           .i_clk    (i_clk),
           .i_rst_n  (i_rst_n),
           .i_rd_en  (path_valid[level] && sibling_present),
@@ -135,10 +135,10 @@ module mft_blkmgr_select_tree
 
       assign sibling = leaf_node(stored, next_leaf_r ^ leaf_t'(1));
     end else begin : g_nodes
-      mft_blkmgr_select_store #(
+      mft_ram_1r1w #(
           .WIDTH($bits(node_t)),
           .DEPTH(NODES)
-      ) u_store (
+      ) u_nodes (
           .i_clk    (i_clk),
           .i_rst_n  (i_rst_n),
           .i_rd_en  (path_valid[level] && sibling_present),

@@ -252,9 +252,9 @@ policy, so both trees keep the lower key. Each level stage writes the node on th
 leaf and reads the sibling node, and the next stage compares the two. Every node is thus
 recomputed from both stored children, so updates in flight on a shared path need no forwarding
 and the root is exact once the last of them leaves the pipeline. A clear writes empty nodes up
-to the root. A level that holds more than 4,096 bits is kept in a 1R1W RAM, and smaller levels in
-registers. At 1,024 leaves the leaf copies (117 bits a leaf), the leaf keys (45 bits) and levels
-1 to 4 (66 bits a node) are RAMs. An update taken at clock edge t reaches the root registers at
+to the root. The leaf copies and every level sit behind the 1R1W RAM wrapper, so only those of
+more than 4,096 bits become RAMs. At 1,024 leaves these are the leaf copies (117 bits a leaf),
+the leaf keys (45 bits) and levels 1 to 4 (66 bits a node). An update taken at clock edge t reaches the root registers at
 edge t + 5 + n (t + 15 at 1,024 leaves). The roots show no member from reset until
 an update reaches them after the sweep.
 
