@@ -68,11 +68,12 @@ module mft_blkmgr_select_score
   endfunction
 
   // age and free slots
-  logic   diff_valid_r;
+  logic diff_valid_r;
   carry_t diff_carry_r;
-  seq_t   diff_age_r;
+  seq_t diff_age_r;
+  logic diff_ahead_r;
   slots_t diff_free_r;
-  logic   [SEQ_W:0] age_diff;
+  logic [SEQ_W:0] age_diff;
 
   assign age_diff = {1'b0, i_seq_head} - {1'b0, i_leaf.close_stamp};
 
@@ -93,11 +94,18 @@ module mft_blkmgr_select_score
     diff_carry_r.full   <= i_leaf.valid >= i_leaf.capacity;
     diff_carry_r.valid  <= i_leaf.valid;
     diff_carry_r.erases <= i_leaf.erases;
-    diff_age_r          <= age_diff[SEQ_W] ? '0 : age_diff[SEQ_W-1:0];
+    diff_age_r          <= age_diff[SEQ_W-1:0];
+    diff_ahead_r        <= age_diff[SEQ_W];
     diff_free_r         <= i_leaf.capacity - i_leaf.valid;
   end
 
   // leading ones
+  seq_t age;
+
+  // The age of a close stamp ahead of the head is clamped to 0 here, so that the subtraction
+  // stands alone in its stage.
+  assign age = diff_ahead_r ? '0 : diff_age_r;
+
   logic   lod_valid_r;
   carry_t lod_carry_r;
   wide_t  lod_age_r;
@@ -117,10 +125,10 @@ module mft_blkmgr_select_score
 
   always_ff @(posedge i_clk) begin
     lod_carry_r     <= diff_carry_r;
-    lod_age_r       <= WIDE_W'(diff_age_r);
+    lod_age_r       <= WIDE_W'(age);
     lod_free_r      <= WIDE_W'(diff_free_r);
     lod_count_r     <= WIDE_W'(diff_carry_r.valid);
-    lod_age_exp_r   <= leading_one(WIDE_W'(diff_age_r));
+    lod_age_exp_r   <= leading_one(WIDE_W'(age));
     lod_free_exp_r  <= leading_one(WIDE_W'(diff_free_r));
     lod_count_exp_r <= leading_one(WIDE_W'(diff_carry_r.valid));
   end
