@@ -104,7 +104,9 @@ yet is marked "not yet written", with the unit it waits for.
      - Cost-benefit leaves keep the age they had at their last change.
      - Write amplification
      - Idle tree slots rescore one leaf each, round-robin.
-     - Not yet written (selection tree unit test).
+     - Unit tests ``blkmgr_select``, ``blkmgr_select_odd`` and ``blkmgr_select_full``: after the
+       sequence head jumps, an old superblock with few valid slots must overtake a new one with
+       many once no update has been taken for ``LEAVES + ROOT_LATENCY`` cycles.
    * - DR-14
      - A hashed hot/cold bitmap sees almost no recurrence at full capacity.
      - Hot/cold target missed at product size

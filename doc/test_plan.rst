@@ -87,6 +87,11 @@ Unit tests
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``
      - FORMAT: table initialisation, erases, free pool, erase failures
+   * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
+     - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
+       force: random membership with many equal keys, bursts on one leaf and on siblings, removal
+       of the root, an empty set, policy and sequence-head changes checked at the rescoring bound,
+       the DR-13 case, the clearing after reset and reset in mid-traffic
 
 Proofs and models
 =================
@@ -128,8 +133,6 @@ The tests below wait for units that are not built yet. Each names the case it mu
      - One die held slow so that many host superblocks fill above S_low, then a power cut
    * - DR-12
      - Placement-wait measurement with a wear-leveling victim forced in steady state
-   * - DR-13
-     - Selection tree unit test against a reference ranking over time
    * - DR-14
      - 80/20 write-amplification comparison between the default build and the build without the
        split
