@@ -434,12 +434,13 @@ module blkmgr_select_tb #(
     PHASE_QUIET,
     PHASE_REMOVE,
     PHASE_EMPTY,
-    PHASE_DR13
+    PHASE_DR13,
+    PHASE_CHASE
   } phase_e;
 
   phase_e phase;
-  phase_e opening[6] = '{PHASE_RANDOM, PHASE_QUIET, PHASE_REMOVE, PHASE_EMPTY, PHASE_DR13,
-                         PHASE_QUIET};
+  phase_e opening[7] = '{PHASE_RANDOM, PHASE_QUIET, PHASE_REMOVE, PHASE_EMPTY, PHASE_DR13,
+                         PHASE_CHASE, PHASE_QUIET};
   int phase_count;
   int phase_left;
   int step;
@@ -459,6 +460,8 @@ module blkmgr_select_tb #(
   slots_t capacity_pool[2];
   seq_t stamp_pool[3];
   logic [ERASES_W-1:0] erases_pool[3];
+  int chase_index;
+  int chase_idles;
   int dr13_old;
   int dr13_new;
   seq_t dr13_old_head;
@@ -601,6 +604,12 @@ module blkmgr_select_tb #(
         targets.shuffle();
         phase_left = ROOT_LATENCY + 4;
       end
+      PHASE_CHASE: begin
+        phase_left = LEAVES + 4;
+        chase_index = rnd(LEAVES);
+        chase_idles = 1 + rnd(2);
+        if (rnd(2) == 0) policy = ~policy;
+      end
       default: begin
         dr13_old = 1 + rnd(LEAVES - 1);
         dr13_new = 1 + rnd(LEAVES - 1);
@@ -624,7 +633,8 @@ module blkmgr_select_tb #(
     pick = rnd(100);
     if (pick < 50) start_phase(PHASE_RANDOM);
     else if (pick < 72) start_phase(PHASE_QUIET);
-    else if (pick < 88) start_phase(PHASE_REMOVE);
+    else if (pick < 82) start_phase(PHASE_REMOVE);
+    else if (pick < 90) start_phase(PHASE_CHASE);
     else start_phase(PHASE_EMPTY);
   endtask
 
@@ -656,6 +666,21 @@ module blkmgr_select_tb #(
     endcase
     upd_valid = 1'b1;
     root_removals++;
+  endtask
+
+  // The rescore pointer moves once per idle cycle and the chased leaf once more per round, so
+  // the written leaf passes every distance from the pointer, the one just ahead included.
+  task automatic chase_cycle();
+    upd_valid = 1'b0;
+    if (step > 0) begin
+      step--;
+      return;
+    end
+    upd = random_leaf(chase_index, chase_index != 0 && rnd(100) < 80);
+    upd_valid = 1'b1;
+    chase_index = (chase_index + chase_idles + 1) % LEAVES;
+    step = chase_idles;
+    phase_left--;
   endtask
 
   task automatic empty_cycle();
@@ -769,6 +794,7 @@ module blkmgr_select_tb #(
       end
       PHASE_REMOVE: remove_cycle();
       PHASE_EMPTY: empty_cycle();
+      PHASE_CHASE: chase_cycle();
       default: dr13_cycle();
     endcase
   endtask
