@@ -41,8 +41,8 @@ package blkmgr_select_model_pkg;
   function automatic int cost_benefit_score(input select_leaf_t leaf, input seq_t seq_head);
     if (leaf.valid == 0) return SCORE_EMPTY;
     if (leaf.valid >= leaf.capacity) return SCORE_FULL;
-    return log_fixed(64'(slots_t'(leaf.capacity - leaf.valid))) + log_fixed(leaf_age(leaf, seq_head))
-        - log_fixed(64'(leaf.valid)) + SCORE_OFFSET;
+    return log_fixed(64'(slots_t'(leaf.capacity - leaf.valid))) +
+        log_fixed(leaf_age(leaf, seq_head)) - log_fixed(64'(leaf.valid)) + SCORE_OFFSET;
   endfunction
 
   // lower rank wins, and equal ranks go to the lower superblock

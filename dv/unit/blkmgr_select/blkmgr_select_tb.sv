@@ -189,7 +189,8 @@ module blkmgr_select_tb #(
       stale_count--;
     end
     history[index].push_back('{at_edge, upd});
-    while (history[index].size() > 1 && history[index][1].taken_at <= at_edge - longint'(ROOT_LATENCY)) begin
+    while (history[index].size() > 1 &&
+           history[index][1].taken_at <= at_edge - longint'(ROOT_LATENCY)) begin
       void'(history[index].pop_front());
     end
     rank_version[index] = -1;
@@ -325,7 +326,7 @@ module blkmgr_select_tb #(
         error($sformatf("wear root superblock %0d with %0d erases, expected %0d with %0d",
                         wear_sb, wear_erases, best, best_rank));
       end else begin
-        error($sformatf("wear root superblock %0d with %0d erases fits no recent member state (best stable %0d with %0d)",
+        error($sformatf("wear root %0d (%0d erases) is no recent member, best stable %0d (%0d)",
                         wear_sb, wear_erases, best, best_rank));
       end
     end else if (settled && best >= 0) begin
@@ -363,7 +364,8 @@ module blkmgr_select_tb #(
       error($sformatf("victim root invalid while superblock %0d is a member", best));
     end else if (victim_valid && int'(victim_sb) >= LEAVES) begin
       error($sformatf("victim root names superblock %0d beyond the leaves", victim_sb));
-    end else if (victim_valid && !victim_fits(int'(victim_sb), horizon, ranked, best, best_rank)) begin
+    end else if (victim_valid &&
+                 !victim_fits(int'(victim_sb), horizon, ranked, best, best_rank)) begin
       if (!ranked) begin
         error($sformatf("victim root superblock %0d was not a member in the last %0d cycles",
                         victim_sb, ROOT_LATENCY));
@@ -371,7 +373,7 @@ module blkmgr_select_tb #(
         error($sformatf("victim root superblock %0d, expected %0d (policy %0d, rank %0d, head %0d)",
                         victim_sb, best, context_policy, best_rank, seq_head));
       end else begin
-        error($sformatf("victim root superblock %0d fits no recent member state (best stable %0d, policy %0d)",
+        error($sformatf("victim root %0d is no recent member, best stable %0d (policy %0d)",
                         victim_sb, best, context_policy));
       end
     end else if (ranked) begin
@@ -392,7 +394,7 @@ module blkmgr_select_tb #(
     horizon = edge_count - longint'(ROOT_LATENCY);
     if (!model_live || horizon < settle_edge) begin
       if (edge_count < first_take_edge && (victim_valid || wear_valid)) begin
-        error($sformatf("a root shows a member before any update since reset (victim %0d, wear %0d)",
+        error($sformatf("root valid before any update since reset (victim %0d, wear %0d)",
                         victim_valid, wear_valid));
       end
       return;
@@ -748,8 +750,8 @@ module blkmgr_select_tb #(
     end
     if (best_victim() != dr13_old) error("model does not rank the old superblock first");
     if (!victim_valid || int'(victim_sb) != dr13_old) begin
-      error($sformatf("DR-13: victim root valid %0d superblock %0d, %0d cycles after the last update expected the old superblock %0d over %0d",
-                      victim_valid, victim_sb, LEAVES + ROOT_LATENCY, dr13_old, dr13_new));
+      error($sformatf("DR-13: victim root valid %0d superblock %0d, expected %0d over %0d",
+                      victim_valid, victim_sb, dr13_old, dr13_new));
     end else begin
       dr13_passes++;
     end
@@ -876,12 +878,14 @@ module blkmgr_select_tb #(
       apply_edge();
     end
 
-    $display("%0d updates, %0d window checks; settled: %0d wear, %0d greedy, %0d cost-benefit, %0d empty",
-             takes, window_checks, settled_wear, settled_greedy, settled_cost, settled_empty);
+    $display("%0d updates, %0d ranked checks", takes, window_checks);
+    $display("settled checks: %0d wear, %0d greedy, %0d cost-benefit, %0d empty", settled_wear,
+             settled_greedy, settled_cost, settled_empty);
     $display("%0d wear ties, %0d victim ties, %0d checks at the rescoring bound, %0d DR-13 cases",
              wear_ties, victim_ties, bound_checks, dr13_passes);
-    $display("%0d resets, %0d updates in the first ready cycle, %0d root removals, %0d cycles with ready low",
-             resets, first_cycle_takes, root_removals, ready_low_cycles);
+    $display("%0d resets, %0d updates in the first ready cycle, %0d root removals", resets,
+             first_cycle_takes, root_removals);
+    $display("%0d cycles with ready low after clearing", ready_low_cycles);
     $display("%0d back-to-back updates of one leaf, %0d of sibling leaves", same_leaf_runs,
              sibling_runs);
 
