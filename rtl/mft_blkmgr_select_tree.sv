@@ -166,16 +166,16 @@ module mft_blkmgr_select_tree
     end
 
     node_t present_sibling;
+    node_t left;
+    node_t right;
 
-    assign present_sibling = next_present_r ? sibling : '0;
+    assign present_sibling     = next_present_r ? sibling : '0;
+    assign left                = next_leaf_r[level] ? present_sibling : next_own_r;
+    assign right               = next_leaf_r[level] ? next_own_r : present_sibling;
     assign path_valid[level+1] = next_valid_r;
     assign path_clear[level+1] = next_clear_r;
-    assign path_leaf[level+1] = next_leaf_r;
-    assign path_node[level+1] = next_clear_r ? '0 : (next_leaf_r[level] ? best(
-        present_sibling, next_own_r
-    ) : best(
-        next_own_r, present_sibling
-    ));
+    assign path_leaf[level+1]  = next_leaf_r;
+    assign path_node[level+1]  = next_clear_r ? '0 : best(left, right);
   end
 
   // roots
