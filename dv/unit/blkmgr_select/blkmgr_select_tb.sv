@@ -453,6 +453,8 @@ module blkmgr_select_tb #(
   int sibling_percent;
   int flip_permille;
   int seq_mode;
+  int empty_percent;
+  int full_percent;
   int hot_base;
   int hot_size;
   int last_sb;
@@ -472,6 +474,7 @@ module blkmgr_select_tb #(
 
   function automatic select_leaf_t random_leaf(input int index, input bit member);
     select_leaf_t leaf;
+    int pick;
     leaf = '0;
     leaf.sb = sb_t'(index);
     leaf.member = member;
@@ -484,17 +487,23 @@ module blkmgr_select_tb #(
     endcase
     if (leaf.capacity == 0) leaf.capacity = 1;
 
-    case (rnd(8))
-      0: leaf.valid = '0;
-      1, 2: leaf.valid = valid_pool[rnd(3)];
-      3: leaf.valid = leaf.capacity;
-      4: leaf.valid = leaf.capacity - 1;
-      5: leaf.valid = slots_t'(rnd(16));
-      6: leaf.valid = slots_t'(64'($urandom) % (64'(leaf.capacity) + 1));
-      default: leaf.valid = leaf.capacity + slots_t'(1 + rnd(100));
-    endcase
-
-    if (rnd(40) == 0) leaf.capacity = '0;
+    // empty and full members outrank or trail every scored one, so some phases keep them rare
+    pick = rnd(100);
+    if (pick < empty_percent) begin
+      leaf.valid = '0;
+      if (rnd(10) == 0) leaf.capacity = '0;
+    end else if (pick < empty_percent + full_percent) begin
+      leaf.valid = leaf.capacity + slots_t'(rnd(100));
+      if (rnd(40) == 0) leaf.capacity = '0;
+    end else begin
+      case (rnd(5))
+        0, 1: leaf.valid = valid_pool[rnd(3)];
+        2: leaf.valid = leaf.capacity - 1;
+        3: leaf.valid = slots_t'(1 + rnd(16));
+        default: leaf.valid = slots_t'(1 + 64'($urandom) % 64'(leaf.capacity));
+      endcase
+      if (leaf.valid == 0) leaf.valid = 1;
+    end
 
     case (rnd(6))
       0, 1: leaf.close_stamp = stamp_pool[rnd(3)];
@@ -524,8 +533,9 @@ module blkmgr_select_tb #(
   task automatic move_seq();
     case (seq_mode)
       1: seq_head = seq_head + seq_t'(rnd(4));
-      2: if (rnd(50) == 0) seq_head = seq_head + seq_t'($urandom);
+      2: if (rnd(4 * LEAVES) == 0) seq_head = seq_head + seq_t'($urandom);
       3: if (rnd(8) == 0) seq_head = seq_head + seq_t'(rnd(1 << 12));
+      4: if (rnd(2 * LEAVES) == 0) seq_head = seq_head + seq_t'(rnd(1 << 16)) + 1;
       default: ;
     endcase
   endtask
@@ -571,7 +581,21 @@ module blkmgr_select_tb #(
         burst_percent = (rnd(3) == 0) ? 50 : rnd(10);
         sibling_percent = rnd(60);
         flip_permille = (rnd(4) == 0) ? 2 : 0;
-        seq_mode = rnd(4);
+        seq_mode = rnd(5);
+        case (rnd(3))
+          0: begin
+            empty_percent = 0;
+            full_percent = 0;
+          end
+          1: begin
+            empty_percent = 2;
+            full_percent = 3;
+          end
+          default: begin
+            empty_percent = 12;
+            full_percent = 12;
+          end
+        endcase
         hot_size = 2 << rnd(3);
         if (hot_size > LEAVES) hot_size = LEAVES;
         hot_base = rnd(LEAVES / hot_size) * hot_size;
@@ -836,6 +860,8 @@ module blkmgr_select_tb #(
     last_sb = -1;
     reset_left = 3;
     phase_count = 0;
+    empty_percent = 0;
+    full_percent = 0;
     phase_left = 0;
     phase = PHASE_RANDOM;
     errors = 0;
