@@ -107,6 +107,7 @@ module blkmgr_select_tb #(
   longint bound_checks;
   longint window_checks;
   int dr13_passes;
+  int dr13_creep_passes;
   int resets;
   int first_cycle_takes;
   int root_removals;
@@ -469,6 +470,9 @@ module blkmgr_select_tb #(
   int dr13_old;
   int dr13_new;
   seq_t dr13_old_head;
+  seq_t dr13_new_head;
+  int creep_left;
+  bit dr13_crept;
   longint dr13_check_edge;
   longint last_progress;
 
@@ -756,9 +760,21 @@ module blkmgr_select_tb #(
         leaf.erases = ERASES_W'(rnd(8));
         upd = leaf;
         upd_valid = 1'b1;
+        dr13_new_head = seq_head;
+        creep_left = (rnd(2) == 0) ? 0 : 1 + rnd(2 * LEAVES);
+        dr13_crept = creep_left > 0;
         step = 2;
       end
-      default: if (dr13_check_edge != NEVER && edge_count >= dr13_check_edge) phase_left = 0;
+      default: begin
+        // a creeping head moves the bound to its last step
+        if (creep_left > 0) begin
+          seq_head = seq_head + seq_t'(rnd(3)) + 1;
+          creep_left--;
+          dr13_check_edge = edge_count + 1 + RESCORE_BOUND;
+        end else if (dr13_check_edge != NEVER && edge_count >= dr13_check_edge) begin
+          phase_left = 0;
+        end
+      end
     endcase
   endtask
 
@@ -769,7 +785,7 @@ module blkmgr_select_tb #(
     old_leaf = current_leaf(dr13_old);
     new_leaf = current_leaf(dr13_new);
     if (cost_benefit_score(old_leaf, dr13_old_head) != DR13_SCORE_OLD ||
-        cost_benefit_score(new_leaf, seq_head) != DR13_SCORE_NEW) begin
+        cost_benefit_score(new_leaf, dr13_new_head) != DR13_SCORE_NEW) begin
       error("model scores of the DR-13 case differ from the worked values");
     end
     if (best_victim() != dr13_old) error("model does not rank the old superblock first");
@@ -778,6 +794,7 @@ module blkmgr_select_tb #(
                       victim_valid, victim_sb, dr13_old, dr13_new));
     end else begin
       dr13_passes++;
+      if (dr13_crept) dr13_creep_passes++;
     end
   endtask
 
@@ -877,6 +894,7 @@ module blkmgr_select_tb #(
     bound_checks = 0;
     window_checks = 0;
     dr13_passes = 0;
+    dr13_creep_passes = 0;
     resets = 0;
     first_cycle_takes = 0;
     root_removals = 0;
@@ -907,8 +925,10 @@ module blkmgr_select_tb #(
     $display("%0d updates, %0d ranked checks", takes, window_checks);
     $display("settled checks: %0d wear, %0d greedy, %0d cost-benefit, %0d empty", settled_wear,
              settled_greedy, settled_cost, settled_empty);
-    $display("%0d wear ties, %0d victim ties, %0d checks at the rescoring bound, %0d DR-13 cases",
-             wear_ties, victim_ties, bound_checks, dr13_passes);
+    $display("%0d wear ties, %0d victim ties, %0d checks at the rescoring bound", wear_ties,
+             victim_ties, bound_checks);
+    $display("%0d DR-13 cases passed, %0d of them with a creeping head", dr13_passes,
+             dr13_creep_passes);
     $display("%0d resets, %0d updates in the first ready cycle, %0d root removals", resets,
              first_cycle_takes, root_removals);
     $display("%0d cycles with ready low after clearing", ready_low_cycles);
@@ -922,7 +942,7 @@ module blkmgr_select_tb #(
     if (settled_empty < 2) error("too few checks of an empty set");
     if (wear_ties < 10 || victim_ties < 10) error("too few ties ranked");
     if (bound_checks < 3) error("too few checks at the rescoring bound");
-    if (dr13_passes < 1) error("the DR-13 case did not pass");
+    if (dr13_passes < 1 || dr13_creep_passes < 1) error("too few DR-13 cases passed");
     if (resets < 2 || first_cycle_takes < 1) error("too few resets in traffic");
     if (root_removals < 10) error("too few root removals");
     if (same_leaf_runs < 100 || sibling_runs < 100) error("too few back-to-back updates");
