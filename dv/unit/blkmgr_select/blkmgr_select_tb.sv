@@ -105,7 +105,7 @@ module blkmgr_select_tb #(
   longint wear_ties;
   longint victim_ties;
   longint bound_checks;
-  longint window_checks;
+  longint ranked_checks;
   int dr13_passes;
   int dr13_creep_passes;
   int resets;
@@ -378,7 +378,7 @@ module blkmgr_select_tb #(
                         victim_sb, best, context_policy));
       end
     end else if (ranked) begin
-      window_checks++;
+      ranked_checks++;
       if (settled && best >= 0) begin
         if (context_policy == POLICY_GREEDY) settled_greedy++;
         else settled_cost++;
@@ -404,13 +404,12 @@ module blkmgr_select_tb #(
     check_wear(horizon, settled);
     check_victim(horizon, settled);
     if (settled && !wear_valid && !victim_valid) begin
-      settled_empty++;
+      int members;
+      members = 0;
       for (int index = 0; index < LEAVES; index++) begin
-        if (current_leaf(index).member) begin
-          settled_empty--;
-          break;
-        end
+        if (current_leaf(index).member) members++;
       end
+      if (members == 0) settled_empty++;
     end
   endtask
 
@@ -892,7 +891,7 @@ module blkmgr_select_tb #(
     wear_ties = 0;
     victim_ties = 0;
     bound_checks = 0;
-    window_checks = 0;
+    ranked_checks = 0;
     dr13_passes = 0;
     dr13_creep_passes = 0;
     resets = 0;
@@ -922,7 +921,7 @@ module blkmgr_select_tb #(
       apply_edge();
     end
 
-    $display("%0d updates, %0d ranked checks", takes, window_checks);
+    $display("%0d updates, %0d ranked checks", takes, ranked_checks);
     $display("settled checks: %0d wear, %0d greedy, %0d cost-benefit, %0d empty", settled_wear,
              settled_greedy, settled_cost, settled_empty);
     $display("%0d wear ties, %0d victim ties, %0d checks at the rescoring bound", wear_ties,
