@@ -16,6 +16,10 @@ module mft_place
     output logic        o_punit_ready,
     input  place_unit_t i_punit,
 
+    // host pacing
+    input  logic i_host_hold,
+    output logic o_host_placed,
+
     // relocation and metadata slots
     input  logic                           i_stream_slot_valid,
     output logic                           o_stream_slot_ready,
@@ -206,6 +210,8 @@ module mft_place
       .i_cfg                (i_cfg),
       .i_host_valid         (host_valid),
       .o_host_ready         (host_ready),
+      .i_host_hold          (i_host_hold),
+      .o_host_placed        (o_host_placed),
       .i_host               (host_unit),
       .i_stream_valid       (i_stream_slot_valid),
       .o_stream_ready       (o_stream_slot_ready),

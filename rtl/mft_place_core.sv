@@ -14,6 +14,8 @@ module mft_place_core
     input  logic        i_host_valid,
     output logic        o_host_ready,
     input  class_unit_t i_host,
+    input  logic        i_host_hold,
+    output logic        o_host_placed,
 
     // relocation and metadata slots
     input  logic         i_stream_valid,
@@ -193,7 +195,7 @@ module mft_place_core
   assign host_dealloc = i_host.unit.dealloc;
   assign host_stream = i_host.cold ? STREAM_W'(STREAM_COLD) : STREAM_W'(STREAM_HOT);
   assign host_go = i_host_valid && !init_r && (host_dealloc ? (i_hold_ready && i_report_ready) :
-      (slot_ok[host_stream] && (i_host.unit.fua || ack_ready)));
+      (!i_host_hold && slot_ok[host_stream] && (i_host.unit.fua || ack_ready)));
   assign stream_go = i_stream_valid && !init_r && slot_ok[i_stream.stream];
   assign host_en = !maint_en && host_go && (!stream_go || !prefer_stream_r);
   assign stream_en = !maint_en && stream_go && !host_en;
@@ -201,6 +203,7 @@ module mft_place_core
   assign slot_en = (host_en && !host_dealloc) || stream_en;
   assign slot_s = stream_en ? i_stream.stream : host_stream;
   assign o_host_ready = host_en;
+  assign o_host_placed = host_en && !host_dealloc;
   assign o_stream_ready = stream_en;
 
   always_comb begin

@@ -409,6 +409,8 @@ module mft_top
       .i_punit_valid         (punit_valid),
       .o_punit_ready         (punit_ready),
       .i_punit               (punit),
+      .i_host_hold           (1'b0),
+      .o_host_placed         (),
       .i_stream_slot_valid   (1'b0),
       .o_stream_slot_ready   (),
       .i_stream_slot         ('0),

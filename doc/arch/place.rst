@@ -141,6 +141,14 @@ stream, each empty, requested or ready. It requests the list of the lowest strea
 has none, keeps the requesting streams in a FIFO because blkmgr answers in order, and empties a
 stream's list when a group of that stream opens.
 
+Host pacing
+~~~~~~~~~~~
+
+While ``i_host_hold`` is high the core takes no host write. A write at the head of the
+classifier output waits there, and a deallocate at the head is still taken. ``o_host_placed``
+pulses in the cycle the core takes a host write, one pulse per write. The hold is an input of
+the event choice only and adds no register.
+
 Hot/cold classifier
 ~~~~~~~~~~~~~~~~~~~
 
@@ -259,6 +267,9 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``i_seal_req``
      - in
      - One pulse per stream seals its open group
+   * - ``i_host_hold``, ``o_host_placed``
+     - in, out
+     - Hold of host writes, and one pulse per host write taken
    * - ``o_jforce_*``
      - out
      - Flush journal hook, valid/ready, payload the recorded head H

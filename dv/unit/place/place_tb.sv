@@ -171,6 +171,8 @@ module place_tb;
       .i_punit_valid         (punit_valid),
       .o_punit_ready         (punit_ready),
       .i_punit               (punit),
+      .i_host_hold           (1'b0),
+      .o_host_placed         (),
       .i_stream_slot_valid   (1'b0),
       .o_stream_slot_ready   (stream_slot_ready),
       .i_stream_slot         (stream_slot),
