@@ -1,0 +1,109 @@
+module mft_gc_pool
+  import mft_pkg::*;
+  import mft_gc_pkg::*;
+#(
+    parameter int unsigned GC_HANDLES = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_running,
+
+    // allocate port of the block
+    input  logic    i_hal_valid,
+    output logic    o_hal_ready,
+    input  handle_t i_hal_handle,
+
+    // free entries
+    output logic   o_free_valid,
+    input  logic   i_take,
+    output index_t o_free_index,
+    input  logic   i_return_valid,
+    input  index_t i_return_index,
+
+    // handle of an entry
+    input  index_t  i_job_index,
+    output handle_t o_job_handle,
+    input  index_t  i_offer_index,
+    output handle_t o_offer_handle,
+
+    // entry holding a handle
+    input  handle_t i_find_handle,
+    output logic    o_find_hit,
+    output index_t  o_find_index
+);
+
+  localparam int unsigned FILL_W = $clog2(GC_HANDLES + 1);
+
+  handle_t handle_r[GC_HANDLES];
+  logic [FILL_W-1:0] fill_r;
+  logic free_ready;
+  logic hal_take;
+
+  // the pool fills once after reset and keeps its handles
+  assign o_hal_ready = i_running && fill_r < FILL_W'(GC_HANDLES) && free_ready && !i_return_valid;
+  assign hal_take = i_hal_valid && o_hal_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+    end else if (hal_take) begin
+      fill_r <= fill_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hal_take) begin
+      handle_r[fill_r[$clog2(GC_HANDLES)-1:0]] <= i_hal_handle;
+    end
+  end
+
+  mft_fifo #(
+      .WIDTH(INDEX_W),
+      .DEPTH(GC_HANDLES)
+  ) u_free (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(hal_take || i_return_valid),
+      .o_ready(free_ready),
+      .i_data (hal_take ? INDEX_W'(fill_r) : i_return_index),
+      .o_valid(o_free_valid),
+      .i_ready(i_take),
+      .o_data (o_free_index),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_job_handle   = handle_r[i_job_index[$clog2(GC_HANDLES)-1:0]];
+  assign o_offer_handle = handle_r[i_offer_index[$clog2(GC_HANDLES)-1:0]];
+
+  // the handle of a programmed copy names its entry
+  always_comb begin
+    o_find_hit   = 1'b0;
+    o_find_index = '0;
+    for (int i = GC_HANDLES - 1; i >= 0; i--) begin
+      if (FILL_W'(i) < fill_r && handle_r[i] == i_find_handle) begin
+        o_find_hit   = 1'b1;
+        o_find_index = INDEX_W'(i);
+      end
+    end
+  end
+
+  logic unused_index;
+  assign unused_index = ^{i_job_index, i_offer_index};
+
+  // checks
+  a_return_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_return_valid |-> free_ready);
+  a_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_free_valid);
+  a_return_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_return_valid |-> FILL_W'(i_return_index) < fill_r);
+
+  initial begin
+    assert (GC_HANDLES >= 2 && 2 ** $clog2(GC_HANDLES) == GC_HANDLES && GC_HANDLES <= 2 ** INDEX_W)
+    else $error("mft_gc_pool: GC_HANDLES must be a power of two that fits the index");
+  end
+
+endmodule
