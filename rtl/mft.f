@@ -6,6 +6,7 @@ rtl/mft_pkg.sv
 -f rtl/axi.f
 -f rtl/place.f
 -f rtl/blkmgr.f
+-f rtl/gc.f
 -f rtl/sched.f
 -f rtl/regs.f
 -f rtl/rebuild.f

@@ -219,6 +219,42 @@ module mft_top
   sb_t sb_named;
   logic jforce_valid;
   seq_t jforce_seq;
+  seq_t slow;
+
+  // garbage collection
+  logic stream_slot_valid;
+  logic stream_slot_ready;
+  mft_place_pkg::stream_slot_t stream_slot;
+  logic stream_done_valid;
+  logic stream_done_ready;
+  mft_place_pkg::stream_done_t stream_done;
+  logic seal_reloc;
+  logic host_hold;
+  logic host_placed;
+  logic epoch_flip;
+  logic epoch_drained;
+  logic jbar_valid;
+  logic jbar_ready;
+  logic jbar_done_valid;
+  logic jbar_done_ready;
+  logic victim_req_valid;
+  logic victim_req_ready;
+  victim_req_t victim_req;
+  logic victim_rsp_valid;
+  victim_rsp_t victim_rsp;
+  logic sb_cmd_valid;
+  logic sb_cmd_ready;
+  sb_cmd_t sb_cmd;
+  logic sb_cmd_rsp_valid;
+  sb_cmd_rsp_t sb_cmd_rsp;
+  logic gc_blk_req_valid;
+  logic gc_blk_req_ready;
+  sb_t gc_blk_req_sb;
+  die_id_t gc_blk_req_die;
+  logic gc_blk_rsp_valid;
+  die_blocks_t gc_blk_rsp;
+  logic recount_busy;
+  logic maint_valid;
 
   // register file
   mft_regs #(
@@ -354,8 +390,8 @@ module mft_top
       .o_holder_release      (holder_release),
       .i_read_retire_valid   (read_retire_valid),
       .i_read_retire         (read_retire),
-      .i_epoch_flip          (1'b0),
-      .o_epoch_drained       (),
+      .i_epoch_flip          (epoch_flip),
+      .o_epoch_drained       (epoch_drained),
       .o_epoch               (),
       .o_table_full          ()
   );
@@ -392,8 +428,6 @@ module mft_top
   );
 
   // clients of later units
-  assign xreq_valid[XC_GC]      = 1'b0;
-  assign xreq[XC_GC]            = '0;
   assign xreq_valid[XC_JOURNAL] = 1'b0;
   assign xreq[XC_JOURNAL]       = '0;
   assign xreq_valid[XC_REBUILD] = 1'b0;
@@ -409,15 +443,15 @@ module mft_top
       .i_punit_valid         (punit_valid),
       .o_punit_ready         (punit_ready),
       .i_punit               (punit),
-      .i_host_hold           (1'b0),
-      .o_host_placed         (),
-      .i_stream_slot_valid   (1'b0),
-      .o_stream_slot_ready   (),
-      .i_stream_slot         ('0),
-      .o_stream_done_valid   (),
-      .i_stream_done_ready   (1'b1),
-      .o_stream_done         (),
-      .i_seal_req            ('0),
+      .i_host_hold           (host_hold),
+      .o_host_placed         (host_placed),
+      .i_stream_slot_valid   (stream_slot_valid),
+      .o_stream_slot_ready   (stream_slot_ready),
+      .i_stream_slot         (stream_slot),
+      .o_stream_done_valid   (stream_done_valid),
+      .i_stream_done_ready   (stream_done_ready),
+      .o_stream_done         (stream_done),
+      .i_seal_req            ({1'b0, seal_reloc, 2'b00}),
       .i_flush_valid         (flush_valid),
       .o_flush_ready         (flush_ready),
       .i_flush               (flush_tag),
@@ -497,7 +531,7 @@ module mft_top
       .i_seq_set_valid       (format_start),
       .i_seq_set             (SEQ_W'(1)),
       .o_seq_head            (),
-      .o_slow                (),
+      .o_slow                (slow),
       .o_log_valid           (log_valid[SRC_PLACE]),
       .i_log_ready           (log_ready[SRC_PLACE]),
       .o_log                 (log_entry[SRC_PLACE]),
@@ -574,6 +608,107 @@ module mft_top
       .o_sb_stream         (sb_stream)
   );
 
+  // The wear unit is not built yet, so no maintenance victim is offered.
+  assign maint_valid = 1'b0;
+
+  // The block manager does not serve the collector yet, so its victim requests go unanswered.
+  assign victim_req_ready = 1'b0;
+  assign victim_rsp_valid = 1'b0;
+  assign victim_rsp       = '0;
+  assign sb_cmd_ready     = 1'b0;
+  assign sb_cmd_rsp_valid = 1'b0;
+  assign sb_cmd_rsp       = '0;
+  assign gc_blk_req_ready = 1'b0;
+  assign gc_blk_rsp_valid = 1'b0;
+  assign gc_blk_rsp       = '0;
+  assign recount_busy     = 1'b0;
+
+  // garbage collection
+  mft_gc u_gc (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cfg              (cfg),
+      .i_running          (running),
+      .o_victim_req_valid (victim_req_valid),
+      .i_victim_req_ready (victim_req_ready),
+      .o_victim_req       (victim_req),
+      .i_victim_rsp_valid (victim_rsp_valid),
+      .i_victim_rsp       (victim_rsp),
+      .o_sb_cmd_valid     (sb_cmd_valid),
+      .i_sb_cmd_ready     (sb_cmd_ready),
+      .o_sb_cmd           (sb_cmd),
+      .i_sb_cmd_rsp_valid (sb_cmd_rsp_valid),
+      .i_sb_cmd_rsp       (sb_cmd_rsp),
+      .o_blk_req_valid    (gc_blk_req_valid),
+      .i_blk_req_ready    (gc_blk_req_ready),
+      .o_blk_req_sb       (gc_blk_req_sb),
+      .o_blk_req_die      (gc_blk_req_die),
+      .i_blk_rsp_valid    (gc_blk_rsp_valid),
+      .i_blk_rsp          (gc_blk_rsp),
+      .i_free_count       (free_count),
+      .i_recount_busy     (recount_busy),
+      .o_xreq_valid       (xreq_valid[XC_GC]),
+      .i_xreq_ready       (xreq_ready[XC_GC]),
+      .o_xreq             (xreq[XC_GC]),
+      .i_xrsp_valid       (xrsp_valid[XC_GC]),
+      .i_xrsp             (xrsp[XC_GC]),
+      .o_job_valid        (job_valid[SC_GC]),
+      .i_job_ready        (job_ready[SC_GC]),
+      .o_job              (job[SC_GC]),
+      .i_done_valid       (done_valid[SC_GC]),
+      .o_done_ready       (done_ready[SC_GC]),
+      .i_done             (done[SC_GC]),
+      .o_mem_rd_req_valid (mem_rd_req_valid[MC_GC]),
+      .i_mem_rd_req_ready (mem_rd_req_ready[MC_GC]),
+      .o_mem_rd_req       (mem_rd_req[MC_GC]),
+      .i_mem_rd_rsp_valid (mem_rd_rsp_valid[MC_GC]),
+      .i_mem_rd_rsp       (mem_rd_rsp[MC_GC]),
+      .o_stream_slot_valid(stream_slot_valid),
+      .i_stream_slot_ready(stream_slot_ready),
+      .o_stream_slot      (stream_slot),
+      .i_stream_done_valid(stream_done_valid),
+      .o_stream_done_ready(stream_done_ready),
+      .i_stream_done      (stream_done),
+      .o_seal_reloc       (seal_reloc),
+      .i_hal_valid        (i_hal_valid),
+      .o_hal_ready        (o_hal_ready),
+      .i_hal_handle       (i_hal_handle),
+      .o_epoch_flip       (epoch_flip),
+      .i_epoch_drained    (epoch_drained),
+      .o_jbar_valid       (jbar_valid),
+      .i_jbar_ready       (jbar_ready),
+      .i_jbar_done_valid  (jbar_done_valid),
+      .o_jbar_done_ready  (jbar_done_ready),
+      .i_durable_slow     (slow),
+      .i_host_placed      (host_placed),
+      .o_host_hold        (host_hold),
+      .i_maint_valid      (maint_valid),
+      .o_maint_ready      (),
+      .i_maint            ('0),
+      .o_log_valid        (log_valid[SRC_GC]),
+      .i_log_ready        (log_ready[SRC_GC]),
+      .o_log              (log_entry[SRC_GC])
+  );
+
+  // The journal is not built yet. Each barrier is answered at once through a short queue, and
+  // S_low stands in for the S_low of the last durable journal page.
+  mft_fifo #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_jbar_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(jbar_valid),
+      .o_ready(jbar_ready),
+      .i_data (1'b0),
+      .o_valid(jbar_done_valid),
+      .i_ready(jbar_done_ready),
+      .o_data (),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
   // die scheduler
   mft_sched u_sched (
       .i_clk         (i_clk),
@@ -600,10 +735,6 @@ module mft_top
       .o_ev_dropped_cpl(ev_dropped_cpl),
       .o_ev_erase      (ev_erase)
   );
-
-  assign job_valid[SC_GC]  = 1'b0;
-  assign job[SC_GC]        = '0;
-  assign done_ready[SC_GC] = 1'b1;
 
   // format and rebuild
   mft_rebuild u_rebuild (
@@ -643,10 +774,6 @@ module mft_top
   assign mem_rd_req[MC_JOURNAL]       = '0;
   assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
   assign mem_wr_req[MC_JOURNAL]       = '0;
-  assign mem_rd_req_valid[MC_GC]      = 1'b0;
-  assign mem_rd_req[MC_GC]            = '0;
-  assign mem_wr_req_valid[MC_GC]      = 1'b0;
-  assign mem_wr_req[MC_GC]            = '0;
   assign mem_rd_req_valid[MC_WEAR]    = 1'b0;
   assign mem_rd_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
@@ -655,6 +782,10 @@ module mft_top
   assign mem_rd_req[MC_BLKMGR]        = '0;
   assign mem_wr_req_valid[MC_BLKMGR]  = 1'b0;
   assign mem_wr_req[MC_BLKMGR]        = '0;
+
+  // the collector only reads its staging pages
+  assign mem_wr_req_valid[MC_GC] = 1'b0;
+  assign mem_wr_req[MC_GC]       = '0;
 
   // axi manager
   mft_axi u_axi (
@@ -708,8 +839,6 @@ module mft_top
   assign log_entry[SRC_HAZARD]  = '0;
   assign log_valid[SRC_BLKMGR]  = 1'b0;
   assign log_entry[SRC_BLKMGR]  = '0;
-  assign log_valid[SRC_GC]      = 1'b0;
-  assign log_entry[SRC_GC]      = '0;
   assign log_valid[SRC_WEAR]    = 1'b0;
   assign log_entry[SRC_WEAR]    = '0;
   assign log_valid[SRC_JOURNAL] = 1'b0;
@@ -721,29 +850,31 @@ module mft_top
   assign log_valid[SRC_AXI]     = 1'b0;
   assign log_entry[SRC_AXI]     = '0;
 
-  // The relocation pool comes with garbage collection, so no handle is taken yet.
-  assign o_hal_ready = 1'b0;
-
   // outputs towards units not built yet
   logic unused_later;
   assign unused_later = ^{
-    i_hal_valid,
-    i_hal_handle,
     log_ready,
-    xreq_ready[XC_REBUILD:XC_GC],
-    xrsp_valid[XC_REBUILD:XC_GC],
-    xrsp[XC_REBUILD:XC_GC],
-    mem_rd_req_ready[MC_BLKMGR:MC_PLACE],
-    mem_rd_rsp_valid[MC_BLKMGR:MC_PLACE],
-    mem_rd_rsp[MC_BLKMGR:MC_PLACE],
+    xreq_ready[XC_REBUILD:XC_JOURNAL],
+    xrsp_valid[XC_REBUILD:XC_JOURNAL],
+    xrsp[XC_REBUILD:XC_JOURNAL],
+    mem_rd_req_ready[MC_JOURNAL:MC_PLACE],
+    mem_rd_req_ready[MC_BLKMGR:MC_WEAR],
+    mem_rd_rsp_valid[MC_JOURNAL:MC_PLACE],
+    mem_rd_rsp_valid[MC_BLKMGR:MC_WEAR],
+    mem_rd_rsp[MC_JOURNAL:MC_PLACE],
+    mem_rd_rsp[MC_BLKMGR:MC_WEAR],
     mem_wr_req_ready[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],
-    job_ready[SC_GC],
-    done_valid[SC_GC],
-    done[SC_GC],
     jforce_valid,
-    jforce_seq
+    jforce_seq,
+    victim_req_valid,
+    victim_req,
+    sb_cmd_valid,
+    sb_cmd,
+    gc_blk_req_valid,
+    gc_blk_req_sb,
+    gc_blk_req_die
   };
 
 endmodule
