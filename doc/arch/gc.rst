@@ -40,7 +40,11 @@ slot k holds the LBAs of pages ``64 k`` to ``64 k + 63`` in the word layout of s
 OOB fails its CRC or is not of kind summary, is replaced by an ``READ_OOB`` of every slot it
 covers, and a slot whose OOB fails its CRC is treated as holding no LBA. Only slots of kind data
 with an LBA below ``MAX_LBA`` are checked. In a superblock closed without summary every data
-slot is read with ``READ_OOB``.
+slot is read with ``READ_OOB``: its summary wordline is erased and fails the CRC. The same
+fallback covers a summary slot k at or beyond the die's summary operations (12 per good plane),
+which placement never programs, and a staging beat whose memory read fails, whose eight slots
+are read with ``READ_OOB``. Beats of pages at or above ``GEO_PAGES - 3`` or of two absent planes
+are never fetched, and words of absent planes are never checked.
 
 Each checked slot sends a LOOKUP of its LBA. A slot whose entry equals the slot's PPA is live. A
 live slot is read (``NOP_READ``, class relocation) into a handle from the collector's pool and
@@ -102,6 +106,163 @@ stages, so the hold lags the counter by a few cycles. The window thus shrinks li
 as the free count falls from ``GC_START`` to ``RESERVE``. The maintenance context is left out of
 the counter and offers at most ``MAINT_SHARE``/256 of the relocation slots while the policy
 context has slots to offer.
+
+Sub-modules
+~~~~~~~~~~~
+
+Each context has a victim controller and a die walker. The slot checks, the relocations and the
+pacing are shared. ``mft_gc`` holds the job arbiter, the completion stage, the staging read
+arbiter and the error log queue, and ``mft_gc_share`` the other channels that both contexts use.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``mft_gc_victim``
+     - Victim request, eligibility waits, erase conditions in order, superblock commands, erase
+       count and result, one per context
+   * - ``mft_gc_scan``
+     - Die by die: block list, summary reads, staging fetch, ``READ_OOB`` fallback, and in erase
+       mode one ERASE job per present block, one per context
+   * - ``mft_gc_split``
+     - Beat queue, splitting of staging beats into slots, ``READ_OOB`` result queue and the
+       merge of both into the slots to check
+   * - ``mft_gc_check``
+     - LOOKUP and CAS requests on ``XC_GC``, check records, response queues, live decision
+   * - ``mft_gc_reloc``
+     - Relocation reads, read checks, relocation stream with the maintenance share, copies back,
+       CAS and poison queue, resolution counts, relocation generations
+   * - ``mft_gc_pool``
+     - Handle pool, its fill from the allocate port, and the handle to entry match
+   * - ``mft_gc_pace``
+     - Pacing counter and the pipelined window test
+   * - ``mft_gc_share``
+     - Victim and command channels with one request outstanding, block list and barrier
+       channels with a queue of requesting contexts because their answers come in order, and
+       the read epoch sequence
+
+A die walk requests the die's block list, issues every summary read of the die at once in
+summary slot order (the scheduler keeps at most four in flight on the die), and fetches the
+staging beats of each slot as soon as that slot's read is done and good. A slot that failed
+becomes one scan item, which a walker issues as one ``READ_OOB`` per cycle over its pages,
+good planes and slots. The next die starts once every beat of the die has returned and every
+scan item is issued, because the next die's summary reads overwrite the staging pages. The
+LOOKUPs, relocation reads and CASes of a die go on while the next die's summaries are read.
+
+A staging beat is eight words of one page and two planes. When it returns, each word with an
+LBA below ``MAX_LBA`` on a present plane is marked, and the beat is queued with its die, page
+and the two blocks. The splitter then passes one marked word per cycle as a slot to check.
+
+Every response on a valid-only channel has a place reserved before its request goes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response
+     - Place
+   * - LOOKUP
+     - Check tag (64) taken from a free list, and a response queue of 64
+   * - CAS
+     - Pool entry of the relocation, and a response queue of ``GC_HANDLES``
+   * - Staging beat
+     - Beats in flight plus queued stay below the beat queue depth (16 per context)
+   * - ``READ_OOB`` completion
+     - Reads in flight plus queued results stay below the result queue depth (8 per context)
+   * - Block list
+     - One request per context outstanding
+   * - Victim, command
+     - One request outstanding for both contexts
+
+Scheduler completions are taken every cycle, except an erase failure while the log queue is
+full, because each result queue has a place for every job of its kind: a relocation read owns
+its pool entry and the offer and failure queues have ``GC_HANDLES`` places.
+
+The LOOKUP decision runs in two stages. The first reads the check record of the tag (context,
+LBA, PPA), and reads it again every cycle it is held, so the RAM output always matches it. The
+second compares the old entry with the PPA. A dead slot frees its tag at once, and a live slot
+waits for a free pool entry. CAS responses have their own queue, so a live slot waiting for an
+entry never holds back the CAS that would free one.
+
+A live slot takes a pool entry, whose index names the relocation from then on: its read job
+carries the index in ``ctx``, its owner and generation are flops indexed by it, and its LBA is
+kept in a 64-entry RAM for the read check. A good read enters the offer queue of its context,
+a failed one the failure queue, which logs it and queues its poison CAS. The copy that placement
+returns carries the handle, and a match of the handle against the pool's 64 handles gives the
+index of its CAS.
+
+.. list-table:: Tables and queues
+   :header-rows: 1
+
+   * - Content
+     - Size at default
+   * - Check records, context, LBA and PPA by check tag
+     - RAM, 64 x 65
+   * - Handles of the pool, with the handle match
+     - flops, 64 x 32
+   * - Relocation LBAs by pool index
+     - RAM, 64 x 32
+   * - Read jobs (index, PPA)
+     - RAM FIFO, 64 x 40
+   * - Offer queues of both contexts, failure queue (index, LBA, PPA)
+     - three RAM FIFOs, 64 x 72
+   * - CAS queue (index, LBA, expected, new)
+     - RAM FIFO, 64 x 104
+   * - Staging beats of each context
+     - RAM FIFO, 16 x 296
+   * - LOOKUP responses, CAS responses, free check tags
+     - FIFOs of 64
+
+.. list-table:: Encodings
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - Job ``ctx``
+     - bits 31:30 kind (0 summary, 1 ``READ_OOB``, 2 relocation read, 3 erase), bit 29 context,
+       bits 7:0 summary slot or pool index
+   * - Translation cookie
+     - bit 15 CAS, bits 7:0 check tag (LOOKUP) or pool index (CAS)
+   * - Memory read tag
+     - bit 7 context, bits 3:0 beat slot
+
+A relocation victim waits on a generation bit that every relocation carries from its pool
+entry. Two counters hold the unresolved relocations of each generation. The waiting context
+flips the generation once the older one has drained, and then waits until the generation it
+closed has drained, which covers every relocation placed before it was taken. The relocation
+generation thus never holds back the other context. The maintenance context's new relocations
+also wait while the policy context waits on a relocation victim.
+
+Both contexts share one read epoch sequence: it waits for the old epoch to drain, flips, and
+answers every context that was waiting at the flip once the closed epoch has drained.
+
+The maintenance share is a credit: each policy slot offered adds ``MAINT_SHARE`` (up to 512), a
+maintenance slot needs ``256 - MAINT_SHARE`` and spends it. While the policy context is not in
+its slot checks the maintenance context offers freely and the credit is cleared.
+
+The pacing products are split into 12-bit chunks times an 11-bit factor and summed in three
+stages, so a host write, an offered slot or a change of the free count shows in the hold five
+cycles later. For eight cycles after a policy victim is taken the hold stays low while the new
+victim's products settle.
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``GC_HANDLES``
+     - 64
+     - Relocation pool, a power of two up to 256
+   * - ``CHECK_TAGS``
+     - 64
+     - LOOKUPs in flight
+   * - ``BEAT_DEPTH``
+     - 16
+     - Staging beats in flight or queued, per context
+   * - ``OOB_DEPTH``
+     - 8
+     - ``READ_OOB`` reads in flight or queued, per context
 
 Ports
 ~~~~~
