@@ -130,8 +130,6 @@ module mft_gc
   logic [NUM_CTX-1:0] taken;
   victim_rsp_t [NUM_CTX-1:0] victim;
   logic [NUM_CTX-1:0] active;
-  logic [NUM_CTX-1:0] offering;
-  logic [NUM_CTX-1:0] reloc_wait;
 
   logic [NUM_CTX-1:0] blk_req_valid;
   logic [NUM_CTX-1:0] blk_req_ready;
@@ -207,9 +205,7 @@ module mft_gc
         .i_log_ready    (park_log_ready[c]),
         .o_taken        (taken[c]),
         .o_victim       (victim[c]),
-        .o_active       (active[c]),
-        .o_offering     (offering[c]),
-        .o_reloc_wait   (reloc_wait[c])
+        .o_active       (active[c])
     );
 
     mft_gc_scan #(
@@ -358,7 +354,6 @@ module mft_gc
       .i_live_valid       (live_valid),
       .o_live_ready       (live_ready),
       .i_live             (live),
-      .i_maint_hold       (reloc_wait[CTX_POLICY]),
       .o_job_valid        (reloc_job_valid),
       .i_job_ready        (reloc_job_ready),
       .o_job              (reloc_job),
@@ -367,7 +362,6 @@ module mft_gc
       .i_read_done_ok     (done_status_good && done_crc_good),
       .i_read_done_lba    (done_r.oob.lba),
       .i_read_done_ppa    (done_r.ppa),
-      .i_policy_offering  (offering[CTX_POLICY]),
       .o_stream_slot_valid(o_stream_slot_valid),
       .i_stream_slot_ready(i_stream_slot_ready),
       .o_stream_slot      (o_stream_slot),
@@ -597,5 +591,12 @@ module mft_gc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_hold |-> $past(
       active[CTX_POLICY]
   ));
+
+  // A relocation group seals only when full or when a victim has no slot left, so the pool must
+  // hold more handles than a group has slots, or the open group could hold them all.
+  initial begin
+    assert (GC_HANDLES > SLOTS_PER_GROUP)
+    else $error("mft_gc: GC_HANDLES must exceed the slots of a group");
+  end
 
 endmodule

@@ -15,11 +15,10 @@ module mft_gc_reloc
     output logic    o_hal_ready,
     input  handle_t i_hal_handle,
 
-    // live slots, and the maintenance context held back
+    // live slots
     input  logic     i_live_valid,
     output logic     o_live_ready,
     input  gc_live_t i_live,
-    input  logic     i_maint_hold,
 
     // relocation reads
     output logic       o_job_valid,
@@ -32,7 +31,6 @@ module mft_gc_reloc
     input  ppa_t       i_read_done_ppa,
 
     // relocation stream
-    input  logic         i_policy_offering,
     output logic         o_stream_slot_valid,
     input  logic         i_stream_slot_ready,
     output stream_slot_t o_stream_slot,
@@ -130,7 +128,7 @@ module mft_gc_reloc
   logic job_valid;
   read_job_t job_head;
 
-  assign o_live_ready = free_valid && job_room && !(i_live.ctx == 1'(CTX_MAINT) && i_maint_hold);
+  assign o_live_ready = free_valid && job_room;
   assign take = i_live_valid && o_live_ready;
 
   always_ff @(posedge i_clk) begin
@@ -281,7 +279,9 @@ module mft_gc_reloc
   assign o_log_ppa = fail_head.ppa;
   assign fail_pop = fail_valid && i_log_ready;
 
-  // offer choice: maintenance slots take at most MAINT_SHARE/256 while the policy offers
+  // Maintenance slots take at most MAINT_SHARE/256 of the slots while the policy context has one
+  // waiting, and go freely otherwise. Holding them back while the policy context has none ready
+  // could keep their handles from the pool that the policy context needs.
   logic [CREDIT_W-1:0] credit_r;
   logic [CREDIT_W-1:0] maint_cost;
   logic maint_allowed;
@@ -293,7 +293,7 @@ module mft_gc_reloc
   logic out_valid;
 
   assign maint_cost = CREDIT_W'(9'd256 - {1'b0, i_cfg.maint_share});
-  assign maint_allowed = !i_policy_offering || credit_r >= maint_cost;
+  assign maint_allowed = !offer_valid[CTX_POLICY] || credit_r >= maint_cost;
   assign pick_maint = offer_valid[CTX_MAINT] && maint_allowed;
   assign out_push = out_room && (offer_valid[CTX_POLICY] || pick_maint);
   assign offer_pop[CTX_MAINT] = out_room && pick_maint;
@@ -312,14 +312,10 @@ module mft_gc_reloc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credit_r <= '0;
-    end else if (i_policy_offering) begin
-      if (offer_pop[CTX_MAINT]) begin
-        credit_r <= credit_r - maint_cost;
-      end else if (offer_pop[CTX_POLICY] && credit_r < CREDIT_W'(512)) begin
-        credit_r <= credit_r + CREDIT_W'(i_cfg.maint_share);
-      end
-    end else begin
-      credit_r <= '0;
+    end else if (offer_pop[CTX_MAINT] && offer_valid[CTX_POLICY]) begin
+      credit_r <= credit_r - maint_cost;
+    end else if (offer_pop[CTX_POLICY] && credit_r < CREDIT_W'(512)) begin
+      credit_r <= credit_r + CREDIT_W'(i_cfg.maint_share);
     end
   end
 

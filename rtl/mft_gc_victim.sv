@@ -63,9 +63,7 @@ module mft_gc_victim
     // state seen by pacing and the relocation stream
     output logic        o_taken,
     output victim_rsp_t o_victim,
-    output logic        o_active,
-    output logic        o_offering,
-    output logic        o_reloc_wait
+    output logic        o_active
 );
 
   localparam int unsigned RETRY = 256;
@@ -325,8 +323,6 @@ module mft_gc_victim
   assign o_taken = state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found;
   assign o_victim = victim_r;
   assign o_active = state_r > V_ASK_WAIT;
-  assign o_offering = state_r == V_SCAN;
-  assign o_reloc_wait = state_r == V_GEN;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp};

@@ -25,8 +25,10 @@ in two cases:
   ``i_durable_slow``, the S_low of the last durable journal page. Every host slot of the victim
   then has its mapping change in a durable page.
 * A relocation victim waits until every relocation the collector placed before the victim was
-  taken has resolved. New relocations of the maintenance context wait during that time. This
-  keeps a copy whose CAS is still due from being erased under it.
+  taken has resolved. This keeps a copy whose CAS is still due from being erased under it. The
+  other context keeps relocating meanwhile. Its new relocations are not waited for, and they
+  either fill the open relocation group or are sealed in it when that context's victim has no
+  slot left, which is what lets the older copies in the same group resolve.
 
 Slot checks
 ~~~~~~~~~~~
@@ -105,7 +107,7 @@ with ``free`` the free count, clamped at ``RESERVE``. The products are computed 
 stages, so the hold lags the counter by a few cycles. The window thus shrinks linearly to zero
 as the free count falls from ``GC_START`` to ``RESERVE``. The maintenance context is left out of
 the counter and offers at most ``MAINT_SHARE``/256 of the relocation slots while the policy
-context has slots to offer.
+context has slots waiting to be offered.
 
 Sub-modules
 ~~~~~~~~~~~
@@ -230,15 +232,19 @@ A relocation victim waits on a generation bit that every relocation carries from
 entry. Two counters hold the unresolved relocations of each generation. The waiting context
 flips the generation once the older one has drained, and then waits until the generation it
 closed has drained, which covers every relocation placed before it was taken. The relocation
-generation thus never holds back the other context. The maintenance context's new relocations
-also wait while the policy context waits on a relocation victim.
+generation thus never holds back the other context.
 
 Both contexts share one read epoch sequence: it waits for the old epoch to drain, flips, and
 answers every context that was waiting at the flip once the closed epoch has drained.
 
 The maintenance share is a credit: each policy slot offered adds ``MAINT_SHARE`` (up to 512), a
-maintenance slot needs ``256 - MAINT_SHARE`` and spends it. While the policy context is not in
-its slot checks the maintenance context offers freely and the credit is cleared.
+maintenance slot offered while a policy slot waits needs ``256 - MAINT_SHARE`` and spends it.
+While no policy slot waits, maintenance slots go freely, because holding them would keep their
+handles from the pool that the policy context needs.
+
+A relocation group seals only when it is full or when a victim has no slot left to offer, so
+``GC_HANDLES`` must exceed the 48 slots of a group. Otherwise the open group could hold every
+handle while the victim's checks wait for one.
 
 The pacing products are split into 12-bit chunks times an 11-bit factor and summed in three
 stages, so a host write, an offered slot or a change of the free count shows in the hold five
