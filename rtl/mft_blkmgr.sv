@@ -2,6 +2,7 @@ module mft_blkmgr
   import mft_pkg::*;
 #(
     parameter int unsigned SPARE_SLOTS = 32,
+    parameter int unsigned LIST_SLOTS = 12,
     parameter int unsigned VALID_W = 24,
     parameter int unsigned ERASE_W = 20
 ) (
@@ -32,6 +33,42 @@ module mft_blkmgr
     input  die_id_t     i_blk_req_die,
     output logic        o_blk_rsp_valid,
     output die_blocks_t o_blk_rsp,
+
+    // block list of the collector
+    input  logic        i_gc_blk_req_valid,
+    output logic        o_gc_blk_req_ready,
+    input  sb_t         i_gc_blk_req_sb,
+    input  die_id_t     i_gc_blk_req_die,
+    output logic        o_gc_blk_rsp_valid,
+    output die_blocks_t o_gc_blk_rsp,
+
+    // victims and superblock commands of the collector
+    input  logic                       i_victim_req_valid,
+    output logic                       o_victim_req_ready,
+    input  victim_req_t                i_victim_req,
+    output logic                       o_victim_rsp_valid,
+    output victim_rsp_t                o_victim_rsp,
+    input  logic                       i_sb_cmd_valid,
+    output logic                       o_sb_cmd_ready,
+    input  sb_cmd_t                    i_sb_cmd,
+    output logic                       o_sb_cmd_rsp_valid,
+    output sb_cmd_rsp_t                o_sb_cmd_rsp,
+    output logic        [ERASES_W-1:0] o_erase_max,
+    input  seq_t                       i_seq_head,
+
+    // valid-count recount
+    input  logic i_recount_start_valid,
+    output logic o_recount_start_ready,
+    output logic o_recount_wanted,
+    output logic o_recount_busy,
+    output logic o_recount_done,
+
+    // block remap reads
+    output logic        o_mem_rd_req_valid,
+    input  logic        i_mem_rd_req_ready,
+    output mem_rd_req_t o_mem_rd_req,
+    input  logic        i_mem_rd_rsp_valid,
+    input  mem_rd_rsp_t i_mem_rd_rsp,
 
     // superblock of a physical address
     input  logic     i_sbinfo_req_valid,
@@ -94,48 +131,121 @@ module mft_blkmgr
   assign sweep_table = sweep_r && (32'(sweep_addr_r) < NUM_SUPERBLOCKS);
   assign o_init_done = !sweep_r;
 
-  // block lists, every plane good until bad blocks exist
-  logic blk_rsp_valid_r;
-  die_blocks_t blk_rsp_r;
+  // capacity of a superblock with every plane present, the bound of the count model
+  logic [VALID_W-1:0] full_capacity_r;
+  logic [ DIE_ID_W:0] dies_in_use;
+  logic [ PAGE_W-1:0] data_pages;
 
-  assign o_blk_req_ready = !sweep_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_rsp_valid_r <= 1'b0;
-    end else begin
-      blk_rsp_valid_r <= i_blk_req_valid && o_blk_req_ready;
-    end
-  end
+  assign dies_in_use = (DIE_ID_W + 1)'(i_cfg.channels) * (DIE_ID_W + 1)'(i_cfg.dies);
+  assign data_pages  = i_cfg.pages - PAGE_W'(PAGES_PER_WORDLINE);
 
   always_ff @(posedge i_clk) begin
-    if (i_blk_req_valid && o_blk_req_ready) begin
-      blk_rsp_r.plane_mask <= '1;
-      for (int p = 0; p < PLANES_PER_DIE; p++) begin
-        blk_rsp_r.block[p] <= i_blk_req_sb;
-      end
-    end
+    full_capacity_r <= VALID_W'(dies_in_use * data_pages) <<
+        $clog2(PLANES_PER_DIE * SLOTS_PER_PAGE);
   end
 
-  assign o_blk_rsp_valid = blk_rsp_valid_r;
-  assign o_blk_rsp = blk_rsp_r;
+  // block lists of allocated and claimed superblocks
+  logic alloc_load_valid;
+  logic alloc_load_ready;
+  sb_t alloc_load_sb;
+  logic alloc_loaded;
+  logic claim_load_valid;
+  logic claim_load_ready;
+  sb_t claim_load_sb;
+  logic claim_loaded;
+  logic [VALID_W-1:0] loaded_capacity;
+  logic release_valid;
+  sb_t release_sb;
+  logic [VALID_W-1:0] open_capacity;
 
-  // superblock table and free pool
+  mft_blkmgr_lists #(
+      .LIST_SLOTS(LIST_SLOTS),
+      .VALID_W   (VALID_W)
+  ) u_lists (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_sweep           (sweep_r),
+      .i_alloc_load_valid(alloc_load_valid),
+      .o_alloc_load_ready(alloc_load_ready),
+      .i_alloc_load_sb   (alloc_load_sb),
+      .o_alloc_loaded    (alloc_loaded),
+      .i_claim_load_valid(claim_load_valid),
+      .o_claim_load_ready(claim_load_ready),
+      .i_claim_load_sb   (claim_load_sb),
+      .o_claim_loaded    (claim_loaded),
+      .o_loaded_capacity (loaded_capacity),
+      .i_release_valid   (release_valid),
+      .i_release_sb      (release_sb),
+      .i_capacity_sb     (i_sb_event_sb),
+      .o_capacity        (open_capacity),
+      .i_blk_req_valid   (i_blk_req_valid),
+      .o_blk_req_ready   (o_blk_req_ready),
+      .i_blk_req_sb      (i_blk_req_sb),
+      .i_blk_req_die     (i_blk_req_die),
+      .o_blk_rsp_valid   (o_blk_rsp_valid),
+      .o_blk_rsp         (o_blk_rsp),
+      .i_gc_blk_req_valid(i_gc_blk_req_valid),
+      .o_gc_blk_req_ready(o_gc_blk_req_ready),
+      .i_gc_blk_req_sb   (i_gc_blk_req_sb),
+      .i_gc_blk_req_die  (i_gc_blk_req_die),
+      .o_gc_blk_rsp_valid(o_gc_blk_rsp_valid),
+      .o_gc_blk_rsp      (o_gc_blk_rsp),
+      .o_mem_rd_req_valid(o_mem_rd_req_valid),
+      .i_mem_rd_req_ready(i_mem_rd_req_ready),
+      .o_mem_rd_req      (o_mem_rd_req),
+      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid),
+      .i_mem_rd_rsp      (i_mem_rd_rsp)
+  );
+
+  // selection trees
+  logic upd_valid;
+  logic upd_ready;
+  select_leaf_t upd;
+  logic victim_root_valid;
+  sb_t victim_root_sb;
+  logic wear_root_valid;
+  sb_t wear_root_sb;
+
+  mft_blkmgr_select u_select (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_policy      (i_cfg.gc_policy),
+      .i_seq_head    (i_seq_head),
+      .i_upd_valid   (upd_valid),
+      .o_upd_ready   (upd_ready),
+      .i_upd         (upd),
+      .o_victim_valid(victim_root_valid),
+      .o_victim_sb   (victim_root_sb),
+      .o_wear_valid  (wear_root_valid),
+      .o_wear_sb     (wear_root_sb),
+      .o_wear_erases ()
+  );
+
+  // superblock table, free pool, claims and commands
   logic open_taken;
-  logic [VALID_W-1:0] capacity;
   logic table_update_rd;
   logic table_update_wr;
   logic readout_table_rd;
   logic [ERASE_W-1:0] table_erases;
   logic [2:0] table_state;
   logic [1:0] table_stream;
+  logic count_table_rd;
+  sb_t count_table_sb;
+  logic [VALID_W-1:0] count_table_valid;
+  logic table_hold;
+  logic old_written;
+  sb_t old_written_sb;
+  logic new_written;
+  sb_t new_written_sb;
+  logic refresh;
 
   mft_blkmgr_table #(
       .VALID_W(VALID_W),
       .ERASE_W(ERASE_W)
   ) u_table (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_cfg               (i_cfg),
       .i_sweep             (sweep_r),
       .i_sweep_table       (sweep_table),
@@ -156,8 +266,46 @@ module mft_blkmgr
       .i_free_push_valid   (i_free_push_valid),
       .o_free_push_ready   (o_free_push_ready),
       .i_free_push         (i_free_push),
+      .i_victim_req_valid  (i_victim_req_valid),
+      .o_victim_req_ready  (o_victim_req_ready),
+      .i_victim_req        (i_victim_req),
+      .o_victim_rsp_valid  (o_victim_rsp_valid),
+      .o_victim_rsp        (o_victim_rsp),
+      .i_victim_root_valid (victim_root_valid),
+      .i_victim_root_sb    (victim_root_sb),
+      .i_wear_root_valid   (wear_root_valid),
+      .i_wear_root_sb      (wear_root_sb),
+      .i_sb_cmd_valid      (i_sb_cmd_valid),
+      .o_sb_cmd_ready      (o_sb_cmd_ready),
+      .i_sb_cmd            (i_sb_cmd),
+      .o_sb_cmd_rsp_valid  (o_sb_cmd_rsp_valid),
+      .o_sb_cmd_rsp        (o_sb_cmd_rsp),
+      .o_alloc_load_valid  (alloc_load_valid),
+      .i_alloc_load_ready  (alloc_load_ready),
+      .o_alloc_load_sb     (alloc_load_sb),
+      .i_alloc_loaded      (alloc_loaded),
+      .o_claim_load_valid  (claim_load_valid),
+      .i_claim_load_ready  (claim_load_ready),
+      .o_claim_load_sb     (claim_load_sb),
+      .i_claim_loaded      (claim_loaded),
+      .i_loaded_capacity   (loaded_capacity),
+      .o_release_valid     (release_valid),
+      .o_release_sb        (release_sb),
+      .i_capacity          (open_capacity),
+      .o_count_rd          (count_table_rd),
+      .o_count_sb          (count_table_sb),
+      .i_count             (count_table_valid),
+      .o_count_hold        (table_hold),
+      .i_old_written       (old_written),
+      .i_old_written_sb    (old_written_sb),
+      .i_new_written       (new_written),
+      .i_new_written_sb    (new_written_sb),
+      .i_refresh           (refresh),
+      .o_upd_valid         (upd_valid),
+      .i_upd_ready         (upd_ready),
+      .o_upd               (upd),
       .o_free_count        (o_free_count),
-      .o_capacity          (capacity),
+      .o_erase_max         (o_erase_max),
       .i_sb_select         (i_sb_select),
       .i_readout_rd        (readout_table_rd),
       .o_update_rd         (table_update_rd),
@@ -169,16 +317,23 @@ module mft_blkmgr
 
   // address to superblock, reverse spare table and open stamps
   logic count_valid;
+  lba_t count_lba;
+  logic count_walk;
+  logic count_poisoned;
   logic count_old_mapped;
   sb_t  count_old_sb;
   logic count_new_mapped;
   sb_t  count_new_sb;
+  logic count_hold;
+  logic recount_hold;
+
+  assign count_hold = table_hold || recount_hold;
 
   mft_blkmgr_locate #(
       .SPARE_SLOTS(SPARE_SLOTS)
   ) u_locate (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
       .i_sweep           (sweep_r),
       .i_sweep_table     (sweep_table),
@@ -186,7 +341,11 @@ module mft_blkmgr
       .i_result_valid    (i_result_valid),
       .o_result_ready    (o_result_ready),
       .i_result          (i_result),
+      .i_hold            (count_hold),
       .o_count_valid     (count_valid),
+      .o_count_lba       (count_lba),
+      .o_count_walk      (count_walk),
+      .o_count_poisoned  (count_poisoned),
       .o_count_old_mapped(count_old_mapped),
       .o_count_old_sb    (count_old_sb),
       .o_count_new_mapped(count_new_mapped),
@@ -206,6 +365,40 @@ module mft_blkmgr
       .i_spare_wr_sb     (i_spare_wr_sb)
   );
 
+  // recount window and set control
+  logic write_live;
+  logic write_shadow;
+  logic walked;
+  logic sets_idle;
+  logic live;
+  logic shadow_clear;
+  sb_t  shadow_clear_sb;
+
+  mft_blkmgr_recount u_recount (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_sweep         (sweep_r),
+      .i_count_valid   (count_valid),
+      .i_count_lba     (count_lba),
+      .i_count_walk    (count_walk),
+      .i_count_poisoned(count_poisoned),
+      .o_write_live    (write_live),
+      .o_write_shadow  (write_shadow),
+      .o_walked        (walked),
+      .i_sets_idle     (sets_idle),
+      .o_hold          (recount_hold),
+      .o_live          (live),
+      .o_clear         (shadow_clear),
+      .o_clear_sb      (shadow_clear_sb),
+      .o_refresh       (refresh),
+      .i_start_valid   (i_recount_start_valid),
+      .o_start_ready   (o_recount_start_ready),
+      .o_wanted        (o_recount_wanted),
+      .o_busy          (o_recount_busy),
+      .o_done          (o_recount_done)
+  );
+
   // valid counts
   logic readout_inc_rd;
   logic readout_dec_rd;
@@ -220,8 +413,8 @@ module mft_blkmgr
       .VALID_W        (VALID_W),
       .READOUT_VALID_W(READOUT_VALID_W)
   ) u_counts (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_sweep_table     (sweep_table),
       .i_sweep_sb        (sweep_addr_r[SB_W-1:0]),
       .i_count_valid     (count_valid),
@@ -229,6 +422,20 @@ module mft_blkmgr
       .i_count_old_sb    (count_old_sb),
       .i_count_new_mapped(count_new_mapped),
       .i_count_new_sb    (count_new_sb),
+      .i_write_live      (write_live),
+      .i_write_shadow    (write_shadow),
+      .i_write_shadow_old(write_shadow && !count_walk),
+      .i_live            (live),
+      .i_shadow_clear    (shadow_clear),
+      .i_shadow_clear_sb (shadow_clear_sb),
+      .o_sets_idle       (sets_idle),
+      .i_table_rd        (count_table_rd),
+      .i_table_sb        (count_table_sb),
+      .o_table_valid     (count_table_valid),
+      .o_old_written     (old_written),
+      .o_old_written_sb  (old_written_sb),
+      .o_new_written     (new_written),
+      .o_new_written_sb  (new_written_sb),
       .i_sb_select       (i_sb_select),
       .i_readout_inc_rd  (readout_inc_rd),
       .i_readout_dec_rd  (readout_dec_rd),
@@ -239,7 +446,7 @@ module mft_blkmgr
       .o_inc_rd_data     (inc_count),
       .o_dec_rd_data     (dec_count),
       .i_readout_valid   (o_sb_valid),
-      .i_capacity        (capacity)
+      .i_capacity        (full_capacity_r)
   );
 
   // superblock readout
@@ -248,8 +455,8 @@ module mft_blkmgr
       .READOUT_VALID_W(READOUT_VALID_W),
       .READOUT_ERASE_W(READOUT_ERASE_W)
   ) u_readout (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
       .i_sweep          (sweep_r),
       .i_table_update_rd(table_update_rd),
       .i_table_update_wr(table_update_wr),
@@ -257,11 +464,11 @@ module mft_blkmgr
       .i_table_erases   (table_erases),
       .i_table_state    (table_state),
       .i_table_stream   (table_stream),
-      .i_inc_update_rd  (inc_update_rd),
+      .i_inc_update_rd  (inc_update_rd || count_table_rd),
       .i_inc_update_wr  (inc_update_wr),
       .o_inc_rd         (readout_inc_rd),
       .i_inc_count      (inc_count),
-      .i_dec_update_rd  (dec_update_rd),
+      .i_dec_update_rd  (dec_update_rd || count_table_rd),
       .i_dec_update_wr  (dec_update_wr),
       .o_dec_rd         (readout_dec_rd),
       .i_dec_count      (dec_count),
@@ -271,12 +478,14 @@ module mft_blkmgr
       .o_sb_stream      (o_sb_stream)
   );
 
-  logic unused_fields;
-  assign unused_fields = ^i_blk_req_die;
+  logic unused_walked;
+  assign unused_walked = walked;
 
   // checks
-  a_blk_req_answered :
+  a_hold_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(count_hold));
+  a_victim_rsp_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_blk_req_valid && o_blk_req_ready |=> o_blk_rsp_valid);
+      o_victim_rsp_valid |=> !o_victim_rsp_valid);
 
 endmodule

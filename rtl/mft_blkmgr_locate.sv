@@ -17,9 +17,13 @@ module mft_blkmgr_locate
     input  logic          i_result_valid,
     output logic          o_result_ready,
     input  xlate_result_t i_result,
+    input  logic          i_hold,
 
     // decoded results towards the valid counts
     output logic o_count_valid,
+    output lba_t o_count_lba,
+    output logic o_count_walk,
+    output logic o_count_poisoned,
     output logic o_count_old_mapped,
     output sb_t  o_count_old_sb,
     output logic o_count_new_mapped,
@@ -109,6 +113,9 @@ module mft_blkmgr_locate
 
   // result stream: decode stage with spare lookups
   logic res_valid_r;
+  lba_t res_lba_r;
+  logic res_walk_r;
+  logic res_poisoned_r;
   decode_t res_old_r;
   decode_t res_new_r;
   logic res_old_wait_r;
@@ -136,7 +143,7 @@ module mft_blkmgr_locate
   assign res_old_in = decode(i_result.old_entry[ENTRY_W-1:SLOT_W], i_cfg.superblocks);
   assign res_new_in = decode(i_result.new_entry[ENTRY_W-1:SLOT_W], i_cfg.superblocks);
   assign res_done = res_valid_r && !res_old_wait_r && !res_new_wait_r && !res_lookup_r;
-  assign res_advance = res_done;
+  assign res_advance = res_done && !i_hold;
   assign o_result_ready = !i_sweep && (!res_valid_r || res_advance);
 
   assign info_done = info_valid_r && !info_wait_r && !info_lookup_r;
@@ -177,8 +184,13 @@ module mft_blkmgr_locate
     end
   end
 
+  // a walk record names one entry twice and changes nothing
   always_ff @(posedge i_clk) begin
     if (i_result_valid && o_result_ready) begin
+      res_lba_r <= i_result.lba;
+      res_walk_r <= i_result.client == 3'(XC_REBUILD) && i_result.old_entry == i_result.new_entry &&
+          !i_result.poisoned;
+      res_poisoned_r <= i_result.poisoned;
       res_old_r <= res_old_in;
       res_new_r <= res_new_in;
       res_old_r.mapped <= res_old_in.mapped && (res_old_in.direct || res_old_in.spare);
@@ -195,6 +207,9 @@ module mft_blkmgr_locate
   end
 
   assign o_count_valid = res_advance;
+  assign o_count_lba = res_lba_r;
+  assign o_count_walk = res_walk_r;
+  assign o_count_poisoned = res_poisoned_r;
   assign o_count_old_mapped = res_old_r.mapped;
   assign o_count_old_sb = res_old_r.sb;
   assign o_count_new_mapped = res_new_r.mapped;

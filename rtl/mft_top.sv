@@ -400,6 +400,9 @@ module mft_top
   assign xreq[XC_REBUILD]       = '0;
 
   // placement
+  seq_t seq_head;
+  logic recount_busy;
+
   mft_place #(
       .HOT_COLD(HOT_COLD)
   ) u_place (
@@ -494,7 +497,7 @@ module mft_top
       .i_mem_wr_rsp          (mem_wr_rsp[MC_PLACE]),
       .i_seq_set_valid       (format_start),
       .i_seq_set             (SEQ_W'(1)),
-      .o_seq_head            (),
+      .o_seq_head            (seq_head),
       .o_slow                (),
       .o_log_valid           (log_valid[SRC_PLACE]),
       .i_log_ready           (log_ready[SRC_PLACE]),
@@ -525,51 +528,81 @@ module mft_top
   );
 
   // block manager
+  // The collector and the recount walk are not in the top yet, so their channels on the block
+  // manager are tied inactive.
   mft_blkmgr u_blkmgr (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg               (cfg),
-      .i_sb_alloc_req_valid(sb_alloc_req_valid),
-      .o_sb_alloc_req_ready(sb_alloc_req_ready),
-      .i_sb_alloc_req      (sb_alloc_req),
-      .o_sb_alloc_rsp_valid(sb_alloc_rsp_valid),
-      .i_sb_alloc_rsp_ready(sb_alloc_rsp_ready),
-      .o_sb_alloc_rsp      (sb_alloc_rsp),
-      .i_sb_event_valid    (sb_event_valid),
-      .o_sb_event_ready    (sb_event_ready),
-      .i_sb_event_close    (sb_event_close),
-      .i_sb_event_sb       (sb_event_sb),
-      .i_sb_event_stream   (sb_event_stream),
-      .i_sb_event_stamp    (sb_event_stamp),
-      .i_blk_req_valid     (blk_req_valid),
-      .o_blk_req_ready     (blk_req_ready),
-      .i_blk_req_sb        (blk_req_sb),
-      .i_blk_req_die       (blk_req_die),
-      .o_blk_rsp_valid     (blk_rsp_valid),
-      .o_blk_rsp           (blk_rsp),
-      .i_sbinfo_req_valid  (sbinfo_req_valid),
-      .o_sbinfo_req_ready  (sbinfo_req_ready),
-      .i_sbinfo_req        (sbinfo_req),
-      .o_sbinfo_rsp_valid  (sbinfo_rsp_valid),
-      .o_sbinfo_rsp        (sbinfo_rsp),
-      .i_free_push_valid   (free_push_valid),
-      .o_free_push_ready   (free_push_ready),
-      .i_free_push         (free_push),
-      .i_result_valid      (result_valid),
-      .o_result_ready      (result_ready),
-      .i_result            (result),
-      .i_spare_wr_valid    (1'b0),
-      .i_spare_wr_plane    ('0),
-      .i_spare_wr_index    ('0),
-      .i_spare_wr_used     (1'b0),
-      .i_spare_wr_sb       ('0),
-      .o_free_count        (free_count),
-      .o_init_done         (),
-      .i_sb_select         (sb_select),
-      .o_sb_valid          (sb_valid),
-      .o_sb_erases         (sb_erases),
-      .o_sb_state          (sb_state),
-      .o_sb_stream         (sb_stream)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (cfg),
+      .i_sb_alloc_req_valid (sb_alloc_req_valid),
+      .o_sb_alloc_req_ready (sb_alloc_req_ready),
+      .i_sb_alloc_req       (sb_alloc_req),
+      .o_sb_alloc_rsp_valid (sb_alloc_rsp_valid),
+      .i_sb_alloc_rsp_ready (sb_alloc_rsp_ready),
+      .o_sb_alloc_rsp       (sb_alloc_rsp),
+      .i_sb_event_valid     (sb_event_valid),
+      .o_sb_event_ready     (sb_event_ready),
+      .i_sb_event_close     (sb_event_close),
+      .i_sb_event_sb        (sb_event_sb),
+      .i_sb_event_stream    (sb_event_stream),
+      .i_sb_event_stamp     (sb_event_stamp),
+      .i_blk_req_valid      (blk_req_valid),
+      .o_blk_req_ready      (blk_req_ready),
+      .i_blk_req_sb         (blk_req_sb),
+      .i_blk_req_die        (blk_req_die),
+      .o_blk_rsp_valid      (blk_rsp_valid),
+      .o_blk_rsp            (blk_rsp),
+      .i_gc_blk_req_valid   (1'b0),
+      .o_gc_blk_req_ready   (),
+      .i_gc_blk_req_sb      ('0),
+      .i_gc_blk_req_die     ('0),
+      .o_gc_blk_rsp_valid   (),
+      .o_gc_blk_rsp         (),
+      .i_victim_req_valid   (1'b0),
+      .o_victim_req_ready   (),
+      .i_victim_req         ('0),
+      .o_victim_rsp_valid   (),
+      .o_victim_rsp         (),
+      .i_sb_cmd_valid       (1'b0),
+      .o_sb_cmd_ready       (),
+      .i_sb_cmd             ('0),
+      .o_sb_cmd_rsp_valid   (),
+      .o_sb_cmd_rsp         (),
+      .o_erase_max          (),
+      .i_seq_head           (seq_head),
+      .i_recount_start_valid(1'b0),
+      .o_recount_start_ready(),
+      .o_recount_wanted     (),
+      .o_recount_busy       (recount_busy),
+      .o_recount_done       (),
+      .o_mem_rd_req_valid   (mem_rd_req_valid[MC_BLKMGR]),
+      .i_mem_rd_req_ready   (mem_rd_req_ready[MC_BLKMGR]),
+      .o_mem_rd_req         (mem_rd_req[MC_BLKMGR]),
+      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MC_BLKMGR]),
+      .i_mem_rd_rsp         (mem_rd_rsp[MC_BLKMGR]),
+      .i_sbinfo_req_valid   (sbinfo_req_valid),
+      .o_sbinfo_req_ready   (sbinfo_req_ready),
+      .i_sbinfo_req         (sbinfo_req),
+      .o_sbinfo_rsp_valid   (sbinfo_rsp_valid),
+      .o_sbinfo_rsp         (sbinfo_rsp),
+      .i_free_push_valid    (free_push_valid),
+      .o_free_push_ready    (free_push_ready),
+      .i_free_push          (free_push),
+      .i_result_valid       (result_valid),
+      .o_result_ready       (result_ready),
+      .i_result             (result),
+      .i_spare_wr_valid     (1'b0),
+      .i_spare_wr_plane     ('0),
+      .i_spare_wr_index     ('0),
+      .i_spare_wr_used      (1'b0),
+      .i_spare_wr_sb        ('0),
+      .o_free_count         (free_count),
+      .o_init_done          (),
+      .i_sb_select          (sb_select),
+      .o_sb_valid           (sb_valid),
+      .o_sb_erases          (sb_erases),
+      .o_sb_state           (sb_state),
+      .o_sb_stream          (sb_stream)
   );
 
   // die scheduler
@@ -649,8 +682,6 @@ module mft_top
   assign mem_rd_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
   assign mem_wr_req[MC_WEAR]          = '0;
-  assign mem_rd_req_valid[MC_BLKMGR]  = 1'b0;
-  assign mem_rd_req[MC_BLKMGR]        = '0;
   assign mem_wr_req_valid[MC_BLKMGR]  = 1'b0;
   assign mem_wr_req[MC_BLKMGR]        = '0;
 
@@ -731,9 +762,10 @@ module mft_top
     xreq_ready[XC_REBUILD:XC_GC],
     xrsp_valid[XC_REBUILD:XC_GC],
     xrsp[XC_REBUILD:XC_GC],
-    mem_rd_req_ready[MC_BLKMGR:MC_PLACE],
-    mem_rd_rsp_valid[MC_BLKMGR:MC_PLACE],
-    mem_rd_rsp[MC_BLKMGR:MC_PLACE],
+    mem_rd_req_ready[MC_WEAR:MC_PLACE],
+    mem_rd_rsp_valid[MC_WEAR:MC_PLACE],
+    mem_rd_rsp[MC_WEAR:MC_PLACE],
+    recount_busy,
     mem_wr_req_ready[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],

@@ -15,6 +15,7 @@ module place_tb;
   localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h10_0000_0000;
   localparam handle_t REGION_HANDLE_BASE = 32'h8000_0000;
   localparam int SUMMARY_PAGE = 16;
+  localparam int REMAP_PAGE = 4096;
   localparam int WATCHDOG = 3_000_000;
   localparam int SPARE_SLOTS = 32;
 
@@ -44,6 +45,7 @@ module place_tb;
     cfg.region_base = REGION_BASE;
     cfg.region_handle_base = REGION_HANDLE_BASE;
     cfg.summary_page = 32'(SUMMARY_PAGE);
+    cfg.remap_page = 32'(REMAP_PAGE);
     cfg.reserve = 11'd2;
     cfg.pad_idle = 32'd150;
     cfg.hot_window = seq_t'(400);
@@ -160,6 +162,11 @@ module place_tb;
   logic [19:0] sb_erases;
   logic [2:0] sb_state;
   logic [1:0] sb_stream;
+  logic rd_req_valid;
+  logic rd_req_ready;
+  mem_rd_req_t rd_req;
+  logic rd_rsp_valid;
+  mem_rd_rsp_t rd_rsp;
 
   mft_place #(
       .HOT_COLD(1'b1),
@@ -268,50 +275,78 @@ module place_tb;
   );
 
   mft_blkmgr u_blkmgr (
-      .i_clk               (clk),
-      .i_rst_n             (rst_n),
-      .i_cfg               (cfg),
-      .i_sb_alloc_req_valid(alloc_req_valid),
-      .o_sb_alloc_req_ready(alloc_req_ready),
-      .i_sb_alloc_req      (alloc_req),
-      .o_sb_alloc_rsp_valid(alloc_rsp_valid),
-      .i_sb_alloc_rsp_ready(alloc_rsp_ready),
-      .o_sb_alloc_rsp      (alloc_rsp),
-      .i_sb_event_valid    (event_valid),
-      .o_sb_event_ready    (event_ready),
-      .i_sb_event_close    (event_close),
-      .i_sb_event_sb       (event_sb),
-      .i_sb_event_stream   (event_stream),
-      .i_sb_event_stamp    (event_stamp),
-      .i_blk_req_valid     (blk_req_valid),
-      .o_blk_req_ready     (blk_req_ready),
-      .i_blk_req_sb        (blk_req_sb),
-      .i_blk_req_die       (blk_req_die),
-      .o_blk_rsp_valid     (blk_rsp_valid),
-      .o_blk_rsp           (blk_rsp),
-      .i_sbinfo_req_valid  (sbinfo_req_valid),
-      .o_sbinfo_req_ready  (sbinfo_req_ready),
-      .i_sbinfo_req        (sbinfo_req),
-      .o_sbinfo_rsp_valid  (sbinfo_rsp_valid),
-      .o_sbinfo_rsp        (sbinfo_rsp),
-      .i_free_push_valid   (free_push_valid),
-      .o_free_push_ready   (free_push_ready),
-      .i_free_push         (free_push),
-      .i_result_valid      (result_valid),
-      .o_result_ready      (result_ready),
-      .i_result            (result),
-      .i_spare_wr_valid    (spare_wr_valid),
-      .i_spare_wr_plane    (spare_wr_plane),
-      .i_spare_wr_index    (spare_wr_index),
-      .i_spare_wr_used     (spare_wr_used),
-      .i_spare_wr_sb       (spare_wr_sb),
-      .o_free_count        (free_count),
-      .o_init_done         (init_done),
-      .i_sb_select         (sb_select),
-      .o_sb_valid          (sb_valid),
-      .o_sb_erases         (sb_erases),
-      .o_sb_state          (sb_state),
-      .o_sb_stream         (sb_stream)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_cfg                (cfg),
+      .i_sb_alloc_req_valid (alloc_req_valid),
+      .o_sb_alloc_req_ready (alloc_req_ready),
+      .i_sb_alloc_req       (alloc_req),
+      .o_sb_alloc_rsp_valid (alloc_rsp_valid),
+      .i_sb_alloc_rsp_ready (alloc_rsp_ready),
+      .o_sb_alloc_rsp       (alloc_rsp),
+      .i_sb_event_valid     (event_valid),
+      .o_sb_event_ready     (event_ready),
+      .i_sb_event_close     (event_close),
+      .i_sb_event_sb        (event_sb),
+      .i_sb_event_stream    (event_stream),
+      .i_sb_event_stamp     (event_stamp),
+      .i_blk_req_valid      (blk_req_valid),
+      .o_blk_req_ready      (blk_req_ready),
+      .i_blk_req_sb         (blk_req_sb),
+      .i_blk_req_die        (blk_req_die),
+      .o_blk_rsp_valid      (blk_rsp_valid),
+      .o_blk_rsp            (blk_rsp),
+      .i_gc_blk_req_valid   (1'b0),
+      .o_gc_blk_req_ready   (),
+      .i_gc_blk_req_sb      ('0),
+      .i_gc_blk_req_die     ('0),
+      .o_gc_blk_rsp_valid   (),
+      .o_gc_blk_rsp         (),
+      .i_victim_req_valid   (1'b0),
+      .o_victim_req_ready   (),
+      .i_victim_req         ('0),
+      .o_victim_rsp_valid   (),
+      .o_victim_rsp         (),
+      .i_sb_cmd_valid       (1'b0),
+      .o_sb_cmd_ready       (),
+      .i_sb_cmd             ('0),
+      .o_sb_cmd_rsp_valid   (),
+      .o_sb_cmd_rsp         (),
+      .o_erase_max          (),
+      .i_seq_head           (seq_head),
+      .i_recount_start_valid(1'b0),
+      .o_recount_start_ready(),
+      .o_recount_wanted     (),
+      .o_recount_busy       (),
+      .o_recount_done       (),
+      .o_mem_rd_req_valid   (rd_req_valid),
+      .i_mem_rd_req_ready   (rd_req_ready),
+      .o_mem_rd_req         (rd_req),
+      .i_mem_rd_rsp_valid   (rd_rsp_valid),
+      .i_mem_rd_rsp         (rd_rsp),
+      .i_sbinfo_req_valid   (sbinfo_req_valid),
+      .o_sbinfo_req_ready   (sbinfo_req_ready),
+      .i_sbinfo_req         (sbinfo_req),
+      .o_sbinfo_rsp_valid   (sbinfo_rsp_valid),
+      .o_sbinfo_rsp         (sbinfo_rsp),
+      .i_free_push_valid    (free_push_valid),
+      .o_free_push_ready    (free_push_ready),
+      .i_free_push          (free_push),
+      .i_result_valid       (result_valid),
+      .o_result_ready       (result_ready),
+      .i_result             (result),
+      .i_spare_wr_valid     (spare_wr_valid),
+      .i_spare_wr_plane     (spare_wr_plane),
+      .i_spare_wr_index     (spare_wr_index),
+      .i_spare_wr_used      (spare_wr_used),
+      .i_spare_wr_sb        (spare_wr_sb),
+      .o_free_count         (free_count),
+      .o_init_done          (init_done),
+      .i_sb_select          (sb_select),
+      .o_sb_valid           (sb_valid),
+      .o_sb_erases          (sb_erases),
+      .o_sb_state           (sb_state),
+      .o_sb_stream          (sb_stream)
   );
 
   // reference helpers
@@ -403,6 +438,8 @@ module place_tb;
   longint unsigned named_due[$];
   mem_wr_req_t mem_q[$];
   longint unsigned mem_due[$];
+  mem_rd_req_t remap_q[$];
+  longint unsigned remap_due[$];
   xlate_result_t result_q[$];
 
   // reverse spare table writes and the counts they add
@@ -488,6 +525,8 @@ module place_tb;
     named_due.delete();
     mem_q.delete();
     mem_due.delete();
+    remap_q.delete();
+    remap_due.delete();
     result_q.delete();
     dram.delete();
     stream_q.delete();
@@ -749,6 +788,9 @@ module place_tb;
       slot_ready <= 1'b0;
       wr_req_ready <= 1'b0;
       wr_rsp_valid <= 1'b0;
+      rd_req_ready <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+      rd_rsp <= noise();
       free_push_valid <= 1'b0;
       result_valid <= 1'b0;
       name_req_ready <= 1'b0;
@@ -831,6 +873,24 @@ module place_tb;
           wr_rsp <= '{resp: AXI_RESP_OKAY, tag: mem_q[i].tag};
           mem_q.delete(i);
           mem_due.delete(i);
+          break;
+        end
+      end
+
+      // block remap reads: every plane of superblock n holds block n
+      rd_req_ready <= chance(70);
+      rd_rsp_valid <= 1'b0;
+      rd_rsp <= noise();
+      for (int i = 0; i < remap_q.size(); i++) begin
+        if (remap_due[i] <= cycle) begin
+          longint unsigned offset;
+          offset = longint'(remap_q[i].addr) - longint'(REGION_BASE) - 64'(4096 * REMAP_PAGE);
+          rd_rsp_valid <= 1'b1;
+          rd_rsp.resp  <= AXI_RESP_OKAY;
+          rd_rsp.tag   <= remap_q[i].tag;
+          for (int e = 0; e < 16; e++) rd_rsp.data[16*e+:16] <= 16'(offset >> 10);
+          remap_q.delete(i);
+          remap_due.delete(i);
           break;
         end
       end
@@ -1029,6 +1089,14 @@ module place_tb;
         mem_q.push_back(wr_req);
         mem_due.push_back(cycle + 20 + (chance(10) ? 400 + ($urandom % 1200) : ($urandom % 150)));
       end
+      if (rd_req_valid && rd_req_ready) begin
+        longint unsigned offset;
+        offset = longint'(rd_req.addr) - longint'(REGION_BASE) - 64'(4096 * REMAP_PAGE);
+        if (rd_req.addr[4:0] != '0 || offset >= 64'(2 * 512 * SUPERBLOCKS))
+          fail($sformatf("remap read at %h outside the remap", rd_req.addr));
+        remap_q.push_back(rd_req);
+        remap_due.push_back(cycle + 5 + ($urandom % 150));
+      end
       if (free_push_valid && free_push_ready) begin
         free_next++;
         sb_model_state[int'(free_push)] = SBS_FREE;
@@ -1117,7 +1185,8 @@ module place_tb;
       if (!unit_tab[id].dealloc && !unit_tab[id].freed) return 0;
     end
     return !have_unit && !flush_pending && release_q.size() == 0 && stream_q.size() == 0 &&
-        flight_q.size() == 0 && !streaming && !done_busy && mem_q.size() == 0;
+        flight_q.size() == 0 && !streaming && !done_busy && mem_q.size() == 0 &&
+        remap_q.size() == 0;
   endfunction
 
   task automatic final_checks(input string phase);
@@ -1165,8 +1234,8 @@ module place_tb;
       end
       for (int sb = 1; sb < SUPERBLOCKS; sb++) begin
         int counted;
-        counted = int'(24'(u_blkmgr.u_counts.u_inc_counts.mem_r[sb] -
-                           u_blkmgr.u_counts.u_dec_counts.mem_r[sb]));
+        counted = int'(24'(u_blkmgr.u_counts.g_set[0].u_set.u_inc_counts.mem_r[sb] -
+                           u_blkmgr.u_counts.g_set[0].u_set.u_dec_counts.mem_r[sb]));
         if (counted != (expected.exists(sb) ? expected[sb] : 0))
           fail($sformatf(
                "%s: superblock %0d valid count %0d, expected %0d",
