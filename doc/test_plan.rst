@@ -81,6 +81,11 @@ Unit tests
    * - ``place``
      - Placement and block manager: stripe and page order, sequence numbers, OOB and CRC, acks,
        reports, handle release, FLUSH, summary staging, valid counts and the readout
+   * - ``blkmgr``
+     - Block manager with its selection trees against a remap and superblock model: block lists
+       with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
+       every kind, every command in legal and illegal states, the reserve, two recount walks with
+       interleaved changes, and requests from the first cycle after reset
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``regs``
