@@ -2,9 +2,8 @@ mft_blkmgr
 ----------
 
 The block manager owns the superblock table, the free pool, the valid and erase counts, the
-selection trees that give garbage collection its victims, and the tables that map a superblock
-to its blocks. The sections below up to "Block lists" describe the table and counts as built
-for the main path. The sections from "Selection trees" on fix what garbage collection adds.
+selection trees that give garbage collection its victims, the block lists of the superblocks in
+use, and the tables that map a block back to its superblock.
 
 Tables
 ~~~~~~
@@ -16,65 +15,87 @@ Tables
      - Content
      - Size
    * - Superblock table
-     - state, stream, erase count, capacity, close stamp
-     - 1,024 x 97 bits
+     - state, stream, no-summary flag, erase count, capacity, close stamp
+     - 1,024 x 98 bits
    * - Open stamps
      - sequence head when the superblock was opened
      - 1,024 x 48 bits
    * - Valid increments, valid decrements
-     - one count each per superblock
-     - two of 1,024 x 24 bits
+     - one count each per superblock, in two sets (live and shadow)
+     - four of 1,024 x 24 bits
    * - Reverse spare table
      - used bit and superblock of each (plane, spare index)
      - 16,384 x 11 bits at ``SPARE_SLOTS`` = 32
    * - Free pool
      - erased superblocks in push order
      - RAM FIFO of 1,024 x 10 bits
+   * - Block lists
+     - present bit and block of every plane, one 16-plane remap beat a word
+     - 384 x 176 bits at ``LIST_SLOTS`` = 12
+
+The leaf queue (8 x 22 bits) and the list slot registers are flip-flops. The RAMs of the
+selection trees are listed with them.
 
 After reset the block clears every table, one address per cycle for the length of the reverse
 spare table (16,384 cycles at default). ``o_init_done`` rises when the sweep ends, and every
 ready stays low until then.
 
-The block is built from four sub-modules around the clearing sweep and the block list responder
-of ``mft_blkmgr``.
-
-.. list-table::
+.. list-table:: Sub-modules
    :header-rows: 1
 
    * - Module
      - Job
    * - ``mft_blkmgr_table``
-     - Superblock table, free pool, allocation, capacity
+     - Superblock table, free pool, allocation, events, victim claims, superblock commands, leaf
+       queue and leaf updates, highest erase count
+   * - ``mft_blkmgr_lists``
+     - List slots, block remap loads on ``MC_BLKMGR``, capacities, block list answers of both
+       ports
    * - ``mft_blkmgr_locate``
      - Address to superblock, reverse spare table, open stamps and the superblock info port
    * - ``mft_blkmgr_counts``
-     - Valid increment and decrement RAMs with their update pipeline
+     - Two count sets (``mft_blkmgr_count_set``, each an increment and a decrement RAM with its
+       update pipeline), the live choice and the count model
+   * - ``mft_blkmgr_recount``
+     - Walked window, wanted flag, start, swap and shadow clearing of the recount
    * - ``mft_blkmgr_readout``
      - Readout turns and registers
+   * - ``mft_blkmgr_select``
+     - Selection trees
 
-``mft_blkmgr_table`` takes open and close events and free pushes one at a time through its read
-and write cycles, and answers allocation requests from the free pool. It tells the readout when
-its update holds the table's read port. ``mft_blkmgr_locate`` decodes every translation result
-record and info request, performs the reverse spare lookups, and passes each decoded record to
-the counts as one valid pulse with the old and new superblock and their mapped flags. It also
-writes the open stamp of each open event that the table takes. ``mft_blkmgr_counts`` applies
-those records to the two count RAMs and holds the count model. ``mft_blkmgr_readout`` chooses the
-RAM of each turn, grants the read only when the owner's update leaves the port idle, and
-registers the results.
+Table operations
+~~~~~~~~~~~~~~~~
+
+Every change of the superblock table is an operation of ``mft_blkmgr_table``. An operation reads
+the table entry and the live valid count of its superblock in the cycle it is taken and writes
+the entry in the next cycle, so a new operation is taken at most every other cycle. Operations
+are taken in this order of priority: placement's open and close events, superblock commands,
+victim claims, free pushes of FORMAT, leaf refreshes from the leaf queue, and the refresh sweep
+after a recount. The count RAMs have one read port, so the result stream waits in the cycle an
+operation is taken.
+
+Each operation that changes the state, capacity, close stamp or erase count sends a leaf update
+with the entry it writes and the valid count it read. A live count write pushes its superblock
+into the leaf queue, and the two writes of one record go in as one entry. A record that moves a
+slot within one superblock leaves its count as it was and pushes nothing. A leaf refresh is an
+operation that reads the entry and count and sends the leaf without a write. Because the queue
+holds superblock numbers and every leaf is built from the table when it is sent, a leaf can
+never carry an older value than one sent before it. The result stream waits while the queue
+holds 7 or more of its 8 entries, since one record can be in flight between the decision and its
+push. A refresh takes two cycles, so records that change two counts in two superblocks pass at
+one per four cycles once the queue is full.
 
 Free pool and allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``free_push`` appends an erased superblock to the pool, sets its state to free and adds one to
-its erase count. An allocation request pops the oldest free superblock into the response
-register. A request of a host stream is taken only while the free count is above ``RESERVE``,
-and a relocation or metadata request whenever the pool is not empty. ``o_free_count`` gives the
-pool level. Open and close events update the table one at a time, each in a read and a write
-cycle: open sets state open, the stream, the capacity and the open stamp, and close sets state
-closed and the close stamp.
-
-Capacity is the number of data slots of a superblock: good planes times (``GEO_PAGES`` - 3)
-times 4, summed over the dies in use.
+A free push of FORMAT and an ``SBC_ERASED`` command append the superblock to the pool, set its
+state to free and add one to its erase count. An allocation request pops the oldest free
+superblock, has its block list loaded and then answers. A request of a host stream is taken only
+while the free count is above ``RESERVE``, and a relocation or metadata request whenever the
+pool is not empty. One allocation is in progress at a time. ``o_free_count`` gives the pool
+level two cycles after a push is taken. An open event sets state open, the stream, the open
+stamp and the capacity of the loaded list, and a close event sets state closed and the close
+stamp and releases the list.
 
 Valid counts
 ~~~~~~~~~~~~
@@ -85,24 +106,29 @@ superblock. To take one record per cycle with one read and one write per RAM, th
 decrements are kept in two RAMs, and a superblock's valid count is the increment total minus the
 decrement total (modulo 2^24). Each RAM is updated by a read in one cycle and a write of the
 read value plus one in the next. The write of the previous cycle is not yet visible to the read,
-so the update takes the previous write's value when both name the same superblock.
+so the update takes the previous write's value when both name the same superblock. Reads of the
+table operations take the same forwarding.
 
-A simulation model of the counts checks that no count falls below zero or rises above the
-capacity.
+There are two such sets. The live set holds the counts, and the shadow set is used by the
+recount. Both sets read every record and write it as the recount decides.
+
+A simulation model of each set checks that no count falls below zero or rises above the capacity
+of a superblock with every plane present.
 
 Superblock readout
 ~~~~~~~~~~~~~~~~~~
 
 The readout registers show the entry named by ``i_sb_select`` for the superblock registers of
 the register file. A three-cycle turn visits the superblock table, the increment RAM and the
-decrement RAM, and the RAM whose turn it is gets read at the selected address only if its own
-update leaves the read port idle in that cycle. Because an update uses its read data only in the
-cycle after its own read, a readout read never reaches the value that an update or its
-forwarding takes. A readout read in the cycle of a write to the same entry returns the old value
-until the next turn. At a quiet point the outputs show the selected superblock at most five
-cycles after the select changes. The outputs are zero from reset until the clearing sweep ends.
-A simulation check compares the valid count with the count model once seven cycles have passed
-without a select change or count write.
+decrement RAM of the live set, and the RAM whose turn it is gets read at the selected address
+only if neither a count update nor a table operation reads it in that cycle. Because an update
+uses its read data only in the cycle after its own read, a readout read never reaches the value
+that an update or its forwarding takes. A readout read in the cycle of a write to the same entry
+returns the old value until the next turn. At a quiet point, with no count write, table
+operation or set clearing, the outputs show the selected superblock at most five cycles after
+the select changes. The outputs are zero from reset until the clearing sweep ends. A simulation
+check compares the valid count with the count model once seven quiet cycles have passed without
+a select change.
 
 Address to superblock
 ~~~~~~~~~~~~~~~~~~~~~
@@ -112,50 +138,11 @@ A mapping entry with page 2,047 (UNMAPPED, POISON) names no superblock. A block 
 is a spare, whose superblock comes from the reverse spare table at (plane, 1,023 - block). Any
 other block, and an unused spare entry, names no superblock and changes no count. The table has
 one read port, shared by the result stream (which goes first) and the superblock info port, so a
-record or request that needs it takes one extra cycle per lookup. Entries are written through
-``i_spare_wr_*``, which nothing drives yet.
+record or request that needs it takes one extra cycle per lookup. FORMAT writes the entries
+through ``i_spare_wr_*``.
 
 The superblock info port answers in request order, two cycles after a request is taken without
 a lookup: the superblock, its open stamp and whether the address names a superblock.
-
-Block lists
-~~~~~~~~~~~
-
-A block list request for (superblock, die) is answered in the next cycle with every plane good
-and block number equal to the superblock.
-
-Ports
-~~~~~
-
-Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port
-     - Dir
-     - Meaning
-   * - ``i_sb_event_close``, ``_sb``, ``_stream``, ``_stamp``
-     - in
-     - Superblock event fields
-   * - ``i_blk_req_sb``, ``i_blk_req_die``
-     - in
-     - Block list request fields
-   * - ``i_spare_wr_valid``, ``_plane``, ``_index``, ``_used``, ``_sb``
-     - in
-     - Reverse spare table write, valid only
-   * - ``o_free_count``
-     - out
-     - Superblocks in the free pool
-   * - ``o_init_done``
-     - out
-     - Table clearing after reset has ended
-   * - ``i_sb_select``
-     - in
-     - Superblock shown by the readout
-   * - ``o_sb_valid``, ``o_sb_erases``, ``o_sb_state``, ``o_sb_stream``
-     - out
-     - Valid count (17 bits), erase count, state and last opened stream of the selected superblock
 
 Selection trees
 ~~~~~~~~~~~~~~~
@@ -264,31 +251,42 @@ Victims and superblock commands
 The collector claims a victim on the victim request channel. ``VR_POLICY`` claims the victim
 root, ``VR_WEAR`` the wear root and ``VR_NAMED`` the superblock it names. The claim succeeds when
 the superblock is in the victim set at the time the table is read, since a root can lag the
-table. A successful claim sets the state to victim, takes the leaf out of both sets, and
-answers with ``found`` 1, the stream, valid count, capacity and close stamp. Otherwise the
-answer has ``found`` 0. One request is answered at a time, in order.
+table, and a root that shows no member fails the claim. A successful claim sets the state to
+victim, keeps whether the superblock was closed without summary, takes the leaf out of both
+sets, loads the block list, and then answers with ``found`` 1, the stream, the valid count read
+with the table, the capacity of the loaded list and the close stamp. Otherwise the answer has
+``found`` 0 and comes two cycles after the request is taken. One request is answered at a time,
+in order.
 
 .. list-table:: Superblock commands
    :header-rows: 1
 
    * - Command
+     - From state
      - Action
    * - ``SBC_READ``
+     - any
      - Answers the valid count and erase count, no change
    * - ``SBC_ERASING``
+     - victim
      - State erasing
    * - ``SBC_ERASED``
-     - State free, erase count plus one, pushed into the free pool
+     - erasing
+     - State free, erase count plus one, pushed into the free pool, list released
    * - ``SBC_PARK``
-     - State parked. A parked superblock stays out of both sets and the pool.
+     - victim
+     - State parked, list released. A parked superblock stays out of both sets and the pool.
    * - ``SBC_RETIRE``
-     - State reserved (retired), out of both sets and the pool
+     - victim, erasing
+     - State reserved (retired), list released, out of both sets and the pool
    * - ``SBC_RELEASE``
-     - A victim goes back to closed (or closed without summary) and rejoins both sets
+     - victim
+     - Back to closed (or closed without summary) and into both sets, list released
 
-Every command is answered once on the valid-only response with the superblock's valid count and
-erase count after the command. ``o_erase_max`` gives the highest erase count of any superblock,
-for the wear unit's spread check.
+A command on a superblock in any other state changes nothing. Every command is answered once on
+the valid-only response, two cycles after it is taken, with the superblock's valid count and
+erase count after the command. ``o_erase_max`` gives the highest erase count written to the
+table since reset, for the wear unit's spread check.
 
 Block remap and block lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -298,15 +296,35 @@ remap in DRAM (interface specification, DRAM layout), where p is ``4 {channel, d
 The entry is n for a good block, a spare block number for a replaced block, and ``0xFFFF`` for a
 plane that is absent from the superblock. FORMAT reads the remap, erases only present blocks,
 and writes one reverse spare table entry for each entry that names a spare. The block manager
-reads the remap on its memory client ``MC_BLKMGR`` and keeps the block lists of every superblock
-that is allocated to a stream or claimed as a victim on chip, loaded before the allocation or
-claim is answered. Capacity is computed from the loaded list: present planes times
+keeps the block lists of every superblock that is allocated to a stream or claimed as a victim
+on chip, loaded before the allocation or claim is answered. Capacity is present planes times
 (``GEO_PAGES`` - 3) times 4, summed over the dies in use.
 
 A block list request names a superblock and a die. Placement may name only a superblock that
 was allocated to it and not yet closed, and the collector only its claimed victims. The answer
 comes in request order, at most four cycles after the request is taken, with the block of each
 plane and a plane mask of the present planes. The collector has its own request port.
+
+``mft_blkmgr_lists`` keeps ``LIST_SLOTS`` lists. A slot is taken when an allocation or a claim
+loads a list and given back when the superblock is closed (placement) or when ``SBC_ERASED``,
+``SBC_PARK``, ``SBC_RETIRE`` or ``SBC_RELEASE`` changes a victim. Four streams with a current
+and a next superblock and two collector contexts need ten, so two spare slots cover a close
+event that is still queued when the stream's next allocation arrives. A load waits for a free
+slot.
+
+One list is loaded at a time. The loader reads the remap beats of the superblock that hold a
+channel in use and at least one die in use (beat k holds dies 4 k to 4 k + 3), up to the client's
+eight outstanding reads, with the beat number as tag, and writes each beat into the list RAM as
+it returns. An entry is present when its bits 15:10 are zero, so ``0xFFFF`` and any other entry
+above the block range are absent. A beat that returns SLVERR or DECERR counts as absent on all
+its planes, so no program or erase is sent to a block the remap did not name. The capacity is
+computed from the count of present planes in dies in use after the last beat.
+
+A request of either port goes through four stages: take, slot match, list RAM read, and die
+select with the present mask, so it is answered four cycles after it is taken. The two ports
+alternate when both ask in one cycle, and each is otherwise ready in every cycle after the
+clearing sweep. The mask also clears planes of dies not in use. A request for a superblock
+without a loaded list is answered with no plane present and fails an assertion.
 
 Valid-count recount
 ~~~~~~~~~~~~~~~~~~~
@@ -320,15 +338,25 @@ shows it as ``STATUS.RECOUNT``.
 The rebuild unit runs the recount as a walk: it sends a LOOKUP for every LBA below ``MAX_LBA``,
 in LBA order, on translation client ``XC_REBUILD``, and never sends LBA ``x`` while the lowest
 LBA whose LOOKUP has not responded is ``x - 64`` or lower. A LOOKUP of client ``XC_REBUILD``
-puts a walk record (LBA, old entry = new entry = the entry, client ``XC_REBUILD``) on the result
-stream in application order. The block manager keeps a second set of counts, the shadow, which
-the walk start clears. A walk record adds one to the shadow count of its entry's superblock and
-marks its LBA walked in a 64-bit window above the lowest LBA not yet walked. Every other record
-updates the live counts as before, and the shadow counts only when its LBA is already walked.
-When every LBA is walked, the shadow becomes the live set. No entry can change between its
-walk record and a later record in a way the shadow misses, because both travel in application
-order, so the recount ends with every count exactly equal to the number of entries that point
-into its superblock. A walk record is no change, so it leaves the live counts as they were.
+puts a walk record (LBA, old entry = new entry = the entry, client ``XC_REBUILD``, ``poisoned``
+low) on the result stream in application order. The block manager keeps a second set of counts,
+the shadow, which is clear when the walk starts. A walk record adds one to the shadow count of
+its entry's superblock and marks its LBA walked in a 64-bit window above the lowest LBA not yet
+walked. Every other record updates the live counts as before, and the shadow counts only when
+its LBA is already walked. When every LBA is walked, the shadow becomes the live set. No entry
+can change between its walk record and a later record in a way the shadow misses, because both
+travel in application order, so the recount ends with every count exactly equal to the number of
+entries that point into its superblock. A walk record is no change, so it leaves the live counts
+as they were.
+
+The window is indexed by the low six bits of the LBA, and an LBA is walked when it is below the
+window base, or below the base plus 64 with its bit set. The base moves past up to four walked
+LBAs a cycle. Once the base reaches ``MAX_LBA``, the result stream waits until both sets have
+written their last record, the live choice flips, ``o_recount_done`` pulses, the new shadow (the
+old live set) is cleared in 1,024 cycles, and every superblock below ``GEO_SUPERBLOCKS`` gets a
+leaf refresh. The start is ready while no walk runs and the shadow is clear, so the shadow is
+cleared after each swap rather than at the start. A poisoned record taken during a walk marks a
+new recount as wanted, because the shadow may already have counted the hidden entry.
 
 .. list-table:: Recount channel, rebuild to blkmgr
    :header-rows: 1
@@ -336,8 +364,59 @@ into its superblock. A walk record is no change, so it leaves the live counts as
    * - Signal
      - Meaning
    * - ``i_recount_start_valid``, ``o_recount_start_ready``
-     - Start of a walk. Ready once the shadow is cleared. Clears the wanted flag.
+     - Start of a walk. Ready while no walk runs and the shadow is clear. Clears the wanted flag.
    * - ``o_recount_wanted``
      - A recount is wanted and none runs
    * - ``o_recount_done``
      - Pulse when the shadow has become live
+
+Ports
+~~~~~
+
+Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_sb_event_close``, ``_sb``, ``_stream``, ``_stamp``
+     - in
+     - Superblock event fields
+   * - ``i_blk_req_sb``, ``i_blk_req_die``
+     - in
+     - Block list request fields of placement
+   * - ``i_gc_blk_req_*``, ``o_gc_blk_rsp_*``
+     - in, out
+     - Block list request and answer of the collector
+   * - ``i_victim_req_*``, ``o_victim_rsp_*``
+     - in, out
+     - Victim request (``victim_req_t``) and answer (``victim_rsp_t``)
+   * - ``i_sb_cmd_*``, ``o_sb_cmd_rsp_*``
+     - in, out
+     - Superblock command (``sb_cmd_t``) and answer (``sb_cmd_rsp_t``)
+   * - ``o_erase_max``
+     - out
+     - Highest erase count
+   * - ``i_seq_head``
+     - in
+     - Sequence head, for the ages of the selection trees
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``
+     - out, in
+     - Memory read client ``MC_BLKMGR``
+   * - ``i_spare_wr_valid``, ``_plane``, ``_index``, ``_used``, ``_sb``
+     - in
+     - Reverse spare table write, valid only
+   * - ``o_free_count``
+     - out
+     - Superblocks in the free pool
+   * - ``o_init_done``
+     - out
+     - Table clearing after reset has ended
+   * - ``i_sb_select``
+     - in
+     - Superblock shown by the readout
+   * - ``o_sb_valid``, ``o_sb_erases``, ``o_sb_state``, ``o_sb_stream``
+     - out
+     - Valid count (17 bits), erase count, state and last opened stream of the selected superblock
