@@ -253,7 +253,6 @@ module mft_top
   die_id_t gc_blk_req_die;
   logic gc_blk_rsp_valid;
   die_blocks_t gc_blk_rsp;
-  logic recount_busy;
   logic maint_valid;
 
   // register file
@@ -434,6 +433,9 @@ module mft_top
   assign xreq[XC_REBUILD]       = '0;
 
   // placement
+  seq_t seq_head;
+  logic recount_busy;
+
   mft_place #(
       .HOT_COLD(HOT_COLD)
   ) u_place (
@@ -530,7 +532,7 @@ module mft_top
       .i_mem_wr_rsp          (mem_wr_rsp[MC_PLACE]),
       .i_seq_set_valid       (format_start),
       .i_seq_set             (SEQ_W'(1)),
-      .o_seq_head            (),
+      .o_seq_head            (seq_head),
       .o_slow                (slow),
       .o_log_valid           (log_valid[SRC_PLACE]),
       .i_log_ready           (log_ready[SRC_PLACE]),
@@ -561,67 +563,84 @@ module mft_top
   );
 
   // block manager
+  // The recount walk is not in the top yet, so its start channel is tied inactive.
   mft_blkmgr u_blkmgr (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg               (cfg),
-      .i_sb_alloc_req_valid(sb_alloc_req_valid),
-      .o_sb_alloc_req_ready(sb_alloc_req_ready),
-      .i_sb_alloc_req      (sb_alloc_req),
-      .o_sb_alloc_rsp_valid(sb_alloc_rsp_valid),
-      .i_sb_alloc_rsp_ready(sb_alloc_rsp_ready),
-      .o_sb_alloc_rsp      (sb_alloc_rsp),
-      .i_sb_event_valid    (sb_event_valid),
-      .o_sb_event_ready    (sb_event_ready),
-      .i_sb_event_close    (sb_event_close),
-      .i_sb_event_sb       (sb_event_sb),
-      .i_sb_event_stream   (sb_event_stream),
-      .i_sb_event_stamp    (sb_event_stamp),
-      .i_blk_req_valid     (blk_req_valid),
-      .o_blk_req_ready     (blk_req_ready),
-      .i_blk_req_sb        (blk_req_sb),
-      .i_blk_req_die       (blk_req_die),
-      .o_blk_rsp_valid     (blk_rsp_valid),
-      .o_blk_rsp           (blk_rsp),
-      .i_sbinfo_req_valid  (sbinfo_req_valid),
-      .o_sbinfo_req_ready  (sbinfo_req_ready),
-      .i_sbinfo_req        (sbinfo_req),
-      .o_sbinfo_rsp_valid  (sbinfo_rsp_valid),
-      .o_sbinfo_rsp        (sbinfo_rsp),
-      .i_free_push_valid   (free_push_valid),
-      .o_free_push_ready   (free_push_ready),
-      .i_free_push         (free_push),
-      .i_result_valid      (result_valid),
-      .o_result_ready      (result_ready),
-      .i_result            (result),
-      .i_spare_wr_valid    (1'b0),
-      .i_spare_wr_plane    ('0),
-      .i_spare_wr_index    ('0),
-      .i_spare_wr_used     (1'b0),
-      .i_spare_wr_sb       ('0),
-      .o_free_count        (free_count),
-      .o_init_done         (),
-      .i_sb_select         (sb_select),
-      .o_sb_valid          (sb_valid),
-      .o_sb_erases         (sb_erases),
-      .o_sb_state          (sb_state),
-      .o_sb_stream         (sb_stream)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (cfg),
+      .i_sb_alloc_req_valid (sb_alloc_req_valid),
+      .o_sb_alloc_req_ready (sb_alloc_req_ready),
+      .i_sb_alloc_req       (sb_alloc_req),
+      .o_sb_alloc_rsp_valid (sb_alloc_rsp_valid),
+      .i_sb_alloc_rsp_ready (sb_alloc_rsp_ready),
+      .o_sb_alloc_rsp       (sb_alloc_rsp),
+      .i_sb_event_valid     (sb_event_valid),
+      .o_sb_event_ready     (sb_event_ready),
+      .i_sb_event_close     (sb_event_close),
+      .i_sb_event_sb        (sb_event_sb),
+      .i_sb_event_stream    (sb_event_stream),
+      .i_sb_event_stamp     (sb_event_stamp),
+      .i_blk_req_valid      (blk_req_valid),
+      .o_blk_req_ready      (blk_req_ready),
+      .i_blk_req_sb         (blk_req_sb),
+      .i_blk_req_die        (blk_req_die),
+      .o_blk_rsp_valid      (blk_rsp_valid),
+      .o_blk_rsp            (blk_rsp),
+      .i_gc_blk_req_valid   (gc_blk_req_valid),
+      .o_gc_blk_req_ready   (gc_blk_req_ready),
+      .i_gc_blk_req_sb      (gc_blk_req_sb),
+      .i_gc_blk_req_die     (gc_blk_req_die),
+      .o_gc_blk_rsp_valid   (gc_blk_rsp_valid),
+      .o_gc_blk_rsp         (gc_blk_rsp),
+      .i_victim_req_valid   (victim_req_valid),
+      .o_victim_req_ready   (victim_req_ready),
+      .i_victim_req         (victim_req),
+      .o_victim_rsp_valid   (victim_rsp_valid),
+      .o_victim_rsp         (victim_rsp),
+      .i_sb_cmd_valid       (sb_cmd_valid),
+      .o_sb_cmd_ready       (sb_cmd_ready),
+      .i_sb_cmd             (sb_cmd),
+      .o_sb_cmd_rsp_valid   (sb_cmd_rsp_valid),
+      .o_sb_cmd_rsp         (sb_cmd_rsp),
+      .o_erase_max          (),
+      .i_seq_head           (seq_head),
+      .i_recount_start_valid(1'b0),
+      .o_recount_start_ready(),
+      .o_recount_wanted     (),
+      .o_recount_busy       (recount_busy),
+      .o_recount_done       (),
+      .o_mem_rd_req_valid   (mem_rd_req_valid[MC_BLKMGR]),
+      .i_mem_rd_req_ready   (mem_rd_req_ready[MC_BLKMGR]),
+      .o_mem_rd_req         (mem_rd_req[MC_BLKMGR]),
+      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MC_BLKMGR]),
+      .i_mem_rd_rsp         (mem_rd_rsp[MC_BLKMGR]),
+      .i_sbinfo_req_valid   (sbinfo_req_valid),
+      .o_sbinfo_req_ready   (sbinfo_req_ready),
+      .i_sbinfo_req         (sbinfo_req),
+      .o_sbinfo_rsp_valid   (sbinfo_rsp_valid),
+      .o_sbinfo_rsp         (sbinfo_rsp),
+      .i_free_push_valid    (free_push_valid),
+      .o_free_push_ready    (free_push_ready),
+      .i_free_push          (free_push),
+      .i_result_valid       (result_valid),
+      .o_result_ready       (result_ready),
+      .i_result             (result),
+      .i_spare_wr_valid     (1'b0),
+      .i_spare_wr_plane     ('0),
+      .i_spare_wr_index     ('0),
+      .i_spare_wr_used      (1'b0),
+      .i_spare_wr_sb        ('0),
+      .o_free_count         (free_count),
+      .o_init_done          (),
+      .i_sb_select          (sb_select),
+      .o_sb_valid           (sb_valid),
+      .o_sb_erases          (sb_erases),
+      .o_sb_state           (sb_state),
+      .o_sb_stream          (sb_stream)
   );
 
   // The wear unit is not built yet, so no maintenance victim is offered.
   assign maint_valid = 1'b0;
-
-  // The block manager does not serve the collector yet, so its victim requests go unanswered.
-  assign victim_req_ready = 1'b0;
-  assign victim_rsp_valid = 1'b0;
-  assign victim_rsp       = '0;
-  assign sb_cmd_ready     = 1'b0;
-  assign sb_cmd_rsp_valid = 1'b0;
-  assign sb_cmd_rsp       = '0;
-  assign gc_blk_req_ready = 1'b0;
-  assign gc_blk_rsp_valid = 1'b0;
-  assign gc_blk_rsp       = '0;
-  assign recount_busy     = 1'b0;
 
   // garbage collection
   mft_gc u_gc (
@@ -778,8 +797,6 @@ module mft_top
   assign mem_rd_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
   assign mem_wr_req[MC_WEAR]          = '0;
-  assign mem_rd_req_valid[MC_BLKMGR]  = 1'b0;
-  assign mem_rd_req[MC_BLKMGR]        = '0;
   assign mem_wr_req_valid[MC_BLKMGR]  = 1'b0;
   assign mem_wr_req[MC_BLKMGR]        = '0;
 
@@ -858,23 +875,16 @@ module mft_top
     xrsp_valid[XC_REBUILD:XC_JOURNAL],
     xrsp[XC_REBUILD:XC_JOURNAL],
     mem_rd_req_ready[MC_JOURNAL:MC_PLACE],
-    mem_rd_req_ready[MC_BLKMGR:MC_WEAR],
+    mem_rd_req_ready[MC_WEAR],
     mem_rd_rsp_valid[MC_JOURNAL:MC_PLACE],
-    mem_rd_rsp_valid[MC_BLKMGR:MC_WEAR],
+    mem_rd_rsp_valid[MC_WEAR],
     mem_rd_rsp[MC_JOURNAL:MC_PLACE],
-    mem_rd_rsp[MC_BLKMGR:MC_WEAR],
+    mem_rd_rsp[MC_WEAR],
     mem_wr_req_ready[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],
     jforce_valid,
-    jforce_seq,
-    victim_req_valid,
-    victim_req,
-    sb_cmd_valid,
-    sb_cmd,
-    gc_blk_req_valid,
-    gc_blk_req_sb,
-    gc_blk_req_die
+    jforce_seq
   };
 
 endmodule
