@@ -40,7 +40,7 @@ module mft_xlate_apply
     case (i_op)
       XOP_LOOKUP: begin
         o_change  = poison_now;
-        o_written = ENTRY_POISON;
+        o_written = (poison_now || fail) ? ENTRY_POISON : current;
         o_success = !fail;
       end
       XOP_UPDATE: begin

@@ -279,6 +279,10 @@ module mft_xlate_exec
   assign x_evict_write = (w_kind_r == W_FILL || w_kind_r == W_PROBE) && w_evict_r;
   assign o_x_walk_end = (w_kind_r == W_WALK) || (w_kind_r == W_PROBE && w_last_r);
 
+  // a lookup of the recount walk always leaves a record, so the block manager sees every entry
+  logic x_walk_record;
+  assign x_walk_record = o_x_item.op == XOP_LOOKUP && o_x_item.client == CLIENT_W'(XC_REBUILD);
+
   always_comb begin
     o_x_record = 1'b0;
     o_x_rsp_now = 1'b0;
@@ -290,7 +294,7 @@ module mft_xlate_exec
     if (w_valid_r) begin
       case (w_kind_r)
         W_APPLY, W_REPLAY: begin
-          o_x_record = x_change;
+          o_x_record = x_change || x_walk_record;
           o_x_rsp_now = !o_x_rsp_at_take;
           x_log = o_x_poison_now || (x_fail && w_first_r);
           o_w_data_write = x_change;
@@ -298,7 +302,7 @@ module mft_xlate_exec
           x_write = (w_kind_r == W_APPLY) && x_change && !x_writing;
         end
         W_CACHE: begin
-          o_x_record = x_change;
+          o_x_record = x_change || x_walk_record;
           o_x_rsp_now = !o_x_rsp_at_take;
           o_x_cache_write = 1'b1;
         end

@@ -91,6 +91,11 @@ Responses
      - 1
      - none
      - when applied
+   * - LOOKUP of ``XC_REBUILD``
+     - entry
+     - 1
+     - walk record, entry to entry
+     - when applied
    * - UPDATE
      - entry before
      - 1
@@ -126,6 +131,11 @@ Responses
      - 0
      - none, nothing written
      - when applied
+   * - LOOKUP of ``XC_REBUILD``, after DECERR or another failed read
+     - POISON
+     - 0
+     - walk record, POISON to POISON, nothing written
+     - when applied
    * - WALK
      - 0
      - 1
@@ -137,6 +147,13 @@ Responses
 ``old_entry`` is POISON when the entry was poisoned by the change, because the value in DRAM is
 unknown. Records of one entry leave in acceptance order, and records of different entries in
 application order.
+
+A LOOKUP of client ``XC_REBUILD`` belongs to the valid-count recount, which needs one record for
+every LBA it walks, so it leaves a walk record in every outcome. Old and new entry are both the
+entry it found, or POISON after any read error, and ``poisoned`` is set only when an SLVERR
+poisoned the entry, as for any LOOKUP. Apart from that poisoning, a walk record is no change.
+After DECERR the record lets the recount end, and the entry that the read could not reach is
+left out of the counts.
 
 Pipeline
 ~~~~~~~~

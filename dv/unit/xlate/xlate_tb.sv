@@ -214,6 +214,7 @@ module xlate_tb
   int p_error_write = 1;
   int jitter = 40;
   int limit[NUM_XC];
+  int rebuild_lookups = 15;
   int lba_mode = 0;  // 0 dense collisions, 1 fresh beats in order, 2 sparse random, 3 one beat
   int unsigned burst_beat = 5;
   int unsigned fresh_next;
@@ -293,6 +294,7 @@ module xlate_tb
   int cookie_next[NUM_XC];
   int errors = 0;
   int checked = 0;
+  int walk_records = 0;
   longint last_progress;
 
   typedef struct {
@@ -379,7 +381,8 @@ module xlate_tb
     end
     case (c)
       XC_HOST_READ, XC_CLASSIFY: op = OP_LOOKUP;
-      XC_COMMIT, XC_REBUILD: op = chance(15) ? OP_LOOKUP : OP_UPDATE;
+      XC_COMMIT: op = chance(15) ? OP_LOOKUP : OP_UPDATE;
+      XC_REBUILD: op = chance(rebuild_lookups) ? OP_LOOKUP : OP_UPDATE;
       XC_GC: op = chance(40) ? OP_LOOKUP : OP_CAS;
       default: op = OP_WALK;
     endcase
@@ -511,6 +514,7 @@ module xlate_tb
       bit normal;
       bit poisoned;
       bit failed;
+      bit walk_lookup;
       longint beat;
       longint outcome;
       q = reqs[i];
@@ -522,8 +526,10 @@ module xlate_tb
         end
         continue;
       end
+      // a lookup of the rebuild client leaves a record in every outcome
+      walk_lookup = q.op == OP_LOOKUP && q.client == XC_REBUILD;
       if (complete && (!q.has_rsp || (q.has_rsp && q.rsp_success && q.op != OP_LOOKUP
-          && !q.has_rec))) begin
+          && !q.has_rec) || (q.has_rsp && walk_lookup && !q.has_rec))) begin
         fail($sformatf("request %0d (client %0d op %0d) left without outcome", i, q.client, q.op));
         continue;
       end
@@ -556,7 +562,8 @@ module xlate_tb
       case (q.op)
         OP_LOOKUP: begin
           normal = q.rsp_old == v && q.rsp_success && q.rsp_poisoned == (v == ENTRY_POISON)
-              && !q.has_rec;
+              && (walk_lookup ? (q.has_rec && q.rec_old == v && q.rec_new == v && !q.rec_poisoned)
+              : !q.has_rec);
           poisoned = q.rsp_old == ENTRY_POISON && q.rsp_success && q.rsp_poisoned && q.has_rec
               && q.rec_old == ENTRY_POISON && q.rec_new == ENTRY_POISON && q.rec_poisoned;
         end
@@ -581,7 +588,12 @@ module xlate_tb
               && q.rec_old == ENTRY_POISON && q.rec_new == ENTRY_POISON && q.rec_poisoned;
         end
       endcase
-      failed = q.rsp_old == ENTRY_POISON && !q.rsp_success && q.rsp_poisoned && !q.has_rec;
+      failed = q.rsp_old == ENTRY_POISON && !q.rsp_success && q.rsp_poisoned
+          && (walk_lookup ? (q.has_rec && q.rec_old == ENTRY_POISON && q.rec_new == ENTRY_POISON
+          && !q.rec_poisoned) : !q.has_rec);
+      if (walk_lookup && q.has_rec) begin
+        walk_records++;
+      end
       if (normal) begin
         if (q.has_rec) begin
           model[l] = q.rec_new;
@@ -649,7 +661,9 @@ module xlate_tb
         break;
       end
       l = reqs[i].lba;
-      if (reqs[i].op == OP_WALK || !reqs[i].has_rec || reqs[i].rec_cycle >= walk_accepted) begin
+      // a walk record that poisoned nothing is no change
+      if (reqs[i].op == OP_WALK || !reqs[i].has_rec || reqs[i].rec_cycle >= walk_accepted
+          || (reqs[i].op == OP_LOOKUP && !reqs[i].rec_poisoned)) begin
         continue;
       end
       if ((l >> 10) != walk_segment || tainted.exists(longint'(l >> 3))) begin
@@ -658,7 +672,8 @@ module xlate_tb
       // the entry holds this change or a later one
       ok = 0;
       for (int j = i; j < reqs.size(); j++) begin
-        if (reqs[j].lba == l && reqs[j].has_rec) begin
+        if (reqs[j].lba == l && reqs[j].has_rec
+            && !(reqs[j].op == OP_LOOKUP && !reqs[j].rec_poisoned)) begin
           after = reqs[j].rec_new;
           if (dram_entry(l) == after) begin
             ok = 1;
@@ -1053,6 +1068,9 @@ module xlate_tb
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    if (!$value$plusargs("rebuild_lookups=%d", rebuild_lookups)) begin
+      rebuild_lookups = 15;
+    end
     if (!$value$plusargs("cycles=%d", functional_cycles)) begin
       functional_cycles = 20000;
     end
@@ -1101,8 +1119,11 @@ module xlate_tb
            drops_expected
            ));
     end
-    $display("functional: %0d outcomes checked, %0d dropped responses, %0d errors", checked,
-             drops_seen, errors);
+    $display("functional: %0d outcomes checked, %0d walk records, %0d dropped responses, %0d errors",
+             checked, walk_records, drops_seen, errors);
+    if (walk_records == 0) begin
+      fail("no walk record was checked");
+    end
 
     // Back-to-back requests of every kind on one beat and its entries, while its miss entry is
     // allocated, replayed, held for its write and freed again. A second miss entry for the
