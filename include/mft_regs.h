@@ -80,6 +80,7 @@
 #define MFT_STATUS_FORMAT_DONE  (1u << 3)
 #define MFT_STATUS_REBUILD_DONE (1u << 4)
 #define MFT_STATUS_FATAL        (1u << 5)
+#define MFT_STATUS_RECOUNT      (1u << 6)
 
 #define MFT_STATE_IDLE          0u
 #define MFT_STATE_FORMATTING    1u

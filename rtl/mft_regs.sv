@@ -36,6 +36,7 @@ module mft_regs
     output logic       o_rebuild_start,
     input  logic       i_rebuild_done,
     input  logic       i_fatal,
+    input  logic       i_recount_busy,
 
     // superblock table readout
     output sb_t         o_sb_select,
@@ -537,7 +538,8 @@ module mft_regs
         A_ID: view_value[p] = ID_VALUE;
         A_VERSION: view_value[p] = VERSION_VALUE;
         A_CONTROL: view_value[p] = 32'(enable_r);
-        A_STATUS: view_value[p] = 32'({fatal_r, rebuild_done_r, format_done_r, state_r});
+        A_STATUS:
+        view_value[p] = 32'({i_recount_busy, fatal_r, rebuild_done_r, format_done_r, state_r});
         A_EPOCH: view_value[p] = 32'(epoch_r);
         A_IRQ_STATUS: view_value[p] = 32'(irq_status);
         A_IRQ_ENABLE: view_value[p] = 32'(irq_enable_r);

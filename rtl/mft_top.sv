@@ -94,6 +94,7 @@ module mft_top
   logic rebuild_start;
   logic rebuild_done;
   logic fatal;
+  logic recount_busy;
   sb_t sb_select;
   logic [16:0] sb_valid;
   logic [19:0] sb_erases;
@@ -220,6 +221,9 @@ module mft_top
   logic jforce_valid;
   seq_t jforce_seq;
 
+  // The block manager has no recount yet, so no recount is ever wanted.
+  assign recount_busy = 1'b0;
+
   // register file
   mft_regs #(
       .HOT_COLD    (HOT_COLD),
@@ -253,6 +257,7 @@ module mft_top
       .o_rebuild_start(rebuild_start),
       .i_rebuild_done (rebuild_done),
       .i_fatal        (fatal),
+      .i_recount_busy (recount_busy),
       .o_sb_select    (sb_select),
       .i_sb_valid     (sb_valid),
       .i_sb_erases    (sb_erases),

@@ -39,6 +39,10 @@ counters and the error log. Every register and counter sits in flops.
      - in
      - 1
      - Pulse from any unit that cannot continue
+   * - ``i_recount_busy``
+     - in
+     - 1
+     - Valid-count recount wanted or running, shown as ``STATUS`` bit 6
    * - ``i_events``
      - in
      - ``mft_events_t``

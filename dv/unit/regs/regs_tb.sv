@@ -40,6 +40,7 @@ module regs_tb;
   logic rebuild_start;
   logic rebuild_done;
   logic fatal;
+  logic recount_busy;
   mft_events_t events;
   sb_t sb_select;
   logic [NUM_LOG_SOURCES-1:0] log_valid;
@@ -75,6 +76,7 @@ module regs_tb;
       .o_rebuild_start(rebuild_start),
       .i_rebuild_done (rebuild_done),
       .i_fatal        (fatal),
+      .i_recount_busy (recount_busy),
       .o_sb_select    (sb_select),
       .i_sb_valid     (17'(sb_select) + 17'd5),
       .i_sb_erases    (20'(sb_select) + 20'd9),
@@ -125,6 +127,7 @@ module regs_tb;
       .o_rebuild_start(),
       .i_rebuild_done (1'b0),
       .i_fatal        (1'b0),
+      .i_recount_busy (1'b0),
       .o_sb_select    (),
       .i_sb_valid     ('0),
       .i_sb_erases    ('0),
@@ -248,6 +251,7 @@ module regs_tb;
     format_done = 1'b0;
     rebuild_done = 1'b0;
     fatal = 1'b0;
+    recount_busy = 1'b0;
     events = '0;
     log_valid = '0;
     repeat (3) @(negedge clk);
@@ -377,6 +381,14 @@ module regs_tb;
     write(12'h008, 32'h1, 4'hF, 2'b00);
     check_read(12'h00C, 32'h0000_000C);
     if (!running) fail("not running after ENABLE");
+
+    // the recount bit follows the block manager's level
+    @(negedge clk);
+    recount_busy = 1'b1;
+    check_read(12'h00C, 32'h0000_004C);
+    @(negedge clk);
+    recount_busy = 1'b0;
+    check_read(12'h00C, 32'h0000_000C);
     write(12'h008, 32'h0, 4'hF, 2'b00);
     check_read(12'h00C, 32'h0000_000B);
 
