@@ -1058,9 +1058,9 @@ port and the handle allocate port raise ready only in the running state.
 After reset the block is idle. Firmware writes the geometry, windows and a new ``EPOCH``, then
 starts FORMAT (a new, empty namespace) or REBUILD (recovery after a power cut). Either can start
 only in the idle state, so exactly one of them runs after each reset. FORMAT writes
-UNMAPPED to every table entry below ``MAX_LBA``, erases every block of superblocks 1 to
-``GEO_SUPERBLOCKS`` - 1, fills the free pool, and ends in the ready state with ``format done``
-set. Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
+UNMAPPED to every table entry below ``MAX_LBA``, erases every block that the block remap names
+for superblocks 1 to ``GEO_SUPERBLOCKS`` - 1, fills the free pool with the superblocks that have
+at least one block and no failed erase, and ends in the ready state with ``format done`` set. Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,
 and returns to the ready state.
 

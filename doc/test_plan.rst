@@ -86,7 +86,11 @@ Unit tests
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``
-     - FORMAT: table initialisation, erases, free pool, erase failures
+     - FORMAT against a model of the block remap: table initialisation, erase order, absent
+       planes, spares and their reverse spare table writes, a superblock with no block, free
+       pool, erase failures, remap read and table write errors, the wait for the block manager's
+       clearing sweep, and the erase rate at full width. The recount walk: LBA order, every LBA
+       once, the 64-LBA window with answers held back, the start handshake and reset in a walk.
 
 Proofs and models
 =================

@@ -1,18 +1,28 @@
 module mft_rebuild
   import mft_pkg::*;
 #(
-    parameter int FREE_DEPTH = 4
+    parameter int FREE_DEPTH = 4,
+    parameter int unsigned SPARE_SLOTS = 32,
+    localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS)
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
     input mft_cfg_t i_cfg,
 
     // control from the register file
+    input  logic i_running,
     input  logic i_format_start,
     output logic o_format_done,
     input  logic i_rebuild_start,
     output logic o_rebuild_done,
     output logic o_fatal,
+
+    // block remap reads
+    output logic        o_mem_rd_req_valid,
+    input  logic        i_mem_rd_req_ready,
+    output mem_rd_req_t o_mem_rd_req,
+    input  logic        i_mem_rd_rsp_valid,
+    input  mem_rd_rsp_t i_mem_rd_rsp,
 
     // mapping table writes
     output logic        o_mem_wr_req_valid,
@@ -29,10 +39,26 @@ module mft_rebuild
     output logic        o_done_ready,
     input  sched_done_t i_done,
 
-    // free pool
-    output logic o_free_push_valid,
-    input  logic i_free_push_ready,
-    output sb_t  o_free_push,
+    // block manager
+    input  logic                        i_init_done,
+    output logic                        o_free_push_valid,
+    input  logic                        i_free_push_ready,
+    output sb_t                         o_free_push,
+    output logic                        o_spare_wr_valid,
+    output logic [DIE_ID_W+PLANE_W-1:0] o_spare_wr_plane,
+    output logic [         SPARE_W-1:0] o_spare_wr_index,
+    output logic                        o_spare_wr_used,
+    output sb_t                         o_spare_wr_sb,
+
+    // valid-count recount
+    output logic       o_recount_start_valid,
+    input  logic       i_recount_start_ready,
+    input  logic       i_recount_wanted,
+    output logic       o_xreq_valid,
+    input  logic       i_xreq_ready,
+    output xlate_req_t o_xreq,
+    input  logic       i_xrsp_valid,
+    input  xlate_rsp_t i_xrsp,
 
     // error log
     output logic       o_log_valid,
@@ -46,9 +72,12 @@ module mft_rebuild
   localparam int FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
   localparam logic [AXI_ADDR_W-1:0] BEAT_BYTES = AXI_ADDR_W'(AXI_DATA_W / 8);
 
+  // Posted blocks minus finished erases. Erases may finish before their superblock is posted,
+  // so the count can go below zero for a while.
   typedef struct packed {
-    logic                failed;
-    logic [BLOCKS_W-1:0] erased;
+    logic                     failed;
+    logic                     posted;
+    logic signed [BLOCKS_W:0] left;
   } sb_count_t;
 
   // run state
@@ -56,7 +85,9 @@ module mft_rebuild
   logic clearing_r;
   logic [SB_W-1:0] clear_index_r;
   logic write_error_r;
+  logic zero_geometry_r;
   logic finish;
+  logic end_error;
 
   // table writer
   logic [BEAT_W-1:0] beats_total_r;
@@ -66,27 +97,27 @@ module mft_rebuild
   logic [AXI_ADDR_W-1:0] table_base;
   logic table_done;
 
-  // erase generator
-  logic [SB_COUNT_W-1:0] sb_end_r;
-  logic [BLOCKS_W-1:0] blocks_per_sb_r;
-  logic gen_active_r;
-  logic [SB_W-1:0] gen_sb_r;
-  logic [PLANE_W-1:0] gen_plane_r;
-  logic [DIE_W-1:0] gen_die_r;
-  logic [CHANNEL_W-1:0] gen_channel_r;
-  logic gen_last_channel;
-  logic gen_last_die;
-  logic gen_last_plane;
-  logic gen_last_sb;
-  ppa_t gen_ppa;
-  logic job_take;
+  // remap and erase jobs
+  logic remap_active;
+  logic remap_read_error;
+  logic post_valid;
+  logic post_ready;
+  sb_t post_sb;
+  logic [BLOCKS_W-1:0] post_blocks;
 
-  // completion count per superblock
+  // finished erases per superblock
+  logic update_room;
+  logic post_take;
   logic done_take;
   logic done_failed;
+  sb_t done_sb;
   ppa_t done_ppa;
+  logic count_rd_en;
+  logic [SB_W-1:0] count_rd_addr;
   logic m_valid_r;
+  logic m_post_r;
   logic [SB_W-1:0] m_sb_r;
+  logic [BLOCKS_W-1:0] m_blocks_r;
   logic m_failed_r;
   sb_count_t count_rd;
   sb_count_t count_old;
@@ -98,6 +129,8 @@ module mft_rebuild
   logic [SB_W-1:0] count_waddr;
   sb_count_t count_wdata;
   logic sb_complete;
+  logic sb_push;
+  logic [SB_COUNT_W-1:0] sb_end_r;
   logic [SB_COUNT_W-1:0] sb_finished_r;
   logic erases_done;
 
@@ -105,6 +138,12 @@ module mft_rebuild
   logic free_ready;
   logic [FREE_COUNT_W-1:0] free_count;
   logic free_empty;
+
+  // recount
+  logic recount_start_r;
+  logic walk_start;
+  logic walk_busy;
+  logic walk_done;
 
   logic unused_free_full;
   logic unused_inputs;
@@ -144,7 +183,7 @@ module mft_rebuild
       beats_total_r <= BEAT_W'((33'(i_cfg.max_lba) + 33'd7) >> 3);
       beat_addr_r <= table_base;
       sb_end_r <= (i_cfg.superblocks > 11'd1) ? i_cfg.superblocks : SB_COUNT_W'(1);
-      blocks_per_sb_r <= BLOCKS_W'(i_cfg.channels * i_cfg.dies * 9'(PLANES_PER_DIE));
+      zero_geometry_r <= (i_cfg.channels == '0) || (i_cfg.dies == '0);
     end else if (o_mem_wr_req_valid && i_mem_wr_req_ready) begin
       beat_addr_r <= beat_addr_r + BEAT_BYTES;
     end
@@ -183,70 +222,49 @@ module mft_rebuild
 
   assign table_done = beats_acked_r == beats_total_r;
 
-  // erase jobs, channel first so that consecutive jobs go to different dies
-  assign gen_last_channel = 5'(gen_channel_r) + 5'd1 >= i_cfg.channels;
-  assign gen_last_die = 4'(gen_die_r) + 4'd1 >= i_cfg.dies;
-  assign gen_last_plane = gen_plane_r == PLANE_W'(PLANES_PER_DIE - 1);
-  assign gen_last_sb = SB_COUNT_W'(gen_sb_r) + 1'b1 >= sb_end_r;
+  // block remap, erase jobs and reverse spare table writes
+  // Spare writes made during the block manager's clearing sweep would be lost, so the plane
+  // walk waits for its end.
+  mft_rebuild_remap #(
+      .SPARE_SLOTS(SPARE_SLOTS)
+  ) u_remap (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_start           (i_format_start),
+      .i_hold            (clearing_r || !i_init_done),
+      .o_active          (remap_active),
+      .o_read_error      (remap_read_error),
+      .o_mem_rd_req_valid(o_mem_rd_req_valid),
+      .i_mem_rd_req_ready(i_mem_rd_req_ready),
+      .o_mem_rd_req      (o_mem_rd_req),
+      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid),
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .o_job_valid       (o_job_valid),
+      .i_job_ready       (i_job_ready),
+      .o_job             (o_job),
+      .o_post_valid      (post_valid),
+      .i_post_ready      (post_ready),
+      .o_post_sb         (post_sb),
+      .o_post_blocks     (post_blocks),
+      .o_spare_wr_valid  (o_spare_wr_valid),
+      .o_spare_wr_plane  (o_spare_wr_plane),
+      .o_spare_wr_index  (o_spare_wr_index),
+      .o_spare_wr_used   (o_spare_wr_used),
+      .o_spare_wr_sb     (o_spare_wr_sb)
+  );
 
-  always_comb begin
-    gen_ppa = '0;
-    gen_ppa.channel = gen_channel_r;
-    gen_ppa.die = gen_die_r;
-    gen_ppa.plane = gen_plane_r;
-    gen_ppa.block = gen_sb_r;
-  end
-
-  assign o_job_valid = gen_active_r && !clearing_r;
-  assign o_job = '{
-          cls: CLS_ERASE,
-          op: NOP_ERASE,
-          ppa: gen_ppa,
-          handle: '0,
-          group: '0,
-          ctx: SCHED_CTX_W'(gen_ppa)
-      };
-  assign job_take = o_job_valid && i_job_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      gen_active_r <= 1'b0;
-      gen_sb_r <= '0;
-      gen_plane_r <= '0;
-      gen_die_r <= '0;
-      gen_channel_r <= '0;
-    end else if (i_format_start) begin
-      gen_active_r <= (i_cfg.superblocks > 11'd1) && (i_cfg.channels != '0) && (i_cfg.dies != '0);
-      gen_sb_r <= SB_W'(1);
-      gen_plane_r <= '0;
-      gen_die_r <= '0;
-      gen_channel_r <= '0;
-    end else if (job_take) begin
-      gen_channel_r <= gen_channel_r + 1'b1;
-      if (gen_last_channel) begin
-        gen_channel_r <= '0;
-        gen_die_r <= gen_die_r + 1'b1;
-        if (gen_last_die) begin
-          gen_die_r   <= '0;
-          gen_plane_r <= gen_plane_r + 1'b1;
-          if (gen_last_plane) begin
-            gen_plane_r <= '0;
-            gen_sb_r <= gen_sb_r + 1'b1;
-            if (gen_last_sb) begin
-              gen_active_r <= 1'b0;
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // erase completions: count per superblock, read in one cycle and written in the next
-  assign o_done_ready = running_r && !clearing_r && !log_valid_r
-      && (free_count <= FREE_COUNT_W'(FREE_DEPTH - 2));
+  // erase completions and posts share one read-modify-write of the count RAM, posts first
+  assign update_room = running_r && !clearing_r && (free_count <= FREE_COUNT_W'(FREE_DEPTH - 2));
+  assign post_take = post_valid && update_room;
+  assign post_ready = update_room;
+  assign o_done_ready = update_room && !log_valid_r && !post_valid;
   assign done_take = i_done_valid && o_done_ready;
+  assign done_sb = i_done.ctx[SB_W-1:0];
   assign done_ppa = i_done.ppa;
   assign done_failed = !(i_done.status == CST_CLEAN || i_done.status == CST_CORRECTED);
+  assign count_rd_en = post_take || done_take;
+  assign count_rd_addr = post_take ? post_sb : done_sb;
 
   mft_ram_1r1w #(
       .WIDTH($bits(sb_count_t)),
@@ -254,17 +272,27 @@ module mft_rebuild
   ) u_count_ram (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_rd_en  (done_take),
-      .i_rd_addr(done_ppa.block),
+      .i_rd_en  (count_rd_en),
+      .i_rd_addr(count_rd_addr),
       .o_rd_data(count_rd),
       .i_wr_en  (count_we),
       .i_wr_addr(count_waddr),
       .i_wr_data(count_wdata)
   );
 
-  assign count_old   = (fwd_valid_r && fwd_sb_r == m_sb_r) ? fwd_count_r : count_rd;
-  assign count_new   = '{failed: count_old.failed || m_failed_r, erased: count_old.erased + 1'b1};
-  assign sb_complete = m_valid_r && count_new.erased == blocks_per_sb_r;
+  assign count_old = (fwd_valid_r && fwd_sb_r == m_sb_r) ? fwd_count_r : count_rd;
+
+  always_comb begin
+    count_new = count_old;
+    count_new.failed = count_old.failed || m_failed_r;
+    count_new.posted = count_old.posted || m_post_r;
+    count_new.left = m_post_r ? count_old.left + $signed({1'b0, m_blocks_r}) :
+        count_old.left - ((BLOCKS_W + 1)'(1));
+  end
+
+  // a superblock without a present block is finished at its post but never enters the pool
+  assign sb_complete = m_valid_r && count_new.posted && count_new.left == '0;
+  assign sb_push = sb_complete && !count_new.failed && !(m_post_r && m_blocks_r == '0);
 
   always_comb begin
     count_we = 1'b0;
@@ -284,14 +312,16 @@ module mft_rebuild
       m_valid_r   <= 1'b0;
       fwd_valid_r <= 1'b0;
     end else begin
-      m_valid_r   <= done_take;
+      m_valid_r   <= count_rd_en;
       fwd_valid_r <= m_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    m_sb_r <= done_ppa.block;
-    m_failed_r <= done_failed;
+    m_post_r <= post_take;
+    m_sb_r <= count_rd_addr;
+    m_blocks_r <= post_blocks;
+    m_failed_r <= done_take && done_failed;
     fwd_sb_r <= m_sb_r;
     fwd_count_r <= count_new;
   end
@@ -311,8 +341,8 @@ module mft_rebuild
       .DEPTH(FREE_DEPTH)
   ) u_free_fifo (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid(sb_complete && !count_new.failed),
+      .i_rst_n(i_rst_n),
+      .i_valid(sb_push),
       .o_ready(free_ready),
       .i_data (m_sb_r),
       .o_valid(o_free_push_valid),
@@ -323,31 +353,61 @@ module mft_rebuild
       .o_full (unused_free_full)
   );
 
-  assign unused_inputs = ^{i_done.bucket, i_done.plane_mask, i_done.oob, i_done.ctx, i_mem_wr_rsp.tag,
-                           i_cfg.epoch, i_cfg.spares, i_cfg.pages, i_cfg.region_handle_base,
-                           i_cfg.summary_page, i_cfg.journal_page, i_cfg.rebuild_page,
-                           i_cfg.remap_page, i_cfg.gc_page, i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve,
-                           i_cfg.pad_idle, i_cfg.hot_window, i_cfg.wl_spread,
-                           i_cfg.refresh_bucket, i_cfg.rd_limit, i_cfg.ckpt_interval,
-                           i_cfg.age_limit, i_cfg.maint_share, i_cfg.table_page[31:28]};
-
-  // done once every table write is answered and every superblock is in the pool
-  assign erases_done = (sb_finished_r == sb_end_r) || (blocks_per_sb_r == '0);
-  assign finish = running_r && !clearing_r && table_done && !gen_active_r && !m_valid_r
+  // done once every table write is answered and every superblock is finished
+  assign erases_done = (sb_finished_r == sb_end_r) || zero_geometry_r;
+  assign finish = running_r && !clearing_r && table_done && !remap_active && !m_valid_r
       && erases_done && free_empty;
+  assign end_error = write_error_r || remap_read_error;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_format_done <= 1'b0;
       fatal_r <= 1'b0;
     end else begin
-      o_format_done <= finish && !write_error_r;
-      fatal_r <= (finish && write_error_r) || i_rebuild_start;
+      o_format_done <= finish && !end_error;
+      fatal_r <= (finish && end_error) || i_rebuild_start;
     end
   end
 
   assign o_fatal = fatal_r;
   assign o_rebuild_done = 1'b0;
+
+  // recount walk, started when the block manager wants one while the block runs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recount_start_r <= 1'b0;
+    end else if (walk_start) begin
+      recount_start_r <= 1'b0;
+    end else if (i_running && i_recount_wanted && !walk_busy) begin
+      recount_start_r <= 1'b1;
+    end
+  end
+
+  assign o_recount_start_valid = recount_start_r;
+  assign walk_start = recount_start_r && i_recount_start_ready;
+
+  mft_rebuild_walk u_walk (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (walk_start),
+      .i_lba_end   (i_cfg.max_lba),
+      .o_busy      (walk_busy),
+      .o_done      (walk_done),
+      .o_xreq_valid(o_xreq_valid),
+      .i_xreq_ready(i_xreq_ready),
+      .o_xreq      (o_xreq),
+      .i_xrsp_valid(i_xrsp_valid),
+      .i_xrsp      (i_xrsp)
+  );
+
+  assign unused_inputs = ^{i_done.bucket, i_done.plane_mask, i_done.oob, i_done.ctx[SCHED_CTX_W-1:SB_W], i_mem_wr_rsp.tag,
+                           i_cfg.epoch, i_cfg.spares, i_cfg.pages, i_cfg.region_handle_base,
+                           i_cfg.summary_page, i_cfg.journal_page, i_cfg.rebuild_page,
+                           i_cfg.gc_page, i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve,
+                           i_cfg.pad_idle, i_cfg.hot_window, i_cfg.wl_spread,
+                           i_cfg.refresh_bucket, i_cfg.rd_limit, i_cfg.ckpt_interval,
+                           i_cfg.age_limit, i_cfg.maint_share, i_cfg.table_page[31:28],
+                           walk_done};
 
   // erase failures and fatal ends are logged
   always_ff @(posedge i_clk) begin
@@ -356,7 +416,7 @@ module mft_rebuild
     end else if (done_take && done_failed) begin
       log_valid_r <= 1'b1;
       log_r <= '{code: LOG_ERASE_FAIL, source: SRC_REBUILD, info: '0, lba: '0, ppa: done_ppa};
-    end else if ((finish && write_error_r) || i_rebuild_start) begin
+    end else if ((finish && end_error) || i_rebuild_start) begin
       log_valid_r <= 1'b1;
       log_r <= '{code: LOG_FATAL, source: SRC_REBUILD, info: '0, lba: '0, ppa: '0};
     end else if (i_log_ready) begin
@@ -368,11 +428,6 @@ module mft_rebuild
   assign o_log = log_r;
 
   // checks
-  a_job_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_job_valid && !i_job_ready |=> o_job_valid && $stable(
-      o_job
-  ));
   a_mem_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(
@@ -383,22 +438,26 @@ module mft_rebuild
       o_log_valid && !i_log_ready |=> o_log_valid && $stable(
       o_log
   ));
-  a_free_room :
+  a_recount_start_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sb_complete && !count_new.failed |-> free_ready);
+      o_recount_start_valid && !i_recount_start_ready |=> o_recount_start_valid);
+  a_free_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sb_push |-> free_ready);
   a_no_extra_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_wr_rsp_valid |-> beats_acked_r != beats_sent_r);
   a_done_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_take |-> done_ppa.block != '0 && 11'(done_ppa.block) < i_cfg.superblocks);
-  a_count_bound :
+      done_take |-> done_sb != '0 && 11'(done_sb) < i_cfg.superblocks);
+  a_post_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) m_valid_r && m_post_r |-> !count_old.posted);
+  a_no_extra_erase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      m_valid_r |-> count_old.erased < blocks_per_sb_r);
+      m_valid_r && !m_post_r && count_old.posted |-> count_old.left > 0);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_format_start |-> !running_r);
   a_log_free_on_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((finish && write_error_r) || i_rebuild_start) |-> !log_valid_r || i_log_ready);
+      ((finish && end_error) || i_rebuild_start) |-> !log_valid_r || i_log_ready);
 
 endmodule

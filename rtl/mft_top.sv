@@ -85,6 +85,9 @@ module mft_top
     output logic                                   o_irq
 );
 
+  // spare blocks per plane that the reverse spare table holds
+  localparam int unsigned SPARE_SLOTS = 32;
+  localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS);
 
   // configuration and state
   mft_cfg_t cfg;
@@ -220,9 +223,22 @@ module mft_top
   sb_t sb_named;
   logic jforce_valid;
   seq_t jforce_seq;
+  logic blkmgr_init_done;
+  logic spare_wr_valid;
+  logic [DIE_ID_W+PLANE_W-1:0] spare_wr_plane;
+  logic [SPARE_W-1:0] spare_wr_index;
+  logic spare_wr_used;
+  sb_t spare_wr_sb;
 
-  // The block manager has no recount yet, so no recount is ever wanted.
-  assign recount_busy = 1'b0;
+  // valid-count recount
+  logic recount_start_valid;
+  logic recount_start_ready;
+  logic recount_wanted;
+
+  // The block manager has no recount yet, so no recount is ever wanted or started.
+  assign recount_busy        = 1'b0;
+  assign recount_wanted      = 1'b0;
+  assign recount_start_ready = 1'b0;
 
   // register file
   mft_regs #(
@@ -401,8 +417,6 @@ module mft_top
   assign xreq[XC_GC]            = '0;
   assign xreq_valid[XC_JOURNAL] = 1'b0;
   assign xreq[XC_JOURNAL]       = '0;
-  assign xreq_valid[XC_REBUILD] = 1'b0;
-  assign xreq[XC_REBUILD]       = '0;
 
   // placement
   mft_place #(
@@ -563,13 +577,13 @@ module mft_top
       .i_result_valid      (result_valid),
       .o_result_ready      (result_ready),
       .i_result            (result),
-      .i_spare_wr_valid    (1'b0),
-      .i_spare_wr_plane    ('0),
-      .i_spare_wr_index    ('0),
-      .i_spare_wr_used     (1'b0),
-      .i_spare_wr_sb       ('0),
+      .i_spare_wr_valid    (spare_wr_valid),
+      .i_spare_wr_plane    (spare_wr_plane),
+      .i_spare_wr_index    (spare_wr_index),
+      .i_spare_wr_used     (spare_wr_used),
+      .i_spare_wr_sb       (spare_wr_sb),
       .o_free_count        (free_count),
-      .o_init_done         (),
+      .o_init_done         (blkmgr_init_done),
       .i_sb_select         (sb_select),
       .o_sb_valid          (sb_valid),
       .o_sb_erases         (sb_erases),
@@ -609,39 +623,59 @@ module mft_top
   assign done_ready[SC_GC] = 1'b1;
 
   // format and rebuild
-  mft_rebuild u_rebuild (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg             (cfg),
-      .i_format_start    (format_start),
-      .o_format_done     (format_done),
-      .i_rebuild_start   (rebuild_start),
-      .o_rebuild_done    (rebuild_done),
-      .o_fatal           (fatal),
-      .o_mem_wr_req_valid(mem_wr_req_valid[MC_REBUILD]),
-      .i_mem_wr_req_ready(mem_wr_req_ready[MC_REBUILD]),
-      .o_mem_wr_req      (mem_wr_req[MC_REBUILD]),
-      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_REBUILD]),
-      .i_mem_wr_rsp      (mem_wr_rsp[MC_REBUILD]),
-      .o_job_valid       (job_valid[SC_REBUILD]),
-      .i_job_ready       (job_ready[SC_REBUILD]),
-      .o_job             (job[SC_REBUILD]),
-      .i_done_valid      (done_valid[SC_REBUILD]),
-      .o_done_ready      (done_ready[SC_REBUILD]),
-      .i_done            (done[SC_REBUILD]),
-      .o_free_push_valid (free_push_valid),
-      .i_free_push_ready (free_push_ready),
-      .o_free_push       (free_push),
-      .o_log_valid       (log_valid[SRC_REBUILD]),
-      .i_log_ready       (log_ready[SRC_REBUILD]),
-      .o_log             (log_entry[SRC_REBUILD])
+  mft_rebuild #(
+      .SPARE_SLOTS(SPARE_SLOTS)
+  ) u_rebuild (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (cfg),
+      .i_running            (running),
+      .i_format_start       (format_start),
+      .o_format_done        (format_done),
+      .i_rebuild_start      (rebuild_start),
+      .o_rebuild_done       (rebuild_done),
+      .o_fatal              (fatal),
+      .o_mem_rd_req_valid   (mem_rd_req_valid[MC_REBUILD]),
+      .i_mem_rd_req_ready   (mem_rd_req_ready[MC_REBUILD]),
+      .o_mem_rd_req         (mem_rd_req[MC_REBUILD]),
+      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MC_REBUILD]),
+      .i_mem_rd_rsp         (mem_rd_rsp[MC_REBUILD]),
+      .o_mem_wr_req_valid   (mem_wr_req_valid[MC_REBUILD]),
+      .i_mem_wr_req_ready   (mem_wr_req_ready[MC_REBUILD]),
+      .o_mem_wr_req         (mem_wr_req[MC_REBUILD]),
+      .i_mem_wr_rsp_valid   (mem_wr_rsp_valid[MC_REBUILD]),
+      .i_mem_wr_rsp         (mem_wr_rsp[MC_REBUILD]),
+      .o_job_valid          (job_valid[SC_REBUILD]),
+      .i_job_ready          (job_ready[SC_REBUILD]),
+      .o_job                (job[SC_REBUILD]),
+      .i_done_valid         (done_valid[SC_REBUILD]),
+      .o_done_ready         (done_ready[SC_REBUILD]),
+      .i_done               (done[SC_REBUILD]),
+      .i_init_done          (blkmgr_init_done),
+      .o_free_push_valid    (free_push_valid),
+      .i_free_push_ready    (free_push_ready),
+      .o_free_push          (free_push),
+      .o_spare_wr_valid     (spare_wr_valid),
+      .o_spare_wr_plane     (spare_wr_plane),
+      .o_spare_wr_index     (spare_wr_index),
+      .o_spare_wr_used      (spare_wr_used),
+      .o_spare_wr_sb        (spare_wr_sb),
+      .o_recount_start_valid(recount_start_valid),
+      .i_recount_start_ready(recount_start_ready),
+      .i_recount_wanted     (recount_wanted),
+      .o_xreq_valid         (xreq_valid[XC_REBUILD]),
+      .i_xreq_ready         (xreq_ready[XC_REBUILD]),
+      .o_xreq               (xreq[XC_REBUILD]),
+      .i_xrsp_valid         (xrsp_valid[XC_REBUILD]),
+      .i_xrsp               (xrsp[XC_REBUILD]),
+      .o_log_valid          (log_valid[SRC_REBUILD]),
+      .i_log_ready          (log_ready[SRC_REBUILD]),
+      .o_log                (log_entry[SRC_REBUILD])
   );
 
   // memory ports of later units
   assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
   assign mem_rd_req[MC_PLACE]         = '0;
-  assign mem_rd_req_valid[MC_REBUILD] = 1'b0;
-  assign mem_rd_req[MC_REBUILD]       = '0;
   assign mem_rd_req_valid[MC_JOURNAL] = 1'b0;
   assign mem_rd_req[MC_JOURNAL]       = '0;
   assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
@@ -746,7 +780,8 @@ module mft_top
     done_valid[SC_GC],
     done[SC_GC],
     jforce_valid,
-    jforce_seq
+    jforce_seq,
+    recount_start_valid
   };
 
 endmodule
