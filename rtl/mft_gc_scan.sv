@@ -145,7 +145,9 @@ module mft_gc_scan
   logic fetch_item;
   logic fetch_next_slot;
   logic [OUT_W-1:0] beats_out_r;
-  logic [BEAT_TAG_W-1:0] tag_r;
+  logic [BEAT_DEPTH-1:0] tag_busy_r;
+  logic [BEAT_TAG_W-1:0] rsp_tag;
+  logic [BEAT_TAG_W-1:0] tag_free;
   logic [PAGE_W-1:0] tag_page_r[BEAT_DEPTH];
   logic tag_half_r[BEAT_DEPTH];
   logic [31:0] slot_page_r;
@@ -341,22 +343,36 @@ module mft_gc_scan
     end
   end
 
+  // Beats return in any order, so each takes the lowest free tag. The beat credit leaves one
+  // free whenever a fetch can go.
+  always_comb begin
+    tag_free = '0;
+    for (int t = BEAT_DEPTH - 1; t >= 0; t--) begin
+      if (!tag_busy_r[t]) begin
+        tag_free = BEAT_TAG_W'(t);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beats_out_r <= '0;
-      tag_r <= '0;
+      tag_busy_r  <= '0;
     end else begin
       beats_out_r <= beats_out_nxt;
+      if (i_mem_rd_rsp_valid) begin
+        tag_busy_r[rsp_tag] <= 1'b0;
+      end
       if (fetch_issue) begin
-        tag_r <= tag_r + 1'b1;
+        tag_busy_r[tag_free] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (fetch_issue) begin
-      tag_page_r[tag_r] <= fetch_page;
-      tag_half_r[tag_r] <= fetch_half;
+      tag_page_r[tag_free] <= fetch_page;
+      tag_half_r[tag_free] <= fetch_half;
     end
   end
 
@@ -369,7 +385,10 @@ module mft_gc_scan
       .i_valid(fetch_issue),
       .o_ready(mem_room),
       .i_data(mem_rd_req_t
-'{addr: slot_base_r | AXI_ADDR_W'({fetch_beat_r, 5'h00}), tag: {CONTEXT, (MEM_TAG_W - 1)'(tag_r)}}
+'{
+          addr: slot_base_r | AXI_ADDR_W'({fetch_beat_r, 5'h00}),
+          tag: {CONTEXT, (MEM_TAG_W - 1)'(tag_free)}
+      }
       ),
       .o_valid(o_mem_rd_req_valid),
       .i_ready(i_mem_rd_req_ready),
@@ -380,7 +399,6 @@ module mft_gc_scan
   );
 
   // returned beats
-  logic [BEAT_TAG_W-1:0] rsp_tag;
   logic [PAGE_W-1:0] rsp_page;
   logic rsp_half;
   logic beat_push;
@@ -597,7 +615,10 @@ module mft_gc_scan
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> beat_ready);
   a_beat_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rd_rsp_valid |-> beats_out_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_rd_rsp_valid |-> beats_out_r != '0 && tag_busy_r[rsp_tag]);
+  a_tag_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_issue |-> !tag_busy_r[tag_free]);
   a_item_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       item_push |-> item_count < ITEM_COUNT_W'(ITEM_DEPTH));
