@@ -152,9 +152,11 @@ good planes and slots. The next die starts once every beat of the die has return
 scan item is issued, because the next die's summary reads overwrite the staging pages. The
 LOOKUPs, relocation reads and CASes of a die go on while the next die's summaries are read.
 
-A staging beat is eight words of one page and two planes. When it returns, each word with an
-LBA below ``MAX_LBA`` on a present plane is marked, and the beat is queued with its die, page
-and the two blocks. The splitter then passes one marked word per cycle as a slot to check.
+A staging beat is eight words of one page and two planes. Beats return in any order, so each
+fetch takes the lowest free of 16 tags per context, which remembers the beat's page and half.
+When a beat returns, each word with an LBA below ``MAX_LBA`` on a present plane is marked, and
+the beat is queued with its die, page and the two blocks. The splitter then passes one marked
+word per cycle as a slot to check.
 
 Every response on a valid-only channel has a place reserved before its request goes:
 
@@ -226,7 +228,7 @@ index of its CAS.
    * - Translation cookie
      - bit 15 CAS, bits 7:0 check tag (LOOKUP) or pool index (CAS)
    * - Memory read tag
-     - bit 7 context, bits 3:0 beat slot
+     - bit 7 context, bits 3:0 beat tag
 
 A relocation victim waits on a generation bit that every relocation carries from its pool
 entry. Two counters hold the unresolved relocations of each generation. The waiting context
