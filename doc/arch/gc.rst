@@ -272,6 +272,25 @@ victim's products settle.
      - 8
      - ``READ_OOB`` reads in flight or queued, per context
 
+Verification
+~~~~~~~~~~~~
+
+The unit testbench (``dv/unit/gc``) drives the collector at two channels and two dies per
+channel against models of the block manager, the translation engine, the die scheduler with the
+NAND contents of five victims, DRAM staging, placement's relocation stream (a copy comes back
+only once its group of 12 is full or sealed), read epochs and journal barriers, all with random
+readiness and latency and responses in any order. The victims hold pads, dead slots and later
+copies of an LBA in the same victim, absent planes and a spare block, and the test plants
+uncorrectable and bad-CRC summary slots, failed staging beats, uncorrectable relocation reads and
+reads naming another LBA, a mapping no slot names (the victim must park after the recount), an
+erase failure (the victim must retire) and host overwrites during the checks. A maintenance
+victim runs beside the policy victims. The test checks each job, request and command as it
+happens (summary slot addresses and handles, no fetch beyond the data pages, CAS arguments,
+erase only of a victim with no mapping, after a drained epoch and after a barrier that followed
+the last CAS) and, at the end, that every LBA live in a victim maps to its copy, to POISON where
+its read failed, or to the host's value. The pacing hold must equal the model's window test
+whenever that has held still for 20 cycles.
+
 Ports
 ~~~~~
 
