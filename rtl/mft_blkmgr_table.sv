@@ -4,6 +4,7 @@ module mft_blkmgr_table
     parameter  int unsigned VALID_W      = 24,
     parameter  int unsigned ERASE_W      = 20,
     parameter  int unsigned MARKER_DEPTH = 8,
+    parameter  int unsigned LEAF_DEPTH   = 4,
     localparam int unsigned FREE_COUNT_W = SB_W + 1
 ) (
     input logic     i_clk,
@@ -240,7 +241,7 @@ module mft_blkmgr_table
   logic refresh_r;
   sb_t refresh_sb_r;
 
-  // engine: one table operation every other cycle, read in the take cycle and written in the next
+  // engine: one table operation a cycle, read in the take cycle and written in the next
   logic eng_w_r;
   op_e eng_op_r;
   sb_t eng_sb_r;
@@ -250,6 +251,8 @@ module mft_blkmgr_table
   sb_cmd_e eng_cmd_r;
   logic eng_root_ok_r;
   logic can_take;
+  logic claim_open;
+  logic [$clog2(LEAF_DEPTH+1)-1:0] leaf_count;
   logic take_event;
   logic take_cmd;
   logic take_claim;
@@ -262,7 +265,6 @@ module mft_blkmgr_table
   sb_t claim_sb;
   logic claim_root_ok;
   logic claim_busy_r;
-  logic leaf_valid_r;
   sb_entry_t rd_entry;
   sb_entry_t wr_entry;
   logic changed;
@@ -293,17 +295,18 @@ module mft_blkmgr_table
     endcase
   end
 
-  assign can_take = !i_sweep && !eng_w_r && (!leaf_valid_r || i_upd_ready);
+  // the leaf queue must hold the operation in its write cycle and this one
+  assign can_take = !i_sweep && 32'(leaf_count) + 32'(eng_w_r) < LEAF_DEPTH;
+  assign claim_open = i_victim_req_valid && !claim_busy_r && !(eng_w_r && eng_op_r == OP_CLAIM);
   assign take_event = can_take && i_sb_event_valid;
   assign take_cmd = can_take && !i_sb_event_valid && i_sb_cmd_valid && free_in_ready;
-  assign take_claim = can_take && !i_sb_event_valid && !i_sb_cmd_valid && i_victim_req_valid &&
-      !claim_busy_r;
-  assign take_free = can_take && !i_sb_event_valid && !i_sb_cmd_valid &&
-      !(i_victim_req_valid && !claim_busy_r) && i_free_push_valid && free_in_ready;
-  assign take_marker = can_take && !i_sb_event_valid && !i_sb_cmd_valid &&
-      !(i_victim_req_valid && !claim_busy_r) && !i_free_push_valid && marker_valid;
-  assign take_refresh = can_take && !i_sb_event_valid && !i_sb_cmd_valid &&
-      !(i_victim_req_valid && !claim_busy_r) && !i_free_push_valid && !marker_valid && refresh_r;
+  assign take_claim = can_take && !i_sb_event_valid && !i_sb_cmd_valid && claim_open;
+  assign take_free = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
+      i_free_push_valid && free_in_ready;
+  assign take_marker = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
+      !i_free_push_valid && marker_valid;
+  assign take_refresh = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
+      !i_free_push_valid && !marker_valid && refresh_r;
   assign take = take_event || take_cmd || take_claim || take_free || take_marker || take_refresh;
 
   always_comb begin
@@ -365,10 +368,28 @@ module mft_blkmgr_table
     end
   end
 
-  // next table entry of the operation in its write cycle
+  // next table entry of the operation in its write cycle; the write of the previous operation
+  // is not yet in the read data, so it is taken from the write when both name one superblock
   sb_entry_t table_rd_data_w;
+  logic table_wr_en_r;
+  sb_t table_wr_addr_r;
+  sb_entry_t table_wr_data_r;
 
-  assign rd_entry = table_rd_data_w;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      table_wr_en_r <= 1'b0;
+    end else begin
+      table_wr_en_r <= table_wr_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    table_wr_addr_r <= table_wr_addr;
+    table_wr_data_r <= table_wr_data;
+  end
+
+  assign rd_entry = (table_wr_en_r && table_wr_addr_r == eng_sb_r) ? table_wr_data_r :
+      table_rd_data_w;
 
   always_comb begin
     wr_entry = rd_entry;
@@ -483,31 +504,32 @@ module mft_blkmgr_table
   assign o_release_sb = eng_sb_r;
 
   // leaf updates
-  select_leaf_t leaf_r;
+  select_leaf_t leaf;
+  logic leaf_ready;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      leaf_valid_r <= 1'b0;
-    end else if (leaf_send) begin
-      leaf_valid_r <= 1'b1;
-    end else if (i_upd_ready) begin
-      leaf_valid_r <= 1'b0;
-    end
-  end
+  assign leaf.sb = eng_sb_r;
+  assign leaf.member = is_member(wr_entry.state, wr_entry.stream, eng_sb_r);
+  assign leaf.valid = slots_t'(i_count);
+  assign leaf.capacity = slots_t'(wr_entry.capacity);
+  assign leaf.close_stamp = wr_entry.close_stamp;
+  assign leaf.erases = wr_entry.erase_count;
 
-  always_ff @(posedge i_clk) begin
-    if (leaf_send) begin
-      leaf_r.sb <= eng_sb_r;
-      leaf_r.member <= is_member(wr_entry.state, wr_entry.stream, eng_sb_r);
-      leaf_r.valid <= slots_t'(i_count);
-      leaf_r.capacity <= slots_t'(wr_entry.capacity);
-      leaf_r.close_stamp <= wr_entry.close_stamp;
-      leaf_r.erases <= ERASES_W'(wr_entry.erase_count);
-    end
-  end
-
-  assign o_upd_valid = leaf_valid_r;
-  assign o_upd = leaf_r;
+  mft_fifo #(
+      .WIDTH($bits(select_leaf_t)),
+      .DEPTH(LEAF_DEPTH)
+  ) u_leaves (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(leaf_send),
+      .o_ready(leaf_ready),
+      .i_data (leaf),
+      .o_valid(o_upd_valid),
+      .i_ready(i_upd_ready),
+      .o_data (o_upd),
+      .o_count(leaf_count),
+      .o_empty(),
+      .o_full ()
+  );
 
   // refresh sweep
   always_ff @(posedge i_clk) begin
@@ -525,15 +547,25 @@ module mft_blkmgr_table
     end
   end
 
-  // highest erase count
+  // highest erase count, compared a cycle after the write to keep the add and the compare apart
   logic [ERASE_W-1:0] erase_max_r;
+  logic erase_written_r;
+  logic [ERASE_W-1:0] erase_written_count_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       erase_max_r <= '0;
-    end else if (eng_w_r && changed && wr_entry.erase_count > erase_max_r) begin
-      erase_max_r <= wr_entry.erase_count;
+      erase_written_r <= 1'b0;
+    end else begin
+      erase_written_r <= eng_w_r && changed;
+      if (erase_written_r && erase_written_count_r > erase_max_r) begin
+        erase_max_r <= erase_written_count_r;
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    erase_written_count_r <= wr_entry.erase_count;
   end
 
   assign o_erase_max = erase_max_r;
@@ -554,7 +586,7 @@ module mft_blkmgr_table
     if (eng_w_r && eng_op_r == OP_CMD) begin
       cmd_rsp_r.sb <= eng_sb_r;
       cmd_rsp_r.valid <= slots_t'(i_count);
-      cmd_rsp_r.erases <= ERASES_W'(wr_entry.erase_count);
+      cmd_rsp_r.erases <= wr_entry.erase_count;
     end
   end
 
@@ -673,8 +705,7 @@ module mft_blkmgr_table
   a_pool_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_in_valid |-> free_in_ready);
   a_leaf_not_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      leaf_send |-> !leaf_valid_r || i_upd_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_send |-> leaf_ready);
   a_one_alloc_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_loaded |-> alloc_state_r == ALLOC_WAIT);

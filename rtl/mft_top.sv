@@ -401,7 +401,6 @@ module mft_top
 
   // placement
   seq_t seq_head;
-  logic recount_busy;
 
   mft_place #(
       .HOT_COLD(HOT_COLD)
@@ -573,7 +572,7 @@ module mft_top
       .i_recount_start_valid(1'b0),
       .o_recount_start_ready(),
       .o_recount_wanted     (),
-      .o_recount_busy       (recount_busy),
+      .o_recount_busy       (),
       .o_recount_done       (),
       .o_mem_rd_req_valid   (mem_rd_req_valid[MC_BLKMGR]),
       .i_mem_rd_req_ready   (mem_rd_req_ready[MC_BLKMGR]),
@@ -765,7 +764,6 @@ module mft_top
     mem_rd_req_ready[MC_WEAR:MC_PLACE],
     mem_rd_rsp_valid[MC_WEAR:MC_PLACE],
     mem_rd_rsp[MC_WEAR:MC_PLACE],
-    recount_busy,
     mem_wr_req_ready[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],

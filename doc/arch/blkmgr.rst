@@ -33,7 +33,8 @@ Tables
      - present bit and block of every plane, one 16-plane remap beat a word
      - 384 x 176 bits at ``LIST_SLOTS`` = 12
 
-The leaf queue (8 x 22 bits) and the list slot registers are flip-flops. The RAMs of the
+The leaf queue (8 x 22 bits), the leaf update queue (4 x 127 bits) and the list slot registers are
+flip-flops. The RAMs of the
 selection trees are listed with them.
 
 After reset the block clears every table, one address per cycle for the length of the reverse
@@ -68,7 +69,8 @@ Table operations
 
 Every change of the superblock table is an operation of ``mft_blkmgr_table``. An operation reads
 the table entry and the live valid count of its superblock in the cycle it is taken and writes
-the entry in the next cycle, so a new operation is taken at most every other cycle. Operations
+the entry in the next cycle, and one operation can be taken every cycle. An operation on the
+superblock that the previous one writes takes the entry from that write. Operations
 are taken in this order of priority: placement's open and close events, superblock commands,
 victim claims, free pushes of FORMAT, leaf refreshes from the leaf queue, and the refresh sweep
 after a recount. The count RAMs have one read port, so the result stream waits in the cycle an
@@ -82,8 +84,10 @@ operation that reads the entry and count and sends the leaf without a write. Bec
 holds superblock numbers and every leaf is built from the table when it is sent, a leaf can
 never carry an older value than one sent before it. The result stream waits while the queue
 holds 7 or more of its 8 entries, since one record can be in flight between the decision and its
-push. A refresh takes two cycles, so records that change two counts in two superblocks pass at
-one per four cycles once the queue is full.
+push. A refresh holds the result stream for its take cycle, so records that change two counts in
+two superblocks pass at one per three cycles once the queue is full. Leaf updates leave through a
+four-entry queue, and an operation is taken only while that queue has room for it and for the
+operation in its write cycle.
 
 Free pool and allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~
