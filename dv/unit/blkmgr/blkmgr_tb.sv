@@ -31,7 +31,15 @@ module blkmgr_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) $fatal(1, "watchdog: test did not finish");
+    if (cycle > WATCHDOG) begin
+      $display("free %0d push %0d/%0d req %0d pool valid %0d", free_count, free_push_valid,
+               free_push_ready, alloc_req, u_dut.u_table.free_out_valid);
+      $display("alloc %0d load %0d slots %b leaf %0d upd_ready %0d event %0d/%0d alloc_req %0d/%0d",
+               u_dut.u_table.alloc_state_r, u_dut.u_lists.load_state_r, u_dut.u_lists.slot_used_r,
+               u_dut.u_table.leaf_count, u_dut.upd_ready, event_valid, event_ready,
+               alloc_req_valid, alloc_req_ready);
+      $fatal(1, "watchdog: test did not finish");
+    end
   end
 
   task automatic fail(input string what);
@@ -791,6 +799,7 @@ module blkmgr_tb;
 
   // readout of every superblock against the model at a quiet point
   task automatic check_readout(input string phase, input bit true_counts);
+    $display("cycle %0d: readout check after %s", cycle, phase);
     for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
       int want;
       @(negedge clk);
@@ -857,6 +866,7 @@ module blkmgr_tb;
     int meta;
     int next_hot;
     int sbs[$];
+    int closed_meta[$];
     int done_pulses;
     victim_rsp_t rsp;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -981,12 +991,17 @@ module blkmgr_tb;
     drain_results();
     command(SBC_READ, cold);
     command(SBC_ERASED, cold);
+    repeat (4) @(posedge clk);
     if (m_pool[m_pool.size()-1] != cold) fail("erased superblock not at the pool tail");
     if (int'(free_count) != m_pool.size()) fail("free count after an erase");
     if (int'(erase_max) != 2) fail($sformatf("erase max %0d, expected 2", erase_max));
 
-    // policy and wear roots once the trees have settled
+    // policy and wear roots once the trees have settled; the higher-numbered member is emptied so
+    // that the lowest valid count and the lowest number name different superblocks
+    for (int l = 0; l < NLBA; l++) if (entry_sb(m_map[l]) == reloc) record(l, ENTRY_UNMAPPED, 0);
+    drain_results();
     repeat (QUIET) @(posedge clk);
+    if (model_policy() != reloc) fail("test setup: the emptied superblock is not the best victim");
     check_claim(VR_POLICY, 0, model_policy());
     command(SBC_RELEASE, int'(victim_rsp.sb));
     repeat (QUIET) @(posedge clk);
@@ -1068,6 +1083,65 @@ module blkmgr_tb;
     check_readout("second recount", 1);
     check_claim(VR_POLICY, 0, model_policy());
 
+    // the reserve: metadata takes the pool down to it, relocation goes below it, and a host
+    // request waits until pushes lift the pool above it
+    closed_meta.delete();
+    while (m_pool.size() > RESERVE) begin
+      allocate(STREAM_META, meta);
+      closed_meta.push_back(meta);
+      sb_event(0, meta, STREAM_META, seq_t'(1000));
+      sb_event(1, meta, STREAM_META, seq_t'(1001));
+    end
+    allocate(STREAM_RELOC, reloc);
+    sb_event(0, reloc, STREAM_RELOC, seq_t'(1002));
+    repeat (4) @(posedge clk);
+    if (int'(free_count) != RESERVE - 1) fail("free count below the reserve");
+    @(negedge clk);
+    alloc_req_valid <= 1'b1;
+    alloc_req <= STREAM_COLD;
+    for (int c = 0; c < 100; c++) begin
+      #1;
+      if (alloc_req_ready) fail("host allocation taken at the reserve");
+      @(negedge clk);
+    end
+    for (int k = 0; k < 2; k++) begin
+      free_push_valid <= 1'b1;
+      free_push <= sb_t'(closed_meta[k]);
+      #1;
+      while (!free_push_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      m_state[closed_meta[k]] = SBS_FREE;
+      m_erases[closed_meta[k]]++;
+      m_pool.push_back(closed_meta[k]);
+      @(negedge clk);
+    end
+    free_push_valid <= 1'b0;
+    free_push <= noise();
+    #1;
+    while (!alloc_req_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    if (m_pool.size() <= RESERVE) fail("test setup: pool not above the reserve");
+    @(posedge clk);
+    @(negedge clk);
+    alloc_req_valid <= 1'b0;
+    alloc_rsp_ready <= 1'b1;
+    #1;
+    while (!alloc_rsp_valid) begin
+      @(negedge clk);
+      #1;
+    end
+    if (int'(alloc_rsp) != m_pool[0])
+      fail("host allocation above the reserve took another superblock");
+    void'(m_pool.pop_front());
+    @(posedge clk);
+    @(negedge clk);
+    alloc_rsp_ready <= 1'b0;
+    check_readout("reserve", 0);
+
     // reset while a list load is in flight, then a clean allocation
     @(negedge clk);
     alloc_req_valid <= 1'b1;
@@ -1089,7 +1163,7 @@ module blkmgr_tb;
     allocate(STREAM_RELOC, reloc);
     sb_event(0, reloc, STREAM_RELOC, seq_t'(5));
     request_lists(reloc, 0);
-    check_readout("after reset", 0);
+    check_readout("reset", 0);
 
     $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results", rd_count, lists_checked,
              results_taken);

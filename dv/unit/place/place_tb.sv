@@ -1408,6 +1408,8 @@ module place_tb;
     while (result_q.size() > 0 && cycle - start < 2000) @(posedge clk);
     if (result_q.size() > 0)
       fail($sformatf("%0d spare results not taken after 2000 cycles", result_q.size()));
+    // the leaf refreshes of the last records hold the readout until the block manager is quiet
+    repeat (40) @(posedge clk);
     check_readout("spares");
   endtask
 
