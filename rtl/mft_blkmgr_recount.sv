@@ -60,10 +60,12 @@ module mft_blkmgr_recount
   // the base moves past up to four walked lbas a cycle
   always_comb begin
     logic run;
+    logic [WINDOW_W-1:0] index;
     advance = '0;
     run = 1'b1;
     for (int k = 0; k < ADVANCE; k++) begin
-      run = run && window_r[WINDOW_W'(base_r[WINDOW_W-1:0]+WINDOW_W'(k))];
+      index = base_r[WINDOW_W-1:0] + WINDOW_W'(k);
+      run   = run && window_r[index];
       if (run) begin
         advance = ($clog2(ADVANCE + 1))'(k + 1);
       end
@@ -71,10 +73,12 @@ module mft_blkmgr_recount
   end
 
   always_comb begin
+    logic [WINDOW_W-1:0] index;
     window_nxt = window_r;
     for (int k = 0; k < ADVANCE; k++) begin
+      index = base_r[WINDOW_W-1:0] + WINDOW_W'(k);
       if (k < int'(advance)) begin
-        window_nxt[WINDOW_W'(base_r[WINDOW_W-1:0]+WINDOW_W'(k))] = 1'b0;
+        window_nxt[index] = 1'b0;
       end
     end
     if (walk_record) begin
