@@ -119,10 +119,10 @@ module mft_blkmgr_select_tree
     if (level == 0) begin : g_leaves
       leaf_node_t stored;
 
-      mft_blkmgr_select_store #(
+      mft_ram_1r1w #(
           .WIDTH($bits(leaf_node_t)),
           .DEPTH(NODES)
-      ) u_store (
+      ) u_leaves (
           .i_clk    (i_clk),
           .i_rst_n  (i_rst_n),
           .i_rd_en  (path_valid[level] && sibling_present),
@@ -135,10 +135,10 @@ module mft_blkmgr_select_tree
 
       assign sibling = leaf_node(stored, next_leaf_r ^ leaf_t'(1));
     end else begin : g_nodes
-      mft_blkmgr_select_store #(
+      mft_ram_1r1w #(
           .WIDTH($bits(node_t)),
           .DEPTH(NODES)
-      ) u_store (
+      ) u_nodes (
           .i_clk    (i_clk),
           .i_rst_n  (i_rst_n),
           .i_rd_en  (path_valid[level] && sibling_present),
@@ -166,16 +166,16 @@ module mft_blkmgr_select_tree
     end
 
     node_t present_sibling;
+    node_t left;
+    node_t right;
 
-    assign present_sibling = next_present_r ? sibling : '0;
+    assign present_sibling     = next_present_r ? sibling : '0;
+    assign left                = next_leaf_r[level] ? present_sibling : next_own_r;
+    assign right               = next_leaf_r[level] ? next_own_r : present_sibling;
     assign path_valid[level+1] = next_valid_r;
     assign path_clear[level+1] = next_clear_r;
-    assign path_leaf[level+1] = next_leaf_r;
-    assign path_node[level+1] = next_clear_r ? '0 : (next_leaf_r[level] ? best(
-        present_sibling, next_own_r
-    ) : best(
-        next_own_r, present_sibling
-    ));
+    assign path_leaf[level+1]  = next_leaf_r;
+    assign path_node[level+1]  = next_clear_r ? '0 : best(left, right);
   end
 
   // roots
