@@ -130,7 +130,9 @@ uses its read data only in the cycle after its own read, a readout read never re
 that an update or its forwarding takes. A readout read in the cycle of a write to the same entry
 returns the old value until the next turn. At a quiet point, with no count write, table
 operation or set clearing, the outputs show the selected superblock at most five cycles after
-the select changes. The outputs are zero from reset until the clearing sweep ends. A simulation
+the select changes. Note that the leaf refreshes of the last records and the refresh sweep after
+a recount (one operation per superblock in use) are table operations, so a quiet point comes only
+after them. The outputs are zero from reset until the clearing sweep ends. A simulation
 check compares the valid count with the count model once seven quiet cycles have passed without
 a select change.
 
