@@ -33,7 +33,8 @@ Tables
      - present bit and block of every plane, one 16-plane remap beat a word
      - 384 x 176 bits at ``LIST_SLOTS`` = 12
 
-The leaf queue (8 x 22 bits) and the list slot registers are flip-flops. The RAMs of the
+The leaf queue (8 x 22 bits), the leaf update queue (4 x 127 bits) and the list slot registers are
+flip-flops. The RAMs of the
 selection trees are listed with them.
 
 After reset the block clears every table, one address per cycle for the length of the reverse
@@ -68,7 +69,8 @@ Table operations
 
 Every change of the superblock table is an operation of ``mft_blkmgr_table``. An operation reads
 the table entry and the live valid count of its superblock in the cycle it is taken and writes
-the entry in the next cycle, so a new operation is taken at most every other cycle. Operations
+the entry in the next cycle, and one operation can be taken every cycle. An operation on the
+superblock that the previous one writes takes the entry from that write. Operations
 are taken in this order of priority: placement's open and close events, superblock commands,
 victim claims, free pushes of FORMAT, leaf refreshes from the leaf queue, and the refresh sweep
 after a recount. The count RAMs have one read port, so the result stream waits in the cycle an
@@ -82,8 +84,10 @@ operation that reads the entry and count and sends the leaf without a write. Bec
 holds superblock numbers and every leaf is built from the table when it is sent, a leaf can
 never carry an older value than one sent before it. The result stream waits while the queue
 holds 7 or more of its 8 entries, since one record can be in flight between the decision and its
-push. A refresh takes two cycles, so records that change two counts in two superblocks pass at
-one per four cycles once the queue is full.
+push. A refresh holds the result stream for its take cycle, so records that change two counts in
+two superblocks pass at one per three cycles once the queue is full. Leaf updates leave through a
+four-entry queue, and an operation is taken only while that queue has room for it and for the
+operation in its write cycle.
 
 Free pool and allocation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -126,7 +130,9 @@ uses its read data only in the cycle after its own read, a readout read never re
 that an update or its forwarding takes. A readout read in the cycle of a write to the same entry
 returns the old value until the next turn. At a quiet point, with no count write, table
 operation or set clearing, the outputs show the selected superblock at most five cycles after
-the select changes. The outputs are zero from reset until the clearing sweep ends. A simulation
+the select changes. Note that the leaf refreshes of the last records and the refresh sweep after
+a recount (one operation per superblock in use) are table operations, so a quiet point comes only
+after them. The outputs are zero from reset until the clearing sweep ends. A simulation
 check compares the valid count with the count model once seven quiet cycles have passed without
 a select change.
 
@@ -239,9 +245,9 @@ policy, so both trees keep the lower key. Each level stage writes the node on th
 leaf and reads the sibling node, and the next stage compares the two. Every node is thus
 recomputed from both stored children, so updates in flight on a shared path need no forwarding
 and the root is exact once the last of them leaves the pipeline. A clear writes empty nodes up
-to the root. A level that holds more than 4,096 bits is kept in a 1R1W RAM, and smaller levels in
-registers. At 1,024 leaves the leaf copies (117 bits a leaf), the leaf keys (45 bits) and levels
-1 to 4 (66 bits a node) are RAMs. An update taken at clock edge t reaches the root registers at
+to the root. The leaf copies and every level sit behind the 1R1W RAM wrapper, so only those of
+more than 4,096 bits become RAMs. At 1,024 leaves these are the leaf copies (117 bits a leaf),
+the leaf keys (45 bits) and levels 1 to 4 (66 bits a node). An update taken at clock edge t reaches the root registers at
 edge t + 5 + n (t + 15 at 1,024 leaves). The roots show no member from reset until
 an update reaches them after the sweep.
 
