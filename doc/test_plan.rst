@@ -86,6 +86,12 @@ Unit tests
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
        every kind, every command in legal and illegal states, the reserve, two recount walks with
        interleaved changes, and requests from the first cycle after reset
+   * - ``gc``
+     - Collector against models of the block manager, translation engine, scheduler with NAND
+       contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a
+       cold victim and a maintenance victim beside them, summary, staging and relocation read
+       faults, host overwrites during the checks, a victim that parks after the recount, a failed
+       erase, the erase conditions in order, every live LBA's final mapping and the pacing hold
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``regs``

@@ -71,8 +71,8 @@ The top-level figures use the reduced geometry of the top-level harness (2 chann
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
 NAND times (read 200, program 1,500, erase 1,000 cycles). The proofs of `make formal` are bounded:
 the translation engine's to depth 15, the hazard table's to depth 28 (about half an hour). Write amplification, power-loss recovery and
-placement wait are not measured yet, because garbage collection, the journal and rebuild are not
-built.
+placement wait are not measured yet, because garbage collection has no top-level test yet and
+the journal and rebuild are not built.
 
 ## Building and testing
 
