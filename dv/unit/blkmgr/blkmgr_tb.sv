@@ -669,8 +669,8 @@ module blkmgr_tb;
       @(posedge clk);
     end
     @(negedge clk);
-    blk_req_valid <= 1'b0;
-    gc_blk_req_valid <= 1'b0;
+    if (gc) gc_blk_req_valid <= 1'b0;
+    else blk_req_valid <= 1'b0;
     repeat (6) @(posedge clk);
   endtask
 
@@ -978,6 +978,10 @@ module blkmgr_tb;
     check_claim(VR_NAMED, 0, -1);
     check_claim(VR_NAMED, cold, cold);
     request_lists(cold, 1);
+    fork
+      request_lists(cold, 1);
+      request_lists(next_hot, 0);
+    join
     check_claim(VR_NAMED, cold, -1);
 
     // commands on the victim, and on superblocks in other states
