@@ -35,11 +35,18 @@ module mft_gc_pace
   logic signed [COUNTER_W:0] both_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_taken) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      capacity_r <= '0;
+      spare_r <= '0;
+    end else if (i_taken) begin
       valid_r <= i_valid;
       capacity_r <= i_capacity;
       spare_r <= i_capacity - i_valid;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     both_r <= (COUNTER_W + 1)'(valid_r) - (COUNTER_W + 1)'(spare_r);
   end
 
