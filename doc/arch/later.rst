@@ -26,6 +26,11 @@ time, so pages become durable in page order. Each page header carries S_low at s
 host scan set, every host superblock that may hold a sequence number at or above that S_low. The
 set has eight places, and a host stream waits to open a superblock while all eight are taken.
 
+The journal's metadata slots share placement's stream port with the collector's relocation
+slots, and their completions leave on the same stream done port, which the top now connects to
+the collector alone. The top must then merge both slot sources and route each completion by its
+stream.
+
 The journal answers a superblock-naming request from placement once a durable page holds the
 open record. Both host and relocation superblocks are named this way before their first group
 is programmed, because a relocation superblock reopened after a power cut without an erase would
