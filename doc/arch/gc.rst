@@ -70,7 +70,8 @@ Handle pool
 While the block is running the collector takes handles on the allocate port (``i_hal_*``) until
 its pool holds ``GC_HANDLES`` (default 64). The pool is private, so the collector never waits on
 host buffers. Handles leave the pool only for relocation reads and return once their copy is
-resolved.
+resolved. A reset empties the pool, and it fills again from the allocate port once the block runs, so
+the front end must offer handles again after every reset.
 
 Erase
 ~~~~~
