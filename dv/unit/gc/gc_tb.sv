@@ -72,7 +72,8 @@ module gc_tb;
     return ~c;
   endfunction
 
-  function automatic oob_t make_oob(input lba_t lba, input logic [2:0] kind, input logic [1:0] stream);
+  function automatic oob_t make_oob(input lba_t lba, input logic [2:0] kind,
+                                    input logic [1:0] stream);
     oob_t o;
     o = '0;
     o.lba = lba;
@@ -264,9 +265,13 @@ module gc_tb;
     int die_id;
     die_id = {p.channel, p.die};
     foreach (victim_sb[v]) begin
-      if (die_mask.exists(die_key(victim_sb[v], die_id)) &&
-          die_mask[die_key(victim_sb[v], die_id)][p.plane] &&
-          die_block[die_key(victim_sb[v], die_id) * 4 + p.plane] == int'(p.block)) begin
+      if (die_mask.exists(
+              die_key(victim_sb[v], die_id)
+          ) && die_mask[die_key(
+              victim_sb[v], die_id
+          )][p.plane] && die_block[die_key(
+              victim_sb[v], die_id
+          )*4+p.plane] == int'(p.block)) begin
         return victim_sb[v];
       end
     end
@@ -322,7 +327,7 @@ module gc_tb;
           for (int pg = 0; pg < DATA_PAGES; pg++) begin
             for (int s = 0; s < 4; s++) begin
               ppa_t a;
-              int r;
+              int   r;
               a = make_ppa(d, p, die_block[k*4+p], pg, s);
               r = $urandom_range(99);
               if (r < 8) begin
@@ -330,7 +335,7 @@ module gc_tb;
               end else if (r < 13 && recent.size() > 0) begin
                 // a later copy of an lba already in this victim takes its mapping
                 lba_t l;
-                l = recent[$urandom_range(recent.size() - 1)];
+                l = recent[$urandom_range(recent.size()-1)];
                 slot_lba[a] = l;
                 map[l] = entry_t'(a);
               end else begin
@@ -496,7 +501,9 @@ module gc_tb;
             if (policy_next < NUM_VICTIMS && free_count < 11'(GC_START)) begin
               v = policy_next++;
             end
-          end else if (victim_req_r.kind == VR_NAMED && victim_of_sb.exists(int'(victim_req_r.sb))) begin
+          end else if (victim_req_r.kind == VR_NAMED && victim_of_sb.exists(
+                  int'(victim_req_r.sb)
+              )) begin
             v = victim_of_sb[int'(victim_req_r.sb)];
             if (!victim_maint[v] || state_of[victim_sb[v]] != 0) v = -1;
           end else if (victim_req_r.kind != VR_NAMED) begin
@@ -536,11 +543,15 @@ module gc_tb;
           int count;
           sb = int'(cmd_r.sb);
           count = mapped_into(sb);
-          if (!state_of.exists(sb) || state_of[sb] == 0) fail($sformatf("command %0d for sb %0d that is no victim", cmd_r.op, sb));
+          if (!state_of.exists(sb) || state_of[sb] == 0)
+            fail($sformatf("command %0d for sb %0d that is no victim", cmd_r.op, sb));
           case (cmd_r.op)
             SBC_READ: begin
-              if (answered_req_time == 0 || (last_cas_resp.exists(sb) && answered_req_time < last_cas_resp[sb]))
-                fail($sformatf("count of sb %0d read before a journal barrier after its last CAS", sb));
+              if (answered_req_time == 0 || (last_cas_resp.exists(
+                      sb
+                  ) && answered_req_time < last_cas_resp[sb]))
+                fail($sformatf(
+                     "count of sb %0d read before a journal barrier after its last CAS", sb));
               if (count == 0) zero_read_cycle[sb] = cycle;
               else reads_after_nonzero[sb]++;
               if (count != 0 && $test$plusargs("debug")) begin
@@ -548,11 +559,13 @@ module gc_tb;
                 shown = 0;
                 foreach (map[l]) begin
                   if (shown < 5 && map[l][12:2] != 11'h7FF && ppa_sb(ppa_t'(map[l])) == sb) begin
-                    $display("  sb %0d still mapped: lba %h at %h, live %0d, copy %0d, slot lba %h, looked up %0d, decided %0d live %0d taken %0d, read %0d, oob read %0d, slot checked %0d",
-                             sb, l, map[l], live_victim.exists(l), copy_of.exists(l),
-                             slot_lba.exists(map[l]) ? slot_lba[map[l]] : 32'hFFFF_FFFF,
-                             looked_up.exists(l), decided.exists(l), decided_live.exists(l), taken.exists(l),
-                             reloc_read.exists(map[l]), oob_read.exists(map[l]), checked_ppa.exists(map[l]));
+                    $display(
+                        "  sb %0d still mapped: lba %h at %h, live %0d, copy %0d, slot lba %h, looked up %0d, decided %0d live %0d taken %0d, read %0d, oob read %0d, slot checked %0d",
+                        sb, l, map[l], live_victim.exists(l), copy_of.exists(l), slot_lba.exists(
+                        map[l]) ? slot_lba[map[l]] : 32'hFFFF_FFFF, looked_up.exists(l),
+                        decided.exists(l), decided_live.exists(l), taken.exists(l),
+                        reloc_read.exists(map[l]), oob_read.exists(map[l]), checked_ppa.exists(
+                        map[l]));
                     shown++;
                   end
                 end
@@ -560,8 +573,9 @@ module gc_tb;
             end
             SBC_ERASING: begin
               if (count != 0) fail($sformatf("sb %0d erasing with %0d mapped slots", sb, count));
-              if (!zero_read_cycle.exists(sb) || last_flip < zero_read_cycle[sb] ||
-                  last_drained_after_flip < last_flip)
+              if (!zero_read_cycle.exists(
+                      sb
+                  ) || last_flip < zero_read_cycle[sb] || last_drained_after_flip < last_flip)
                 fail($sformatf("sb %0d erasing without a drained read epoch after its count", sb));
               state_of[sb] = 2;
             end
@@ -573,7 +587,9 @@ module gc_tb;
                   for (int p = 0; p < 4; p++) begin
                     if (die_mask[die_key(sb, d)][p]) begin
                       expect_blocks++;
-                      if (!erase_seen.exists(int'(make_ppa(d, p, die_block[die_key(sb, d)*4+p], 0, 0))))
+                      if (!erase_seen.exists(
+                              int'(make_ppa(d, p, die_block[die_key(sb, d)*4+p], 0, 0))
+                          ))
                         fail($sformatf("sb %0d block of die %0d plane %0d not erased", sb, d, p));
                     end
                   end
@@ -588,8 +604,10 @@ module gc_tb;
             end
             SBC_PARK: begin
               if (count == 0) fail($sformatf("sb %0d parked with no mapped slot", sb));
-              if (!recount_seen[sb]) fail($sformatf("sb %0d parked without waiting for the recount", sb));
-              if (reads_after_nonzero[sb] < 2) fail($sformatf("sb %0d parked without a second count", sb));
+              if (!recount_seen[sb])
+                fail($sformatf("sb %0d parked without waiting for the recount", sb));
+              if (reads_after_nonzero[sb] < 2)
+                fail($sformatf("sb %0d parked without a second count", sb));
               state_of[sb] = 4;
               victims_done++;
               if (sb == policy_active_sb) policy_active_sb = -1;
@@ -608,7 +626,8 @@ module gc_tb;
       end
       if (recount_busy) begin
         foreach (reads_after_nonzero[sb]) begin
-          if (reads_after_nonzero[sb] > 1) fail($sformatf("sb %0d counted again during the recount", sb));
+          if (reads_after_nonzero[sb] > 1)
+            fail($sformatf("sb %0d counted again during the recount", sb));
         end
       end
       foreach (reads_after_nonzero[sb]) begin
@@ -638,18 +657,19 @@ module gc_tb;
       if (job_valid && job_ready) begin
         gc_job_ctx_t c;
         int sb;
-        c = gc_job_ctx_t'(job.ctx);
+        c  = gc_job_ctx_t'(job.ctx);
         sb = ppa_sb(job.ppa);
         if (sb < 0) fail($sformatf("job %0d at ppa %h outside every victim", job.op, job.ppa));
-        else if (state_of[sb] == 0 || state_of[sb] >= 3) fail($sformatf("job for sb %0d in state %0d", sb, state_of[sb]));
+        else if (state_of[sb] == 0 || state_of[sb] >= 3)
+          fail($sformatf("job for sb %0d in state %0d", sb, state_of[sb]));
         case (job.op)
           NOP_READ: begin
             if (job.cls != CLS_RELOC) fail("read job of another class");
             if (c.kind == JOB_SUMMARY) begin
-              int d;
-              int k;
-              int n;
-              int planes[$];
+              int   d;
+              int   k;
+              int   n;
+              int   planes[$];
               ppa_t want;
               summary_reads++;
               d = {job.ppa.channel, job.ppa.die};
@@ -657,9 +677,17 @@ module gc_tb;
               planes.delete();
               for (int p = 0; p < 4; p++) if (die_mask[die_key(sb, d)][p]) planes.push_back(p);
               n = planes.size() * 4;
-              want = make_ppa(d, planes[(k % n) / 4], die_block[die_key(sb, d)*4+planes[(k % n) / 4]],
-                              DATA_PAGES + k / n, k % 4);
-              if (job.ppa != want) fail($sformatf("summary slot %0d read at %h, not %h", k, job.ppa, want));
+              want = make_ppa(
+                d,
+                planes[(k%n)/4],
+                die_block[die_key(
+                  sb, d
+                )*4+planes[(k%n)/4]],
+                DATA_PAGES + k / n,
+                k % 4
+              );
+              if (job.ppa != want)
+                fail($sformatf("summary slot %0d read at %h, not %h", k, job.ppa, want));
               if (k / n >= 3) fail("summary read beyond the last wordline");
               if (job.handle != REGION_HANDLE_BASE + handle_t'(GC_PAGE + 32 * int'(c.ctx) + k))
                 fail($sformatf("summary read into handle %h", job.handle));
@@ -669,12 +697,15 @@ module gc_tb;
             end else if (c.kind == JOB_RELOC) begin
               relocations++;
               reloc_read[job.ppa] = 1'b1;
-              if (!slot_lba.exists(job.ppa)) fail($sformatf("relocation read of a slot without data %h", job.ppa));
-              if (handle_busy.exists(job.handle) && handle_busy[job.handle]) fail("relocation read into a handle in use");
-              if (!pool_handles_has(job.handle)) fail("relocation read into a handle not of the pool");
+              if (!slot_lba.exists(job.ppa))
+                fail($sformatf("relocation read of a slot without data %h", job.ppa));
+              if (handle_busy.exists(job.handle) && handle_busy[job.handle])
+                fail("relocation read into a handle in use");
+              if (!pool_handles_has(job.handle))
+                fail("relocation read into a handle not of the pool");
               handle_busy[job.handle] = 1'b1;
-              handle_lba[job.handle] = slot_lba[job.ppa];
-              handle_ppa[job.handle] = job.ppa;
+              handle_lba[job.handle]  = slot_lba[job.ppa];
+              handle_ppa[job.handle]  = job.ppa;
             end else begin
               fail("read job of an unknown kind");
             end
@@ -682,11 +713,13 @@ module gc_tb;
           NOP_READ_OOB: begin
             oob_reads++;
             oob_read[job.ppa] = 1'b1;
-            if (c.kind != JOB_OOB || job.cls != CLS_RELOC) fail("oob read with a wrong kind or class");
+            if (c.kind != JOB_OOB || job.cls != CLS_RELOC)
+              fail("oob read with a wrong kind or class");
             if (int'(job.ppa.page) >= DATA_PAGES) fail("oob read beyond the data pages");
           end
           NOP_ERASE: begin
-            if (c.kind != JOB_ERASE || job.cls != CLS_ERASE) fail("erase with a wrong kind or class");
+            if (c.kind != JOB_ERASE || job.cls != CLS_ERASE)
+              fail("erase with a wrong kind or class");
             if (job.ppa.page != '0 || job.ppa.slot != '0) fail("erase with page or slot set");
             if (erase_seen.exists(int'(job.ppa))) fail("block erased twice");
             erase_seen[int'(job.ppa)] = 1;
@@ -727,17 +760,18 @@ module gc_tb;
               NOP_READ: begin
                 if (c.kind == JOB_SUMMARY) begin
                   int key;
-                  key = die_key(sb, {j.ppa.channel, j.ppa.die}) * 32 + int'(c.index);
+                  key   = die_key(sb, {j.ppa.channel, j.ppa.die}) * 32 + int'(c.index);
                   d.oob = make_oob(32'hFFFF_FFFF, KIND_SUMMARY, victim_stream[victim_of_sb[sb]]);
                   if (sum_uncorrectable.exists(key)) d.status = CST_UNCORRECTABLE;
                   if (sum_bad_crc.exists(key)) d.oob.crc = ~d.oob.crc;
                   if (int'(c.index) >= SUM_COUNT) fail("summary slot beyond the count");
-                  stage_src[int'(j.handle - REGION_HANDLE_BASE)] =
+                  stage_src[int'(j.handle-REGION_HANDLE_BASE)] =
                       die_key(sb, {j.ppa.channel, j.ppa.die}) * 32 + int'(c.index);
                 end else begin
                   d.oob = make_oob(slot_lba[j.ppa], KIND_DATA, victim_stream[victim_of_sb[sb]]);
                   if (reloc_fault.exists(j.ppa)) begin
-                    if (reloc_wrong[j.ppa]) d.oob = make_oob(slot_lba[j.ppa] ^ 32'h1, KIND_DATA, 2'd0);
+                    if (reloc_wrong[j.ppa])
+                      d.oob = make_oob(slot_lba[j.ppa] ^ 32'h1, KIND_DATA, 2'd0);
                     else d.status = CST_UNCORRECTABLE;
                     handle_busy[j.handle] = 1'b0;
                   end
@@ -749,8 +783,9 @@ module gc_tb;
                 else d.oob = '1;
               end
               default: begin
-                if (erase_fail_key >= 0 && die_key(sb, {j.ppa.channel, j.ppa.die}) == erase_fail_key + 9 &&
-                    erase_failed_ppa < 0) begin
+                if (erase_fail_key >= 0 && die_key(
+                        sb, {j.ppa.channel, j.ppa.die}
+                    ) == erase_fail_key + 9 && erase_failed_ppa < 0) begin
                   d.status = CST_ERASE_FAIL;
                   erase_failed_ppa = int'(j.ppa);
                 end
@@ -777,21 +812,24 @@ module gc_tb;
         r = '0;
         r.tag = mem_req.tag;
         if (mem_req.addr[4:0] != '0) fail("unaligned staging read");
-        if (page < GC_PAGE || page >= GC_PAGE + 64) fail($sformatf("read outside the staging area, page %0d", page));
+        if (page < GC_PAGE || page >= GC_PAGE + 64)
+          fail($sformatf("read outside the staging area, page %0d", page));
         if (!stage_src.exists(page)) fail("staging page read before its summary");
         src = stage_src[page];
-        sb = src / 32 / 256;
-        d = (src / 32) % 256;
-        k = src % 32;
-        pg = 64 * k + beat / 2;
+        sb  = src / 32 / 256;
+        d   = (src / 32) % 256;
+        k   = src % 32;
+        pg  = 64 * k + beat / 2;
         if (pg >= DATA_PAGES) fail("staging beat beyond the data pages fetched");
-        if (die_mask[die_key(sb, d)][2*(beat%2)+:2] == 2'b00) fail("staging beat of absent planes fetched");
+        if (die_mask[die_key(sb, d)][2*(beat%2)+:2] == 2'b00)
+          fail("staging beat of absent planes fetched");
         for (int w = 0; w < 8; w++) begin
-          int p;
+          int   p;
           ppa_t a;
           p = 2 * (beat % 2) + w / 4;
           a = make_ppa(d, p, die_block[die_key(sb, d)*4+p], pg, w % 4);
-          r.data[32*w+:32] = (die_mask[die_key(sb, d)][p] && slot_lba.exists(a)) ? slot_lba[a] : 32'hFFFF_FFFF;
+          r.data[32*w+:32] = (die_mask[die_key(sb, d)][p] && slot_lba.exists(a)) ? slot_lba[a] :
+              32'hFFFF_FFFF;
         end
         if (beat_slverr.exists(src * 128 + beat)) begin
           r.resp = AXI_RESP_SLVERR;
@@ -828,9 +866,11 @@ module gc_tb;
           if (!ck.cas) fail("CAS without a CAS cookie");
           if (sb < 0) fail("CAS expecting an address outside every victim");
           if (!slot_lba.exists(xreq.expected) || slot_lba[xreq.expected] != xreq.lba)
-            fail($sformatf("CAS of lba %h expecting %h, which holds another lba", xreq.lba, xreq.expected));
+            fail($sformatf(
+                 "CAS of lba %h expecting %h, which holds another lba", xreq.lba, xreq.expected));
           if (xreq.new_entry == ENTRY_POISON) begin
-            if (!reloc_fault.exists(xreq.expected)) fail($sformatf("lba %h poisoned without a read fault", xreq.lba));
+            if (!reloc_fault.exists(xreq.expected))
+              fail($sformatf("lba %h poisoned without a read fault", xreq.lba));
           end else if (!copy_of.exists(xreq.lba) || copy_of[xreq.lba] != xreq.new_entry) begin
             fail($sformatf("CAS of lba %h to %h, which is not its copy", xreq.lba, xreq.new_entry));
           end
@@ -839,7 +879,7 @@ module gc_tb;
         end
         resolve_cas(xreq, r);
         xrsps.push_back('{rsp: r, due: cycle + 3 + $urandom_range(80),
-                          sb: xreq.op == XOP_CAS ? ppa_sb(ppa_t'(xreq.expected)) : -1});
+                        sb: xreq.op == XOP_CAS ? ppa_sb(ppa_t'(xreq.expected)) : -1});
       end
       xreq_ready <= $urandom_range(3) != 0;
       xrsp_valid <= 1'b0;
@@ -859,8 +899,11 @@ module gc_tb;
       // host overwrites of lbas that live in the victim being collected
       if (policy_active_sb >= 0 && $urandom_range(299) == 0) begin
         foreach (live_victim[l]) begin
-          if (victim_sb[live_victim[l]] == policy_active_sb && !host_changed.exists(l) &&
-              $urandom_range(9) == 0) begin
+          if (victim_sb[live_victim[l]] == policy_active_sb && !host_changed.exists(
+                  l
+              ) && $urandom_range(
+                  9
+              ) == 0) begin
             map[l] = entry_t'(next_other);
             next_other.page = next_other.page + 1'b1;
             host_changed[l] = 1'b1;
@@ -873,8 +916,10 @@ module gc_tb;
       // relocation stream and its copies
       if (slot_valid && slot_ready) begin
         stream_done_t c;
-        if (slot.stream != STREAM_RELOC || slot.kind != KIND_DATA) fail("slot of another stream or kind");
-        if (!handle_busy.exists(slot.handle) || !handle_busy[slot.handle]) fail("slot with a handle not read into");
+        if (slot.stream != STREAM_RELOC || slot.kind != KIND_DATA)
+          fail("slot of another stream or kind");
+        if (!handle_busy.exists(slot.handle) || !handle_busy[slot.handle])
+          fail("slot with a handle not read into");
         else if (handle_lba[slot.handle] != slot.lba || handle_ppa[slot.handle] != ppa_t'(slot.aux))
           fail("slot lba or aux differs from its read");
         c.stream = slot.stream;
@@ -912,7 +957,7 @@ module gc_tb;
         pool_handles.push_back(hal_handle);
         if (!running) fail("handle taken while not running");
       end
-      hal_valid <= pool_handles.size() < HANDLES + 4 && $urandom_range(1) != 0;
+      hal_valid  <= pool_handles.size() < HANDLES + 4 && $urandom_range(1) != 0;
       hal_handle <= HAL_BASE + handle_t'(pool_handles.size() * 3);
 
       // read epochs
@@ -961,7 +1006,8 @@ module gc_tb;
           LOG_RELOC_UNCORRECTABLE: begin
             logs_reloc++;
             if (!reloc_fault.exists(log_entry.ppa) || slot_lba[log_entry.ppa] != log_entry.lba)
-              fail($sformatf("relocation log of lba %h at %h without a fault", log_entry.lba, log_entry.ppa));
+              fail($sformatf(
+                   "relocation log of lba %h at %h without a fault", log_entry.lba, log_entry.ppa));
           end
           LOG_ERASE_FAIL: begin
             if (int'(log_entry.ppa) != erase_failed_ppa) fail("erase failure log with another ppa");
@@ -980,7 +1026,7 @@ module gc_tb;
       if (host_placed) pace_delta += pace_valid;
       if (victim_rsp_valid && pace_clear) begin
         pace_counter = 0;
-        pace_clear = 1'b0;
+        pace_clear   = 1'b0;
       end else begin
         pace_counter = (pace_counter + pace_delta < 0) ? 0 : pace_counter + pace_delta;
       end
@@ -1002,15 +1048,24 @@ module gc_tb;
         if (pace_stable >= 20) begin
           hold_checks++;
           if (host_hold != pace_expect)
-            fail($sformatf("host hold %0d, expected %0d (counter %0d, valid %0d, capacity %0d, free %0d, design counter %0d active %0d)",
-                           host_hold, pace_expect, pace_counter, pace_valid, pace_capacity, free_count,
-                           u_dut.u_pace.counter_r, u_dut.u_pace.i_active));
+            fail($sformatf(
+                 "host hold %0d, expected %0d (counter %0d, valid %0d, capacity %0d, free %0d, design counter %0d active %0d)",
+                 host_hold,
+                 pace_expect,
+                 pace_counter,
+                 pace_valid,
+                 pace_capacity,
+                 free_count,
+                 u_dut.u_pace.counter_r,
+                 u_dut.u_pace.i_active
+                 ));
         end
       end
 
       // free count: low while the policy victims run, then above GC_START
       if (policy_next >= NUM_VICTIMS && policy_active_sb < 0) free_count <= 11'(GC_START + 2);
-      else if (cycle % 3000 == 0) free_count <= 11'(RESERVE + $urandom_range(GC_START - RESERVE - 1));
+      else if (cycle % 3000 == 0)
+        free_count <= 11'(RESERVE + $urandom_range(GC_START - RESERVE - 1));
     end
   end
 
@@ -1025,14 +1080,24 @@ module gc_tb;
       if (u_dut.u_check.second_live) decided_live[u_dut.u_check.second_rec_r.lba] = 1'b1;
     end
     if (rst_n && u_dut.u_reloc.take) taken[u_dut.u_reloc.i_live.lba] = 1'b1;
-    if (rst_n && u_dut.u_check.lookup_go) checked_ppa[u_dut.u_check.i_cand[u_dut.u_check.lookup_ctx].ppa] = 1'b1;
-    if (rst_n && u_dut.g_ctx[1].u_scan.beat_push && $test$plusargs("debug") && u_dut.g_ctx[1].u_scan.die_id == 8)
-      $display("cycle %0d: ctx1 die 8 beat page %0d half %0d mask %b data %h", cycle,
-               u_dut.g_ctx[1].u_scan.beat_in.page, u_dut.g_ctx[1].u_scan.beat_in.half,
-               u_dut.g_ctx[1].u_scan.beat_in.mask, u_dut.g_ctx[1].u_scan.beat_in.data);
-    if (rst_n && $test$plusargs("debug") && u_dut.u_check.second_valid_r &&
-        !u_dut.u_check.second_live && map.exists(u_dut.u_check.second_rec_r.lba) &&
-        map[u_dut.u_check.second_rec_r.lba] == entry_t'(u_dut.u_check.second_rec_r.ppa)) begin
+    if (rst_n && u_dut.u_check.lookup_go)
+      checked_ppa[u_dut.u_check.i_cand[u_dut.u_check.lookup_ctx].ppa] = 1'b1;
+    if (rst_n && u_dut.g_ctx[1].u_scan.beat_push && $test$plusargs(
+            "debug"
+        ) && u_dut.g_ctx[1].u_scan.die_id == 8)
+      $display(
+          "cycle %0d: ctx1 die 8 beat page %0d half %0d mask %b data %h",
+          cycle,
+          u_dut.g_ctx[1].u_scan.beat_in.page,
+          u_dut.g_ctx[1].u_scan.beat_in.half,
+          u_dut.g_ctx[1].u_scan.beat_in.mask,
+          u_dut.g_ctx[1].u_scan.beat_in.data
+      );
+    if (rst_n && $test$plusargs(
+            "debug"
+        ) && u_dut.u_check.second_valid_r && !u_dut.u_check.second_live && map.exists(
+            u_dut.u_check.second_rec_r.lba
+        ) && map[u_dut.u_check.second_rec_r.lba] == entry_t'(u_dut.u_check.second_rec_r.ppa)) begin
       $display("cycle %0d: dead decision for lba %h at %h, old entry %h, tag %0d, success %0d",
                cycle, u_dut.u_check.second_rec_r.lba, u_dut.u_check.second_rec_r.ppa,
                u_dut.u_check.second_r.old_entry, u_dut.u_check.second_r.tag,
@@ -1120,11 +1185,11 @@ module gc_tb;
     make_victim(3, 12, STREAM_HOT, 50, 1'b0);
     make_victim(4, 13, STREAM_COLD, 60, 1'b0);
     for (int v = 0; v < NUM_VICTIMS; v++) state_of[victim_sb[v]] = 0;
-    sum_uncorrectable[die_key(10, 8) * 32 + 1] = 1'b1;
-    sum_bad_crc[die_key(10, 1) * 32 + 0] = 1'b1;
-    sum_uncorrectable[die_key(20, 0) * 32 + 0] = 1'b1;
-    beat_slverr[die_key(11, 0) * 32 * 128 + 10] = 1'b1;
-    beat_slverr[die_key(11, 9) * 32 * 128 + 128 + 3] = 1'b1;
+    sum_uncorrectable[die_key(10, 8)*32+1] = 1'b1;
+    sum_bad_crc[die_key(10, 1)*32+0] = 1'b1;
+    sum_uncorrectable[die_key(20, 0)*32+0] = 1'b1;
+    beat_slverr[die_key(11, 0)*32*128+10] = 1'b1;
+    beat_slverr[die_key(11, 9)*32*128+128+3] = 1'b1;
     erase_fail_key = die_key(13, 0);
     hidden_lba = 32'h0009_0000;
     map[hidden_lba] = entry_t'(make_ppa(8, 1, 12, 5, 2));
@@ -1137,30 +1202,44 @@ module gc_tb;
     while (victims_done < NUM_VICTIMS && cycle < WATCHDOG) begin
       @(posedge clk);
       if (cycle % 100000 == 0)
-        $display("cycle %0d: victims %0d, lookups %0d, relocations %0d, CAS %0d, oob reads %0d, summary reads %0d, states %0d %0d, scans %0d %0d",
-                 cycle, victims_done, lookups, relocations, cas_count, oob_reads, summary_reads,
-                 u_dut.g_ctx[0].u_victim.state_r, u_dut.g_ctx[1].u_victim.state_r,
-                 u_dut.g_ctx[0].u_scan.state_r, u_dut.g_ctx[1].u_scan.state_r);
+        $display(
+            "cycle %0d: victims %0d, lookups %0d, relocations %0d, CAS %0d, oob reads %0d, summary reads %0d, states %0d %0d, scans %0d %0d",
+            cycle,
+            victims_done,
+            lookups,
+            relocations,
+            cas_count,
+            oob_reads,
+            summary_reads,
+            u_dut.g_ctx[0].u_victim.state_r,
+            u_dut.g_ctx[1].u_victim.state_r,
+            u_dut.g_ctx[0].u_scan.state_r,
+            u_dut.g_ctx[1].u_scan.state_r
+        );
       if (cycle % 100000 == 0 && $test$plusargs("debug")) begin
-        $display("  scan0 read %0d fetch %0d beat %0d done %b ok %b out %0d item %0d oob %0d credit %0d busy %0d",
-                 u_dut.g_ctx[0].u_scan.read_slot_r, u_dut.g_ctx[0].u_scan.fetch_slot_r,
-                 u_dut.g_ctx[0].u_scan.fetch_beat_r, u_dut.g_ctx[0].u_scan.sum_done_r,
-                 u_dut.g_ctx[0].u_scan.sum_ok_r, u_dut.g_ctx[0].u_scan.beats_out_r,
-                 u_dut.g_ctx[0].u_scan.item_valid, u_dut.g_ctx[0].u_scan.oob_active_r,
-                 u_dut.g_ctx[0].u_scan.oob_credit_r, u_dut.g_ctx[0].u_scan.o_busy);
-        $display("  scan1 read %0d fetch %0d beat %0d done %b ok %b out %0d item %0d oob %0d credit %0d busy %0d",
-                 u_dut.g_ctx[1].u_scan.read_slot_r, u_dut.g_ctx[1].u_scan.fetch_slot_r,
-                 u_dut.g_ctx[1].u_scan.fetch_beat_r, u_dut.g_ctx[1].u_scan.sum_done_r,
-                 u_dut.g_ctx[1].u_scan.sum_ok_r, u_dut.g_ctx[1].u_scan.beats_out_r,
-                 u_dut.g_ctx[1].u_scan.item_valid, u_dut.g_ctx[1].u_scan.oob_active_r,
-                 u_dut.g_ctx[1].u_scan.oob_credit_r, u_dut.g_ctx[1].u_scan.o_busy);
-        $display("  jobs %0d xrsps %0d mems %0d copies %0d open %0d pool %0d job_valid %0d mem_valid %0d xreq_valid %0d slot_valid %0d",
-                 jobs.size(), xrsps.size(), mems.size(), copies.size(), open_group.size(),
-                 pool_handles.size(), job_valid, mem_req_valid, xreq_valid, slot_valid);
+        $display(
+            "  scan0 read %0d fetch %0d beat %0d done %b ok %b out %0d item %0d oob %0d credit %0d busy %0d",
+            u_dut.g_ctx[0].u_scan.read_slot_r, u_dut.g_ctx[0].u_scan.fetch_slot_r,
+            u_dut.g_ctx[0].u_scan.fetch_beat_r, u_dut.g_ctx[0].u_scan.sum_done_r,
+            u_dut.g_ctx[0].u_scan.sum_ok_r, u_dut.g_ctx[0].u_scan.beats_out_r,
+            u_dut.g_ctx[0].u_scan.item_valid, u_dut.g_ctx[0].u_scan.oob_active_r,
+            u_dut.g_ctx[0].u_scan.oob_credit_r, u_dut.g_ctx[0].u_scan.o_busy);
+        $display(
+            "  scan1 read %0d fetch %0d beat %0d done %b ok %b out %0d item %0d oob %0d credit %0d busy %0d",
+            u_dut.g_ctx[1].u_scan.read_slot_r, u_dut.g_ctx[1].u_scan.fetch_slot_r,
+            u_dut.g_ctx[1].u_scan.fetch_beat_r, u_dut.g_ctx[1].u_scan.sum_done_r,
+            u_dut.g_ctx[1].u_scan.sum_ok_r, u_dut.g_ctx[1].u_scan.beats_out_r,
+            u_dut.g_ctx[1].u_scan.item_valid, u_dut.g_ctx[1].u_scan.oob_active_r,
+            u_dut.g_ctx[1].u_scan.oob_credit_r, u_dut.g_ctx[1].u_scan.o_busy);
+        $display(
+            "  jobs %0d xrsps %0d mems %0d copies %0d open %0d pool %0d job_valid %0d mem_valid %0d xreq_valid %0d slot_valid %0d",
+            jobs.size(), xrsps.size(), mems.size(), copies.size(), open_group.size(),
+            pool_handles.size(), job_valid, mem_req_valid, xreq_valid, slot_valid);
       end
     end
     repeat (2000) @(posedge clk);
-    if (cycle >= WATCHDOG) fail($sformatf("watchdog: %0d of %0d victims done", victims_done, NUM_VICTIMS));
+    if (cycle >= WATCHDOG)
+      fail($sformatf("watchdog: %0d of %0d victims done", victims_done, NUM_VICTIMS));
 
     // outcome of every lba that was live in a victim
     foreach (live_victim[l]) begin
@@ -1169,11 +1248,13 @@ module gc_tb;
       v = live_victim[l];
       if (host_changed.exists(l)) continue;
       want = poison_planted.exists(l) ? ENTRY_POISON : copy_of[l];
-      if (!copy_of.exists(l) && !poison_planted.exists(l)) fail($sformatf("lba %h never relocated", l));
+      if (!copy_of.exists(l) && !poison_planted.exists(l))
+        fail($sformatf("lba %h never relocated", l));
       else if (map[l] != want) fail($sformatf("lba %h maps to %h, expected %h", l, map[l], want));
     end
     foreach (poison_planted[l]) begin
-      if (!host_changed.exists(l) && map[l] != ENTRY_POISON) fail($sformatf("lba %h not poisoned", l));
+      if (!host_changed.exists(l) && map[l] != ENTRY_POISON)
+        fail($sformatf("lba %h not poisoned", l));
     end
     if (!park_logged.exists(12)) fail("parked victim not logged");
     if (erase_failed_ppa < 0) fail("erase failure never planted");
@@ -1185,9 +1266,10 @@ module gc_tb;
     if (seals == 0) fail("relocation group never sealed by the collector");
     if (oob_reads == 0 || logs_reloc == 0) fail("fallback or relocation faults not exercised");
 
-    $display("gc_tb: %0d lookups, %0d relocations, %0d CAS, %0d oob reads, %0d summary reads, %0d host overwrites, %0d seals, %0d hold checks",
-             lookups, relocations, cas_count, oob_reads, summary_reads, host_overwrites, seals,
-             hold_checks);
+    $display(
+        "gc_tb: %0d lookups, %0d relocations, %0d CAS, %0d oob reads, %0d summary reads, %0d host overwrites, %0d seals, %0d hold checks",
+        lookups, relocations, cas_count, oob_reads, summary_reads, host_overwrites, seals,
+        hold_checks);
     if (errors == 0) $display("gc_tb: PASS");
     else $fatal(1, "gc_tb: FAIL with %0d errors", errors);
     $finish;
