@@ -54,6 +54,9 @@ module place_tb;
   // dut signals
   logic punit_valid;
   logic punit_ready;
+  logic host_hold;
+  logic host_placed;
+  int placed_count;
   place_unit_t punit;
   logic stream_slot_ready;
   logic stream_done_valid;
@@ -178,8 +181,8 @@ module place_tb;
       .i_punit_valid         (punit_valid),
       .o_punit_ready         (punit_ready),
       .i_punit               (punit),
-      .i_host_hold           (1'b0),
-      .o_host_placed         (),
+      .i_host_hold           (host_hold),
+      .o_host_placed         (host_placed),
       .i_stream_slot_valid   (1'b0),
       .o_stream_slot_ready   (stream_slot_ready),
       .i_stream_slot         (stream_slot),
@@ -515,6 +518,7 @@ module place_tb;
 
   task automatic reset_models();
     unit_tab.delete();
+    placed_count = 0;
     by_handle.delete();
     lba_busy.delete();
     lba_written.delete();
@@ -1181,6 +1185,15 @@ module place_tb;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: test did not finish");
   end
 
+  // host pacing: writes held in windows, deallocates still taken, one pulse per write placed
+  always @(posedge clk) begin
+    if (rst_n && host_placed) begin
+      placed_count++;
+      if (host_hold) fail("host write placed while held");
+    end
+    host_hold <= rst_n && (cycle % 1000) >= 850;
+  end
+
   function automatic bit all_settled();
     foreach (unit_tab[id]) begin
       if (!unit_tab[id].released) return 0;
@@ -1458,6 +1471,13 @@ module place_tb;
     start_phase(PHASE2_UNITS, 2000);
     wait_settled("phase 2");
     final_checks("phase 2");
+    begin
+      int writes;
+      writes = 0;
+      foreach (unit_tab[id]) writes += !unit_tab[id].dealloc;
+      if (placed_count != writes)
+        fail($sformatf("%0d placement pulses for %0d writes", placed_count, writes));
+    end
     check_readout("phase 2");
 
     // a failed program keeps its handles and reports nothing; the failure is injected on the
