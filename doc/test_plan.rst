@@ -80,7 +80,8 @@ Unit tests
        errors, back-to-back requests to one beat, reset, and the translation and commit rates
    * - ``place``
      - Placement and block manager: stripe and page order, sequence numbers, OOB and CRC, acks,
-       reports, handle release, FLUSH, summary staging, valid counts and the readout
+       reports, handle release, FLUSH, summary staging, valid counts, the readout, and host
+       writes held by the pacing input
    * - ``blkmgr``
      - Block manager with its selection trees against a remap and superblock model: block lists
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
