@@ -239,11 +239,10 @@ module mft_gc_share
   assign o_jbar_done[CTX_POLICY] = i_jbar_done_valid && jbar_order == 1'(CTX_POLICY);
   assign o_jbar_done[CTX_MAINT]  = i_jbar_done_valid && jbar_order == 1'(CTX_MAINT);
 
-  // read epochs: wait for the old epoch, flip, wait for the epoch just closed
+  // read epochs: flip in a cycle the old epoch is drained, then wait for the epoch just closed
   typedef enum logic [1:0] {
     E_IDLE,
     E_OLD,
-    E_FLIP,
     E_NEW
   } epoch_state_e;
 
@@ -263,11 +262,10 @@ module mft_gc_share
         end
         E_OLD: begin
           if (i_epoch_drained) begin
-            epoch_state_r  <= E_FLIP;
+            epoch_state_r  <= E_NEW;
             epoch_served_r <= i_epoch_req;
           end
         end
-        E_FLIP:  epoch_state_r <= E_NEW;
         E_NEW: begin
           if (i_epoch_drained) begin
             epoch_state_r <= E_IDLE;
@@ -278,7 +276,7 @@ module mft_gc_share
     end
   end
 
-  assign o_epoch_flip = epoch_state_r == E_FLIP;
+  assign o_epoch_flip = epoch_state_r == E_OLD && i_epoch_drained;
   assign o_epoch_ack  = (epoch_state_r == E_NEW && i_epoch_drained) ? epoch_served_r : '0;
 
   // checks
@@ -291,7 +289,7 @@ module mft_gc_share
   a_jbar_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_jbar_done_valid |-> jbar_order_valid);
   a_flip_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch_flip |-> $past(i_epoch_drained));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch_flip |-> i_epoch_drained);
   a_victim_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_victim_req_valid && !i_victim_req_ready |=> o_victim_req_valid && $stable(

@@ -237,8 +237,9 @@ flips the generation once the older one has drained, and then waits until the ge
 closed has drained, which covers every relocation placed before it was taken. The relocation
 generation thus never holds back the other context.
 
-Both contexts share one read epoch sequence: it waits for the old epoch to drain, flips, and
-answers every context that was waiting at the flip once the closed epoch has drained.
+Both contexts share one read epoch sequence: it flips in a cycle where the old epoch is
+drained, and answers every context that was waiting at the flip once the closed epoch has
+drained.
 
 The maintenance share is a credit: each policy slot offered adds ``MAINT_SHARE`` (up to 512), a
 maintenance slot offered while a policy slot waits needs ``256 - MAINT_SHARE`` and spends it.
