@@ -389,6 +389,8 @@ module gc_tb;
   longint zero_read_cycle[int];
   longint last_flip;
   longint last_drained_after_flip;
+  longint epoch_flipped[int];
+  bit epoch_done[int];
   bit park_logged[int];
   bit recount_seen[int];
   int reads_after_nonzero[int];
@@ -573,9 +575,7 @@ module gc_tb;
             end
             SBC_ERASING: begin
               if (count != 0) fail($sformatf("sb %0d erasing with %0d mapped slots", sb, count));
-              if (!zero_read_cycle.exists(
-                      sb
-                  ) || last_flip < zero_read_cycle[sb] || last_drained_after_flip < last_flip)
+              if (!epoch_done.exists(sb) || !epoch_done[sb])
                 fail($sformatf("sb %0d erasing without a drained read epoch after its count", sb));
               state_of[sb] = 2;
             end
@@ -966,6 +966,13 @@ module gc_tb;
         last_flip = cycle;
       end
       if (epoch_drained && last_flip != 0 && cycle > last_flip) last_drained_after_flip = cycle;
+
+      // each victim whose count read zero needs a flip after that read, then a drained cycle
+      foreach (zero_read_cycle[sb]) begin
+        if (epoch_flip && cycle > zero_read_cycle[sb]) epoch_flipped[sb] = cycle;
+        if (epoch_flipped.exists(sb) && epoch_drained && cycle > epoch_flipped[sb])
+          epoch_done[sb] = 1'b1;
+      end
       epoch_drained <= $urandom_range(9) < 6;
 
       // journal barriers
