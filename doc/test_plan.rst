@@ -80,7 +80,19 @@ Unit tests
        errors, back-to-back requests to one beat, reset, and the translation and commit rates
    * - ``place``
      - Placement and block manager: stripe and page order, sequence numbers, OOB and CRC, acks,
-       reports, handle release, FLUSH, summary staging, valid counts and the readout
+       reports, handle release, FLUSH, summary staging, valid counts, the readout, and host
+       writes held by the pacing input
+   * - ``blkmgr``
+     - Block manager with its selection trees against a remap and superblock model: block lists
+       with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
+       every kind, every command in legal and illegal states, the reserve, two recount walks with
+       interleaved changes, and requests from the first cycle after reset
+   * - ``gc``
+     - Collector against models of the block manager, translation engine, scheduler with NAND
+       contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a
+       cold victim and a maintenance victim beside them, summary, staging and relocation read
+       faults, host overwrites during the checks, a victim that parks after the recount, a failed
+       erase, the erase conditions in order, every live LBA's final mapping and the pacing hold
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``regs``
@@ -92,6 +104,11 @@ Unit tests
        force: random membership with many equal keys, bursts on one leaf and on siblings, removal
        of the root, an empty set, policy and sequence-head changes checked at the rescoring bound,
        the DR-13 case, the clearing after reset and reset in mid-traffic
+     - FORMAT against a model of the block remap: table initialisation, erase order, absent
+       planes, spares and their reverse spare table writes, a superblock with no block, free
+       pool, erase failures, remap read and table write errors, the wait for the block manager's
+       clearing sweep, and the erase rate at full width. The recount walk: LBA order, every LBA
+       once, the 64-LBA window with answers held back, the start handshake and reset in a walk.
 
 Proofs and models
 =================
