@@ -255,7 +255,9 @@ module mft_xlate_decide
     o_ev_assign      = 1'b0;
     o_ev_assign_slot = i_slot_cand;
     o_ev_beat        = i_q_beat;
-    if (rt_light_fire && o_rt_action == RT_FREE) begin
+    // A retire that logs a failed write takes the execute stage and frees its slot as well,
+    // because nothing else would retire the slot later.
+    if (o_rt_fire && o_rt_action == RT_FREE) begin
       o_ev_free = 1'b1;
     end
     if (o_sel_q && o_q_action == QA_MISS) begin

@@ -292,7 +292,8 @@ LOG_AXI_ERROR once with the beat address.
 
 A write answered SLVERR or DECERR is logged as LOG_AXI_ERROR (information bit 2 set, bits 1:0 the
 response) and is not retried. The changes it carried were already answered, and the beat's
-content in DRAM is undefined for the changed entries once the slot leaves the buffer.
+content in DRAM is undefined for the changed entries once the slot leaves the buffer. The slot is
+retired as after a good write, in the same cycle as the log entry enters the execute stage.
 
 Cache
 ~~~~~
