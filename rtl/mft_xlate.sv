@@ -557,6 +557,12 @@ module mft_xlate
   assign o_idle = !q_valid && !in_valid && !w_valid && (slot_valid == '0) && !res_head_valid
       && !walk_busy;
 
+  // slots held by nothing
+  logic [SLOTS-1:0] slot_unheld;
+
+  assign slot_unheld = slot_valid & ~(slot_reading | slot_queued | slot_writing | retire_pending
+      | slot_fill);
+
   // checks
   initial begin
     assert (SLOTS <= 2 ** MEM_TAG_W)
@@ -564,5 +570,10 @@ module mft_xlate
     assert (!MAP_CACHE || CACHE_SETS <= 2 ** (BEAT_W - 1))
     else $error("mft_xlate: cache larger than the table");
   end
+  // Every valid slot is held by a read, a queue, a write, a pending retire or fill, or the
+  // execute stage, because a slot that nothing holds would stay in the table.
+  a_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_unheld == '0 || (w_valid && slot_unheld == SLOTS'(1) << w_slot));
 
 endmodule

@@ -354,7 +354,8 @@ Checks
 The assertions of the sub-modules cover the handshakes of the outputs, one slot per beat, exact
 match vectors, one outstanding write per beat, no read of a slot being written, the miss limit,
 the pool and slot candidates, that a CAS changes its entry only when it held the expected value,
-and that a direct apply never passes a queued request.
+and that a direct apply never passes a queued request. ``mft_xlate`` checks that every valid slot
+is held by a read, a queue, a write, a pending retire or fill, or the execute stage.
 
 The order of one entry is checked in simulation by ``mft_xlate_result``. It tracks one entry at
 a time, taken from a request accepted while no other request of the same 256-entry bucket (the
