@@ -32,6 +32,7 @@ module mft_place_pool
   group_t init_group_r;
   logic pool_push;
   group_t pool_push_group;
+  logic pool_ready;
   logic pool_valid;
   logic [POOL_COUNT_W-1:0] pool_count;
   logic [GROUPS-1:0] done_flag_r;
@@ -45,11 +46,12 @@ module mft_place_pool
   logic [HELD_W-1:0] held_r[NUM_STREAMS];
 
   // every index enters the pool after reset, one a cycle
+  // The fill waits for the pool's ready, which is low in the first cycle after reset.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_r <= 1'b1;
       init_group_r <= '0;
-    end else if (init_r) begin
+    end else if (init_r && pool_ready) begin
       init_group_r <= init_group_r + 1'b1;
       if (32'(init_group_r) == GROUPS - 1) begin
         init_r <= 1'b0;
@@ -66,7 +68,7 @@ module mft_place_pool
   assign stage_index = i_stage_release.group[INDEX_W-1:0];
   assign done_frees = i_done_release_valid && staged_flag_r[done_index];
   assign stage_frees = stage_release && done_flag_r[stage_index];
-  assign pool_push = init_r || done_frees || stage_frees;
+  assign pool_push = (init_r && pool_ready) || done_frees || stage_frees;
   assign pool_push_group = init_r ? init_group_r :
       (done_frees ? i_done_release.group : i_stage_release.group);
   assign free_stream = done_frees ? i_done_release.stream : i_stage_release.stream;
@@ -94,7 +96,7 @@ module mft_place_pool
       .i_clk  (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid(pool_push),
-      .o_ready(),
+      .o_ready(pool_ready),
       .i_data (pool_push_group),
       .o_valid(pool_valid),
       .i_ready(i_open_valid),
