@@ -204,7 +204,7 @@ module mft_place_issue
 
   assign o_grp_req_ready = state_r == IDLE;
   assign meta_rd_en = i_grp_req_valid && o_grp_req_ready;
-  assign summary_pages = (i_cfg.pages + PAGE_W'(60)) >> 6;
+  assign summary_pages = PAGE_W'(((PAGE_W + 1)'(i_cfg.pages) + (PAGE_W + 1)'(60)) >> 6);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
