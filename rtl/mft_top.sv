@@ -89,6 +89,25 @@ module mft_top
   localparam int unsigned SPARE_SLOTS = 32;
   localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS);
 
+  // port valids and readies of the units
+  logic cmd_ready_unit;
+  logic cpl_valid_unit;
+  logic hfree_valid_unit;
+  logic hal_ready_unit;
+  logic [NUM_CHANNELS-1:0] ch_op_valid_unit;
+  logic axil_bvalid_unit;
+  logic axil_rvalid_unit;
+
+  // Registered valids and readies keep their old value in the first cycle of a reset, so the
+  // ports are gated with the reset input to stay quiet for the whole reset.
+  assign o_cmd_ready   = i_rst_n && cmd_ready_unit;
+  assign o_cpl_valid   = i_rst_n && cpl_valid_unit;
+  assign o_hfree_valid = i_rst_n && hfree_valid_unit;
+  assign o_hal_ready   = i_rst_n && hal_ready_unit;
+  assign o_ch_op_valid = i_rst_n ? ch_op_valid_unit : '0;
+  assign o_axil_bvalid = i_rst_n && axil_bvalid_unit;
+  assign o_axil_rvalid = i_rst_n && axil_rvalid_unit;
+
   // configuration and state
   mft_cfg_t cfg;
   logic running;
@@ -284,13 +303,13 @@ module mft_top
       .o_axil_wready  (o_axil_wready),
       .i_axil_wdata   (i_axil_wdata),
       .i_axil_wstrb   (i_axil_wstrb),
-      .o_axil_bvalid  (o_axil_bvalid),
+      .o_axil_bvalid  (axil_bvalid_unit),
       .i_axil_bready  (i_axil_bready),
       .o_axil_bresp   (o_axil_bresp),
       .i_axil_arvalid (i_axil_arvalid),
       .o_axil_arready (o_axil_arready),
       .i_axil_araddr  (i_axil_araddr),
-      .o_axil_rvalid  (o_axil_rvalid),
+      .o_axil_rvalid  (axil_rvalid_unit),
       .i_axil_rready  (i_axil_rready),
       .o_axil_rdata   (o_axil_rdata),
       .o_axil_rresp   (o_axil_rresp),
@@ -334,9 +353,9 @@ module mft_top
       .i_running          (running),
       .i_cfg              (cfg),
       .i_cmd_valid        (i_cmd_valid),
-      .o_cmd_ready        (o_cmd_ready),
+      .o_cmd_ready        (cmd_ready_unit),
       .i_cmd              (i_cmd),
-      .o_cpl_valid        (o_cpl_valid),
+      .o_cpl_valid        (cpl_valid_unit),
       .i_cpl_ready        (i_cpl_ready),
       .o_cpl              (o_cpl),
       .o_unit_valid       (unit_valid),
@@ -488,7 +507,7 @@ module mft_top
       .i_holder_release_valid(holder_release_valid),
       .o_holder_release_ready(holder_release_ready),
       .i_holder_release      (holder_release),
-      .o_hfree_valid         (o_hfree_valid),
+      .o_hfree_valid         (hfree_valid_unit),
       .i_hfree_ready         (i_hfree_ready),
       .o_hfree_handle        (o_hfree_handle),
       .o_xreq_valid          (xreq_valid[XC_CLASSIFY]),
@@ -704,7 +723,7 @@ module mft_top
       .i_stream_done      (stream_done),
       .o_seal_reloc       (seal_reloc),
       .i_hal_valid        (i_hal_valid),
-      .o_hal_ready        (o_hal_ready),
+      .o_hal_ready        (hal_ready_unit),
       .i_hal_handle       (i_hal_handle),
       .o_epoch_flip       (epoch_flip),
       .i_epoch_drained    (epoch_drained),
@@ -759,7 +778,7 @@ module mft_top
       .i_slot_valid    (slot_valid),
       .o_slot_ready    (slot_ready),
       .i_slot          (slot),
-      .o_ch_op_valid   (o_ch_op_valid),
+      .o_ch_op_valid   (ch_op_valid_unit),
       .i_ch_op_ready   (i_ch_op_ready),
       .o_ch_op         (o_ch_op),
       .i_ch_cpl_valid  (i_ch_cpl_valid),
@@ -923,5 +942,46 @@ module mft_top
     jforce_valid,
     jforce_seq
   };
+
+  // checks
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_cmd_ready && !o_cpl_valid && !o_hfree_valid && !o_hal_ready
+      && o_ch_op_valid == '0 && !o_axil_bvalid && !o_axil_rvalid && !o_axil_awready
+      && !o_axil_arready && !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid);
+  a_cpl_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+      o_cpl
+  ));
+  a_hfree_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hfree_valid && !i_hfree_ready |=> o_hfree_valid && $stable(
+      o_hfree_handle
+  ));
+  a_axil_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
+      o_axil_bresp
+  ));
+  a_axil_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
+      {o_axil_rdata, o_axil_rresp}
+  ));
+  a_cmd_only_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> running);
+  a_hal_only_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hal_ready |-> running);
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel_checks
+    a_ch_op_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_ch_op_valid[c] && !i_ch_op_ready[c] |=> o_ch_op_valid[c] && $stable(
+        o_ch_op[c]
+    ));
+    a_ch_cpl_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ch_cpl_ready[c]);
+  end
 
 endmodule
