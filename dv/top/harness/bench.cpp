@@ -209,8 +209,12 @@ void Bench::setup_registers() {
                 {reg::JOURNAL_PAGE, cfg.journal_page},
                 {reg::REBUILD_PAGE, cfg.rebuild_page},
                 {reg::REMAP_PAGE, cfg.remap_page},
+                {reg::GC_PAGE, cfg.gc_page},
                 {reg::PAD_IDLE, cfg.pad_idle},
                 {reg::RESERVE, cfg.reserve},
+                {reg::GC_START, cfg.gc_start},
+                {reg::GC_POLICY, cfg.gc_policy},
+                {reg::WL_SPREAD, cfg.wl_spread},
                 {reg::EPOCH, cfg.epoch}};
   for (auto& w : writes) {
     unsigned resp = regs->write(w.addr, w.value);
@@ -219,13 +223,20 @@ void Bench::setup_registers() {
     if (back != w.value) error("register 0x%03x reads 0x%x after writing 0x%x", w.addr, back, w.value);
   }
 
-  // firmware lays the block remap before FORMAT: every superblock on its own block number
+  // the hot window is a register of the hot/cold split only
+  uint32_t window[2] = {uint32_t(cfg.hot_window), uint32_t(cfg.hot_window >> 32) & 0xFFFF};
+  uint32_t window_addr[2] = {reg::HOT_WINDOW_LO, reg::HOT_WINDOW_HI};
+  for (unsigned i = 0; i < 2; ++i) {
+    regs->write(window_addr[i], window[i]);
+    uint32_t back = regs->read(window_addr[i]);
+    uint32_t want = cfg.hot_cold ? window[i] : 0;
+    if (back != want) error("register 0x%03x reads 0x%x after writing 0x%x", window_addr[i], back, window[i]);
+  }
+
+  // firmware lays the block remap before FORMAT
+  cfg.build_remap();
   uint64_t base = cfg.region_base + 4096ull * cfg.remap_page;
-  for (unsigned sb = 0; sb < cfg.superblocks; ++sb)
-    for (unsigned plane = 0; plane < 512; ++plane) {
-      uint16_t value = uint16_t(sb);
-      ddr->write_bytes(base + 2ull * (512 * sb + plane), reinterpret_cast<uint8_t*>(&value), 2);
-    }
+  ddr->write_bytes(base, reinterpret_cast<const uint8_t*>(cfg.remap.data()), 2 * cfg.remap.size());
 }
 
 void Bench::format_and_enable() {
@@ -275,14 +286,16 @@ void Bench::settle(bool flush) {
     host->submit(f);
     run_until([&] { return host->idle(); }, 600000, "FLUSH");
   }
+  // quiet once the sequencers and dram have had nothing to do for a while, since the collector
+  // keeps going after the host stops
   run_until(
       [&] {
         if (!nand->idle() || !ddr->idle()) return false;
         for (auto& kv : model->writes)
           if (!kv.second.freed) return false;
-        return true;
+        return cycle > nand->last_activity + 4000;
       },
-      600000, "programs and handle releases after FLUSH");
+      4000000, "programs, handle releases and garbage collection after FLUSH");
   run(64);
 }
 
@@ -340,6 +353,17 @@ void Bench::check_quiescent(const char* where) {
   if (count && (regs->read(reg::LOG_COUNT) & 63) != 0) error("LOG_COUNT not 0 after popping every entry");
   if (count && (regs->read(reg::IRQ_STATUS) & 1)) error("IRQ_STATUS bit 0 still set with an empty log");
 
+  // valid counts hold once no recount is wanted or running
+  uint64_t recount_start = cycle;
+  run_until(
+      [&] {
+        if (!(regs->read(reg::STATUS) & (1u << 6))) return true;
+        run(2000);
+        return false;
+      },
+      4000000, "valid-count recount");
+  if (cycle - recount_start > 100) note("recount took %llu cycles", (unsigned long long)(cycle - recount_start));
+
   // valid counts and superblock states
   std::map<unsigned, unsigned> valid = model->expected_valid();
   unsigned bad_valid = 0, bad_state = 0;
@@ -362,6 +386,9 @@ void Bench::check_quiescent(const char* where) {
       ok = (s == 1 || s == 2 || s == 3) && !(streams.size() == 1 && !streams.count(stream));
       snprintf(text, sizeof text, " superblock %u reads 0x%x, holds slots of stream %u;", sb, st,
                streams.empty() ? 0u : *streams.begin());
+    } else if (model->erased_superblocks.count(sb)) {
+      ok = s == 0 || s == 1;
+      snprintf(text, sizeof text, " superblock %u reads 0x%x, collected and erased;", sb, st);
     } else {
       ok = s == 0 || s == 1;
       snprintf(text, sizeof text, " superblock %u reads 0x%x, holds no slot;", sb, st);
@@ -388,6 +415,7 @@ void Bench::check_quiescent(const char* where) {
       for (unsigned i = 0; i < 4096; ++i) check(uint32_t(range(0, cfg.max_lba - 1)));
     }
   }
+  model->prune();
 }
 
 void Bench::sweep_reads(uint32_t first, uint32_t count, uint32_t per_command) {

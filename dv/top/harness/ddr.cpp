@@ -59,7 +59,8 @@ void Ddr::check_area(uint64_t addr, const char* what) {
                {c.table_page, (c.max_lba + 1023) / 1024},
                {c.summary_page, c.summary_pages()},
                {c.journal_page, 256},
-               {c.rebuild_page, 4096}};
+               {c.rebuild_page, 4096},
+               {c.gc_page, 64}};
   for (const Area& a : areas)
     if (page >= a.first && page < a.first + a.pages) return;
   bench_.error("dram %s at 0x%llx (region page %llu) lies outside every area", what,

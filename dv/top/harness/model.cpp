@@ -14,6 +14,10 @@ void Model::format() {
   durable_index.clear();
   sb_streams.clear();
   sb_programmed.clear();
+  history.clear();
+  block_tokens.clear();
+  pending_copies.clear();
+  erased_superblocks.clear();
   for (auto it = writes.begin(); it != writes.end();) {
     if (it->second.freed) it = writes.erase(it);
     else ++it;
@@ -105,14 +109,21 @@ void Model::accept(const Command& command, uint64_t cycle) {
         info.token = token;
         info.unit = token;
         lbas[command.lba + i] = LbaState{1, token};
+        history[command.lba + i].push_back(token);
         c->tokens.push_back(token);
+        if (ftl) ftl->write(command.lba + i);
       }
       break;
     case OPC_DEALLOCATE:
-      for (uint32_t i = 0; i < command.count; ++i) lbas[command.lba + i] = LbaState{0, 0};
+      for (uint32_t i = 0; i < command.count; ++i) {
+        lbas[command.lba + i] = LbaState{0, 0};
+        history[command.lba + i].push_back(0);
+        if (ftl) ftl->deallocate(command.lba + i);
+      }
       break;
     case OPC_FLUSH:
       c->flush_covers.assign(finished_writes.begin(), finished_writes.end());
+      if (ftl) ftl->flush();
       break;
   }
 }
@@ -173,6 +184,7 @@ void Model::record(uint32_t cpl, uint64_t cycle) {
   if (offset != 0) bench_.error("final record of tag %u with offset %u", tag, offset);
   c->final_seen = true;
   c->final_cycle = cycle;
+  if (on_final) on_final(*c);
   switch (cmd.opcode) {
     case OPC_READ:
       check_read_final(*c, status, cycle);
@@ -285,16 +297,7 @@ void Model::check_read_final(Cmd& c, unsigned status, uint64_t cycle) {
 void Model::read_fail(uint32_t handle, unsigned what) { read_faults[handle] = what; }
 
 unsigned Model::superblock_of(const Ppa& ppa) const {
-  const Config& cfg = bench_.cfg;
-  if (ppa.block < cfg.superblocks) return ppa.block;
-  unsigned plane_index = ppa.channel * 32 + ppa.die * 4 + ppa.plane;
-  uint64_t base = cfg.region_base + 4096ull * cfg.remap_page;
-  for (unsigned sb = 1; sb < cfg.superblocks; ++sb) {
-    uint32_t word = bench_.ddr->read32((base + 2ull * (512 * sb + plane_index)) & ~3ull);
-    unsigned block = ((512 * sb + plane_index) & 1) ? word >> 16 : word & 0xFFFF;
-    if (block == ppa.block) return sb;
-  }
-  return 0xFFFF;
+  return bench_.cfg.superblock_of(4 * (ppa.channel * 8 + ppa.die) + ppa.plane, ppa.block);
 }
 
 void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t tag) {
@@ -302,6 +305,7 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
   Oob o = Oob::from(op.oob);
   Ppa p = Ppa::from(op.ppa);
   unsigned sb = superblock_of(p);
+  if (sb == 0xFFFF) bench_.error("PROGRAM %s names a block that the block remap gives to no superblock", p.str().c_str());
   if (!o.crc_ok())
     bench_.error("PROGRAM %s with OOB CRC 0x%08x, expected 0x%08x", p.str().c_str(), o.crc, o.expected_crc());
   if (o.reserved) bench_.error("PROGRAM %s with OOB reserved bits 0x%x", p.str().c_str(), o.reserved);
@@ -328,6 +332,18 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
     if (sb == 0) bench_.error("data slot %s in superblock 0", p.str().c_str());
     if (o.stream == STREAM_RELOC) {
       ++reloc_slots;
+      sb_programmed.insert(sb);
+      sb_streams[sb].insert(o.stream);
+      const Nand::Buffer* buffer = bench_.nand->buffer(op.handle);
+      if (!bench_.host->hal_taken.count(op.handle) || !buffer) {
+        bench_.error("relocation slot %s from handle 0x%08x, which holds no relocation read", p.str().c_str(), op.handle);
+        return;
+      }
+      Oob source = Oob::from(buffer->oob);
+      if (source.lba != o.lba)
+        bench_.error("relocation slot %s carries lba 0x%08x, its source %s holds lba 0x%08x", p.str().c_str(), o.lba,
+                     Ppa::from(buffer->source).str().c_str(), source.lba);
+      pending_copies[job].push_back(Copy{op.ppa, buffer->source, o.lba, buffer->content.token});
       return;
     }
     if (o.stream != STREAM_HOT && !(o.stream == STREAM_COLD && bench_.cfg.hot_cold))
@@ -353,6 +369,7 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
                      (unsigned long long)v.second);
     }
     versions.push_back({w.accept_index, o.seq});
+    if (versions.size() > 16) versions.erase(versions.begin());
     pending_programs[job].push_back({op, w.token});
     return;
   }
@@ -367,8 +384,25 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
 }
 
 void Model::program_done(uint64_t job, unsigned status, unsigned plane_mask) {
-  auto it = pending_programs.find(job);
   job_seq.erase(job);
+
+  // a copy becomes the location of its data if the data still sat at the copy's source
+  auto copies = pending_copies.find(job);
+  if (copies != pending_copies.end()) {
+    for (const Copy& c : copies->second) {
+      if (status == CST_PROGRAM_FAIL && ((plane_mask >> Ppa::from(c.ppa).plane) & 1)) continue;
+      auto w = writes.find(c.token);
+      if (w != writes.end() && w->second.programmed && w->second.ppa == c.source && w->second.lba == c.lba) {
+        place_token(c.token, c.ppa);
+        ++copies_installed;
+      } else {
+        ++copies_dead;
+      }
+    }
+    pending_copies.erase(copies);
+  }
+
+  auto it = pending_programs.find(job);
   if (it == pending_programs.end()) return;
   for (auto& entry : it->second) {
     Ppa p = Ppa::from(entry.first.ppa);
@@ -376,7 +410,7 @@ void Model::program_done(uint64_t job, unsigned status, unsigned plane_mask) {
     auto w = writes.find(entry.second);
     if (w == writes.end()) continue;
     w->second.programmed = true;
-    w->second.ppa = entry.first.ppa;
+    place_token(entry.second, entry.first.ppa);
     w->second.program_cycle = bench_.cycle;
   }
   pending_programs.erase(it);
@@ -399,20 +433,76 @@ void Model::handle_freed(uint32_t handle, uint64_t cycle) {
   *h = HandleInfo{};
 }
 
+void Model::place_token(uint64_t token, uint32_t ppa) {
+  WriteUnit& w = writes[token];
+  w.ppa = ppa;
+  block_tokens[block_key(Ppa::from(ppa))].insert(token);
+}
+
+// The newest version of an lba whose program completed is mapped now or once the versions before
+// it commit, because a write commits only after its program. Older data may or may not be mapped.
+uint64_t Model::mapped_token(uint32_t lba) {
+  auto h = history.find(lba);
+  if (h == history.end()) return 0;
+  std::vector<uint64_t>& versions = h->second;
+  if (state(lba).kind == 2) return 0;
+  for (size_t i = versions.size(); i-- > 0;) {
+    uint64_t token = versions[i];
+    if (token != 0) {
+      auto w = writes.find(token);
+      if (w == writes.end() || !w->second.programmed) continue;
+    }
+    if (i > 0) versions.erase(versions.begin(), versions.begin() + long(i));
+    return token;
+  }
+  return 0;
+}
+
 void Model::erase_op(const Ppa& ppa) {
   unsigned sb = superblock_of(ppa);
-  for (const auto& kv : writes) {
-    const WriteUnit& w = kv.second;
-    if (!w.programmed) continue;
-    auto d = durable_index.find(w.lba);
-    if (d != durable_index.end() && d->second > w.accept_index) continue;
-    LbaState now = state(w.lba);
-    if (now.kind == 2) continue;
-    if (superblock_of(Ppa::from(w.ppa)) != sb) continue;
-    bench_.error("ERASE of %s: superblock %u still holds lba %u at %s", ppa.str().c_str(), sb, w.lba,
-                 Ppa::from(w.ppa).str().c_str());
-    return;
+  ++erased_superblocks[sb];
+  sb_programmed.erase(sb);
+  sb_streams.erase(sb);
+  auto it = block_tokens.find(block_key(ppa));
+  if (it == block_tokens.end()) return;
+  unsigned shown = 0;
+  for (uint64_t token : it->second) {
+    auto w = writes.find(token);
+    if (w == writes.end()) continue;
+    Ppa at = Ppa::from(w->second.ppa);
+    if (block_key(at) != block_key(ppa)) continue;
+    if (mapped_token(w->second.lba) != token) continue;
+    if (shown++ < 4)
+      bench_.error("ERASE of %s: superblock %u still holds the data of lba %u at %s", ppa.str().c_str(), sb,
+                   w->second.lba, at.str().c_str());
   }
+  block_tokens.erase(it);
+}
+
+// Write units that are released and superseded are dropped so that long runs stay small.
+void Model::prune() {
+  for (auto it = writes.begin(); it != writes.end();) {
+    const WriteUnit& w = it->second;
+    LbaState now = state(w.lba);
+    bool live = !w.freed || (now.kind == 1 && now.token == w.token);
+    if (!live) {
+      auto h = history.find(w.lba);
+      if (h != history.end())
+        for (uint64_t t : h->second) live |= t == w.token;
+    }
+    for (auto& c : pending_copies)
+      for (const Copy& copy : c.second) live |= copy.token == w.token;
+    if (live) {
+      ++it;
+      continue;
+    }
+    auto b = block_tokens.find(block_key(Ppa::from(w.ppa)));
+    if (b != block_tokens.end()) b->second.erase(w.token);
+    it = writes.erase(it);
+  }
+  for (auto& kv : history) mapped_token(kv.first);
+  for (auto it = finished_writes.begin(); it != finished_writes.end();)
+    it = writes.count(*it) ? std::next(it) : finished_writes.erase(it);
 }
 
 uint32_t Model::expected_entry(uint32_t lba) const {

@@ -22,7 +22,7 @@ Nand::Block& Nand::block_of(unsigned ch, unsigned die, unsigned plane, unsigned 
 
   // a block never erased here holds unknown content
   Block fresh;
-  fresh.slots.resize(2048 * SLOTS_PER_PAGE);
+  fresh.slots.resize(size_t(bench_.cfg.pages) * SLOTS_PER_PAGE);
   for (auto& s : fresh.slots) {
     s.state = 2;
     for (auto& w : s.oob) w = uint32_t(bench_.rng());
@@ -39,8 +39,13 @@ const Nand::Block* Nand::find_block(unsigned ch, unsigned die, unsigned plane, u
 const Nand::Slot* Nand::slot_at(uint32_t ppa) const {
   Ppa p = Ppa::from(ppa);
   const Block* b = find_block(p.channel, p.die, p.plane, p.block);
-  if (!b) return nullptr;
+  if (!b || p.page * SLOTS_PER_PAGE + p.slot >= b->slots.size()) return nullptr;
   return &b->slots[p.page * SLOTS_PER_PAGE + p.slot];
+}
+
+const Nand::Buffer* Nand::buffer(uint32_t handle) const {
+  auto it = buffers_.find(handle);
+  return it == buffers_.end() ? nullptr : &it->second;
 }
 
 bool Nand::job_tag_free(uint16_t tag) const { return jobs_.find(tag) == jobs_.end(); }
@@ -74,6 +79,7 @@ void Nand::drive(Vmft_top* top) {
         CplItem& item = ch.cpls[i];
         if (item.stale && hold_stale && !(first && first_cycle_stale)) continue;
         if (!item.stale && item.due > bench_.cycle) continue;
+        if (item.job && !item.stale && hold_completion && hold_completion(*item.job)) continue;
         if (!item.job && !item.stale) {
           bool clash = false;
           for (unsigned k = 0; k < NUM_CHANNELS; ++k)
@@ -126,6 +132,8 @@ void Nand::update() {
         if (retired_.size() > 64) retired_.pop_front();
         if (job.op == NOP_PROGRAM) bench_.model->program_done(job.id, item.cpl.status, item.cpl.plane_mask);
         if (job.op == NOP_ERASE && item.cpl.status == CST_CLEAN) ++erases_done;
+        last_activity = bench_.cycle;
+        if (on_complete) on_complete(job);
       }
     }
   }
@@ -153,12 +161,20 @@ void Nand::start(unsigned channel, unsigned d) {
   Die& die = channels_[channel].dies[d];
 
   // reads pass queued programs and erases, so jobs of one die complete out of order
-  auto pick = die.queue.begin();
+  auto held = [&](const std::shared_ptr<Job>& j) { return !j->stale && hold_start && hold_start(*j); };
+  auto pick = die.queue.end();
   for (auto it = die.queue.begin(); it != die.queue.end(); ++it)
-    if ((*it)->op == NOP_READ || (*it)->op == NOP_READ_OOB) {
+    if (((*it)->op == NOP_READ || (*it)->op == NOP_READ_OOB) && !held(*it)) {
       pick = it;
       break;
     }
+  if (pick == die.queue.end())
+    for (auto it = die.queue.begin(); it != die.queue.end(); ++it)
+      if (!held(*it)) {
+        pick = it;
+        break;
+      }
+  if (pick == die.queue.end()) return;
   die.busy = *pick;
   die.queue.erase(pick);
   const Config& cfg = bench_.cfg;
@@ -183,6 +199,8 @@ void Nand::start(unsigned channel, unsigned d) {
         if (!job.stale && Oob::from(op.oob).kind == KIND_SUMMARY) check_summary(job, op, *bytes);
       } else if (HandleInfo* info = host.handle(op.handle)) {
         c.token = info->token;
+      } else if (const Buffer* b = buffer(op.handle)) {
+        c = b->content;
       } else {
         c.token = TOKEN_TORN;
       }
@@ -235,6 +253,9 @@ void Nand::accept_op(unsigned channel, const ChOp& op) {
     bench_.error("channel %u op names ppa %s of another channel", channel, p.str().c_str());
   if (channel >= cfg.channels || p.die >= cfg.dies)
     bench_.error("op on channel %u die %u outside the geometry in use", channel, p.die);
+  if (p.page >= cfg.pages) bench_.error("op on %s past the pages in use", p.str().c_str());
+  if (cfg.factory_bad.count({4 * (p.channel * 8 + p.die) + p.plane, p.block}))
+    bench_.error("op %u on %s, a factory bad block", op.op, p.str().c_str());
   if (tag_epoch(op.tag) != cfg.epoch)
     bench_.error("op tag 0x%04x carries epoch %u, EPOCH is %u", op.tag, tag_epoch(op.tag), cfg.epoch);
 
@@ -345,6 +366,8 @@ void Nand::accept_job(unsigned channel, std::shared_ptr<Job> job) {
   }
   jobs_[job->tag] = job;
   channels_[channel].dies[job->die].queue.push_back(job);
+  last_activity = bench_.cycle;
+  if (on_accept) on_accept(*job);
 }
 
 void Nand::check_program_job(Job& job) {
@@ -412,14 +435,15 @@ void Nand::execute(Job& job) {
             bench_.error("PROGRAM of %s out of order, next page of the block is %u", q.str().c_str(), b.next_page);
         }
       }
-      unsigned fail_mask = 0;
-      if (!job.stale && bench_.chance(p_program_fail)) {
+      unsigned fail_mask = !job.stale && fail_program ? fail_program(job) : 0;
+      if (!fail_mask && !job.stale && bench_.chance(p_program_fail)) {
         unsigned all = 0;
         for (auto& kv : touched) all |= 1u << kv.first;
         while (!fail_mask) fail_mask = unsigned(bench_.rng()) & all;
       }
       for (const ChOp& op : job.ops) {
         Ppa q = Ppa::from(op.ppa);
+        if (q.page >= cfg.pages) continue;
         Block& b = *touched[q.plane];
         Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
         if ((fail_mask >> q.plane) & 1) {
@@ -447,7 +471,7 @@ void Nand::execute(Job& job) {
     case NOP_READ_OOB: {
       const Block* b = find_block(p.channel, p.die, p.plane, p.block);
       Slot erased;
-      const Slot& s = b ? b->slots[p.page * SLOTS_PER_PAGE + p.slot] : erased;
+      const Slot& s = b && p.page < cfg.pages ? b->slots[p.page * SLOTS_PER_PAGE + p.slot] : erased;
       memcpy(cpl.oob, s.oob, sizeof cpl.oob);
       Content content = s.state == 1 ? s.content : Content{s.state == 0 ? TOKEN_EMPTY : TOKEN_TORN, nullptr};
 
@@ -489,6 +513,11 @@ void Nand::execute(Job& job) {
           bench_.ddr->write_bytes(cfg.region_base + 4096ull * uint64_t(page), bytes.data(), 4096);
         } else if (HandleInfo* h = host.handle(first.handle)) {
           h->token = content.token;
+        } else if (host.hal_taken.count(first.handle)) {
+          Buffer& b = buffers_[first.handle];
+          b.content = content;
+          b.source = first.ppa;
+          memcpy(b.oob, cpl.oob, sizeof b.oob);
         }
       }
       break;
@@ -556,7 +585,7 @@ void Nand::power_cut() {
         for (const ChOp& op : job.ops) {
           Ppa q = Ppa::from(op.ppa);
           Block& b = block_of(q.channel, q.die, q.plane, q.block);
-          if (job.op == NOP_PROGRAM) {
+          if (job.op == NOP_PROGRAM && q.page < bench_.cfg.pages) {
             Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
             s.state = 2;
             for (auto& w : s.oob) w = bench_.chance(0.5) ? 0xFFFFFFFFu : uint32_t(bench_.rng());

@@ -77,6 +77,7 @@ constexpr uint32_t GEO_SPARES = 0x02C, GEO_PAGES = 0x030, MAX_LBA = 0x034;
 constexpr uint32_t REGION_BASE_LO = 0x040, REGION_BASE_HI = 0x044, REGION_HANDLE_BASE = 0x048;
 constexpr uint32_t TABLE_PAGE = 0x04C, SUMMARY_PAGE = 0x050, JOURNAL_PAGE = 0x054;
 constexpr uint32_t REBUILD_PAGE = 0x058, REMAP_PAGE = 0x05C;
+constexpr uint32_t GC_PAGE = 0x070;
 constexpr uint32_t SB_SELECT = 0x060, SB_VALID = 0x064, SB_ERASES = 0x068, SB_STATE = 0x06C;
 constexpr uint32_t GC_POLICY = 0x080, GC_START = 0x084, RESERVE = 0x088, PAD_IDLE = 0x08C;
 constexpr uint32_t HOT_WINDOW_LO = 0x090, HOT_WINDOW_HI = 0x094, WL_SPREAD = 0x098;
@@ -134,8 +135,18 @@ struct Config {
   unsigned channels = 2, dies = 2, superblocks = 16, spares = 2, pages = 12;
   uint32_t max_lba = 1024;
   uint32_t pad_idle = 1000;
-  uint32_t reserve = 4;
+  uint32_t reserve = 4, gc_start = 8, gc_policy = 0;
+  uint64_t hot_window = 0x10000;
+  uint32_t wl_spread = 1000;
   unsigned epoch = 1;
+
+  // factory bad blocks as (plane index 4 {channel, die} + plane, block), and the remap built from them
+  std::set<std::pair<unsigned, unsigned>> factory_bad;
+  std::vector<uint16_t> remap;
+  std::map<std::pair<unsigned, unsigned>, unsigned> remap_reverse;
+  void build_remap();
+  unsigned superblock_of(unsigned plane_index, unsigned block) const;
+  unsigned plane_mask(unsigned sb, unsigned channel, unsigned die) const;
 
   // nand times in cycles
   unsigned t_read = 200, t_program = 1500, t_erase = 1000;
@@ -144,12 +155,16 @@ struct Config {
   uint64_t region_base = 0x3A01234000ull;  // bits 39:32 set, 4 KiB aligned
   uint32_t region_handle_base = 0x40000000u;
   uint32_t remap_page = 2, table_page = 0, summary_page = 0, journal_page = 0, rebuild_page = 0;
+  uint32_t gc_page = 0;
   uint32_t region_pages = 0;
   void layout();
   unsigned summary_pages() const;
 
   // build options
   bool map_cache = true, hot_cold = true, read_disturb = true;
+
+  // run log of another build whose figure a case compares with
+  std::string compare_log;
 };
 
 // handles and buffers
@@ -317,8 +332,35 @@ class Nand {
   // observations
   uint64_t jobs_issued = 0;
   uint64_t erases_done = 0;
+  uint64_t last_activity = 0;
   bool idle() const;
   size_t outstanding() const { return jobs_.size(); }
+
+  struct Job {
+    uint64_t id;
+    uint16_t tag;
+    unsigned op;
+    unsigned channel, die;
+    std::vector<ChOp> ops;
+    bool stale = false;
+    uint64_t accept_cycle = 0;
+    ChCpl cpl;
+    std::vector<Content> source;  // program data, taken when the array operation starts
+  };
+
+  // steering: a job waits in its die queue while hold_start is true, and its completion waits
+  // while hold_completion is true
+  std::function<bool(const Job&)> hold_start, hold_completion;
+  std::function<void(const Job&)> on_accept, on_complete;
+  std::function<unsigned(const Job&)> fail_program;  // plane mask to fail, or 0
+
+  // relocation buffers filled by reads into the block's own handles
+  struct Buffer {
+    Content content;
+    uint32_t source = 0;
+    uint32_t oob[4] = {0, 0, 0, 0};
+  };
+  const Buffer* buffer(uint32_t handle) const;
 
   struct Slot {
     uint8_t state = 0;  // 0 erased, 1 programmed, 2 untrusted
@@ -339,17 +381,7 @@ class Nand {
   Block& block_of(unsigned ch, unsigned die, unsigned plane, unsigned block);
   const Block* find_block(unsigned ch, unsigned die, unsigned plane, unsigned block) const;
 
-  struct Job {
-    uint64_t id;
-    uint16_t tag;
-    unsigned op;
-    unsigned channel, die;
-    std::vector<ChOp> ops;
-    bool stale = false;
-    uint64_t accept_cycle = 0;
-    ChCpl cpl;
-    std::vector<Content> source;  // program data, taken when the array operation starts
-  };
+  std::unordered_map<uint32_t, Buffer> buffers_;
   struct Die {
     std::deque<std::shared_ptr<Job>> queue;
     std::shared_ptr<Job> busy;
@@ -483,6 +515,73 @@ class Regs {
   unsigned rresp_ = 0, bresp_ = 0;
 };
 
+// transaction-level ftl, the reference for write amplification
+
+class FtlModel {
+ public:
+  struct Settings {
+    unsigned channels = 2, dies = 2, pages = 12, superblocks = 16;
+    uint32_t max_lba = 1024;
+    unsigned gc_start = 8, reserve = 4, policy = 0;
+    bool hot_cold = true;
+    uint64_t hot_window = 0x10000;
+    std::vector<uint8_t> planes;  // plane mask at 128 superblock + 8 channel + die
+  };
+  explicit FtlModel(const Settings& settings);
+  void write(uint32_t lba);
+  void deallocate(uint32_t lba);
+  void flush();
+  void quiesce();
+  double write_amplification() const;
+  unsigned capacity(unsigned sb) const;
+  uint64_t physical_slots() const;
+  unsigned free_count() const;
+  uint64_t valid_total() const;
+  uint64_t host_slots = 0, reloc_slots = 0, pad_slots = 0, meta_slots = 0, erases = 0, victims = 0;
+  bool stuck = false;
+
+ private:
+  enum class SbState : uint8_t { FREE, OPEN, CLOSED, VICTIM };
+  struct Superblock {
+    SbState state = SbState::FREE;
+    unsigned stream = 0, valid = 0, capacity = 0, erases = 0;
+    uint64_t open_stamp = 0, close_stamp = 0;
+    std::vector<uint32_t> slots;
+  };
+  struct Stream {
+    int current = -1, next = -1;
+    bool want_next = false, group_open = false;
+    unsigned wordline = 0, order = 0, group_size = 0, group_fill = 0;
+  };
+  struct Victim {
+    int sb = -1;
+    unsigned valid = 0, capacity = 0, next = 0;
+    uint64_t counter = 0;
+    bool moved = false;
+  };
+  Settings set_;
+  Victim victim_;
+  std::vector<Superblock> sbs_;
+  std::deque<unsigned> free_;
+  Stream streams_[3];
+  std::vector<uint64_t> location_;
+  uint64_t head_ = 1;
+
+  unsigned planes(unsigned sb, unsigned order) const;
+  bool allocate(unsigned stream, int& into);
+  bool can_place(unsigned stream) const;
+  void open_group(unsigned stream);
+  void seal(unsigned stream);
+  void finish(unsigned stream);
+  void place(unsigned stream, uint32_t lba);
+  void unmap(uint32_t lba);
+  unsigned classify(uint32_t lba) const;
+  int pick_victim() const;
+  bool claim();
+  bool step();
+  bool held() const;
+};
+
 // reference model of the block, from the interface specification
 
 class Model {
@@ -539,6 +638,7 @@ class Model {
 
   void accept(const Command& command, uint64_t cycle);
   void record(uint32_t cpl, uint64_t cycle);
+  std::function<void(const Cmd&)> on_final;
   void reset();
   uint64_t table_beat(uint32_t lba) const;
   bool slverr_between(uint32_t lba, uint64_t from, uint64_t to) const;
@@ -567,6 +667,26 @@ class Model {
     uint32_t lba, ppa;
   };
   std::vector<LogEntry> expected_log;
+
+  // versions of each lba in acceptance order (token, 0 for a deallocate), newest last
+  std::unordered_map<uint32_t, std::vector<uint64_t>> history;
+  uint64_t mapped_token(uint32_t lba);
+  std::unordered_map<uint64_t, std::unordered_set<uint64_t>> block_tokens;  // tokens whose data a block holds
+  static uint64_t block_key(const Ppa& ppa) { return (uint64_t(4 * (ppa.channel * 8 + ppa.die) + ppa.plane) << 16) | ppa.block; }
+  void place_token(uint64_t token, uint32_t ppa);
+  void prune();
+
+  // relocation
+  struct Copy {
+    uint32_t ppa, source, lba;
+    uint64_t token;
+  };
+  std::map<uint64_t, std::vector<Copy>> pending_copies;  // by program job
+  uint64_t copies_installed = 0, copies_dead = 0;
+  std::map<unsigned, uint64_t> erased_superblocks;  // erase jobs seen per superblock
+
+  // reference ftl fed with every accepted unit
+  std::unique_ptr<FtlModel> ftl;
 
   // superblock contents for the valid count and erase checks
   unsigned superblock_of(const Ppa& ppa) const;
@@ -655,3 +775,4 @@ class Bench {
 
 using TestFn = std::function<void(Bench&)>;
 const std::map<std::string, TestFn>& test_table();
+void add_gc_tests(std::map<std::string, TestFn>& table);

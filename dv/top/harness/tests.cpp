@@ -575,9 +575,13 @@ void test_xlate_rate(Bench& b) {
 }  // namespace
 
 const std::map<std::string, TestFn>& test_table() {
-  static const std::map<std::string, TestFn> table = {
-      {"registers", test_registers}, {"basic", test_basic},   {"errors", test_errors},
-      {"poison", test_poison},       {"random", test_random}, {"drops", test_drops},
-      {"reset", test_reset},         {"xlate_rate", test_xlate_rate}};
+  static const std::map<std::string, TestFn> table = [] {
+    std::map<std::string, TestFn> t = {
+        {"registers", test_registers}, {"basic", test_basic},   {"errors", test_errors},
+        {"poison", test_poison},       {"random", test_random}, {"drops", test_drops},
+        {"reset", test_reset},         {"xlate_rate", test_xlate_rate}};
+    add_gc_tests(t);
+    return t;
+  }();
   return table;
 }

@@ -1,4 +1,5 @@
 #include <cstdio>
+#include <map>
 
 #include "tb.h"
 
@@ -129,5 +130,44 @@ void Config::layout() {
   summary_page = table_page + table_pages + 1;
   journal_page = summary_page + summary_pages() + 1;
   rebuild_page = journal_page + 256 + 1;
-  region_pages = rebuild_page + 4096;
+  gc_page = rebuild_page + 4096 + 1;
+  region_pages = gc_page + 64;
+}
+
+// A factory bad block takes the highest good spare of its plane, and a plane without one is absent.
+void Config::build_remap() {
+  remap.assign(size_t(superblocks) * 512, 0);
+  remap_reverse.clear();
+  std::map<unsigned, unsigned> next_spare;
+  for (unsigned sb = 0; sb < superblocks; ++sb)
+    for (unsigned plane = 0; plane < 512; ++plane) {
+      uint16_t entry = uint16_t(sb);
+      if (factory_bad.count({plane, sb})) {
+        entry = 0xFFFF;
+        unsigned& taken = next_spare[plane];
+        while (taken < spares) {
+          unsigned block = 1023 - taken++;
+          if (!factory_bad.count({plane, block})) {
+            entry = uint16_t(block);
+            break;
+          }
+        }
+      }
+      remap[size_t(sb) * 512 + plane] = entry;
+      if (entry != 0xFFFF) remap_reverse[{plane, entry}] = sb;
+    }
+}
+
+unsigned Config::superblock_of(unsigned plane_index, unsigned block) const {
+  auto it = remap_reverse.find({plane_index, block});
+  return it == remap_reverse.end() ? 0xFFFF : it->second;
+}
+
+unsigned Config::plane_mask(unsigned sb, unsigned channel, unsigned die) const {
+  unsigned mask = 0;
+  for (unsigned plane = 0; plane < PLANES; ++plane) {
+    size_t at = size_t(sb) * 512 + 4 * (channel * 8 + die) + plane;
+    if (at >= remap.size() || remap[at] != 0xFFFF) mask |= 1u << plane;
+  }
+  return mask;
 }

@@ -1,0 +1,640 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+
+#include "tb.h"
+
+namespace {
+
+// geometry and policies
+
+struct GcGeometry {
+  unsigned channels = 2, dies = 2, pages = 12, superblocks = 24;
+  double over_provisioning = 0;  // 0: max_lba as given
+  uint32_t max_lba = 4096;
+  uint32_t gc_start = 8, reserve = 4, policy = 0;
+  uint32_t pad_idle = 1000;
+  uint64_t hot_window = 0x10000;
+  unsigned t_read = 200, t_program = 1500, t_erase = 1000;
+  bool bad_blocks = true;
+};
+
+// Factory bad blocks: two replaced by spares, one spare itself bad, and one plane left absent
+// from a superblock because its plane has run out of spares.
+void mark_bad_blocks(Config& cfg) {
+  auto plane = [](unsigned channel, unsigned die, unsigned p) { return 4 * (channel * 8 + die) + p; };
+  cfg.factory_bad = {{plane(0, 1, 2), 5},
+                     {plane(0, 0, 1), 6},
+                     {plane(0, 0, 1), 1023},
+                     {plane(1, 0, 0), 3},
+                     {plane(1, 1, 3), 4},
+                     {plane(1, 1, 3), 7},
+                     {plane(1, 1, 3), 11}};
+}
+
+std::unique_ptr<FtlModel> make_ftl(const Config& cfg) {
+  FtlModel::Settings s;
+  s.channels = cfg.channels;
+  s.dies = cfg.dies;
+  s.pages = cfg.pages;
+  s.superblocks = cfg.superblocks;
+  s.max_lba = cfg.max_lba;
+  s.gc_start = cfg.gc_start;
+  s.reserve = cfg.reserve;
+  s.policy = cfg.gc_policy;
+  s.hot_cold = cfg.hot_cold;
+  s.hot_window = cfg.hot_window;
+  s.planes.assign(size_t(cfg.superblocks) * 128, 0);
+  for (unsigned sb = 0; sb < cfg.superblocks; ++sb)
+    for (unsigned c = 0; c < cfg.channels; ++c)
+      for (unsigned d = 0; d < cfg.dies; ++d) s.planes[size_t(sb) * 128 + c * 8 + d] = uint8_t(cfg.plane_mask(sb, c, d));
+  return std::unique_ptr<FtlModel>(new FtlModel(s));
+}
+
+void gc_bring_up(Bench& b, const GcGeometry& g) {
+  Config& cfg = b.cfg;
+  cfg.channels = g.channels;
+  cfg.dies = g.dies;
+  cfg.pages = g.pages;
+  cfg.superblocks = g.superblocks;
+  cfg.spares = 2;
+  cfg.gc_start = g.gc_start;
+  cfg.reserve = g.reserve;
+  cfg.gc_policy = g.policy;
+  cfg.pad_idle = g.pad_idle;
+  cfg.hot_window = g.hot_window;
+  cfg.t_read = g.t_read;
+  cfg.t_program = g.t_program;
+  cfg.t_erase = g.t_erase;
+  cfg.factory_bad.clear();
+  if (g.bad_blocks) mark_bad_blocks(cfg);
+  cfg.build_remap();
+  cfg.max_lba = g.max_lba;
+  b.model->ftl = make_ftl(cfg);
+  if (g.over_provisioning > 0) {
+    cfg.max_lba = uint32_t(double(b.model->ftl->physical_slots()) / (1.0 + g.over_provisioning));
+    b.model->ftl = make_ftl(cfg);
+  }
+  cfg.layout();
+  b.note("geometry: %u channels, %u dies, %u pages, %u superblocks of %u slots, %llu data slots, max_lba %u, "
+         "GC_START %u, RESERVE %u, policy %s",
+         cfg.channels, cfg.dies, cfg.pages, cfg.superblocks, b.model->ftl->capacity(1),
+         (unsigned long long)b.model->ftl->physical_slots(), cfg.max_lba, cfg.gc_start, cfg.reserve,
+         cfg.gc_policy ? "cost-benefit" : "greedy");
+  b.bring_up();
+}
+
+// host traffic
+
+uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false) {
+  Command c;
+  c.opcode = opcode;
+  c.lba = lba;
+  c.count = count;
+  c.fua = fua;
+  return b.host->submit(c);
+}
+
+void wait_depth(Bench& b, size_t depth) {
+  b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < depth; }, 2000000, "host queue depth");
+}
+
+void wait_idle(Bench& b) { b.run_until([&] { return b.host->idle(); }, 4000000, "host commands"); }
+
+void fill(Bench& b, uint32_t per_command, size_t depth) {
+  for (uint32_t lba = 0; lba < b.cfg.max_lba; lba += per_command) {
+    wait_depth(b, depth);
+    submit(b, OPC_WRITE, lba, std::min(per_command, b.cfg.max_lba - lba));
+  }
+  wait_idle(b);
+}
+
+struct Counters {
+  uint64_t host = 0, reloc = 0, pad = 0;
+  double wa(const Counters& from) const {
+    uint64_t h = host - from.host;
+    return h ? double(h + reloc - from.reloc + pad - from.pad) / double(h) : 0.0;
+  }
+};
+
+Counters block_counters(Bench& b) {
+  Counters c;
+  c.host = b.regs->read64(reg::HOST_SLOTS);
+  c.reloc = b.regs->read64(reg::RELOC_SLOTS);
+  c.pad = b.regs->read64(reg::PAD_SLOTS);
+  return c;
+}
+
+Counters model_counters(Bench& b) {
+  Counters c;
+  c.host = b.model->ftl->host_slots;
+  c.reloc = b.model->ftl->reloc_slots;
+  c.pad = b.model->ftl->pad_slots;
+  return c;
+}
+
+void settle_all(Bench& b) {
+  b.settle();
+  if (b.model->ftl) b.model->ftl->quiesce();
+}
+
+// superblock registers
+
+uint32_t sb_state(Bench& b, unsigned sb) {
+  b.regs->write(reg::SB_SELECT, sb);
+  b.run(10);
+  return b.regs->read(reg::SB_STATE);
+}
+
+unsigned free_superblocks(Bench& b) {
+  unsigned n = 0;
+  for (unsigned sb = 1; sb < b.cfg.superblocks; ++sb) n += (sb_state(b, sb) & 7) == 0;
+  return n;
+}
+
+// lbas whose newest data sits in a superblock
+std::vector<uint32_t> live_lbas(Bench& b, unsigned sb) {
+  std::vector<uint32_t> out;
+  for (auto& kv : b.model->lbas) {
+    if (kv.second.kind != 1) continue;
+    auto w = b.model->writes.find(kv.second.token);
+    if (w == b.model->writes.end() || !w->second.programmed) continue;
+    if (b.model->superblock_of(Ppa::from(w->second.ppa)) == sb) out.push_back(kv.first);
+  }
+  std::sort(out.begin(), out.end());
+  return out;
+}
+
+uint32_t location(Bench& b, uint32_t lba) {
+  auto w = b.model->writes.find(b.model->state(lba).token);
+  return w == b.model->writes.end() ? 0 : w->second.ppa;
+}
+
+bool gc_summary_read(Bench& b, const Nand::Job& job) {
+  uint32_t base = b.cfg.region_handle_base + b.cfg.gc_page;
+  return job.op == NOP_READ && job.ops[0].handle >= base && job.ops[0].handle < base + 64;
+}
+
+bool relocation_read(Bench& b, const Nand::Job& job) {
+  return job.op == NOP_READ && b.host->hal_taken.count(job.ops[0].handle);
+}
+
+bool relocation_program(const Nand::Job& job) {
+  return job.op == NOP_PROGRAM && Oob::from(job.ops[0].oob).stream == STREAM_RELOC;
+}
+
+// random overwrites in the background while a case waits for the block
+void churn(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, uint64_t limit, const char* what,
+           size_t depth = 8) {
+  uint64_t start = b.cycle;
+  while (!done()) {
+    if (b.cycle - start > limit) {
+      b.error("watchdog: %s did not happen within %llu cycles of overwrites", what, (unsigned long long)limit);
+      throw TestAbort{std::string("watchdog: ") + what};
+    }
+    if (b.host->queue.size() + b.host->in_flight() < depth)
+      submit(b, OPC_WRITE, uint32_t(trace() % b.cfg.max_lba), 1);
+    b.step();
+  }
+}
+
+// mixed traffic over the whole drive
+
+void mixed_traffic(Bench& b, std::mt19937_64& trace, uint64_t units) {
+  const uint32_t max = b.cfg.max_lba;
+  uint64_t issued = 0;
+  while (issued < units) {
+    wait_depth(b, 24);
+    Command c;
+    c.reserved = uint32_t(trace());
+    unsigned r = unsigned(trace() % 100);
+    if (r < 70) {
+      c.opcode = OPC_WRITE;
+      c.count = trace() % 4 ? 1 : uint32_t(1 + trace() % 16);
+      c.fua = trace() % 20 == 0;
+      issued += c.count;
+    } else if (r < 88) {
+      c.opcode = OPC_READ;
+      c.count = uint32_t(1 + trace() % 8);
+    } else if (r < 98) {
+      c.opcode = OPC_DEALLOCATE;
+      c.count = uint32_t(1 + trace() % 4);
+    } else {
+      c.opcode = OPC_FLUSH;
+    }
+    c.lba = uint32_t(trace() % (max - 16));
+    b.host->submit(c);
+  }
+  wait_idle(b);
+}
+
+// cases
+
+void test_gc_fill(Bench& b) {
+  GcGeometry g;
+  g.superblocks = 24;
+  g.max_lba = 6144;
+  gc_bring_up(b, g);
+  std::mt19937_64 trace(b.rng());
+  b.host->p_cpl_ready = 0.8;
+  b.host->p_hfree_ready = 0.7;
+  b.ddr->jitter = 40;
+  b.ddr->p_arready = 0.9;
+  b.nand->p_op_ready = 0.8;
+  b.nand->p_corrected = 0.05;
+
+  fill(b, 32, 16);
+  settle_all(b);
+  b.check_quiescent("after the fill");
+  for (unsigned pass = 0; pass < 4 * b.scale; ++pass) {
+    mixed_traffic(b, trace, b.cfg.max_lba);
+    settle_all(b);
+    b.check_quiescent("after an overwrite pass");
+  }
+  uint64_t erases = b.nand->erases_done - b.erases_base;
+  b.note("%llu relocated slots, %llu copies installed, %llu dead copies, %llu block erases after FORMAT",
+         (unsigned long long)b.model->reloc_slots, (unsigned long long)b.model->copies_installed,
+         (unsigned long long)b.model->copies_dead, (unsigned long long)erases);
+  if (b.model->reloc_slots == 0 || erases == 0) b.error("the overwrite passes never relocated a slot or erased a block");
+  b.host->p_cpl_ready = 1.0;
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+  b.check_quiescent("after the read sweep");
+}
+
+// At 7% over-provisioning the drive needs superblocks well above one group per victim and about
+// 128 of them, or the relocation pads and the open superblocks of three streams eat all the spare.
+GcGeometry wa_geometry() {
+  GcGeometry g;
+  g.superblocks = 128;
+  g.pages = 24;
+  g.over_provisioning = 0.07;
+  g.gc_start = 4;
+  g.reserve = 2;
+  g.pad_idle = 0x7FFFFFFF;
+  g.t_read = 10;
+  g.t_program = 200;
+  g.t_erase = 200;
+  return g;
+}
+
+double overwrite_run(Bench& b, std::mt19937_64& trace, uint64_t units, bool skewed, double* model_wa,
+                     uint64_t* max_wait) {
+  fill(b, 64, 16);
+  settle_all(b);
+  Counters block_from = block_counters(b), model_from = model_counters(b);
+  uint64_t erases_at_fill = b.nand->erases_done;
+
+  // writes of one unit, each waiting from acceptance to its final record
+  uint64_t worst = 0, measured = 0;
+  b.model->on_final = [&](const Model::Cmd& c) {
+    if (c.command.opcode != OPC_WRITE || b.nand->erases_done == erases_at_fill) return;
+    worst = std::max(worst, c.final_cycle - c.accept_cycle);
+    ++measured;
+  };
+  const uint32_t max = b.cfg.max_lba, hot = max / 5;
+  for (uint64_t i = 0; i < units; ++i) {
+    wait_depth(b, 32);
+    uint32_t lba = uint32_t(trace() % max);
+    if (skewed) lba = trace() % 10 < 8 ? uint32_t(trace() % hot) : hot + uint32_t(trace() % (max - hot));
+    submit(b, OPC_WRITE, lba, 1);
+  }
+  wait_idle(b);
+  b.model->on_final = nullptr;
+  settle_all(b);
+  Counters block_to = block_counters(b), model_to = model_counters(b);
+  b.note("window: block %llu host, %llu relocated, %llu pad slots; model %llu, %llu, %llu, %llu victims",
+         (unsigned long long)(block_to.host - block_from.host), (unsigned long long)(block_to.reloc - block_from.reloc),
+         (unsigned long long)(block_to.pad - block_from.pad), (unsigned long long)(model_to.host - model_from.host),
+         (unsigned long long)(model_to.reloc - model_from.reloc), (unsigned long long)(model_to.pad - model_from.pad),
+         (unsigned long long)b.model->ftl->victims);
+  if (b.model->ftl->stuck) b.error("the reference model ran out of free superblocks, the geometry leaves no room");
+  if (max_wait) *max_wait = worst;
+  if (max_wait) b.note("%llu writes measured for the placement wait", (unsigned long long)measured);
+  if (max_wait && measured == 0) b.error("no write completed after garbage collection started");
+  *model_wa = model_to.wa(model_from);
+  b.check_quiescent("after the overwrite run");
+  return block_to.wa(block_from);
+}
+
+void test_wa_uniform(Bench& b) {
+  gc_bring_up(b, wa_geometry());
+  std::mt19937_64 trace(b.rng());
+  double model_wa = 0;
+  double wa = overwrite_run(b, trace, uint64_t(b.cfg.max_lba) * b.scale, false, &model_wa, nullptr);
+  double diff = model_wa > 0 ? 100.0 * std::fabs(wa - model_wa) / model_wa : 100.0;
+  printf("write amplification, uniform random 4 KiB overwrite after fill at 7%% over-provisioning: block %.3f, "
+         "reference model %.3f, difference %.2f%% (target 3%%)\n",
+         wa, model_wa, diff);
+  if (!(diff <= 3.0)) b.error("write amplification %.3f is %.2f%% away from the reference model's %.3f", wa, diff, model_wa);
+}
+
+const char* SKEW_LINE = "write amplification, 80/20 trace: block ";
+
+void test_wa_skew(Bench& b) {
+  GcGeometry g = wa_geometry();
+  g.policy = 1;
+  g.hot_window = 0;
+  gc_bring_up(b, g);
+  b.cfg.hot_window = uint64_t(b.cfg.max_lba) * 2;
+  b.regs->write(reg::HOT_WINDOW_LO, uint32_t(b.cfg.hot_window));
+  b.model->ftl = make_ftl(b.cfg);
+  std::mt19937_64 trace(b.rng());
+  double model_wa = 0;
+  double wa = overwrite_run(b, trace, uint64_t(b.cfg.max_lba) * b.scale, true, &model_wa, nullptr);
+  printf("%s%.3f, reference model %.3f (%s build)\n", SKEW_LINE, wa, model_wa,
+         b.cfg.hot_cold ? "hot/cold split" : "no split");
+  if (!b.cfg.hot_cold) return;
+
+  // the build without the split ran the same trace first
+  std::ifstream log(b.cfg.compare_log);
+  double other = -1;
+  for (std::string line; std::getline(log, line);)
+    if (line.compare(0, strlen(SKEW_LINE), SKEW_LINE) == 0) other = std::atof(line.c_str() + strlen(SKEW_LINE));
+  if (other <= 0) {
+    b.error("no write amplification figure of the build without the split in '%s'", b.cfg.compare_log.c_str());
+    return;
+  }
+  printf("write amplification, 80/20 trace: %.3f with the hot/cold split, %.3f without\n", wa, other);
+  if (!(wa < other)) b.error("write amplification %.3f with the split is not below %.3f without it", wa, other);
+}
+
+void test_place_wait(Bench& b) {
+  GcGeometry g;
+  g.superblocks = 48;
+  g.over_provisioning = 0.25;
+  g.gc_start = 6;
+  g.reserve = 3;
+  gc_bring_up(b, g);
+
+  // static wear leveling starts at an erase-count spread of 2, so wear victims run in steady state
+  b.cfg.wl_spread = 2;
+  b.regs->write(reg::WL_SPREAD, 2);
+  std::mt19937_64 trace(b.rng());
+  double model_wa = 0;
+  uint64_t worst = 0;
+  overwrite_run(b, trace, uint64_t(b.cfg.max_lba) * b.scale, false, &model_wa, &worst);
+  printf("placement wait: largest %llu cycles from WRITE acceptance to its final record in steady state, queue depth 32 "
+         "(target 50,000)\n",
+         (unsigned long long)worst);
+  if (worst > 50000) b.error("a host write waited %llu cycles for placement", (unsigned long long)worst);
+}
+
+// directed corner cases on a small drive with the collector kept busy
+
+GcGeometry corner_geometry() {
+  GcGeometry g;
+  g.superblocks = 16;
+  g.max_lba = 2048;
+  g.gc_start = 6;
+  g.reserve = 3;
+  return g;
+}
+
+// Fills the drive and overwrites it until the collector has erased a superblock.
+void warm_up(Bench& b, std::mt19937_64& trace) {
+  fill(b, 32, 16);
+  uint64_t erases = b.nand->erases_done;
+  churn(b, trace, [&] { return b.nand->erases_done > erases + 4; }, 3000000, "a collected superblock");
+}
+
+// An overwrite of an lba whose slot the collector works on, once at each step of the relocation.
+void test_gc_overwrite(Bench& b) {
+  gc_bring_up(b, corner_geometry());
+  std::mt19937_64 trace(b.rng());
+  warm_up(b, trace);
+
+  // step 1: the summary read of a victim is held, so the overwrite lands before its lookups
+  for (unsigned step = 0; step < 3; ++step) {
+    const char* names[3] = {"before the lookup", "between relocation read and program", "between program and CAS"};
+    bool armed = true, caught = false;
+    uint32_t target = 0;
+    uint64_t held_job = 0;
+    b.nand->hold_completion = [&](const Nand::Job& job) {
+      if (caught) return job.id == held_job;
+      if (!armed) return false;
+      bool match = step == 0   ? gc_summary_read(b, job)
+                   : step == 1 ? relocation_read(b, job)
+                               : relocation_program(job);
+      if (!match) return false;
+      uint32_t ppa = job.ops[0].ppa;
+      if (step == 0) {
+        std::vector<uint32_t> live = live_lbas(b, b.model->superblock_of(Ppa::from(ppa)));
+        Ppa p = Ppa::from(ppa);
+        bool found = false;
+        for (uint32_t lba : live) {
+          Ppa q = Ppa::from(location(b, lba));
+          if (q.channel == p.channel && q.die == p.die) {
+            target = lba;
+            found = true;
+            break;
+          }
+        }
+        if (!found) return false;
+      } else if (step == 1) {
+        const Nand::Buffer* buffer = b.nand->buffer(job.ops[0].handle);
+        uint32_t lba = buffer ? Oob::from(buffer->oob).lba : NO_LBA;
+        if (lba >= b.cfg.max_lba || location(b, lba) != job.ops[0].ppa) return false;
+        target = lba;
+      } else {
+        bool found = false;
+        for (const ChOp& op : job.ops) {
+          uint32_t lba = Oob::from(op.oob).lba;
+          if (op.pad || lba >= b.cfg.max_lba || b.model->state(lba).kind != 1) continue;
+          target = lba;
+          found = true;
+          break;
+        }
+        if (!found) return false;
+      }
+      caught = true;
+      held_job = job.id;
+      return true;
+    };
+    churn(b, trace, [&] { return caught; }, 3000000, names[step]);
+    armed = false;
+    wait_idle(b);
+
+    // the overwrite commits while the collector waits
+    uint64_t token_before = b.model->state(target).token;
+    submit(b, OPC_WRITE, target, 1, true);
+    uint64_t start = b.cycle;
+    bool ordered = true;
+    b.run_until(
+        [&] {
+          if (b.host->idle()) return true;
+          if (b.cycle - start > 200000) {
+            ordered = false;
+            return true;
+          }
+          return false;
+        },
+        400000, "overwrite");
+    caught = false;
+    wait_idle(b);
+    b.note("step %s: lba %u overwritten %s the held job completed", names[step], target,
+           ordered ? "before" : "only after");
+    if (!ordered && step < 2) b.error("the overwrite of lba %u could not complete while the collector was held", target);
+    if (b.model->state(target).token == token_before) b.error("overwrite of lba %u was not taken", target);
+    submit(b, OPC_READ, target, 1);
+    wait_idle(b);
+  }
+  b.nand->hold_completion = nullptr;
+  settle_all(b);
+  b.check_quiescent("after overwrites at each relocation step");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+// Deallocates that meet writes still waiting in placement, while the collector paces host writes.
+void test_gc_dealloc(Bench& b) {
+  gc_bring_up(b, corner_geometry());
+  std::mt19937_64 trace(b.rng());
+  warm_up(b, trace);
+
+  // a write, then its deallocate and a read, many times while relocation runs
+  for (unsigned i = 0; i < 200; ++i) {
+    wait_depth(b, 24);
+    uint32_t lba = uint32_t(trace() % b.cfg.max_lba);
+    submit(b, OPC_WRITE, lba, 1);
+    submit(b, OPC_DEALLOCATE, lba, 1);
+    submit(b, OPC_READ, lba, 1);
+    for (unsigned k = 0; k < 4; ++k) submit(b, OPC_WRITE, uint32_t(trace() % b.cfg.max_lba), 1);
+  }
+  wait_idle(b);
+  settle_all(b);
+  b.check_quiescent("after deallocates of writes in placement");
+
+  // deallocates empty a claimed victim whose summary read is held
+  bool caught = false;
+  unsigned victim = 0;
+  uint64_t held_job = 0;
+  b.nand->hold_completion = [&](const Nand::Job& job) {
+    if (caught) return job.id == held_job;
+    if (!gc_summary_read(b, job)) return false;
+    victim = b.model->superblock_of(Ppa::from(job.ops[0].ppa));
+    if (live_lbas(b, victim).empty()) return false;
+    caught = true;
+    held_job = job.id;
+    return true;
+  };
+  churn(b, trace, [&] { return caught; }, 3000000, "a victim with live data");
+  wait_idle(b);
+  std::vector<uint32_t> live = live_lbas(b, victim);
+  b.note("deallocating the %zu live lbas of victim superblock %u", live.size(), victim);
+  for (uint32_t lba : live) {
+    wait_depth(b, 32);
+    submit(b, OPC_DEALLOCATE, lba, 1);
+  }
+  wait_idle(b);
+  uint64_t erased_before = b.model->erased_superblocks[victim];
+  caught = false;
+  b.nand->hold_completion = nullptr;
+  b.run_until([&] { return b.model->erased_superblocks[victim] > erased_before; }, 2000000, "erase of the emptied victim");
+  settle_all(b);
+  for (uint32_t lba : live) {
+    wait_depth(b, 32);
+    submit(b, OPC_READ, lba, 1);
+  }
+  wait_idle(b);
+  b.check_quiescent("after a victim was emptied by deallocates");
+}
+
+// DR-02: host reads of a victim wait on a slow die while an overwrite removes its last live slot.
+void test_gc_slow_die(Bench& b) {
+  GcGeometry g = corner_geometry();
+  gc_bring_up(b, g);
+  std::mt19937_64 trace(b.rng());
+  warm_up(b, trace);
+  settle_all(b);
+
+  // a closed superblock with live data becomes the victim with one live slot left
+  unsigned victim = 0;
+  std::vector<uint32_t> live;
+  for (unsigned sb = 1; sb < b.cfg.superblocks && !victim; ++sb) {
+    unsigned state = sb_state(b, sb) & 7;
+    live = live_lbas(b, sb);
+    if ((state == 2 || state == 3) && live.size() > 1) victim = sb;
+  }
+  if (!victim) {
+    b.error("no closed superblock with live data");
+    return;
+  }
+  uint32_t last = live.back();
+  live.pop_back();
+  for (uint32_t lba : live) {
+    wait_depth(b, 32);
+    submit(b, OPC_DEALLOCATE, lba, 1);
+  }
+  wait_idle(b);
+  Ppa slow = Ppa::from(location(b, last));
+  b.note("superblock %u keeps lba %u on ch%u die%u, whose host reads are held", victim, last, slow.channel, slow.die);
+
+  // reads of the last slot wait on their die, then the overwrite empties the victim
+  bool holding = true;
+  b.nand->hold_start = [&](const Nand::Job& job) {
+    if (!holding || job.op != NOP_READ || b.host->hal_taken.count(job.ops[0].handle)) return false;
+    Ppa p = Ppa::from(job.ops[0].ppa);
+    return p.channel == slow.channel && p.die == slow.die;
+  };
+  for (unsigned i = 0; i < 3; ++i) submit(b, OPC_READ, last, 1);
+  b.run(2000);
+  submit(b, OPC_WRITE, last, 1, true);
+  uint64_t erased_before = b.model->erased_superblocks[victim];
+  b.regs->write(reg::GC_START, b.cfg.superblocks);
+  b.run(100000);
+  bool erased_while_held = b.model->erased_superblocks[victim] > erased_before;
+  holding = false;
+  b.regs->write(reg::GC_START, b.cfg.gc_start);
+  wait_idle(b);
+  b.nand->hold_start = nullptr;
+  b.note("victim superblock %u %s while the reads were held", victim,
+         erased_while_held ? "was erased" : "was not erased");
+  settle_all(b);
+  b.check_quiescent("after the slow-die reads");
+}
+
+// A program failure of a relocation group while the free pool sits at RESERVE. The error handler
+// must re-place the failed slots, retire the block and lose no acknowledged write.
+void test_gc_grown_bad(Bench& b) {
+  gc_bring_up(b, corner_geometry());
+  std::mt19937_64 trace(b.rng());
+  warm_up(b, trace);
+
+  // host writes stop at the reserve while the collector runs on
+  b.regs->write(reg::GC_START, b.cfg.superblocks);
+  churn(b, trace, [&] { return free_superblocks(b) <= b.cfg.reserve; }, 3000000, "free pool at RESERVE", 16);
+  bool armed = true;
+  uint32_t failed_ppa = 0;
+  b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+    if (!armed || !relocation_program(job)) return 0;
+    armed = false;
+    failed_ppa = job.ops[0].ppa;
+    return 1u << Ppa::from(job.ops[0].ppa).plane;
+  };
+  churn(b, trace, [&] { return !armed; }, 2000000, "a relocation program at the reserve", 16);
+  b.note("relocation program at %s failed on its first plane", Ppa::from(failed_ppa).str().c_str());
+  Model::LogEntry entry{0x04, 0, failed_ppa};
+  b.model->expected_log.push_back(entry);
+  ++b.model->log_total;
+  b.regs->write(reg::GC_START, b.cfg.gc_start);
+  wait_idle(b);
+  b.nand->fail_program = nullptr;
+  settle_all(b);
+  b.check_quiescent("after a grown bad block in the relocation destination");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+}  // namespace
+
+void add_gc_tests(std::map<std::string, TestFn>& table) {
+  table["gc_fill"] = test_gc_fill;
+  table["wa_uniform"] = test_wa_uniform;
+  table["wa_skew"] = test_wa_skew;
+  table["place_wait"] = test_place_wait;
+  table["gc_overwrite"] = test_gc_overwrite;
+  table["gc_dealloc"] = test_gc_dealloc;
+  table["gc_slow_die"] = test_gc_slow_die;
+  table["gc_grown_bad"] = test_gc_grown_bad;
+}
