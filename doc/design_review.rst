@@ -29,8 +29,8 @@ yet is marked "not yet written", with the unit it waits for.
        and the erase overtakes the read.
      - Corruption
      - The erase decision flips the read epoch and waits until the old epoch's reads are done.
-     - Not yet written (garbage collection): slow die holding reads while the victim's last slot
-       is removed.
+     - Case ``gc_slow_die`` of the top-level test ``top_default_corner``: host reads of a victim's
+       last live slot held on its die while a FUA overwrite empties it.
    * - DR-03
      - A deallocate that empties a victim sits in an unsealed journal page. The victim is erased
        and power is cut, so rebuild maps the LBA into erased blocks.
@@ -94,22 +94,24 @@ yet is marked "not yet written", with the unit it waits for.
      - Placement wait target missed
      - A later unit takes its sequence number once the earlier one has one, and commits after it.
      - Unit test ``hazard`` (hot-LBA rewrite bursts) and case ``random`` of the top-level tests.
-       The placement-wait measurement is not yet written (garbage collection).
+       The placement wait is measured by ``top_default_wait``.
    * - DR-12
      - A fully valid wear victim adds its whole capacity to pacing per host slot.
      - Placement wait missed, or hang
      - A separate maintenance context outside pacing, limited to ``MAINT_SHARE``.
-     - Not yet written (garbage collection and wear).
+     - Top-level test ``top_default_wait`` (case ``place_wait``), which sets ``WL_SPREAD`` to 2 in
+       steady state. Wear victims appear there once the wear unit is built.
    * - DR-13
      - Cost-benefit leaves keep the age they had at their last change.
      - Write amplification
      - Idle tree slots rescore one leaf each, round-robin.
-     - Not yet written (selection tree unit test).
+     - Unit test ``blkmgr_select``, against a reference ranking over time.
    * - DR-14
      - A hashed hot/cold bitmap sees almost no recurrence at full capacity.
      - Hot/cold target missed at product size
      - Classify by the open stamp of the superblock holding the replaced copy.
-     - Not yet written (garbage collection): 80/20 write-amplification comparison.
+     - Top-level tests ``top_nohotcold_skew`` and ``top_default_skew`` (case ``wa_skew``): the
+       80/20 trace must give a lower write amplification in the default build.
    * - DR-15
      - Miss entries held until the write response carry too few commits per cycle.
      - Budget unreachable

@@ -18,19 +18,32 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
   backpressure, SLVERR injection on chosen addresses, stale responses of an older epoch, and a
   backdoor for checks;
 * a sequencer and NAND model per channel that stores a token per slot, rejects a program out of
-  page order or without an erase, models read, program and erase times, returns OOB on reads,
-  injects seeded failures (program fail with a plane mask, erase fail, uncorrectable, corrected
-  buckets, OOB corruption), and tears the operation in progress at a power cut;
+  page order or without an erase, refuses every operation on a factory bad block, models read,
+  program and erase times, returns OOB on reads, keeps the data that a relocation read puts in
+  one of the block's own handles, injects seeded failures (program fail with a plane mask, erase
+  fail, uncorrectable, corrected buckets, OOB corruption), tears the operation in progress at a
+  power cut, and can hold the start or the completion of chosen jobs to steer a case;
 * a host driver with completion backpressure, a handle allocator and a release checker (no
   handle released twice, before its program, or never);
 * a register driver on AXI4-Lite;
 * the reference model, which tracks per LBA the acknowledged writes and deallocates in acceptance
-  order and decides what every read may return.
+  order and decides what every read may return, and follows each relocated copy whose source
+  still held the LBA's data;
+* a transaction-level FTL with the block's geometry, block remap, streams, hot/cold rule, groups,
+  summary wordlines, pads, free pool, ``GC_START``, ``RESERVE`` and victim policy, fed with every
+  accepted unit, which gives the reference write amplification of the trace.
 
-The invariants are checked all the time: every LBA reads its last acknowledged write or reads as
-deallocated, each superblock's valid count (read through ``SB_SELECT`` and ``SB_VALID`` at quiet
-points) equals the number of LBAs whose newest data the channel ports placed in it, and no ERASE
-names a superblock holding such data.
+Before FORMAT the harness writes the block remap. The garbage collection tests mark seven
+factory bad blocks on four planes: two are replaced by spares, one spare is bad itself, and one
+plane runs out of spares, so that plane is absent from its superblock.
+
+Three invariants are checked. Every read returns the data of the last write accepted before it,
+or DEALLOCATED. At quiet points, once ``STATUS`` bit 6 (recount) is clear, each superblock's
+valid count (``SB_SELECT`` and ``SB_VALID``) equals the number of LBAs whose newest data the
+channel ports placed in it, directly or by a relocated copy. At every ERASE, the erased block
+must not hold the newest programmed version of any LBA, which is mapped now or will be once
+earlier versions commit. Older versions are not checked at an ERASE, because a commit is not
+seen at the ports.
 
 .. list-table:: Top-level tests, each run on the four shipped builds (``top_default``,
    ``top_nocache``, ``top_nohotcold``, ``top_nord``)
@@ -58,6 +71,72 @@ names a superblock holding such data.
        first cycle after reset, a new epoch, FORMAT and traffic again
    * - xlate_rate
      - Read translation rate with no cache hits and the 150-cycle DRAM model
+
+Garbage collection tests
+------------------------
+
+These cases run on their own simulator runs (``<NAME>_REUSE``), so each is reported apart. All
+use 2 channels of 2 dies. The small drive has 12 pages per block and 16 or 24 superblocks of 576
+slots, with the NAND times of the other top-level tests. The write amplification drive has 24
+pages per block, 128 superblocks of 1,344 slots, ``MAX_LBA`` set to the data slots of
+superblocks 1 and up divided by 1.07, ``GC_START`` 4, ``RESERVE`` 2, ``PAD_IDLE`` above the run
+length, and NAND times of 10 (read), 200 (program) and 200 (erase) cycles. A smaller drive does
+not work at 7% over-provisioning: the pad that seals the relocation group at the end of every
+victim, and the current and next superblocks of three streams, take more than the spare. The
+placement wait drive has 48 superblocks of 576 slots at 25% over-provisioning, ``GC_START`` 6,
+``RESERVE`` 3 and the usual NAND times.
+
+Write amplification is counted from the end of the fill (after a FLUSH and the collector's pause)
+to the end of the overwrites (after a FLUSH), in the block from ``HOST_SLOTS``, ``RELOC_SLOTS``
+and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - What it does
+   * - ``top_default_gc``, ``top_nocache_gc``, ``top_nohotcold_gc``, ``top_nord_gc``
+     - ``gc_fill``
+     - Fill of 6,144 LBAs on 24 superblocks, then four passes of mixed traffic (writes, reads,
+       deallocates, FUA and FLUSH) with backpressure and corrected reads, each pass ending with
+       the quiet-point checks, then a read of every LBA
+   * - ``top_default_wa``
+     - ``wa_uniform``
+     - Fill, then ``MAX_LBA`` uniform random 4 KiB writes at queue depth 32, greedy policy. Fails
+       when the block's write amplification is more than 3% from the reference model's.
+   * - ``top_nohotcold_skew``, ``top_default_skew``
+     - ``wa_skew``
+     - The same with 80% of the writes on 20% of the LBAs, cost-benefit policy and a hot window
+       of twice ``MAX_LBA``. The default build's run reads the figure of the build without the
+       split, which runs first, and fails unless its own is lower.
+   * - ``top_default_wait``
+     - ``place_wait``
+     - Fill, then ``MAX_LBA`` uniform random writes at queue depth 32 with ``WL_SPREAD`` 2, so
+       that wear victims run once the wear unit exists. The wait of a write is from the cycle its
+       descriptor is accepted to the cycle its final record is taken, over the writes completed
+       after the first ERASE that follows the fill. Fails above 50,000 cycles.
+   * - ``top_default_corner``
+     - ``gc_overwrite``
+     - On the 16-superblock drive with the collector busy, a FUA overwrite of an LBA while the
+       collector holds its slot: with the victim's summary read held (before the LOOKUP), with
+       the relocation read held (between read and program), and with the relocation program's
+       completion held (between program and CAS). Each LBA must read its new data.
+   * - ``top_default_corner``
+     - ``gc_dealloc``
+     - A write followed at once by a deallocate and a read of its LBA, 200 times while relocation
+       paces host writes, then deallocates of every live LBA of a victim whose summary read is
+       held. The emptied victim must be erased, and its LBAs read as deallocated.
+   * - ``top_default_corner``
+     - ``gc_slow_die``
+     - DR-02: a closed superblock is reduced to one live LBA, three host reads of it are held on
+       its die, a FUA overwrite empties the superblock and ``GC_START`` is raised. No ERASE of the
+       block may be issued while the reads are held, and the reads must return the old data.
+   * - ``top_default_grown_bad``
+     - ``gc_grown_bad``
+     - With ``GC_START`` raised until the free pool is at ``RESERVE``, one plane of a relocation
+       program fails. The error handler must re-place the slots and retire the block, the
+       failure must be logged, and every LBA must read back.
 
 Unit tests
 ==========
@@ -110,8 +189,6 @@ The tests below wait for units that are not built yet. Each names the case it mu
    * - DR-01
      - Long write run with garbage collection and checkpoint rounds, power cut and rebuild, with an
        assertion that no superblock of the anchor chain is erased
-   * - DR-02
-     - A slow die holds reads of a victim while its last valid slot is removed by UPDATE
    * - DR-03
      - Power cut between a victim's erase and the next journal program, with deallocates
        emptying the victim
@@ -126,13 +203,8 @@ The tests below wait for units that are not built yet. Each names the case it mu
      - Metadata program failure, power cut and rebuild
    * - DR-10
      - One die held slow so that many host superblocks fill above S_low, then a power cut
-   * - DR-12
-     - Placement-wait measurement with a wear-leveling victim forced in steady state
    * - DR-13
      - Selection tree unit test against a reference ranking over time
-   * - DR-14
-     - 80/20 write-amplification comparison between the default build and the build without the
-       split
    * - SR-1
      - Power cut during rebuild and again just after it
    * - SR-2
@@ -142,11 +214,9 @@ The tests below wait for units that are not built yet. Each names the case it mu
    * - SR-5
      - Torn metadata group, rebuild, and a second power cut
    * - Targets
-     - Write amplification within 3% of the reference model, 200 power cuts at seeded cycles,
-       placement wait under 50,000 cycles
+     - 200 power cuts at seeded cycles
    * - Corner cases
-     - Host overwrite of an LBA being relocated, grown bad block in the relocation destination at
-       the reserve, power cut during a checkpoint
+     - Power cut during a checkpoint
 
 Cover points
 ============
