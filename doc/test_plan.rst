@@ -33,9 +33,9 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
   summary wordlines, pads, free pool, ``GC_START``, ``RESERVE`` and victim policy, fed with every
   accepted unit, which gives the reference write amplification of the trace.
 
-Before FORMAT the harness writes the block remap. The garbage collection tests mark seven
-factory bad blocks on four planes: two are replaced by spares, one spare is bad itself, and one
-plane runs out of spares, so that plane is absent from its superblock.
+Before FORMAT the harness writes the block remap. The garbage collection tests mark ten factory
+bad blocks on five planes (2 spares a plane): most are replaced by spares, one spare is bad
+itself, and two planes run out of spares, so each is absent from one superblock (11 and 13).
 
 Three invariants are checked. Every read returns the data of the last write accepted before it,
 or DEALLOCATED. At quiet points, once ``STATUS`` bit 6 (recount) is clear, each superblock's

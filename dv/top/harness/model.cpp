@@ -15,6 +15,7 @@ void Model::format() {
   sb_streams.clear();
   sb_programmed.clear();
   history.clear();
+  job_slots.clear();
   block_tokens.clear();
   pending_copies.clear();
   erased_superblocks.clear();
@@ -322,7 +323,7 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
 
   if (op.pad) {
     if (o.kind != KIND_PAD || o.lba != NO_LBA) bench_.error("pad slot %s with OOB kind %u lba 0x%08x", p.str().c_str(), o.kind, o.lba);
-    ++pad_slots;
+    ++job_slots[job][0];
     sb_programmed.insert(sb);
     sb_streams[sb].insert(o.stream);
     return;
@@ -331,7 +332,7 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
   if (o.kind == KIND_DATA) {
     if (sb == 0) bench_.error("data slot %s in superblock 0", p.str().c_str());
     if (o.stream == STREAM_RELOC) {
-      ++reloc_slots;
+      ++job_slots[job][1];
       sb_programmed.insert(sb);
       sb_streams[sb].insert(o.stream);
       const Nand::Buffer* buffer = bench_.nand->buffer(op.handle);
@@ -348,7 +349,7 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
     }
     if (o.stream != STREAM_HOT && !(o.stream == STREAM_COLD && bench_.cfg.hot_cold))
       bench_.error("host slot %s in stream %u", p.str().c_str(), o.stream);
-    ++host_slots;
+    ++job_slots[job][2];
     sb_programmed.insert(sb);
     sb_streams[sb].insert(o.stream);
     if (!h || h->use != HandleUse::HOST_WRITE) return;
@@ -375,7 +376,7 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
   }
   if (o.lba != NO_LBA) bench_.error("%u-kind slot %s with lba 0x%08x", o.kind, p.str().c_str(), o.lba);
   if (o.kind == KIND_SUMMARY || o.kind == KIND_JOURNAL || o.kind == KIND_CHECKPOINT || o.kind == KIND_ANCHOR) {
-    ++meta_slots;
+    ++job_slots[job][3];
     if (o.kind != KIND_SUMMARY) sb_streams[sb].insert(o.stream);
     sb_programmed.insert(sb);
     return;
@@ -385,6 +386,18 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
 
 void Model::program_done(uint64_t job, unsigned status, unsigned plane_mask) {
   job_seq.erase(job);
+
+  // the slot counters count programs that succeeded
+  auto counts = job_slots.find(job);
+  if (counts != job_slots.end()) {
+    if (status == CST_CLEAN || status == CST_CORRECTED) {
+      pad_slots += counts->second[0];
+      reloc_slots += counts->second[1];
+      host_slots += counts->second[2];
+      meta_slots += counts->second[3];
+    }
+    job_slots.erase(counts);
+  }
 
   // a copy becomes the location of its data if the data still sat at the copy's source
   auto copies = pending_copies.find(job);

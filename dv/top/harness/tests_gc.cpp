@@ -22,17 +22,13 @@ struct GcGeometry {
   bool bad_blocks = true;
 };
 
-// Factory bad blocks: two replaced by spares, one spare itself bad, and one plane left absent
-// from a superblock because its plane has run out of spares.
+// Factory bad blocks: most are replaced by spares, one spare is bad itself, and two planes run
+// out of spares, so each is absent from one superblock.
 void mark_bad_blocks(Config& cfg) {
   auto plane = [](unsigned channel, unsigned die, unsigned p) { return 4 * (channel * 8 + die) + p; };
-  cfg.factory_bad = {{plane(0, 1, 2), 5},
-                     {plane(0, 0, 1), 6},
-                     {plane(0, 0, 1), 1023},
-                     {plane(1, 0, 0), 3},
-                     {plane(1, 1, 3), 4},
-                     {plane(1, 1, 3), 7},
-                     {plane(1, 1, 3), 11}};
+  cfg.factory_bad = {{plane(0, 1, 2), 5},  {plane(0, 0, 1), 6},  {plane(0, 0, 1), 1023}, {plane(1, 0, 0), 3},
+                     {plane(1, 1, 3), 4},  {plane(1, 1, 3), 7},  {plane(1, 1, 3), 11},   {plane(0, 1, 0), 2},
+                     {plane(0, 1, 0), 9},  {plane(0, 1, 0), 13}};
 }
 
 std::unique_ptr<FtlModel> make_ftl(const Config& cfg) {
