@@ -134,8 +134,8 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
        block may be issued while the reads are held, and the reads must return the old data.
    * - ``top_default_grown_bad``
      - ``gc_grown_bad``
-     - With ``GC_START`` raised until the free pool is at ``RESERVE``, one plane of a relocation
-       program fails. The error handler must re-place the slots and retire the block, the
+     - Relocation reads are held until host writes take the free pool down to ``RESERVE``, then
+       one plane of the next relocation program fails. The error handler must re-place the slots and retire the block, the
        failure must be logged, and every LBA must read back.
 
 Unit tests

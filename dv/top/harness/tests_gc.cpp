@@ -570,7 +570,8 @@ void test_gc_slow_die(Bench& b) {
   // reads of the last slot wait on their die, then the overwrite empties the victim
   bool holding = true;
   b.nand->hold_start = [&](const Nand::Job& job) {
-    if (!holding || job.op != NOP_READ || b.host->hal_taken.count(job.ops[0].handle)) return false;
+    HandleInfo* buffer = b.host->handle(job.ops[0].handle);
+    if (!holding || job.op != NOP_READ || !buffer || buffer->use != HandleUse::HOST_READ) return false;
     Ppa p = Ppa::from(job.ops[0].ppa);
     return p.channel == slow.channel && p.die == slow.die;
   };
@@ -598,9 +599,22 @@ void test_gc_grown_bad(Bench& b) {
   std::mt19937_64 trace(b.rng());
   warm_up(b, trace);
 
-  // host writes stop at the reserve while the collector runs on
-  b.regs->write(reg::GC_START, b.cfg.superblocks);
-  churn(b, trace, [&] { return free_superblocks(b) <= b.cfg.reserve; }, 3000000, "free pool at RESERVE", 16);
+  // relocation reads wait, so host writes take the free pool down to the reserve
+  bool starving = true;
+  b.nand->hold_start = [&](const Nand::Job& job) { return starving && relocation_read(b, job); };
+  uint64_t polled = b.cycle;
+  bool at_reserve = false;
+  churn(
+      b, trace,
+      [&] {
+        if (b.cycle < polled + 5000) return false;
+        polled = b.cycle;
+        at_reserve = free_superblocks(b) <= b.cfg.reserve;
+        return at_reserve;
+      },
+      3000000, "free pool at RESERVE", 16);
+
+  // the next relocation program fails on one plane
   bool armed = true;
   uint32_t failed_ppa = 0;
   b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
@@ -609,12 +623,13 @@ void test_gc_grown_bad(Bench& b) {
     failed_ppa = job.ops[0].ppa;
     return 1u << Ppa::from(job.ops[0].ppa).plane;
   };
-  churn(b, trace, [&] { return !armed; }, 2000000, "a relocation program at the reserve", 16);
+  starving = false;
+  b.run_until([&] { return !armed; }, 2000000, "a relocation program at the reserve");
+  b.nand->hold_start = nullptr;
   b.note("relocation program at %s failed on its first plane", Ppa::from(failed_ppa).str().c_str());
   Model::LogEntry entry{0x04, 0, failed_ppa};
   b.model->expected_log.push_back(entry);
   ++b.model->log_total;
-  b.regs->write(reg::GC_START, b.cfg.gc_start);
   wait_idle(b);
   b.nand->fail_program = nullptr;
   settle_all(b);
