@@ -160,12 +160,21 @@ Unit tests
    * - ``place``
      - Placement and block manager: stripe and page order, sequence numbers, OOB and CRC, acks,
        reports, handle release, FLUSH, summary staging, valid counts and the readout
+   * - ``blkmgr``
+     - Block manager with its selection trees against a remap and superblock model: block lists
+       with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
+       every kind, every command in legal and illegal states, the reserve, two recount walks with
+       interleaved changes, and requests from the first cycle after reset
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``
-     - FORMAT: table initialisation, erases, free pool, erase failures
+     - FORMAT against a model of the block remap: table initialisation, erase order, absent
+       planes, spares and their reverse spare table writes, a superblock with no block, free
+       pool, erase failures, remap read and table write errors, the wait for the block manager's
+       clearing sweep, and the erase rate at full width. The recount walk: LBA order, every LBA
+       once, the 64-LBA window with answers held back, the start handshake and reset in a walk.
 
 Proofs and models
 =================

@@ -85,6 +85,9 @@ module mft_top
     output logic                                   o_irq
 );
 
+  // spare blocks per plane that the reverse spare table holds
+  localparam int unsigned SPARE_SLOTS = 32;
+  localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS);
 
   // configuration and state
   mft_cfg_t cfg;
@@ -94,6 +97,7 @@ module mft_top
   logic rebuild_start;
   logic rebuild_done;
   logic fatal;
+  logic recount_busy;
   sb_t sb_select;
   logic [16:0] sb_valid;
   logic [19:0] sb_erases;
@@ -253,8 +257,18 @@ module mft_top
   die_id_t gc_blk_req_die;
   logic gc_blk_rsp_valid;
   die_blocks_t gc_blk_rsp;
-  logic recount_busy;
   logic maint_valid;
+  logic blkmgr_init_done;
+  logic spare_wr_valid;
+  logic [DIE_ID_W+PLANE_W-1:0] spare_wr_plane;
+  logic [SPARE_W-1:0] spare_wr_index;
+  logic spare_wr_used;
+  sb_t spare_wr_sb;
+
+  // valid-count recount
+  logic recount_start_valid;
+  logic recount_start_ready;
+  logic recount_wanted;
 
   // register file
   mft_regs #(
@@ -289,6 +303,7 @@ module mft_top
       .o_rebuild_start(rebuild_start),
       .i_rebuild_done (rebuild_done),
       .i_fatal        (fatal),
+      .i_recount_busy (recount_busy),
       .o_sb_select    (sb_select),
       .i_sb_valid     (sb_valid),
       .i_sb_erases    (sb_erases),
@@ -430,10 +445,10 @@ module mft_top
   // clients of later units
   assign xreq_valid[XC_JOURNAL] = 1'b0;
   assign xreq[XC_JOURNAL]       = '0;
-  assign xreq_valid[XC_REBUILD] = 1'b0;
-  assign xreq[XC_REBUILD]       = '0;
 
   // placement
+  seq_t seq_head;
+
   mft_place #(
       .HOT_COLD(HOT_COLD)
   ) u_place (
@@ -530,7 +545,7 @@ module mft_top
       .i_mem_wr_rsp          (mem_wr_rsp[MC_PLACE]),
       .i_seq_set_valid       (format_start),
       .i_seq_set             (SEQ_W'(1)),
-      .o_seq_head            (),
+      .o_seq_head            (seq_head),
       .o_slow                (slow),
       .o_log_valid           (log_valid[SRC_PLACE]),
       .i_log_ready           (log_ready[SRC_PLACE]),
@@ -561,67 +576,85 @@ module mft_top
   );
 
   // block manager
+  // The highest erase count is left open for the wear unit, which is not built yet, and nothing
+  // waits for the end of a recount.
   mft_blkmgr u_blkmgr (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cfg               (cfg),
-      .i_sb_alloc_req_valid(sb_alloc_req_valid),
-      .o_sb_alloc_req_ready(sb_alloc_req_ready),
-      .i_sb_alloc_req      (sb_alloc_req),
-      .o_sb_alloc_rsp_valid(sb_alloc_rsp_valid),
-      .i_sb_alloc_rsp_ready(sb_alloc_rsp_ready),
-      .o_sb_alloc_rsp      (sb_alloc_rsp),
-      .i_sb_event_valid    (sb_event_valid),
-      .o_sb_event_ready    (sb_event_ready),
-      .i_sb_event_close    (sb_event_close),
-      .i_sb_event_sb       (sb_event_sb),
-      .i_sb_event_stream   (sb_event_stream),
-      .i_sb_event_stamp    (sb_event_stamp),
-      .i_blk_req_valid     (blk_req_valid),
-      .o_blk_req_ready     (blk_req_ready),
-      .i_blk_req_sb        (blk_req_sb),
-      .i_blk_req_die       (blk_req_die),
-      .o_blk_rsp_valid     (blk_rsp_valid),
-      .o_blk_rsp           (blk_rsp),
-      .i_sbinfo_req_valid  (sbinfo_req_valid),
-      .o_sbinfo_req_ready  (sbinfo_req_ready),
-      .i_sbinfo_req        (sbinfo_req),
-      .o_sbinfo_rsp_valid  (sbinfo_rsp_valid),
-      .o_sbinfo_rsp        (sbinfo_rsp),
-      .i_free_push_valid   (free_push_valid),
-      .o_free_push_ready   (free_push_ready),
-      .i_free_push         (free_push),
-      .i_result_valid      (result_valid),
-      .o_result_ready      (result_ready),
-      .i_result            (result),
-      .i_spare_wr_valid    (1'b0),
-      .i_spare_wr_plane    ('0),
-      .i_spare_wr_index    ('0),
-      .i_spare_wr_used     (1'b0),
-      .i_spare_wr_sb       ('0),
-      .o_free_count        (free_count),
-      .o_init_done         (),
-      .i_sb_select         (sb_select),
-      .o_sb_valid          (sb_valid),
-      .o_sb_erases         (sb_erases),
-      .o_sb_state          (sb_state),
-      .o_sb_stream         (sb_stream)
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (cfg),
+      .i_sb_alloc_req_valid (sb_alloc_req_valid),
+      .o_sb_alloc_req_ready (sb_alloc_req_ready),
+      .i_sb_alloc_req       (sb_alloc_req),
+      .o_sb_alloc_rsp_valid (sb_alloc_rsp_valid),
+      .i_sb_alloc_rsp_ready (sb_alloc_rsp_ready),
+      .o_sb_alloc_rsp       (sb_alloc_rsp),
+      .i_sb_event_valid     (sb_event_valid),
+      .o_sb_event_ready     (sb_event_ready),
+      .i_sb_event_close     (sb_event_close),
+      .i_sb_event_sb        (sb_event_sb),
+      .i_sb_event_stream    (sb_event_stream),
+      .i_sb_event_stamp     (sb_event_stamp),
+      .i_blk_req_valid      (blk_req_valid),
+      .o_blk_req_ready      (blk_req_ready),
+      .i_blk_req_sb         (blk_req_sb),
+      .i_blk_req_die        (blk_req_die),
+      .o_blk_rsp_valid      (blk_rsp_valid),
+      .o_blk_rsp            (blk_rsp),
+      .i_gc_blk_req_valid   (gc_blk_req_valid),
+      .o_gc_blk_req_ready   (gc_blk_req_ready),
+      .i_gc_blk_req_sb      (gc_blk_req_sb),
+      .i_gc_blk_req_die     (gc_blk_req_die),
+      .o_gc_blk_rsp_valid   (gc_blk_rsp_valid),
+      .o_gc_blk_rsp         (gc_blk_rsp),
+      .i_victim_req_valid   (victim_req_valid),
+      .o_victim_req_ready   (victim_req_ready),
+      .i_victim_req         (victim_req),
+      .o_victim_rsp_valid   (victim_rsp_valid),
+      .o_victim_rsp         (victim_rsp),
+      .i_sb_cmd_valid       (sb_cmd_valid),
+      .o_sb_cmd_ready       (sb_cmd_ready),
+      .i_sb_cmd             (sb_cmd),
+      .o_sb_cmd_rsp_valid   (sb_cmd_rsp_valid),
+      .o_sb_cmd_rsp         (sb_cmd_rsp),
+      .o_erase_max          (),
+      .i_seq_head           (seq_head),
+      .i_recount_start_valid(recount_start_valid),
+      .o_recount_start_ready(recount_start_ready),
+      .o_recount_wanted     (recount_wanted),
+      .o_recount_busy       (recount_busy),
+      .o_recount_done       (),
+      .o_mem_rd_req_valid   (mem_rd_req_valid[MC_BLKMGR]),
+      .i_mem_rd_req_ready   (mem_rd_req_ready[MC_BLKMGR]),
+      .o_mem_rd_req         (mem_rd_req[MC_BLKMGR]),
+      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MC_BLKMGR]),
+      .i_mem_rd_rsp         (mem_rd_rsp[MC_BLKMGR]),
+      .i_sbinfo_req_valid   (sbinfo_req_valid),
+      .o_sbinfo_req_ready   (sbinfo_req_ready),
+      .i_sbinfo_req         (sbinfo_req),
+      .o_sbinfo_rsp_valid   (sbinfo_rsp_valid),
+      .o_sbinfo_rsp         (sbinfo_rsp),
+      .i_free_push_valid    (free_push_valid),
+      .o_free_push_ready    (free_push_ready),
+      .i_free_push          (free_push),
+      .i_result_valid       (result_valid),
+      .o_result_ready       (result_ready),
+      .i_result             (result),
+      .i_spare_wr_valid     (spare_wr_valid),
+      .i_spare_wr_plane     (spare_wr_plane),
+      .i_spare_wr_index     (spare_wr_index),
+      .i_spare_wr_used      (spare_wr_used),
+      .i_spare_wr_sb        (spare_wr_sb),
+      .o_free_count         (free_count),
+      .o_init_done          (blkmgr_init_done),
+      .i_sb_select          (sb_select),
+      .o_sb_valid           (sb_valid),
+      .o_sb_erases          (sb_erases),
+      .o_sb_state           (sb_state),
+      .o_sb_stream          (sb_stream)
   );
 
   // The wear unit is not built yet, so no maintenance victim is offered.
   assign maint_valid = 1'b0;
-
-  // The block manager does not serve the collector yet, so its victim requests go unanswered.
-  assign victim_req_ready = 1'b0;
-  assign victim_rsp_valid = 1'b0;
-  assign victim_rsp       = '0;
-  assign sb_cmd_ready     = 1'b0;
-  assign sb_cmd_rsp_valid = 1'b0;
-  assign sb_cmd_rsp       = '0;
-  assign gc_blk_req_ready = 1'b0;
-  assign gc_blk_rsp_valid = 1'b0;
-  assign gc_blk_rsp       = '0;
-  assign recount_busy     = 1'b0;
 
   // garbage collection
   mft_gc u_gc (
@@ -737,39 +770,59 @@ module mft_top
   );
 
   // format and rebuild
-  mft_rebuild u_rebuild (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cfg             (cfg),
-      .i_format_start    (format_start),
-      .o_format_done     (format_done),
-      .i_rebuild_start   (rebuild_start),
-      .o_rebuild_done    (rebuild_done),
-      .o_fatal           (fatal),
-      .o_mem_wr_req_valid(mem_wr_req_valid[MC_REBUILD]),
-      .i_mem_wr_req_ready(mem_wr_req_ready[MC_REBUILD]),
-      .o_mem_wr_req      (mem_wr_req[MC_REBUILD]),
-      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_REBUILD]),
-      .i_mem_wr_rsp      (mem_wr_rsp[MC_REBUILD]),
-      .o_job_valid       (job_valid[SC_REBUILD]),
-      .i_job_ready       (job_ready[SC_REBUILD]),
-      .o_job             (job[SC_REBUILD]),
-      .i_done_valid      (done_valid[SC_REBUILD]),
-      .o_done_ready      (done_ready[SC_REBUILD]),
-      .i_done            (done[SC_REBUILD]),
-      .o_free_push_valid (free_push_valid),
-      .i_free_push_ready (free_push_ready),
-      .o_free_push       (free_push),
-      .o_log_valid       (log_valid[SRC_REBUILD]),
-      .i_log_ready       (log_ready[SRC_REBUILD]),
-      .o_log             (log_entry[SRC_REBUILD])
+  mft_rebuild #(
+      .SPARE_SLOTS(SPARE_SLOTS)
+  ) u_rebuild (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_cfg                (cfg),
+      .i_running            (running),
+      .i_format_start       (format_start),
+      .o_format_done        (format_done),
+      .i_rebuild_start      (rebuild_start),
+      .o_rebuild_done       (rebuild_done),
+      .o_fatal              (fatal),
+      .o_mem_rd_req_valid   (mem_rd_req_valid[MC_REBUILD]),
+      .i_mem_rd_req_ready   (mem_rd_req_ready[MC_REBUILD]),
+      .o_mem_rd_req         (mem_rd_req[MC_REBUILD]),
+      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MC_REBUILD]),
+      .i_mem_rd_rsp         (mem_rd_rsp[MC_REBUILD]),
+      .o_mem_wr_req_valid   (mem_wr_req_valid[MC_REBUILD]),
+      .i_mem_wr_req_ready   (mem_wr_req_ready[MC_REBUILD]),
+      .o_mem_wr_req         (mem_wr_req[MC_REBUILD]),
+      .i_mem_wr_rsp_valid   (mem_wr_rsp_valid[MC_REBUILD]),
+      .i_mem_wr_rsp         (mem_wr_rsp[MC_REBUILD]),
+      .o_job_valid          (job_valid[SC_REBUILD]),
+      .i_job_ready          (job_ready[SC_REBUILD]),
+      .o_job                (job[SC_REBUILD]),
+      .i_done_valid         (done_valid[SC_REBUILD]),
+      .o_done_ready         (done_ready[SC_REBUILD]),
+      .i_done               (done[SC_REBUILD]),
+      .i_init_done          (blkmgr_init_done),
+      .o_free_push_valid    (free_push_valid),
+      .i_free_push_ready    (free_push_ready),
+      .o_free_push          (free_push),
+      .o_spare_wr_valid     (spare_wr_valid),
+      .o_spare_wr_plane     (spare_wr_plane),
+      .o_spare_wr_index     (spare_wr_index),
+      .o_spare_wr_used      (spare_wr_used),
+      .o_spare_wr_sb        (spare_wr_sb),
+      .o_recount_start_valid(recount_start_valid),
+      .i_recount_start_ready(recount_start_ready),
+      .i_recount_wanted     (recount_wanted),
+      .o_xreq_valid         (xreq_valid[XC_REBUILD]),
+      .i_xreq_ready         (xreq_ready[XC_REBUILD]),
+      .o_xreq               (xreq[XC_REBUILD]),
+      .i_xrsp_valid         (xrsp_valid[XC_REBUILD]),
+      .i_xrsp               (xrsp[XC_REBUILD]),
+      .o_log_valid          (log_valid[SRC_REBUILD]),
+      .i_log_ready          (log_ready[SRC_REBUILD]),
+      .o_log                (log_entry[SRC_REBUILD])
   );
 
   // memory ports of later units
   assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
   assign mem_rd_req[MC_PLACE]         = '0;
-  assign mem_rd_req_valid[MC_REBUILD] = 1'b0;
-  assign mem_rd_req[MC_REBUILD]       = '0;
   assign mem_rd_req_valid[MC_JOURNAL] = 1'b0;
   assign mem_rd_req[MC_JOURNAL]       = '0;
   assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
@@ -778,8 +831,6 @@ module mft_top
   assign mem_rd_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
   assign mem_wr_req[MC_WEAR]          = '0;
-  assign mem_rd_req_valid[MC_BLKMGR]  = 1'b0;
-  assign mem_rd_req[MC_BLKMGR]        = '0;
   assign mem_wr_req_valid[MC_BLKMGR]  = 1'b0;
   assign mem_wr_req[MC_BLKMGR]        = '0;
 
@@ -854,27 +905,23 @@ module mft_top
   logic unused_later;
   assign unused_later = ^{
     log_ready,
-    xreq_ready[XC_REBUILD:XC_JOURNAL],
-    xrsp_valid[XC_REBUILD:XC_JOURNAL],
-    xrsp[XC_REBUILD:XC_JOURNAL],
-    mem_rd_req_ready[MC_JOURNAL:MC_PLACE],
-    mem_rd_req_ready[MC_BLKMGR:MC_WEAR],
-    mem_rd_rsp_valid[MC_JOURNAL:MC_PLACE],
-    mem_rd_rsp_valid[MC_BLKMGR:MC_WEAR],
-    mem_rd_rsp[MC_JOURNAL:MC_PLACE],
-    mem_rd_rsp[MC_BLKMGR:MC_WEAR],
+    xreq_ready[XC_JOURNAL],
+    xrsp_valid[XC_JOURNAL],
+    xrsp[XC_JOURNAL],
+    mem_rd_req_ready[MC_PLACE],
+    mem_rd_req_ready[MC_JOURNAL],
+    mem_rd_req_ready[MC_WEAR],
+    mem_rd_rsp_valid[MC_PLACE],
+    mem_rd_rsp_valid[MC_JOURNAL],
+    mem_rd_rsp_valid[MC_WEAR],
+    mem_rd_rsp[MC_PLACE],
+    mem_rd_rsp[MC_JOURNAL],
+    mem_rd_rsp[MC_WEAR],
     mem_wr_req_ready[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],
     jforce_valid,
-    jforce_seq,
-    victim_req_valid,
-    victim_req,
-    sb_cmd_valid,
-    sb_cmd,
-    gc_blk_req_valid,
-    gc_blk_req_sb,
-    gc_blk_req_die
+    jforce_seq
   };
 
 endmodule
