@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdio>
 #include <cstring>
 
 #include "Vmft_top.h"
@@ -328,6 +329,13 @@ void Nand::accept_job(unsigned channel, std::shared_ptr<Job> job) {
     return h >= cfg.region_handle_base && h - cfg.region_handle_base < cfg.region_pages;
   };
 
+  // activity by kind, for the watchdog's report
+  if (job->op == NOP_READ && region_handle(first.handle)) ++region_reads;
+  if (job->op == NOP_READ && host.hal_taken.count(first.handle)) ++own_handle_reads;
+  if (job->op == NOP_READ_OOB) ++oob_reads;
+  if (job->op == NOP_PROGRAM && Oob::from(first.oob).stream == STREAM_RELOC) ++relocation_programs;
+  if (job->op == NOP_ERASE) ++erases_issued;
+
   switch (job->op) {
     case NOP_PROGRAM:
       check_program_job(*job);
@@ -649,6 +657,17 @@ bool Nand::inject_retired(unsigned channel) {
     return true;
   }
   return false;
+}
+
+std::string Nand::activity() const {
+  char text[256];
+  snprintf(text, sizeof text,
+           "%llu jobs: %llu reads into the region, %llu READ_OOB, %llu reads into the block's own handles (%zu taken), "
+           "%llu relocation programs, %llu erases issued, %zu outstanding",
+           (unsigned long long)jobs_issued, (unsigned long long)region_reads, (unsigned long long)oob_reads,
+           (unsigned long long)own_handle_reads, bench_.host->hal_taken.size(), (unsigned long long)relocation_programs,
+           (unsigned long long)erases_issued, jobs_.size());
+  return text;
 }
 
 bool Nand::idle() const {

@@ -334,6 +334,8 @@ class Nand {
   uint64_t jobs_issued = 0;
   uint64_t erases_done = 0;
   uint64_t last_activity = 0;
+  uint64_t region_reads = 0, oob_reads = 0, own_handle_reads = 0, relocation_programs = 0, erases_issued = 0;
+  std::string activity() const;
   bool idle() const;
   size_t outstanding() const { return jobs_.size(); }
 

@@ -189,6 +189,7 @@ void churn(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, 
   while (!done()) {
     if (b.cycle - start > limit) {
       b.error("watchdog: %s did not happen within %llu cycles of overwrites", what, (unsigned long long)limit);
+      b.note("NAND activity: %s", b.nand->activity().c_str());
       throw TestAbort{std::string("watchdog: ") + what};
     }
     if (b.host->queue.size() + b.host->in_flight() < depth)
