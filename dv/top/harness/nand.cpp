@@ -227,11 +227,17 @@ void Nand::check_summary(const Job& job, const ChOp& op, const std::vector<uint8
   }
   unsigned data_pages = cfg.pages - 3;
   unsigned mismatches = 0;
+  unsigned sb = cfg.superblock_of(4 * die_index + p.plane, p.block);
   for (unsigned word = 0; word < 1024; ++word) {
     unsigned index = within * 1024 + word;
     unsigned pg = index / 16, plane = (index / 4) % 4, slot = index % 4;
     if (pg >= data_pages) break;
-    const Block* b = find_block(p.channel, p.die, plane, p.block);
+
+    // each plane of the superblock has its own block in the remap
+    size_t at = size_t(sb) * 512 + 4 * die_index + plane;
+    unsigned block = sb < cfg.superblocks && at < cfg.remap.size() ? cfg.remap[at] : p.block;
+    if (block == 0xFFFF) continue;
+    const Block* b = find_block(p.channel, p.die, plane, block);
     if (!b) continue;
     const Slot& s = b->slots[pg * SLOTS_PER_PAGE + slot];
     if (s.state != 1) continue;
@@ -240,8 +246,8 @@ void Nand::check_summary(const Job& job, const ChOp& op, const std::vector<uint8
     uint32_t got = uint32_t(bytes[4 * word]) | (uint32_t(bytes[4 * word + 1]) << 8) |
                    (uint32_t(bytes[4 * word + 2]) << 16) | (uint32_t(bytes[4 * word + 3]) << 24);
     if (got != want && mismatches++ < 4)
-      bench_.error("summary of ch%u die%u block %u names lba 0x%08x for page %u plane %u slot %u, which holds 0x%08x",
-                   p.channel, p.die, p.block, got, pg, plane, slot, want);
+      bench_.error("summary of ch%u die%u superblock %u names lba 0x%08x for page %u plane %u slot %u, which holds 0x%08x",
+                   p.channel, p.die, sb, got, pg, plane, slot, want);
   }
   (void)job;
 }
