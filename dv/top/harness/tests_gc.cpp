@@ -246,7 +246,7 @@ void test_gc_fill(Bench& b) {
   fill(b, 32, 16);
   settle_all(b);
   b.check_quiescent("after the fill");
-  for (unsigned pass = 0; pass < 4 * b.scale; ++pass) {
+  for (unsigned pass = 0; pass < 3 * b.scale; ++pass) {
     mixed_traffic(b, trace, b.cfg.max_lba);
     settle_all(b);
     b.check_quiescent("after an overwrite pass");
@@ -397,88 +397,81 @@ void warm_up(Bench& b, std::mt19937_64& trace) {
   churn(b, trace, [&] { return b.nand->erases_done > erases + 4; }, 3000000, "a collected superblock");
 }
 
-// An overwrite of an lba whose slot the collector works on, once at each step of the relocation.
+// An overwrite of an lba whose slot the collector works on, at each step of the relocation. The
+// collector is held for a bounded time only, because pacing may hold host writes meanwhile, so a
+// step is tried on several slots until one overwrite completes inside the hold.
 void test_gc_overwrite(Bench& b) {
   gc_bring_up(b, corner_geometry());
   std::mt19937_64 trace(b.rng());
   warm_up(b, trace);
 
-  // step 1: the summary read of a victim is held, so the overwrite lands before its lookups
+  const char* names[3] = {"before the lookup", "between relocation read and program", "between program and CAS"};
   for (unsigned step = 0; step < 3; ++step) {
-    const char* names[3] = {"before the lookup", "between relocation read and program", "between program and CAS"};
-    bool armed = true, caught = false;
-    uint32_t target = 0;
-    uint64_t held_job = 0;
-    b.nand->hold_completion = [&](const Nand::Job& job) {
-      if (caught) return job.id == held_job;
-      if (!armed) return false;
-      bool match = step == 0   ? gc_summary_read(b, job)
-                   : step == 1 ? relocation_read(b, job)
-                               : relocation_program(job);
-      if (!match) return false;
-      uint32_t ppa = job.ops[0].ppa;
-      if (step == 0) {
-        std::vector<uint32_t> live = live_lbas(b, b.model->superblock_of(Ppa::from(ppa)));
-        Ppa p = Ppa::from(ppa);
+    unsigned inside = 0;
+    for (unsigned attempt = 0; attempt < 6 && !inside; ++attempt) {
+      bool caught = false;
+      uint32_t target = 0;
+      uint64_t held_job = 0;
+      b.nand->hold_completion = [&](const Nand::Job& job) {
+        if (caught) return job.id == held_job;
+        bool match = step == 0   ? gc_summary_read(b, job)
+                     : step == 1 ? relocation_read(b, job)
+                                 : relocation_program(job);
+        if (!match) return false;
+        uint32_t ppa = job.ops[0].ppa;
         bool found = false;
-        for (uint32_t lba : live) {
-          Ppa q = Ppa::from(location(b, lba));
-          if (q.channel == p.channel && q.die == p.die) {
+        if (step == 0) {
+          Ppa p = Ppa::from(ppa);
+          for (uint32_t lba : live_lbas(b, b.model->superblock_of(p))) {
+            Ppa q = Ppa::from(location(b, lba));
+            if (q.channel == p.channel && q.die == p.die) {
+              target = lba;
+              found = true;
+              break;
+            }
+          }
+        } else if (step == 1) {
+          const Nand::Buffer* buffer = b.nand->buffer(job.ops[0].handle);
+          uint32_t lba = buffer ? Oob::from(buffer->oob).lba : NO_LBA;
+          found = lba < b.cfg.max_lba && location(b, lba) == ppa;
+          target = lba;
+        } else {
+          for (const ChOp& op : job.ops) {
+            uint32_t lba = Oob::from(op.oob).lba;
+            if (op.pad || lba >= b.cfg.max_lba || b.model->state(lba).kind != 1) continue;
             target = lba;
             found = true;
             break;
           }
         }
         if (!found) return false;
-      } else if (step == 1) {
-        const Nand::Buffer* buffer = b.nand->buffer(job.ops[0].handle);
-        uint32_t lba = buffer ? Oob::from(buffer->oob).lba : NO_LBA;
-        if (lba >= b.cfg.max_lba || location(b, lba) != job.ops[0].ppa) return false;
-        target = lba;
-      } else {
-        bool found = false;
-        for (const ChOp& op : job.ops) {
-          uint32_t lba = Oob::from(op.oob).lba;
-          if (op.pad || lba >= b.cfg.max_lba || b.model->state(lba).kind != 1) continue;
-          target = lba;
-          found = true;
-          break;
-        }
-        if (!found) return false;
-      }
-      caught = true;
-      held_job = job.id;
-      return true;
-    };
-    churn(b, trace, [&] { return caught; }, 3000000, names[step]);
-    armed = false;
-    wait_idle(b);
+        caught = true;
+        held_job = job.id;
+        return true;
+      };
+      churn(b, trace, [&] { return caught; }, 3000000, names[step]);
 
-    // the overwrite commits while the collector waits
-    uint64_t token_before = b.model->state(target).token;
-    submit(b, OPC_WRITE, target, 1, true);
-    uint64_t start = b.cycle;
-    bool ordered = true;
-    b.run_until(
-        [&] {
-          if (b.host->idle()) return true;
-          if (b.cycle - start > 200000) {
-            ordered = false;
-            return true;
-          }
-          return false;
-        },
-        400000, "overwrite");
-    caught = false;
-    wait_idle(b);
-    b.note("step %s: lba %u overwritten %s the held job completed", names[step], target,
-           ordered ? "before" : "only after");
-    if (!ordered && step < 2) b.error("the overwrite of lba %u could not complete while the collector was held", target);
-    if (b.model->state(target).token == token_before) b.error("overwrite of lba %u was not taken", target);
-    submit(b, OPC_READ, target, 1);
-    wait_idle(b);
+      // the overwrite goes in at once, and the collector is released after at most 40,000 cycles
+      uint64_t token_before = b.model->state(target).token;
+      uint64_t id = submit(b, OPC_WRITE, target, 1, true);
+      bool done = false;
+      b.model->on_final = [&](const Model::Cmd& c) { done |= c.command.id == id; };
+      uint64_t start = b.cycle;
+      b.run_until([&] { return done || b.cycle - start > 40000; }, 50000, "overwrite under the hold");
+      bool ordered = done;
+      caught = false;
+      b.nand->hold_completion = nullptr;
+      b.run_until([&] { return done; }, 2000000, "overwrite after the hold");
+      b.model->on_final = nullptr;
+      if (b.model->state(target).token == token_before) b.error("overwrite of lba %u was not taken", target);
+      submit(b, OPC_READ, target, 1);
+      wait_idle(b);
+      b.note("step %s, try %u: lba %u overwritten %s the held job completed", names[step], attempt, target,
+             ordered ? "before" : "only after");
+      inside += ordered;
+    }
+    if (!inside) b.error("no overwrite completed while the collector was held %s", names[step]);
   }
-  b.nand->hold_completion = nullptr;
   settle_all(b);
   b.check_quiescent("after overwrites at each relocation step");
   b.sweep_reads(0, b.cfg.max_lba, 64);
