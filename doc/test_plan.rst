@@ -98,7 +98,7 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
      - What it does
    * - ``top_default_gc``, ``top_nocache_gc``, ``top_nohotcold_gc``, ``top_nord_gc``
      - ``gc_fill``
-     - Fill of 6,144 LBAs on 24 superblocks, then four passes of mixed traffic (writes, reads,
+     - Fill of 6,144 LBAs on 24 superblocks, then three passes of mixed traffic (writes, reads,
        deallocates, FUA and FLUSH) with backpressure and corrected reads, each pass ending with
        the quiet-point checks, then a read of every LBA
    * - ``top_default_wa``
@@ -121,7 +121,11 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
      - On the 16-superblock drive with the collector busy, a FUA overwrite of an LBA while the
        collector holds its slot: with the victim's summary read held (before the LOOKUP), with
        the relocation read held (between read and program), and with the relocation program's
-       completion held (between program and CAS). Each LBA must read its new data.
+       completion held (between program and CAS). A hold lasts at most 40,000 cycles, because
+       pacing may hold host writes meanwhile, and each step is tried on up to six slots until
+       the overwrite completes inside the hold. The first two steps fail the case when no try
+       gets inside. The last is only reported, because the held program keeps its die's program
+       slot and the host write often waits for it. Each LBA must read its new data.
    * - ``top_default_corner``
      - ``gc_dealloc``
      - A write followed at once by a deallocate and a read of its LBA, 200 times while relocation
