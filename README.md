@@ -3,7 +3,9 @@
 Manaslu-FTL is a hardware flash translation layer for a 16-channel, 128-die enterprise TLC NVMe
 SSD, written in SystemVerilog. It maps 4 KiB LBAs to NAND slots through a mapping table in DRAM,
 places host writes in open superblocks as one-shot wordline groups, and schedules reads, programs
-and erases on per-die queues. It never touches user data: host buffers travel as buffer handles.
+and erases on per-die queues. Garbage collection copies the live slots of victim superblocks
+through the relocation stream and installs each copy by conditional update. It never touches user
+data: host buffers travel as buffer handles.
 
 ```
                  host commands / completions        AXI4-Lite, irq
@@ -16,13 +18,16 @@ and erases on per-die queues. It never touches user data: host buffers travel as
                     | mft_hazard |<------------------>| mft_xlate |<--> mft_axi <--> DRAM
                     +--+------+--+                    +-----+-----+
                reads   |      | writes, deallocates         | result stream
-                       |  +---v-------+  superblocks  +-----v------+
-                       |  | mft_place |<------------->| mft_blkmgr |
-                       |  +---+-------+               +-----^------+
-                       |      | program jobs                | free pool
-                    +--v------v--+                   +------+------+
-                    | mft_sched  |<------------------| mft_rebuild |  (format)
-                    +-----+------+   erase jobs      +-------------+
+                       |  +---v-------+  superblocks  +-----v------+  victims   +--------+
+                       |  | mft_place |<------------->| mft_blkmgr |<---------->| mft_gc |
+                       |  +---+---^---+               +-----^------+            +---+----+
+                       |      |   |  relocation slots       | free pool, spares     |
+                       |      |   +-------------------------|-----------------------+
+                    +--v------v--+                   +------+------+                |
+                    | mft_sched  |<------------------| mft_rebuild |                |
+                    |            |   erase jobs      +-------------+                |
+                    |            |<-------------------------------------------------+
+                    +-----+------+   relocation reads, victim erases
                           |
               16 channel operation queues and completions
 ```
@@ -33,20 +38,31 @@ and erases on per-die queues. It never touches user data: host buffers travel as
   of opcode, tag, count and range, splitting into 4 KiB units, 1,024 tags and completion records.
 - Same-LBA hazard table with 16,384 unit records in two-choice hashed buckets and an overflow
   table. It keeps arrival order per LBA, lets a rewrite take its sequence number as soon as the
-  earlier write has one, and issues commits in chain order.
+  earlier write has one, and issues commits in chain order. A unit that starts a new chain goes
+  on a fast lane, so the table takes one unit per cycle while sequence reports arrive.
 - Translation engine with LOOKUP, UPDATE and CAS, 48 misses in flight with requests merged per
   DRAM beat, a write-hold buffer, SLVERR poisoning and an optional 64K-entry 4-way write-back cache.
 - Placement over four streams (host hot, host cold, relocation, metadata) with 192 group buffers,
   one-shot TLC wordline groups filled stripe by stripe, sequence numbers, OOB with CRC-32C,
   per-die summary wordlines from DRAM staging, padding on FLUSH and idle, the S_low ring and a
   hot/cold classifier by the age of the replaced copy.
-- Block manager with the superblock table, free pool and reserve, valid counts from the
-  translation result stream and a register readout.
+- Block manager with the superblock table, free pool and reserve, valid and erase counts from
+  the translation result stream, block lists loaded from the block remap in DRAM with spares and
+  absent planes, the reverse spare table, pipelined selection trees (greedy or cost-benefit with
+  round-robin rescoring, and lowest erase count), victim claims and superblock commands for the
+  collector, an exact valid-count recount after a poisoned entry, and a register readout.
+- Garbage collector with a policy and a maintenance context, summary fetch through DRAM staging
+  with an OOB-only fallback, slot checks by LOOKUP, relocation through a private handle pool and
+  the relocation stream with many slots in flight, installation by CAS, poisoning of
+  uncorrectable copies, pacing of host writes by free-pool level, and an erase that waits for
+  the journal barrier, a zero valid count and the read epoch to drain.
 - Die scheduler with per-die queues in a 4,096-entry descriptor RAM, class priority with aging,
   per-die limits, and op tags carrying a generation bit and the reset epoch.
 - AXI4 manager with per-client quotas, 64 reads and 64 writes outstanding, and epoch-tagged IDs.
 - Register file with geometry, windows, policies, 64-bit counters, an error log and an interrupt.
-- FORMAT: table initialisation, erase of every superblock and free-pool fill.
+- FORMAT: table initialisation, a read of the block remap, erase of every present block,
+  reverse spare table fill and free-pool fill. The rebuild unit also runs the valid-count
+  recount walk.
 
 Build options of `mft_top`: `MAP_CACHE`, `HOT_COLD` and `READ_DISTURB`, each 1 by default. The four
 shipped builds are the default and each option set to 0 alone, and every one is linted,
