@@ -7,7 +7,9 @@ messages over valid/ready channels whose payload types are defined in ``mft_pkg`
 happens in a cycle where both valid and ready are high, valid never waits for ready, and the
 payload is stable while valid is high and ready low. A channel marked "valid only" has no
 ready: its receiver must take a transfer every cycle, and the sender bounds what it has
-outstanding so that the receiver always has room.
+outstanding so that the receiver always has room. A unit's registered valids and readies keep
+their value in the first cycle of a reset, so ``mft_top`` gates those of its ports with the reset
+input, and every port of the block is quiet for the whole reset.
 
 .. list-table:: Units
    :header-rows: 1
