@@ -91,7 +91,7 @@ void Host::drive(Vmft_top* top) {
   hfree_ready_ = live && bench_.chance(p_hfree_ready);
   top->i_hfree_ready = hfree_ready_;
 
-  bool offer = hal_enable && hal_taken.size() < hal_pool;
+  bool offer = hal_enable && hal_given < hal_pool;
   top->i_hal_valid = offer;
   top->i_hal_handle = offer ? hal_next_ : uint32_t(bench_.rng());
 }
@@ -149,10 +149,13 @@ void Host::update() {
   if (hal_fire_) {
     hal_taken.insert(hal_next_);
     ++hal_next_;
+    ++hal_given;
   }
 }
 
 void Host::block_reset() {
+  // a reset empties the block's relocation pool, which then fills again
+  hal_given = 0;
   for (auto& n : tag_busy) n = 0;
   for (auto& kv : handles) kv.second = HandleInfo{};
 }

@@ -447,6 +447,7 @@ class Host {
   bool cpl_hold = false;
   bool hal_enable = true;
   unsigned hal_pool = 64;
+  unsigned hal_given = 0;  // handles given since the last reset of the block
   uint64_t submit(Command command);
   bool idle() const;
   size_t in_flight() const;
