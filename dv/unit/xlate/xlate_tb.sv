@@ -209,6 +209,8 @@ module xlate_tb
   int p_arready = 70;
   int p_awready = 70;
   int p_wready = 70;
+  bit ready_after_valid = 0;
+  bit write_both;
   int p_slverr_read = 2;
   int p_decerr_read = 1;
   int p_error_write = 1;
@@ -863,8 +865,15 @@ module xlate_tb
       end
     end
     axi_arready <= chance(p_arready);
-    axi_awready <= chance(p_awready);
-    axi_wready  <= chance(p_wready);
+    // A subordinate may wait for both write valids and then take both at once.
+    if (ready_after_valid) begin
+      write_both = chance(p_awready) && axi_awvalid && axi_wvalid;
+      axi_awready <= write_both;
+      axi_wready  <= write_both;
+    end else begin
+      axi_awready <= chance(p_awready);
+      axi_wready  <= chance(p_wready);
+    end
   endtask
 
   // -------------------------------------------------------------------------------------------
@@ -1032,6 +1041,7 @@ module xlate_tb
     p_arready = 70;
     p_awready = 70;
     p_wready = 70;
+    ready_after_valid = 1;
     p_slverr_read = 2;
     p_decerr_read = 1;
     p_error_write = 1;
@@ -1050,6 +1060,7 @@ module xlate_tb
     p_arready = 100;
     p_awready = 100;
     p_wready = 100;
+    ready_after_valid = 0;
     p_slverr_read = 0;
     p_decerr_read = 0;
     p_error_write = 0;
