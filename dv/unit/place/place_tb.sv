@@ -16,7 +16,7 @@ module place_tb;
   localparam handle_t REGION_HANDLE_BASE = 32'h8000_0000;
   localparam int SUMMARY_PAGE = 16;
   localparam int REMAP_PAGE = 4096;
-  localparam int WATCHDOG = 3_000_000;
+  localparam int WATCHDOG = 400_000;
   localparam int SPARE_SLOTS = 32;
 
   logic clk;
