@@ -79,16 +79,43 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Read translation, no cache hits, 150-cycle DRAM, default build | 1 per 4 cycles | 1 per 3.23 cycles | `make test` (test `top_default`, case `xlate_rate`) |
 | Read translation, build without the cache | 1 per 4 cycles | 1 per 3.24 cycles | `make test` (test `top_nocache`, case `xlate_rate`) |
 | Read translation at the unit, default / without cache | 1 per 4 cycles | 1 per 3.30 / 3.28 cycles | `make test` (tests `xlate`, `xlate_nocache`) |
-| Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.129 / 0.133 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
+| Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.130 / 0.132 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
+| Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
-| Mutants | 30 drawn, at most 2 waived | 28 killed, 2 waived | `make mutants` |
+| Fill and three overwrite passes with collection, default build, invariants checked | reported | 29,033 slots relocated, 2,577 block erases | `make test` (test `top_default_gc`) |
+| Write amplification, uniform overwrite at 7% over-provisioning | within 3% of the reference model | not measured: the host stops | `make test` (test `top_default_wa`) |
+| Write amplification, 80/20 trace, with and without the stream split | lower with the split | not measured: past the time limit | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
+| Largest host wait for placement in steady state | 50,000 cycles | not measured: past the time limit | `make test` (test `top_default_wait`) |
+| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -473.3 ps | `make synth` |
+| The same, synthesis estimate with clock tree and placement | 0 ps or more | +13.2 ps | `make synth` |
+| Standard cells, macros | reported | 534,563, 2,534 | `make synth` |
+| Mutants in CI | 30 drawn, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
-NAND times (read 200, program 1,500, erase 1,000 cycles). The proofs of `make formal` are bounded:
-the translation engine's to depth 15, the hazard table's to depth 28 (about half an hour). Write amplification, power-loss recovery and
-placement wait are not measured yet, because garbage collection has no top-level test yet and
-the journal and rebuild are not built.
+NAND times (read 200, program 1,500, erase 1,000 cycles). The collector's runs use 24
+superblocks, the write-amplification runs 24 pages per block and 128 superblocks, as the test plan
+states. The proofs of `make formal` are bounded: the translation engine's to depth 15, the hazard
+table's to depth 28 (about 40 minutes). Power-loss recovery is not measured, because the journal
+and rebuild are not built.
+
+Worst path into each unit from `make synth` (ideal clock, slack in ps):
+
+| Unit | Slack | Path |
+|---|---|---|
+| `mft_sched` | -473.3 | picker candidate die to the queue's stage B |
+| `mft_place` | -128.8 | `PAGES` register to the sequence head |
+| `mft_gc` | -123.7 | `PAGES` register to the pacing counter |
+| `mft_xlate` | -51.5 | execute stage slot to the slot valid flags |
+| `mft_blkmgr` | +1.4 | selection tree leaf copy to the score's age difference |
+| `mft_intake` | +54.3 | completion event to the completion records |
+| `mft_hazard` | +79.5 | record RAM read to the epoch counts |
+| `mft_regs` | +105.5 | counter to counter |
+| `mft_axi` | +562.3 | AR ready to the free-slot search |
+| `mft_rebuild` | +671.8 | register write to the remap beat count |
+
+Large RAMs map to the ASAP7 register-file macros through the RAM wrappers, and the macro
+libraries exist only at the typical corner, so macro timing is not at the slow corner.
 
 ## Building and testing
 
@@ -103,8 +130,9 @@ The test command is `make ci`, which runs, in order:
 - `make mutants`: one-line RTL faults from `dv/mutants/mutants.tsv`, each planted in a copy of
   the RTL and run against the test named in its row.
 
-Outside CI, `make formal` runs the SymbiYosys proofs in `dv/formal` and `make model` the Murphi
-models in `dv/murphi`. `.ci/run` installs what the targets need and calls `make ci`. The tools
+Outside CI, `make formal` runs the SymbiYosys proofs in `dv/formal`, `make model` the Murphi
+models in `dv/murphi`, and `make synth` synthesizes the full-size default build with the
+constraints in `syn/` and prints the slack table above. `.ci/run` installs what the targets need and calls `make ci`. The tools
 used for synthesis, simulation and equivalence, and which step runs on which tool, are listed in
 `tools/README.rst`. `dv/README.rst` describes how tests are added.
 
