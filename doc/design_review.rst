@@ -160,9 +160,9 @@ yet is marked "not yet written", with the unit it waits for.
      - Placement wait target missed
      - 16,384 unit records, two-choice buckets and a small overflow table.
      - Unit test ``hazard_fill``: at default sizes the table holds 11,701 uncommitted writes
-       with random LBAs before it fills, above the 9,216 group-buffer slots. The same test finds
-       that sequence reports halve the unit rate, a known issue. Unit tests ``hazard`` (a full
-       bucket stalls intake and resumes) and ``hazard_full`` (default sizes).
+       with random LBAs before it fills, above the 9,216 group-buffer slots, and takes the first
+       9,216 in as many cycles while one sequence report arrives per write. Unit tests ``hazard``
+       (a full bucket stalls intake and resumes) and ``hazard_full`` (default sizes).
 
 Rows SR-1 to SR-6 come from a second reading of the plan. Each was worked through the plan and
 held there.
