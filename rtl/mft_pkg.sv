@@ -335,14 +335,18 @@ package mft_pkg;
 
   localparam int unsigned NUM_CLASSES = 5;
 
-  typedef enum logic [1:0] {
-    SC_HOST    = 2'd0,
-    SC_PLACE   = 2'd1,
-    SC_REBUILD = 2'd2,
-    SC_GC      = 2'd3
+  localparam int unsigned SC_W = 3;
+
+  typedef enum logic [SC_W-1:0] {
+    SC_HOST    = 3'd0,
+    SC_PLACE   = 3'd1,
+    SC_REBUILD = 3'd2,
+    SC_GC      = 3'd3,
+    SC_JOURNAL = 3'd4,
+    SC_ERRH    = 3'd5
   } sched_client_e;
 
-  localparam int unsigned NUM_SC = 4;
+  localparam int unsigned NUM_SC = 6;
 
   typedef struct packed {
     logic [2:0]             cls;

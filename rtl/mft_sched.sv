@@ -51,12 +51,12 @@ module mft_sched
   logic [2:0] deq_slot;
   logic out_valid;
   sched_job_t out_job;
-  logic [1:0] out_client;
+  logic [SC_W-1:0] out_client;
   logic [2:0] out_slot;
   logic bind_valid;
   die_id_t bind_die;
   logic [2:0] bind_slot;
-  logic [1:0] bind_client;
+  logic [SC_W-1:0] bind_client;
   logic [1:0] bind_op;
   logic [SCHED_CTX_W-1:0] bind_ctx;
   ppa_t bind_ppa;

@@ -16,7 +16,7 @@ module mft_sched_cpl
     input  logic                           i_bind_valid,
     input  die_id_t                        i_bind_die,
     input  logic    [            2:0]      i_bind_slot,
-    input  logic    [            1:0]      i_bind_client,
+    input  logic    [       SC_W-1:0]      i_bind_client,
     input  logic    [            1:0]      i_bind_op,
     input  logic    [SCHED_CTX_W-1:0]      i_bind_ctx,
     input  ppa_t                           i_bind_ppa,
@@ -63,7 +63,7 @@ module mft_sched_cpl
 
   tag_state_e [NUM_DIES-1:0][TAG_SLOTS-1:0] state_r;
   logic [NUM_DIES-1:0][TAG_SLOTS-1:0] gen_r;
-  logic [NUM_DIES-1:0][TAG_SLOTS-1:0][1:0] client_r;
+  logic [NUM_DIES-1:0][TAG_SLOTS-1:0][SC_W-1:0] client_r;
 
   // completion check
   logic [NUM_CHANNELS-1:0] cpl_valid_r;
@@ -89,9 +89,9 @@ module mft_sched_cpl
   logic deliver;
   die_id_t deliver_die;
   logic [2:0] deliver_slot;
-  logic [1:0] deliver_client;
+  logic [SC_W-1:0] deliver_client;
   logic d1_valid_r;
-  logic [1:0] d1_client_r;
+  logic [SC_W-1:0] d1_client_r;
   logic [CHANNEL_W-1:0] d1_channel_r;
   result_t [NUM_CHANNELS-1:0] result_rd;
   result_t d1_result;
@@ -193,7 +193,7 @@ module mft_sched_cpl
       client_room <= '0;
     end else begin
       for (int k = 0; k < NUM_SC; k++) begin
-        client_room[k] <= (32'(done_count[k]) + 32'(d1_valid_r && (d1_client_r == 2'(k))) + 1)
+        client_room[k] <= (32'(done_count[k]) + 32'(d1_valid_r && (d1_client_r == SC_W'(k))) + 1)
             < DONE_DEPTH;
       end
     end
@@ -296,7 +296,7 @@ module mft_sched_cpl
     ) u_done_fifo (
         .i_clk  (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_valid(d1_valid_r && (d1_client_r == 2'(k))),
+        .i_valid(d1_valid_r && (d1_client_r == SC_W'(k))),
         .o_ready(done_fifo_ready[k]),
         .i_data (d1_done),
         .o_valid(o_done_valid[k]),
@@ -411,7 +411,7 @@ module mft_sched_cpl
   for (genvar k = 0; k < NUM_SC; k++) begin : g_done_checks
     a_done_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        d1_valid_r && d1_client_r == 2'(k) |-> done_fifo_ready[k]);
+        d1_valid_r && d1_client_r == SC_W'(k) |-> done_fifo_ready[k]);
     a_done_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_done_valid[k] && !i_done_ready[k] |=> o_done_valid[k] && $stable(

@@ -25,14 +25,14 @@ module mft_sched_issue
     // dequeued job
     input logic             i_out_valid,
     input sched_job_t       i_out_job,
-    input logic       [1:0] i_out_client,
+    input logic       [SC_W-1:0] i_out_client,
     input logic       [2:0] i_out_slot,
 
     // tag binding
     output logic                      o_bind_valid,
     output die_id_t                   o_bind_die,
     output logic    [            2:0] o_bind_slot,
-    output logic    [            1:0] o_bind_client,
+    output logic    [       SC_W-1:0] o_bind_client,
     output logic    [            1:0] o_bind_op,
     output logic    [SCHED_CTX_W-1:0] o_bind_ctx,
     output ppa_t                      o_bind_ppa,

@@ -30,7 +30,7 @@ module mft_sched_queue
     // dequeued job
     output logic                    o_out_valid,
     output sched_job_t              o_out_job,
-    output logic       [       1:0] o_out_client,
+    output logic       [  SC_W-1:0] o_out_client,
     output logic       [SIDE_W-1:0] o_out_side
 );
 
@@ -46,7 +46,7 @@ module mft_sched_queue
   typedef logic [DESC_W-1:0] desc_t;
 
   typedef struct packed {
-    logic [1:0] client;
+    logic [SC_W-1:0] client;
     sched_job_t job;
   } desc_entry_t;
 
@@ -93,7 +93,7 @@ module mft_sched_queue
   logic [NUM_CLASSES-1:0] class_room;
   logic [NUM_SC-1:0] job_ok;
   logic [NUM_SC-1:0] client_gnt;
-  logic [$clog2(NUM_SC)-1:0] client_idx;
+  logic [SC_W-1:0] client_idx;
   logic can_accept;
   logic accept;
   logic [2:0] accept_cls;

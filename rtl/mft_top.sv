@@ -464,6 +464,12 @@ module mft_top
   // clients of later units
   assign xreq_valid[XC_JOURNAL] = 1'b0;
   assign xreq[XC_JOURNAL]       = '0;
+  assign job_valid[SC_JOURNAL]  = 1'b0;
+  assign job[SC_JOURNAL]        = '0;
+  assign done_ready[SC_JOURNAL] = 1'b1;
+  assign job_valid[SC_ERRH]     = 1'b0;
+  assign job[SC_ERRH]           = '0;
+  assign done_ready[SC_ERRH]    = 1'b1;
 
   // placement
   seq_t seq_head;
@@ -940,7 +946,10 @@ module mft_top
     mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
     mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],
     jforce_valid,
-    jforce_seq
+    jforce_seq,
+    job_ready[SC_ERRH:SC_JOURNAL],
+    done_valid[SC_ERRH:SC_JOURNAL],
+    done[SC_ERRH:SC_JOURNAL]
   };
 
   // checks
