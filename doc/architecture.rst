@@ -55,8 +55,10 @@ Common modules sit in ``rtl/common``. Every RAM above 4,096 bits is one of the t
    * - ``mft_fifo``
      - Register FIFO of at most 4,096 bits. Flags are registered, so ``o_ready`` and ``o_valid``
        depend on no input of the far side, and a full FIFO takes no push in the cycle it pops.
-       Both stay low during reset and in the first cycle after it. Full rate needs a depth of
-       two or more.
+       The flags are cleared by the first reset edge, so they keep their old value in the first
+       cycle of a reset and are low from the second reset cycle to the first cycle after reset.
+       A unit that drives a port of the block from them gates it with the reset input. Full rate
+       needs a depth of two or more.
    * - ``mft_fifo_ram``
      - The same ports with storage in ``mft_ram_1r1w`` and a two-entry output stage, so
        ``o_data`` comes from a register. An entry reaches ``o_valid`` three cycles after its
