@@ -480,8 +480,10 @@ up to one unit per cycle across all commands. Records of one command leave in th
 * FLUSH: the final record OK as described under Flush.
 
 A unit is committed when its slot has been programmed (writes), its mapping entry has been
-changed, and its journal record has entered journal staging. A committed unit survives a power
-cut from then on. Records of different commands may interleave in any order.
+changed, and its journal record has entered journal staging. A committed write survives a power
+cut from then on, because rebuild finds its slot on NAND. A committed deallocate survives a power
+cut only once the journal page holding its record has been programmed, which a later FLUSH
+ensures. Records of different commands may interleave in any order.
 
 A read unit waits for every earlier write or deallocate of its LBA to commit, so it always
 returns the newest data accepted before it. A partially filled host group is sealed and padded
