@@ -50,6 +50,22 @@ module mft_gc_pace
     both_r <= (COUNTER_W + 1)'(valid_r) - (COUNTER_W + 1)'(spare_r);
   end
 
+  // slot pulses
+  // Both pulses come from placement's event choice, so they are registered before the counter's
+  // add. A pulse in the cycle a victim is taken is dropped, as the cleared counter would drop it.
+  logic host_placed_r;
+  logic policy_offered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_placed_r <= 1'b0;
+      policy_offered_r <= 1'b0;
+    end else begin
+      host_placed_r <= i_host_placed && !i_taken;
+      policy_offered_r <= i_policy_offered && !i_taken;
+    end
+  end
+
   // counter, cleared at each policy victim and saturating at zero
   logic [COUNTER_W-1:0] counter_r;
   logic signed [COUNTER_W:0] step;
@@ -57,7 +73,7 @@ module mft_gc_pace
 
   always_comb begin
     case ({
-      i_host_placed, i_policy_offered
+      host_placed_r, policy_offered_r
     })
       2'b10:   step = (COUNTER_W + 1)'(valid_r);
       2'b01:   step = -(COUNTER_W + 1)'(spare_r);

@@ -251,8 +251,9 @@ A relocation group seals only when it is full or when a victim has no slot left 
 handle while the victim's checks wait for one.
 
 The pacing products are split into 12-bit chunks times an 11-bit factor and summed in three
-stages, so a host write, an offered slot or a change of the free count shows in the hold five
-cycles later. For eight cycles after a policy victim is taken the hold stays low while the new
+stages, so a change of the free count shows in the hold five cycles later. The pulses of a host
+write and an offered slot are registered before the counter, because both come from placement's
+event choice, and they show in the hold six cycles later. For eight cycles after a policy victim is taken the hold stays low while the new
 victim's products settle.
 
 .. list-table:: Parameters
