@@ -78,12 +78,22 @@ module mft_gc_pool
   assign o_offer_handle = handle_r[i_offer_index[$clog2(GC_HANDLES)-1:0]];
 
   // the handle of a programmed copy names its entry
+  logic [GC_HANDLES-1:0] handle_match;
+
   always_comb begin
-    o_find_hit   = 1'b0;
-    o_find_index = '0;
-    for (int i = GC_HANDLES - 1; i >= 0; i--) begin
-      if (FILL_W'(i) < fill_r && handle_r[i] == i_find_handle) begin
-        o_find_hit   = 1'b1;
+    for (int i = 0; i < GC_HANDLES; i++) begin
+      handle_match[i] = FILL_W'(i) < fill_r && handle_r[i] == i_find_handle;
+    end
+  end
+
+  assign o_find_hit = handle_match != '0;
+
+  // The last entry is the index when no lower entry matches, since a copy always comes back with
+  // a handle of the pool. The relocation stage checks that hit.
+  always_comb begin
+    o_find_index = INDEX_W'(GC_HANDLES - 1);
+    for (int i = GC_HANDLES - 2; i >= 0; i--) begin
+      if (handle_match[i]) begin
         o_find_index = INDEX_W'(i);
       end
     end

@@ -344,10 +344,10 @@ module mft_gc_scan
   end
 
   // Beats return in any order, so each takes the lowest free tag. The beat credit leaves one
-  // free whenever a fetch can go.
+  // free whenever a fetch can go, so the last tag is taken when no lower one is free.
   always_comb begin
-    tag_free = '0;
-    for (int t = BEAT_DEPTH - 1; t >= 0; t--) begin
+    tag_free = BEAT_TAG_W'(BEAT_DEPTH - 1);
+    for (int t = BEAT_DEPTH - 2; t >= 0; t--) begin
       if (!tag_busy_r[t]) begin
         tag_free = BEAT_TAG_W'(t);
       end
