@@ -23,16 +23,21 @@ module mft_gc_pace
   localparam int unsigned LIMIT_W = 11;
   localparam int unsigned CHUNK_W = 12;
   localparam int unsigned PART_W = CHUNK_W + LIMIT_W;
+  localparam int unsigned FACTOR_LOW_W = 6;
+  localparam int unsigned FACTOR_HIGH_W = LIMIT_W - FACTOR_LOW_W;
   localparam int unsigned HALF_W = 2 * CHUNK_W + LIMIT_W + 1;
   localparam int unsigned PRODUCT_W = COUNTER_W + LIMIT_W;
   localparam int unsigned CAP_HALF_W = 3 * CHUNK_W + 1;
   localparam int unsigned SETTLE = 8;
+  localparam int unsigned LOW_W = $bits(slots_t) + 1;
+  localparam int unsigned HIGH_W = COUNTER_W - LOW_W;
+  localparam int unsigned STEP_W = LOW_W + 2;
 
   // victim constants
   slots_t valid_r;
   slots_t capacity_r;
   slots_t spare_r;
-  logic signed [COUNTER_W:0] both_r;
+  logic signed [STEP_W-1:0] both_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -47,7 +52,7 @@ module mft_gc_pace
   end
 
   always_ff @(posedge i_clk) begin
-    both_r <= (COUNTER_W + 1)'(valid_r) - (COUNTER_W + 1)'(spare_r);
+    both_r <= $signed(STEP_W'(valid_r)) - $signed(STEP_W'(spare_r));
   end
 
   // slot pulses
@@ -67,32 +72,60 @@ module mft_gc_pace
   end
 
   // counter, cleared at each policy victim and saturating at zero
-  logic [COUNTER_W-1:0] counter_r;
-  logic signed [COUNTER_W:0] step;
-  logic signed [COUNTER_W:0] counter_sum;
+  // The counter is a low part that one step cannot overflow twice and a high part that takes the
+  // low part's carry one cycle later, so that no add spans all 48 bits. The high part with the
+  // low part of the cycle before is the counter one cycle late, which the window test reads.
+  logic [LOW_W-1:0] low_r;
+  logic [LOW_W-1:0] low_late_r;
+  logic [HIGH_W-1:0] high_r;
+  logic signed [1:0] carry_r;
+  logic signed [STEP_W-1:0] step;
+  logic signed [STEP_W-1:0] low_sum;
+  logic high_zero;
+  logic [COUNTER_W-1:0] counter_late;
 
   always_comb begin
     case ({
       host_placed_r, policy_offered_r
     })
-      2'b10:   step = (COUNTER_W + 1)'(valid_r);
-      2'b01:   step = -(COUNTER_W + 1)'(spare_r);
+      2'b10:   step = $signed(STEP_W'(valid_r));
+      2'b01:   step = -$signed(STEP_W'(spare_r));
       2'b11:   step = both_r;
       default: step = '0;
     endcase
   end
 
-  assign counter_sum = $signed({1'b0, counter_r}) + step;
+  assign low_sum   = $signed(STEP_W'(low_r)) + step;
+
+  // A step is below 2^24 in size, so the counter can fall below zero only from below 2^24, where
+  // the high part and its pending carry are both zero.
+  assign high_zero = high_r == '0 && carry_r == 2'sd0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      counter_r <= '0;
-    end else if (i_taken || counter_sum < 0) begin
-      counter_r <= '0;
+      low_r   <= '0;
+      high_r  <= '0;
+      carry_r <= '0;
+    end else if (i_taken || (high_zero && low_sum < 0)) begin
+      low_r   <= '0;
+      high_r  <= '0;
+      carry_r <= '0;
     end else begin
-      counter_r <= counter_sum[COUNTER_W-1:0];
+      low_r   <= low_sum[LOW_W-1:0];
+      high_r  <= high_r + {{(HIGH_W - 2) {carry_r[1]}}, carry_r};
+      carry_r <= low_sum[STEP_W-1:LOW_W];
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_taken) begin
+      low_late_r <= '0;
+    end else begin
+      low_late_r <= low_r;
+    end
+  end
+
+  assign counter_late = {high_r, low_late_r};
 
   // window factors, the free count clamped at RESERVE
   logic [LIMIT_W-1:0] span_r;
@@ -124,7 +157,13 @@ module mft_gc_pace
     cap_product_r <= COUNTER_W'(cap_low_r) + COUNTER_W'({cap_high_r, CHUNK_W'(0)});
   end
 
-  // both sides of the window test, a 48-bit factor times an 11-bit factor in three stages
+  // both sides of the window test, a 48-bit factor times an 11-bit factor in four stages
+  // Each 12-bit chunk is multiplied by the two halves of the factor apart, because a whole 12 by
+  // 11 multiply from one register misses the clock.
+  logic [CHUNK_W+FACTOR_LOW_W-1:0] lhs_low_part_r[4];
+  logic [CHUNK_W+FACTOR_HIGH_W-1:0] lhs_high_part_r[4];
+  logic [CHUNK_W+FACTOR_LOW_W-1:0] rhs_low_part_r[4];
+  logic [CHUNK_W+FACTOR_HIGH_W-1:0] rhs_high_part_r[4];
   logic [PART_W-1:0] lhs_part_r[4];
   logic [PART_W-1:0] rhs_part_r[4];
   logic [HALF_W-1:0] lhs_low_r;
@@ -136,8 +175,12 @@ module mft_gc_pace
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < 4; p++) begin
-      lhs_part_r[p] <= counter_r[CHUNK_W*p+:CHUNK_W] * span_r;
-      rhs_part_r[p] <= cap_product_r[CHUNK_W*p+:CHUNK_W] * room_r;
+      lhs_low_part_r[p] <= counter_late[CHUNK_W*p+:CHUNK_W] * span_r[FACTOR_LOW_W-1:0];
+      lhs_high_part_r[p] <= counter_late[CHUNK_W*p+:CHUNK_W] * span_r[LIMIT_W-1:FACTOR_LOW_W];
+      rhs_low_part_r[p] <= cap_product_r[CHUNK_W*p+:CHUNK_W] * room_r[FACTOR_LOW_W-1:0];
+      rhs_high_part_r[p] <= cap_product_r[CHUNK_W*p+:CHUNK_W] * room_r[LIMIT_W-1:FACTOR_LOW_W];
+      lhs_part_r[p] <= PART_W'(lhs_low_part_r[p]) + PART_W'({lhs_high_part_r[p], FACTOR_LOW_W'(0)});
+      rhs_part_r[p] <= PART_W'(rhs_low_part_r[p]) + PART_W'({rhs_high_part_r[p], FACTOR_LOW_W'(0)});
     end
     lhs_low_r <= HALF_W'(lhs_part_r[0]) + HALF_W'({lhs_part_r[1], CHUNK_W'(0)});
     lhs_high_r <= HALF_W'(lhs_part_r[2]) + HALF_W'({lhs_part_r[3], CHUNK_W'(0)});
@@ -169,6 +212,9 @@ module mft_gc_pace
 
   // checks
   a_counter_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_taken |=> counter_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_taken |=> low_r == '0 && high_r == '0 && carry_r == '0 && counter_late == '0);
+  a_carry_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carry_r != -2'sd2);
 
 endmodule

@@ -250,10 +250,13 @@ A relocation group seals only when it is full or when a victim has no slot left 
 ``GC_HANDLES`` must exceed the 48 slots of a group. Otherwise the open group could hold every
 handle while the victim's checks wait for one.
 
-The pacing products are split into 12-bit chunks times an 11-bit factor and summed in three
-stages, so a change of the free count shows in the hold five cycles later. The pulses of a host
-write and an offered slot are registered before the counter, because both come from placement's
-event choice, and they show in the hold six cycles later. For eight cycles after a policy victim is taken the hold stays low while the new
+The pacing products are split into 12-bit chunks, each multiplied by the low 6 and the high 5
+bits of the 11-bit factor apart, and summed in four stages, so a change of the free count shows
+in the hold six cycles later. The pulses of a host write and an offered slot are registered
+before the counter, because both come from placement's event choice. The counter is kept as a
+25-bit low part and a high part that adds the low part's carry one cycle later, so that no add
+spans 48 bits, and the window test reads the counter one cycle late. A host write or an offered
+slot thus shows in the hold eight cycles later. For eight cycles after a policy victim is taken the hold stays low while the new
 victim's products settle.
 
 .. list-table:: Parameters

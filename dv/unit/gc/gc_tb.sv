@@ -1063,7 +1063,7 @@ module gc_tb;
                  pace_valid,
                  pace_capacity,
                  free_count,
-                 u_dut.u_pace.counter_r,
+                 u_dut.u_pace.counter_late,
                  u_dut.u_pace.i_active
                  ));
         end
