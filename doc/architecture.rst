@@ -231,6 +231,22 @@ Channels between units
      - wear, gc
      - ``maint_req_t``
      - valid/ready, one refresh or wear victim at a time
+   * - read taps
+     - sched, wear
+     - ``wear_tap_t``
+     - valid only, every completion taken on the host and collector done ports
+   * - refresh mark
+     - wear, blkmgr
+     - ``sb_t``
+     - valid/ready. Sets the refresh flag of the superblock.
+   * - refresh candidates
+     - blkmgr, wear
+     - ``sb_t``
+     - valid only, a superblock that entered the victim set with its refresh flag set
+   * - wear root, highest erase count
+     - blkmgr, wear
+     - valid, ``sb_t``, erase count / erase count
+     - levels
    * - recount
      - rebuild, blkmgr
      - start / wanted, done
@@ -311,4 +327,5 @@ Units
 .. include:: arch/sched.rst
 .. include:: arch/regs.rst
 .. include:: arch/rebuild.rst
+.. include:: arch/wear.rst
 .. include:: arch/later.rst

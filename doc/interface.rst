@@ -649,11 +649,16 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
      - ``GC_PAGE``
      - 64 pages: the summaries of the victim die being checked, 32 pages for each of the two
        collector contexts
+   * - Read counters
+     - ``WEAR_PAGE``
+     - 512 pages, with ``READ_DISTURB`` only. The 32-bit read count of block b on plane p
+       (``4 {channel, die} + plane``) at byte ``4 (1024 p + b)``.
 
 Firmware must keep the areas disjoint. The block never reads or writes DRAM outside them.
 Before FORMAT, firmware writes the block remap: the block of superblock n on each plane is n,
 unless the factory marked that block bad, in which case the entry names a spare block of the
-same plane, or ``0xFFFF`` when none is left.
+same plane, or ``0xFFFF`` when none is left. With ``READ_DISTURB`` built in, firmware also
+writes zeros to the read counters before FORMAT.
 
 Journal formats
 ===============
@@ -868,6 +873,11 @@ reset value on reset.
      - RW locked
      - 0
      - Region page of garbage collection staging
+   * - 0x074
+     - WEAR_PAGE
+     - RW locked
+     - 0
+     - Region page of the read counters
    * - 0x080
      - GC_POLICY
      - RW

@@ -472,6 +472,14 @@ package mft_pkg;
     sb_t  sb;
   } maint_req_t;
 
+  // internal: scheduler completions tapped for the wear unit
+  typedef struct packed {
+    logic       erase;
+    logic [2:0] status;
+    logic [2:0] bucket;
+    ppa_t       ppa;
+  } wear_tap_t;
+
   // configuration from the register file
   typedef struct packed {
     logic [EPOCH_W-1:0]    epoch;
@@ -500,6 +508,7 @@ package mft_pkg;
     logic [15:0]           ckpt_interval;
     logic [31:0]           age_limit;
     logic [7:0]            maint_share;
+    logic [31:0]           wear_page;
   } mft_cfg_t;
 
   // event pulses counted by the register file

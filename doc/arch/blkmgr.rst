@@ -15,8 +15,8 @@ Tables
      - Content
      - Size
    * - Superblock table
-     - state, stream, no-summary flag, erase count, capacity, close stamp
-     - 1,024 x 98 bits
+     - state, stream, no-summary flag, erase count, capacity, close stamp, refresh flag
+     - 1,024 x 99 bits
    * - Open stamps
      - sequence head when the superblock was opened
      - 1,024 x 48 bits
@@ -72,8 +72,8 @@ the table entry and the live valid count of its superblock in the cycle it is ta
 the entry in the next cycle, and one operation can be taken every cycle. An operation on the
 superblock that the previous one writes takes the entry from that write. Operations
 are taken in this order of priority: placement's open and close events, superblock commands,
-victim claims, free pushes of FORMAT, leaf refreshes from the leaf queue, and the refresh sweep
-after a recount. The count RAMs have one read port, so the result stream waits in the cycle an
+victim claims, free pushes of FORMAT, refresh marks of the wear unit, leaf refreshes from the
+leaf queue, and the refresh sweep after a recount. The count RAMs have one read port, so the result stream waits in the cycle an
 operation is taken.
 
 Each operation that changes the state, capacity, close stamp or erase count sends a leaf update
@@ -251,6 +251,15 @@ the leaf keys (45 bits) and levels 1 to 4 (66 bits a node). An update taken at c
 edge t + 5 + n (t + 15 at 1,024 leaves). The roots show no member from reset until
 an update reaches them after the sweep.
 
+Refresh flags
+~~~~~~~~~~~~~
+
+A refresh mark from the wear unit sets the refresh flag of its superblock unless the superblock
+is free or retired. A free push and ``SBC_ERASED`` clear it. A table write that leaves the
+superblock in the victim set with the flag set, where before the write it was out of the set or
+unflagged, pulses ``o_refresh_valid`` with the superblock in its write cycle. The flag changes
+no leaf.
+
 Victims and superblock commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -405,6 +414,15 @@ Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
    * - ``o_erase_max``
      - out
      - Highest erase count
+   * - ``o_wear_valid``, ``o_wear_sb``, ``o_wear_erases``
+     - out
+     - Root of the wear tree
+   * - ``i_mark_valid``, ``o_mark_ready``, ``i_mark_sb``
+     - in, out, in
+     - Refresh mark of the wear unit
+   * - ``o_refresh_valid``, ``o_refresh_sb``
+     - out
+     - Refresh candidate, valid only
    * - ``i_seq_head``
      - in
      - Sequence head, for the ages of the selection trees

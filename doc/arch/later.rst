@@ -4,16 +4,7 @@ Units of later releases
 The units below are specified here and are not built yet. The known-issues list in the README
 names them. Until they exist, the top stands in for their channels: the journal answers every
 superblock-naming request and every barrier at once and gives the current S_low as the durable
-one, no maintenance victim is offered, and a program failure holds its group.
-
-mft_wear
-~~~~~~~~
-
-Static wear leveling picks the closed superblock with the lowest erase count (a second tree)
-when the spread between the highest and lowest erase counts exceeds ``WL_SPREAD``. A read that
-completes with a corrected bucket at or above ``REFRESH_BUCKET`` sets its superblock's refresh
-flag. With ``READ_DISTURB`` built in, a small on-chip write-back cache of per-block read counters
-in DRAM flags refresh when a block reaches ``RD_LIMIT`` reads.
+one, and a program failure holds its group.
 
 mft_journal
 ~~~~~~~~~~~

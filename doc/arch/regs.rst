@@ -53,8 +53,8 @@ counters and the error log. Every register and counter sits in flops.
      - Error log ports, indexed by ``log_source_e``
 
 The parameters ``HOT_COLD`` and ``READ_DISTURB`` follow the build options of the top. With either
-one at 0 its registers (``HOT_WINDOW_LO``, ``HOT_WINDOW_HI`` or ``RD_LIMIT``) read 0 and ignore
-writes.
+one at 0 its registers (``HOT_WINDOW_LO`` and ``HOT_WINDOW_HI``, or ``RD_LIMIT`` and
+``WEAR_PAGE``) read 0 and ignore writes.
 
 Bus
 ~~~
