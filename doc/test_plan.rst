@@ -176,6 +176,12 @@ Unit tests
        cold victim and a maintenance victim beside them, summary, staging and relocation read
        faults, host overwrites during the checks, a victim that parks after the recount, a failed
        erase, the erase conditions in order, every live LBA's final mapping and the pacing hold
+   * - ``wear``
+     - Wear unit against models of the block manager, the maintenance context and DRAM: refresh
+       offers in report order and ahead of wear, wear offers only for a due root and within the
+       hold when one is due, no offer while stopped, a mark for every high-bucket read, marks past
+       the read limit, every read count in DRAM after evictions, fill and write-back errors and
+       their log entries, no fill of a beat under write-back, and two resets in mid-traffic
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``regs``

@@ -63,11 +63,15 @@ before FORMAT.
 Pipeline
 ~~~~~~~~
 
-Completions enter two tap queues of ``TAP_DEPTH`` entries, one per scheduler port, because the
-scheduler can deliver on both ports in one cycle and the tap has no ready. A queue that is full
-drops the completion, which then neither counts nor marks. The queues are served alternately, one
-completion a cycle, and the pipeline stops only for a returned fill, a miss that finds no line or
-memory port free, and a mark that waits for the block manager.
+The bucket test is made on the tap itself, and each port has a queue of four marks, so a high
+bucket never waits behind the counters. The two mark queues and the counters share the mark
+channel round-robin.
+
+For counting, completions enter two tap queues of ``TAP_DEPTH`` entries, one per scheduler port,
+because the scheduler can deliver on both ports in one cycle and the tap has no ready. A queue
+that is full drops the completion, which then goes uncounted. The queues are served alternately,
+one completion a cycle, and the pipeline stops only for a returned fill, a miss that finds no line
+or memory port free, and a mark that waits for the block manager.
 
 .. list-table::
    :header-rows: 1
@@ -75,13 +79,18 @@ memory port free, and a mark that waits for the block manager.
    * - Stage
      - Work
    * - Tap
-     - Bucket test, superblock of the PPA, beat address and word
+     - Superblock of the PPA, beat and word
    * - Match
      - Tag compare over the lines, line allocation, fill and write-back requests
    * - Count
      - Add or clear of the word, or the add of a returned fill to its line
    * - Limit
      - Compare with ``RD_LIMIT`` and mark request
+
+Every miss reads DRAM, so the counters keep up with at most ``FILL_SLOTS`` misses per DRAM round
+trip (4 per 150 cycles with the test conditions of the interface specification), and the read
+quota of ``MC_WEAR`` in the AXI manager must allow as many. Completions beyond that rate fill the
+tap queues and go uncounted, which leaves marks from high buckets unaffected.
 
 The count stage is the only writer of the line data, so no forwarding is needed. The match stage
 never chooses the line that the count stage writes in the same cycle, and a returned fill takes
@@ -105,6 +114,9 @@ Parameters and ports
    * - ``WB_SLOTS``
      - 4
      - Write-backs outstanding
+   * - ``FILL_SLOTS``
+     - 4
+     - Fills outstanding
    * - ``TAP_DEPTH``
      - 16
      - Entries of each tap queue

@@ -1,0 +1,362 @@
+module mft_wear
+  import mft_pkg::*;
+#(
+    parameter bit          READ_DISTURB = 1'b1,
+    parameter int unsigned RD_LINES     = 16,
+    parameter int unsigned WB_SLOTS     = 4,
+    parameter int unsigned FILL_SLOTS   = 4,
+    parameter int unsigned TAP_DEPTH    = 16,
+    parameter int unsigned ROOT_HOLD    = 32
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input mft_cfg_t i_cfg,
+    input logic     i_running,
+
+    // completions of the host and collector done ports
+    input logic      [1:0] i_tap_valid,
+    input wear_tap_t [1:0] i_tap,
+
+    // block manager
+    input  logic                i_wear_valid,
+    input  sb_t                 i_wear_sb,
+    input  logic [ERASES_W-1:0] i_wear_erases,
+    input  logic [ERASES_W-1:0] i_erase_max,
+    output logic                o_mark_valid,
+    input  logic                i_mark_ready,
+    output sb_t                 o_mark_sb,
+    input  logic                i_refresh_valid,
+    input  sb_t                 i_refresh_sb,
+
+    // maintenance victims
+    output logic       o_maint_valid,
+    input  logic       i_maint_ready,
+    output maint_req_t o_maint,
+
+    // memory client MC_WEAR
+    output logic        o_mem_rd_req_valid,
+    input  logic        i_mem_rd_req_ready,
+    output mem_rd_req_t o_mem_rd_req,
+    input  logic        i_mem_rd_rsp_valid,
+    input  mem_rd_rsp_t i_mem_rd_rsp,
+    output logic        o_mem_wr_req_valid,
+    input  logic        i_mem_wr_req_ready,
+    output mem_wr_req_t o_mem_wr_req,
+    input  logic        i_mem_wr_rsp_valid,
+    input  mem_wr_rsp_t i_mem_wr_rsp,
+
+    // error log
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log
+);
+
+  localparam int unsigned PLANE_ID_W = DIE_ID_W + PLANE_W;
+  localparam int unsigned HOLD_W = $clog2(ROOT_HOLD + 1);
+  localparam int unsigned MARK_SOURCES = 3;
+  localparam int unsigned MARK_COUNT = 2;
+
+  // High buckets are tested as the completions arrive, so a mark never waits behind the counters.
+  logic [MARK_SOURCES-1:0] mark_req;
+  logic [MARK_SOURCES-1:0] mark_pop;
+  sb_t [MARK_SOURCES-1:0] mark_head;
+
+  logic [1:0] bucket_room;
+
+  for (genvar k = 0; k < 2; k++) begin : g_bucket
+    logic high;
+
+    assign high = i_tap_valid[k] && !i_tap[k].erase && i_tap[k].status == CST_CORRECTED &&
+        i_tap[k].bucket >= i_cfg.refresh_bucket && {1'b0, i_tap[k].ppa.block} < i_cfg.superblocks;
+
+    mft_fifo #(
+        .WIDTH(SB_W),
+        .DEPTH(4)
+    ) u_marks (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(high),
+        .o_ready(bucket_room[k]),
+        .i_data (sb_t'(i_tap[k].ppa.block)),
+        .o_valid(mark_req[k]),
+        .i_ready(mark_pop[k]),
+        .o_data (mark_head[k]),
+        .o_count(),
+        .o_empty(),
+        .o_full ()
+    );
+  end
+
+  // read counters
+  if (READ_DISTURB) begin : g_counters
+    logic [1:0] tap_push;
+    logic [1:0] tap_ready;
+    logic [1:0] tap_valid;
+    logic [1:0] tap_pop;
+    wear_tap_t [1:0] tap_head;
+    logic [1:0] tap_gnt;
+    logic tap_idx;
+    wear_tap_t tap_pick;
+    logic count_ready;
+    logic t_valid_r;
+    logic t_erase_r;
+    logic t_sb_ok_r;
+    sb_t t_sb_r;
+    logic [PLANE_ID_W-1:0] t_plane_r;
+    logic [BLOCK_W-1:0] t_block_r;
+    logic t_take;
+    logic t_free;
+
+    for (genvar k = 0; k < 2; k++) begin : g_tap
+      // reads and good erases are counted
+      assign tap_push[k] = i_tap_valid[k] && tap_ready[k] && (i_tap[k].erase ?
+          i_tap[k].status != CST_ERASE_FAIL : i_tap[k].status != CST_PROGRAM_FAIL);
+
+      mft_fifo #(
+          .WIDTH($bits(wear_tap_t)),
+          .DEPTH(TAP_DEPTH)
+      ) u_tap_queue (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(tap_push[k]),
+          .o_ready(tap_ready[k]),
+          .i_data (i_tap[k]),
+          .o_valid(tap_valid[k]),
+          .i_ready(tap_pop[k]),
+          .o_data (tap_head[k]),
+          .o_count(),
+          .o_empty(),
+          .o_full ()
+      );
+    end
+
+    mft_rr_arb #(
+        .N(2)
+    ) u_tap_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (tap_valid),
+        .i_advance(t_take),
+        .o_gnt    (tap_gnt),
+        .o_gnt_idx(tap_idx)
+    );
+
+    assign tap_pick = tap_head[tap_idx];
+    assign t_free   = !t_valid_r || count_ready;
+    assign t_take   = t_free && tap_valid != '0;
+    assign tap_pop  = t_take ? tap_gnt : '0;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        t_valid_r <= 1'b0;
+      end else if (t_free) begin
+        t_valid_r <= t_take;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (t_take) begin
+        t_erase_r <= tap_pick.erase;
+        t_sb_ok_r <= {1'b0, tap_pick.ppa.block} < i_cfg.superblocks;
+        t_sb_r    <= sb_t'(tap_pick.ppa.block);
+        t_plane_r <= {tap_pick.ppa.channel, tap_pick.ppa.die, tap_pick.ppa.plane};
+        t_block_r <= tap_pick.ppa.block;
+      end
+    end
+
+    mft_wear_count #(
+        .RD_LINES  (RD_LINES),
+        .WB_SLOTS  (WB_SLOTS),
+        .FILL_SLOTS(FILL_SLOTS)
+    ) u_count (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_cfg             (i_cfg),
+        .i_event_valid     (t_valid_r),
+        .o_event_ready     (count_ready),
+        .i_event_erase     (t_erase_r),
+        .i_event_plane     (t_plane_r),
+        .i_event_block     (t_block_r),
+        .i_event_sb_ok     (t_sb_ok_r),
+        .i_event_sb        (t_sb_r),
+        .o_mark_valid      (mark_req[MARK_COUNT]),
+        .i_mark_ready      (mark_pop[MARK_COUNT]),
+        .o_mark_sb         (mark_head[MARK_COUNT]),
+        .o_mem_rd_req_valid(o_mem_rd_req_valid),
+        .i_mem_rd_req_ready(i_mem_rd_req_ready),
+        .o_mem_rd_req      (o_mem_rd_req),
+        .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid),
+        .i_mem_rd_rsp      (i_mem_rd_rsp),
+        .o_mem_wr_req_valid(o_mem_wr_req_valid),
+        .i_mem_wr_req_ready(i_mem_wr_req_ready),
+        .o_mem_wr_req      (o_mem_wr_req),
+        .i_mem_wr_rsp_valid(i_mem_wr_rsp_valid),
+        .i_mem_wr_rsp      (i_mem_wr_rsp),
+        .o_log_valid       (o_log_valid),
+        .i_log_ready       (i_log_ready),
+        .o_log             (o_log)
+    );
+
+    logic unused_taps;
+    assign unused_taps = ^{tap_pick.status, tap_pick.bucket, tap_pick.ppa.page, tap_pick.ppa.slot};
+  end else begin : g_no_counters
+    assign mark_req[MARK_COUNT] = 1'b0;
+    assign mark_head[MARK_COUNT] = '0;
+    assign o_mem_rd_req_valid = 1'b0;
+    assign o_mem_rd_req = '0;
+    assign o_mem_wr_req_valid = 1'b0;
+    assign o_mem_wr_req = '0;
+    assign o_log_valid = 1'b0;
+    assign o_log = '0;
+
+    logic unused_counters;
+    assign unused_counters = ^{i_mem_rd_req_ready, i_mem_rd_rsp_valid, i_mem_rd_rsp,
+                               i_mem_wr_req_ready, i_mem_wr_rsp_valid, i_mem_wr_rsp, i_log_ready,
+                               mark_pop[MARK_COUNT]};
+  end
+
+  // marks to the block manager
+  logic [MARK_SOURCES-1:0] mark_gnt;
+  logic [$clog2(MARK_SOURCES)-1:0] mark_idx;
+  logic mark_load;
+  logic mark_valid_r;
+  sb_t mark_sb_r;
+
+  assign mark_load = (!mark_valid_r || i_mark_ready) && mark_req != '0;
+  assign mark_pop  = mark_load ? mark_gnt : '0;
+
+  mft_rr_arb #(
+      .N(MARK_SOURCES)
+  ) u_mark_arb (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (mark_req),
+      .i_advance(mark_load),
+      .o_gnt    (mark_gnt),
+      .o_gnt_idx(mark_idx)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_valid_r <= 1'b0;
+    end else if (!mark_valid_r || i_mark_ready) begin
+      mark_valid_r <= mark_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mark_load) begin
+      mark_sb_r <= mark_head[mark_idx];
+    end
+  end
+
+  assign o_mark_valid = mark_valid_r;
+  assign o_mark_sb = mark_sb_r;
+
+  // refresh candidates
+  logic refresh_ready;
+  logic refresh_valid;
+  logic refresh_pop;
+  sb_t  refresh_head;
+
+  mft_fifo_ram #(
+      .WIDTH(SB_W),
+      .DEPTH(NUM_SUPERBLOCKS)
+  ) u_refresh_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_refresh_valid),
+      .o_ready(refresh_ready),
+      .i_data (i_refresh_sb),
+      .o_valid(refresh_valid),
+      .i_ready(refresh_pop),
+      .o_data (refresh_head),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // erase-count spread, one subtraction and one compare a stage
+  logic [ERASES_W:0] spread_r;
+  logic root_valid_r;
+  sb_t root_sb_r;
+  logic wear_due_r;
+  sb_t wear_sb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      root_valid_r <= 1'b0;
+      wear_due_r   <= 1'b0;
+    end else begin
+      root_valid_r <= i_wear_valid;
+      wear_due_r <= root_valid_r && !spread_r[ERASES_W] &&
+          spread_r[ERASES_W-1:0] > ERASES_W'(i_cfg.wl_spread);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    spread_r  <= {1'b0, i_erase_max} - {1'b0, i_wear_erases};
+    root_sb_r <= i_wear_sb;
+    wear_sb_r <= root_sb_r;
+  end
+
+  // offers, refresh first
+  logic maint_valid_r;
+  maint_req_t maint_r;
+  logic [HOLD_W-1:0] hold_r;
+  logic offer_refresh;
+  logic offer_wear;
+
+  assign offer_refresh = (!maint_valid_r || i_maint_ready) && i_running && refresh_valid;
+  assign offer_wear = (!maint_valid_r || i_maint_ready) && i_running && !refresh_valid &&
+      wear_due_r && hold_r == '0;
+  assign refresh_pop = offer_refresh;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_valid_r <= 1'b0;
+      hold_r <= '0;
+    end else begin
+      if (!maint_valid_r || i_maint_ready) begin
+        maint_valid_r <= offer_refresh || offer_wear;
+      end
+      if (maint_valid_r && i_maint_ready && maint_r.kind == MV_WEAR) begin
+        hold_r <= HOLD_W'(ROOT_HOLD);
+      end else if (hold_r != '0) begin
+        hold_r <= hold_r - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (offer_refresh) begin
+      maint_r.kind <= MV_REFRESH;
+      maint_r.sb   <= refresh_head;
+    end else if (offer_wear) begin
+      maint_r.kind <= MV_WEAR;
+      maint_r.sb   <= wear_sb_r;
+    end
+  end
+
+  assign o_maint_valid = maint_valid_r;
+  assign o_maint = maint_r;
+
+  logic unused_wear;
+  assign unused_wear = ^{i_cfg, refresh_ready, bucket_room, i_tap[0].ppa.page, i_tap[0].ppa.slot,
+                         i_tap[1].ppa.page, i_tap[1].ppa.slot};
+
+  // checks
+  a_maint_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_maint_valid && !i_maint_ready |=> o_maint_valid && $stable(
+      o_maint
+  ));
+  a_mark_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mark_valid && !i_mark_ready |=> o_mark_valid && $stable(
+      o_mark_sb
+  ));
+  a_refresh_before_wear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_wear |-> !refresh_valid);
+
+endmodule
