@@ -56,6 +56,22 @@ module mft_wear
   localparam int unsigned MARK_SOURCES = 3;
   localparam int unsigned MARK_COUNT = 2;
 
+  // taps are registered first, because they come from the ready logic of other units
+  logic [1:0] tap_valid_r;
+  wear_tap_t [1:0] tap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_valid_r <= '0;
+    end else begin
+      tap_valid_r <= i_tap_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tap_r <= i_tap;
+  end
+
   // High buckets are tested as the completions arrive, so a mark never waits behind the counters.
   logic [MARK_SOURCES-1:0] mark_req;
   logic [MARK_SOURCES-1:0] mark_pop;
@@ -66,8 +82,8 @@ module mft_wear
   for (genvar k = 0; k < 2; k++) begin : g_bucket
     logic high;
 
-    assign high = i_tap_valid[k] && !i_tap[k].erase && i_tap[k].status == CST_CORRECTED &&
-        i_tap[k].bucket >= i_cfg.refresh_bucket && {1'b0, i_tap[k].ppa.block} < i_cfg.superblocks;
+    assign high = tap_valid_r[k] && !tap_r[k].erase && tap_r[k].status == CST_CORRECTED &&
+        tap_r[k].bucket >= i_cfg.refresh_bucket && {1'b0, tap_r[k].ppa.block} < i_cfg.superblocks;
 
     mft_fifo #(
         .WIDTH(SB_W),
@@ -77,7 +93,7 @@ module mft_wear
         .i_rst_n(i_rst_n),
         .i_valid(high),
         .o_ready(bucket_room[k]),
-        .i_data (sb_t'(i_tap[k].ppa.block)),
+        .i_data (sb_t'(tap_r[k].ppa.block)),
         .o_valid(mark_req[k]),
         .i_ready(mark_pop[k]),
         .o_data (mark_head[k]),
@@ -89,12 +105,21 @@ module mft_wear
 
   // read counters
   if (READ_DISTURB) begin : g_counters
+    localparam int unsigned ORDER_W = $clog2(2 * TAP_DEPTH) + 1;
+
+    typedef struct packed {
+      logic [ORDER_W-1:0] order;
+      wear_tap_t          tap;
+    } queued_tap_t;
+
     logic [1:0] tap_push;
     logic [1:0] tap_ready;
     logic [1:0] tap_valid;
     logic [1:0] tap_pop;
-    wear_tap_t [1:0] tap_head;
-    logic [1:0] tap_gnt;
+    queued_tap_t [1:0] tap_in;
+    queued_tap_t [1:0] tap_head;
+    logic [ORDER_W-1:0] order_r;
+    logic [ORDER_W-1:0] order_gap;
     logic tap_idx;
     wear_tap_t tap_pick;
     logic count_ready;
@@ -107,20 +132,24 @@ module mft_wear
     logic t_take;
     logic t_free;
 
+    // Completions are counted in the order they were tapped, because a read counted after the
+    // erase that followed it would leave the new block with a count. Each entry carries an order
+    // number, and both queues together hold fewer entries than half its range.
     for (genvar k = 0; k < 2; k++) begin : g_tap
       // reads and good erases are counted
-      assign tap_push[k] = i_tap_valid[k] && tap_ready[k] && (i_tap[k].erase ?
-          i_tap[k].status != CST_ERASE_FAIL : i_tap[k].status != CST_PROGRAM_FAIL);
+      assign tap_push[k] = tap_valid_r[k] && tap_ready[k] && (tap_r[k].erase ?
+          tap_r[k].status != CST_ERASE_FAIL : tap_r[k].status != CST_PROGRAM_FAIL);
+      assign tap_in[k].tap = tap_r[k];
 
       mft_fifo #(
-          .WIDTH($bits(wear_tap_t)),
+          .WIDTH($bits(queued_tap_t)),
           .DEPTH(TAP_DEPTH)
       ) u_tap_queue (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_valid(tap_push[k]),
           .o_ready(tap_ready[k]),
-          .i_data (i_tap[k]),
+          .i_data (tap_in[k]),
           .o_valid(tap_valid[k]),
           .i_ready(tap_pop[k]),
           .o_data (tap_head[k]),
@@ -130,21 +159,24 @@ module mft_wear
       );
     end
 
-    mft_rr_arb #(
-        .N(2)
-    ) u_tap_arb (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (tap_valid),
-        .i_advance(t_take),
-        .o_gnt    (tap_gnt),
-        .o_gnt_idx(tap_idx)
-    );
+    assign tap_in[0].order = order_r;
+    assign tap_in[1].order = order_r + ORDER_W'(tap_push[0]);
 
-    assign tap_pick = tap_head[tap_idx];
-    assign t_free   = !t_valid_r || count_ready;
-    assign t_take   = t_free && tap_valid != '0;
-    assign tap_pop  = t_take ? tap_gnt : '0;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        order_r <= '0;
+      end else begin
+        order_r <= order_r + ORDER_W'(tap_push[0]) + ORDER_W'(tap_push[1]);
+      end
+    end
+
+    // the older head goes first
+    assign order_gap = tap_head[1].order - tap_head[0].order;
+    assign tap_idx = tap_valid[1] && (!tap_valid[0] || order_gap[ORDER_W-1]);
+    assign tap_pick = tap_head[tap_idx].tap;
+    assign t_free = !t_valid_r || count_ready;
+    assign t_take = t_free && tap_valid != '0;
+    assign tap_pop = t_take ? (tap_idx ? 2'b10 : 2'b01) : 2'b00;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -342,8 +374,8 @@ module mft_wear
   assign o_maint = maint_r;
 
   logic unused_wear;
-  assign unused_wear = ^{i_cfg, refresh_ready, bucket_room, i_tap[0].ppa.page, i_tap[0].ppa.slot,
-                         i_tap[1].ppa.page, i_tap[1].ppa.slot};
+  assign unused_wear = ^{i_cfg, refresh_ready, bucket_room, tap_r[0].ppa.page, tap_r[0].ppa.slot,
+                         tap_r[1].ppa.page, tap_r[1].ppa.slot};
 
   // checks
   a_maint_held :

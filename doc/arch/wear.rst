@@ -69,9 +69,11 @@ channel round-robin.
 
 For counting, completions enter two tap queues of ``TAP_DEPTH`` entries, one per scheduler port,
 because the scheduler can deliver on both ports in one cycle and the tap has no ready. A queue
-that is full drops the completion, which then goes uncounted. The queues are served alternately,
-one completion a cycle, and the pipeline stops only for a returned fill, a miss that finds no line
-or memory port free, and a mark that waits for the block manager.
+that is full drops the completion, which then goes uncounted. Each entry carries an order number,
+and the older head is served first, one completion a cycle, so that a read is never counted after
+the erase that followed it. The pipeline stops only for a returned fill, a miss that finds no line
+or memory port free, and a mark that waits for the block manager. The taps are registered on
+entry, because they come from the ready logic of the scheduler's clients.
 
 .. list-table::
    :header-rows: 1

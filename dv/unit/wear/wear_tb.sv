@@ -199,13 +199,26 @@ module wear_tb;
 
   wear_tap_t forced_tap[$];
 
+  // The unit registers its taps and decides on them a cycle later with registered readies, which
+  // are sampled at the falling edge before that decision.
+  logic [1:0] tap_valid_d;
+  wear_tap_t [1:0] tap_d;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        if (tap_valid_d[p])
+          model_tap(tap_d[p], u_dut.g_counters.tap_ready[p], u_dut.bucket_room[p]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
+    tap_valid_d <= rst_n ? tap_valid : '0;
+    tap_d <= tap;
     if (!rst_n) begin
       tap_valid <= '0;
     end else begin
-      for (int p = 0; p < 2; p++) begin
-        if (tap_valid[p]) model_tap(tap[p], u_dut.g_counters.tap_ready[p], u_dut.bucket_room[p]);
-      end
       tap_valid <= '0;
       if (forced_tap.size() > 0) begin
         tap_valid[0] <= 1'b1;
@@ -409,6 +422,8 @@ module wear_tb;
     if (!rst_n) begin
       mark_ready <= 1'b0;
       refresh_valid <= 1'b0;
+      wear_valid <= 1'b0;
+      erase_max <= '0;
     end else begin
       if (mark_valid && mark_ready) begin
         int s;
