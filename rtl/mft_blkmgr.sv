@@ -56,6 +56,16 @@ module mft_blkmgr
     output logic        [ERASES_W-1:0] o_erase_max,
     input  seq_t                       i_seq_head,
 
+    // wear root and refresh flags
+    output logic                o_wear_valid,
+    output sb_t                 o_wear_sb,
+    output logic [ERASES_W-1:0] o_wear_erases,
+    input  logic                i_mark_valid,
+    output logic                o_mark_ready,
+    input  sb_t                 i_mark_sb,
+    output logic                o_refresh_valid,
+    output sb_t                 o_refresh_sb,
+
     // valid-count recount
     input  logic i_recount_start_valid,
     output logic o_recount_start_ready,
@@ -219,8 +229,11 @@ module mft_blkmgr
       .o_victim_sb   (victim_root_sb),
       .o_wear_valid  (wear_root_valid),
       .o_wear_sb     (wear_root_sb),
-      .o_wear_erases ()
+      .o_wear_erases (o_wear_erases)
   );
+
+  assign o_wear_valid = wear_root_valid;
+  assign o_wear_sb = wear_root_sb;
 
   // superblock table, free pool, claims and commands
   logic open_taken;
@@ -280,6 +293,11 @@ module mft_blkmgr
       .i_sb_cmd            (i_sb_cmd),
       .o_sb_cmd_rsp_valid  (o_sb_cmd_rsp_valid),
       .o_sb_cmd_rsp        (o_sb_cmd_rsp),
+      .i_mark_valid        (i_mark_valid),
+      .o_mark_ready        (o_mark_ready),
+      .i_mark_sb           (i_mark_sb),
+      .o_refresh_valid     (o_refresh_valid),
+      .o_refresh_sb        (o_refresh_sb),
       .o_alloc_load_valid  (alloc_load_valid),
       .i_alloc_load_ready  (alloc_load_ready),
       .o_alloc_load_sb     (alloc_load_sb),

@@ -56,6 +56,13 @@ module mft_blkmgr_table
     output logic        o_sb_cmd_rsp_valid,
     output sb_cmd_rsp_t o_sb_cmd_rsp,
 
+    // refresh marks and candidates
+    input  logic i_mark_valid,
+    output logic o_mark_ready,
+    input  sb_t  i_mark_sb,
+    output logic o_refresh_valid,
+    output sb_t  o_refresh_sb,
+
     // block list loads and releases
     output logic               o_alloc_load_valid,
     input  logic               i_alloc_load_ready,
@@ -102,6 +109,7 @@ module mft_blkmgr_table
   typedef logic [VALID_W-1:0] count_t;
 
   typedef struct packed {
+    logic               refresh;
     logic [2:0]         state;
     logic [1:0]         stream;
     logic               no_summary;
@@ -116,7 +124,8 @@ module mft_blkmgr_table
     OP_FREE,
     OP_CLAIM,
     OP_CMD,
-    OP_REFRESH
+    OP_REFRESH,
+    OP_MARK
   } op_e;
 
   function automatic logic is_member(input logic [2:0] state, input logic [1:0] stream,
@@ -257,6 +266,7 @@ module mft_blkmgr_table
   logic take_cmd;
   logic take_claim;
   logic take_free;
+  logic take_mark;
   logic take_marker;
   logic take_refresh;
   logic take;
@@ -303,11 +313,14 @@ module mft_blkmgr_table
   assign take_claim = can_take && !i_sb_event_valid && !i_sb_cmd_valid && claim_open;
   assign take_free = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
       i_free_push_valid && free_in_ready;
+  assign take_mark = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
+      !i_free_push_valid && i_mark_valid;
   assign take_marker = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
-      !i_free_push_valid && marker_valid;
+      !i_free_push_valid && !i_mark_valid && marker_valid;
   assign take_refresh = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
-      !i_free_push_valid && !marker_valid && refresh_r;
-  assign take = take_event || take_cmd || take_claim || take_free || take_marker || take_refresh;
+      !i_free_push_valid && !i_mark_valid && !marker_valid && refresh_r;
+  assign take = take_event || take_cmd || take_claim || take_free || take_mark || take_marker ||
+      take_refresh;
 
   always_comb begin
     take_op = OP_REFRESH;
@@ -324,6 +337,9 @@ module mft_blkmgr_table
     end else if (take_free) begin
       take_op = OP_FREE;
       take_sb = i_free_push;
+    end else if (take_mark) begin
+      take_op = OP_MARK;
+      take_sb = i_mark_sb;
     end else if (take_marker) begin
       take_sb = (marker_head.old_valid && !marker_old_done_r) ? marker_head.old_sb :
           marker_head.new_sb;
@@ -335,6 +351,7 @@ module mft_blkmgr_table
   assign o_sb_cmd_ready = take_cmd;
   assign o_victim_req_ready = take_claim;
   assign o_free_push_ready = take_free;
+  assign o_mark_ready = take_mark;
   assign marker_pop = take_marker &&
       (!marker_head.old_valid || !marker_head.new_valid || marker_old_done_r);
 
@@ -412,6 +429,7 @@ module mft_blkmgr_table
       end
       OP_FREE: begin
         wr_entry.state = SBS_FREE;
+        wr_entry.refresh = 1'b0;
         wr_entry.erase_count = rd_entry.erase_count + 1'b1;
         changed = 1'b1;
         pool_push = 1'b1;
@@ -435,6 +453,7 @@ module mft_blkmgr_table
           SBC_ERASED: begin
             if (rd_entry.state == SBS_ERASING) begin
               wr_entry.state = SBS_FREE;
+              wr_entry.refresh = 1'b0;
               wr_entry.erase_count = rd_entry.erase_count + 1'b1;
               changed = 1'b1;
               pool_push = 1'b1;
@@ -465,11 +484,38 @@ module mft_blkmgr_table
           default: ;
         endcase
       end
+      OP_MARK: begin
+        if (!rd_entry.refresh && rd_entry.state != SBS_FREE && rd_entry.state != SBS_RESERVED) begin
+          wr_entry.refresh = 1'b1;
+          changed = 1'b1;
+        end
+      end
       default: ;
     endcase
   end
 
-  assign leaf_send = eng_w_r && (changed || eng_op_r == OP_REFRESH);
+  // a superblock that enters the victim set flagged, or is flagged inside it, is a candidate
+  logic refresh_valid_r;
+  sb_t  refresh_sb_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refresh_valid_r <= 1'b0;
+    end else begin
+      refresh_valid_r <= eng_w_r && changed && wr_entry.refresh &&
+          is_member(wr_entry.state, wr_entry.stream, eng_sb_r) &&
+          !(rd_entry.refresh && is_member(rd_entry.state, rd_entry.stream, eng_sb_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    refresh_sb_out_r <= eng_sb_r;
+  end
+
+  assign o_refresh_valid = refresh_valid_r;
+  assign o_refresh_sb = refresh_sb_out_r;
+
+  assign leaf_send = eng_w_r && ((changed && eng_op_r != OP_MARK) || eng_op_r == OP_REFRESH);
 
   // table ram
   assign table_rd_en = take || i_readout_rd;

@@ -257,8 +257,8 @@ Refresh flags
 A refresh mark from the wear unit sets the refresh flag of its superblock unless the superblock
 is free or retired. A free push and ``SBC_ERASED`` clear it. A table write that leaves the
 superblock in the victim set with the flag set, where before the write it was out of the set or
-unflagged, pulses ``o_refresh_valid`` with the superblock in its write cycle. The flag changes
-no leaf.
+unflagged, pulses ``o_refresh_valid`` with the superblock in the cycle after its write. A mark
+sends no leaf update.
 
 Victims and superblock commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

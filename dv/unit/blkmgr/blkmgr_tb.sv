@@ -111,6 +111,15 @@ module blkmgr_tb;
   logic cmd_rsp_valid;
   sb_cmd_rsp_t cmd_rsp;
   logic [ERASES_W-1:0] erase_max;
+  logic wear_valid;
+  sb_t wear_sb;
+  logic [ERASES_W-1:0] wear_erases;
+  logic mark_valid;
+  logic mark_ready;
+  sb_t mark_sb;
+  logic refresh_valid;
+  sb_t refresh_sb;
+  int refresh_seen[$];
   seq_t seq_head;
   logic recount_start_valid;
   logic recount_start_ready;
@@ -188,6 +197,14 @@ module blkmgr_tb;
       .o_sb_cmd_rsp         (cmd_rsp),
       .o_erase_max          (erase_max),
       .i_seq_head           (seq_head),
+      .o_wear_valid         (wear_valid),
+      .o_wear_sb            (wear_sb),
+      .o_wear_erases        (wear_erases),
+      .i_mark_valid         (mark_valid),
+      .o_mark_ready         (mark_ready),
+      .i_mark_sb            (mark_sb),
+      .o_refresh_valid      (refresh_valid),
+      .o_refresh_sb         (refresh_sb),
       .i_recount_start_valid(recount_start_valid),
       .o_recount_start_ready(recount_start_ready),
       .o_recount_wanted     (recount_wanted),
@@ -538,6 +555,8 @@ module blkmgr_tb;
     sbinfo_req <= noise();
     free_push_valid <= 1'b0;
     free_push <= noise();
+    mark_valid <= 1'b0;
+    mark_sb <= noise();
     spare_wr_valid <= 1'b0;
     {spare_wr_plane, spare_wr_index, spare_wr_used, spare_wr_sb} <= noise();
   endtask
@@ -742,6 +761,37 @@ module blkmgr_tb;
     if (is_member(sb) && (best < 0 || m_erases[sb] < m_erases[best])) best = sb;
     return best;
   endfunction
+
+  // refresh marks and the candidates they report
+  always @(posedge clk) begin
+    if (rst_n && refresh_valid) refresh_seen.push_back(int'(refresh_sb));
+  end
+
+  task automatic mark(input int sb);
+    @(negedge clk);
+    mark_valid <= 1'b1;
+    mark_sb <= sb_t'(sb);
+    #1;
+    while (!(mark_ready)) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    mark_valid <= 1'b0;
+    mark_sb <= noise();
+  endtask
+
+  task automatic expect_refresh(input int want, input string step);
+    repeat (8) @(posedge clk);
+    if (want < 0 && refresh_seen.size() != 0)
+      fail($sformatf("%s: candidate %0d reported, expected none", step, refresh_seen[0]));
+    if (want >= 0 && (refresh_seen.size() != 1 || refresh_seen[0] != want))
+      fail($sformatf(
+           "%s: %0d candidates reported, expected superblock %0d", step, refresh_seen.size(), want
+           ));
+    refresh_seen.delete();
+  endtask
 
   task automatic command(input sb_cmd_e op, input int sb);
     int next_state;
@@ -1168,6 +1218,55 @@ module blkmgr_tb;
     sb_event(0, reloc, STREAM_RELOC, seq_t'(5));
     request_lists(reloc, 0);
     check_readout("reset", 0);
+
+    // refresh flags: a marked closed data superblock is reported once, an open one at its close,
+    // a released victim again, and free and metadata superblocks never
+    begin
+      int flag_a;
+      int flag_b;
+      int flag_free;
+      allocate(STREAM_META, meta);
+      sb_event(0, meta, STREAM_META, seq_t'(748));
+      sb_event(1, meta, STREAM_META, seq_t'(749));
+      allocate(STREAM_COLD, flag_a);
+      sb_event(0, flag_a, STREAM_COLD, seq_t'(750));
+      sb_event(1, flag_a, STREAM_COLD, seq_t'(751));
+      allocate(STREAM_HOT, flag_b);
+      sb_event(0, flag_b, STREAM_HOT, seq_t'(752));
+      refresh_seen.delete();
+      mark(flag_a);
+      expect_refresh(flag_a, "mark of a closed superblock");
+      mark(flag_a);
+      expect_refresh(-1, "second mark");
+      mark(flag_b);
+      expect_refresh(-1, "mark of an open superblock");
+      flag_free = m_pool[0];
+      mark(flag_free);
+      expect_refresh(-1, "mark of a free superblock");
+      mark(meta);
+      expect_refresh(-1, "mark of a metadata superblock");
+      sb_event(1, flag_b, STREAM_HOT, seq_t'(753));
+      expect_refresh(flag_b, "close of a marked superblock");
+      check_claim(VR_NAMED, flag_a, flag_a);
+      expect_refresh(-1, "claim of a marked superblock");
+      command(SBC_RELEASE, flag_a);
+      expect_refresh(flag_a, "release of a marked victim");
+      allocate(STREAM_RELOC, reloc);
+      if (reloc != flag_free) fail("test setup: the pool head changed");
+      sb_event(0, reloc, STREAM_RELOC, seq_t'(754));
+      sb_event(1, reloc, STREAM_RELOC, seq_t'(755));
+      expect_refresh(-1, "close of a superblock marked while free");
+      repeat (QUIET) @(posedge clk);
+      if (!wear_valid || int'(wear_sb) != model_wear() ||
+          int'(wear_erases) != m_erases[model_wear()])
+        fail($sformatf(
+             "wear root %0d/%0d erases %0d, model %0d",
+             wear_valid,
+             wear_sb,
+             wear_erases,
+             model_wear()
+             ));
+    end
 
     $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results", rd_count, lists_checked,
              results_taken);
