@@ -28,6 +28,7 @@
 #define MFT_REBUILD_PAGE        0x058u
 #define MFT_REMAP_PAGE          0x05Cu
 #define MFT_GC_PAGE             0x070u
+#define MFT_WEAR_PAGE           0x074u
 #define MFT_SB_SELECT           0x060u
 #define MFT_SB_VALID            0x064u
 #define MFT_SB_ERASES           0x068u
@@ -106,12 +107,25 @@
 #define MFT_MAX_LBA_LIMIT       0xF0000000u
 #define MFT_REGION_BASE_LO_MASK 0xFFFFF000u
 #define MFT_REGION_BASE_HI_MASK 0xFFu
+#define MFT_SB_SELECT_MASK      0x3FFu
+#define MFT_SB_VALID_MASK       0x1FFFFu
+#define MFT_SB_ERASES_MASK      0xFFFFFu
 #define MFT_SB_STATE_STATE_MASK 0x7u
 #define MFT_SB_STATE_STREAM_SHIFT 4u
 #define MFT_SB_STATE_STREAM_MASK (0x3u << MFT_SB_STATE_STREAM_SHIFT)
 
+#define MFT_SB_FREE             0u
+#define MFT_SB_OPEN             1u
+#define MFT_SB_CLOSED           2u
+#define MFT_SB_CLOSED_NO_SUMMARY 3u
+#define MFT_SB_VICTIM           4u
+#define MFT_SB_ERASING          5u
+#define MFT_SB_PARKED           6u
+#define MFT_SB_RETIRED          7u
+
 #define MFT_GC_POLICY_GREEDY    0u
 #define MFT_GC_POLICY_COST_BENEFIT 1u
+#define MFT_GC_POLICY_MASK      0x1u
 #define MFT_GC_START_MASK       0x7FFu
 #define MFT_RESERVE_MASK        0x7FFu
 #define MFT_HOT_WINDOW_HI_MASK  0xFFFFu

@@ -86,6 +86,7 @@ module mft_regs
   localparam logic [WORD_W-1:0] A_SB_ERASES = 10'h01A;
   localparam logic [WORD_W-1:0] A_SB_STATE = 10'h01B;
   localparam logic [WORD_W-1:0] A_GC_PAGE = 10'h01C;
+  localparam logic [WORD_W-1:0] A_WEAR_PAGE = 10'h01D;
   localparam logic [WORD_W-1:0] A_GC_POLICY = 10'h020;
   localparam logic [WORD_W-1:0] A_GC_START = 10'h021;
   localparam logic [WORD_W-1:0] A_RESERVE = 10'h022;
@@ -125,7 +126,8 @@ module mft_regs
 
   function automatic logic is_locked_reg(input logic [WORD_W-1:0] word);
     return word == A_EPOCH || (word >= A_GEO_CHANNELS && word <= A_MAX_LBA)
-        || (word >= A_REGION_BASE_LO && word <= A_REMAP_PAGE) || word == A_GC_PAGE;
+        || (word >= A_REGION_BASE_LO && word <= A_REMAP_PAGE) || word == A_GC_PAGE
+        || word == A_WEAR_PAGE;
   endfunction
 
   // register state
@@ -155,6 +157,7 @@ module mft_regs
   sb_t sb_select_r;
   logic [31:0] remap_page_r;
   logic [31:0] gc_page_r;
+  logic [31:0] wear_page_r;
   logic gc_policy_r;
   logic [10:0] gc_start_r;
   logic [10:0] reserve_r;
@@ -277,6 +280,7 @@ module mft_regs
       sb_select_r      <= '0;
       remap_page_r     <= '0;
       gc_page_r        <= '0;
+      wear_page_r      <= '0;
       gc_policy_r      <= 1'b0;
       gc_start_r       <= 11'd8;
       reserve_r        <= 11'd4;
@@ -310,6 +314,7 @@ module mft_regs
         A_SB_SELECT: sb_select_r <= merged[SB_W-1:0];
         A_REMAP_PAGE: remap_page_r <= merged;
         A_GC_PAGE: gc_page_r <= merged;
+        A_WEAR_PAGE: if (READ_DISTURB) wear_page_r <= merged;
         A_GC_POLICY: gc_policy_r <= wstrb[0] ? wdata[0] : gc_policy_r;
         A_GC_START: gc_start_r <= merged[10:0];
         A_RESERVE: reserve_r <= merged[10:0];
@@ -437,6 +442,7 @@ module mft_regs
     o_cfg.ckpt_interval = ckpt_interval_r;
     o_cfg.age_limit = age_limit_r;
     o_cfg.maint_share = maint_share_r;
+    o_cfg.wear_page = wear_page_r;
   end
 
   // counters
@@ -573,6 +579,7 @@ module mft_regs
         A_SB_STATE: view_value[p] = 32'({i_sb_stream, 1'b0, i_sb_state});
         A_REMAP_PAGE: view_value[p] = remap_page_r;
         A_GC_PAGE: view_value[p] = gc_page_r;
+        A_WEAR_PAGE: view_value[p] = wear_page_r;
         A_GC_POLICY: view_value[p] = 32'(gc_policy_r);
         A_GC_START: view_value[p] = 32'(gc_start_r);
         A_RESERVE: view_value[p] = 32'(reserve_r);

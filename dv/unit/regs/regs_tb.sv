@@ -140,6 +140,7 @@ module regs_tb;
   );
 
   reg_spec_t spec[$];
+  logic [31:0] held[logic [11:0]];
   int errors;
   longint cycle;
 
@@ -177,6 +178,8 @@ module regs_tb;
     add_spec(12'h044, 32'd0, 32'h0000_00FF, 1);
     for (int a = 'h048; a <= 'h05C; a += 4) add_spec(12'(a), 32'd0, 32'hFFFF_FFFF, 1);
     add_spec(12'h060, 32'd0, 32'h0000_03FF, 0);
+    add_spec(12'h070, 32'd0, 32'hFFFF_FFFF, 1);
+    add_spec(12'h074, 32'd0, 32'hFFFF_FFFF, 1);
     add_spec(12'h080, 32'd0, 32'h0000_0001, 0);
     add_spec(12'h084, 32'd8, 32'h0000_07FF, 0);
     add_spec(12'h088, 32'd4, 32'h0000_07FF, 0);
@@ -190,6 +193,41 @@ module regs_tb;
     add_spec(12'h0A8, 32'd65536, 32'hFFFF_FFFF, 0);
     add_spec(12'h0AC, 32'd64, 32'h0000_00FF, 0);
   end
+
+  // every register reaches the configuration of the units
+  task automatic check_cfg();
+    mft_cfg_t want;
+    want = '0;
+    want.epoch = held[12'h010][3:0];
+    want.channels = held[12'h020][4:0];
+    want.dies = held[12'h024][3:0];
+    want.superblocks = held[12'h028][10:0];
+    want.spares = held[12'h02C][9:0];
+    want.pages = held[12'h030][10:0];
+    want.max_lba = held[12'h034];
+    want.region_base = {held[12'h044][7:0], held[12'h040]};
+    want.region_handle_base = held[12'h048];
+    want.table_page = held[12'h04C];
+    want.summary_page = held[12'h050];
+    want.journal_page = held[12'h054];
+    want.rebuild_page = held[12'h058];
+    want.remap_page = held[12'h05C];
+    want.gc_page = held[12'h070];
+    want.gc_policy = held[12'h080][0];
+    want.gc_start = held[12'h084][10:0];
+    want.reserve = held[12'h088][10:0];
+    want.pad_idle = held[12'h08C];
+    want.hot_window = {held[12'h094][15:0], held[12'h090]};
+    want.wl_spread = held[12'h098][15:0];
+    want.refresh_bucket = held[12'h09C][2:0];
+    want.rd_limit = held[12'h0A0];
+    want.ckpt_interval = held[12'h0A4][15:0];
+    want.age_limit = held[12'h0A8];
+    want.maint_share = held[12'h0AC][7:0];
+    want.wear_page = held[12'h074];
+    if (cfg != want) fail($sformatf("configuration output %h, expected %h", cfg, want));
+    if (sb_select != sb_t'(held[12'h060])) fail("superblock select output");
+  endtask
 
   // bus tasks, driving between edges
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
@@ -291,9 +329,11 @@ module regs_tb;
 
   initial begin
     logic [31:0] value;
+    logic [11:0] lean_regs[4];
+    lean_regs = '{12'h090, 12'h094, 12'h0A0, 12'h074};
     errors = 0;
-    cycle  = 0;
-    rst_n  = 1'b0;
+    cycle = 0;
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     reset_block();
 
@@ -326,25 +366,29 @@ module regs_tb;
       write(spec[i].addr, value, 4'hF, 2'b00);
       check_read(spec[i].addr, value & spec[i].mask);
       write(spec[i].addr, ~value, 4'b0101, 2'b00);
-      check_read(spec[i].addr, ((~value & 32'h00FF_00FF) | (value & 32'hFF00_FF00)) & spec[i].mask);
+      value = ((~value & 32'h00FF_00FF) | (value & 32'hFF00_FF00)) & spec[i].mask;
+      check_read(spec[i].addr, value);
+      held[spec[i].addr] = value;
     end
-    if (cfg.age_limit != u_dut.age_limit_r || cfg.region_base[11:0] != 0)
-      fail("configuration output");
+    check_cfg();
 
-    // the lean build reads 0 from the hot window and read-disturb limit
-    write(12'h090, 32'h1234_5678, 4'hF, 2'b00);
-    @(negedge clk);
-    arvalid = 1'b1;
-    araddr  = 12'h090;
-    do @(posedge clk); while (!lean_arready);
-    @(negedge clk);
-    arvalid = 1'b0;
-    rready  = 1'b1;
-    while (!lean_rvalid) @(negedge clk);
-    if (lean_rdata != 32'd0) fail("left-out hot window reads non-zero");
-    @(negedge clk);
-    rready = 1'b0;
-    @(negedge clk);
+    // the lean build reads 0 from the hot window, the read-disturb limit and the counter area
+    foreach (lean_regs[r]) begin
+      write(lean_regs[r], 32'h1234_5678, 4'hF, 2'b00);
+      @(negedge clk);
+      arvalid = 1'b1;
+      araddr  = lean_regs[r];
+      do @(posedge clk); while (!lean_arready);
+      @(negedge clk);
+      arvalid = 1'b0;
+      rready  = 1'b1;
+      while (!lean_rvalid) @(negedge clk);
+      if (lean_rdata != 32'd0)
+        fail($sformatf("left-out register %h reads %h", lean_regs[r], lean_rdata));
+      @(negedge clk);
+      rready = 1'b0;
+      @(negedge clk);
+    end
 
     // locks
     $display("phase: locks and state");
