@@ -107,6 +107,11 @@ module mft_blkmgr
     output logic [SB_W:0] o_free_count,
     output logic          o_init_done,
 
+    // error log
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log,
+
     // superblock readout
     input  sb_t         i_sb_select,
     output logic [16:0] o_sb_valid,
@@ -205,7 +210,10 @@ module mft_blkmgr
       .i_mem_rd_req_ready(i_mem_rd_req_ready),
       .o_mem_rd_req      (o_mem_rd_req),
       .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid),
-      .i_mem_rd_rsp      (i_mem_rd_rsp)
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .o_log_valid       (o_log_valid),
+      .i_log_ready       (i_log_ready),
+      .o_log             (o_log)
   );
 
   // selection trees

@@ -50,7 +50,12 @@ module mft_blkmgr_lists
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
     input  logic        i_mem_rd_rsp_valid,
-    input  mem_rd_rsp_t i_mem_rd_rsp
+    input  mem_rd_rsp_t i_mem_rd_rsp,
+
+    // failed remap reads
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log
 );
 
   localparam int unsigned ENTRY_BITS = 16;
@@ -260,6 +265,30 @@ module mft_blkmgr_lists
   assign rsp_beat = i_mem_rd_rsp.tag[BEAT_W-1:0];
   assign rsp_ok   = i_mem_rd_rsp.resp == AXI_RESP_OKAY;
 
+  // A failed remap beat is logged with its address. Responses come at most one a cycle and the
+  // register file takes every entry at once, so one register is enough.
+  logic log_valid_r;
+  log_entry_t log_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_valid_r <= 1'b0;
+    end else begin
+      log_valid_r <= i_mem_rd_rsp_valid && !rsp_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    log_r.code   <= LOG_AXI_ERROR;
+    log_r.source <= SRC_BLKMGR;
+    log_r.info   <= '0;
+    log_r.lba    <= '0;
+    log_r.ppa    <= 32'({load_base_r, rsp_beat, BEAT_BYTES_W'(0)});
+  end
+
+  assign o_log_valid = log_valid_r;
+  assign o_log = log_r;
+
   always_comb begin
     for (int e = 0; e < BEAT_ENTRIES; e++) begin
       logic [ENTRY_BITS-1:0] entry;
@@ -421,6 +450,8 @@ module mft_blkmgr_lists
       i_gc_blk_req_valid && !o_gc_blk_req_ready |=> i_gc_blk_req_valid && $stable(
       {i_gc_blk_req_sb, i_gc_blk_req_die}
   ));
+  a_log_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_log_valid |-> i_log_ready);
   a_release_not_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid && load_state_r != LOAD_IDLE |-> i_release_sb != load_sb_r);

@@ -126,3 +126,8 @@ ports are registered, and in the next cycle the valid entries are written in sou
 consecutive places of a 32-entry circular buffer of ``log_entry_t``. Entries beyond the free room
 are dropped and counted in ``LOG_LOST``. ``LOG_HEAD0`` to ``LOG_HEAD2`` show the oldest entry and
 read 0 when the log is empty.
+
+The ports of ``SRC_HAZARD``, ``SRC_SCHED`` and ``SRC_AXI`` never carry an entry. The hazard table
+meets no error, the scheduler counts its dropped completions in ``DROPPED_CPL``, and every memory
+client logs its own AXI errors. The block manager logs a failed remap beat and the wear unit a
+failed read-counter beat, both as ``LOG_AXI_ERROR`` with the address.

@@ -119,6 +119,8 @@ module blkmgr_tb;
   sb_t mark_sb;
   logic refresh_valid;
   sb_t refresh_sb;
+  logic log_valid;
+  log_entry_t log_entry;
   int refresh_seen[$];
   seq_t seq_head;
   logic recount_start_valid;
@@ -205,6 +207,9 @@ module blkmgr_tb;
       .i_mark_sb            (mark_sb),
       .o_refresh_valid      (refresh_valid),
       .o_refresh_sb         (refresh_sb),
+      .o_log_valid          (log_valid),
+      .i_log_ready          (1'b1),
+      .o_log                (log_entry),
       .i_recount_start_valid(recount_start_valid),
       .o_recount_start_ready(recount_start_ready),
       .o_recount_wanted     (recount_wanted),
@@ -306,6 +311,8 @@ module blkmgr_tb;
   mem_rd_req_t rd_q[$];
   longint unsigned rd_due[$];
   int rd_count;
+  int log_due[logic [31:0]];
+  int logs_seen;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -329,6 +336,10 @@ module blkmgr_tb;
           rd_rsp_valid <= 1'b1;
           rd_rsp.tag   <= rd_q[i].tag;
           rd_rsp.resp  <= slverr_beat[sb][beat] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          if (slverr_beat[sb][beat]) begin
+            if (!log_due.exists(rd_q[i].addr[31:0])) log_due[rd_q[i].addr[31:0]] = 0;
+            log_due[rd_q[i].addr[31:0]]++;
+          end
           for (int e = 0; e < 16; e++) rd_rsp.data[16*e+:16] <= remap[sb][16*beat+e];
           rd_q.delete(i);
           rd_due.delete(i);
@@ -351,6 +362,18 @@ module blkmgr_tb;
       rd_q.push_back(rd_req);
       rd_due.push_back(cycle + 2 + ($urandom % 60));
       rd_count++;
+    end
+  end
+
+  // every failed remap beat is logged with its address
+  always @(posedge clk) begin
+    if (rst_n && log_valid) begin
+      logs_seen++;
+      if (log_entry.code != LOG_AXI_ERROR || log_entry.source != SRC_BLKMGR)
+        fail($sformatf("log entry code %h source %0d", log_entry.code, log_entry.source));
+      else if (!log_due.exists(log_entry.ppa) || log_due[log_entry.ppa] == 0)
+        fail($sformatf("log entry for %h, which returned no error", log_entry.ppa));
+      else log_due[log_entry.ppa]--;
     end
   end
 
@@ -562,6 +585,7 @@ module blkmgr_tb;
   endtask
 
   task automatic reset_models();
+    log_due.delete();
     for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
       m_state[sb] = SBS_FREE;
       m_stream[sb] = 0;
@@ -1268,6 +1292,8 @@ module blkmgr_tb;
              ));
     end
 
+    foreach (log_due[a]) if (log_due[a] != 0) fail($sformatf("no log entry for remap beat %h", a));
+    if (logs_seen == 0) fail("no failed remap beat was logged");
     $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results", rd_count, lists_checked,
              results_taken);
     if (errors == 0) $display("blkmgr_tb: PASS");
