@@ -658,7 +658,8 @@ Firmware must keep the areas disjoint. The block never reads or writes DRAM outs
 Before FORMAT, firmware writes the block remap: the block of superblock n on each plane is n,
 unless the factory marked that block bad, in which case the entry names a spare block of the
 same plane, or ``0xFFFF`` when none is left. With ``READ_DISTURB`` built in, firmware also
-writes zeros to the read counters before FORMAT.
+writes zeros to the read counters before FORMAT and before REBUILD, since a power cut leaves them
+undefined.
 
 Journal formats
 ===============

@@ -69,7 +69,7 @@ module mft_sched
                         i_cfg.journal_page, i_cfg.rebuild_page, i_cfg.remap_page, i_cfg.gc_page,
                         i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve, i_cfg.pad_idle,
                         i_cfg.hot_window, i_cfg.wl_spread, i_cfg.refresh_bucket,
-                        i_cfg.rd_limit, i_cfg.ckpt_interval, i_cfg.maint_share};
+                        i_cfg.rd_limit, i_cfg.ckpt_interval, i_cfg.maint_share, i_cfg.wear_page};
 
   mft_sched_queue #(
       .DESCRIPTORS  (DESCRIPTORS),

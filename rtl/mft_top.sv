@@ -277,12 +277,27 @@ module mft_top
   logic gc_blk_rsp_valid;
   die_blocks_t gc_blk_rsp;
   logic maint_valid;
+  logic maint_ready;
+  maint_req_t maint;
   logic blkmgr_init_done;
   logic spare_wr_valid;
   logic [DIE_ID_W+PLANE_W-1:0] spare_wr_plane;
   logic [SPARE_W-1:0] spare_wr_index;
   logic spare_wr_used;
   sb_t spare_wr_sb;
+
+  // wear and refresh
+  logic [ERASES_W-1:0] erase_max;
+  logic wear_valid;
+  sb_t wear_sb;
+  logic [ERASES_W-1:0] wear_erases;
+  logic mark_valid;
+  logic mark_ready;
+  sb_t mark_sb;
+  logic refresh_valid;
+  sb_t refresh_sb;
+  logic [1:0] tap_valid;
+  wear_tap_t [1:0] tap;
 
   // valid-count recount
   logic recount_start_valid;
@@ -600,9 +615,7 @@ module mft_top
       .o_full ()
   );
 
-  // block manager
-  // The highest erase count is left open for the wear unit, which is not built yet, and nothing
-  // waits for the end of a recount.
+  // block manager; nothing waits for the end of a recount
   mft_blkmgr u_blkmgr (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -641,8 +654,19 @@ module mft_top
       .i_sb_cmd             (sb_cmd),
       .o_sb_cmd_rsp_valid   (sb_cmd_rsp_valid),
       .o_sb_cmd_rsp         (sb_cmd_rsp),
-      .o_erase_max          (),
+      .o_erase_max          (erase_max),
       .i_seq_head           (seq_head),
+      .o_wear_valid         (wear_valid),
+      .o_wear_sb            (wear_sb),
+      .o_wear_erases        (wear_erases),
+      .i_mark_valid         (mark_valid),
+      .o_mark_ready         (mark_ready),
+      .i_mark_sb            (mark_sb),
+      .o_refresh_valid      (refresh_valid),
+      .o_refresh_sb         (refresh_sb),
+      .o_log_valid          (log_valid[SRC_BLKMGR]),
+      .i_log_ready          (log_ready[SRC_BLKMGR]),
+      .o_log                (log_entry[SRC_BLKMGR]),
       .i_recount_start_valid(recount_start_valid),
       .o_recount_start_ready(recount_start_ready),
       .o_recount_wanted     (recount_wanted),
@@ -678,8 +702,61 @@ module mft_top
       .o_sb_stream          (sb_stream)
   );
 
-  // The wear unit is not built yet, so no maintenance victim is offered.
-  assign maint_valid = 1'b0;
+  // completions of host reads and of the collector's jobs, tapped for the wear unit
+  // kind field of the collector's job context
+  logic [1:0] gc_done_kind;
+
+  assign gc_done_kind = done[SC_GC].ctx[SCHED_CTX_W-1-:2];
+
+  always_comb begin
+    tap_valid[0]     = done_valid[SC_HOST] && done_ready[SC_HOST];
+    tap[0].erase     = 1'b0;
+    tap[0].status    = done[SC_HOST].status;
+    tap[0].bucket    = done[SC_HOST].bucket;
+    tap[0].ppa       = done[SC_HOST].ppa;
+    tap_valid[1]     = done_valid[SC_GC] && done_ready[SC_GC];
+    tap[1].erase     = gc_done_kind == mft_gc_pkg::JOB_ERASE;
+    tap[1].status    = done[SC_GC].status;
+    tap[1].bucket    = done[SC_GC].bucket;
+    tap[1].ppa       = done[SC_GC].ppa;
+  end
+
+  // wear leveling, refresh and read counters
+  mft_wear #(
+      .READ_DISTURB(READ_DISTURB)
+  ) u_wear (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_running         (running),
+      .i_tap_valid       (tap_valid),
+      .i_tap             (tap),
+      .i_wear_valid      (wear_valid),
+      .i_wear_sb         (wear_sb),
+      .i_wear_erases     (wear_erases),
+      .i_erase_max       (erase_max),
+      .o_mark_valid      (mark_valid),
+      .i_mark_ready      (mark_ready),
+      .o_mark_sb         (mark_sb),
+      .i_refresh_valid   (refresh_valid),
+      .i_refresh_sb      (refresh_sb),
+      .o_maint_valid     (maint_valid),
+      .i_maint_ready     (maint_ready),
+      .o_maint           (maint),
+      .o_mem_rd_req_valid(mem_rd_req_valid[MC_WEAR]),
+      .i_mem_rd_req_ready(mem_rd_req_ready[MC_WEAR]),
+      .o_mem_rd_req      (mem_rd_req[MC_WEAR]),
+      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MC_WEAR]),
+      .i_mem_rd_rsp      (mem_rd_rsp[MC_WEAR]),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MC_WEAR]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MC_WEAR]),
+      .o_mem_wr_req      (mem_wr_req[MC_WEAR]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_WEAR]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MC_WEAR]),
+      .o_log_valid       (log_valid[SRC_WEAR]),
+      .i_log_ready       (log_ready[SRC_WEAR]),
+      .o_log             (log_entry[SRC_WEAR])
+  );
 
   // garbage collection
   mft_gc u_gc (
@@ -741,8 +818,8 @@ module mft_top
       .i_host_placed      (host_placed),
       .o_host_hold        (host_hold),
       .i_maint_valid      (maint_valid),
-      .o_maint_ready      (),
-      .i_maint            ('0),
+      .o_maint_ready      (maint_ready),
+      .i_maint            (maint),
       .o_log_valid        (log_valid[SRC_GC]),
       .i_log_ready        (log_ready[SRC_GC]),
       .o_log              (log_entry[SRC_GC])
@@ -852,10 +929,6 @@ module mft_top
   assign mem_rd_req[MC_JOURNAL]       = '0;
   assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
   assign mem_wr_req[MC_JOURNAL]       = '0;
-  assign mem_rd_req_valid[MC_WEAR]    = 1'b0;
-  assign mem_rd_req[MC_WEAR]          = '0;
-  assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
-  assign mem_wr_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_BLKMGR]  = 1'b0;
   assign mem_wr_req[MC_BLKMGR]        = '0;
 
@@ -910,13 +983,10 @@ module mft_top
       .o_ev_dropped_axi  (ev_dropped_axi)
   );
 
-  // log sources of later units
+  // The hazard table, the scheduler and the AXI manager make no log entries: the scheduler counts
+  // its dropped completions, and each memory client logs its own AXI errors.
   assign log_valid[SRC_HAZARD]  = 1'b0;
   assign log_entry[SRC_HAZARD]  = '0;
-  assign log_valid[SRC_BLKMGR]  = 1'b0;
-  assign log_entry[SRC_BLKMGR]  = '0;
-  assign log_valid[SRC_WEAR]    = 1'b0;
-  assign log_entry[SRC_WEAR]    = '0;
   assign log_valid[SRC_JOURNAL] = 1'b0;
   assign log_entry[SRC_JOURNAL] = '0;
   assign log_valid[SRC_SCHED]   = 1'b0;
@@ -935,16 +1005,16 @@ module mft_top
     xrsp[XC_JOURNAL],
     mem_rd_req_ready[MC_PLACE],
     mem_rd_req_ready[MC_JOURNAL],
-    mem_rd_req_ready[MC_WEAR],
     mem_rd_rsp_valid[MC_PLACE],
     mem_rd_rsp_valid[MC_JOURNAL],
-    mem_rd_rsp_valid[MC_WEAR],
     mem_rd_rsp[MC_PLACE],
     mem_rd_rsp[MC_JOURNAL],
-    mem_rd_rsp[MC_WEAR],
-    mem_wr_req_ready[MC_BLKMGR:MC_JOURNAL],
-    mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
-    mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],
+    mem_wr_req_ready[MC_GC:MC_JOURNAL],
+    mem_wr_rsp_valid[MC_GC:MC_JOURNAL],
+    mem_wr_rsp[MC_GC:MC_JOURNAL],
+    mem_wr_req_ready[MC_BLKMGR],
+    mem_wr_rsp_valid[MC_BLKMGR],
+    mem_wr_rsp[MC_BLKMGR],
     jforce_valid,
     jforce_seq,
     job_ready[SC_ERRH:SC_JOURNAL],

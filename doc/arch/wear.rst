@@ -57,8 +57,8 @@ written back first, and a fill of a beat whose write-back is still outstanding w
 response. A fill or write-back that returns an error is logged as ``LOG_AXI_ERROR`` with the
 address, and a failed fill counts as zero.
 
-Counts in the cache are lost at a reset. Firmware must write zeros to the read-counter area
-before FORMAT.
+Counts in the cache are lost at a reset, and the counts in DRAM at a power cut, because firmware
+writes zeros to the read-counter area before FORMAT and before REBUILD.
 
 Pipeline
 ~~~~~~~~

@@ -238,6 +238,17 @@ void Bench::setup_registers() {
   cfg.build_remap();
   uint64_t base = cfg.region_base + 4096ull * cfg.remap_page;
   ddr->write_bytes(base, reinterpret_cast<const uint8_t*>(cfg.remap.data()), 2 * cfg.remap.size());
+
+  // and clears the read counters, a register of the read-disturb build only
+  regs->write(reg::WEAR_PAGE, cfg.wear_page);
+  uint32_t wear_back = regs->read(reg::WEAR_PAGE);
+  if (wear_back != (cfg.read_disturb ? cfg.wear_page : 0u))
+    error("WEAR_PAGE reads 0x%x after writing 0x%x", wear_back, cfg.wear_page);
+  if (cfg.read_disturb) {
+    static const uint8_t zeros[4096] = {};
+    for (unsigned p = 0; p < 512; ++p)
+      ddr->write_bytes(cfg.region_base + 4096ull * (cfg.wear_page + p), zeros, sizeof(zeros));
+  }
 }
 
 void Bench::format_and_enable() {

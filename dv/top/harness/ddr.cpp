@@ -60,7 +60,8 @@ void Ddr::check_area(uint64_t addr, const char* what) {
                {c.summary_page, c.summary_pages()},
                {c.journal_page, 256},
                {c.rebuild_page, 4096},
-               {c.gc_page, 64}};
+               {c.gc_page, 64},
+               {c.wear_page, 512}};
   for (const Area& a : areas)
     if (page >= a.first && page < a.first + a.pages) return;
   bench_.error("dram %s at 0x%llx (region page %llu) lies outside every area", what,

@@ -56,6 +56,10 @@ data: host buffers travel as buffer handles.
   the relocation stream with many slots in flight, installation by CAS, poisoning of
   uncorrectable copies, pacing of host writes by free-pool level, and an erase that waits for
   the journal barrier, a zero valid count and the read epoch to drain.
+- Wear unit that offers the collector's maintenance context refresh victims (reads with a high
+  corrected bucket, flagged in the superblock table) ahead of wear victims (the lowest erase
+  count once the spread exceeds `WL_SPREAD`), and, with `READ_DISTURB`, per-block read counters
+  in DRAM behind a 16-beat write-back cache that flag refresh at `RD_LIMIT`.
 - Die scheduler with per-die queues in a 4,096-entry descriptor RAM, class priority with aging,
   per-die limits, and op tags carrying a generation bit and the reset epoch.
 - AXI4 manager with per-client quotas, 64 reads and 64 writes outstanding, and epoch-tagged IDs.
