@@ -260,6 +260,7 @@ void test_registers(Bench& b) {
   b.in_reset = false;
   b.reset_end_cycle = b.cycle;
   check_register_defaults(b);
+  check_register_header(b);
   b.setup_registers();
 
   // interrupt on format done
