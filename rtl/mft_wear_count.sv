@@ -126,8 +126,8 @@ module mft_wear_count
   logic l_valid_r;
   logic [31:0] l_count_r;
   sb_t l_sb_r;
-  logic mark_valid_r;
-  sb_t mark_sb_r;
+  logic mark_push;
+  logic mark_room;
 
   // fills returned
   logic fill_in_ready;
@@ -325,25 +325,27 @@ module mft_wear_count
     end
   end
 
-  // the pipeline holds while a mark waits for the block manager
-  assign advance = !mark_valid_r || i_mark_ready;
+  // Marks wait in a queue whose registered ready holds the pipeline, so the block manager's
+  // ready never reaches the count stage.
+  assign mark_push = advance && l_valid_r && l_count_r >= i_cfg.rd_limit;
+  mft_fifo #(
+      .WIDTH(SB_W),
+      .DEPTH(4)
+  ) u_marks (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mark_push),
+      .o_ready(mark_room),
+      .i_data (l_sb_r),
+      .o_valid(o_mark_valid),
+      .i_ready(i_mark_ready),
+      .o_data (o_mark_sb),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_valid_r <= 1'b0;
-    end else if (advance) begin
-      mark_valid_r <= l_valid_r && l_count_r >= i_cfg.rd_limit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      mark_sb_r <= l_sb_r;
-    end
-  end
-
-  assign o_mark_valid = mark_valid_r;
-  assign o_mark_sb = mark_sb_r;
+  assign advance = mark_room;
 
   // fill reads
   always_ff @(posedge i_clk) begin

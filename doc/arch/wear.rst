@@ -72,7 +72,7 @@ because the scheduler can deliver on both ports in one cycle and the tap has no 
 that is full drops the completion, which then goes uncounted. Each entry carries an order number,
 and the older head is served first, one completion a cycle, so that a read is never counted after
 the erase that followed it. The pipeline stops only for a returned fill, a miss that finds no line
-or memory port free, and a mark that waits for the block manager. The taps are registered on
+or memory port free, and a full mark queue. The taps are registered on
 entry, because they come from the ready logic of the scheduler's clients.
 
 .. list-table::
@@ -94,7 +94,9 @@ trip (4 per 150 cycles with the test conditions of the interface specification),
 quota of ``MC_WEAR`` in the AXI manager must allow as many. Completions beyond that rate fill the
 tap queues and go uncounted, which leaves marks from high buckets unaffected.
 
-The count stage is the only writer of the line data, so no forwarding is needed. The match stage
+Marks of the counters wait in a queue of four, whose registered ready holds the pipeline, so the
+block manager's ready never reaches the count stage. The count stage is the only writer of the
+line data, so no forwarding is needed. The match stage
 never chooses the line that the count stage writes in the same cycle, and a returned fill takes
 the count stage for one cycle while the match stage waits.
 
