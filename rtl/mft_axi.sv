@@ -4,7 +4,7 @@ module mft_axi
     parameter int unsigned READ_SLOTS = AXI_MAX_READS,
     parameter int unsigned WRITE_SLOTS = AXI_MAX_WRITES,
     // per-client limits, client c in bits 8c+7:8c
-    parameter logic [NUM_MC-1:0][7:0] READ_QUOTA = {8'd8, 8'd4, 8'd16, 8'd8, 8'd32, 8'd8, 8'd48},
+    parameter logic [NUM_MC-1:0][7:0] READ_QUOTA = {8'd8, 8'd8, 8'd16, 8'd8, 8'd32, 8'd8, 8'd48},
     parameter logic [NUM_MC-1:0][7:0] WRITE_QUOTA = {8'd4, 8'd4, 8'd8, 8'd16, 8'd32, 8'd8, 8'd48}
 ) (
     input logic     i_clk,

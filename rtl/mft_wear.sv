@@ -4,7 +4,7 @@ module mft_wear
     parameter bit          READ_DISTURB = 1'b1,
     parameter int unsigned RD_LINES     = 16,
     parameter int unsigned WB_SLOTS     = 4,
-    parameter int unsigned FILL_SLOTS   = 4,
+    parameter int unsigned FILL_SLOTS   = 8,
     parameter int unsigned TAP_DEPTH    = 16,
     parameter int unsigned ROOT_HOLD    = 32
 ) (

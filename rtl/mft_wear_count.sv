@@ -3,7 +3,7 @@ module mft_wear_count
 #(
     parameter  int unsigned RD_LINES   = 16,
     parameter  int unsigned WB_SLOTS   = 4,
-    parameter  int unsigned FILL_SLOTS = 4,
+    parameter  int unsigned FILL_SLOTS = 8,
     localparam int unsigned PLANE_ID_W = DIE_ID_W + PLANE_W
 ) (
     input logic     i_clk,

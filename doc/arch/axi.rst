@@ -15,7 +15,7 @@ back on valid-only ports with the client's tag.
      - 64, 64
      - Outstanding reads and writes
    * - ``READ_QUOTA``
-     - xlate 48, place 8, rebuild 32, journal 8, gc 16, wear 4, blkmgr 8
+     - xlate 48, place 8, rebuild 32, journal 8, gc 16, wear 8, blkmgr 8
      - Outstanding reads per client
    * - ``WRITE_QUOTA``
      - xlate 48, place 8, rebuild 32, journal 16, gc 8, wear 4, blkmgr 4

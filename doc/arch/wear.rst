@@ -90,8 +90,8 @@ entry, because they come from the ready logic of the scheduler's clients.
      - Compare with ``RD_LIMIT`` and mark request
 
 Every miss reads DRAM, so the counters keep up with at most ``FILL_SLOTS`` misses per DRAM round
-trip (4 per 150 cycles with the test conditions of the interface specification), and the read
-quota of ``MC_WEAR`` in the AXI manager must allow as many. Completions beyond that rate fill the
+trip (8 per 150 cycles with the test conditions of the interface specification), and the read
+quota of ``MC_WEAR`` in the AXI manager (8) allows as many. Completions beyond that rate fill the
 tap queues and go uncounted, which leaves marks from high buckets unaffected.
 
 Marks of the counters wait in a queue of four, whose registered ready holds the pipeline, so the
@@ -119,7 +119,7 @@ Parameters and ports
      - 4
      - Write-backs outstanding
    * - ``FILL_SLOTS``
-     - 4
+     - 8
      - Fills outstanding
    * - ``TAP_DEPTH``
      - 16
