@@ -302,11 +302,13 @@ Each piece of state has one owner, and others reach it only through the channels
      - xlate
    * - Open superblocks, cursors, group buffers, sequence counter, S_low ring
      - place
-   * - Superblock table, free pool, valid and erase counts, selection trees, block lists,
-       reverse spare table, recount shadow counts
+   * - Superblock table with its refresh flags, free pool, valid and erase counts, selection
+       trees, block lists, reverse spare table, recount shadow counts
      - blkmgr
    * - Victim contexts, relocation handle pool, pacing counter
      - gc
+   * - Refresh candidate queue, read-counter cache and write-back slots
+     - wear
    * - Descriptor RAM, die queues, op tags
      - sched
    * - AXI outstanding slots

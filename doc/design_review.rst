@@ -100,7 +100,7 @@ yet is marked "not yet written", with the unit it waits for.
      - Placement wait missed, or hang
      - A separate maintenance context outside pacing, limited to ``MAINT_SHARE``.
      - Top-level test ``top_default_wait`` (case ``place_wait``), which sets ``WL_SPREAD`` to 2 in
-       steady state. Wear victims appear there once the wear unit is built.
+       steady state, so that wear victims run beside the policy victims.
    * - DR-13
      - Cost-benefit leaves keep the age they had at their last change.
      - Write amplification

@@ -113,7 +113,7 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
    * - ``top_default_wait``
      - ``place_wait``
      - Fill, then ``MAX_LBA`` uniform random writes at queue depth 32 with ``WL_SPREAD`` 2, so
-       that wear victims run once the wear unit exists. The wait of a write is from the cycle its
+       that wear victims run. The wait of a write is from the cycle its
        descriptor is accepted to the cycle its final record is taken, over the writes completed
        after the first ERASE that follows the fill. Fails above 50,000 cycles.
    * - ``top_default_corner``
