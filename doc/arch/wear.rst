@@ -38,6 +38,8 @@ victim set with its flag set, and before the write it was either out of the set 
 the block manager reports the superblock as a refresh candidate. This happens when a closed
 superblock is marked, when a marked open superblock closes and when a marked victim is released.
 The unit queues candidates in a 1,024-entry queue, and drops one only when the queue is full.
+Metadata superblocks and superblock 0 never enter the victim set, so their flags are never
+reported, and the journal reclaims them by truncation.
 
 Read-disturb counters
 ~~~~~~~~~~~~~~~~~~~~~
