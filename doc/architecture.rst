@@ -233,6 +233,22 @@ Channels between units
      - wear, gc
      - ``maint_req_t``
      - valid/ready, one refresh or wear victim at a time
+   * - read taps
+     - sched, wear
+     - ``wear_tap_t``
+     - valid only, every completion taken on the host and collector done ports
+   * - refresh mark
+     - wear, blkmgr
+     - ``sb_t``
+     - valid/ready. Sets the refresh flag of the superblock.
+   * - refresh candidates
+     - blkmgr, wear
+     - ``sb_t``
+     - valid only, a superblock that entered the victim set with its refresh flag set
+   * - wear root, highest erase count
+     - blkmgr, wear
+     - valid, ``sb_t``, erase count / erase count
+     - levels
    * - recount
      - rebuild, blkmgr
      - start / wanted, done
@@ -288,11 +304,13 @@ Each piece of state has one owner, and others reach it only through the channels
      - xlate
    * - Open superblocks, cursors, group buffers, sequence counter, S_low ring
      - place
-   * - Superblock table, free pool, valid and erase counts, selection trees, block lists,
-       reverse spare table, recount shadow counts
+   * - Superblock table with its refresh flags, free pool, valid and erase counts, selection
+       trees, block lists, reverse spare table, recount shadow counts
      - blkmgr
    * - Victim contexts, relocation handle pool, pacing counter
      - gc
+   * - Refresh candidate queue, read-counter cache and write-back slots
+     - wear
    * - Descriptor RAM, die queues, op tags
      - sched
    * - AXI outstanding slots
@@ -313,4 +331,5 @@ Units
 .. include:: arch/sched.rst
 .. include:: arch/regs.rst
 .. include:: arch/rebuild.rst
+.. include:: arch/wear.rst
 .. include:: arch/later.rst

@@ -113,7 +113,7 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
    * - ``top_default_wait``
      - ``place_wait``
      - Fill, then ``MAX_LBA`` uniform random writes at queue depth 32 with ``WL_SPREAD`` 2, so
-       that wear victims run once the wear unit exists. The wait of a write is from the cycle its
+       that wear victims run. The wait of a write is from the cycle its
        descriptor is accepted to the cycle its final record is taken, over the writes completed
        after the first ERASE that follows the fill. Fails above 50,000 cycles.
    * - ``top_default_corner``
@@ -176,6 +176,12 @@ Unit tests
        cold victim and a maintenance victim beside them, summary, staging and relocation read
        faults, host overwrites during the checks, a victim that parks after the recount, a failed
        erase, the erase conditions in order, every live LBA's final mapping and the pacing hold
+   * - ``wear``
+     - Wear unit against models of the block manager, the maintenance context and DRAM: refresh
+       offers in report order and ahead of wear, wear offers only for a due root and within the
+       hold when one is due, no offer while stopped, a mark for every high-bucket read, marks past
+       the read limit, every read count in DRAM after evictions, fill and write-back errors and
+       their log entries, no fill of a beat under write-back, and two resets in mid-traffic
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``regs``

@@ -1,0 +1,2 @@
+rtl/mft_wear_count.sv
+rtl/mft_wear.sv
