@@ -231,6 +231,14 @@ Channels between units
      - wear, gc
      - ``maint_req_t``
      - valid/ready, one refresh or wear victim at a time
+   * - program failure
+     - place, errh
+     - ``prog_fail_t``
+     - valid/ready. One per failed group, sent when its completion is taken.
+   * - grown bad
+     - errh, blkmgr
+     - ``grown_bad_t``
+     - valid/ready. Planes of one die that placement no longer programs in that superblock.
    * - recount
      - rebuild, blkmgr
      - start / wanted, done
@@ -311,4 +319,5 @@ Units
 .. include:: arch/sched.rst
 .. include:: arch/regs.rst
 .. include:: arch/rebuild.rst
+.. include:: arch/errh.rst
 .. include:: arch/later.rst

@@ -472,6 +472,28 @@ package mft_pkg;
     sb_t  sb;
   } maint_req_t;
 
+  // internal: error handler
+  typedef struct packed {
+    logic [1:0]                stream;
+    logic                      summary;
+    sb_t                       sb;
+    die_id_t                   die_id;
+    logic [PLANES_PER_DIE-1:0] plane_mask;
+    group_t                    group;
+    ppa_t                      ppa;
+  } prog_fail_t;
+
+  typedef struct packed {
+    sb_t                       sb;
+    die_id_t                   die_id;
+    logic [PLANES_PER_DIE-1:0] plane_mask;
+  } grown_bad_t;
+
+  typedef struct packed {
+    sb_t  sb;
+    ppa_t ppa;
+  } erase_fail_t;
+
   // configuration from the register file
   typedef struct packed {
     logic [EPOCH_W-1:0]    epoch;

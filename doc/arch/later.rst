@@ -4,7 +4,7 @@ Units of later releases
 The units below are specified here and are not built yet. The known-issues list in the README
 names them. Until they exist, the top stands in for their channels: the journal answers every
 superblock-naming request and every barrier at once and gives the current S_low as the durable
-one, no maintenance victim is offered, and a program failure holds its group.
+one, and no maintenance victim is offered.
 
 mft_wear
 ~~~~~~~~
@@ -85,19 +85,3 @@ The protocol model (see Protocol models) settled the rest of the rebuild's choic
   durable open record comes back free, which is safe because no group of it was programmed.
 * A write whose only copy sits in an unreadable slot is lost, and its LBA returns the previous
   copy. The scan logs every unreadable page it skips.
-
-mft_errh
-~~~~~~~~
-
-A program failure places the group's data and metadata slots again, with new sequence numbers,
-in a group of the same stream that is sealed at once. A host slot whose LBA already has a later
-unit holding a sequence number is dropped instead, and its command completes when that later
-unit commits. The failed group keeps its place in the S_low ring until every slot it held has
-committed or been dropped, and a dropped slot keeps that place until the later unit that replaces
-it has committed (following the chain if that unit fails too), so a FLUSH never completes while
-the data it covers is only in a failed group. Pads are dropped. Failed planes are marked grown
-bad for the rest of the superblock, and their blocks are retired at its next erase.
-
-An erase failure retires the block and replaces it from the plane's spares, and the spare is
-erased. With no spare left, the plane is absent from that superblock. An uncorrectable host
-read completes with a media error and is logged.

@@ -82,8 +82,8 @@ record written at seal, kept in two copies.
 A buffer comes from a register FIFO of free indices, filled with every index after reset (one
 per cycle). A stream may take one while it holds fewer than two, or while more buffers are free
 than the other streams still need to reach two each. A buffer returns to the pool when both the
-completion handler and the staging writer are done with it. A failed program never returns its
-buffer.
+completion handler and the staging writer are done with it. The buffer of a failed group returns
+once its slots have been read for re-placement.
 
 Placement core
 ~~~~~~~~~~~~~~
@@ -245,11 +245,9 @@ a pad. Each host data slot sends a program report (hazard entry and PPA) and rel
 on the handle free port. A relocation or metadata data slot leaves on the stream done port
 instead. The group buffer then returns to the pool, and a summary group frees its staging area.
 
-Any other status makes a ``LOG_PROGRAM_FAIL`` entry (PPA of the group's first slot, group index
-in the information field) and holds the group: no report, no handle release, and the buffer and
-the S_low holder stay taken. This is incomplete until the error handler re-places the slots. A
-summary group frees its staging area even when its program fails, so the writer cannot stop for
-good.
+Any other status sends a program failure notice to the error handler and queues the group for
+re-placement (see ``mft_errh``). The failed group sends no report and releases no handle, and
+its S_low holder stays taken until its host units commit from their new locations.
 
 Ports
 ~~~~~
