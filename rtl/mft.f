@@ -10,4 +10,5 @@ rtl/mft_pkg.sv
 -f rtl/sched.f
 -f rtl/regs.f
 -f rtl/rebuild.f
+-f rtl/errh.f
 rtl/mft_top.sv

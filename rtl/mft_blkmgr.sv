@@ -42,6 +42,11 @@ module mft_blkmgr
     output logic        o_gc_blk_rsp_valid,
     output die_blocks_t o_gc_blk_rsp,
 
+    // grown bad planes from the error handler
+    input  logic       i_grown_valid,
+    output logic       o_grown_ready,
+    input  grown_bad_t i_grown,
+
     // victims and superblock commands of the collector
     input  logic                       i_victim_req_valid,
     output logic                       o_victim_req_ready,
@@ -191,6 +196,9 @@ module mft_blkmgr
       .i_gc_blk_req_die  (i_gc_blk_req_die),
       .o_gc_blk_rsp_valid(o_gc_blk_rsp_valid),
       .o_gc_blk_rsp      (o_gc_blk_rsp),
+      .i_grown_valid     (i_grown_valid),
+      .o_grown_ready     (o_grown_ready),
+      .i_grown           (i_grown),
       .o_mem_rd_req_valid(o_mem_rd_req_valid),
       .i_mem_rd_req_ready(i_mem_rd_req_ready),
       .o_mem_rd_req      (o_mem_rd_req),

@@ -45,6 +45,11 @@ module mft_blkmgr_lists
     output logic        o_gc_blk_rsp_valid,
     output die_blocks_t o_gc_blk_rsp,
 
+    // grown bad planes of loaded lists
+    input  logic       i_grown_valid,
+    output logic       o_grown_ready,
+    input  grown_bad_t i_grown,
+
     // block remap reads
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
@@ -141,7 +146,7 @@ module mft_blkmgr_lists
   count_t capacity_r;
   logic [PAGE_W-1:0] data_pages;
 
-  assign load_take = load_state_r == LOAD_IDLE && free_found && !i_sweep &&
+  assign load_take = load_state_r == LOAD_IDLE && free_found && !i_sweep && !i_grown_valid &&
       (i_alloc_load_valid || i_claim_load_valid);
   assign o_alloc_load_ready = load_take;
   assign o_claim_load_ready = load_take && !i_alloc_load_valid;
@@ -296,6 +301,75 @@ module mft_blkmgr_lists
       .i_wr_data(beat_entry)
   );
 
+  // Grown bad bits, one per plane of each list beat. A load clears the bits of every beat it
+  // writes. A mark is a read and a write in the next cycle, so it is taken only while no load runs,
+  // no request reads the ram and the previous mark has been written.
+  logic mark_take;
+  logic mark_hit;
+  logic [LIST_SLOT_W-1:0] mark_slot;
+  logic mark_wr_r;
+  logic [$clog2(DEPTH)-1:0] mark_addr_r;
+  logic [BEAT_ENTRIES-1:0] mark_bits_r;
+  logic grown_rd_en;
+  logic [$clog2(DEPTH)-1:0] grown_rd_addr;
+  logic [BEAT_ENTRIES-1:0] grown_rd_data;
+  logic grown_wr_en;
+  logic [$clog2(DEPTH)-1:0] grown_wr_addr;
+  logic [BEAT_ENTRIES-1:0] grown_wr_data;
+  logic match_valid_r;
+
+  always_comb begin
+    mark_hit  = 1'b0;
+    mark_slot = '0;
+    for (int s = 0; s < LIST_SLOTS; s++) begin
+      if (slot_loaded_r[s] && slot_sb_r[s] == i_grown.sb) begin
+        mark_hit  = 1'b1;
+        mark_slot = LIST_SLOT_W'(s);
+      end
+    end
+  end
+
+  assign mark_take = i_grown_valid && !i_sweep && load_state_r == LOAD_IDLE && !match_valid_r &&
+      !mark_wr_r;
+  assign o_grown_ready = mark_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_wr_r <= 1'b0;
+    end else begin
+      mark_wr_r <= mark_take && mark_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mark_take) begin
+      mark_addr_r <= {mark_slot, i_grown.die_id[DIE_ID_W-1:BEAT_DIE_W]};
+      mark_bits_r <= BEAT_ENTRIES'(i_grown.plane_mask) <<
+          (PLANES_PER_DIE * i_grown.die_id[BEAT_DIE_W-1:0]);
+    end
+  end
+
+  assign grown_rd_en = list_rd_en || mark_take;
+  assign grown_rd_addr = mark_take ? {mark_slot, i_grown.die_id[DIE_ID_W-1:BEAT_DIE_W]} :
+      list_rd_addr;
+  assign grown_wr_en = i_mem_rd_rsp_valid || mark_wr_r;
+  assign grown_wr_addr = mark_wr_r ? mark_addr_r : {load_slot_r, rsp_beat};
+  assign grown_wr_data = mark_wr_r ? grown_rd_data | mark_bits_r : '0;
+
+  mft_ram_1r1w #(
+      .WIDTH(BEAT_ENTRIES),
+      .DEPTH(DEPTH)
+  ) u_grown (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (grown_rd_en),
+      .i_rd_addr(grown_rd_addr),
+      .o_rd_data(grown_rd_data),
+      .i_wr_en  (grown_wr_en),
+      .i_wr_addr(grown_wr_addr),
+      .i_wr_data(grown_wr_data)
+  );
+
   // block list requests: take, slot match, ram read, die select
   logic last_gc_r;
   logic take_place;
@@ -304,7 +378,6 @@ module mft_blkmgr_lists
   logic req_gc_r;
   sb_t req_sb_r;
   die_id_t req_die_r;
-  logic match_valid_r;
   logic match_gc_r;
   logic match_hit_r;
   logic [LIST_SLOT_W-1:0] match_slot_r;
@@ -381,7 +454,8 @@ module mft_blkmgr_lists
       for (int p = 0; p < PLANES_PER_DIE; p++) begin
         plane_entry_t e;
         e = list_rd_data[PLANES_PER_DIE*read_die_r+p];
-        rsp_r.plane_mask[p] <= read_hit_r && read_in_use_r && e.present;
+        rsp_r.plane_mask[p] <= read_hit_r && read_in_use_r && e.present &&
+            (read_gc_r || !grown_rd_data[PLANES_PER_DIE*read_die_r+p]);
         rsp_r.block[p] <= e.block;
       end
     end
@@ -420,6 +494,13 @@ module mft_blkmgr_lists
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_gc_blk_req_valid && !o_gc_blk_req_ready |=> i_gc_blk_req_valid && $stable(
       {i_gc_blk_req_sb, i_gc_blk_req_die}
+  ));
+  a_mark_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mark_wr_r && i_mem_rd_rsp_valid));
+  a_grown_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grown_valid && !o_grown_ready |=> i_grown_valid && $stable(
+      i_grown
   ));
   a_release_not_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -127,6 +127,11 @@ module mft_place
     output seq_t o_seq_head,
     output seq_t o_slow,
 
+    // program failures to the error handler
+    output logic       o_prog_fail_valid,
+    input  logic       i_prog_fail_ready,
+    output prog_fail_t o_prog_fail,
+
     output logic       o_log_valid,
     input  logic       i_log_ready,
     output log_entry_t o_log,
@@ -149,8 +154,8 @@ module mft_place
       .HOT_COLD(HOT_COLD),
       .PENDING (CLASSIFY_DEPTH)
   ) u_classify (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
       .i_seq_head        (seq_head),
       .i_punit_valid     (i_punit_valid),
@@ -202,11 +207,16 @@ module mft_place
   group_release_t stage_release;
   open_index_t [NUM_STREAMS-1:0] named_count;
 
+  // re-placed slots of failed groups
+  logic replace_valid;
+  logic replace_ready;
+  replace_slot_t replace;
+
   mft_place_core #(
       .GROUPS(GROUPS)
   ) u_core (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
       .i_cfg                (i_cfg),
       .i_host_valid         (host_valid),
       .o_host_ready         (host_ready),
@@ -216,6 +226,9 @@ module mft_place
       .i_stream_valid       (i_stream_slot_valid),
       .o_stream_ready       (o_stream_slot_ready),
       .i_stream             (i_stream_slot),
+      .i_replace_valid      (replace_valid),
+      .o_replace_ready      (replace_ready),
+      .i_replace            (replace),
       .i_seal_req           (i_seal_req),
       .i_seal_host          (seal_host),
       .o_seal_pending       (seal_pending),
@@ -285,8 +298,8 @@ module mft_place
   mft_place_ring #(
       .ENTRIES(HOLDERS)
   ) u_ring (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_hold_valid   (hold_valid),
       .i_hold_dealloc (hold_dealloc),
       .i_hold_count   (hold_count),
@@ -301,8 +314,8 @@ module mft_place
   );
 
   mft_place_flush u_flush (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_flush_valid     (i_flush_valid),
       .o_flush_ready     (o_flush_ready),
       .i_flush           (i_flush),
@@ -322,8 +335,8 @@ module mft_place
   mft_place_report #(
       .GROUPS(GROUPS)
   ) u_report (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
       .i_slot_wr_en      (slot_wr_en),
       .i_slot_wr_addr    (slot_wr_addr),
       .i_slot_wr_hz_idx  (slot_wr.aux[HZ_IDX_W-1:0]),
@@ -349,8 +362,8 @@ module mft_place
   mft_place_stage #(
       .GROUPS(GROUPS)
   ) u_stage (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
       .i_cfg                (i_cfg),
       .i_slot_wr_en         (slot_wr_en),
       .i_slot_wr_addr       (slot_wr_addr),
@@ -381,8 +394,8 @@ module mft_place
   mft_place_issue #(
       .GROUPS(GROUPS)
   ) u_issue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
       .i_slot_wr_en    (slot_wr_en),
       .i_slot_wr_addr  (slot_wr_addr),
@@ -409,15 +422,12 @@ module mft_place
   );
 
   // program completions
-  logic done_log_valid;
-  logic done_log_ready;
-  log_entry_t done_log;
 
   mft_place_done #(
       .GROUPS(GROUPS)
   ) u_done (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
       .i_cfg                (i_cfg),
       .i_slot_wr_en         (slot_wr_en),
       .i_slot_wr_addr       (slot_wr_addr),
@@ -442,40 +452,22 @@ module mft_place
       .o_summary_done_valid (summary_done_valid),
       .o_summary_done_stream(summary_done_stream),
       .o_summary_done_die   (summary_done_die),
-      .o_log_valid          (done_log_valid),
-      .i_log_ready          (done_log_ready),
-      .o_log                (done_log),
+      .o_fail_valid         (o_prog_fail_valid),
+      .i_fail_ready         (i_prog_fail_ready),
+      .o_fail               (o_prog_fail),
+      .o_replace_valid      (replace_valid),
+      .i_replace_ready      (replace_ready),
+      .o_replace            (replace),
       .o_ev_host_slot       (o_ev_host_slot),
       .o_ev_reloc_slot      (o_ev_reloc_slot),
       .o_ev_pad_slot        (o_ev_pad_slot),
       .o_ev_meta_slot       (o_ev_meta_slot)
   );
 
-  // error log, program failures first
-  logic log_valid_r;
-  log_entry_t log_r;
-  logic log_load;
-
-  assign log_load = !log_valid_r || i_log_ready;
-  assign done_log_ready = log_load;
-  assign stage_log_ready = log_load && !done_log_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      log_valid_r <= 1'b0;
-    end else if (log_load) begin
-      log_valid_r <= done_log_valid || stage_log_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (log_load) begin
-      log_r <= done_log_valid ? done_log : stage_log;
-    end
-  end
-
-  assign o_log_valid = log_valid_r;
-  assign o_log = log_r;
+  // error log
+  assign o_log_valid = stage_log_valid;
+  assign stage_log_ready = i_log_ready;
+  assign o_log = stage_log;
 
   // checks
   a_log_held :
@@ -518,6 +510,11 @@ module mft_place
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sb_name_req_valid && !i_sb_name_req_ready |=> o_sb_name_req_valid && $stable(
       o_sb_name_req
+  ));
+  a_prog_fail_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_prog_fail_valid && !i_prog_fail_ready |=> o_prog_fail_valid && $stable(
+      o_prog_fail
   ));
   a_stream_done_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,6 +22,11 @@ module mft_place_core
     output logic         o_stream_ready,
     input  stream_slot_t i_stream,
 
+    // re-placed slots of failed groups
+    input  logic          i_replace_valid,
+    output logic          o_replace_ready,
+    input  replace_slot_t i_replace,
+
     // seal requests
     input  logic [NUM_STREAMS-1:0] i_seal_req,
     input  logic                   i_seal_host,
@@ -120,6 +125,7 @@ module mft_place_core
   logic [NUM_STREAMS-1:0][PAGE_W-1:0] cursor_page;
   die_id_t [NUM_STREAMS-1:0] cursor_die;
   logic [NUM_STREAMS-1:0] grp_valid_r;
+  logic [NUM_STREAMS-1:0] grp_replace_r;
   logic [NUM_STREAMS-1:0] seal_req_r;
   group_t grp_id_r[NUM_STREAMS];
   fill_t grp_fill_r[NUM_STREAMS];
@@ -149,15 +155,21 @@ module mft_place_core
   logic [NUM_STREAMS-1:0] seal_ok;
   logic [NUM_STREAMS-1:0] fills;
   logic [NUM_STREAMS-1:0] slot_ok;
+  logic [NUM_STREAMS-1:0] new_ok;
+  logic [NUM_STREAMS-1:0] replace_ok;
   logic [NUM_STREAMS-1:0] m_seal;
   logic [NUM_STREAMS-1:0] m_summary;
   logic [NUM_STREAMS-1:0] m_switch;
+  logic [NUM_STREAMS-1:0] m_skip;
   logic maint_en;
   logic [STREAM_W-1:0] maint_s;
   logic host_dealloc;
   logic [STREAM_W-1:0] host_stream;
   logic host_go;
   logic stream_go;
+  logic [STREAM_W-1:0] replace_s;
+  logic replace_go;
+  logic replace_en;
   logic prefer_stream_r;
   logic host_en;
   logic stream_en;
@@ -168,16 +180,20 @@ module mft_place_core
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      open_ok[s] = pf_ready[s] && pool_ok[s];
+      open_ok[s] = pf_ready[s] && pool_ok[s] && pf_blocks[s].plane_mask != '0;
       seal_ok[s] = i_stage_ready && i_issue_ready &&
           (!is_host(STREAM_W'(s)) || (i_hold_ready && i_report_ready));
       fills[s] = grp_valid_r[s] && (grp_fill_r[s] + 1'b1 == grp_slots_r[s]);
       slot_ok[s] = (grp_valid_r[s] || (cur_valid[s] && in_data[s] && open_ok[s])) &&
           (!fills[s] || seal_ok[s]);
+      new_ok[s] = slot_ok[s] && !(grp_valid_r[s] && grp_replace_r[s]);
+      replace_ok[s] = slot_ok[s] && !(grp_valid_r[s] && !grp_replace_r[s]);
       m_seal[s] = seal_req_r[s] && grp_valid_r[s] && seal_ok[s];
       m_summary[s] = cur_valid[s] && in_summary[s] && !grp_valid_r[s] && open_ok[s] &&
           i_stage_ready;
       m_switch[s] = cur_valid[s] && past_end[s] && next_valid[s] && event_ready;
+      m_skip[s] = cur_valid[s] && (in_data[s] || in_summary[s]) && !grp_valid_r[s] && pf_ready[s] &&
+          pf_blocks[s].plane_mask == '0;
     end
   end
 
@@ -185,7 +201,7 @@ module mft_place_core
     maint_en = 1'b0;
     maint_s  = '0;
     for (int s = NUM_STREAMS - 1; s >= 0; s--) begin
-      if (m_seal[s] || m_summary[s] || m_switch[s]) begin
+      if (m_seal[s] || m_summary[s] || m_switch[s] || m_skip[s]) begin
         maint_en = 1'b1;
         maint_s  = STREAM_W'(s);
       end
@@ -195,19 +211,25 @@ module mft_place_core
   assign host_dealloc = i_host.unit.dealloc;
   assign host_stream = i_host.cold ? STREAM_W'(STREAM_COLD) : STREAM_W'(STREAM_HOT);
   assign host_go = i_host_valid && !init_r && (host_dealloc ? (i_hold_ready && i_report_ready) :
-      (!i_host_hold && slot_ok[host_stream] && (i_host.unit.fua || ack_ready)));
-  assign stream_go = i_stream_valid && !init_r && slot_ok[i_stream.stream];
-  assign host_en = !maint_en && host_go && (!stream_go || !prefer_stream_r);
-  assign stream_en = !maint_en && stream_go && !host_en;
+      (!i_host_hold && new_ok[host_stream] && (i_host.unit.fua || ack_ready)));
+  assign stream_go = i_stream_valid && !init_r && new_ok[i_stream.stream];
+  assign replace_s = i_replace.stream;
+  assign replace_go = i_replace_valid && !init_r && replace_ok[replace_s];
+  assign replace_en = !maint_en && replace_go;
+  assign host_en = !maint_en && !replace_go && host_go && (!stream_go || !prefer_stream_r);
+  assign stream_en = !maint_en && !replace_go && stream_go && !host_en;
   assign dealloc_en = host_en && host_dealloc;
-  assign slot_en = (host_en && !host_dealloc) || stream_en;
-  assign slot_s = stream_en ? i_stream.stream : host_stream;
+  assign slot_en = (host_en && !host_dealloc) || stream_en || replace_en;
+  assign slot_s = replace_en ? replace_s : stream_en ? i_stream.stream : host_stream;
   assign o_host_ready = host_en;
   assign o_host_placed = host_en && !host_dealloc;
   assign o_stream_ready = stream_en;
+  assign o_replace_ready = replace_en;
 
   always_comb begin
-    if (stream_en) begin
+    if (replace_en) begin
+      slot_data = i_replace.slot;
+    end else if (stream_en) begin
       slot_data.kind = i_stream.kind;
       slot_data.lba = i_stream.lba;
       slot_data.handle = i_stream.handle;
@@ -235,6 +257,7 @@ module mft_place_core
   logic [STREAM_W-1:0] seal_s;
   logic seal_summary;
   logic seal_host;
+  logic seal_replace;
   group_t seal_group;
   fill_t seal_fill;
   fill_t seal_slots;
@@ -246,6 +269,7 @@ module mft_place_core
   ppa_t seal_ppa;
   logic [PLANE_W-1:0] seal_plane;
   logic switch_en;
+  logic cursor_step;
   group_t slot_group;
   fill_t slot_fill;
 
@@ -254,10 +278,17 @@ module mft_place_core
   assign open_en = seal_summary || (slot_en && !grp_valid_r[slot_s]);
   assign open_s = maint_en ? maint_s : slot_s;
   assign pool_pop = open_en;
+
+  // a die without a good plane in this superblock is passed over, summary stripe included
+  logic skip_en;
+
+  assign skip_en = maint_en && m_skip[maint_s];
+  assign cursor_step = open_en || skip_en;
   assign seal_en = (maint_en && (m_seal[maint_s] || m_summary[maint_s])) ||
       (slot_en && fills[slot_s]);
   assign seal_s = maint_en ? maint_s : slot_s;
   assign seal_host = seal_en && !seal_summary && is_host(seal_s);
+  assign seal_replace = !seal_summary && grp_replace_r[seal_s];
 
   always_comb begin
     if (seal_summary) begin
@@ -312,12 +343,12 @@ module mft_place_core
           blocks: seal_blocks
       };
 
-  // holders and work queues
-  assign o_hold_valid = seal_host || dealloc_en;
+  // holders and work queues; a re-placement group counts against the holder of its failed group
+  assign o_hold_valid = (seal_host && !seal_replace) || dealloc_en;
   assign o_hold_dealloc = dealloc_en;
   assign o_hold_count = dealloc_en ? fill_t'(1) : seal_fill;
   assign o_hold_seq = seq_head_r;
-  assign o_report_valid = seal_host || dealloc_en;
+  assign o_report_valid = (seal_host && !seal_replace) || dealloc_en;
   assign o_report = '{
           dealloc: dealloc_en,
           group: seal_group,
@@ -356,7 +387,7 @@ module mft_place_core
       .DEPTH(4)
   ) u_ack (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(ack_push),
       .o_ready(ack_ready),
       .i_data (ack_in),
@@ -379,11 +410,14 @@ module mft_place_core
     if (i_stream_valid) begin
       demand[i_stream.stream] = 1'b1;
     end
+    if (i_replace_valid) begin
+      demand[replace_s] = 1'b1;
+    end
   end
 
   mft_place_super u_super (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_init              (init_r),
       .i_cfg               (i_cfg),
       .i_demand            (demand),
@@ -396,7 +430,7 @@ module mft_place_core
       .o_next_valid        (next_valid),
       .o_cur_sb            (cur_sb),
       .o_cur_index         (cur_index),
-      .i_open_valid        (open_en),
+      .i_open_valid        (cursor_step),
       .i_open_stream       (open_s),
       .o_cursor_page       (cursor_page),
       .o_cursor_die        (cursor_die),
@@ -426,14 +460,14 @@ module mft_place_core
 
   // block lists a group ahead
   mft_place_blocks u_blocks (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_cur_valid    (cur_valid),
       .i_past_end     (past_end),
       .i_cur_sb       (cur_sb),
       .i_cursor_die   (cursor_die),
       .i_switch_valid (switch_en),
-      .i_open_valid   (open_en),
+      .i_open_valid   (cursor_step),
       .i_open_stream  (open_s),
       .o_ready        (pf_ready),
       .o_blocks       (pf_blocks),
@@ -450,8 +484,8 @@ module mft_place_core
       .GROUPS       (GROUPS),
       .GROUP_RESERVE(GROUP_RESERVE)
   ) u_pool (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
       .i_open_valid         (pool_pop),
       .i_open_stream        (open_s),
       .o_head               (pool_head),
@@ -468,8 +502,9 @@ module mft_place_core
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grp_valid_r <= '0;
-      seal_req_r  <= '0;
-      seq_head_r  <= seq_t'(1);
+      grp_replace_r <= '0;
+      seal_req_r <= '0;
+      seq_head_r <= seq_t'(1);
       for (int s = 0; s < NUM_STREAMS; s++) begin
         grp_fill_r[s] <= '0;
         sealed_r[s]   <= '0;
@@ -499,6 +534,14 @@ module mft_place_core
           seal_req_r[s] <= 1'b1;
         end
       end
+
+      // a re-placed slot ends an ordinary open group, and the last one seals its own group
+      if (i_replace_valid && grp_valid_r[replace_s] && !grp_replace_r[replace_s]) begin
+        seal_req_r[replace_s] <= 1'b1;
+      end
+      if (replace_en && i_replace.last && !fills[replace_s]) begin
+        seal_req_r[replace_s] <= 1'b1;
+      end
       for (int s = 0; s < 2; s++) begin
         if (slot_en && slot_s == STREAM_W'(s) || !grp_valid_r[s]) begin
           idle_r[s] <= '0;
@@ -513,7 +556,8 @@ module mft_place_core
       if (slot_en) begin
         if (!grp_valid_r[slot_s]) begin
           grp_valid_r[slot_s] <= 1'b1;
-          grp_fill_r[slot_s]  <= fill_t'(1);
+          grp_replace_r[slot_s] <= replace_en;
+          grp_fill_r[slot_s] <= fill_t'(1);
         end else if (fills[slot_s]) begin
           grp_valid_r[slot_s] <= 1'b0;
         end else begin
@@ -548,7 +592,15 @@ module mft_place_core
   // checks
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {maint_en, host_en, stream_en}
+      {maint_en, host_en, stream_en, replace_en}
+  ));
+  a_replace_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_en && grp_valid_r[slot_s] |-> grp_replace_r[slot_s] == replace_en);
+  a_replace_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_replace_valid && !o_replace_ready |=> i_replace_valid && $stable(
+      i_replace
   ));
   a_queues_on_seal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -573,8 +625,6 @@ module mft_place_core
       i_stream
   ));
   a_seal_reset_value :
-  assert property (@(posedge i_clk) !$past(i_rst_n, 2) && !$past(i_rst_n) |-> $past(
-      o_seal_pending
-  ) == '0);
+  assert property (@(posedge i_clk) !i_rst_n |=> o_seal_pending == '0);
 
 endmodule

@@ -37,9 +37,13 @@ module mft_place_done
     output logic           [1:0] o_summary_done_stream,
     output die_id_t              o_summary_done_die,
 
-    output logic       o_log_valid,
-    input  logic       i_log_ready,
-    output log_entry_t o_log,
+    output logic       o_fail_valid,
+    input  logic       i_fail_ready,
+    output prog_fail_t o_fail,
+
+    output logic          o_replace_valid,
+    input  logic          i_replace_ready,
+    output replace_slot_t o_replace,
 
     output logic o_ev_host_slot,
     output logic o_ev_reloc_slot,
@@ -78,6 +82,8 @@ module mft_place_done
   logic room;
   logic op_valid_r;
   logic [PAGE_W-1:0] summary_pages;
+  logic [PLANES_PER_DIE-1:0] fail_mask_r;
+  logic rp_release;
 
   assign accept = i_prog_done_valid && o_prog_done_ready;
   assign o_prog_done_ready = state_r == IDLE;
@@ -104,7 +110,7 @@ module mft_place_done
         IDLE: if (accept) state_r <= META;
         META: state_r <= success_r ? WALK : FAIL;
         WALK: if (op_issue && last) state_r <= FINISH;
-        FAIL: if (i_log_ready) state_r <= meta.summary ? FINISH : IDLE;
+        FAIL: if (i_fail_ready) state_r <= meta.summary ? FINISH : IDLE;
         default: state_r <= IDLE;
       endcase
     end
@@ -112,8 +118,9 @@ module mft_place_done
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      group_r   <= i_prog_done.ctx[GROUP_W-1:0];
-      success_r <= i_prog_done.status == CST_CLEAN || i_prog_done.status == CST_CORRECTED;
+      group_r     <= i_prog_done.ctx[GROUP_W-1:0];
+      success_r   <= i_prog_done.status == CST_CLEAN || i_prog_done.status == CST_CORRECTED;
+      fail_mask_r <= i_prog_done.status == CST_PROGRAM_FAIL ? i_prog_done.plane_mask : '0;
     end
   end
 
@@ -148,7 +155,14 @@ module mft_place_done
   logic op_summary_r;
   ppa_t op_ppa_r;
 
-  assign rd_addr = SLOT_ADDR_W'(group_r) * SLOT_ADDR_W'(SLOTS_PER_GROUP) + SLOT_ADDR_W'(index);
+  // the re-placement reader takes the slot ram in cycles the walk leaves free
+  logic rp_issue;
+  group_t rp_group_r;
+  fill_t rp_index_r;
+
+  assign rd_addr = op_issue && op_data ?
+      SLOT_ADDR_W'(group_r) * SLOT_ADDR_W'(SLOTS_PER_GROUP) + SLOT_ADDR_W'(index) :
+      SLOT_ADDR_W'(rp_group_r) * SLOT_ADDR_W'(SLOTS_PER_GROUP) + SLOT_ADDR_W'(rp_index_r);
 
   mft_ram_1r1w #(
       .WIDTH($bits(place_slot_t)),
@@ -156,7 +170,7 @@ module mft_place_done
   ) u_slots (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_rd_en  (op_issue && op_data),
+      .i_rd_en  ((op_issue && op_data) || rp_issue),
       .i_rd_addr(rd_addr),
       .o_rd_data(rd_data),
       .i_wr_en  (i_slot_wr_en),
@@ -211,7 +225,7 @@ module mft_place_done
       .DEPTH(OUT_DEPTH)
   ) u_report (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(report_push),
       .o_ready(),
       .i_data (report_in),
@@ -227,7 +241,7 @@ module mft_place_done
       .DEPTH(OUT_DEPTH)
   ) u_hfree (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(hfree_push),
       .o_ready(),
       .i_data (rd_data.handle),
@@ -243,7 +257,7 @@ module mft_place_done
       .DEPTH(OUT_DEPTH)
   ) u_stream (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(stream_push),
       .o_ready(),
       .i_data (stream_in),
@@ -271,7 +285,7 @@ module mft_place_done
     end
   end
 
-  // failed programs keep their group and handles
+  // failure notice
   ppa_t fail_ppa;
   logic [PLANE_W-1:0] fail_plane;
 
@@ -284,24 +298,127 @@ module mft_place_done
           page: meta.page_base,
           slot: '0
       };
-  assign o_log_valid = state_r == FAIL;
-  assign o_log = '{
-          code: LOG_PROGRAM_FAIL,
-          source: SRC_PLACE,
-          info: 20'(group_r),
-          lba: '0,
+  assign o_fail_valid = state_r == FAIL;
+  assign o_fail = '{
+          stream: meta.stream,
+          summary: meta.summary,
+          sb: meta.sb,
+          die_id: meta.die_id,
+          plane_mask: fail_mask_r & meta.blocks.plane_mask,
+          group: group_r,
           ppa: fail_ppa
       };
 
-  assign o_release_valid = state_r == FINISH && success_r;
-  assign o_release = '{group: group_r, stream: meta.stream};
+  // failed data groups, one place for every buffer
+  logic failed_push;
+  failed_group_t failed_in;
+  logic failed_valid;
+  logic failed_pop;
+  failed_group_t failed_head;
+  logic failed_ready;
+
+  assign failed_push = state_r == FAIL && i_fail_ready && !meta.summary;
+  assign failed_in   = '{group: group_r, stream: meta.stream, fill: meta.fill};
+
+  mft_fifo_ram #(
+      .WIDTH($bits(failed_group_t)),
+      .DEPTH(GROUPS)
+  ) u_failed (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(failed_push),
+      .o_ready(failed_ready),
+      .i_data (failed_in),
+      .o_valid(failed_valid),
+      .i_ready(failed_pop),
+      .o_data (failed_head),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // re-placement reader, one data slot a cycle in placement order
+  logic rp_busy_r;
+  logic rp_read_done_r;
+  logic [1:0] rp_stream_r;
+  fill_t rp_fill_r;
+  logic rp_valid_r;
+  logic rp_last_r;
+  logic [1:0] rp_out_stream_r;
+  logic [OUT_COUNT_W-1:0] replace_count;
+  logic rp_room;
+  logic rp_last;
+
+  assign failed_pop = !rp_busy_r && failed_valid;
+  assign rp_room = replace_count + OUT_COUNT_W'(rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
+  assign rp_issue = rp_busy_r && !rp_read_done_r && !(op_issue && op_data) && rp_room;
+  assign rp_last = rp_index_r + 1'b1 == rp_fill_r;
+  assign rp_release = rp_busy_r && rp_read_done_r && !rp_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rp_busy_r  <= 1'b0;
+      rp_valid_r <= 1'b0;
+    end else begin
+      rp_valid_r <= rp_issue;
+      if (failed_pop) begin
+        rp_busy_r <= 1'b1;
+      end else if (rp_release && !(state_r == FINISH)) begin
+        rp_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (failed_pop) begin
+      rp_group_r     <= failed_head.group;
+      rp_stream_r    <= failed_head.stream;
+      rp_fill_r      <= failed_head.fill;
+      rp_index_r     <= '0;
+      rp_read_done_r <= 1'b0;
+    end else if (rp_issue) begin
+      rp_index_r     <= rp_index_r + 1'b1;
+      rp_read_done_r <= rp_last;
+    end
+    if (rp_issue) begin
+      rp_last_r       <= rp_last;
+      rp_out_stream_r <= rp_stream_r;
+    end
+  end
+
+  replace_slot_t replace_in;
+
+  assign replace_in = '{stream: rp_out_stream_r, last: rp_last_r, slot: rd_data};
+
+  mft_fifo #(
+      .WIDTH($bits(replace_slot_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_replace (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rp_valid_r),
+      .o_ready(),
+      .i_data (replace_in),
+      .o_valid(o_replace_valid),
+      .i_ready(i_replace_ready),
+      .o_data (o_replace),
+      .o_count(replace_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // buffer release, the walk first
+  assign o_release_valid = state_r == FINISH || rp_release;
+  assign o_release = state_r == FINISH ?
+      '{group: group_r, stream: meta.stream} :
+      '{group: rp_group_r, stream: rp_stream_r};
   assign o_summary_done_valid = state_r == FINISH && meta.summary;
   assign o_summary_done_stream = meta.stream;
   assign o_summary_done_die = meta.die_id;
 
   logic unused_meta;
-  assign unused_meta = ^{i_cfg, i_meta_wr_group, meta.seq_base, meta.sb, i_prog_done.bucket, i_prog_done.plane_mask,
-                         i_prog_done.oob, i_prog_done.ctx[SCHED_CTX_W-1:GROUP_W]};
+  assign unused_meta = ^{i_cfg, i_meta_wr_group, meta.seq_base, i_prog_done.bucket, i_prog_done.oob,
+                         i_prog_done.ctx[SCHED_CTX_W-1:GROUP_W]};
 
   // checks
   a_done_held :
@@ -316,11 +433,20 @@ module mft_place_done
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       op_valid_r |-> report_count < OUT_COUNT_W'(OUT_DEPTH) && hfree_count < OUT_COUNT_W'(OUT_DEPTH) &&
       stream_count < OUT_COUNT_W'(OUT_DEPTH));
-  a_log_held :
+  a_fail_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_log_valid && !i_log_ready |=> o_log_valid && $stable(
-      o_log
+      o_fail_valid && !i_fail_ready |=> o_fail_valid && $stable(
+      o_fail
   ));
+  a_failed_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_push |-> failed_ready);
+  a_failed_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_push |-> meta.fill != '0);
+  a_replace_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rp_valid_r |-> replace_count < OUT_COUNT_W'(OUT_DEPTH));
+  a_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rp_issue && op_issue && op_data));
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_ev_host_slot, o_ev_reloc_slot, o_ev_pad_slot, o_ev_meta_slot}

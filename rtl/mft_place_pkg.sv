@@ -99,6 +99,20 @@ package mft_place_pkg;
     logic [1:0] stream;
   } group_release_t;
 
+  // data slot of a failed group on its way back to the core
+  typedef struct packed {
+    logic [1:0]  stream;
+    logic        last;
+    place_slot_t slot;
+  } replace_slot_t;
+
+  // failed group waiting for its slots to be read
+  typedef struct packed {
+    group_t     group;
+    logic [1:0] stream;
+    fill_t      fill;
+  } failed_group_t;
+
   function automatic fill_t group_slots(input logic [PLANES_PER_DIE-1:0] mask);
     fill_t planes;
     planes = '0;

@@ -473,6 +473,9 @@ module mft_top
 
   // placement
   seq_t seq_head;
+  logic prog_fail_valid;
+  logic prog_fail_ready;
+  prog_fail_t prog_fail;
 
   mft_place #(
       .HOT_COLD(HOT_COLD)
@@ -572,6 +575,9 @@ module mft_top
       .i_seq_set             (SEQ_W'(1)),
       .o_seq_head            (seq_head),
       .o_slow                (slow),
+      .o_prog_fail_valid     (prog_fail_valid),
+      .i_prog_fail_ready     (prog_fail_ready),
+      .o_prog_fail           (prog_fail),
       .o_log_valid           (log_valid[SRC_PLACE]),
       .i_log_ready           (log_ready[SRC_PLACE]),
       .o_log                 (log_entry[SRC_PLACE]),
@@ -600,6 +606,25 @@ module mft_top
       .o_full ()
   );
 
+  // error handler
+  logic grown_valid;
+  logic grown_ready;
+  grown_bad_t grown;
+
+  mft_errh u_errh (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_prog_fail_valid(prog_fail_valid),
+      .o_prog_fail_ready(prog_fail_ready),
+      .i_prog_fail      (prog_fail),
+      .o_grown_valid    (grown_valid),
+      .i_grown_ready    (grown_ready),
+      .o_grown          (grown),
+      .o_log_valid      (log_valid[SRC_ERRH]),
+      .i_log_ready      (log_ready[SRC_ERRH]),
+      .o_log            (log_entry[SRC_ERRH])
+  );
+
   // block manager
   // The highest erase count is left open for the wear unit, which is not built yet, and nothing
   // waits for the end of a recount.
@@ -625,6 +650,9 @@ module mft_top
       .i_blk_req_die        (blk_req_die),
       .o_blk_rsp_valid      (blk_rsp_valid),
       .o_blk_rsp            (blk_rsp),
+      .i_grown_valid        (grown_valid),
+      .o_grown_ready        (grown_ready),
+      .i_grown              (grown),
       .i_gc_blk_req_valid   (gc_blk_req_valid),
       .o_gc_blk_req_ready   (gc_blk_req_ready),
       .i_gc_blk_req_sb      (gc_blk_req_sb),
@@ -921,8 +949,6 @@ module mft_top
   assign log_entry[SRC_JOURNAL] = '0;
   assign log_valid[SRC_SCHED]   = 1'b0;
   assign log_entry[SRC_SCHED]   = '0;
-  assign log_valid[SRC_ERRH]    = 1'b0;
-  assign log_entry[SRC_ERRH]    = '0;
   assign log_valid[SRC_AXI]     = 1'b0;
   assign log_entry[SRC_AXI]     = '0;
 

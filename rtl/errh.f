@@ -1,0 +1,1 @@
+rtl/mft_errh.sv
