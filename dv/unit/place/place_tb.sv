@@ -12,6 +12,8 @@ module place_tb;
   localparam int NLBA = 96;
   localparam int PHASE1_UNITS = 1500;
   localparam int PHASE2_UNITS = 2500;
+  localparam int PHASE3_UNITS = 2500;
+  localparam int FAIL_PER_MILLE = 200;
   localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h10_0000_0000;
   localparam handle_t REGION_HANDLE_BASE = 32'h8000_0000;
   localparam int SUMMARY_PAGE = 16;
@@ -149,6 +151,15 @@ module place_tb;
   logic log_valid;
   logic log_ready;
   log_entry_t log_entry;
+  logic prog_fail_valid;
+  logic prog_fail_ready;
+  prog_fail_t prog_fail;
+  logic grown_valid;
+  logic grown_ready;
+  grown_bad_t grown;
+  logic errh_log_valid;
+  logic errh_log_ready;
+  log_entry_t errh_log;
   logic ev_host;
   logic ev_reloc;
   logic ev_pad;
@@ -270,6 +281,9 @@ module place_tb;
       .i_seq_set             (seq_set),
       .o_seq_head            (seq_head),
       .o_slow                (slow),
+      .o_prog_fail_valid     (prog_fail_valid),
+      .i_prog_fail_ready     (prog_fail_ready),
+      .o_prog_fail           (prog_fail),
       .o_log_valid           (log_valid),
       .i_log_ready           (log_ready),
       .o_log                 (log_entry),
@@ -277,6 +291,20 @@ module place_tb;
       .o_ev_reloc_slot       (ev_reloc),
       .o_ev_pad_slot         (ev_pad),
       .o_ev_meta_slot        (ev_meta)
+  );
+
+  mft_errh u_errh (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_prog_fail_valid(prog_fail_valid),
+      .o_prog_fail_ready(prog_fail_ready),
+      .i_prog_fail      (prog_fail),
+      .o_grown_valid    (grown_valid),
+      .i_grown_ready    (grown_ready),
+      .o_grown          (grown),
+      .o_log_valid      (errh_log_valid),
+      .i_log_ready      (errh_log_ready),
+      .o_log            (errh_log)
   );
 
   mft_blkmgr u_blkmgr (
@@ -301,6 +329,9 @@ module place_tb;
       .i_blk_req_die        (blk_req_die),
       .o_blk_rsp_valid      (blk_rsp_valid),
       .o_blk_rsp            (blk_rsp),
+      .i_grown_valid        (grown_valid),
+      .o_grown_ready        (grown_ready),
+      .i_grown              (grown),
       .i_gc_blk_req_valid   (1'b0),
       .o_gc_blk_req_ready   (),
       .i_gc_blk_req_sb      ('0),
@@ -417,6 +448,8 @@ module place_tb;
     bit freed;
     bit released;
     int stream;
+    int fails;
+    seq_t first_seq;
   } unit_t;
 
   unit_t unit_tab[int];
@@ -470,6 +503,32 @@ module place_tb;
   job_t flight_q[$];
   longint unsigned flight_due[$];
   int flight_ids[$][$];
+  int flight_ops[$];
+  logic [PLANES_PER_DIE-1:0] flight_mask[$];
+  int group_ops;
+  logic [PLANES_PER_DIE-1:0] group_mask;
+  int done_ops;
+  logic [PLANES_PER_DIE-1:0] done_mask;
+  bit done_fail;
+  logic [PLANES_PER_DIE-1:0] done_fail_mask;
+  int fail_per_mille;
+
+  // expected program failure notices and grown bad marks, and the marks taken per (die, block)
+  typedef struct {
+    log_entry_t entry;
+    grown_bad_t mark;
+    bit marked;
+  } failure_t;
+
+  failure_t failure_q[$];
+  failure_t grown_q[$];
+  logic [PLANES_PER_DIE-1:0] grown_mask[int];
+  logic [PLANES_PER_DIE-1:0] grown_any[int];
+  seq_t grown_head[int];
+  int grown_groups[int];
+  int replaced_groups;
+  int grown_checked;
+  int skipped_dies;
   job_t cur_job;
   bit streaming;
   bit grp_sent;
@@ -488,6 +547,7 @@ module place_tb;
   bit group_out[int];
   bit write_only;
   int fail_id;
+  int chosen_id;
   int failed_groups;
 
   // expected counters
@@ -539,6 +599,15 @@ module place_tb;
     flight_q.delete();
     flight_due.delete();
     flight_ids.delete();
+    flight_ops.delete();
+    flight_mask.delete();
+    failure_q.delete();
+    grown_q.delete();
+    grown_mask.delete();
+    grown_any.delete();
+    grown_head.delete();
+    grown_groups.delete();
+    fail_per_mille = 0;
     done_units.delete();
     streaming = 0;
     grp_sent  = 0;
@@ -607,6 +676,7 @@ module place_tb;
     u.freed = 0;
     u.released = 0;
     u.stream = -1;
+    u.fails = 0;
     unit_tab[u.id] = u;
     if (!u.dealloc) begin
       by_handle[u.handle] = u.id;
@@ -649,6 +719,16 @@ module place_tb;
     unit_tab[id].released = 1;
   endtask
 
+  function automatic bit dead_die(input int block, input int position);
+    int channel;
+    int die;
+    int key;
+    channel = position % CHANNELS;
+    die = (position / CHANNELS) % DIES;
+    key = (((channel << DIE_W) | die) << 16) | block;
+    return grown_any.exists(key) && grown_any[key] == '1;
+  endfunction
+
   // checks of one streamed group
   task automatic check_group(input job_t j, input slot_op_t g[$], ref int ids[$]);
     int   n;
@@ -661,10 +741,26 @@ module place_tb;
     int   kpages;
     bit   summary;
     seq_t base;
+    int planes[$];
+    int np;
+    int replaced;
+    int fresh;
     n = g.size();
     ids.delete();
-    if (n != SLOTS_PER_GROUP) fail($sformatf("group %0d has %0d operations", j.group, n));
-    if (n == 0) return;
+    group_ops = n;
+    group_mask = '0;
+    if (n == 0) begin
+      fail($sformatf("group %0d has no operations", j.group));
+      return;
+    end
+    // planes of the group from its first page
+    foreach (g[i]) begin
+      if (g[i].ppa.page != g[0].ppa.page) break;
+      if (planes.size() == 0 || planes[$] != int'(g[i].ppa.plane)) planes.push_back(int'(g[i].ppa.plane));
+    end
+    np = planes.size();
+    foreach (planes[k]) group_mask[planes[k]] = 1'b1;
+    if (n != 12 * np) fail($sformatf("group %0d has %0d operations over %0d planes", j.group, n, np));
     die_id = {g[0].ppa.channel, g[0].ppa.die};
     page_base = int'(g[0].ppa.page);
     block = int'(g[0].ppa.block);
@@ -684,6 +780,11 @@ module place_tb;
     if (stream_of_sb[block] != stream) fail("superblock used by two streams");
     if (!next_position.exists(block)) next_position[block] = 0;
     pos = (page_base / 3) * CHANNELS * DIES + int'(g[0].ppa.die) * CHANNELS + int'(g[0].ppa.channel);
+    // a die whose planes are all grown bad in this block is passed over
+    while (next_position[block] < pos && dead_die(block, next_position[block])) begin
+      next_position[block]++;
+      skipped_dies++;
+    end
     if (pos != next_position[block])
       fail($sformatf(
            "superblock %0d group at position %0d, expected %0d", block, pos, next_position[block]));
@@ -693,14 +794,24 @@ module place_tb;
     if (page_base != next_page[key]) fail("block not programmed in page order");
     next_page[key] = page_base + 3;
 
+    // the second group of a (die, block) sealed after a grown bad mark leaves its planes out
+    if (grown_mask.exists(key) && base >= grown_head[key]) begin
+      grown_groups[key]++;
+      if (grown_groups[key] == 2) grown_checked++;
+      if (grown_groups[key] >= 2 && (group_mask & grown_mask[key]) != '0)
+        fail($sformatf("group at %h programs grown bad planes %b", g[0].ppa, grown_mask[key]));
+    end
+    replaced = 0;
+    fresh = 0;
+
     for (int i = 0; i < n; i++) begin
       slot_op_t o;
       int pg;
       int pl;
       int sl;
       o  = g[i];
-      pg = page_base + i / 16;
-      pl = (i / 4) % 4;
+      pg = page_base + i / (4 * np);
+      pl = planes[(i/4)%np];
       sl = i % 4;
       if (o.ppa.channel != g[0].ppa.channel || o.ppa.die != g[0].ppa.die || int'(o.ppa.block) != block ||
           int'(o.ppa.page) != pg || int'(o.ppa.plane) != pl || int'(o.ppa.slot) != sl)
@@ -736,7 +847,10 @@ module place_tb;
           p.plane = 2'(((i * 1024 + w) / 4) % 4);
           p.slot = 2'((i * 1024 + w) % 4);
           a = longint'(REGION_BASE) + 64'(4096 * (SUMMARY_PAGE + (4 * die_id + stream) * 32 + i) + 4 * w);
-          if (!slot_lba.exists(p)) begin
+          if (!slot_lba.exists(p) && grown_any.exists(key) && grown_any[key][p.plane]) begin
+            if (!dram.exists(a) || dram[a] != 32'hFFFF_FFFF)
+              fail($sformatf("summary staging word of grown bad slot %h is not all ones", p));
+          end else if (!slot_lba.exists(p)) begin
             fail($sformatf("summary of slot %h programmed before the slot", p));
           end else if (!dram.exists(a) || dram[a] != slot_lba[p]) begin
             fail($sformatf(
@@ -764,16 +878,27 @@ module place_tb;
             fail("hot-hinted write not in the hot stream");
           if (unit_tab[id].first_write && !unit_tab[id].hot_hint && stream != STREAM_COLD)
             fail("write of an unmapped lba not in the cold stream");
+          if (unit_tab[id].fails > 0) begin
+            replaced++;
+            if (stream != unit_tab[id].stream) fail("re-placed write changed its stream");
+            if (o.oob.seq <= unit_tab[id].first_seq)
+              fail("re-placed write programmed without a new sequence number");
+          end else begin
+            fresh++;
+            unit_tab[id].first_seq = o.oob.seq;
+            if (unit_tab[id].seq_seen && unit_tab[id].seq != o.oob.seq)
+              fail("sequence report differs from the oob");
+          end
           unit_tab[id].placed   = 1;
           unit_tab[id].slot_seq = o.oob.seq;
           unit_tab[id].slot_ppa = o.ppa;
           unit_tab[id].stream   = stream;
-          if (unit_tab[id].seq_seen && unit_tab[id].seq != o.oob.seq)
-            fail("sequence report differs from the oob");
           ids.push_back(id);
         end
       end
     end
+    if (replaced > 0 && fresh > 0) fail("re-placed and new writes share a group");
+    if (replaced > 0) replaced_groups++;
   endtask
 
   // one model step per cycle: drive at the falling edge, then sample what the rising edge takes
@@ -922,9 +1047,18 @@ module place_tb;
           done_busy  = 1;
           done_job   = flight_q[pick];
           done_units = flight_ids[pick];
+          done_ops = flight_ops[pick];
+          done_mask = flight_mask[pick];
           flight_q.delete(pick);
           flight_due.delete(pick);
           flight_ids.delete(pick);
+          flight_ops.delete(pick);
+          flight_mask.delete(pick);
+          // a failure names a random non-empty set of the group's planes
+          done_fail = holds_unit(done_units, fail_id) ||
+              (fail_per_mille > 0 && ($urandom % 1000) < fail_per_mille);
+          done_fail_mask = '0;
+          while (done_fail && done_fail_mask == '0) done_fail_mask = 4'($urandom) & done_mask;
         end
       end
       done_valid <= done_busy;
@@ -932,8 +1066,8 @@ module place_tb;
       if (done_busy) begin
         done <= '0;
         done.ctx <= SCHED_CTX_W'(done_job.group);
-        done.status <= holds_unit(done_units, fail_id) ? 3'(CST_PROGRAM_FAIL) : 3'(CST_CLEAN);
-        done.plane_mask <= holds_unit(done_units, fail_id) ? 4'b0001 : 4'b0000;
+        done.status <= done_fail ? 3'(CST_PROGRAM_FAIL) : 3'(CST_CLEAN);
+        done.plane_mask <= done_fail ? done_fail_mask : 4'b0000;
       end
 
       wr_req_ready <= chance(60);
@@ -946,6 +1080,7 @@ module place_tb;
       jforce_ready <= chance(50);
       flush_done_ready <= chance(60);
       log_ready <= 1'b1;
+      errh_log_ready <= chance(60);
 
       result_valid <= result_q.size() > 0;
       result <= result_q.size() > 0 ? result_q[0] : noise();
@@ -1009,7 +1144,7 @@ module place_tb;
           unit_tab[id].seq = seq_report.seq;
           unit_tab[id].holder = seq_report.holder;
           lba_busy[int'(unit_tab[id].lba)] = 0;
-          if (unit_tab[id].placed && unit_tab[id].slot_seq != seq_report.seq)
+          if ((unit_tab[id].placed || unit_tab[id].fails > 0) && unit_tab[id].first_seq != seq_report.seq)
             fail("sequence report differs from the oob");
           if (unit_tab[id].dealloc) begin
             if (seq_used.exists(seq_report.seq)) fail("deallocate sequence number reused");
@@ -1140,6 +1275,8 @@ module place_tb;
           check_group(cur_job, ops, ids);
           flight_q.push_back(cur_job);
           flight_ids.push_back(ids);
+          flight_ops.push_back(group_ops);
+          flight_mask.push_back(group_mask);
           flight_due.push_back(cycle + 20 + ($urandom % 300));
           streaming = 0;
         end
@@ -1151,19 +1288,27 @@ module place_tb;
         if (!failed) begin
           foreach (done_units[k]) unit_tab[done_units[k]].programmed = 1;
           exp_host += done_units.size();
-          for (int i = 0; i < 48; i++) begin
-            ppa_t p;
-            p = done_job.ppa;
-            p.page = done_job.ppa.page + 11'(i / 16);
-            p.plane = 2'((i / 4) % 4);
-            p.slot = 2'(i % 4);
+          for (int i = 0; i < done_ops; i++) begin
             if (int'(done_job.ppa.page) == PAGES - 3 && i < (PAGES - 3 + 63) / 64) exp_meta++;
             else if (i >= done_units.size()) exp_pad++;
           end
         end else begin
-          if (!holds_unit(done_units, fail_id)) fail("program failure on a group not chosen");
+          failure_t f;
+          if (!done_fail) fail("program failure on a group not chosen");
+          // every write of the group goes back to placement
+          foreach (done_units[k]) begin
+            unit_tab[done_units[k]].placed = 0;
+            unit_tab[done_units[k]].fails++;
+          end
+          f.entry = '{code: LOG_PROGRAM_FAIL, source: SRC_ERRH, info: 20'(done_job.group), lba: '0,
+                      ppa: done_job.ppa};
+          f.mark = '{sb: sb_t'(done_job.ppa.block), die_id: {done_job.ppa.channel, done_job.ppa.die},
+                     plane_mask: done_fail_mask};
+          f.marked = 0;
+          failure_q.push_back(f);
+          grown_q.push_back(f);
           failed_groups++;
-          fail_id = -1;
+          if (holds_unit(done_units, fail_id)) fail_id = -1;
         end
         done_busy = 0;
       end
@@ -1172,10 +1317,36 @@ module place_tb;
       if (ev_meta) got_meta++;
       if (ev_reloc) fail("relocation slot counted without relocation traffic");
       if (stream_done_valid) fail("relocation or metadata completion without traffic");
-      if (log_valid && log_ready) begin
+      if (log_valid && log_ready) fail("unexpected placement log entry");
+      if (errh_log_valid && errh_log_ready) begin
         got_logs++;
-        if (log_entry.code != LOG_PROGRAM_FAIL || log_entry.source != SRC_PLACE)
-          fail("unexpected log entry");
+        if (failure_q.size() == 0) fail("error handler log entry without a program failure");
+        else begin
+          if (errh_log != failure_q[0].entry)
+            fail($sformatf("error handler log entry %h, expected %h", errh_log, failure_q[0].entry));
+          void'(failure_q.pop_front());
+        end
+      end
+      if (grown_valid && grown_ready) begin
+        int key;
+        if (grown_q.size() == 0) fail("grown bad mark without a program failure");
+        else begin
+          if (grown != grown_q[0].mark)
+            fail($sformatf("grown bad mark %h, expected %h", grown, grown_q[0].mark));
+          void'(grown_q.pop_front());
+        end
+        key = (int'(grown.die_id) << 16) | int'(grown.sb);
+        grown_mask[key] = (grown_mask.exists(key) ? grown_mask[key] : '0) | grown.plane_mask;
+        grown_any[key] = (grown_any.exists(key) ? grown_any[key] : '0) | grown.plane_mask;
+        grown_head[key] = seq_head;
+        grown_groups[key] = 0;
+      end
+      // every uncommitted unit with a sequence number holds S_low at or below its first number
+      if (cycle % 16 == 0) begin
+        foreach (unit_tab[id]) begin
+          if (unit_tab[id].seq_seen && !unit_tab[id].released && slow > unit_tab[id].seq)
+            fail($sformatf("S_low %0d passed uncommitted unit %0d at %0d", slow, id, unit_tab[id].seq));
+        end
       end
     end
   end
@@ -1480,24 +1651,46 @@ module place_tb;
     end
     check_readout("phase 2");
 
-    // a failed program keeps its handles and reports nothing; the failure is injected on the
-    // program of one chosen write, so it does not depend on the random sequence
+    // phase 3 from a clean model, with program failures on random planes: every write of a
+    // failed group is placed again and must still be acknowledged, programmed, reported and freed
+    rst_n   = 1'b0;
+    running = 0;
+    repeat (3) @(posedge clk);
+    rst_n   = 1'b1;
+    running = 1;
+    start_phase(PHASE3_UNITS, 2000);
+    fail_per_mille = FAIL_PER_MILLE;
+    failed_groups = 0;
+    replaced_groups = 0;
+    grown_checked = 0;
+    skipped_dies = 0;
+    got_logs = 0;
+    wait_settled("phase 3");
+    fail_per_mille = 0;
+    final_checks("phase 3");
+    if (failed_groups == 0 || replaced_groups == 0)
+      fail($sformatf("%0d failed and %0d re-placement groups in phase 3", failed_groups, replaced_groups));
+    if (got_logs != failed_groups || failure_q.size() != 0 || grown_q.size() != 0)
+      fail($sformatf("%0d log entries for %0d failed groups", got_logs, failed_groups));
+    if (grown_checked == 0) fail("no group came after a grown bad mark in its die and block");
+    $display("phase 3: %0d failed groups, %0d re-placement groups, %0d groups after a grown bad mark, %0d dies passed over",
+             failed_groups, replaced_groups, grown_checked, skipped_dies);
+
+    // one chosen write fails, so a failure under a waiting flush does not depend on the random
+    // sequence; the flush may complete only once the write is programmed again
     write_only = 1;
     units_to_send = 1;
     traffic = 1;
+    failed_groups = 0;
     while (units_to_send > 0) @(posedge clk);
     fail_id = cur_id;
+    chosen_id = cur_id;
     while (have_unit) @(posedge clk);
     flush_pending = 1;
     while (failed_groups == 0) @(posedge clk);
-    repeat (3000) @(posedge clk);
-    if (failed_groups != 1) fail("program failure not injected");
-    if (got_logs != 1) fail($sformatf("%0d program failure log entries, expected 1", got_logs));
-    foreach (unit_tab[id]) begin
-      if (!unit_tab[id].dealloc && unit_tab[id].freed) begin
-        if (!unit_tab[id].programmed) fail("handle of a failed group released");
-      end
-    end
+    wait_settled("directed failure");
+    final_checks("directed failure");
+    if (unit_tab[chosen_id].fails != 1) fail("chosen write did not fail once");
 
     spare_phase();
 
