@@ -58,8 +58,9 @@ yet is marked "not yet written", with the unit it waits for.
      - Flushed write lost, or hang
      - The failed group keeps its ring place until every slot has committed or been dropped, and
        re-placed slots go into a group sealed at once.
-     - Not yet written (error handler): program failure under an outstanding FLUSH, then power
-       cut.
+     - Unit test ``place``: program failures on random planes under FLUSH, with S_low checked
+       against every uncommitted unit. The power cut after the failure is not yet written (journal
+       and rebuild).
    * - DR-07
      - A metadata program failure leaves a hole in the journal pages, and rebuild stops at the
        first unwritten page of the failed plane.

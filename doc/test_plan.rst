@@ -162,9 +162,13 @@ Unit tests
      - Miss merging, held-beat reads after writes, eviction and write-back, SLVERR and other
        errors, back-to-back requests to one beat, reset, and the translation and commit rates
    * - ``place``
-     - Placement and block manager: stripe and page order, sequence numbers, OOB and CRC, acks,
-       reports, handle release, FLUSH, summary staging, valid counts, the readout, and host
-       writes held by the pacing input
+     - Placement, block manager and error handler: stripe and page order, sequence numbers, OOB
+       and CRC, acks, reports, handle release, FLUSH, summary staging, valid counts, the readout,
+       host writes held by the pacing input, and program failures on random planes of one group
+       in five: every write re-placed in its stream with a new number and never beside a new
+       write, S_low never above an uncommitted unit, a FLUSH that waits on a failed write, one log
+       entry and one grown bad mark per failure, grown bad planes left out from the second group
+       after the mark, and dies without a good plane passed over
    * - ``blkmgr``
      - Block manager with its selection trees against a remap and superblock model: block lists
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of

@@ -98,8 +98,9 @@ Wordlines 0 to ``GEO_PAGES``/3 - 2 hold data and the last one holds the summary.
 Every cycle the core runs one event, picked in this order:
 
 1. A stream event, lowest stream first: a requested seal of its open group, the next summary
-   group of its summary stripe, or the change to its next superblock.
-2. A host unit from the classifier or a slot from the relocation and metadata port, alternating
+   group of its summary stripe, a die passed over, or the change to its next superblock.
+2. A re-placed slot of a failed group (see ``mft_errh``).
+3. A host unit from the classifier or a slot from the relocation and metadata port, alternating
    when both can go.
 
 A slot either fills the open group of its stream or opens a group at the cursor (taking a
@@ -116,6 +117,9 @@ staging work, queues the program job (data groups) and, for a host group, alloca
 holder and queues its sequence reports. A group is sealed when it is full, when the flush
 sequencer or the ``i_seal_req`` port asks, or after ``PAD_IDLE`` cycles without a new slot in a
 host stream. A group never spans two superblocks, so no seal is needed at a superblock change.
+
+A die whose block list has no good plane (every block absent or grown bad) is passed over: the
+cursor moves on without opening a group, in the summary stripe too.
 
 When the cursor reaches the summary stripe and the stream has no open group, the core makes one
 summary group per die, one per cycle, each opened and sealed at once with no data slots. After
