@@ -42,10 +42,13 @@ module mft_blkmgr
     output logic        o_gc_blk_rsp_valid,
     output die_blocks_t o_gc_blk_rsp,
 
-    // grown bad planes from the error handler
+    // grown bad planes and remap entry writes from the error handler
     input  logic       i_grown_valid,
     output logic       o_grown_ready,
     input  grown_bad_t i_grown,
+    input  logic       i_remap_wr_valid,
+    output logic       o_remap_wr_ready,
+    input  remap_wr_t  i_remap_wr,
 
     // victims and superblock commands of the collector
     input  logic                       i_victim_req_valid,
@@ -68,12 +71,17 @@ module mft_blkmgr
     output logic o_recount_busy,
     output logic o_recount_done,
 
-    // block remap reads
+    // block remap reads and writes
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
     input  logic        i_mem_rd_rsp_valid,
     input  mem_rd_rsp_t i_mem_rd_rsp,
+    output logic        o_mem_wr_req_valid,
+    input  logic        i_mem_wr_req_ready,
+    output mem_wr_req_t o_mem_wr_req,
+    input  logic        i_mem_wr_rsp_valid,
+    input  mem_wr_rsp_t i_mem_wr_rsp,
 
     // superblock of a physical address
     input  logic     i_sbinfo_req_valid,
@@ -203,7 +211,15 @@ module mft_blkmgr
       .i_mem_rd_req_ready(i_mem_rd_req_ready),
       .o_mem_rd_req      (o_mem_rd_req),
       .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid),
-      .i_mem_rd_rsp      (i_mem_rd_rsp)
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .i_remap_wr_valid  (i_remap_wr_valid),
+      .o_remap_wr_ready  (o_remap_wr_ready),
+      .i_remap_wr        (i_remap_wr),
+      .o_mem_wr_req_valid(o_mem_wr_req_valid),
+      .i_mem_wr_req_ready(i_mem_wr_req_ready),
+      .o_mem_wr_req      (o_mem_wr_req),
+      .i_mem_wr_rsp_valid(i_mem_wr_rsp_valid),
+      .i_mem_wr_rsp      (i_mem_wr_rsp)
   );
 
   // selection trees

@@ -50,12 +50,22 @@ module mft_blkmgr_lists
     output logic       o_grown_ready,
     input  grown_bad_t i_grown,
 
-    // block remap reads
+    // block remap entry writes of the error handler
+    input  logic      i_remap_wr_valid,
+    output logic      o_remap_wr_ready,
+    input  remap_wr_t i_remap_wr,
+
+    // block remap reads and writes
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
     input  logic        i_mem_rd_rsp_valid,
-    input  mem_rd_rsp_t i_mem_rd_rsp
+    input  mem_rd_rsp_t i_mem_rd_rsp,
+    output logic        o_mem_wr_req_valid,
+    input  logic        i_mem_wr_req_ready,
+    output mem_wr_req_t o_mem_wr_req,
+    input  logic        i_mem_wr_rsp_valid,
+    input  mem_wr_rsp_t i_mem_wr_rsp
 );
 
   localparam int unsigned ENTRY_BITS = 16;
@@ -145,9 +155,10 @@ module mft_blkmgr_lists
   logic beat_present_valid_r;
   count_t capacity_r;
   logic [PAGE_W-1:0] data_pages;
+  logic remap_wr_busy_r;
 
   assign load_take = load_state_r == LOAD_IDLE && free_found && !i_sweep && !i_grown_valid &&
-      (i_alloc_load_valid || i_claim_load_valid);
+      !remap_wr_busy_r && !i_remap_wr_valid && (i_alloc_load_valid || i_claim_load_valid);
   assign o_alloc_load_ready = load_take;
   assign o_claim_load_ready = load_take && !i_alloc_load_valid;
 
@@ -370,6 +381,49 @@ module mft_blkmgr_lists
       .i_wr_data(grown_wr_data)
   );
 
+  // Remap entry writes, one at a time. A load waits until the write has its response, so it never
+  // reads an entry that is being written.
+  logic remap_wr_pending_r;
+  mem_wr_req_t remap_wr_req_r;
+  logic remap_wr_take;
+  logic [AXI_ADDR_W-1:0] remap_wr_addr;
+
+  assign remap_wr_take = i_remap_wr_valid && !remap_wr_busy_r && load_state_r == LOAD_IDLE;
+  assign o_remap_wr_ready = remap_wr_take;
+  assign remap_wr_addr = {remap_base_r[AXI_ADDR_W-1:SB_BYTES_W] +
+      (AXI_ADDR_W - SB_BYTES_W)'(i_remap_wr.sb), i_remap_wr.plane, 1'b0};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      remap_wr_busy_r <= 1'b0;
+      remap_wr_pending_r <= 1'b0;
+    end else begin
+      if (remap_wr_take) begin
+        remap_wr_busy_r <= 1'b1;
+        remap_wr_pending_r <= 1'b1;
+      end else begin
+        if (o_mem_wr_req_valid && i_mem_wr_req_ready) begin
+          remap_wr_pending_r <= 1'b0;
+        end
+        if (i_mem_wr_rsp_valid) begin
+          remap_wr_busy_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (remap_wr_take) begin
+      remap_wr_req_r.addr <= {remap_wr_addr[AXI_ADDR_W-1:BEAT_BYTES_W], BEAT_BYTES_W'(0)};
+      remap_wr_req_r.data <= {BEAT_ENTRIES{i_remap_wr.entry}};
+      remap_wr_req_r.strb <= AXI_STRB_W'(2'b11) << remap_wr_addr[BEAT_BYTES_W-1:0];
+      remap_wr_req_r.tag <= '0;
+    end
+  end
+
+  assign o_mem_wr_req_valid = remap_wr_pending_r;
+  assign o_mem_wr_req = remap_wr_req_r;
+
   // block list requests: take, slot match, ram read, die select
   logic last_gc_r;
   logic take_place;
@@ -467,7 +521,8 @@ module mft_blkmgr_lists
   assign o_gc_blk_rsp = rsp_r;
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, i_mem_rd_rsp.tag, load_sb_r, remap_base_r[SB_BYTES_W-1:0]};
+  assign unused_fields = ^{i_cfg, i_mem_rd_rsp.tag, load_sb_r, remap_base_r[SB_BYTES_W-1:0],
+                          i_mem_wr_rsp};
 
   // checks
   a_blk_req_loaded :
@@ -494,6 +549,14 @@ module mft_blkmgr_lists
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_gc_blk_req_valid && !o_gc_blk_req_ready |=> i_gc_blk_req_valid && $stable(
       {i_gc_blk_req_sb, i_gc_blk_req_die}
+  ));
+  a_remap_wr_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_wr_rsp_valid |-> remap_wr_busy_r && !remap_wr_pending_r);
+  a_remap_wr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_remap_wr_valid && !o_remap_wr_ready |=> i_remap_wr_valid && $stable(
+      i_remap_wr
   ));
   a_mark_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mark_wr_r && i_mem_rd_rsp_valid));

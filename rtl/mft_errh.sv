@@ -1,6 +1,8 @@
 module mft_errh
   import mft_pkg::*;
-(
+#(
+    parameter int unsigned EVENTS = 1024
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -11,6 +13,19 @@ module mft_errh
     output logic       o_grown_valid,
     input  logic       i_grown_ready,
     output grown_bad_t o_grown,
+
+    // collector erase completions and retire commands, as taken
+    input logic        i_erase_done_valid,
+    input sched_done_t i_erase_done,
+    input logic        i_retire_valid,
+    input sb_t         i_retire_sb,
+
+    output logic      o_remap_wr_valid,
+    input  logic      i_remap_wr_ready,
+    output remap_wr_t o_remap_wr,
+    output logic      o_free_push_valid,
+    input  logic      i_free_push_ready,
+    output sb_t       o_free_push,
 
     output logic       o_log_valid,
     input  logic       i_log_ready,
@@ -79,8 +94,85 @@ module mft_errh
       .o_full ()
   );
 
+  // Erase failures and retirements in the order they were seen. A failed block is made absent in
+  // the block remap, and the retired superblock then goes back to the free pool. The collector
+  // retires a superblock only after all its erases completed, so its failures are ahead of it.
+  typedef struct packed {
+    logic                        retire;
+    sb_t                         sb;
+    logic [DIE_ID_W+PLANE_W-1:0] plane;
+  } erase_event_t;
+
+  localparam int unsigned ERASE_SB_LSB = 8;
+
+  logic fail_push;
+  erase_event_t fail_event;
+  logic retire_room;
+  logic retire_valid;
+  logic retire_pop;
+  sb_t retire_sb;
+  logic event_push;
+  erase_event_t event_in;
+  logic event_ready;
+  logic event_valid;
+  logic event_pop;
+  erase_event_t event_head;
+
+  assign fail_push = i_erase_done_valid && i_erase_done.status == CST_ERASE_FAIL;
+  assign fail_event = '{
+          retire: 1'b0,
+          sb: i_erase_done.ctx[ERASE_SB_LSB+:SB_W],
+          plane: {i_erase_done.ppa.channel, i_erase_done.ppa.die, i_erase_done.ppa.plane}
+      };
+
+  // a retirement waits a cycle when it meets a failure
+  mft_fifo #(
+      .WIDTH(SB_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_retire (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_retire_valid),
+      .o_ready(retire_room),
+      .i_data (i_retire_sb),
+      .o_valid(retire_valid),
+      .i_ready(retire_pop),
+      .o_data (retire_sb),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign retire_pop = retire_valid && !fail_push && event_ready;
+  assign event_push = fail_push || retire_pop;
+  assign event_in = fail_push ? fail_event : '{retire: 1'b1, sb: retire_sb, plane: '0};
+
+  mft_fifo_ram #(
+      .WIDTH($bits(erase_event_t)),
+      .DEPTH(EVENTS)
+  ) u_events (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(event_push),
+      .o_ready(event_ready),
+      .i_data (event_in),
+      .o_valid(event_valid),
+      .i_ready(event_pop),
+      .o_data (event_head),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_remap_wr_valid = event_valid && !event_head.retire;
+  assign o_remap_wr = '{sb: event_head.sb, plane: event_head.plane, entry: 16'hFFFF};
+  assign o_free_push_valid = event_valid && event_head.retire;
+  assign o_free_push = event_head.sb;
+  assign event_pop = (o_remap_wr_valid && i_remap_wr_ready) ||
+      (o_free_push_valid && i_free_push_ready);
+
   logic unused_fields;
-  assign unused_fields = ^{i_prog_fail.stream, i_prog_fail.summary};
+  assign unused_fields = ^{i_prog_fail.stream, i_prog_fail.summary, i_erase_done};
 
   // checks
   a_notice_held :
@@ -93,6 +185,10 @@ module mft_errh
       o_log_valid && !i_log_ready |=> o_log_valid && $stable(
       o_log
   ));
+  a_event_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_push |-> event_ready);
+  a_retire_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> retire_room);
   a_grown_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grown_valid && !i_grown_ready |=> o_grown_valid && $stable(

@@ -538,7 +538,12 @@ module mft_gc_scan
           page: '0,
           slot: '0
       };
-      job_in.ctx = gc_job_ctx_t'{kind: JOB_ERASE, ctx: CONTEXT, reserved: '0, index: '0};
+      job_in.ctx = gc_job_ctx_t'{
+          kind: JOB_ERASE,
+          ctx: CONTEXT,
+          reserved: (SCHED_CTX_W - INDEX_W - 3)'(sb_r),
+          index: '0
+      };
     end else if (sum_go) begin
       job_in.op = NOP_READ;
       job_in.ppa = walk_ppa;

@@ -494,6 +494,13 @@ package mft_pkg;
     ppa_t ppa;
   } erase_fail_t;
 
+  // block remap entry write, error handler to block manager
+  typedef struct packed {
+    sb_t                         sb;
+    logic [DIE_ID_W+PLANE_W-1:0] plane;
+    logic [15:0]                 entry;
+  } remap_wr_t;
+
   // configuration from the register file
   typedef struct packed {
     logic [EPOCH_W-1:0]    epoch;

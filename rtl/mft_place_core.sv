@@ -502,15 +502,15 @@ module mft_place_core
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grp_valid_r <= '0;
-      grp_replace_r <= '0;
-      seal_req_r <= '0;
-      seq_head_r <= seq_t'(1);
+      seal_req_r  <= '0;
+      seq_head_r  <= seq_t'(1);
       for (int s = 0; s < NUM_STREAMS; s++) begin
         grp_fill_r[s] <= '0;
         sealed_r[s]   <= '0;
       end
       idle_r[0] <= '0;
       idle_r[1] <= '0;
+      grp_replace_r <= '0;
     end else begin
       // sequence head
       if (i_seq_set_valid) begin

@@ -610,6 +610,15 @@ module mft_top
   logic grown_valid;
   logic grown_ready;
   grown_bad_t grown;
+  logic remap_wr_valid;
+  logic remap_wr_ready;
+  remap_wr_t remap_wr;
+  logic format_push_valid;
+  logic format_push_ready;
+  sb_t format_push;
+  logic errh_push_valid;
+  logic errh_push_ready;
+  sb_t errh_push;
 
   mft_errh u_errh (
       .i_clk            (i_clk),
@@ -620,6 +629,16 @@ module mft_top
       .o_grown_valid    (grown_valid),
       .i_grown_ready    (grown_ready),
       .o_grown          (grown),
+      .i_erase_done_valid(done_valid[SC_GC] && done_ready[SC_GC]),
+      .i_erase_done     (done[SC_GC]),
+      .i_retire_valid   (sb_cmd_valid && sb_cmd_ready && sb_cmd.op == SBC_RETIRE),
+      .i_retire_sb      (sb_cmd.sb),
+      .o_remap_wr_valid (remap_wr_valid),
+      .i_remap_wr_ready (remap_wr_ready),
+      .o_remap_wr       (remap_wr),
+      .o_free_push_valid(errh_push_valid),
+      .i_free_push_ready(errh_push_ready),
+      .o_free_push      (errh_push),
       .o_log_valid      (log_valid[SRC_ERRH]),
       .i_log_ready      (log_ready[SRC_ERRH]),
       .o_log            (log_entry[SRC_ERRH])
@@ -653,6 +672,9 @@ module mft_top
       .i_grown_valid        (grown_valid),
       .o_grown_ready        (grown_ready),
       .i_grown              (grown),
+      .i_remap_wr_valid     (remap_wr_valid),
+      .o_remap_wr_ready     (remap_wr_ready),
+      .i_remap_wr           (remap_wr),
       .i_gc_blk_req_valid   (gc_blk_req_valid),
       .o_gc_blk_req_ready   (gc_blk_req_ready),
       .i_gc_blk_req_sb      (gc_blk_req_sb),
@@ -681,6 +703,11 @@ module mft_top
       .o_mem_rd_req         (mem_rd_req[MC_BLKMGR]),
       .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MC_BLKMGR]),
       .i_mem_rd_rsp         (mem_rd_rsp[MC_BLKMGR]),
+      .o_mem_wr_req_valid   (mem_wr_req_valid[MC_BLKMGR]),
+      .i_mem_wr_req_ready   (mem_wr_req_ready[MC_BLKMGR]),
+      .o_mem_wr_req         (mem_wr_req[MC_BLKMGR]),
+      .i_mem_wr_rsp_valid   (mem_wr_rsp_valid[MC_BLKMGR]),
+      .i_mem_wr_rsp         (mem_wr_rsp[MC_BLKMGR]),
       .i_sbinfo_req_valid   (sbinfo_req_valid),
       .o_sbinfo_req_ready   (sbinfo_req_ready),
       .i_sbinfo_req         (sbinfo_req),
@@ -852,9 +879,9 @@ module mft_top
       .o_done_ready         (done_ready[SC_REBUILD]),
       .i_done               (done[SC_REBUILD]),
       .i_init_done          (blkmgr_init_done),
-      .o_free_push_valid    (free_push_valid),
-      .i_free_push_ready    (free_push_ready),
-      .o_free_push          (free_push),
+      .o_free_push_valid    (format_push_valid),
+      .i_free_push_ready    (format_push_ready),
+      .o_free_push          (format_push),
       .o_spare_wr_valid     (spare_wr_valid),
       .o_spare_wr_plane     (spare_wr_plane),
       .o_spare_wr_index     (spare_wr_index),
@@ -873,6 +900,12 @@ module mft_top
       .o_log                (log_entry[SRC_REBUILD])
   );
 
+  // free pushes of FORMAT and of superblocks whose failed blocks were made absent
+  assign free_push_valid = format_push_valid || errh_push_valid;
+  assign free_push = format_push_valid ? format_push : errh_push;
+  assign format_push_ready = free_push_ready;
+  assign errh_push_ready = free_push_ready && !format_push_valid;
+
   // memory ports of later units
   assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
   assign mem_rd_req[MC_PLACE]         = '0;
@@ -884,8 +917,6 @@ module mft_top
   assign mem_rd_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
   assign mem_wr_req[MC_WEAR]          = '0;
-  assign mem_wr_req_valid[MC_BLKMGR]  = 1'b0;
-  assign mem_wr_req[MC_BLKMGR]        = '0;
 
   // the collector only reads its staging pages
   assign mem_wr_req_valid[MC_GC] = 1'b0;
