@@ -179,9 +179,10 @@ Channels between units
      - valid/ready both ways. Place asks when a host or relocation superblock is opened, and
        sends no group of it to sched before the journal answers that a durable page names it.
    * - free push
-     - rebuild, blkmgr
+     - rebuild and errh, blkmgr
      - ``sb_t``
-     - valid/ready. A superblock erased by FORMAT enters the free pool.
+     - valid/ready. A superblock erased by FORMAT, or retired by the collector and cleared of its
+       failed blocks by the error handler, enters the free pool. FORMAT goes first.
    * - victim request, victim response
      - gc, blkmgr / blkmgr, gc
      - ``victim_req_t`` / ``victim_rsp_t``
@@ -239,6 +240,15 @@ Channels between units
      - errh, blkmgr
      - ``grown_bad_t``
      - valid/ready. Planes of one die that placement no longer programs in that superblock.
+   * - remap write
+     - errh, blkmgr
+     - ``remap_wr_t``
+     - valid/ready. One block remap entry, written in DRAM before any later list load.
+   * - erase failures, retirements
+     - sched and gc, errh
+     - ``sched_done_t`` / ``sb_t``
+     - valid only, copies of the collector's completions and of its ``SBC_RETIRE`` commands as
+       they are taken
    * - recount
      - rebuild, blkmgr
      - start / wanted, done

@@ -174,6 +174,12 @@ Unit tests
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
        every kind, every command in legal and illegal states, the reserve, two recount walks with
        interleaved changes, and requests from the first cycle after reset
+   * - ``errh``
+     - Error handler with the block manager against a model of the block remap in DRAM, whose
+       writes become visible only at their response, and of the free pool order: erase failures
+       on random blocks of 60 victims, each failed block absent in DRAM and in the next list of
+       its superblock, every retired superblock back in the pool, and in the second half one
+       superblock cycling alone so that its list load follows its remap writes at once
    * - ``gc``
      - Collector against models of the block manager, translation engine, scheduler with NAND
        contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a

@@ -311,6 +311,12 @@ was allocated to it and not yet closed, and the collector only its claimed victi
 comes in request order, at most four cycles after the request is taken, with the block of each
 plane and a plane mask of the present planes. The collector has its own request port.
 
+Two channels of the error handler change the lists. A grown bad mark sets a grown bad bit on the
+planes of one die in the loaded list of its superblock, and placement's answers leave those planes
+out while the collector's keep them (see ``mft_errh``). A remap entry write goes to DRAM as one
+beat with a two-byte strobe, one at a time, and no list load starts until its response has come
+back.
+
 ``mft_blkmgr_lists`` keeps ``LIST_SLOTS`` lists. A slot is taken when an allocation or a claim
 loads a list and given back when the superblock is closed (placement) or when ``SBC_ERASED``,
 ``SBC_PARK``, ``SBC_RETIRE`` or ``SBC_RELEASE`` changes a victim. Four streams with a current

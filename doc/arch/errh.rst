@@ -73,23 +73,32 @@ relocated.
 Erase failure
 ~~~~~~~~~~~~~
 
-An erase failure notice (``erase_fail_t``: superblock and the PPA of the block) comes from FORMAT,
-from the collector or from journal truncation. The error handler takes one notice at a time and
-answers it on the notice's own response when the block is replaced, and the sender then counts
-the erase as finished. The steps are:
+The error handler sees every completion that the scheduler delivers to the collector and every
+superblock command the block manager takes from it. An erase completion with status erase fail
+names its superblock in bits 17:8 of its context and its plane in its PPA. The collector logs the
+failure, finishes the other erases of the victim and retires it with ``SBC_RETIRE``, so every
+failure of a victim is seen before its retirement. Both go into one queue of ``EVENTS`` entries
+(1,024 at default), failures first when both come in one cycle:
 
-1. Log ``LOG_ERASE_FAIL`` with the block's PPA.
-2. Read the spare map of the plane in the block manager (one bit per spare slot) and pick the
-   lowest free spare. With none free, the plane becomes absent.
-3. Write the remap entry of (superblock, plane) in DRAM: the spare block, or ``0xFFFF``. Write the
-   reverse spare table entry of the spare and set its spare map bit. Clear the reverse spare table
-   entry of the failed block if it was a spare. The failed block is left in no table and is
-   retired.
-4. Erase the spare on scheduler client ``SC_ERRH``. A failed erase of the spare starts again at
-   step 1 with the spare as the failed block.
+* A failure writes ``0xFFFF`` into the remap entry of (superblock, plane) in DRAM through the block
+  manager, so the plane is absent from every later list of that superblock.
+* A retirement pushes the superblock into the free pool, where the push counts as its erase
+  (state free, erase count plus one).
 
-Grown bad and retired blocks are journaled through the block manager's journal event channel
-(records grown bad block and block retired).
+The block manager writes one remap entry at a time as a single beat with a two-byte strobe on its
+memory client ``MC_BLKMGR``, and takes no list load while a remap write waits for its response,
+so a superblock loaded after its retirement never reads an entry that is still being written. A
+remap write answered other than OKAY leaves the entry as it was.
+
+The specification asks that a failed block be replaced from its plane's spares, with the plane
+absent only when none is left, and that FORMAT and journal truncation be handled the same way.
+Replacement and the other two sources are not built yet. The planned replacement reads a spare map
+of the plane (one bit per spare slot) and picks the lowest free spare, writes the spare into the
+remap entry and the reverse spare table, and erases the spare on scheduler client ``SC_ERRH``,
+starting again with the next spare if that erase fails.
+
+Grown bad and retired blocks are to be journaled through the block manager's journal event channel
+(records grown bad block and block retired), which does not exist yet.
 
 Read errors
 ~~~~~~~~~~~
@@ -101,27 +110,10 @@ An uncorrectable relocation read is logged by the collector.
 Error log entries
 ~~~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Code
-     - Information
-     - LBA
-     - PPA
-   * - Program failure
-     - ``LOG_PROGRAM_FAIL``
-     - group index
-     - 0
-     - first slot of the group
-   * - Erase failure
-     - ``LOG_ERASE_FAIL``
-     - superblock
-     - 0
-     - the block, page and slot 0
-
-Every entry has source ``SRC_ERRH``. An entry waits for the log port, and the notice behind it
-waits with it.
+The error handler logs every program failure as ``LOG_PROGRAM_FAIL`` with source ``SRC_ERRH``, the
+group index in the information field and the PPA of the group's first slot. An entry waits for
+the log port, and the notices behind it wait with it. Erase failures are logged by the unit that
+sent the erase (the collector or FORMAT).
 
 Ports
 ~~~~~
@@ -141,6 +133,22 @@ Ports
      - out, in, out
      - ``grown_bad_t``
      - Grown bad marks to the block manager
+   * - ``i_erase_done_valid``, ``i_erase_done``
+     - in
+     - ``sched_done_t``
+     - Completion taken by the collector, valid only
+   * - ``i_retire_valid``, ``i_retire_sb``
+     - in
+     - ``sb_t``
+     - ``SBC_RETIRE`` command taken by the block manager, valid only
+   * - ``o_remap_wr_valid``, ``i_remap_wr_ready``, ``o_remap_wr``
+     - out, in, out
+     - ``remap_wr_t``
+     - Remap entry writes to the block manager
+   * - ``o_free_push_valid``, ``i_free_push_ready``, ``o_free_push``
+     - out, in, out
+     - ``sb_t``
+     - Retired superblocks into the free pool, after FORMAT's pushes at the top
    * - ``o_log_valid``, ``i_log_ready``, ``o_log``
      - out, in, out
      - ``log_entry_t``
@@ -155,5 +163,7 @@ Ports
      - stream, summary flag, superblock, die, failed planes, group, PPA of the group's first slot
    * - ``grown_bad_t``
      - superblock, die, planes
+   * - ``remap_wr_t``
+     - superblock, plane (``4 {channel, die} + plane``), entry
    * - ``erase_fail_t``
-     - superblock, PPA of the block
+     - superblock, PPA of the block (reserved for the spare replacement)

@@ -92,7 +92,8 @@ The collector then sends ``SBC_ERASING`` and one ERASE job (class erase) per blo
 victim from its block lists. When every erase completes clean it sends ``SBC_ERASED``, which
 puts the superblock in the free pool and adds one to its erase count. An erase that fails is
 logged as ``LOG_ERASE_FAIL`` with the block's PPA, and the superblock is retired with
-``SBC_RETIRE`` and leaves the pool until the error handler replaces its blocks.
+``SBC_RETIRE``. The error handler then makes the failed blocks absent in the block remap and
+returns the superblock to the free pool.
 
 Pacing
 ~~~~~~
@@ -225,7 +226,7 @@ index of its CAS.
      - Content
    * - Job ``ctx``
      - bits 31:30 kind (0 summary, 1 ``READ_OOB``, 2 relocation read, 3 erase), bit 29 context,
-       bits 7:0 summary slot or pool index
+       bits 17:8 the victim of an erase, bits 7:0 summary slot or pool index
    * - Translation cookie
      - bit 15 CAS, bits 7:0 check tag (LOOKUP) or pool index (CAS)
    * - Memory read tag

@@ -1,0 +1,551 @@
+// Error handler and block manager together: collector erase failures make their blocks absent in
+// the block remap, and the retired superblock returns to the free pool without them. Checked
+// against a model of the remap in DRAM, whose writes become visible only at their response, and
+// of the free pool order.
+module errh_tb;
+  import mft_pkg::*;
+
+  localparam int CHANNELS = 2;
+  localparam int DIES = 2;
+  localparam int PAGES = 9;
+  localparam int SUPERBLOCKS = 12;
+  localparam int SPARE_SLOTS = 32;
+  localparam int ROUNDS = 60;
+  localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h30_0000_0000;
+  localparam int REMAP_PAGE = 77;
+  localparam int WATCHDOG = 2_000_000;
+  localparam int PLANES_USED = CHANNELS * DIES * PLANES_PER_DIE;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  longint unsigned cycle;
+  int errors = 0;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: test did not finish");
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic bit chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  mft_cfg_t cfg;
+
+  initial begin
+    cfg = '0;
+    cfg.channels = 5'(CHANNELS);
+    cfg.dies = 4'(DIES);
+    cfg.superblocks = 11'(SUPERBLOCKS);
+    cfg.spares = 10'd8;
+    cfg.pages = 11'(PAGES);
+    cfg.max_lba = 32'd64;
+    cfg.region_base = REGION_BASE;
+    cfg.remap_page = 32'(REMAP_PAGE);
+    cfg.reserve = 11'd0;
+  end
+
+  // block manager ports
+  logic alloc_req_valid;
+  logic alloc_req_ready;
+  stream_e alloc_req;
+  logic alloc_rsp_valid;
+  logic alloc_rsp_ready;
+  sb_t alloc_rsp;
+  logic event_valid;
+  logic event_ready;
+  logic event_close;
+  sb_t event_sb;
+  logic blk_req_valid;
+  logic blk_req_ready;
+  sb_t blk_req_sb;
+  die_id_t blk_req_die;
+  logic blk_rsp_valid;
+  die_blocks_t blk_rsp;
+  logic gc_blk_req_ready;
+  logic gc_blk_rsp_valid;
+  die_blocks_t gc_blk_rsp;
+  logic victim_req_valid;
+  logic victim_req_ready;
+  victim_req_t victim_req;
+  logic victim_rsp_valid;
+  victim_rsp_t victim_rsp;
+  logic cmd_valid;
+  logic cmd_ready;
+  sb_cmd_t cmd;
+  logic cmd_rsp_valid;
+  sb_cmd_rsp_t cmd_rsp;
+  logic rd_req_valid;
+  logic rd_req_ready;
+  mem_rd_req_t rd_req;
+  logic rd_rsp_valid;
+  mem_rd_rsp_t rd_rsp;
+  logic wr_req_valid;
+  logic wr_req_ready;
+  mem_wr_req_t wr_req;
+  logic wr_rsp_valid;
+  mem_wr_rsp_t wr_rsp;
+  logic free_push_valid;
+  logic free_push_ready;
+  sb_t free_push;
+  logic [SB_W:0] free_count;
+  logic init_done;
+  logic recount_wanted;
+  logic recount_busy;
+  logic recount_done;
+  logic recount_start_ready;
+  logic [ERASES_W-1:0] erase_max;
+  logic sbinfo_req_ready;
+  logic sbinfo_rsp_valid;
+  sb_info_t sbinfo_rsp;
+  logic result_ready;
+  logic [16:0] sb_valid;
+  logic [19:0] sb_erases;
+  logic [2:0] sb_state;
+  logic [1:0] sb_stream;
+
+  // error handler ports
+  logic grown_valid;
+  logic grown_ready;
+  grown_bad_t grown;
+  logic erase_done_valid;
+  sched_done_t erase_done;
+  logic retire_valid;
+  logic remap_wr_valid;
+  logic remap_wr_ready;
+  remap_wr_t remap_wr;
+  logic errh_push_valid;
+  logic errh_push_ready;
+  sb_t errh_push;
+  logic log_valid;
+  log_entry_t log_entry;
+  logic format_push_valid;
+  sb_t format_push;
+
+  mft_errh u_errh (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_prog_fail_valid (1'b0),
+      .o_prog_fail_ready (),
+      .i_prog_fail       ('0),
+      .o_grown_valid     (grown_valid),
+      .i_grown_ready     (grown_ready),
+      .o_grown           (grown),
+      .i_erase_done_valid(erase_done_valid),
+      .i_erase_done      (erase_done),
+      .i_retire_valid    (retire_valid),
+      .i_retire_sb       (cmd.sb),
+      .o_remap_wr_valid  (remap_wr_valid),
+      .i_remap_wr_ready  (remap_wr_ready),
+      .o_remap_wr        (remap_wr),
+      .o_free_push_valid (errh_push_valid),
+      .i_free_push_ready (errh_push_ready),
+      .o_free_push       (errh_push),
+      .o_log_valid       (log_valid),
+      .i_log_ready       (1'b1),
+      .o_log             (log_entry)
+  );
+
+  // the top's merge of the free pushes, FORMAT first
+  assign free_push_valid = format_push_valid || errh_push_valid;
+  assign free_push = format_push_valid ? format_push : errh_push;
+  assign errh_push_ready = free_push_ready && !format_push_valid;
+  assign retire_valid = cmd_valid && cmd_ready && cmd.op == SBC_RETIRE;
+
+  mft_blkmgr #(
+      .SPARE_SLOTS(SPARE_SLOTS)
+  ) u_blkmgr (
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_cfg                (cfg),
+      .i_sb_alloc_req_valid (alloc_req_valid),
+      .o_sb_alloc_req_ready (alloc_req_ready),
+      .i_sb_alloc_req       (alloc_req),
+      .o_sb_alloc_rsp_valid (alloc_rsp_valid),
+      .i_sb_alloc_rsp_ready (alloc_rsp_ready),
+      .o_sb_alloc_rsp       (alloc_rsp),
+      .i_sb_event_valid     (event_valid),
+      .o_sb_event_ready     (event_ready),
+      .i_sb_event_close     (event_close),
+      .i_sb_event_sb        (event_sb),
+      .i_sb_event_stream    (STREAM_RELOC),
+      .i_sb_event_stamp     (seq_t'(cycle)),
+      .i_blk_req_valid      (blk_req_valid),
+      .o_blk_req_ready      (blk_req_ready),
+      .i_blk_req_sb         (blk_req_sb),
+      .i_blk_req_die        (blk_req_die),
+      .o_blk_rsp_valid      (blk_rsp_valid),
+      .o_blk_rsp            (blk_rsp),
+      .i_grown_valid        (grown_valid),
+      .o_grown_ready        (grown_ready),
+      .i_grown              (grown),
+      .i_remap_wr_valid     (remap_wr_valid),
+      .o_remap_wr_ready     (remap_wr_ready),
+      .i_remap_wr           (remap_wr),
+      .i_gc_blk_req_valid   (1'b0),
+      .o_gc_blk_req_ready   (gc_blk_req_ready),
+      .i_gc_blk_req_sb      ('0),
+      .i_gc_blk_req_die     ('0),
+      .o_gc_blk_rsp_valid   (gc_blk_rsp_valid),
+      .o_gc_blk_rsp         (gc_blk_rsp),
+      .i_victim_req_valid   (victim_req_valid),
+      .o_victim_req_ready   (victim_req_ready),
+      .i_victim_req         (victim_req),
+      .o_victim_rsp_valid   (victim_rsp_valid),
+      .o_victim_rsp         (victim_rsp),
+      .i_sb_cmd_valid       (cmd_valid),
+      .o_sb_cmd_ready       (cmd_ready),
+      .i_sb_cmd             (cmd),
+      .o_sb_cmd_rsp_valid   (cmd_rsp_valid),
+      .o_sb_cmd_rsp         (cmd_rsp),
+      .o_erase_max          (erase_max),
+      .i_seq_head           (seq_t'(cycle)),
+      .i_recount_start_valid(1'b0),
+      .o_recount_start_ready(recount_start_ready),
+      .o_recount_wanted     (recount_wanted),
+      .o_recount_busy       (recount_busy),
+      .o_recount_done       (recount_done),
+      .o_mem_rd_req_valid   (rd_req_valid),
+      .i_mem_rd_req_ready   (rd_req_ready),
+      .o_mem_rd_req         (rd_req),
+      .i_mem_rd_rsp_valid   (rd_rsp_valid),
+      .i_mem_rd_rsp         (rd_rsp),
+      .o_mem_wr_req_valid   (wr_req_valid),
+      .i_mem_wr_req_ready   (wr_req_ready),
+      .o_mem_wr_req         (wr_req),
+      .i_mem_wr_rsp_valid   (wr_rsp_valid),
+      .i_mem_wr_rsp         (wr_rsp),
+      .i_sbinfo_req_valid   (1'b0),
+      .o_sbinfo_req_ready   (sbinfo_req_ready),
+      .i_sbinfo_req         ('0),
+      .o_sbinfo_rsp_valid   (sbinfo_rsp_valid),
+      .o_sbinfo_rsp         (sbinfo_rsp),
+      .i_free_push_valid    (free_push_valid),
+      .o_free_push_ready    (free_push_ready),
+      .i_free_push          (free_push),
+      .i_result_valid       (1'b0),
+      .o_result_ready       (result_ready),
+      .i_result             ('0),
+      .i_spare_wr_valid     (1'b0),
+      .i_spare_wr_plane     ('0),
+      .i_spare_wr_index     ('0),
+      .i_spare_wr_used      (1'b0),
+      .i_spare_wr_sb        ('0),
+      .o_free_count         (free_count),
+      .o_init_done          (init_done),
+      .i_sb_select          ('0),
+      .o_sb_valid           (sb_valid),
+      .o_sb_erases          (sb_erases),
+      .o_sb_state           (sb_state),
+      .o_sb_stream          (sb_stream)
+  );
+
+  // block remap in DRAM; a write becomes visible when its response is sent, so a load that does
+  // not wait for it reads the old entry
+  logic [15:0] dram[SUPERBLOCKS][NUM_PLANES];
+  logic [15:0] model[SUPERBLOCKS][NUM_PLANES];
+  mem_rd_req_t rd_q[$];
+  longint unsigned rd_due[$];
+  mem_wr_req_t wr_q[$];
+  longint unsigned wr_due[$];
+  int remap_writes;
+
+  function automatic longint unsigned remap_offset(input logic [AXI_ADDR_W-1:0] addr);
+    return longint'(addr) - longint'(REGION_BASE) - longint'(REMAP_PAGE) * 4096;
+  endfunction
+
+  always @(negedge clk) begin
+    rd_req_ready <= chance(70);
+    wr_req_ready <= chance(40);
+    rd_rsp_valid <= 1'b0;
+    wr_rsp_valid <= 1'b0;
+    rd_rsp <= '0;
+    wr_rsp <= '0;
+    if (rd_q.size() > 0 && rd_due[0] <= cycle) begin
+      longint unsigned offset;
+      int sb;
+      int first;
+      offset = remap_offset(rd_q[0].addr);
+      sb = int'(offset / 1024);
+      first = int'(offset % 1024) / 2;
+      rd_rsp_valid <= 1'b1;
+      rd_rsp.tag   <= rd_q[0].tag;
+      rd_rsp.resp  <= AXI_RESP_OKAY;
+      for (int e = 0; e < 16; e++) rd_rsp.data[16*e+:16] <= dram[sb][first+e];
+      void'(rd_q.pop_front());
+      void'(rd_due.pop_front());
+    end else if (wr_q.size() > 0 && wr_due[0] <= cycle) begin
+      longint unsigned offset;
+      int sb;
+      int first;
+      offset = remap_offset(wr_q[0].addr);
+      sb = int'(offset / 1024);
+      first = int'(offset % 1024) / 2;
+      for (int e = 0; e < 16; e++) begin
+        if (wr_q[0].strb[2*e+:2] == 2'b11) dram[sb][first+e] = wr_q[0].data[16*e+:16];
+        else if (wr_q[0].strb[2*e+:2] != 2'b00) fail("remap write splits an entry");
+      end
+      wr_rsp_valid <= 1'b1;
+      wr_rsp.tag   <= wr_q[0].tag;
+      wr_rsp.resp  <= AXI_RESP_OKAY;
+      void'(wr_q.pop_front());
+      void'(wr_due.pop_front());
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      longint unsigned offset;
+      offset = remap_offset(rd_req.addr);
+      if (offset >= SUPERBLOCKS * 1024 || offset % 32 != 0)
+        fail($sformatf("remap read at %h outside the remap", rd_req.addr));
+      rd_q.push_back(rd_req);
+      rd_due.push_back(cycle + 10 + ($urandom % 60));
+    end
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      longint unsigned offset;
+      offset = remap_offset(wr_req.addr);
+      if (offset >= SUPERBLOCKS * 1024 || offset % 32 != 0)
+        fail($sformatf("remap write at %h outside the remap", wr_req.addr));
+      if ($countones(wr_req.strb) != 2) fail("remap write of other than one entry");
+      wr_q.push_back(wr_req);
+      wr_due.push_back(cycle + 20 + ($urandom % 200));
+      remap_writes++;
+      if ($test$plusargs("trace"))
+        $display("%0d remap write %h strb %h", cycle, wr_req.addr, wr_req.strb);
+    end
+    if ($test$plusargs("trace") && rst_n && remap_wr_valid && remap_wr_ready)
+      $display("%0d errh write sb %0d plane %0d", cycle, remap_wr.sb, remap_wr.plane);
+    if ($test$plusargs("trace") && rst_n && free_push_valid && free_push_ready)
+      $display("%0d free push %0d", cycle, free_push);
+    if ($test$plusargs("trace") && rst_n && rd_req_valid && rd_req_ready)
+      $display("%0d remap read %h", cycle, rd_req.addr);
+    if ($test$plusargs("trace") && rst_n && erase_done_valid)
+      $display("%0d erase done %h status %0d", cycle, erase_done.ppa, erase_done.status);
+    if (rst_n && log_valid) fail("error handler logged an erase failure, which the collector logs");
+    if (rst_n && grown_valid) fail("grown bad mark without a program failure");
+  end
+
+  // one-cycle handshakes from the sequential flow
+  task automatic handshake_alloc(output sb_t sb);
+    alloc_req_valid <= 1'b1;
+    alloc_req <= STREAM_RELOC;
+    do @(posedge clk); while (!alloc_req_ready);
+    alloc_req_valid <= 1'b0;
+    alloc_rsp_ready <= 1'b1;
+    do @(posedge clk); while (!alloc_rsp_valid);
+    sb = alloc_rsp;
+    alloc_rsp_ready <= 1'b0;
+  endtask
+
+  task automatic send_event(input bit close, input sb_t sb);
+    event_valid <= 1'b1;
+    event_close <= close;
+    event_sb <= sb;
+    do @(posedge clk); while (!event_ready);
+    event_valid <= 1'b0;
+  endtask
+
+  task automatic send_cmd(input sb_cmd_e op, input sb_t sb);
+    cmd_valid <= 1'b1;
+    cmd <= '{op: op, sb: sb};
+    do @(posedge clk); while (!cmd_ready);
+    cmd_valid <= 1'b0;
+    do @(posedge clk); while (!cmd_rsp_valid);
+  endtask
+
+  task automatic check_lists(input sb_t sb, input string when);
+    for (int d = 0; d < CHANNELS * DIES; d++) begin
+      die_id_t die;
+      logic [PLANES_PER_DIE-1:0] want;
+      die = {4'(d % CHANNELS), 3'(d / CHANNELS)};
+      for (int p = 0; p < PLANES_PER_DIE; p++)
+      want[p] = model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == '0;
+      blk_req_valid <= 1'b1;
+      blk_req_sb <= sb;
+      blk_req_die <= die;
+      do @(posedge clk); while (!blk_req_ready);
+      blk_req_valid <= 1'b0;
+      do @(posedge clk); while (!blk_rsp_valid);
+      if (blk_rsp.plane_mask != want) begin
+        for (int p = 0; p < PLANES_PER_DIE; p++)
+        $display(
+            "plane %0d model %h dram %h",
+            PLANES_PER_DIE * int'(die) + p,
+            model[sb][PLANES_PER_DIE*int'(die)+p],
+            dram[sb][PLANES_PER_DIE*int'(die)+p]
+        );
+      end
+      if (blk_rsp.plane_mask != want)
+        fail($sformatf(
+             "%s: superblock %0d die %0d planes %b, expected %b",
+             when,
+             sb,
+             d,
+             blk_rsp.plane_mask,
+             want
+             ));
+    end
+  endtask
+
+  int pool[$];
+  int failed_blocks;
+  int retired;
+
+  // one victim: erase completions for every present block, some of them failed
+  task automatic erase_victim(input sb_t sb);
+    sched_done_t done_drive;
+    bit any_failed;
+    int order[$];
+    victim_req_valid <= 1'b1;
+    victim_req <= '{kind: 2'(VR_NAMED), sb: sb};
+    do @(posedge clk); while (!victim_req_ready);
+    victim_req_valid <= 1'b0;
+    do @(posedge clk); while (!victim_rsp_valid);
+    if (!victim_rsp.found) fail($sformatf("claim of closed superblock %0d failed", sb));
+    send_cmd(SBC_ERASING, sb);
+    for (int p = 0; p < NUM_PLANES; p++)
+      if ((p / PLANES_PER_DIE) % 8 < DIES && p / (PLANES_PER_DIE * 8) < CHANNELS &&
+          model[sb][p][15:10] == '0)
+        order.push_back(p);
+    order.shuffle();
+    any_failed = 0;
+    foreach (order[k]) begin
+      int p;
+      bit bad;
+      p   = order[k];
+      bad = chance(12);
+      repeat ($urandom % 3) @(posedge clk);
+      done_drive = '0;
+      done_drive.status = bad ? 3'(CST_ERASE_FAIL) : 3'(CST_CLEAN);
+      done_drive.ppa = '{
+          channel: 4'(p / (PLANES_PER_DIE * 8)),
+          die: 3'((p / PLANES_PER_DIE) % 8),
+          plane: 2'(p % PLANES_PER_DIE),
+          block: model[sb][p][9:0],
+          page: '0,
+          slot: '0
+      };
+      done_drive.ctx = {2'd3, 1'b0, 21'(sb), 8'd0};
+      @(negedge clk);
+      erase_done_valid = 1'b1;
+      erase_done = done_drive;
+      @(negedge clk);
+      erase_done_valid = 1'b0;
+      if (bad) begin
+        if ($test$plusargs("trace")) $display("%0d model fail sb %0d plane %0d", cycle, sb, p);
+        model[sb][p] = 16'hFFFF;
+        any_failed   = 1;
+        failed_blocks++;
+      end
+    end
+    repeat (2) @(posedge clk);
+    if (any_failed) begin
+      send_cmd(SBC_RETIRE, sb);
+      retired++;
+    end else begin
+      send_cmd(SBC_ERASED, sb);
+    end
+    pool.push_back(int'(sb));
+  endtask
+
+  initial begin
+    sb_t sb;
+    int  present;
+    alloc_req_valid = 0;
+    alloc_rsp_ready = 0;
+    event_valid = 0;
+    blk_req_valid = 0;
+    victim_req_valid = 0;
+    cmd_valid = 0;
+    erase_done_valid = 0;
+    erase_done = '0;
+    format_push_valid = 0;
+    remap_writes = 0;
+    failed_blocks = 0;
+    retired = 0;
+    for (int s = 0; s < SUPERBLOCKS; s++) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        dram[s][p]  = chance(5) ? 16'hFFFF : 16'(s);
+        model[s][p] = dram[s][p];
+      end
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+
+    // FORMAT's pushes
+    for (int s = 1; s < SUPERBLOCKS; s++) begin
+      format_push_valid <= 1'b1;
+      format_push <= sb_t'(s);
+      do @(posedge clk); while (!free_push_ready);
+      pool.push_back(s);
+    end
+    format_push_valid <= 1'b0;
+
+    // allocate, close, claim and erase with failures, and see each returning superblock without
+    // its failed blocks
+    for (int r = 0; r < ROUNDS; r++) begin
+      // in the second half one superblock cycles alone, so its next load follows its remap writes
+      // at once
+      if (r == ROUNDS / 2) begin
+        while (pool.size() > 1) begin
+          handshake_alloc(sb);
+          if (int'(sb) != pool[0])
+            fail($sformatf("allocation gave superblock %0d, expected %0d", sb, pool[0]));
+          void'(pool.pop_front());
+          send_event(1'b0, sb);
+        end
+      end
+      handshake_alloc(sb);
+      if (pool.size() == 0 || int'(sb) != pool[0])
+        fail($sformatf(
+             "allocation gave superblock %0d, expected %0d", sb, pool.size() > 0 ? pool[0] : -1));
+      void'(pool.pop_front());
+      send_event(1'b0, sb);
+      check_lists(sb, "after allocation");
+      send_event(1'b1, sb);
+      erase_victim(sb);
+    end
+
+    // every failed block is absent in DRAM, and nothing else changed
+    repeat (3000) @(posedge clk);
+    present = 0;
+    for (int s = 0; s < SUPERBLOCKS; s++) begin
+      for (int p = 0; p < PLANES_USED; p++) begin
+        if (dram[s][p] != model[s][p])
+          fail($sformatf(
+               "remap entry of superblock %0d plane %0d is %h, expected %h",
+               s,
+               p,
+               dram[s][p],
+               model[s][p]
+               ));
+        present += model[s][p][15:10] == '0;
+      end
+    end
+    if (remap_writes != failed_blocks)
+      fail($sformatf("%0d remap writes for %0d failed blocks", remap_writes, failed_blocks));
+    if (int'(free_count) != pool.size())
+      fail($sformatf("free count %0d, expected %0d", free_count, pool.size()));
+    if (failed_blocks == 0 || retired == 0) fail("no erase failure injected");
+    $display("errh_tb: %0d rounds, %0d failed blocks, %0d retired superblocks, %0d blocks present",
+             ROUNDS, failed_blocks, retired, present);
+    if (errors == 0) $display("errh_tb: PASS");
+    else $fatal(1, "errh_tb: FAIL with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
