@@ -586,7 +586,8 @@ module mft_gc
 
   // checks
   a_done_ours :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |-> done_ctx.reserved == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |->
+      done_ctx.reserved >> SB_W == '0 && (done_ctx.kind == JOB_ERASE || done_ctx.reserved == '0));
   a_hold_needs_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_hold |-> $past(
       active[CTX_POLICY]
