@@ -270,6 +270,7 @@ module mft_blkmgr_lists
 
   // remap beats into the list ram; an entry above the block range or an errored beat is absent
   beat_entry_t beat_entry;
+  logic [BEAT_ENTRIES-1:0] beat_grown;
   logic [BEAT_W-1:0] rsp_beat;
   logic rsp_ok;
 
@@ -280,15 +281,17 @@ module mft_blkmgr_lists
     for (int e = 0; e < BEAT_ENTRIES; e++) begin
       logic [ENTRY_BITS-1:0] entry;
       entry = i_mem_rd_rsp.data[ENTRY_BITS*e+:ENTRY_BITS];
-      beat_entry[e].present = rsp_ok && entry[ENTRY_BITS-1:BLOCK_W] == '0;
+      beat_entry[e].present = rsp_ok && (entry[ENTRY_BITS-1:BLOCK_W] == '0 ||
+          entry[ENTRY_BITS-1:BLOCK_W] == REMAP_GROWN[ENTRY_BITS-1:BLOCK_W]);
       beat_entry[e].block = entry[BLOCK_W-1:0];
+      beat_grown[e] = rsp_ok && entry[ENTRY_BITS-1:BLOCK_W] == REMAP_GROWN[ENTRY_BITS-1:BLOCK_W];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_mem_rd_rsp_valid) begin
       for (int e = 0; e < BEAT_ENTRIES; e++) begin
-        beat_present_r[e] <= beat_entry[e].present &&
+        beat_present_r[e] <= beat_entry[e].present && !beat_grown[e] &&
             4'({rsp_beat[0], 2'(e / PLANES_PER_DIE)}) < i_cfg.dies;
       end
     end
@@ -312,8 +315,7 @@ module mft_blkmgr_lists
       .i_wr_data(beat_entry)
   );
 
-  // Grown bad bits, one per plane of each list beat. A load clears the bits of every beat it
-  // writes. A mark is a read and a write in the next cycle, so it is taken only while no load runs,
+  // Grown bad bits, one per plane of each list beat. A load writes them from the remap entries. A mark is a read and a write in the next cycle, so it is taken only while no load runs,
   // no request reads the ram and the previous mark has been written.
   logic mark_take;
   logic mark_hit;
@@ -365,7 +367,7 @@ module mft_blkmgr_lists
       list_rd_addr;
   assign grown_wr_en = i_mem_rd_rsp_valid || mark_wr_r;
   assign grown_wr_addr = mark_wr_r ? mark_addr_r : {load_slot_r, rsp_beat};
-  assign grown_wr_data = mark_wr_r ? grown_rd_data | mark_bits_r : '0;
+  assign grown_wr_data = mark_wr_r ? grown_rd_data | mark_bits_r : beat_grown;
 
   mft_ram_1r1w #(
       .WIDTH(BEAT_ENTRIES),
@@ -390,8 +392,11 @@ module mft_blkmgr_lists
 
   assign remap_wr_take = i_remap_wr_valid && !remap_wr_busy_r && load_state_r == LOAD_IDLE;
   assign o_remap_wr_ready = remap_wr_take;
-  assign remap_wr_addr = {remap_base_r[AXI_ADDR_W-1:SB_BYTES_W] +
-      (AXI_ADDR_W - SB_BYTES_W)'(i_remap_wr.sb), i_remap_wr.plane, 1'b0};
+  assign remap_wr_addr = {
+    remap_base_r[AXI_ADDR_W-1:SB_BYTES_W] + (AXI_ADDR_W - SB_BYTES_W)'(i_remap_wr.sb),
+    i_remap_wr.plane,
+    1'b0
+  };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,7 +422,7 @@ module mft_blkmgr_lists
       remap_wr_req_r.addr <= {remap_wr_addr[AXI_ADDR_W-1:BEAT_BYTES_W], BEAT_BYTES_W'(0)};
       remap_wr_req_r.data <= {BEAT_ENTRIES{i_remap_wr.entry}};
       remap_wr_req_r.strb <= AXI_STRB_W'(2'b11) << remap_wr_addr[BEAT_BYTES_W-1:0];
-      remap_wr_req_r.tag <= '0;
+      remap_wr_req_r.tag  <= '0;
     end
   end
 

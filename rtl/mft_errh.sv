@@ -35,13 +35,14 @@ module mft_errh
   localparam int unsigned QUEUE_DEPTH = 2;
 
   logic take;
+  logic [PLANES_PER_DIE-1:0] mark_mask_r;
   logic log_room;
   logic grown_room;
   logic grown_push;
   log_entry_t log_in;
   grown_bad_t grown_in;
 
-  assign take = i_prog_fail_valid && log_room && grown_room;
+  assign take = i_prog_fail_valid && log_room && grown_room && mark_mask_r == '0;
   assign o_prog_fail_ready = take;
   assign grown_push = take && i_prog_fail.plane_mask != '0;
 
@@ -101,6 +102,7 @@ module mft_errh
     logic                        retire;
     sb_t                         sb;
     logic [DIE_ID_W+PLANE_W-1:0] plane;
+    logic [15:0]                 entry;
   } erase_event_t;
 
   localparam int unsigned ERASE_SB_LSB = 8;
@@ -122,8 +124,52 @@ module mft_errh
   assign fail_event = '{
           retire: 1'b0,
           sb: i_erase_done.ctx[ERASE_SB_LSB+:SB_W],
-          plane: {i_erase_done.ppa.channel, i_erase_done.ppa.die, i_erase_done.ppa.plane}
+          plane: {i_erase_done.ppa.channel, i_erase_done.ppa.die, i_erase_done.ppa.plane},
+          entry: 16'hFFFF
       };
+
+  // The remap entry of each failed plane of a program is marked grown bad, one plane a cycle in
+  // cycles without an erase failure, so a later load of the superblock leaves it out too.
+  sb_t mark_sb_r;
+  die_id_t mark_die_r;
+  die_blocks_t mark_blocks_r;
+  logic [PLANE_W-1:0] mark_plane;
+  logic mark_push;
+  erase_event_t mark_event;
+
+  always_comb begin
+    mark_plane = '0;
+    for (int p = PLANES_PER_DIE - 1; p >= 0; p--) begin
+      if (mark_mask_r[p]) begin
+        mark_plane = PLANE_W'(p);
+      end
+    end
+  end
+  assign mark_push = mark_mask_r != '0 && !fail_push && event_ready;
+  assign mark_event = '{
+          retire: 1'b0,
+          sb: mark_sb_r,
+          plane: {mark_die_r, mark_plane},
+          entry: REMAP_GROWN | 16'(mark_blocks_r.block[mark_plane])
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_mask_r <= '0;
+    end else if (take) begin
+      mark_mask_r <= i_prog_fail.plane_mask;
+    end else if (mark_push) begin
+      mark_mask_r[mark_plane] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      mark_sb_r <= i_prog_fail.sb;
+      mark_die_r <= i_prog_fail.die_id;
+      mark_blocks_r <= i_prog_fail.blocks;
+    end
+  end
 
   // a retirement waits a cycle when it meets a failure
   mft_fifo #(
@@ -143,9 +189,14 @@ module mft_errh
       .o_full ()
   );
 
-  assign retire_pop = retire_valid && !fail_push && event_ready;
-  assign event_push = fail_push || retire_pop;
-  assign event_in = fail_push ? fail_event : '{retire: 1'b1, sb: retire_sb, plane: '0};
+  assign retire_pop = retire_valid && !fail_push && !mark_push && event_ready;
+  assign event_push = fail_push || mark_push || retire_pop;
+  assign event_in = fail_push ? fail_event : mark_push ? mark_event : '{
+          retire: 1'b1,
+          sb: retire_sb,
+          plane: '0,
+          entry: '0
+      };
 
   mft_fifo_ram #(
       .WIDTH($bits(erase_event_t)),
@@ -165,14 +216,15 @@ module mft_errh
   );
 
   assign o_remap_wr_valid = event_valid && !event_head.retire;
-  assign o_remap_wr = '{sb: event_head.sb, plane: event_head.plane, entry: 16'hFFFF};
+  assign o_remap_wr = '{sb: event_head.sb, plane: event_head.plane, entry: event_head.entry};
   assign o_free_push_valid = event_valid && event_head.retire;
   assign o_free_push = event_head.sb;
   assign event_pop = (o_remap_wr_valid && i_remap_wr_ready) ||
       (o_free_push_valid && i_free_push_ready);
 
   logic unused_fields;
-  assign unused_fields = ^{i_prog_fail.stream, i_prog_fail.summary, i_erase_done};
+  assign unused_fields = ^{i_prog_fail.stream, i_prog_fail.summary, i_erase_done,
+                          mark_blocks_r.plane_mask};
 
   // checks
   a_notice_held :

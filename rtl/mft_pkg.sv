@@ -481,6 +481,7 @@ package mft_pkg;
     logic [PLANES_PER_DIE-1:0] plane_mask;
     group_t                    group;
     ppa_t                      ppa;
+    die_blocks_t               blocks;
   } prog_fail_t;
 
   typedef struct packed {
@@ -493,6 +494,10 @@ package mft_pkg;
     sb_t  sb;
     ppa_t ppa;
   } erase_fail_t;
+
+  // A remap entry with bits 15:14 of 2'b10 names a grown bad block: it is read and erased with
+  // its superblock but never programmed again.
+  localparam logic [15:0] REMAP_GROWN = 16'h8000;
 
   // block remap entry write, error handler to block manager
   typedef struct packed {

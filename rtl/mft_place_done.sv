@@ -306,7 +306,8 @@ module mft_place_done
           die_id: meta.die_id,
           plane_mask: fail_mask_r & meta.blocks.plane_mask,
           group: group_r,
-          ppa: fail_ppa
+          ppa: fail_ppa,
+          blocks: meta.blocks
       };
 
   // failed data groups, one place for every buffer
