@@ -74,7 +74,10 @@ module errh_tb;
   die_id_t blk_req_die;
   logic blk_rsp_valid;
   die_blocks_t blk_rsp;
+  logic gc_blk_req_valid;
   logic gc_blk_req_ready;
+  sb_t gc_blk_req_sb;
+  die_id_t gc_blk_req_die;
   logic gc_blk_rsp_valid;
   die_blocks_t gc_blk_rsp;
   logic victim_req_valid;
@@ -194,10 +197,10 @@ module errh_tb;
       .i_remap_wr_valid     (remap_wr_valid),
       .o_remap_wr_ready     (remap_wr_ready),
       .i_remap_wr           (remap_wr),
-      .i_gc_blk_req_valid   (1'b0),
+      .i_gc_blk_req_valid   (gc_blk_req_valid),
       .o_gc_blk_req_ready   (gc_blk_req_ready),
-      .i_gc_blk_req_sb      ('0),
-      .i_gc_blk_req_die     ('0),
+      .i_gc_blk_req_sb      (gc_blk_req_sb),
+      .i_gc_blk_req_die     (gc_blk_req_die),
       .o_gc_blk_rsp_valid   (gc_blk_rsp_valid),
       .o_gc_blk_rsp         (gc_blk_rsp),
       .i_victim_req_valid   (victim_req_valid),
@@ -415,10 +418,33 @@ module errh_tb;
     victim_req_valid <= 1'b0;
     do @(posedge clk); while (!victim_rsp_valid);
     if (!victim_rsp.found) fail($sformatf("claim of closed superblock %0d failed", sb));
+    // the collector's lists keep grown bad planes, whose blocks still hold data to check
+    for (int d = 0; d < CHANNELS * DIES; d++) begin
+      die_id_t die;
+      logic [PLANES_PER_DIE-1:0] want;
+      die = {4'(d % CHANNELS), 3'(d / CHANNELS)};
+      for (int p = 0; p < PLANES_PER_DIE; p++)
+      want[p] = model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == '0 ||
+            model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == 6'b100000;
+      gc_blk_req_valid <= 1'b1;
+      gc_blk_req_sb <= sb;
+      gc_blk_req_die <= die;
+      do @(posedge clk); while (!gc_blk_req_ready);
+      gc_blk_req_valid <= 1'b0;
+      do @(posedge clk); while (!gc_blk_rsp_valid);
+      if (gc_blk_rsp.plane_mask != want)
+        fail($sformatf(
+             "claim: superblock %0d die %0d collector planes %b, expected %b",
+             sb,
+             d,
+             gc_blk_rsp.plane_mask,
+             want
+             ));
+    end
     send_cmd(SBC_ERASING, sb);
     for (int p = 0; p < NUM_PLANES; p++)
       if ((p / PLANES_PER_DIE) % 8 < DIES && p / (PLANES_PER_DIE * 8) < CHANNELS &&
-          model[sb][p][15:10] == '0)
+          (model[sb][p][15:10] == '0 || model[sb][p][15:10] == 6'b100000))
         order.push_back(p);
     order.shuffle();
     any_failed = 0;
@@ -469,6 +495,7 @@ module errh_tb;
     event_valid = 0;
     blk_req_valid = 0;
     victim_req_valid = 0;
+    gc_blk_req_valid = 0;
     cmd_valid = 0;
     erase_done_valid = 0;
     erase_done = '0;
@@ -478,7 +505,7 @@ module errh_tb;
     retired = 0;
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
-        dram[s][p]  = chance(5) ? 16'hFFFF : 16'(s);
+        dram[s][p]  = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
         model[s][p] = dram[s][p];
       end
     end

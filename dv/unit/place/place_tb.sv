@@ -160,6 +160,14 @@ module place_tb;
   logic errh_log_valid;
   logic errh_log_ready;
   log_entry_t errh_log;
+  logic errh_remap_valid;
+  logic errh_remap_ready;
+  remap_wr_t errh_remap;
+  logic remap_wr_valid;
+  logic remap_wr_ready;
+  mem_wr_req_t remap_wr;
+  logic remap_rsp_valid;
+  mem_wr_rsp_t remap_rsp;
   logic ev_host;
   logic ev_reloc;
   logic ev_pad;
@@ -294,27 +302,27 @@ module place_tb;
   );
 
   mft_errh u_errh (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_prog_fail_valid(prog_fail_valid),
-      .o_prog_fail_ready(prog_fail_ready),
-      .i_prog_fail      (prog_fail),
-      .o_grown_valid    (grown_valid),
-      .i_grown_ready    (grown_ready),
-      .o_grown          (grown),
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_prog_fail_valid (prog_fail_valid),
+      .o_prog_fail_ready (prog_fail_ready),
+      .i_prog_fail       (prog_fail),
+      .o_grown_valid     (grown_valid),
+      .i_grown_ready     (grown_ready),
+      .o_grown           (grown),
       .i_erase_done_valid(1'b0),
-      .i_erase_done     ('0),
-      .i_retire_valid   (1'b0),
-      .i_retire_sb      ('0),
-      .o_remap_wr_valid (),
-      .i_remap_wr_ready (1'b0),
-      .o_remap_wr       (),
-      .o_free_push_valid(),
-      .i_free_push_ready(1'b0),
-      .o_free_push      (),
-      .o_log_valid      (errh_log_valid),
-      .i_log_ready      (errh_log_ready),
-      .o_log            (errh_log)
+      .i_erase_done      ('0),
+      .i_retire_valid    (1'b0),
+      .i_retire_sb       ('0),
+      .o_remap_wr_valid  (errh_remap_valid),
+      .i_remap_wr_ready  (errh_remap_ready),
+      .o_remap_wr        (errh_remap),
+      .o_free_push_valid (),
+      .i_free_push_ready (1'b0),
+      .o_free_push       (),
+      .o_log_valid       (errh_log_valid),
+      .i_log_ready       (errh_log_ready),
+      .o_log             (errh_log)
   );
 
   mft_blkmgr u_blkmgr (
@@ -342,9 +350,9 @@ module place_tb;
       .i_grown_valid        (grown_valid),
       .o_grown_ready        (grown_ready),
       .i_grown              (grown),
-      .i_remap_wr_valid     (1'b0),
-      .o_remap_wr_ready     (),
-      .i_remap_wr           ('0),
+      .i_remap_wr_valid     (errh_remap_valid),
+      .o_remap_wr_ready     (errh_remap_ready),
+      .i_remap_wr           (errh_remap),
       .i_gc_blk_req_valid   (1'b0),
       .o_gc_blk_req_ready   (),
       .i_gc_blk_req_sb      ('0),
@@ -373,11 +381,11 @@ module place_tb;
       .o_mem_rd_req         (rd_req),
       .i_mem_rd_rsp_valid   (rd_rsp_valid),
       .i_mem_rd_rsp         (rd_rsp),
-      .o_mem_wr_req_valid   (),
-      .i_mem_wr_req_ready   (1'b1),
-      .o_mem_wr_req         (),
-      .i_mem_wr_rsp_valid   (1'b0),
-      .i_mem_wr_rsp         ('0),
+      .o_mem_wr_req_valid   (remap_wr_valid),
+      .i_mem_wr_req_ready   (remap_wr_ready),
+      .o_mem_wr_req         (remap_wr),
+      .i_mem_wr_rsp_valid   (remap_rsp_valid),
+      .i_mem_wr_rsp         (remap_rsp),
       .i_sbinfo_req_valid   (sbinfo_req_valid),
       .o_sbinfo_req_ready   (sbinfo_req_ready),
       .i_sbinfo_req         (sbinfo_req),
@@ -539,6 +547,9 @@ module place_tb;
   } failure_t;
 
   failure_t failure_q[$];
+  int grown_entries[int];
+  mem_wr_req_t remap_wr_q[$];
+  longint unsigned remap_wr_due[$];
   failure_t grown_q[$];
   logic [PLANES_PER_DIE-1:0] grown_mask[int];
   logic [PLANES_PER_DIE-1:0] grown_any[int];
@@ -620,6 +631,9 @@ module place_tb;
     flight_ops.delete();
     flight_mask.delete();
     failure_q.delete();
+    grown_entries.delete();
+    remap_wr_q.delete();
+    remap_wr_due.delete();
     grown_q.delete();
     grown_mask.delete();
     grown_any.delete();
@@ -749,15 +763,15 @@ module place_tb;
 
   // checks of one streamed group
   task automatic check_group(input job_t j, input slot_op_t g[$], ref int ids[$]);
-    int   n;
-    int   die_id;
-    int   page_base;
-    int   block;
-    int   stream;
-    int   pos;
-    int   key;
-    int   kpages;
-    bit   summary;
+    int n;
+    int die_id;
+    int page_base;
+    int block;
+    int stream;
+    int pos;
+    int key;
+    int kpages;
+    bit summary;
     seq_t base;
     int planes[$];
     int np;
@@ -765,7 +779,7 @@ module place_tb;
     int fresh;
     n = g.size();
     ids.delete();
-    group_ops = n;
+    group_ops  = n;
     group_mask = '0;
     if (n == 0) begin
       fail($sformatf("group %0d has no operations", j.group));
@@ -774,11 +788,13 @@ module place_tb;
     // planes of the group from its first page
     foreach (g[i]) begin
       if (g[i].ppa.page != g[0].ppa.page) break;
-      if (planes.size() == 0 || planes[$] != int'(g[i].ppa.plane)) planes.push_back(int'(g[i].ppa.plane));
+      if (planes.size() == 0 || planes[$] != int'(g[i].ppa.plane))
+        planes.push_back(int'(g[i].ppa.plane));
     end
     np = planes.size();
     foreach (planes[k]) group_mask[planes[k]] = 1'b1;
-    if (n != 12 * np) fail($sformatf("group %0d has %0d operations over %0d planes", j.group, n, np));
+    if (n != 12 * np)
+      fail($sformatf("group %0d has %0d operations over %0d planes", j.group, n, np));
     die_id = {g[0].ppa.channel, g[0].ppa.die};
     page_base = int'(g[0].ppa.page);
     block = int'(g[0].ppa.block);
@@ -799,7 +815,9 @@ module place_tb;
     if (!next_position.exists(block)) next_position[block] = 0;
     pos = (page_base / 3) * CHANNELS * DIES + int'(g[0].ppa.die) * CHANNELS + int'(g[0].ppa.channel);
     // a die whose planes are all grown bad in this block is passed over
-    while (next_position[block] < pos && dead_die(block, next_position[block])) begin
+    while (next_position[block] < pos && dead_die(
+        block, next_position[block]
+    )) begin
       next_position[block]++;
       skipped_dies++;
     end
@@ -937,6 +955,8 @@ module place_tb;
       slot_ready <= 1'b0;
       wr_req_ready <= 1'b0;
       wr_rsp_valid <= 1'b0;
+      remap_wr_ready <= 1'b0;
+      remap_rsp_valid <= 1'b0;
       rd_req_ready <= 1'b0;
       rd_rsp_valid <= 1'b0;
       rd_rsp <= noise();
@@ -1026,6 +1046,17 @@ module place_tb;
         end
       end
 
+      // grown bad remap entries, answered in order
+      remap_wr_ready <= chance(50);
+      remap_rsp_valid <= 1'b0;
+      remap_rsp <= noise();
+      if (remap_wr_q.size() > 0 && remap_wr_due[0] <= cycle) begin
+        remap_rsp_valid <= 1'b1;
+        remap_rsp <= '{resp: AXI_RESP_OKAY, tag: remap_wr_q[0].tag};
+        void'(remap_wr_q.pop_front());
+        void'(remap_wr_due.pop_front());
+      end
+
       // block remap reads: every plane of superblock n holds block n
       rd_req_ready <= chance(70);
       rd_rsp_valid <= 1'b0;
@@ -1065,8 +1096,8 @@ module place_tb;
           done_busy  = 1;
           done_job   = flight_q[pick];
           done_units = flight_ids[pick];
-          done_ops = flight_ops[pick];
-          done_mask = flight_mask[pick];
+          done_ops   = flight_ops[pick];
+          done_mask  = flight_mask[pick];
           flight_q.delete(pick);
           flight_due.delete(pick);
           flight_ids.delete(pick);
@@ -1248,6 +1279,28 @@ module place_tb;
         mem_q.push_back(wr_req);
         mem_due.push_back(cycle + 20 + (chance(10) ? 400 + ($urandom % 1200) : ($urandom % 150)));
       end
+      if (remap_wr_valid && remap_wr_ready) begin
+        longint unsigned offset;
+        int key;
+        int lane;
+        offset = longint'(remap_wr.addr) - longint'(REGION_BASE) - 64'(4096 * REMAP_PAGE);
+        lane   = 0;
+        while (lane < 16 && remap_wr.strb[2*lane+:2] != 2'b11) lane++;
+        key = int'((offset + 2 * lane) / 2);
+        if (remap_wr.addr[4:0] != '0 || offset >= 64'(2 * 512 * SUPERBLOCKS) || $countones(
+                remap_wr.strb
+            ) != 2 || lane == 16)
+          fail($sformatf("remap write at %h strobes %h", remap_wr.addr, remap_wr.strb));
+        else if (!grown_entries.exists(key) || grown_entries[key] == 0)
+          fail($sformatf(
+               "remap write of superblock %0d plane %0d without a failure", key / 512, key % 512));
+        else if (remap_wr.data[16*lane+:16] != (16'h8000 | 16'(key / 512)))
+          fail($sformatf("grown bad remap entry %h", remap_wr.data[16*lane+:16]));
+        else grown_entries[key]--;
+        if ($test$plusargs("trace")) $display("%0d grown write %0d", cycle, key);
+        remap_wr_q.push_back(remap_wr);
+        remap_wr_due.push_back(cycle + 10 + ($urandom % 200));
+      end
       if (rd_req_valid && rd_req_ready) begin
         longint unsigned offset;
         offset = longint'(rd_req.addr) - longint'(REGION_BASE) - 64'(4096 * REMAP_PAGE);
@@ -1318,13 +1371,29 @@ module place_tb;
             unit_tab[done_units[k]].placed = 0;
             unit_tab[done_units[k]].fails++;
           end
-          f.entry = '{code: LOG_PROGRAM_FAIL, source: SRC_ERRH, info: 20'(done_job.group), lba: '0,
-                      ppa: done_job.ppa};
-          f.mark = '{sb: sb_t'(done_job.ppa.block), die_id: {done_job.ppa.channel, done_job.ppa.die},
-                     plane_mask: done_fail_mask};
+          f.entry = '{
+              code: LOG_PROGRAM_FAIL,
+              source: SRC_ERRH,
+              info: 20'(done_job.group),
+              lba: '0,
+              ppa: done_job.ppa
+          };
+          f.mark = '{
+              sb: sb_t'(done_job.ppa.block),
+              die_id: {done_job.ppa.channel, done_job.ppa.die},
+              plane_mask: done_fail_mask
+          };
           f.marked = 0;
           failure_q.push_back(f);
           grown_q.push_back(f);
+          for (int p = 0; p < PLANES_PER_DIE; p++) begin
+            int key;
+            key = int'(done_job.ppa.block) * 512 + PLANES_PER_DIE * int'({done_job.ppa.channel, done_job.ppa.die}) + p;
+            if (done_fail_mask[p] && $test$plusargs("trace"))
+              $display("%0d expect grown %0d", cycle, key);
+            if (done_fail_mask[p])
+              grown_entries[key] = grown_entries.exists(key) ? grown_entries[key] + 1 : 1;
+          end
           failed_groups++;
           if (holds_unit(done_units, fail_id)) fail_id = -1;
         end
@@ -1341,7 +1410,8 @@ module place_tb;
         if (failure_q.size() == 0) fail("error handler log entry without a program failure");
         else begin
           if (errh_log != failure_q[0].entry)
-            fail($sformatf("error handler log entry %h, expected %h", errh_log, failure_q[0].entry));
+            fail($sformatf("error handler log entry %h, expected %h", errh_log, failure_q[0].entry
+                 ));
           void'(failure_q.pop_front());
         end
       end
@@ -1363,7 +1433,8 @@ module place_tb;
       if (cycle % 16 == 0) begin
         foreach (unit_tab[id]) begin
           if (unit_tab[id].seq_seen && !unit_tab[id].released && slow > unit_tab[id].seq)
-            fail($sformatf("S_low %0d passed uncommitted unit %0d at %0d", slow, id, unit_tab[id].seq));
+            fail($sformatf(
+                 "S_low %0d passed uncommitted unit %0d at %0d", slow, id, unit_tab[id].seq));
         end
       end
     end
@@ -1687,12 +1758,16 @@ module place_tb;
     fail_per_mille = 0;
     final_checks("phase 3");
     if (failed_groups == 0 || replaced_groups == 0)
-      fail($sformatf("%0d failed and %0d re-placement groups in phase 3", failed_groups, replaced_groups));
+      fail($sformatf(
+           "%0d failed and %0d re-placement groups in phase 3", failed_groups, replaced_groups));
+    foreach (grown_entries[key])
+    if (grown_entries[key] != 0) fail($sformatf("grown bad entry %0d never written", key));
     if (got_logs != failed_groups || failure_q.size() != 0 || grown_q.size() != 0)
       fail($sformatf("%0d log entries for %0d failed groups", got_logs, failed_groups));
     if (grown_checked == 0) fail("no group came after a grown bad mark in its die and block");
-    $display("phase 3: %0d failed groups, %0d re-placement groups, %0d groups after a grown bad mark, %0d dies passed over",
-             failed_groups, replaced_groups, grown_checked, skipped_dies);
+    $display(
+        "phase 3: %0d failed groups, %0d re-placement groups, %0d groups after a grown bad mark, %0d dies passed over",
+        failed_groups, replaced_groups, grown_checked, skipped_dies);
 
     // one chosen write fails, so a failure under a waiting flush does not depend on the random
     // sequence; the flush may complete only once the write is programmed again
@@ -1701,7 +1776,7 @@ module place_tb;
     traffic = 1;
     failed_groups = 0;
     while (units_to_send > 0) @(posedge clk);
-    fail_id = cur_id;
+    fail_id   = cur_id;
     chosen_id = cur_id;
     while (have_unit) @(posedge clk);
     flush_pending = 1;
