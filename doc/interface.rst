@@ -653,7 +653,10 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
 Firmware must keep the areas disjoint. The block never reads or writes DRAM outside them.
 Before FORMAT, firmware writes the block remap: the block of superblock n on each plane is n,
 unless the factory marked that block bad, in which case the entry names a spare block of the
-same plane, or ``0xFFFF`` when none is left.
+same plane, or ``0xFFFF`` when none is left. The block then writes single entries itself: ``0x8000``
+plus the block for a block whose program failed (grown bad, still read and erased with its
+superblock but never programmed again, and skipped by FORMAT), and ``0xFFFF`` for a block whose
+erase failed.
 
 Journal formats
 ===============

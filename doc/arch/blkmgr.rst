@@ -327,8 +327,9 @@ slot.
 One list is loaded at a time. The loader reads the remap beats of the superblock that hold a
 channel in use and at least one die in use (beat k holds dies 4 k to 4 k + 3), up to the client's
 eight outstanding reads, with the beat number as tag, and writes each beat into the list RAM as
-it returns. An entry is present when its bits 15:10 are zero, so ``0xFFFF`` and any other entry
-above the block range are absent. A beat that returns SLVERR or DECERR counts as absent on all
+it returns. An entry is present when its bits 15:10 are zero. An entry with bits 15:10 of ``100000`` is a
+grown bad block: present in the collector's answers and in none of placement's, and left out of
+the capacity. ``0xFFFF`` and any other entry above the block range are absent. A beat that returns SLVERR or DECERR counts as absent on all
 its planes, so no program or erase is sent to a block the remap did not name. The capacity is
 computed from the count of present planes in dies in use after the last beat.
 

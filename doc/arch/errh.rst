@@ -3,9 +3,10 @@ mft_errh
 
 The error handler turns NAND failures into repairs and error log entries. Program failures are
 repaired inside placement, which still holds every slot of the failed group, and the error handler
-logs them and marks the failed planes grown bad in the block manager. Erase failures are repaired
-by the error handler itself, which replaces the failed block from its plane's spares. Uncorrectable
-host reads are reported by intake and need no repair.
+logs them and marks the failed planes grown bad in the block manager and the block remap. Erase
+failures of the collector are repaired by the error handler itself, which makes the failed block
+absent in the block remap and returns its superblock to the free pool. Uncorrectable host reads
+are reported by intake and need no repair.
 
 Program failure
 ~~~~~~~~~~~~~~~
@@ -60,7 +61,10 @@ Grown bad planes
 ~~~~~~~~~~~~~~~~
 
 For each notice with a plane set in its mask, the error handler sends a grown bad mark
-(``grown_bad_t``: superblock, die, failed planes) to the block manager. The block manager keeps a
+(``grown_bad_t``: superblock, die, failed planes) to the block manager, and writes the remap
+entry of each failed plane as ``0x8000`` plus its block, one plane a cycle, so that every later
+list of the superblock leaves the plane out of placement as well. Such a block is still read and
+erased with its superblock but never programmed again, which retires it at its next erase. The block manager keeps a
 grown bad bit for every plane of each loaded list, cleared when the list is loaded. A mark sets the
 bits of its die in the list of its superblock, with a read in the cycle it is taken and a write in
 the next. A mark is taken only while no list is loading and no block list request reads the list
@@ -78,7 +82,8 @@ superblock command the block manager takes from it. An erase completion with sta
 names its superblock in bits 17:8 of its context and its plane in its PPA. The collector logs the
 failure, finishes the other erases of the victim and retires it with ``SBC_RETIRE``, so every
 failure of a victim is seen before its retirement. Both go into one queue of ``EVENTS`` entries
-(1,024 at default), failures first when both come in one cycle:
+(1,024 at default) with the grown bad entry writes, in this order of priority when they meet in
+one cycle: erase failure, grown bad entry, retirement. Each entry is handled in turn:
 
 * A failure writes ``0xFFFF`` into the remap entry of (superblock, plane) in DRAM through the block
   manager, so the plane is absent from every later list of that superblock.
@@ -160,7 +165,8 @@ Ports
    * - Type
      - Fields
    * - ``prog_fail_t``
-     - stream, summary flag, superblock, die, failed planes, group, PPA of the group's first slot
+     - stream, summary flag, superblock, die, failed planes, group, PPA of the group's first slot,
+       blocks of the group
    * - ``grown_bad_t``
      - superblock, die, planes
    * - ``remap_wr_t``
