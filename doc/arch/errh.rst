@@ -23,7 +23,8 @@ group buffer). It uses the RAM only in cycles where the completion handler does 
 each slot with its stream and a ``last`` flag on the final slot of the group to the placement core
 through a four-entry queue. Pads and summary slots are not re-placed. When the last slot of a group
 has been read, its buffer returns to the pool. A failed summary group returns its buffer and frees
-its staging area at once.
+its staging area at once. Its slots on the failed planes are untrusted, so the collector's
+summary reads of them fail the OOB check and fall back to ``READ_OOB`` of the slots they cover.
 
 The placement core takes a re-placed slot ahead of host units and relocation or metadata slots, as
 a slot of its own stream. A re-placed slot never shares a group with a new slot:
