@@ -662,6 +662,10 @@ unless the factory marked that block bad, in which case the entry names a spare 
 same plane, or ``0xFFFF`` when none is left. With ``READ_DISTURB`` built in, firmware also
 writes zeros to the read counters before FORMAT and before REBUILD, since a power cut leaves them
 undefined.
+same plane, or ``0xFFFF`` when none is left. The block then writes single entries itself: ``0x8000``
+plus the block for a block whose program failed (grown bad, still read and erased with its
+superblock but never programmed again, and skipped by FORMAT), and ``0xFFFF`` for a block whose
+erase failed.
 
 Journal formats
 ===============

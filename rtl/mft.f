@@ -11,4 +11,5 @@ rtl/mft_pkg.sv
 -f rtl/regs.f
 -f rtl/rebuild.f
 -f rtl/wear.f
+-f rtl/errh.f
 rtl/mft_top.sv

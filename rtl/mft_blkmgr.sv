@@ -42,6 +42,14 @@ module mft_blkmgr
     output logic        o_gc_blk_rsp_valid,
     output die_blocks_t o_gc_blk_rsp,
 
+    // grown bad planes and remap entry writes from the error handler
+    input  logic       i_grown_valid,
+    output logic       o_grown_ready,
+    input  grown_bad_t i_grown,
+    input  logic       i_remap_wr_valid,
+    output logic       o_remap_wr_ready,
+    input  remap_wr_t  i_remap_wr,
+
     // victims and superblock commands of the collector
     input  logic                       i_victim_req_valid,
     output logic                       o_victim_req_ready,
@@ -73,12 +81,17 @@ module mft_blkmgr
     output logic o_recount_busy,
     output logic o_recount_done,
 
-    // block remap reads
+    // block remap reads and writes
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
     input  logic        i_mem_rd_rsp_valid,
     input  mem_rd_rsp_t i_mem_rd_rsp,
+    output logic        o_mem_wr_req_valid,
+    input  logic        i_mem_wr_req_ready,
+    output mem_wr_req_t o_mem_wr_req,
+    input  logic        i_mem_wr_rsp_valid,
+    input  mem_wr_rsp_t i_mem_wr_rsp,
 
     // superblock of a physical address
     input  logic     i_sbinfo_req_valid,
@@ -206,6 +219,9 @@ module mft_blkmgr
       .i_gc_blk_req_die  (i_gc_blk_req_die),
       .o_gc_blk_rsp_valid(o_gc_blk_rsp_valid),
       .o_gc_blk_rsp      (o_gc_blk_rsp),
+      .i_grown_valid     (i_grown_valid),
+      .o_grown_ready     (o_grown_ready),
+      .i_grown           (i_grown),
       .o_mem_rd_req_valid(o_mem_rd_req_valid),
       .i_mem_rd_req_ready(i_mem_rd_req_ready),
       .o_mem_rd_req      (o_mem_rd_req),
@@ -213,7 +229,15 @@ module mft_blkmgr
       .i_mem_rd_rsp      (i_mem_rd_rsp),
       .o_log_valid       (o_log_valid),
       .i_log_ready       (i_log_ready),
-      .o_log             (o_log)
+      .o_log             (o_log),
+      .i_remap_wr_valid  (i_remap_wr_valid),
+      .o_remap_wr_ready  (o_remap_wr_ready),
+      .i_remap_wr        (i_remap_wr),
+      .o_mem_wr_req_valid(o_mem_wr_req_valid),
+      .i_mem_wr_req_ready(i_mem_wr_req_ready),
+      .o_mem_wr_req      (o_mem_wr_req),
+      .i_mem_wr_rsp_valid(i_mem_wr_rsp_valid),
+      .i_mem_wr_rsp      (i_mem_wr_rsp)
   );
 
   // selection trees

@@ -45,7 +45,17 @@ module mft_blkmgr_lists
     output logic        o_gc_blk_rsp_valid,
     output die_blocks_t o_gc_blk_rsp,
 
-    // block remap reads
+    // grown bad planes of loaded lists
+    input  logic       i_grown_valid,
+    output logic       o_grown_ready,
+    input  grown_bad_t i_grown,
+
+    // block remap entry writes of the error handler
+    input  logic      i_remap_wr_valid,
+    output logic      o_remap_wr_ready,
+    input  remap_wr_t i_remap_wr,
+
+    // block remap reads and writes
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
@@ -55,7 +65,12 @@ module mft_blkmgr_lists
     // failed remap reads
     output logic       o_log_valid,
     input  logic       i_log_ready,
-    output log_entry_t o_log
+    output log_entry_t o_log,
+    output logic        o_mem_wr_req_valid,
+    input  logic        i_mem_wr_req_ready,
+    output mem_wr_req_t o_mem_wr_req,
+    input  logic        i_mem_wr_rsp_valid,
+    input  mem_wr_rsp_t i_mem_wr_rsp
 );
 
   localparam int unsigned ENTRY_BITS = 16;
@@ -145,9 +160,10 @@ module mft_blkmgr_lists
   logic beat_present_valid_r;
   count_t capacity_r;
   logic [PAGE_W-1:0] data_pages;
+  logic remap_wr_busy_r;
 
-  assign load_take = load_state_r == LOAD_IDLE && free_found && !i_sweep &&
-      (i_alloc_load_valid || i_claim_load_valid);
+  assign load_take = load_state_r == LOAD_IDLE && free_found && !i_sweep && !i_grown_valid &&
+      !remap_wr_busy_r && !i_remap_wr_valid && (i_alloc_load_valid || i_claim_load_valid);
   assign o_alloc_load_ready = load_take;
   assign o_claim_load_ready = load_take && !i_alloc_load_valid;
 
@@ -259,6 +275,7 @@ module mft_blkmgr_lists
 
   // remap beats into the list ram; an entry above the block range or an errored beat is absent
   beat_entry_t beat_entry;
+  logic [BEAT_ENTRIES-1:0] beat_grown;
   logic [BEAT_W-1:0] rsp_beat;
   logic rsp_ok;
 
@@ -293,15 +310,17 @@ module mft_blkmgr_lists
     for (int e = 0; e < BEAT_ENTRIES; e++) begin
       logic [ENTRY_BITS-1:0] entry;
       entry = i_mem_rd_rsp.data[ENTRY_BITS*e+:ENTRY_BITS];
-      beat_entry[e].present = rsp_ok && entry[ENTRY_BITS-1:BLOCK_W] == '0;
+      beat_entry[e].present = rsp_ok && (entry[ENTRY_BITS-1:BLOCK_W] == '0 ||
+          entry[ENTRY_BITS-1:BLOCK_W] == REMAP_GROWN[ENTRY_BITS-1:BLOCK_W]);
       beat_entry[e].block = entry[BLOCK_W-1:0];
+      beat_grown[e] = rsp_ok && entry[ENTRY_BITS-1:BLOCK_W] == REMAP_GROWN[ENTRY_BITS-1:BLOCK_W];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_mem_rd_rsp_valid) begin
       for (int e = 0; e < BEAT_ENTRIES; e++) begin
-        beat_present_r[e] <= beat_entry[e].present &&
+        beat_present_r[e] <= beat_entry[e].present && !beat_grown[e] &&
             4'({rsp_beat[0], 2'(e / PLANES_PER_DIE)}) < i_cfg.dies;
       end
     end
@@ -325,6 +344,120 @@ module mft_blkmgr_lists
       .i_wr_data(beat_entry)
   );
 
+  // Grown bad bits, one per plane of each list beat. A load writes them from the remap entries. A mark is a read and a write in the next cycle, so it is taken only while no load runs,
+  // no request reads the ram and the previous mark has been written.
+  logic mark_take;
+  logic mark_hit;
+  logic [LIST_SLOT_W-1:0] mark_slot;
+  logic mark_wr_r;
+  logic [$clog2(DEPTH)-1:0] mark_addr_r;
+  logic [BEAT_ENTRIES-1:0] mark_bits_r;
+  logic grown_rd_en;
+  logic [$clog2(DEPTH)-1:0] grown_rd_addr;
+  logic [BEAT_ENTRIES-1:0] grown_rd_data;
+  logic grown_wr_en;
+  logic [$clog2(DEPTH)-1:0] grown_wr_addr;
+  logic [BEAT_ENTRIES-1:0] grown_wr_data;
+  logic match_valid_r;
+
+  always_comb begin
+    mark_hit  = 1'b0;
+    mark_slot = '0;
+    for (int s = 0; s < LIST_SLOTS; s++) begin
+      if (slot_loaded_r[s] && slot_sb_r[s] == i_grown.sb) begin
+        mark_hit  = 1'b1;
+        mark_slot = LIST_SLOT_W'(s);
+      end
+    end
+  end
+
+  assign mark_take = i_grown_valid && !i_sweep && load_state_r == LOAD_IDLE && !match_valid_r &&
+      !mark_wr_r;
+  assign o_grown_ready = mark_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_wr_r <= 1'b0;
+    end else begin
+      mark_wr_r <= mark_take && mark_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mark_take) begin
+      mark_addr_r <= {mark_slot, i_grown.die_id[DIE_ID_W-1:BEAT_DIE_W]};
+      mark_bits_r <= BEAT_ENTRIES'(i_grown.plane_mask) <<
+          (PLANES_PER_DIE * i_grown.die_id[BEAT_DIE_W-1:0]);
+    end
+  end
+
+  assign grown_rd_en = list_rd_en || mark_take;
+  assign grown_rd_addr = mark_take ? {mark_slot, i_grown.die_id[DIE_ID_W-1:BEAT_DIE_W]} :
+      list_rd_addr;
+  assign grown_wr_en = i_mem_rd_rsp_valid || mark_wr_r;
+  assign grown_wr_addr = mark_wr_r ? mark_addr_r : {load_slot_r, rsp_beat};
+  assign grown_wr_data = mark_wr_r ? grown_rd_data | mark_bits_r : beat_grown;
+
+  mft_ram_1r1w #(
+      .WIDTH(BEAT_ENTRIES),
+      .DEPTH(DEPTH)
+  ) u_grown (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (grown_rd_en),
+      .i_rd_addr(grown_rd_addr),
+      .o_rd_data(grown_rd_data),
+      .i_wr_en  (grown_wr_en),
+      .i_wr_addr(grown_wr_addr),
+      .i_wr_data(grown_wr_data)
+  );
+
+  // Remap entry writes, one at a time. A load waits until the write has its response, so it never
+  // reads an entry that is being written.
+  logic remap_wr_pending_r;
+  mem_wr_req_t remap_wr_req_r;
+  logic remap_wr_take;
+  logic [AXI_ADDR_W-1:0] remap_wr_addr;
+
+  assign remap_wr_take = i_remap_wr_valid && !remap_wr_busy_r && load_state_r == LOAD_IDLE;
+  assign o_remap_wr_ready = remap_wr_take;
+  assign remap_wr_addr = {
+    remap_base_r[AXI_ADDR_W-1:SB_BYTES_W] + (AXI_ADDR_W - SB_BYTES_W)'(i_remap_wr.sb),
+    i_remap_wr.plane,
+    1'b0
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      remap_wr_busy_r <= 1'b0;
+      remap_wr_pending_r <= 1'b0;
+    end else begin
+      if (remap_wr_take) begin
+        remap_wr_busy_r <= 1'b1;
+        remap_wr_pending_r <= 1'b1;
+      end else begin
+        if (o_mem_wr_req_valid && i_mem_wr_req_ready) begin
+          remap_wr_pending_r <= 1'b0;
+        end
+        if (i_mem_wr_rsp_valid) begin
+          remap_wr_busy_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (remap_wr_take) begin
+      remap_wr_req_r.addr <= {remap_wr_addr[AXI_ADDR_W-1:BEAT_BYTES_W], BEAT_BYTES_W'(0)};
+      remap_wr_req_r.data <= {BEAT_ENTRIES{i_remap_wr.entry}};
+      remap_wr_req_r.strb <= AXI_STRB_W'(2'b11) << remap_wr_addr[BEAT_BYTES_W-1:0];
+      remap_wr_req_r.tag  <= '0;
+    end
+  end
+
+  assign o_mem_wr_req_valid = remap_wr_pending_r;
+  assign o_mem_wr_req = remap_wr_req_r;
+
   // block list requests: take, slot match, ram read, die select
   logic last_gc_r;
   logic take_place;
@@ -333,7 +466,6 @@ module mft_blkmgr_lists
   logic req_gc_r;
   sb_t req_sb_r;
   die_id_t req_die_r;
-  logic match_valid_r;
   logic match_gc_r;
   logic match_hit_r;
   logic [LIST_SLOT_W-1:0] match_slot_r;
@@ -410,7 +542,8 @@ module mft_blkmgr_lists
       for (int p = 0; p < PLANES_PER_DIE; p++) begin
         plane_entry_t e;
         e = list_rd_data[PLANES_PER_DIE*read_die_r+p];
-        rsp_r.plane_mask[p] <= read_hit_r && read_in_use_r && e.present;
+        rsp_r.plane_mask[p] <= read_hit_r && read_in_use_r && e.present &&
+            (read_gc_r || !grown_rd_data[PLANES_PER_DIE*read_die_r+p]);
         rsp_r.block[p] <= e.block;
       end
     end
@@ -422,7 +555,8 @@ module mft_blkmgr_lists
   assign o_gc_blk_rsp = rsp_r;
 
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, i_mem_rd_rsp.tag, load_sb_r, remap_base_r[SB_BYTES_W-1:0]};
+  assign unused_fields = ^{i_cfg, i_mem_rd_rsp.tag, load_sb_r, remap_base_r[SB_BYTES_W-1:0],
+                          i_mem_wr_rsp};
 
   // checks
   a_blk_req_loaded :
@@ -452,6 +586,21 @@ module mft_blkmgr_lists
   ));
   a_log_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_log_valid |-> i_log_ready);
+  a_remap_wr_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_wr_rsp_valid |-> remap_wr_busy_r && !remap_wr_pending_r);
+  a_remap_wr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_remap_wr_valid && !o_remap_wr_ready |=> i_remap_wr_valid && $stable(
+      i_remap_wr
+  ));
+  a_mark_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(mark_wr_r && i_mem_rd_rsp_valid));
+  a_grown_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grown_valid && !o_grown_ready |=> i_grown_valid && $stable(
+      i_grown
+  ));
   a_release_not_loading :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid && load_state_r != LOAD_IDLE |-> i_release_sb != load_sb_r);

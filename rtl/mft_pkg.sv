@@ -479,6 +479,39 @@ package mft_pkg;
     logic [2:0] bucket;
     ppa_t       ppa;
   } wear_tap_t;
+  // internal: error handler
+  typedef struct packed {
+    logic [1:0]                stream;
+    logic                      summary;
+    sb_t                       sb;
+    die_id_t                   die_id;
+    logic [PLANES_PER_DIE-1:0] plane_mask;
+    group_t                    group;
+    ppa_t                      ppa;
+    die_blocks_t               blocks;
+  } prog_fail_t;
+
+  typedef struct packed {
+    sb_t                       sb;
+    die_id_t                   die_id;
+    logic [PLANES_PER_DIE-1:0] plane_mask;
+  } grown_bad_t;
+
+  typedef struct packed {
+    sb_t  sb;
+    ppa_t ppa;
+  } erase_fail_t;
+
+  // A remap entry with bits 15:14 of 2'b10 names a grown bad block: it is read and erased with
+  // its superblock but never programmed again.
+  localparam logic [15:0] REMAP_GROWN = 16'h8000;
+
+  // block remap entry write, error handler to block manager
+  typedef struct packed {
+    sb_t                         sb;
+    logic [DIE_ID_W+PLANE_W-1:0] plane;
+    logic [15:0]                 entry;
+  } remap_wr_t;
 
   // configuration from the register file
   typedef struct packed {

@@ -320,6 +320,12 @@ was allocated to it and not yet closed, and the collector only its claimed victi
 comes in request order, at most four cycles after the request is taken, with the block of each
 plane and a plane mask of the present planes. The collector has its own request port.
 
+Two channels of the error handler change the lists. A grown bad mark sets a grown bad bit on the
+planes of one die in the loaded list of its superblock, and placement's answers leave those planes
+out while the collector's keep them (see ``mft_errh``). A remap entry write goes to DRAM as one
+beat with a two-byte strobe, one at a time, and no list load starts until its response has come
+back.
+
 ``mft_blkmgr_lists`` keeps ``LIST_SLOTS`` lists. A slot is taken when an allocation or a claim
 loads a list and given back when the superblock is closed (placement) or when ``SBC_ERASED``,
 ``SBC_PARK``, ``SBC_RETIRE`` or ``SBC_RELEASE`` changes a victim. Four streams with a current
@@ -330,8 +336,9 @@ slot.
 One list is loaded at a time. The loader reads the remap beats of the superblock that hold a
 channel in use and at least one die in use (beat k holds dies 4 k to 4 k + 3), up to the client's
 eight outstanding reads, with the beat number as tag, and writes each beat into the list RAM as
-it returns. An entry is present when its bits 15:10 are zero, so ``0xFFFF`` and any other entry
-above the block range are absent. A beat that returns SLVERR or DECERR counts as absent on all
+it returns. An entry is present when its bits 15:10 are zero. An entry with bits 15:10 of ``100000`` is a
+grown bad block: present in the collector's answers and in none of placement's, and left out of
+the capacity. ``0xFFFF`` and any other entry above the block range are absent. A beat that returns SLVERR or DECERR counts as absent on all
 its planes, so no program or erase is sent to a block the remap did not name. The capacity is
 computed from the count of present planes in dies in use after the last beat.
 

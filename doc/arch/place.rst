@@ -82,8 +82,8 @@ record written at seal, kept in two copies.
 A buffer comes from a register FIFO of free indices, filled with every index after reset (one
 per cycle). A stream may take one while it holds fewer than two, or while more buffers are free
 than the other streams still need to reach two each. A buffer returns to the pool when both the
-completion handler and the staging writer are done with it. A failed program never returns its
-buffer.
+completion handler and the staging writer are done with it. The buffer of a failed group returns
+once its slots have been read for re-placement.
 
 Placement core
 ~~~~~~~~~~~~~~
@@ -98,8 +98,9 @@ Wordlines 0 to ``GEO_PAGES``/3 - 2 hold data and the last one holds the summary.
 Every cycle the core runs one event, picked in this order:
 
 1. A stream event, lowest stream first: a requested seal of its open group, the next summary
-   group of its summary stripe, or the change to its next superblock.
-2. A host unit from the classifier or a slot from the relocation and metadata port, alternating
+   group of its summary stripe, a die passed over, or the change to its next superblock.
+2. A re-placed slot of a failed group (see ``mft_errh``).
+3. A host unit from the classifier or a slot from the relocation and metadata port, alternating
    when both can go.
 
 A slot either fills the open group of its stream or opens a group at the cursor (taking a
@@ -116,6 +117,9 @@ staging work, queues the program job (data groups) and, for a host group, alloca
 holder and queues its sequence reports. A group is sealed when it is full, when the flush
 sequencer or the ``i_seal_req`` port asks, or after ``PAD_IDLE`` cycles without a new slot in a
 host stream. A group never spans two superblocks, so no seal is needed at a superblock change.
+
+A die whose block list has no good plane (every block absent or grown bad) is passed over: the
+cursor moves on without opening a group, in the summary stripe too.
 
 When the cursor reaches the summary stripe and the stream has no open group, the core makes one
 summary group per die, one per cycle, each opened and sealed at once with no data slots. After
@@ -245,11 +249,9 @@ a pad. Each host data slot sends a program report (hazard entry and PPA) and rel
 on the handle free port. A relocation or metadata data slot leaves on the stream done port
 instead. The group buffer then returns to the pool, and a summary group frees its staging area.
 
-Any other status makes a ``LOG_PROGRAM_FAIL`` entry (PPA of the group's first slot, group index
-in the information field) and holds the group: no report, no handle release, and the buffer and
-the S_low holder stay taken. This is incomplete until the error handler re-places the slots. A
-summary group frees its staging area even when its program fails, so the writer cannot stop for
-good.
+Any other status sends a program failure notice to the error handler and queues the group for
+re-placement (see ``mft_errh``). The failed group sends no report and releases no handle, and
+its S_low holder stays taken until its host units commit from their new locations.
 
 Ports
 ~~~~~

@@ -1,0 +1,176 @@
+mft_errh
+--------
+
+The error handler turns NAND failures into repairs and error log entries. Program failures are
+repaired inside placement, which still holds every slot of the failed group, and the error handler
+logs them and marks the failed planes grown bad in the block manager and the block remap. Erase
+failures of the collector are repaired by the error handler itself, which makes the failed block
+absent in the block remap and returns its superblock to the free pool. Uncorrectable host reads
+are reported by intake and need no repair.
+
+Program failure
+~~~~~~~~~~~~~~~
+
+Any program completion other than clean or corrected is a failure of the whole group. The
+completion handler of placement sends a program failure notice (``prog_fail_t``) to the error
+handler and queues the group for re-placement, and then goes on with the next completion. A
+queue of ``GROUPS`` entries holds the failed groups, so it can never be full while a completion
+waits.
+
+The re-placement reader takes the failed groups in order and reads their data slots from the
+completion copy of the slot RAM, one a cycle, in placement order (positions 0 to fill - 1 of the
+group buffer). It uses the RAM only in cycles where the completion handler does not, and sends
+each slot with its stream and a ``last`` flag on the final slot of the group to the placement core
+through a four-entry queue. Pads and summary slots are not re-placed. When the last slot of a group
+has been read, its buffer returns to the pool. A failed summary group returns its buffer and frees
+its staging area at once. Its slots on the failed planes are untrusted, so the collector's
+summary reads of them fail the OOB check and fall back to ``READ_OOB`` of the slots they cover.
+
+The placement core takes a re-placed slot ahead of host units and relocation or metadata slots, as
+a slot of its own stream. A re-placed slot never shares a group with a new slot:
+
+* The open group of a stream is marked as a re-placement group when a re-placed slot opens it.
+* A re-placed slot that finds an ordinary open group in its stream raises the seal request of that
+  stream and waits until the group is sealed.
+* A new slot waits while its stream has a re-placement group open.
+* The slot with ``last`` seals its group in the cycle it is placed, as does a slot that fills it.
+
+A re-placement group takes new sequence numbers at its seal like any other group, so each
+re-placed slot is programmed with a new number. A host re-placement group takes no S_low holder
+and sends no sequence reports, because each of its host units already counts against the holder
+of the failed group and the hazard table already has its sequence report. The failed group's
+holder therefore stays in the ring until every host unit it counted has committed from its new
+location. Its completion sends program reports and handle releases, and relocation and metadata
+slots leave on the stream done port, exactly as for a group that was never re-placed. A failed
+re-placement group is re-placed again in the same way. Acknowledged host data is held by its
+handle until a program of it succeeds, so it is never lost.
+
+A host slot whose LBA already has a later unit holding a sequence number is dropped instead of
+re-placed, and its command completes when that later unit commits. The hazard table decides
+this from the unit's chain. A dropped slot keeps its place in the S_low ring until the later unit
+that replaces it has committed, following the chain if that unit fails too, so a FLUSH never
+completes while the data it covers is only in a failed group.
+
+The copies of a failed group on the planes that did not fail are never referenced. The summary
+staging area keeps the LBA of each such position, which the collector rejects because the
+mapping entry no longer names that slot.
+
+Groups already sealed for the same die and superblock are programmed as sealed. A later failure
+of one of them is handled in the same way.
+
+Grown bad planes
+~~~~~~~~~~~~~~~~
+
+For each notice with a plane set in its mask, the error handler sends a grown bad mark
+(``grown_bad_t``: superblock, die, failed planes) to the block manager, and writes the remap
+entry of each failed plane as ``0x8000`` plus its block, one plane a cycle, so that every later
+list of the superblock leaves the plane out of placement as well. Such a block is still read and
+erased with its superblock but never programmed again, which retires it at its next erase. The block manager keeps a
+grown bad bit for every plane of each loaded list, cleared when the list is loaded. A mark sets the
+bits of its die in the list of its superblock, with a read in the cycle it is taken and a write in
+the next. A mark is taken only while no list is loading and no block list request reads the list
+RAM in that cycle, and a mark for a superblock without a loaded list changes nothing. Placement's
+block list answers leave grown bad planes out of the plane mask. A list that placement has already
+fetched keeps the plane, so at most one more group of the stream may use it. The collector's
+answers keep the plane, because its earlier pages still hold data that must be checked and
+relocated.
+
+Erase failure
+~~~~~~~~~~~~~
+
+The error handler sees every completion that the scheduler delivers to the collector and every
+superblock command the block manager takes from it. An erase completion with status erase fail
+names its superblock in bits 17:8 of its context and its plane in its PPA. The collector logs the
+failure, finishes the other erases of the victim and retires it with ``SBC_RETIRE``, so every
+failure of a victim is seen before its retirement. Both go into one queue of ``EVENTS`` entries
+(1,024 at default) with the grown bad entry writes, in this order of priority when they meet in
+one cycle: erase failure, grown bad entry, retirement. Each entry is handled in turn:
+
+* A failure writes ``0xFFFF`` into the remap entry of (superblock, plane) in DRAM through the block
+  manager, so the plane is absent from every later list of that superblock.
+* A retirement pushes the superblock into the free pool, where the push counts as its erase
+  (state free, erase count plus one).
+
+The block manager writes one remap entry at a time as a single beat with a two-byte strobe on its
+memory client ``MC_BLKMGR``, and takes no list load while a remap write waits for its response,
+so a superblock loaded after its retirement never reads an entry that is still being written. A
+remap write answered other than OKAY leaves the entry as it was.
+
+The specification asks that a failed block be replaced from its plane's spares, with the plane
+absent only when none is left, and that FORMAT and journal truncation be handled the same way.
+Replacement and the other two sources are not built yet. The planned replacement reads a spare map
+of the plane (one bit per spare slot) and picks the lowest free spare, writes the spare into the
+remap entry and the reverse spare table, and erases the spare on scheduler client ``SC_ERRH``,
+starting again with the next spare if that erase fails.
+
+Grown bad and retired blocks are to be journaled through the block manager's journal event channel
+(records grown bad block and block retired), which does not exist yet.
+
+Read errors
+~~~~~~~~~~~
+
+A host read that completes uncorrectable, or whose OOB fails its CRC or names another LBA,
+completes with MEDIA_ERROR and is logged by intake with its LBA and PPA (source ``SRC_INTAKE``).
+An uncorrectable relocation read is logged by the collector.
+
+Error log entries
+~~~~~~~~~~~~~~~~~
+
+The error handler logs every program failure as ``LOG_PROGRAM_FAIL`` with source ``SRC_ERRH``, the
+group index in the information field and the PPA of the group's first slot. An entry waits for
+the log port, and the notices behind it wait with it. Erase failures are logged by the unit that
+sent the erase (the collector or FORMAT).
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_prog_fail_valid``, ``o_prog_fail_ready``, ``i_prog_fail``
+     - in, out, in
+     - ``prog_fail_t``
+     - Program failure notices from placement
+   * - ``o_grown_valid``, ``i_grown_ready``, ``o_grown``
+     - out, in, out
+     - ``grown_bad_t``
+     - Grown bad marks to the block manager
+   * - ``i_erase_done_valid``, ``i_erase_done``
+     - in
+     - ``sched_done_t``
+     - Completion taken by the collector, valid only
+   * - ``i_retire_valid``, ``i_retire_sb``
+     - in
+     - ``sb_t``
+     - ``SBC_RETIRE`` command taken by the block manager, valid only
+   * - ``o_remap_wr_valid``, ``i_remap_wr_ready``, ``o_remap_wr``
+     - out, in, out
+     - ``remap_wr_t``
+     - Remap entry writes to the block manager
+   * - ``o_free_push_valid``, ``i_free_push_ready``, ``o_free_push``
+     - out, in, out
+     - ``sb_t``
+     - Retired superblocks into the free pool, after FORMAT's pushes at the top
+   * - ``o_log_valid``, ``i_log_ready``, ``o_log``
+     - out, in, out
+     - ``log_entry_t``
+     - Error log port of source ``SRC_ERRH``
+
+.. list-table:: Types
+   :header-rows: 1
+
+   * - Type
+     - Fields
+   * - ``prog_fail_t``
+     - stream, summary flag, superblock, die, failed planes, group, PPA of the group's first slot,
+       blocks of the group
+   * - ``grown_bad_t``
+     - superblock, die, planes
+   * - ``remap_wr_t``
+     - superblock, plane (``4 {channel, die} + plane``), entry
+   * - ``erase_fail_t``
+     - superblock, PPA of the block (reserved for the spare replacement)
