@@ -86,9 +86,9 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Write amplification, uniform overwrite at 7% over-provisioning | within 3% of the reference model | not measured: the host stops | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | not measured: past the time limit | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | not measured: past the time limit | `make test` (test `top_default_wait`) |
-| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -473.3 ps | `make synth` |
-| The same, synthesis estimate with clock tree and placement | 0 ps or more | +13.2 ps | `make synth` |
-| Standard cells, macros | reported | 534,563, 2,534 | `make synth` |
+| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -345.1 ps | `make synth` |
+| The same, synthesis estimate with clock tree and placement | 0 ps or more | +19.8 ps | `make synth` |
+| Standard cells, macros | reported | 537,387, 2,534 | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 32 killed, 2 waived | `make mutants` |
 | Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | 31 minutes | `.ci/run` |
 
@@ -104,16 +104,16 @@ Worst path into each unit from `make synth` (ideal clock, slack in ps):
 
 | Unit | Slack | Path |
 |---|---|---|
-| `mft_sched` | -473.3 | picker candidate die to the queue's stage B |
-| `mft_place` | -128.8 | `PAGES` register to the sequence head |
-| `mft_gc` | -123.7 | `PAGES` register to the pacing counter |
-| `mft_xlate` | -51.5 | execute stage slot to the slot valid flags |
-| `mft_blkmgr` | +1.4 | selection tree leaf copy to the score's age difference |
-| `mft_intake` | +54.3 | completion event to the completion records |
-| `mft_hazard` | +79.5 | record RAM read to the epoch counts |
-| `mft_regs` | +105.5 | counter to counter |
-| `mft_axi` | +562.3 | AR ready to the free-slot search |
-| `mft_rebuild` | +671.8 | register write to the remap beat count |
+| `mft_sched` | -345.1 | completion client room to the delivery client |
+| `mft_place` | -222.0 | pool's held count to the sequence head |
+| `mft_xlate` | -116.7 | retire candidate to the slot candidate |
+| `mft_blkmgr` | +87.2 | recount window end to the window base |
+| `mft_regs` | +90.8 | counter to counter |
+| `mft_hazard` | +140.0 | block manager operation to the lookup response queue |
+| `mft_gc` | +235.5 | host write pulse to the pacing carry |
+| `mft_intake` | +238.3 | completion event to the completion records |
+| `mft_axi` | +349.8 | W ready to the free write slot |
+| `mft_rebuild` | +670.4 | register write to the remap beat address |
 
 Large RAMs map to the ASAP7 register-file macros through the RAM wrappers, and the macro
 libraries exist only at the typical corner, so macro timing is not at the slow corner.
