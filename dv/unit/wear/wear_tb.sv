@@ -148,8 +148,12 @@ module wear_tb;
     return p;
   endfunction
 
+  bit thrash;
+
   function automatic int pick_key();
     int r;
+    // a few more beats than lines, so that hits and evictions alternate
+    if (thrash) return key_of($urandom_range(3), 8 * $urandom_range(4) + $urandom_range(7));
     r = $urandom_range(99);
     if (r < 60) return hot_blocks[$urandom_range(hot_blocks.size()-1)];
     if (r < 70) return key_of($urandom_range(7), 1016 + $urandom_range(7));
@@ -254,6 +258,7 @@ module wear_tb;
   rd_pending_t rd_pending[$];
   wr_pending_t wr_pending[$];
   int error_rate;
+  bit fast_dram;
   int log_due[logic [31:0]];
   int reads_issued;
   int writes_issued;
@@ -300,7 +305,7 @@ module wear_tb;
         r.rsp.tag = mem_rd_req.tag;
         r.rsp.resp = ($urandom_range(999) < error_rate) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         r.rsp.data = (r.rsp.resp == AXI_RESP_OKAY) ? mem_read(mem_rd_req.addr) : {8{$urandom()}};
-        r.due = cycle + 20 + $urandom_range(150);
+        r.due = cycle + (fast_dram ? 2 + $urandom_range(6) : 20 + $urandom_range(150));
         rd_pending.push_back(r);
       end
       if (mem_wr_req_valid && mem_wr_req_ready) begin
@@ -313,7 +318,7 @@ module wear_tb;
         w.data = mem_wr_req.data;
         w.rsp.tag = mem_wr_req.tag;
         w.rsp.resp = ($urandom_range(999) < error_rate) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-        w.due = cycle + 10 + $urandom_range(120);
+        w.due = cycle + (fast_dram ? 2 + $urandom_range(6) : 10 + $urandom_range(120));
         wr_pending.push_back(w);
       end
 
@@ -634,6 +639,8 @@ module wear_tb;
     running_last = 1'b1;
     cfg.wl_spread = 16'd1000;
     taps_on = 0;
+    thrash = 0;
+    fast_dram = 0;
     tap_rate = 20;
     erase_rate = 10;
     error_rate = 0;
@@ -684,6 +691,16 @@ module wear_tb;
     wait_cycles(5000);
     do_reset(1);
     wait_cycles(3000);
+
+    // eviction under a fast DRAM, with hits on lines about to be chosen as victims
+    $display("wear_tb: thrash phase");
+    thrash = 1;
+    fast_dram = 1;
+    tap_rate = 60;
+    wait_cycles(6000);
+    thrash = 0;
+    fast_dram = 0;
+    tap_rate = 20;
 
     // limit probes: a block past the limit marks once its line is resident
     $display("wear_tb: limit probes");
