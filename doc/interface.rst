@@ -493,7 +493,8 @@ Handles
 The block takes buffer handles for its relocation pool on the allocate port (``i_hal_*``) when
 enabled. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
 until the block releases it on ``o_hfree_*``, which happens exactly once per write unit, after
-its slot has been programmed successfully. The front end must not reuse the buffer before then.
+its slot has been programmed successfully, or when a failed program of it is dropped because a
+later write or deallocate of its LBA follows it (see Error handling seen at the ports). The front end must not reuse the buffer before then.
 A read unit's handle is written by the sequencer and is the host's again at the final record.
 
 Flush
@@ -533,7 +534,9 @@ Error handling seen at the ports
    * - Other AXI error responses
      - Error log entry, and the operation behind it fails with its own status
    * - Program failure
-     - Handled inside the block (Error handler). Every acknowledged write still reads back.
+     - Handled inside the block (Error handler). Every acknowledged write still reads back, or is
+       superseded by the later write or deallocate of its LBA that follows it, in which case its
+       handle is released and its command completes when that later unit commits.
    * - Erase failure
      - The block is retired and replaced from the plane's spares
    * - Channel completion with an unknown, retired or other-epoch tag
@@ -590,7 +593,8 @@ Ordering where requests meet
        is outstanding, and only when its superblock holds no valid mapping
    * - One handle
      - Release
-     - Exactly once per write unit, after its program succeeded
+     - Exactly once per write unit, after its program succeeded or when its failed program is
+       dropped
    * - One tag
      - Descriptors
      - One command at a time. A second descriptor with a tag in progress is rejected.

@@ -45,18 +45,41 @@ slots leave on the stream done port, exactly as for a group that was never re-pl
 re-placement group is re-placed again in the same way. Acknowledged host data is held by its
 handle until a program of it succeeds, so it is never lost.
 
-A host slot whose LBA already has a later unit holding a sequence number is dropped instead of
-re-placed, and its command completes when that later unit commits. The hazard table decides
-this from the unit's chain. A dropped slot keeps its place in the S_low ring until the later unit
-that replaces it has committed, following the chain if that unit fails too, so a FLUSH never
-completes while the data it covers is only in a failed group.
-
 The copies of a failed group on the planes that did not fail are never referenced. The summary
 staging area keeps the LBA of each such position, which the collector rejects because the
 mapping entry no longer names that slot.
 
 Groups already sealed for the same die and superblock are programmed as sealed. A later failure
 of one of them is handled in the same way.
+
+Dropped host slots
+~~~~~~~~~~~~~~~~~~
+
+A host slot whose LBA already has a later unit holding a sequence number is dropped instead of
+re-placed, and its command completes when that later unit commits. A dropped slot keeps its place
+in the S_low ring until the later unit that replaces it has committed, following the chain if that
+unit fails too, so a FLUSH never completes while the data it covers is only in a failed group.
+This part is not built yet: every failed host slot is re-placed today. The design below is the
+one to build.
+
+The condition must be decided from the chain, not from sequence numbers. A later unit V that is
+placed but not yet numbered when the failed unit U is checked can have its group sealed before
+U's re-placement group, and U would then carry the higher number. The hazard table therefore
+drops U exactly when U's chain successor is a write or a deallocate. A read between U and V must
+return U's data, so U is then re-placed, and V cannot take a number before that read is
+translated, which waits for U's commit. The link RAM keeps one more bit, set when the successor is
+a write or deallocate.
+
+The re-placement reader sends the hazard entry of each failed host slot to the hazard table and
+holds the slot in a queue until the answer, which comes back in order. A dropped slot releases its
+handle on ``o_hfree`` and is not re-placed. In the hazard table a dropped unit passes its tokens
+as if committed, without an UPDATE. It hands the older of its own and its inherited S_low holder
+to its successor, which keeps it in its state record and releases it with its own at its commit,
+and releases the other at once. Because holders are made in sequence order, keeping the older one
+holds S_low at least as low. The successor also takes over the completion of a dropped FUA
+write (its tag and offset) and sends it when it commits.
+
+
 
 Grown bad planes
 ~~~~~~~~~~~~~~~~
