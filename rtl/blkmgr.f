@@ -1,6 +1,7 @@
 rtl/mft_blkmgr_table.sv
 rtl/mft_blkmgr_lists.sv
 rtl/mft_blkmgr_locate.sv
+rtl/mft_blkmgr_spares.sv
 rtl/mft_blkmgr_recount.sv
 rtl/mft_blkmgr_count_set.sv
 rtl/mft_blkmgr_counts.sv

@@ -107,6 +107,19 @@ module mft_blkmgr
     input logic                           i_spare_wr_used,
     input sb_t                            i_spare_wr_sb,
 
+    // spares of the error handler
+    input  logic                               i_spare_claim_valid,
+    output logic                               o_spare_claim_ready,
+    input  logic [       DIE_ID_W+PLANE_W-1:0] i_spare_claim_plane,
+    input  logic [    $clog2(SPARE_SLOTS)-1:0] i_spare_claim_index,
+    input  sb_t                                i_spare_claim_sb,
+    input  logic                               i_spare_query_valid,
+    output logic                               o_spare_query_ready,
+    input  logic [       DIE_ID_W+PLANE_W-1:0] i_spare_query_plane,
+    output logic                               o_spare_query_rsp_valid,
+    output logic                               o_spare_query_rsp_found,
+    output logic [    $clog2(SPARE_SLOTS)-1:0] o_spare_query_rsp_index,
+
     output logic [SB_W:0] o_free_count,
     output logic          o_init_done,
 
@@ -353,6 +366,44 @@ module mft_blkmgr
 
   assign count_hold = table_hold || recount_hold;
 
+  // spare map and the merged reverse spare table writes
+  logic spare_wr_valid;
+  logic [DIE_ID_W+PLANE_W-1:0] spare_wr_plane;
+  logic [$clog2(SPARE_SLOTS)-1:0] spare_wr_index;
+  logic spare_wr_used;
+  sb_t spare_wr_sb;
+
+  mft_blkmgr_spares #(
+      .SPARE_SLOTS(SPARE_SLOTS)
+  ) u_spares (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_sweep          (sweep_r),
+      .i_sweep_addr     (sweep_addr_r[REVERSE_ADDR_W-1:0]),
+      .i_format_wr_valid(i_spare_wr_valid),
+      .i_format_wr_plane(i_spare_wr_plane),
+      .i_format_wr_index(i_spare_wr_index),
+      .i_format_wr_used (i_spare_wr_used),
+      .i_format_wr_sb   (i_spare_wr_sb),
+      .i_claim_valid    (i_spare_claim_valid),
+      .o_claim_ready    (o_spare_claim_ready),
+      .i_claim_plane    (i_spare_claim_plane),
+      .i_claim_index    (i_spare_claim_index),
+      .i_claim_sb       (i_spare_claim_sb),
+      .i_query_valid    (i_spare_query_valid),
+      .o_query_ready    (o_spare_query_ready),
+      .i_query_plane    (i_spare_query_plane),
+      .o_query_rsp_valid(o_spare_query_rsp_valid),
+      .o_query_rsp_found(o_spare_query_rsp_found),
+      .o_query_rsp_index(o_spare_query_rsp_index),
+      .o_spare_wr_valid (spare_wr_valid),
+      .o_spare_wr_plane (spare_wr_plane),
+      .o_spare_wr_index (spare_wr_index),
+      .o_spare_wr_used  (spare_wr_used),
+      .o_spare_wr_sb    (spare_wr_sb)
+  );
+
   mft_blkmgr_locate #(
       .SPARE_SLOTS(SPARE_SLOTS)
   ) u_locate (
@@ -382,11 +433,11 @@ module mft_blkmgr
       .i_open_valid      (open_taken),
       .i_open_sb         (i_sb_event_sb),
       .i_open_stamp      (i_sb_event_stamp),
-      .i_spare_wr_valid  (i_spare_wr_valid),
-      .i_spare_wr_plane  (i_spare_wr_plane),
-      .i_spare_wr_index  (i_spare_wr_index),
-      .i_spare_wr_used   (i_spare_wr_used),
-      .i_spare_wr_sb     (i_spare_wr_sb)
+      .i_spare_wr_valid  (spare_wr_valid),
+      .i_spare_wr_plane  (spare_wr_plane),
+      .i_spare_wr_index  (spare_wr_index),
+      .i_spare_wr_used   (spare_wr_used),
+      .i_spare_wr_sb     (spare_wr_sb)
   );
 
   // recount window and set control

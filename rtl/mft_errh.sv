@@ -1,7 +1,9 @@
 module mft_errh
   import mft_pkg::*;
 #(
-    parameter int unsigned EVENTS = 1024
+    parameter  int unsigned EVENTS      = 1024,
+    parameter  int unsigned SPARE_SLOTS = 32,
+    localparam int unsigned SPARE_W     = $clog2(SPARE_SLOTS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,6 +29,27 @@ module mft_errh
     input  logic      i_free_push_ready,
     output sb_t       o_free_push,
 
+    // spares of the block manager
+    output logic                        o_spare_query_valid,
+    input  logic                        i_spare_query_ready,
+    output logic [DIE_ID_W+PLANE_W-1:0] o_spare_query_plane,
+    input  logic                        i_spare_query_rsp_valid,
+    input  logic                        i_spare_query_rsp_found,
+    input  logic [         SPARE_W-1:0] i_spare_query_rsp_index,
+    output logic                        o_spare_claim_valid,
+    input  logic                        i_spare_claim_ready,
+    output logic [DIE_ID_W+PLANE_W-1:0] o_spare_claim_plane,
+    output logic [         SPARE_W-1:0] o_spare_claim_index,
+    output sb_t                         o_spare_claim_sb,
+
+    // spare erases on scheduler client SC_ERRH
+    output logic        o_job_valid,
+    input  logic        i_job_ready,
+    output sched_job_t  o_job,
+    input  logic        i_done_valid,
+    output logic        o_done_ready,
+    input  sched_done_t i_done,
+
     output logic       o_log_valid,
     input  logic       i_log_ready,
     output log_entry_t o_log
@@ -35,6 +58,8 @@ module mft_errh
   localparam int unsigned QUEUE_DEPTH = 2;
 
   logic take;
+  logic spare_log;
+  log_entry_t spare_log_entry;
   logic [PLANES_PER_DIE-1:0] mark_mask_r;
   logic log_room;
   logic grown_room;
@@ -42,7 +67,7 @@ module mft_errh
   log_entry_t log_in;
   grown_bad_t grown_in;
 
-  assign take = i_prog_fail_valid && log_room && grown_room && mark_mask_r == '0;
+  assign take = i_prog_fail_valid && log_room && grown_room && mark_mask_r == '0 && !spare_log;
   assign o_prog_fail_ready = take;
   assign grown_push = take && i_prog_fail.plane_mask != '0;
 
@@ -66,9 +91,9 @@ module mft_errh
   ) u_log (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(take),
+      .i_valid(take || spare_log),
       .o_ready(log_room),
-      .i_data (log_in),
+      .i_data (spare_log ? spare_log_entry : log_in),
       .o_valid(o_log_valid),
       .i_ready(i_log_ready),
       .o_data (o_log),
@@ -100,6 +125,7 @@ module mft_errh
   // retires a superblock only after all its erases completed, so its failures are ahead of it.
   typedef struct packed {
     logic                        retire;
+    logic                        fail;
     sb_t                         sb;
     logic [DIE_ID_W+PLANE_W-1:0] plane;
     logic [15:0]                 entry;
@@ -123,6 +149,7 @@ module mft_errh
   assign fail_push = i_erase_done_valid && i_erase_done.status == CST_ERASE_FAIL;
   assign fail_event = '{
           retire: 1'b0,
+          fail: 1'b1,
           sb: i_erase_done.ctx[ERASE_SB_LSB+:SB_W],
           plane: {i_erase_done.ppa.channel, i_erase_done.ppa.die, i_erase_done.ppa.plane},
           entry: 16'hFFFF
@@ -148,6 +175,7 @@ module mft_errh
   assign mark_push = mark_mask_r != '0 && !fail_push && event_ready;
   assign mark_event = '{
           retire: 1'b0,
+          fail: 1'b0,
           sb: mark_sb_r,
           plane: {mark_die_r, mark_plane},
           entry: REMAP_GROWN | 16'(mark_blocks_r.block[mark_plane])
@@ -193,6 +221,7 @@ module mft_errh
   assign event_push = fail_push || mark_push || retire_pop;
   assign event_in = fail_push ? fail_event : mark_push ? mark_event : '{
           retire: 1'b1,
+          fail: 1'b0,
           sb: retire_sb,
           plane: '0,
           entry: '0
@@ -215,15 +244,115 @@ module mft_errh
       .o_full ()
   );
 
-  assign o_remap_wr_valid = event_valid && !event_head.retire;
-  assign o_remap_wr = '{sb: event_head.sb, plane: event_head.plane, entry: event_head.entry};
-  assign o_free_push_valid = event_valid && event_head.retire;
+  // A failed block takes the lowest free spare of its plane, which is claimed, erased and then
+  // written into the remap. A spare whose erase fails stays claimed, so it is never taken again,
+  // and the next one is tried. With no spare left the plane becomes absent.
+  typedef enum logic [3:0] {
+    E_IDLE,
+    E_QUERY,
+    E_QUERY_WAIT,
+    E_CLAIM,
+    E_ERASE,
+    E_ERASE_WAIT,
+    E_LOG,
+    E_MAP
+  } erase_state_e;
+
+  erase_state_e state_r;
+  logic [SPARE_W-1:0] spare_r;
+  logic spare_found_r;
+  ppa_t spare_ppa;
+  logic [CHANNEL_W-1:0] head_channel;
+  logic [DIE_W-1:0] head_die;
+  logic [PLANE_W-1:0] head_plane;
+  logic [15:0] map_entry;
+
+  assign {head_channel, head_die, head_plane} = event_head.plane;
+  assign spare_ppa = '{
+          channel: head_channel,
+          die: head_die,
+          plane: head_plane,
+          block: BLOCK_W'(BLOCKS_PER_PLANE - 1) - BLOCK_W'(spare_r),
+          page: '0,
+          slot: '0
+      };
+  assign map_entry = spare_found_r ? 16'(spare_ppa.block) : 16'hFFFF;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= E_IDLE;
+    end else begin
+      case (state_r)
+        E_IDLE:  if (event_valid && event_head.fail) state_r <= E_QUERY;
+        E_QUERY: if (i_spare_query_ready) state_r <= E_QUERY_WAIT;
+        E_QUERY_WAIT: begin
+          if (i_spare_query_rsp_valid) begin
+            state_r <= i_spare_query_rsp_found ? E_CLAIM : E_MAP;
+          end
+        end
+        E_CLAIM: if (i_spare_claim_ready) state_r <= E_ERASE;
+        E_ERASE: if (i_job_ready) state_r <= E_ERASE_WAIT;
+        E_ERASE_WAIT: begin
+          if (i_done_valid) begin
+            state_r <= (i_done.status == CST_CLEAN || i_done.status == CST_CORRECTED) ? E_MAP : E_LOG;
+          end
+        end
+        E_LOG:   if (log_room) state_r <= E_QUERY;
+        E_MAP:   if (i_remap_wr_ready) state_r <= E_IDLE;
+        default: state_r <= E_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == E_QUERY_WAIT && i_spare_query_rsp_valid) begin
+      spare_r <= i_spare_query_rsp_index;
+      spare_found_r <= i_spare_query_rsp_found;
+    end
+  end
+
+  assign o_spare_query_valid = state_r == E_QUERY;
+  assign o_spare_query_plane = event_head.plane;
+  assign o_spare_claim_valid = state_r == E_CLAIM;
+  assign o_spare_claim_plane = event_head.plane;
+  assign o_spare_claim_index = spare_r;
+  assign o_spare_claim_sb = event_head.sb;
+
+  assign o_job_valid = state_r == E_ERASE;
+  assign o_job = '{
+          cls: CLS_ERASE,
+          op: NOP_ERASE,
+          ppa: spare_ppa,
+          handle: '0,
+          group: '0,
+          ctx: SCHED_CTX_W'(event_head.sb)
+      };
+  assign o_done_ready = 1'b1;
+
+  assign spare_log = state_r == E_LOG;
+  assign spare_log_entry = '{
+          code: LOG_ERASE_FAIL,
+          source: SRC_ERRH,
+          info: 20'(event_head.sb),
+          lba: '0,
+          ppa: spare_ppa
+      };
+
+  // retirements and grown bad entries go straight out, failures through the spare steps
+  assign o_remap_wr_valid = event_valid && ((state_r == E_IDLE && !event_head.retire &&
+      !event_head.fail) || state_r == E_MAP);
+  assign o_remap_wr = '{
+          sb: event_head.sb,
+          plane: event_head.plane,
+          entry: state_r == E_MAP ? map_entry : event_head.entry
+      };
+  assign o_free_push_valid = event_valid && state_r == E_IDLE && event_head.retire;
   assign o_free_push = event_head.sb;
   assign event_pop = (o_remap_wr_valid && i_remap_wr_ready) ||
       (o_free_push_valid && i_free_push_ready);
 
   logic unused_fields;
-  assign unused_fields = ^{i_prog_fail.stream, i_prog_fail.summary, i_erase_done,
+  assign unused_fields = ^{i_prog_fail.stream, i_prog_fail.summary, i_erase_done, i_done,
                           mark_blocks_r.plane_mask};
 
   // checks
@@ -241,6 +370,11 @@ module mft_errh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fail_push |-> event_ready);
   a_retire_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire_valid |-> retire_room);
+  a_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> state_r == E_ERASE_WAIT);
+  a_query_rsp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_spare_query_rsp_valid |-> state_r == E_QUERY_WAIT);
   a_grown_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grown_valid && !i_grown_ready |=> o_grown_valid && $stable(

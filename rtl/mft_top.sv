@@ -467,9 +467,6 @@ module mft_top
   assign job_valid[SC_JOURNAL]  = 1'b0;
   assign job[SC_JOURNAL]        = '0;
   assign done_ready[SC_JOURNAL] = 1'b1;
-  assign job_valid[SC_ERRH]     = 1'b0;
-  assign job[SC_ERRH]           = '0;
-  assign done_ready[SC_ERRH]    = 1'b1;
 
   // placement
   seq_t seq_head;
@@ -619,29 +616,57 @@ module mft_top
   logic errh_push_valid;
   logic errh_push_ready;
   sb_t errh_push;
+  logic spare_query_valid;
+  logic spare_query_ready;
+  logic [DIE_ID_W+PLANE_W-1:0] spare_query_plane;
+  logic spare_rsp_valid;
+  logic spare_rsp_found;
+  logic [SPARE_W-1:0] spare_rsp_index;
+  logic spare_claim_valid;
+  logic spare_claim_ready;
+  logic [DIE_ID_W+PLANE_W-1:0] spare_claim_plane;
+  logic [SPARE_W-1:0] spare_claim_index;
+  sb_t spare_claim_sb;
 
   mft_errh u_errh (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_prog_fail_valid(prog_fail_valid),
-      .o_prog_fail_ready(prog_fail_ready),
-      .i_prog_fail      (prog_fail),
-      .o_grown_valid    (grown_valid),
-      .i_grown_ready    (grown_ready),
-      .o_grown          (grown),
-      .i_erase_done_valid(done_valid[SC_GC] && done_ready[SC_GC]),
-      .i_erase_done     (done[SC_GC]),
-      .i_retire_valid   (sb_cmd_valid && sb_cmd_ready && sb_cmd.op == SBC_RETIRE),
-      .i_retire_sb      (sb_cmd.sb),
-      .o_remap_wr_valid (remap_wr_valid),
-      .i_remap_wr_ready (remap_wr_ready),
-      .o_remap_wr       (remap_wr),
-      .o_free_push_valid(errh_push_valid),
-      .i_free_push_ready(errh_push_ready),
-      .o_free_push      (errh_push),
-      .o_log_valid      (log_valid[SRC_ERRH]),
-      .i_log_ready      (log_ready[SRC_ERRH]),
-      .o_log            (log_entry[SRC_ERRH])
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_prog_fail_valid      (prog_fail_valid),
+      .o_prog_fail_ready      (prog_fail_ready),
+      .i_prog_fail            (prog_fail),
+      .o_grown_valid          (grown_valid),
+      .i_grown_ready          (grown_ready),
+      .o_grown                (grown),
+      .i_erase_done_valid     (done_valid[SC_GC] && done_ready[SC_GC]),
+      .i_erase_done           (done[SC_GC]),
+      .i_retire_valid         (sb_cmd_valid && sb_cmd_ready && sb_cmd.op == SBC_RETIRE),
+      .i_retire_sb            (sb_cmd.sb),
+      .o_remap_wr_valid       (remap_wr_valid),
+      .i_remap_wr_ready       (remap_wr_ready),
+      .o_remap_wr             (remap_wr),
+      .o_free_push_valid      (errh_push_valid),
+      .i_free_push_ready      (errh_push_ready),
+      .o_free_push            (errh_push),
+      .o_spare_query_valid    (spare_query_valid),
+      .i_spare_query_ready    (spare_query_ready),
+      .o_spare_query_plane    (spare_query_plane),
+      .i_spare_query_rsp_valid(spare_rsp_valid),
+      .i_spare_query_rsp_found(spare_rsp_found),
+      .i_spare_query_rsp_index(spare_rsp_index),
+      .o_spare_claim_valid    (spare_claim_valid),
+      .i_spare_claim_ready    (spare_claim_ready),
+      .o_spare_claim_plane    (spare_claim_plane),
+      .o_spare_claim_index    (spare_claim_index),
+      .o_spare_claim_sb       (spare_claim_sb),
+      .o_job_valid            (job_valid[SC_ERRH]),
+      .i_job_ready            (job_ready[SC_ERRH]),
+      .o_job                  (job[SC_ERRH]),
+      .i_done_valid           (done_valid[SC_ERRH]),
+      .o_done_ready           (done_ready[SC_ERRH]),
+      .i_done                 (done[SC_ERRH]),
+      .o_log_valid            (log_valid[SRC_ERRH]),
+      .i_log_ready            (log_ready[SRC_ERRH]),
+      .o_log                  (log_entry[SRC_ERRH])
   );
 
   // block manager
@@ -675,6 +700,17 @@ module mft_top
       .i_remap_wr_valid     (remap_wr_valid),
       .o_remap_wr_ready     (remap_wr_ready),
       .i_remap_wr           (remap_wr),
+      .i_spare_claim_valid  (spare_claim_valid),
+      .o_spare_claim_ready  (spare_claim_ready),
+      .i_spare_claim_plane  (spare_claim_plane),
+      .i_spare_claim_index  (spare_claim_index),
+      .i_spare_claim_sb     (spare_claim_sb),
+      .i_spare_query_valid  (spare_query_valid),
+      .o_spare_query_ready  (spare_query_ready),
+      .i_spare_query_plane  (spare_query_plane),
+      .o_spare_query_rsp_valid(spare_rsp_valid),
+      .o_spare_query_rsp_found(spare_rsp_found),
+      .o_spare_query_rsp_index(spare_rsp_index),
       .i_gc_blk_req_valid   (gc_blk_req_valid),
       .o_gc_blk_req_ready   (gc_blk_req_ready),
       .i_gc_blk_req_sb      (gc_blk_req_sb),
