@@ -1,7 +1,8 @@
-// Error handler and block manager together: collector erase failures make their blocks absent in
-// the block remap, and the retired superblock returns to the free pool without them. Checked
-// against a model of the remap in DRAM, whose writes become visible only at their response, and
-// of the free pool order.
+// Error handler and block manager together: each collector erase failure takes the lowest free
+// spare of its plane, which is erased on the error handler's scheduler port and written into the
+// block remap, or leaves the plane absent when no spare is left, and the retired superblock
+// returns to the free pool. Checked against a model of the remap in DRAM, whose writes become
+// visible only at their response, of the spares of every plane and of the free pool order.
 module errh_tb;
   import mft_pkg::*;
 
@@ -10,6 +11,7 @@ module errh_tb;
   localparam int PAGES = 9;
   localparam int SUPERBLOCKS = 12;
   localparam int SPARE_SLOTS = 32;
+  localparam int SPARES = 3;
   localparam int ROUNDS = 60;
   localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h30_0000_0000;
   localparam int REMAP_PAGE = 77;
@@ -49,7 +51,7 @@ module errh_tb;
     cfg.channels = 5'(CHANNELS);
     cfg.dies = 4'(DIES);
     cfg.superblocks = 11'(SUPERBLOCKS);
-    cfg.spares = 10'd8;
+    cfg.spares = 10'(SPARES);
     cfg.pages = 11'(PAGES);
     cfg.max_lba = 32'd64;
     cfg.region_base = REGION_BASE;
@@ -136,29 +138,66 @@ module errh_tb;
   log_entry_t log_entry;
   logic format_push_valid;
   sb_t format_push;
+  logic spare_query_valid;
+  logic spare_query_ready;
+  logic [DIE_ID_W+PLANE_W-1:0] spare_query_plane;
+  logic spare_rsp_valid;
+  logic spare_rsp_found;
+  logic [$clog2(SPARE_SLOTS)-1:0] spare_rsp_index;
+  logic spare_claim_valid;
+  logic spare_claim_ready;
+  logic [DIE_ID_W+PLANE_W-1:0] spare_claim_plane;
+  logic [$clog2(SPARE_SLOTS)-1:0] spare_claim_index;
+  sb_t spare_claim_sb;
+  logic job_valid;
+  logic job_ready;
+  sched_job_t job;
+  logic done_valid;
+  logic done_ready;
+  sched_done_t done;
+  logic format_spare_valid;
+  logic [DIE_ID_W+PLANE_W-1:0] format_spare_plane;
+  logic [$clog2(SPARE_SLOTS)-1:0] format_spare_index;
 
   mft_errh u_errh (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_prog_fail_valid (1'b0),
-      .o_prog_fail_ready (),
-      .i_prog_fail       ('0),
-      .o_grown_valid     (grown_valid),
-      .i_grown_ready     (grown_ready),
-      .o_grown           (grown),
-      .i_erase_done_valid(erase_done_valid),
-      .i_erase_done      (erase_done),
-      .i_retire_valid    (retire_valid),
-      .i_retire_sb       (cmd.sb),
-      .o_remap_wr_valid  (remap_wr_valid),
-      .i_remap_wr_ready  (remap_wr_ready),
-      .o_remap_wr        (remap_wr),
-      .o_free_push_valid (errh_push_valid),
-      .i_free_push_ready (errh_push_ready),
-      .o_free_push       (errh_push),
-      .o_log_valid       (log_valid),
-      .i_log_ready       (1'b1),
-      .o_log             (log_entry)
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_prog_fail_valid      (1'b0),
+      .o_prog_fail_ready      (),
+      .i_prog_fail            ('0),
+      .o_grown_valid          (grown_valid),
+      .i_grown_ready          (grown_ready),
+      .o_grown                (grown),
+      .i_erase_done_valid     (erase_done_valid),
+      .i_erase_done           (erase_done),
+      .i_retire_valid         (retire_valid),
+      .i_retire_sb            (cmd.sb),
+      .o_remap_wr_valid       (remap_wr_valid),
+      .i_remap_wr_ready       (remap_wr_ready),
+      .o_remap_wr             (remap_wr),
+      .o_free_push_valid      (errh_push_valid),
+      .i_free_push_ready      (errh_push_ready),
+      .o_free_push            (errh_push),
+      .o_spare_query_valid    (spare_query_valid),
+      .i_spare_query_ready    (spare_query_ready),
+      .o_spare_query_plane    (spare_query_plane),
+      .i_spare_query_rsp_valid(spare_rsp_valid),
+      .i_spare_query_rsp_found(spare_rsp_found),
+      .i_spare_query_rsp_index(spare_rsp_index),
+      .o_spare_claim_valid    (spare_claim_valid),
+      .i_spare_claim_ready    (spare_claim_ready),
+      .o_spare_claim_plane    (spare_claim_plane),
+      .o_spare_claim_index    (spare_claim_index),
+      .o_spare_claim_sb       (spare_claim_sb),
+      .o_job_valid            (job_valid),
+      .i_job_ready            (job_ready),
+      .o_job                  (job),
+      .i_done_valid           (done_valid),
+      .o_done_ready           (done_ready),
+      .i_done                 (done),
+      .o_log_valid            (log_valid),
+      .i_log_ready            (1'b1),
+      .o_log                  (log_entry)
   );
 
   // the top's merge of the free pushes, FORMAT first
@@ -170,89 +209,100 @@ module errh_tb;
   mft_blkmgr #(
       .SPARE_SLOTS(SPARE_SLOTS)
   ) u_blkmgr (
-      .i_clk                (clk),
-      .i_rst_n              (rst_n),
-      .i_cfg                (cfg),
-      .i_sb_alloc_req_valid (alloc_req_valid),
-      .o_sb_alloc_req_ready (alloc_req_ready),
-      .i_sb_alloc_req       (alloc_req),
-      .o_sb_alloc_rsp_valid (alloc_rsp_valid),
-      .i_sb_alloc_rsp_ready (alloc_rsp_ready),
-      .o_sb_alloc_rsp       (alloc_rsp),
-      .i_sb_event_valid     (event_valid),
-      .o_sb_event_ready     (event_ready),
-      .i_sb_event_close     (event_close),
-      .i_sb_event_sb        (event_sb),
-      .i_sb_event_stream    (STREAM_RELOC),
-      .i_sb_event_stamp     (seq_t'(cycle)),
-      .i_blk_req_valid      (blk_req_valid),
-      .o_blk_req_ready      (blk_req_ready),
-      .i_blk_req_sb         (blk_req_sb),
-      .i_blk_req_die        (blk_req_die),
-      .o_blk_rsp_valid      (blk_rsp_valid),
-      .o_blk_rsp            (blk_rsp),
-      .i_grown_valid        (grown_valid),
-      .o_grown_ready        (grown_ready),
-      .i_grown              (grown),
-      .i_remap_wr_valid     (remap_wr_valid),
-      .o_remap_wr_ready     (remap_wr_ready),
-      .i_remap_wr           (remap_wr),
-      .i_gc_blk_req_valid   (gc_blk_req_valid),
-      .o_gc_blk_req_ready   (gc_blk_req_ready),
-      .i_gc_blk_req_sb      (gc_blk_req_sb),
-      .i_gc_blk_req_die     (gc_blk_req_die),
-      .o_gc_blk_rsp_valid   (gc_blk_rsp_valid),
-      .o_gc_blk_rsp         (gc_blk_rsp),
-      .i_victim_req_valid   (victim_req_valid),
-      .o_victim_req_ready   (victim_req_ready),
-      .i_victim_req         (victim_req),
-      .o_victim_rsp_valid   (victim_rsp_valid),
-      .o_victim_rsp         (victim_rsp),
-      .i_sb_cmd_valid       (cmd_valid),
-      .o_sb_cmd_ready       (cmd_ready),
-      .i_sb_cmd             (cmd),
-      .o_sb_cmd_rsp_valid   (cmd_rsp_valid),
-      .o_sb_cmd_rsp         (cmd_rsp),
-      .o_erase_max          (erase_max),
-      .i_seq_head           (seq_t'(cycle)),
-      .i_recount_start_valid(1'b0),
-      .o_recount_start_ready(recount_start_ready),
-      .o_recount_wanted     (recount_wanted),
-      .o_recount_busy       (recount_busy),
-      .o_recount_done       (recount_done),
-      .o_mem_rd_req_valid   (rd_req_valid),
-      .i_mem_rd_req_ready   (rd_req_ready),
-      .o_mem_rd_req         (rd_req),
-      .i_mem_rd_rsp_valid   (rd_rsp_valid),
-      .i_mem_rd_rsp         (rd_rsp),
-      .o_mem_wr_req_valid   (wr_req_valid),
-      .i_mem_wr_req_ready   (wr_req_ready),
-      .o_mem_wr_req         (wr_req),
-      .i_mem_wr_rsp_valid   (wr_rsp_valid),
-      .i_mem_wr_rsp         (wr_rsp),
-      .i_sbinfo_req_valid   (1'b0),
-      .o_sbinfo_req_ready   (sbinfo_req_ready),
-      .i_sbinfo_req         ('0),
-      .o_sbinfo_rsp_valid   (sbinfo_rsp_valid),
-      .o_sbinfo_rsp         (sbinfo_rsp),
-      .i_free_push_valid    (free_push_valid),
-      .o_free_push_ready    (free_push_ready),
-      .i_free_push          (free_push),
-      .i_result_valid       (1'b0),
-      .o_result_ready       (result_ready),
-      .i_result             ('0),
-      .i_spare_wr_valid     (1'b0),
-      .i_spare_wr_plane     ('0),
-      .i_spare_wr_index     ('0),
-      .i_spare_wr_used      (1'b0),
-      .i_spare_wr_sb        ('0),
-      .o_free_count         (free_count),
-      .o_init_done          (init_done),
-      .i_sb_select          ('0),
-      .o_sb_valid           (sb_valid),
-      .o_sb_erases          (sb_erases),
-      .o_sb_state           (sb_state),
-      .o_sb_stream          (sb_stream)
+      .i_clk                  (clk),
+      .i_rst_n                (rst_n),
+      .i_cfg                  (cfg),
+      .i_sb_alloc_req_valid   (alloc_req_valid),
+      .o_sb_alloc_req_ready   (alloc_req_ready),
+      .i_sb_alloc_req         (alloc_req),
+      .o_sb_alloc_rsp_valid   (alloc_rsp_valid),
+      .i_sb_alloc_rsp_ready   (alloc_rsp_ready),
+      .o_sb_alloc_rsp         (alloc_rsp),
+      .i_sb_event_valid       (event_valid),
+      .o_sb_event_ready       (event_ready),
+      .i_sb_event_close       (event_close),
+      .i_sb_event_sb          (event_sb),
+      .i_sb_event_stream      (STREAM_RELOC),
+      .i_sb_event_stamp       (seq_t'(cycle)),
+      .i_blk_req_valid        (blk_req_valid),
+      .o_blk_req_ready        (blk_req_ready),
+      .i_blk_req_sb           (blk_req_sb),
+      .i_blk_req_die          (blk_req_die),
+      .o_blk_rsp_valid        (blk_rsp_valid),
+      .o_blk_rsp              (blk_rsp),
+      .i_grown_valid          (grown_valid),
+      .o_grown_ready          (grown_ready),
+      .i_grown                (grown),
+      .i_remap_wr_valid       (remap_wr_valid),
+      .o_remap_wr_ready       (remap_wr_ready),
+      .i_remap_wr             (remap_wr),
+      .i_spare_claim_valid    (spare_claim_valid),
+      .o_spare_claim_ready    (spare_claim_ready),
+      .i_spare_claim_plane    (spare_claim_plane),
+      .i_spare_claim_index    (spare_claim_index),
+      .i_spare_claim_sb       (spare_claim_sb),
+      .i_spare_query_valid    (spare_query_valid),
+      .o_spare_query_ready    (spare_query_ready),
+      .i_spare_query_plane    (spare_query_plane),
+      .o_spare_query_rsp_valid(spare_rsp_valid),
+      .o_spare_query_rsp_found(spare_rsp_found),
+      .o_spare_query_rsp_index(spare_rsp_index),
+      .i_gc_blk_req_valid     (gc_blk_req_valid),
+      .o_gc_blk_req_ready     (gc_blk_req_ready),
+      .i_gc_blk_req_sb        (gc_blk_req_sb),
+      .i_gc_blk_req_die       (gc_blk_req_die),
+      .o_gc_blk_rsp_valid     (gc_blk_rsp_valid),
+      .o_gc_blk_rsp           (gc_blk_rsp),
+      .i_victim_req_valid     (victim_req_valid),
+      .o_victim_req_ready     (victim_req_ready),
+      .i_victim_req           (victim_req),
+      .o_victim_rsp_valid     (victim_rsp_valid),
+      .o_victim_rsp           (victim_rsp),
+      .i_sb_cmd_valid         (cmd_valid),
+      .o_sb_cmd_ready         (cmd_ready),
+      .i_sb_cmd               (cmd),
+      .o_sb_cmd_rsp_valid     (cmd_rsp_valid),
+      .o_sb_cmd_rsp           (cmd_rsp),
+      .o_erase_max            (erase_max),
+      .i_seq_head             (seq_t'(cycle)),
+      .i_recount_start_valid  (1'b0),
+      .o_recount_start_ready  (recount_start_ready),
+      .o_recount_wanted       (recount_wanted),
+      .o_recount_busy         (recount_busy),
+      .o_recount_done         (recount_done),
+      .o_mem_rd_req_valid     (rd_req_valid),
+      .i_mem_rd_req_ready     (rd_req_ready),
+      .o_mem_rd_req           (rd_req),
+      .i_mem_rd_rsp_valid     (rd_rsp_valid),
+      .i_mem_rd_rsp           (rd_rsp),
+      .o_mem_wr_req_valid     (wr_req_valid),
+      .i_mem_wr_req_ready     (wr_req_ready),
+      .o_mem_wr_req           (wr_req),
+      .i_mem_wr_rsp_valid     (wr_rsp_valid),
+      .i_mem_wr_rsp           (wr_rsp),
+      .i_sbinfo_req_valid     (1'b0),
+      .o_sbinfo_req_ready     (sbinfo_req_ready),
+      .i_sbinfo_req           ('0),
+      .o_sbinfo_rsp_valid     (sbinfo_rsp_valid),
+      .o_sbinfo_rsp           (sbinfo_rsp),
+      .i_free_push_valid      (free_push_valid),
+      .o_free_push_ready      (free_push_ready),
+      .i_free_push            (free_push),
+      .i_result_valid         (1'b0),
+      .o_result_ready         (result_ready),
+      .i_result               ('0),
+      .i_spare_wr_valid       (format_spare_valid),
+      .i_spare_wr_plane       (format_spare_plane),
+      .i_spare_wr_index       (format_spare_index),
+      .i_spare_wr_used        (1'b1),
+      .i_spare_wr_sb          ('0),
+      .o_free_count           (free_count),
+      .o_init_done            (init_done),
+      .i_sb_select            ('0),
+      .o_sb_valid             (sb_valid),
+      .o_sb_erases            (sb_erases),
+      .o_sb_state             (sb_state),
+      .o_sb_stream            (sb_stream)
   );
 
   // block remap in DRAM; a write becomes visible when its response is sent, so a load that does
@@ -262,6 +312,11 @@ module errh_tb;
   mem_rd_req_t rd_q[$];
   longint unsigned rd_due[$];
   mem_wr_req_t wr_q[$];
+  bit spare_used[NUM_PLANES][SPARES];
+  sched_done_t done_q[$];
+  longint unsigned done_due[$];
+  log_entry_t log_q[$];
+  int spare_erases;
   longint unsigned wr_due[$];
   int remap_writes;
 
@@ -270,6 +325,15 @@ module errh_tb;
   endfunction
 
   always @(negedge clk) begin
+    job_ready <= chance(60);
+    done_valid <= 1'b0;
+    done <= '0;
+    if (done_q.size() > 0 && done_due[0] <= cycle) begin
+      done_valid <= 1'b1;
+      done <= done_q[0];
+      void'(done_q.pop_front());
+      void'(done_due.pop_front());
+    end
     rd_req_ready <= chance(70);
     wr_req_ready <= chance(40);
     rd_rsp_valid <= 1'b0;
@@ -337,7 +401,47 @@ module errh_tb;
       $display("%0d remap read %h", cycle, rd_req.addr);
     if ($test$plusargs("trace") && rst_n && erase_done_valid)
       $display("%0d erase done %h status %0d", cycle, erase_done.ppa, erase_done.status);
-    if (rst_n && log_valid) fail("error handler logged an erase failure, which the collector logs");
+    if (rst_n && log_valid) begin
+      if (log_q.size() == 0) fail("error handler log entry without a failed spare erase");
+      else begin
+        if (log_entry != log_q[0])
+          fail($sformatf("log entry %h, expected %h", log_entry, log_q[0]));
+        void'(log_q.pop_front());
+      end
+    end
+    if (rst_n && job_valid && job_ready) begin
+      int plane;
+      int sb;
+      int index;
+      plane = int'({job.ppa.channel, job.ppa.die, job.ppa.plane});
+      sb = int'(job.ctx);
+      index = 0;
+      while (index < SPARES && spare_used[plane][index]) index++;
+      if (job.op != NOP_ERASE || job.cls != CLS_ERASE || job.ppa.page != '0 || job.ppa.slot != '0)
+        fail("error handler job is not an erase of a block");
+      else if (index == SPARES)
+        fail($sformatf("spare erase on plane %0d with no spare left", plane));
+      else if (int'(job.ppa.block) != 1023 - index)
+        fail($sformatf(
+             "spare erase of block %0d on plane %0d, expected %0d",
+             job.ppa.block,
+             plane,
+             1023 - index
+             ));
+      else begin
+        bit bad;
+        spare_used[plane][index] = 1;
+        bad = chance(25);
+        spare_erases++;
+        done_q.push_back('{status: bad ? 3'(CST_ERASE_FAIL) : 3'(CST_CLEAN), bucket: '0,
+                         plane_mask: '0, oob: '0, ppa: job.ppa, ctx: job.ctx});
+        done_due.push_back(cycle + 5 + ($urandom % 80));
+        if (bad)
+          log_q.push_back('{code: LOG_ERASE_FAIL, source: SRC_ERRH, info: 20'(sb), lba: '0,
+                          ppa: job.ppa});
+        else model[sb][plane] = 16'(job.ppa.block);
+      end
+    end
     if (rst_n && grown_valid) fail("grown bad mark without a program failure");
   end
 
@@ -382,15 +486,17 @@ module errh_tb;
       do @(posedge clk); while (!blk_req_ready);
       blk_req_valid <= 1'b0;
       do @(posedge clk); while (!blk_rsp_valid);
-      if (blk_rsp.plane_mask != want) begin
-        for (int p = 0; p < PLANES_PER_DIE; p++)
-        $display(
-            "plane %0d model %h dram %h",
-            PLANES_PER_DIE * int'(die) + p,
-            model[sb][PLANES_PER_DIE*int'(die)+p],
-            dram[sb][PLANES_PER_DIE*int'(die)+p]
-        );
-      end
+      for (int p = 0; p < PLANES_PER_DIE; p++)
+      if (want[p] && blk_rsp.block[p] != model[sb][PLANES_PER_DIE*int'(die)+p][9:0])
+        fail($sformatf(
+             "%s: superblock %0d die %0d plane %0d block %0d, expected %0d",
+             when,
+             sb,
+             d,
+             p,
+             blk_rsp.block[p],
+             model[sb][PLANES_PER_DIE*int'(die)+p][9:0]
+             ));
       if (blk_rsp.plane_mask != want)
         fail($sformatf(
              "%s: superblock %0d die %0d planes %b, expected %b",
@@ -500,6 +606,8 @@ module errh_tb;
     erase_done_valid = 0;
     erase_done = '0;
     format_push_valid = 0;
+    format_spare_valid = 0;
+    spare_erases = 0;
     remap_writes = 0;
     failed_blocks = 0;
     retired = 0;
@@ -512,6 +620,20 @@ module errh_tb;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
+
+    // FORMAT's reverse spare table writes, two of them back to back on one plane
+    for (int k = 0; k < 6; k++) begin
+      int plane;
+      int index;
+      plane = (k == 1) ? 0 : PLANES_PER_DIE * ((k % CHANNELS) * 8 + (k / CHANNELS) % DIES) + k % 4;
+      index = (k == 1) ? 1 : 0;
+      format_spare_valid <= 1'b1;
+      format_spare_plane <= 9'(plane);
+      format_spare_index <= 5'(index);
+      spare_used[plane][index] = 1;
+      @(posedge clk);
+    end
+    format_spare_valid <= 1'b0;
 
     // FORMAT's pushes
     for (int s = 1; s < SUPERBLOCKS; s++) begin
@@ -565,11 +687,14 @@ module errh_tb;
     end
     if (remap_writes != failed_blocks)
       fail($sformatf("%0d remap writes for %0d failed blocks", remap_writes, failed_blocks));
+    if (log_q.size() != 0) fail($sformatf("%0d spare erase failures not logged", log_q.size()));
+    if (spare_erases == 0) fail("no spare erased");
     if (int'(free_count) != pool.size())
       fail($sformatf("free count %0d, expected %0d", free_count, pool.size()));
     if (failed_blocks == 0 || retired == 0) fail("no erase failure injected");
-    $display("errh_tb: %0d rounds, %0d failed blocks, %0d retired superblocks, %0d blocks present",
-             ROUNDS, failed_blocks, retired, present);
+    $display(
+        "errh_tb: %0d rounds, %0d failed blocks, %0d spare erases, %0d retired superblocks, %0d blocks present",
+        ROUNDS, failed_blocks, spare_erases, retired, present);
     if (errors == 0) $display("errh_tb: PASS");
     else $fatal(1, "errh_tb: FAIL with %0d errors", errors);
     $finish;
