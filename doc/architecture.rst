@@ -240,6 +240,10 @@ Channels between units
      - errh, blkmgr
      - ``grown_bad_t``
      - valid/ready. Planes of one die that placement no longer programs in that superblock.
+   * - spare query, spare claim
+     - errh, blkmgr
+     - plane / found, slot; plane, slot, ``sb_t``
+     - valid/ready query with a valid-only answer two cycles after it is taken, valid/ready claim
    * - remap write
      - errh, blkmgr
      - ``remap_wr_t``

@@ -176,10 +176,13 @@ Unit tests
        interleaved changes, and requests from the first cycle after reset
    * - ``errh``
      - Error handler with the block manager against a model of the block remap in DRAM, whose
-       writes become visible only at their response, and of the free pool order: erase failures
-       on random blocks of 60 victims, each failed block absent in DRAM and in the next list of
-       its superblock, every retired superblock back in the pool, and in the second half one
-       superblock cycling alone so that its list load follows its remap writes at once
+       writes become visible only at their response, of the spares of every plane and of the free
+       pool order: erase failures on random blocks of 60 victims at three spares a plane, factory
+       spares written back to back on one plane, spare erases that fail one time in four and are
+       logged, each failed block replaced by the expected spare or absent in DRAM and in the next
+       lists of its superblock, grown bad entries kept in the collector's lists only, every
+       retired superblock back in the pool, and in the second half one superblock cycling alone
+       so that its list load follows its remap writes at once
    * - ``gc``
      - Collector against models of the block manager, translation engine, scheduler with NAND
        contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a

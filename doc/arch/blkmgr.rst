@@ -26,6 +26,9 @@ Tables
    * - Reverse spare table
      - used bit and superblock of each (plane, spare index)
      - 16,384 x 11 bits at ``SPARE_SLOTS`` = 32
+   * - Spare map
+     - used bit of each spare slot, one row per plane
+     - 512 x 32 bits at ``SPARE_SLOTS`` = 32
    * - Free pool
      - erased superblocks in push order
      - RAM FIFO of 1,024 x 10 bits
@@ -54,6 +57,8 @@ ready stays low until then.
        ports
    * - ``mft_blkmgr_locate``
      - Address to superblock, reverse spare table, open stamps and the superblock info port
+   * - ``mft_blkmgr_spares``
+     - Spare map, spare queries and claims of the error handler, merged reverse spare table writes
    * - ``mft_blkmgr_counts``
      - Two count sets (``mft_blkmgr_count_set``, each an increment and a decrement RAM with its
        update pipeline), the live choice and the count model

@@ -4,9 +4,9 @@ mft_errh
 The error handler turns NAND failures into repairs and error log entries. Program failures are
 repaired inside placement, which still holds every slot of the failed group, and the error handler
 logs them and marks the failed planes grown bad in the block manager and the block remap. Erase
-failures of the collector are repaired by the error handler itself, which makes the failed block
-absent in the block remap and returns its superblock to the free pool. Uncorrectable host reads
-are reported by intake and need no repair.
+failures of the collector are repaired by the error handler itself, which replaces the failed
+block from its plane's spares and returns its superblock to the free pool. Uncorrectable host
+reads are reported by intake and need no repair.
 
 Program failure
 ~~~~~~~~~~~~~~~
@@ -109,22 +109,40 @@ failure of a victim is seen before its retirement. Both go into one queue of ``E
 (1,024 at default) with the grown bad entry writes, in this order of priority when they meet in
 one cycle: erase failure, grown bad entry, retirement. Each entry is handled in turn:
 
-* A failure writes ``0xFFFF`` into the remap entry of (superblock, plane) in DRAM through the block
-  manager, so the plane is absent from every later list of that superblock.
+* A grown bad entry is written into the remap as it is.
+* A failure takes the lowest free spare of its plane and writes it into the remap entry of
+  (superblock, plane), or ``0xFFFF`` when no spare is left, so every later list of that
+  superblock names the spare or leaves the plane out.
 * A retirement pushes the superblock into the free pool, where the push counts as its erase
   (state free, erase count plus one).
+
+A failure goes through these steps, one failure at a time:
+
+1. Ask the block manager for the lowest free spare slot of the plane below ``GEO_SPARES``.
+2. With none, write ``0xFFFF`` into the remap entry and end.
+3. Claim the slot. The claim writes the reverse spare table entry (used, the superblock) and the
+   slot's bit in the spare map.
+4. Erase the spare block (1,023 minus the slot) with one ERASE job of class erase on scheduler
+   client ``SC_ERRH``.
+5. If the erase completes clean or corrected, write the spare block into the remap entry and end.
+   Otherwise log ``LOG_ERASE_FAIL`` with source ``SRC_ERRH``, the superblock in the information
+   field and the spare's PPA, and go back to step 1. The failed spare stays claimed and is never
+   taken again.
+
+The block manager keeps the spare map in ``mft_blkmgr_spares``: one row of ``SPARE_SLOTS`` bits
+per plane in a 512 x 32 RAM, cleared by the reset sweep and set by every reverse spare table write
+of FORMAT and by every claim. A write reads its row in one cycle and writes it in the next, with
+the row of the previous write forwarded when both name one plane. A spare query reads the row and
+answers two cycles after it is taken with the lowest clear bit below ``GEO_SPARES``. FORMAT's
+writes go first, then claims, then queries.
 
 The block manager writes one remap entry at a time as a single beat with a two-byte strobe on its
 memory client ``MC_BLKMGR``, and takes no list load while a remap write waits for its response,
 so a superblock loaded after its retirement never reads an entry that is still being written. A
 remap write answered other than OKAY leaves the entry as it was.
 
-The specification asks that a failed block be replaced from its plane's spares, with the plane
-absent only when none is left, and that FORMAT and journal truncation be handled the same way.
-Replacement and the other two sources are not built yet. The planned replacement reads a spare map
-of the plane (one bit per spare slot) and picks the lowest free spare, writes the spare into the
-remap entry and the reverse spare table, and erases the spare on scheduler client ``SC_ERRH``,
-starting again with the next spare if that erase fails.
+Erase failures of FORMAT and of journal truncation are not sent to the error handler yet. FORMAT
+logs them and leaves the superblock out of the free pool.
 
 Grown bad and retired blocks are to be journaled through the block manager's journal event channel
 (records grown bad block and block retired), which does not exist yet.
@@ -140,9 +158,9 @@ Error log entries
 ~~~~~~~~~~~~~~~~~
 
 The error handler logs every program failure as ``LOG_PROGRAM_FAIL`` with source ``SRC_ERRH``, the
-group index in the information field and the PPA of the group's first slot. An entry waits for
-the log port, and the notices behind it wait with it. Erase failures are logged by the unit that
-sent the erase (the collector or FORMAT).
+group index in the information field and the PPA of the group's first slot, and every failed
+erase of a spare as above. An entry waits for the log port, and the work behind it waits with it.
+Erase failures of the collector's and FORMAT's own erases are logged by those units.
 
 Ports
 ~~~~~
@@ -178,6 +196,18 @@ Ports
      - out, in, out
      - ``sb_t``
      - Retired superblocks into the free pool, after FORMAT's pushes at the top
+   * - ``o_spare_query_*``, ``i_spare_query_rsp_*``
+     - out, in
+     - plane / found, slot
+     - Lowest free spare slot of a plane, valid/ready query and valid-only answer
+   * - ``o_spare_claim_*``
+     - out
+     - plane, slot, ``sb_t``
+     - Spare slot taken for a superblock, valid/ready
+   * - ``o_job_*``, ``i_done_*``
+     - out, in
+     - ``sched_job_t``, ``sched_done_t``
+     - Scheduler port of client ``SC_ERRH``, spare erases
    * - ``o_log_valid``, ``i_log_ready``, ``o_log``
      - out, in, out
      - ``log_entry_t``
@@ -196,4 +226,4 @@ Ports
    * - ``remap_wr_t``
      - superblock, plane (``4 {channel, die} + plane``), entry
    * - ``erase_fail_t``
-     - superblock, PPA of the block (reserved for the spare replacement)
+     - superblock, PPA of the block (for the FORMAT and truncation sources)

@@ -63,8 +63,8 @@ data: host buffers travel as buffer handles.
 - Error handler: every data slot of a failed program group is placed again in a group of its
   stream sealed at once, with the failed group's S_low holder kept until its units commit. Failed
   planes are left out of placement for the rest of the superblock and marked grown bad in the
-  block remap. A block whose erase fails during collection is made absent in the remap and its
-  superblock returns to the free pool.
+  block remap. A block whose erase fails during collection is replaced by an erased spare of its
+  plane, or made absent when none is left, and its superblock returns to the free pool.
 - FORMAT: table initialisation, a read of the block remap, erase of every present block,
   reverse spare table fill and free-pool fill. The rebuild unit also runs the valid-count
   recount walk.
