@@ -659,8 +659,10 @@ Before FORMAT, firmware writes the block remap: the block of superblock n on eac
 unless the factory marked that block bad, in which case the entry names a spare block of the
 same plane, or ``0xFFFF`` when none is left. The block then writes single entries itself: ``0x8000``
 plus the block for a block whose program failed (grown bad, still read and erased with its
-superblock but never programmed again, and skipped by FORMAT), and ``0xFFFF`` for a block whose
-erase failed.
+superblock but never programmed again, and skipped by FORMAT), and for a block whose erase
+failed during garbage collection the spare block that replaces it, or ``0xFFFF`` when the plane
+has no spare left. The block keeps its own record of the spares it has used since reset, so
+firmware must not change the remap while the block runs.
 
 Journal formats
 ===============
