@@ -495,7 +495,8 @@ Handles
 The block takes buffer handles for its relocation pool on the allocate port (``i_hal_*``) when
 enabled. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
 until the block releases it on ``o_hfree_*``, which happens exactly once per write unit, after
-its slot has been programmed successfully. The front end must not reuse the buffer before then.
+its slot has been programmed successfully, or when a failed program of it is dropped because a
+later write or deallocate of its LBA follows it (see Error handling seen at the ports). The front end must not reuse the buffer before then.
 A read unit's handle is written by the sequencer and is the host's again at the final record.
 
 Flush
@@ -535,7 +536,9 @@ Error handling seen at the ports
    * - Other AXI error responses
      - Error log entry, and the operation behind it fails with its own status
    * - Program failure
-     - Handled inside the block (Error handler). Every acknowledged write still reads back.
+     - Handled inside the block (Error handler). Every acknowledged write still reads back, or is
+       superseded by the later write or deallocate of its LBA that follows it, in which case its
+       handle is released and its command completes when that later unit commits.
    * - Erase failure
      - The block is retired and replaced from the plane's spares
    * - Channel completion with an unknown, retired or other-epoch tag
@@ -592,7 +595,8 @@ Ordering where requests meet
        is outstanding, and only when its superblock holds no valid mapping
    * - One handle
      - Release
-     - Exactly once per write unit, after its program succeeded
+     - Exactly once per write unit, after its program succeeded or when its failed program is
+       dropped
    * - One tag
      - Descriptors
      - One command at a time. A second descriptor with a tag in progress is rejected.
@@ -664,8 +668,10 @@ writes zeros to the read counters before FORMAT and before REBUILD, since a powe
 undefined.
 same plane, or ``0xFFFF`` when none is left. The block then writes single entries itself: ``0x8000``
 plus the block for a block whose program failed (grown bad, still read and erased with its
-superblock but never programmed again, and skipped by FORMAT), and ``0xFFFF`` for a block whose
-erase failed.
+superblock but never programmed again, and skipped by FORMAT), and for a block whose erase
+failed during garbage collection the spare block that replaces it, or ``0xFFFF`` when the plane
+has no spare left. The block keeps its own record of the spares it has used since reset, so
+firmware must not change the remap while the block runs.
 
 Journal formats
 ===============
