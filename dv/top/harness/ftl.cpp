@@ -65,9 +65,26 @@ bool FtlModel::allocate(unsigned stream, int& into) {
   return true;
 }
 
-bool FtlModel::can_place(unsigned stream) const {
+// A stream whose next slot opens a group past its last data stripe needs its next superblock, so
+// a host write there waits for the collector as it does at the reserve.
+bool FtlModel::needs_superblock(unsigned stream) const {
   const Stream& st = streams_[stream];
-  if (st.current >= 0) return true;
+  if (st.current < 0) return true;
+  if (st.group_open) return false;
+  const unsigned order_count = set_.channels * set_.dies;
+  unsigned wordline = st.wordline, order = st.order;
+  while (wordline + 1 < set_.pages / 3) {
+    if (planes(unsigned(st.current), order)) return false;
+    if (++order == order_count) {
+      order = 0;
+      ++wordline;
+    }
+  }
+  return st.next < 0;
+}
+
+bool FtlModel::can_place(unsigned stream) const {
+  if (!needs_superblock(stream)) return true;
   size_t floor = stream == STREAM_RELOC ? 0 : set_.reserve;
   return free_.size() > floor;
 }

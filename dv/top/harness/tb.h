@@ -573,6 +573,7 @@ class FtlModel {
 
   unsigned planes(unsigned sb, unsigned order) const;
   bool allocate(unsigned stream, int& into);
+  bool needs_superblock(unsigned stream) const;
   bool can_place(unsigned stream) const;
   void open_group(unsigned stream);
   void seal(unsigned stream);
