@@ -19,6 +19,8 @@ void Model::format() {
   block_tokens.clear();
   pending_copies.clear();
   erased_superblocks.clear();
+  failed_jobs.clear();
+  failed_tokens.clear();
   for (auto it = writes.begin(); it != writes.end();) {
     if (it->second.freed) it = writes.erase(it);
     else ++it;
@@ -195,7 +197,7 @@ void Model::record(uint32_t cpl, uint64_t cycle) {
       for (uint64_t t : c->tokens) {
         WriteUnit& w = writes[t];
         if (cmd.fua) {
-          if (!w.programmed || w.program_cycle >= cycle)
+          if (!programmed_before(w, cycle))
             bench_.error("FUA WRITE tag %u completed before lba %u was programmed", tag, w.lba);
           make_durable(w);
         } else {
@@ -216,7 +218,7 @@ void Model::record(uint32_t cpl, uint64_t cycle) {
         auto it = writes.find(t);
         if (it == writes.end()) continue;
         WriteUnit& w = it->second;
-        if (!w.programmed || w.program_cycle >= cycle)
+        if (!programmed_before(w, cycle))
           bench_.error("FLUSH tag %u completed before covered lba %u was programmed", tag, w.lba);
         make_durable(w);
         finished_writes.erase(t);
@@ -232,6 +234,25 @@ void Model::record(uint32_t cpl, uint64_t cycle) {
   }
   tag_cmd[tag].reset();
   cmds.erase(cmd.id);
+}
+
+// A write whose group failed after a later unit of its lba took a sequence number is dropped
+// instead of placed again, and is done once that later unit is programmed or committed.
+bool Model::programmed_before(const WriteUnit& w, uint64_t cycle) {
+  if (w.programmed && w.program_cycle < cycle) return true;
+  if (!failed_tokens.count(w.token)) return false;
+  auto durable = durable_index.find(w.lba);
+  if (durable != durable_index.end() && durable->second > w.accept_index) return true;
+  auto h = history.find(w.lba);
+  if (h == history.end()) return false;
+  const std::vector<uint64_t>& versions = h->second;
+  auto at = std::find(versions.begin(), versions.end(), w.token);
+  if (at == versions.end()) return true;  // pruned behind a later programmed version
+  for (auto it = at + 1; it != versions.end(); ++it) {
+    auto later = writes.find(*it);
+    if (*it != 0 && later != writes.end() && later->second.programmed && later->second.program_cycle < cycle) return true;
+  }
+  return false;
 }
 
 void Model::make_durable(WriteUnit& w) {
@@ -385,6 +406,7 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
 }
 
 void Model::program_done(uint64_t job, unsigned status, unsigned plane_mask) {
+  (void)plane_mask;
   job_seq.erase(job);
 
   // the slot counters count programs that succeeded
@@ -399,11 +421,19 @@ void Model::program_done(uint64_t job, unsigned status, unsigned plane_mask) {
     job_slots.erase(counts);
   }
 
+  // A failed group is placed again as a whole, so none of its slots, on any plane, becomes the
+  // location of its data.
+  bool good = status == CST_CLEAN || status == CST_CORRECTED;
+  if (!good) failed_jobs.insert(job);
+
   // a copy becomes the location of its data if the data still sat at the copy's source
   auto copies = pending_copies.find(job);
   if (copies != pending_copies.end()) {
     for (const Copy& c : copies->second) {
-      if (status == CST_PROGRAM_FAIL && ((plane_mask >> Ppa::from(c.ppa).plane) & 1)) continue;
+      if (!good) {
+        ++copies_failed;
+        continue;
+      }
       auto w = writes.find(c.token);
       if (w != writes.end() && w->second.programmed && w->second.ppa == c.source && w->second.lba == c.lba) {
         place_token(c.token, c.ppa);
@@ -418,8 +448,10 @@ void Model::program_done(uint64_t job, unsigned status, unsigned plane_mask) {
   auto it = pending_programs.find(job);
   if (it == pending_programs.end()) return;
   for (auto& entry : it->second) {
-    Ppa p = Ppa::from(entry.first.ppa);
-    if (status == CST_PROGRAM_FAIL && ((plane_mask >> p.plane) & 1)) continue;
+    if (!good) {
+      failed_tokens.insert(entry.second);
+      continue;
+    }
     auto w = writes.find(entry.second);
     if (w == writes.end()) continue;
     w->second.programmed = true;
@@ -439,7 +471,7 @@ void Model::handle_freed(uint32_t handle, uint64_t cycle) {
   auto it = writes.find(h->token);
   if (it != writes.end()) {
     WriteUnit& w = it->second;
-    if (!w.programmed || w.program_cycle >= cycle)
+    if (!programmed_before(w, cycle))
       bench_.error("handle 0x%08x of lba %u released before its slot was programmed", handle, w.lba);
     w.freed = true;
   }

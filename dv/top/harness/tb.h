@@ -688,7 +688,12 @@ class Model {
     uint64_t token;
   };
   std::map<uint64_t, std::vector<Copy>> pending_copies;  // by program job
-  uint64_t copies_installed = 0, copies_dead = 0;
+  uint64_t copies_installed = 0, copies_dead = 0, copies_failed = 0;
+
+  // program jobs that failed, and the write units they held
+  std::set<uint64_t> failed_jobs;
+  std::unordered_set<uint64_t> failed_tokens;
+  bool programmed_before(const WriteUnit& w, uint64_t cycle);
   std::map<unsigned, uint64_t> erased_superblocks;  // erase jobs seen per superblock
 
   // reference ftl fed with every accepted unit
