@@ -75,20 +75,31 @@ seen at the ports.
 Garbage collection tests
 ------------------------
 
-These cases run on their own simulator runs (``<NAME>_REUSE``), so each is reported apart. All
-use 2 channels of 2 dies. The small drive has 12 pages per block and 16 or 24 superblocks of 576
-slots, with the NAND times of the other top-level tests. The write amplification drive has 24
-pages per block, 128 superblocks of 1,344 slots, ``MAX_LBA`` set to the data slots of
-superblocks 1 and up divided by 1.07, ``GC_START`` 4, ``RESERVE`` 2, ``PAD_IDLE`` above the run
-length, and NAND times of 10 (read), 200 (program) and 200 (erase) cycles. A smaller drive does
-not work at 7% over-provisioning: the pad that seals the relocation group at the end of every
-victim, and the current and next superblocks of three streams, take more than the spare. The
-placement wait drive has 48 superblocks of 576 slots at 25% over-provisioning, ``GC_START`` 6,
-``RESERVE`` 3 and the usual NAND times.
+These cases run on their own simulator runs (``<NAME>_REUSE``), so each is reported apart. The
+small drive has 2 channels of 2 dies, 12 pages per block and 16 or 24 superblocks of 576 slots,
+with the NAND times of the other top-level tests.
 
-Write amplification is counted from the end of the fill (after a FLUSH and the collector's pause)
-to the end of the overwrites (after a FLUSH), in the block from ``HOST_SLOTS``, ``RELOC_SLOTS``
-and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
+The write amplification drive has 2 channels of one die, 48 pages per block, 144 superblocks of
+1,440 slots, ``MAX_LBA`` set to the data slots of superblocks 1 and up divided by 1.07,
+``GC_START`` 4, ``RESERVE`` 2, ``PAD_IDLE`` above the run length, and NAND times of 10 (read), 200
+(program) and 200 (erase) cycles. A smaller drive does not work at 7% over-provisioning. The free
+pool down to ``RESERVE``, the current and next superblocks of three streams and the pad that seals
+the relocation group after every victim take about six superblocks of the spare, and below about
+140 superblocks the reference model stops or settles at twice the write amplification. The
+skew drive has 2 channels of 2 dies, 12 pages per block and 64 superblocks at 25%
+over-provisioning, ``GC_START`` 6, ``RESERVE`` 3 and the NAND times of the write amplification
+drive. The placement wait drive has 48 superblocks of 576 slots at 25% over-provisioning,
+``GC_START`` 6, ``RESERVE`` 3 and the usual NAND times.
+
+Each of these runs fills the drive, then writes a warm-up of single-LBA overwrites and then the
+measured window, at queue depth 32. The fill, the warm-up and the window each end with a FLUSH and
+the collector's pause. Write amplification is counted over the window, in the block from
+``HOST_SLOTS``, ``RELOC_SLOTS`` and ``PAD_SLOTS`` and in the transaction-level FTL from the same
+units. To show that the window is in steady state, the transaction-level FTL then runs alone on
+the continuation of the trace for four times the window, and the uniform run fails when its
+figure there differs from the window's by more than 1.5%. On the write amplification drive the
+reference model's figure over successive fortieths of a pass settles within 0.15 of a pass after
+the fill. A write that waits more than 500,000 cycles for its final record ends the run.
 
 .. list-table::
    :header-rows: 1
@@ -103,19 +114,21 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
        the quiet-point checks, then a read of every LBA
    * - ``top_default_wa``
      - ``wa_uniform``
-     - Fill, then ``MAX_LBA`` uniform random 4 KiB writes at queue depth 32, greedy policy. Fails
-       when the block's write amplification is more than 3% from the reference model's.
+     - Uniform random overwrites, a warm-up of 0.2 and a window of 0.1 times ``MAX_LBA``, greedy
+       policy. Fails when the block's write amplification is more than 3% from the reference
+       model's.
    * - ``top_nohotcold_skew``, ``top_default_skew``
      - ``wa_skew``
-     - The same with 80% of the writes on 20% of the LBAs, cost-benefit policy and a hot window
-       of twice ``MAX_LBA``. The default build's run reads the figure of the build without the
-       split, which runs first, and fails unless its own is lower.
+     - 80% of the writes on 20% of the LBAs, a warm-up and a window of half ``MAX_LBA`` each,
+       cost-benefit policy and a hot window of twice ``MAX_LBA``. The default build's run reads the
+       figure of the build without the split, which runs first, and fails unless its own is lower.
    * - ``top_default_wait``
      - ``place_wait``
-     - Fill, then ``MAX_LBA`` uniform random writes at queue depth 32 with ``WL_SPREAD`` 2, so
-       that wear victims run once the wear unit exists. The wait of a write is from the cycle its
-       descriptor is accepted to the cycle its final record is taken, over the writes completed
-       after the first ERASE that follows the fill. Fails above 50,000 cycles.
+     - Uniform random overwrites, a warm-up of 0.2 and a window of 0.1 times ``MAX_LBA``, with
+       ``WL_SPREAD`` 2, so that wear victims run in the window once the wear unit exists (DR-12).
+       The wait of a write is from the cycle its descriptor is accepted to the cycle its final
+       record is taken, over the writes of the window. Fails above 50,000 cycles, or when the
+       collector erased nothing in the warm-up.
    * - ``top_default_corner``
      - ``gc_overwrite``
      - On the 16-superblock drive with the collector busy, a FUA overwrite of an LBA while the

@@ -287,7 +287,7 @@ void Bench::bring_up() {
   format_and_enable();
 }
 
-void Bench::settle(bool flush) {
+void Bench::settle(bool flush, uint64_t quiet_limit) {
   run_until([&] { return host->idle(); }, 600000, "commands in progress");
   if (flush) {
     Command f;
@@ -304,7 +304,7 @@ void Bench::settle(bool flush) {
           if (!kv.second.freed) return false;
         return cycle > nand->last_activity + 4000;
       },
-      4000000, "programs, handle releases and garbage collection after FLUSH");
+      quiet_limit, "programs, handle releases and garbage collection after FLUSH");
   run(64);
 }
 

@@ -763,7 +763,7 @@ class Bench {
   void bring_up();
   unsigned state();
   bool top_irq() const;
-  void settle(bool flush = true);
+  void settle(bool flush = true, uint64_t quiet_limit = 4000000);
   void check_quiescent(const char* where);
   void sweep_reads(uint32_t first, uint32_t count, uint32_t per_command);
   uint64_t dropped_cpl_expected() const;
@@ -787,3 +787,28 @@ class Bench {
 using TestFn = std::function<void(Bench&)>;
 const std::map<std::string, TestFn>& test_table();
 void add_gc_tests(std::map<std::string, TestFn>& table);
+void add_err_tests(std::map<std::string, TestFn>& table);
+
+// drives of the collection and error cases
+
+struct GcGeometry {
+  unsigned channels = 2, dies = 2, pages = 12, superblocks = 24;
+  double over_provisioning = 0;  // 0: max_lba as given
+  uint32_t max_lba = 4096;
+  uint32_t gc_start = 8, reserve = 4, policy = 0;
+  uint32_t pad_idle = 1000;
+  uint64_t hot_window = 0x10000;
+  unsigned t_read = 200, t_program = 1500, t_erase = 1000;
+  bool bad_blocks = true;
+};
+
+GcGeometry corner_geometry();
+void mark_bad_blocks(Config& cfg);
+std::unique_ptr<FtlModel> make_ftl(const Config& cfg);
+void gc_bring_up(Bench& b, const GcGeometry& g);
+void settle_all(Bench& b);
+uint32_t sb_state(Bench& b, unsigned sb);
+std::vector<uint32_t> live_lbas(Bench& b, unsigned sb);
+uint32_t location(Bench& b, uint32_t lba);
+void churn(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, uint64_t limit, const char* what,
+           size_t depth = 8);

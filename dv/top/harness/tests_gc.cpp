@@ -7,21 +7,6 @@
 
 #include "tb.h"
 
-namespace {
-
-// geometry and policies
-
-struct GcGeometry {
-  unsigned channels = 2, dies = 2, pages = 12, superblocks = 24;
-  double over_provisioning = 0;  // 0: max_lba as given
-  uint32_t max_lba = 4096;
-  uint32_t gc_start = 8, reserve = 4, policy = 0;
-  uint32_t pad_idle = 1000;
-  uint64_t hot_window = 0x10000;
-  unsigned t_read = 200, t_program = 1500, t_erase = 1000;
-  bool bad_blocks = true;
-};
-
 // Factory bad blocks: most are replaced by spares, one spare is bad itself, and two planes run
 // out of spares, so each is absent from one superblock.
 void mark_bad_blocks(Config& cfg) {
@@ -83,6 +68,71 @@ void gc_bring_up(Bench& b, const GcGeometry& g) {
   b.bring_up();
 }
 
+void settle_all(Bench& b) {
+  b.settle();
+  if (b.model->ftl) b.model->ftl->quiesce();
+}
+
+// superblock registers
+
+uint32_t sb_state(Bench& b, unsigned sb) {
+  b.regs->write(reg::SB_SELECT, sb);
+  b.run(10);
+  return b.regs->read(reg::SB_STATE);
+}
+
+// lbas whose newest data sits in a superblock
+std::vector<uint32_t> live_lbas(Bench& b, unsigned sb) {
+  std::vector<uint32_t> out;
+  for (auto& kv : b.model->lbas) {
+    if (kv.second.kind != 1) continue;
+    auto w = b.model->writes.find(kv.second.token);
+    if (w == b.model->writes.end() || !w->second.programmed) continue;
+    if (b.model->superblock_of(Ppa::from(w->second.ppa)) == sb) out.push_back(kv.first);
+  }
+  std::sort(out.begin(), out.end());
+  return out;
+}
+
+uint32_t location(Bench& b, uint32_t lba) {
+  auto w = b.model->writes.find(b.model->state(lba).token);
+  return w == b.model->writes.end() ? 0 : w->second.ppa;
+}
+
+// random overwrites in the background while a case waits for the block
+void churn(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, uint64_t limit, const char* what,
+           size_t depth) {
+  uint64_t start = b.cycle;
+  while (!done()) {
+    if (b.cycle - start > limit) {
+      b.error("watchdog: %s did not happen within %llu cycles of overwrites", what, (unsigned long long)limit);
+      b.note("NAND activity: %s", b.nand->activity().c_str());
+      throw TestAbort{std::string("watchdog: ") + what};
+    }
+    if (b.host->queue.size() + b.host->in_flight() < depth)
+      {
+      Command c;
+      c.opcode = OPC_WRITE;
+      c.lba = uint32_t(trace() % b.cfg.max_lba);
+      b.host->submit(c);
+    }
+    b.step();
+  }
+}
+
+// directed corner cases on a small drive with the collector kept busy
+
+GcGeometry corner_geometry() {
+  GcGeometry g;
+  g.superblocks = 16;
+  g.max_lba = 2048;
+  g.gc_start = 6;
+  g.reserve = 3;
+  return g;
+}
+
+namespace {
+
 // host traffic
 
 uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false) {
@@ -132,41 +182,12 @@ Counters model_counters(Bench& b) {
   return c;
 }
 
-void settle_all(Bench& b) {
-  b.settle();
-  if (b.model->ftl) b.model->ftl->quiesce();
-}
-
 // superblock registers
-
-uint32_t sb_state(Bench& b, unsigned sb) {
-  b.regs->write(reg::SB_SELECT, sb);
-  b.run(10);
-  return b.regs->read(reg::SB_STATE);
-}
 
 unsigned free_superblocks(Bench& b) {
   unsigned n = 0;
   for (unsigned sb = 1; sb < b.cfg.superblocks; ++sb) n += (sb_state(b, sb) & 7) == 0;
   return n;
-}
-
-// lbas whose newest data sits in a superblock
-std::vector<uint32_t> live_lbas(Bench& b, unsigned sb) {
-  std::vector<uint32_t> out;
-  for (auto& kv : b.model->lbas) {
-    if (kv.second.kind != 1) continue;
-    auto w = b.model->writes.find(kv.second.token);
-    if (w == b.model->writes.end() || !w->second.programmed) continue;
-    if (b.model->superblock_of(Ppa::from(w->second.ppa)) == sb) out.push_back(kv.first);
-  }
-  std::sort(out.begin(), out.end());
-  return out;
-}
-
-uint32_t location(Bench& b, uint32_t lba) {
-  auto w = b.model->writes.find(b.model->state(lba).token);
-  return w == b.model->writes.end() ? 0 : w->second.ppa;
 }
 
 bool gc_summary_read(Bench& b, const Nand::Job& job) {
@@ -180,22 +201,6 @@ bool relocation_read(Bench& b, const Nand::Job& job) {
 
 bool relocation_program(const Nand::Job& job) {
   return job.op == NOP_PROGRAM && Oob::from(job.ops[0].oob).stream == STREAM_RELOC;
-}
-
-// random overwrites in the background while a case waits for the block
-void churn(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, uint64_t limit, const char* what,
-           size_t depth = 8) {
-  uint64_t start = b.cycle;
-  while (!done()) {
-    if (b.cycle - start > limit) {
-      b.error("watchdog: %s did not happen within %llu cycles of overwrites", what, (unsigned long long)limit);
-      b.note("NAND activity: %s", b.nand->activity().c_str());
-      throw TestAbort{std::string("watchdog: ") + what};
-    }
-    if (b.host->queue.size() + b.host->in_flight() < depth)
-      submit(b, OPC_WRITE, uint32_t(trace() % b.cfg.max_lba), 1);
-    b.step();
-  }
 }
 
 // mixed traffic over the whole drive
@@ -261,12 +266,17 @@ void test_gc_fill(Bench& b) {
   b.check_quiescent("after the read sweep");
 }
 
-// At 7% over-provisioning the drive needs superblocks well above one group per victim and about
-// 128 of them, or the relocation pads and the open superblocks of three streams eat all the spare.
+// At 7% over-provisioning the free pool down to RESERVE, the open and next superblocks of three
+// streams and the pad that seals the relocation group after every victim take about six
+// superblocks of the spare. Below about 140 superblocks of 1,440 slots the reference model either
+// stops or settles at twice the write amplification. On this drive it settles within 0.15 of a
+// pass after the fill.
 GcGeometry wa_geometry() {
   GcGeometry g;
-  g.superblocks = 128;
-  g.pages = 24;
+  g.channels = 2;
+  g.dies = 1;
+  g.superblocks = 144;
+  g.pages = 48;
   g.over_provisioning = 0.07;
   g.gc_start = 4;
   g.reserve = 2;
@@ -277,28 +287,56 @@ GcGeometry wa_geometry() {
   return g;
 }
 
-double overwrite_run(Bench& b, std::mt19937_64& trace, uint64_t units, bool skewed, double* model_wa,
-                     uint64_t* max_wait) {
+uint32_t overwrite_lba(std::mt19937_64& trace, uint32_t max, bool skewed) {
+  if (!skewed) return uint32_t(trace() % max);
+  uint32_t hot = max / 5;
+  return trace() % 10 < 8 ? uint32_t(trace() % hot) : hot + uint32_t(trace() % (max - hot));
+}
+
+// Single-unit overwrites at queue depth 32. No write may wait more than HOST_STALL cycles for a
+// final record, ten times the placement-wait target, so a stalled host fails the run early.
+constexpr uint64_t HOST_STALL = 500000;
+
+void overwrites(Bench& b, std::mt19937_64& trace, uint64_t units, bool skewed) {
+  for (uint64_t i = 0; i < units; ++i) {
+    b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < 32; }, HOST_STALL, "a final record of an overwrite");
+    submit(b, OPC_WRITE, overwrite_lba(trace, b.cfg.max_lba, skewed), 1);
+  }
+  b.run_until([&] { return b.host->idle(); }, HOST_STALL, "the last overwrites");
+}
+
+struct WaResult {
+  double block = 0, model = 0, longer = 0;
+  uint64_t worst_wait = 0, waits = 0, warm_erases = 0;
+};
+
+// Fill, a warm-up of overwrites, then the measured window, each ended by a FLUSH and the
+// collector's pause. The write amplification of the window is counted in the block and in the
+// transaction-level FTL. The FTL then runs on alone over a window four times as long, which
+// shows whether the window was in steady state: it must agree within steady_limit percent, or is
+// only reported when steady_limit is 0.
+WaResult overwrite_run(Bench& b, std::mt19937_64& trace, double warm_passes, double window_passes, bool skewed,
+                       double steady_limit) {
+  const uint64_t max = b.cfg.max_lba;
+  WaResult r;
   fill(b, 64, 16);
   settle_all(b);
-  Counters block_from = block_counters(b), model_from = model_counters(b);
+  b.note("fill of %llu lbas done", (unsigned long long)max);
   uint64_t erases_at_fill = b.nand->erases_done;
+  overwrites(b, trace, uint64_t(warm_passes * double(max)), skewed);
+  settle_all(b);
+  r.warm_erases = b.nand->erases_done - erases_at_fill;
+  Counters block_from = block_counters(b), model_from = model_counters(b);
+  b.note("warm-up done: block %llu host, %llu relocated slots, reference model %.3f", (unsigned long long)block_from.host,
+         (unsigned long long)block_from.reloc, b.model->ftl->write_amplification());
 
-  // writes of one unit, each waiting from acceptance to its final record
-  uint64_t worst = 0, measured = 0;
+  // each write waits from acceptance to its final record
   b.model->on_final = [&](const Model::Cmd& c) {
-    if (c.command.opcode != OPC_WRITE || b.nand->erases_done == erases_at_fill) return;
-    worst = std::max(worst, c.final_cycle - c.accept_cycle);
-    ++measured;
+    if (c.command.opcode != OPC_WRITE) return;
+    r.worst_wait = std::max(r.worst_wait, c.final_cycle - c.accept_cycle);
+    ++r.waits;
   };
-  const uint32_t max = b.cfg.max_lba, hot = max / 5;
-  for (uint64_t i = 0; i < units; ++i) {
-    wait_depth(b, 32);
-    uint32_t lba = uint32_t(trace() % max);
-    if (skewed) lba = trace() % 10 < 8 ? uint32_t(trace() % hot) : hot + uint32_t(trace() % (max - hot));
-    submit(b, OPC_WRITE, lba, 1);
-  }
-  wait_idle(b);
+  overwrites(b, trace, uint64_t(window_passes * double(max)) * b.scale, skewed);
   b.model->on_final = nullptr;
   settle_all(b);
   Counters block_to = block_counters(b), model_to = model_counters(b);
@@ -308,30 +346,49 @@ double overwrite_run(Bench& b, std::mt19937_64& trace, uint64_t units, bool skew
          (unsigned long long)(model_to.reloc - model_from.reloc), (unsigned long long)(model_to.pad - model_from.pad),
          (unsigned long long)b.model->ftl->victims);
   if (b.model->ftl->stuck) b.error("the reference model ran out of free superblocks, the geometry leaves no room");
-  if (max_wait) *max_wait = worst;
-  if (max_wait) b.note("%llu writes measured for the placement wait", (unsigned long long)measured);
-  if (max_wait && measured == 0) b.error("no write completed after garbage collection started");
-  *model_wa = model_to.wa(model_from);
+  r.block = block_to.wa(block_from);
+  r.model = model_to.wa(model_from);
+
+  // steady state: the figure of a window four times as long on the same trace
+  FtlModel ahead = *b.model->ftl;
+  std::mt19937_64 more = trace;
+  uint64_t host = ahead.host_slots, moved = ahead.reloc_slots, pad = ahead.pad_slots;
+  for (uint64_t i = 0; i < 4 * uint64_t(window_passes * double(max)); ++i) ahead.write(overwrite_lba(more, uint32_t(max), skewed));
+  ahead.flush();
+  ahead.quiesce();
+  uint64_t h = ahead.host_slots - host;
+  r.longer = h ? double(h + ahead.reloc_slots - moved + ahead.pad_slots - pad) / double(h) : 0.0;
+  double drift = r.longer > 0 ? 100.0 * std::fabs(r.model - r.longer) / r.longer : 100.0;
+  b.note("reference model: %.3f in the window, %.3f over the next four windows (%.2f%% apart)", r.model, r.longer, drift);
+  if (ahead.stuck || (steady_limit > 0 && !(drift <= steady_limit)))
+    b.error("the window is not in steady state: the reference model gives %.3f in it and %.3f after it", r.model, r.longer);
   b.check_quiescent("after the overwrite run");
-  return block_to.wa(block_from);
+  return r;
 }
 
 void test_wa_uniform(Bench& b) {
   gc_bring_up(b, wa_geometry());
   std::mt19937_64 trace(b.rng());
-  double model_wa = 0;
-  double wa = overwrite_run(b, trace, uint64_t(b.cfg.max_lba) * b.scale, false, &model_wa, nullptr);
-  double diff = model_wa > 0 ? 100.0 * std::fabs(wa - model_wa) / model_wa : 100.0;
+  WaResult r = overwrite_run(b, trace, 0.2, 0.1, false, 1.5);
+  double diff = r.model > 0 ? 100.0 * std::fabs(r.block - r.model) / r.model : 100.0;
   printf("write amplification, uniform random 4 KiB overwrite after fill at 7%% over-provisioning: block %.3f, "
          "reference model %.3f, difference %.2f%% (target 3%%)\n",
-         wa, model_wa, diff);
-  if (!(diff <= 3.0)) b.error("write amplification %.3f is %.2f%% away from the reference model's %.3f", wa, diff, model_wa);
+         r.block, r.model, diff);
+  if (!(diff <= 3.0)) b.error("write amplification %.3f is %.2f%% away from the reference model's %.3f", r.block, diff, r.model);
 }
 
 const char* SKEW_LINE = "write amplification, 80/20 trace: block ";
 
+// The comparison of the two builds needs no particular over-provisioning, so it runs on a small
+// drive at 25%, with the NAND times of the write amplification drive.
 void test_wa_skew(Bench& b) {
   GcGeometry g = wa_geometry();
+  g.dies = 2;
+  g.superblocks = 64;
+  g.pages = 12;
+  g.gc_start = 6;
+  g.reserve = 3;
+  g.over_provisioning = 0.25;
   g.policy = 1;
   g.hot_window = 0;
   gc_bring_up(b, g);
@@ -339,9 +396,8 @@ void test_wa_skew(Bench& b) {
   b.regs->write(reg::HOT_WINDOW_LO, uint32_t(b.cfg.hot_window));
   b.model->ftl = make_ftl(b.cfg);
   std::mt19937_64 trace(b.rng());
-  double model_wa = 0;
-  double wa = overwrite_run(b, trace, uint64_t(b.cfg.max_lba) * b.scale, true, &model_wa, nullptr);
-  printf("%s%.3f, reference model %.3f (%s build)\n", SKEW_LINE, wa, model_wa,
+  WaResult r = overwrite_run(b, trace, 0.5, 0.5, true, 0);
+  printf("%s%.3f, reference model %.3f (%s build)\n", SKEW_LINE, r.block, r.model,
          b.cfg.hot_cold ? "hot/cold split" : "no split");
   if (!b.cfg.hot_cold) return;
 
@@ -354,10 +410,13 @@ void test_wa_skew(Bench& b) {
     b.error("no write amplification figure of the build without the split in '%s'", b.cfg.compare_log.c_str());
     return;
   }
-  printf("write amplification, 80/20 trace: %.3f with the hot/cold split, %.3f without\n", wa, other);
-  if (!(wa < other)) b.error("write amplification %.3f with the split is not below %.3f without it", wa, other);
+  printf("write amplification, 80/20 trace: %.3f with the hot/cold split, %.3f without\n", r.block, other);
+  if (!(r.block < other)) b.error("write amplification %.3f with the split is not below %.3f without it", r.block, other);
 }
 
+// The wait is measured over the window after the warm-up, where the collector runs in steady
+// state. Static wear leveling starts at an erase-count spread of 2, so wear victims run in the
+// window too (DR-12).
 void test_place_wait(Bench& b) {
   GcGeometry g;
   g.superblocks = 48;
@@ -365,29 +424,16 @@ void test_place_wait(Bench& b) {
   g.gc_start = 6;
   g.reserve = 3;
   gc_bring_up(b, g);
-
-  // static wear leveling starts at an erase-count spread of 2, so wear victims run in steady state
   b.cfg.wl_spread = 2;
   b.regs->write(reg::WL_SPREAD, 2);
   std::mt19937_64 trace(b.rng());
-  double model_wa = 0;
-  uint64_t worst = 0;
-  overwrite_run(b, trace, uint64_t(b.cfg.max_lba) * b.scale, false, &model_wa, &worst);
-  printf("placement wait: largest %llu cycles from WRITE acceptance to its final record in steady state, queue depth 32 "
-         "(target 50,000)\n",
-         (unsigned long long)worst);
-  if (worst > 50000) b.error("a host write waited %llu cycles for placement", (unsigned long long)worst);
-}
-
-// directed corner cases on a small drive with the collector kept busy
-
-GcGeometry corner_geometry() {
-  GcGeometry g;
-  g.superblocks = 16;
-  g.max_lba = 2048;
-  g.gc_start = 6;
-  g.reserve = 3;
-  return g;
+  WaResult r = overwrite_run(b, trace, 0.2, 0.1, false, 0);
+  printf("placement wait: largest %llu cycles from WRITE acceptance to its final record over %llu writes in steady "
+         "state, queue depth 32 (target 50,000)\n",
+         (unsigned long long)r.worst_wait, (unsigned long long)r.waits);
+  if (r.warm_erases == 0) b.error("the collector erased nothing in the warm-up, so the window is not in steady state");
+  if (r.waits == 0) b.error("no write was measured for the placement wait");
+  if (r.worst_wait > 50000) b.error("a host write waited %llu cycles for placement", (unsigned long long)r.worst_wait);
 }
 
 // Fills the drive and overwrites it until the collector has erased a superblock.
