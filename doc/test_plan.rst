@@ -155,6 +155,60 @@ the fill. A write that waits more than 500,000 cycles for its final record ends 
        one plane of the next relocation program fails. The error handler must re-place the slots and retire the block, the
        failure must be logged, and every LBA must read back.
 
+Error handling and wear tests
+-----------------------------
+
+These cases run on the default build, each test on its own simulator run, on the small drive of
+16 superblocks. A NAND fault is injected on a chosen job through the NAND model's hooks, and every
+expected error log entry is added to the reference model's list, which the quiet-point checks
+compare with the log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - What it does
+   * - ``top_default_err_program``
+     - ``err_program_ack``
+     - The first host program job fails on plane 1, its completion held until every write in it
+       has its final record. Expects ``LOG_PROGRAM_FAIL`` with the PPA of the group's first slot,
+       every LBA of the group programmed again outside it, its handles released only after that,
+       at most one later group of the superblock and die on the failed plane, and every LBA read
+       back.
+   * - ``top_default_err_program``
+     - ``err_program_flush``
+     - DR-06 without the power cut. A group of acknowledged writes fails on two planes while a
+       FLUSH that covers it is outstanding, and the FLUSH must not complete before the writes are
+       programmed again. Then a write covered by a second FLUSH fails only once a later write of
+       its LBA is in a program job, whose completion is held for 20,000 cycles. The FLUSH must
+       not complete before the later write is programmed, and the LBA reads the later data.
+   * - ``top_default_err_erase``
+     - ``err_erase_gc``
+     - The first collector ERASE after warm-up fails, with every other erase held until its
+       completion. Expects ``LOG_ERASE_FAIL`` with the block's PPA, the remap entry in DRAM naming
+       a free good spare of the plane (or ``0xFFFF`` without one), a program of that spare within
+       1,500,000 cycles of overwrites, and the quiet-point checks.
+   * - ``top_default_err_erase``
+     - ``err_erase_format``
+     - The same with the first ERASE of FORMAT. FORMAT must end ready, and a fill and overwrites
+       must reach the spare.
+   * - ``top_default_err_read``
+     - ``err_read``
+     - An uncorrectable read and a corrected read (bucket 3) in one READ command. Expects one
+       MEDIA_ERROR unit record and final record, the ``0x01`` log entry with LBA and PPA, data for
+       the other units, and the data again on a second read without the fault.
+   * - ``top_default_refresh``
+     - ``wear_refresh``
+     - With the free pool far above ``GC_START``, a read of a closed superblock completes corrected
+       with bucket 7 and a read of another with bucket 5 (``REFRESH_BUCKET`` 6). The first must be
+       erased within 1,000,000 cycles with its live data relocated, the second must not be.
+   * - ``top_default_wear``
+     - ``wear_level``
+     - ``WL_SPREAD`` 2. A superblock of data that is never rewritten must be collected within
+       1,000,000 cycles once the erase rounds that the NAND model counts per superblock run more
+       than ``WL_SPREAD`` ahead of it under overwrites of the other LBAs.
+
 Unit tests
 ==========
 
@@ -236,17 +290,11 @@ The tests below wait for units that are not built yet. Each names the case it mu
    * - DR-05
      - Power cuts at random cycles around FLUSH completion under random writes
    * - DR-06, SR-3
-     - Program failure of a group covered by an outstanding FLUSH, and of a superseded write, then
-       a power cut before the re-placed program
+     - The cases of ``err_program_flush`` followed by a power cut before the re-placed program
    * - DR-07
      - Metadata program failure, power cut and rebuild
    * - DR-10
      - One die held slow so that many host superblocks fill above S_low, then a power cut
-   * - DR-12
-     - Placement-wait measurement with a wear-leveling victim forced in steady state
-   * - DR-14
-     - 80/20 write-amplification comparison between the default build and the build without the
-       split
    * - DR-13
      - Selection tree unit test against a reference ranking over time
    * - SR-1

@@ -1,0 +1,542 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "tb.h"
+
+namespace {
+
+constexpr unsigned LOG_UNCORRECTABLE = 0x01, LOG_PROGRAM_FAIL = 0x04, LOG_ERASE_FAIL = 0x05;
+
+uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false) {
+  Command c;
+  c.opcode = opcode;
+  c.lba = lba;
+  c.count = count;
+  c.fua = fua;
+  return b.host->submit(c);
+}
+
+void wait_depth(Bench& b, size_t depth) {
+  b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < depth; }, 1000000, "host queue depth");
+}
+
+void wait_idle(Bench& b) { b.run_until([&] { return b.host->idle(); }, 1000000, "host commands"); }
+
+// a FLUSH, then quiet NAND and every write handle released
+void settle(Bench& b) { b.settle(true, 1000000); }
+
+void write_range(Bench& b, uint32_t first, uint32_t count, uint32_t per_command, bool fua = false) {
+  for (uint32_t lba = first; lba < first + count; lba += per_command) {
+    wait_depth(b, 16);
+    submit(b, OPC_WRITE, lba, std::min(per_command, first + count - lba), fua);
+  }
+}
+
+bool host_program(const Nand::Job& job) {
+  if (job.op != NOP_PROGRAM) return false;
+  for (const ChOp& op : job.ops) {
+    Oob o = Oob::from(op.oob);
+    if (!op.pad && o.kind == KIND_DATA && (o.stream == STREAM_HOT || o.stream == STREAM_COLD)) return true;
+  }
+  return false;
+}
+
+std::vector<uint32_t> job_lbas(const Nand::Job& job) {
+  std::vector<uint32_t> out;
+  for (const ChOp& op : job.ops) {
+    Oob o = Oob::from(op.oob);
+    if (!op.pad && o.kind == KIND_DATA) out.push_back(o.lba);
+  }
+  return out;
+}
+
+// the final record of the newest write of every lba has been sent
+bool acknowledged(Bench& b, const std::vector<uint32_t>& lbas) {
+  for (uint32_t lba : lbas) {
+    auto w = b.model->writes.find(b.model->state(lba).token);
+    if (w == b.model->writes.end() || b.model->cmds.count(w->second.cmd)) return false;
+  }
+  return true;
+}
+
+// Every lba of a failed group must end in a slot outside that group, programmed after it.
+void check_replaced(Bench& b, const std::vector<uint32_t>& lbas, const std::set<uint32_t>& failed_ppas) {
+  unsigned shown = 0;
+  for (uint32_t lba : lbas) {
+    Model::LbaState st = b.model->state(lba);
+    if (st.kind != 1) continue;
+    auto w = b.model->writes.find(st.token);
+    if (w == b.model->writes.end() || !w->second.programmed) {
+      if (shown++ < 4) b.error("lba %u of the failed group was never programmed again", lba);
+    } else if (failed_ppas.count(w->second.ppa)) {
+      if (shown++ < 4) b.error("lba %u still maps into the failed group at %s", lba, Ppa::from(w->second.ppa).str().c_str());
+    }
+  }
+}
+
+// Program jobs of one superblock and die that still use a plane after it failed. Placement may
+// have fetched the block list of one more group before the plane was marked.
+struct PlaneWatch {
+  unsigned sb = 0xFFFF, channel = 0, die = 0, planes = 0;
+  bool armed = false;
+  unsigned later_groups = 0;
+  void accept(Bench& b, const Nand::Job& job) {
+    if (!armed || job.op != NOP_PROGRAM) return;
+    Ppa p = Ppa::from(job.ops[0].ppa);
+    if (p.channel != channel || p.die != die || b.model->superblock_of(p) != sb) return;
+    for (const ChOp& op : job.ops)
+      if ((planes >> Ppa::from(op.ppa).plane) & 1) {
+        ++later_groups;
+        return;
+      }
+  }
+};
+
+// One ERASE fails: the first accepted once armed, at a point where no other erase is in flight.
+// Every later erase waits in its die queue until the failed one has completed.
+struct EraseFault {
+  bool armed = false, done = false;
+  uint64_t target = 0;
+  uint32_t ppa = 0;
+  std::set<uint64_t> outstanding;
+
+  void install(Bench& b) {
+    b.nand->on_accept = [this, &b](const Nand::Job& job) {
+      if (job.op != NOP_ERASE) return;
+      outstanding.insert(job.id);
+      if (armed && !target) {
+        target = job.id;
+        ppa = job.ops[0].ppa;
+        b.nand->p_erase_fail = 1.0;
+      }
+    };
+    b.nand->on_complete = [this, &b](const Nand::Job& job) {
+      outstanding.erase(job.id);
+      if (target && job.id == target) {
+        armed = false;
+        done = true;
+        b.nand->p_erase_fail = 0;
+      }
+    };
+    b.nand->hold_start = [this](const Nand::Job& job) {
+      return job.op == NOP_ERASE && target && !done && job.id != target;
+    };
+  }
+  void arm(Bench& b) {
+    b.run_until([&] { return outstanding.empty(); }, 2000000, "erases in flight before arming the fault");
+    armed = true;
+  }
+};
+
+unsigned plane_index(const Ppa& p) { return 4 * (p.channel * 8 + p.die) + p.plane; }
+
+// After an erase failure the remap entry of the block's superblock and plane must name a spare of
+// the same plane that no superblock uses and that is not bad, or 0xFFFF when none is left.
+uint16_t check_spare(Bench& b, const Ppa& failed, unsigned sb) {
+  Config& cfg = b.cfg;
+  unsigned plane = plane_index(failed);
+  uint64_t at = cfg.region_base + 4096ull * cfg.remap_page + 2ull * (512ull * sb + plane);
+  uint32_t word = b.ddr->read32(at & ~3ull);
+  uint16_t entry = uint16_t((at & 2) ? word >> 16 : word);
+  std::set<unsigned> free_spares;
+  for (unsigned k = 0; k < cfg.spares; ++k) {
+    unsigned block = 1023 - k;
+    if (!cfg.factory_bad.count({plane, block}) && !cfg.remap_reverse.count({plane, block})) free_spares.insert(block);
+  }
+  b.note("erase failure of %s in superblock %u, remap entry now 0x%04x, %zu free spares on the plane",
+         failed.str().c_str(), sb, entry, free_spares.size());
+  if (free_spares.empty()) {
+    if (entry != 0xFFFF) b.error("remap entry 0x%04x after an erase failure with no spare left, expected 0xFFFF", entry);
+  } else if (!free_spares.count(entry)) {
+    b.error("remap entry of superblock %u plane %u is 0x%04x after the erase failure of block %u, expected a free spare",
+            sb, plane, entry, failed.block);
+    return 0xFFFF;
+  }
+
+  // the harness follows the new remap from here on
+  cfg.remap_reverse.erase({plane, failed.block});
+  cfg.remap[size_t(sb) * 512 + plane] = entry;
+  if (entry != 0xFFFF) cfg.remap_reverse[{plane, entry}] = sb;
+  cfg.factory_bad.insert({plane, failed.block});
+  return entry;
+}
+
+// cases
+
+// A host group fails on one plane in the middle of its wordline after every write in it was
+// acknowledged. Its data must be placed again, no lba may be lost, and the plane stays out of
+// later groups of the superblock.
+void test_err_program_ack(Bench& b) {
+  GcGeometry g = corner_geometry();
+  g.bad_blocks = false;
+  gc_bring_up(b, g);
+
+  bool armed = true;
+  uint64_t target = 0;
+  std::vector<uint32_t> lbas;
+  std::set<uint32_t> failed_ppas;
+  PlaneWatch watch;
+  b.nand->hold_completion = [&](const Nand::Job& job) { return job.id == target && !acknowledged(b, lbas); };
+  b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+    if (!armed || !host_program(job)) return 0;
+    armed = false;
+    target = job.id;
+    lbas = job_lbas(job);
+    for (const ChOp& op : job.ops) failed_ppas.insert(op.ppa);
+    Ppa p = Ppa::from(job.ops[0].ppa);
+    watch.sb = b.model->superblock_of(p);
+    watch.channel = p.channel;
+    watch.die = p.die;
+    watch.planes = 1u << 1;
+    b.model->expected_log.push_back(Model::LogEntry{LOG_PROGRAM_FAIL, 0, job.ops[0].ppa});
+    ++b.model->log_total;
+    return watch.planes;
+  };
+  b.nand->on_complete = [&](const Nand::Job& job) {
+    if (job.id == target) watch.armed = true;
+  };
+  b.nand->on_accept = [&](const Nand::Job& job) { watch.accept(b, job); };
+
+  write_range(b, 0, 1200, 8);
+  wait_idle(b);
+  if (armed) {
+    b.error("no host program job was issued to fail");
+    return;
+  }
+  b.note("host group at %s with %zu data slots failed on plane 1 of ch%u die%u", Ppa::from(*failed_ppas.begin()).str().c_str(),
+         lbas.size(), watch.channel, watch.die);
+
+  // more writes fill the superblock past the failed wordline
+  write_range(b, 1200, 800, 8);
+  wait_idle(b);
+  settle(b);
+  check_replaced(b, lbas, failed_ppas);
+  if (watch.later_groups > 1)
+    b.error("%u later groups of superblock %u on ch%u die%u still used the failed plane", watch.later_groups, watch.sb,
+            watch.channel, watch.die);
+  b.check_quiescent("after a host program failure");
+  b.sweep_reads(0, 2000, 32);
+  b.nand->hold_completion = nullptr;
+  b.nand->fail_program = nullptr;
+}
+
+// DR-06: a group covered by an outstanding FLUSH fails, and so does a superseded write covered by
+// another FLUSH. Neither FLUSH may complete before the data it covers is on NAND again or replaced
+// by a later programmed write.
+void test_err_program_flush(Bench& b) {
+  GcGeometry g = corner_geometry();
+  g.bad_blocks = false;
+  gc_bring_up(b, g);
+
+  // covered group
+  write_range(b, 0, 40, 8);
+  wait_idle(b);
+  uint64_t flush_id = 0;
+  bool flush_done = false;
+  b.model->on_final = [&](const Model::Cmd& c) { flush_done |= c.command.id == flush_id; };
+  uint64_t target = 0;
+  std::vector<uint32_t> lbas;
+  std::set<uint32_t> failed_ppas;
+  b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+    if (target || !host_program(job)) return 0;
+    std::vector<uint32_t> in = job_lbas(job);
+    if (std::find(in.begin(), in.end(), 0u) == in.end()) return 0;
+    target = job.id;
+    lbas = in;
+    for (const ChOp& op : job.ops) failed_ppas.insert(op.ppa);
+    b.model->expected_log.push_back(Model::LogEntry{LOG_PROGRAM_FAIL, 0, job.ops[0].ppa});
+    ++b.model->log_total;
+    return 0x6;
+  };
+  b.nand->hold_completion = [&](const Nand::Job& job) { return job.id == target && !flush_id; };
+  b.nand->hold_start = [&](const Nand::Job& job) { return !flush_id && host_program(job); };
+  Command f;
+  f.opcode = OPC_FLUSH;
+  b.run(200);
+  flush_id = b.host->submit(f);
+  b.run_until([&] { return flush_done; }, 1000000, "FLUSH over a failed group");
+  if (!target) b.error("the group of lba 0 was never programmed");
+  b.note("FLUSH completed after the failed group of %zu slots was placed again", lbas.size());
+  check_replaced(b, lbas, failed_ppas);
+  b.nand->hold_start = nullptr;
+  b.nand->hold_completion = nullptr;
+  b.nand->fail_program = nullptr;
+
+  // superseded write: lba 100 is written, covered by a FLUSH, written again, and its first group
+  // fails only once the second write is in a program job
+  const uint32_t lba = 100;
+  submit(b, OPC_WRITE, lba, 1);
+  wait_idle(b);
+  uint64_t first_job = 0, second_job = 0;
+  bool second_seen = false;
+  uint64_t second_token = 0;
+  b.nand->on_accept = [&](const Nand::Job& job) {
+    if (!host_program(job)) return;
+    std::vector<uint32_t> in = job_lbas(job);
+    if (std::find(in.begin(), in.end(), lba) == in.end()) return;
+    if (!first_job) first_job = job.id;
+    else if (!second_job) second_job = job.id;
+    second_seen |= job.id == second_job;
+  };
+  b.nand->hold_completion = [&](const Nand::Job& job) {
+    if (job.id == first_job) return !second_seen;
+    return false;
+  };
+  b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+    if (job.id != first_job) return 0;
+    b.model->expected_log.push_back(Model::LogEntry{LOG_PROGRAM_FAIL, 0, job.ops[0].ppa});
+    ++b.model->log_total;
+    return 0x1;
+  };
+  flush_done = false;
+  flush_id = b.host->submit(f);
+  b.run_until([&] { return first_job != 0; }, 200000, "program of the first write");
+  submit(b, OPC_WRITE, lba, 1);
+  b.run_until([&] { return second_seen; }, 400000, "program job of the second write");
+  second_token = b.model->state(lba).token;
+
+  // the second program is held a while, and the FLUSH must wait for it
+  uint64_t held_from = b.cycle;
+  b.nand->hold_completion = [&](const Nand::Job& job) { return job.id == second_job && b.cycle < held_from + 20000; };
+  b.run_until([&] { return flush_done; }, 1000000, "FLUSH over a superseded failed write");
+  auto second = b.model->writes.find(second_token);
+  b.note("FLUSH over the superseded write completed %llu cycles after the hold began, second write %s",
+         (unsigned long long)(b.cycle - held_from),
+         second != b.model->writes.end() && second->second.programmed ? "programmed" : "not programmed");
+  b.model->on_final = nullptr;
+  b.nand->on_accept = nullptr;
+  b.nand->hold_completion = nullptr;
+  b.nand->fail_program = nullptr;
+  settle(b);
+  b.check_quiescent("after program failures under FLUSH");
+  b.sweep_reads(0, 128, 32);
+}
+
+// Watches for a program of one block, the spare that replaced a failed one.
+std::function<void(const Nand::Job&)> program_of(unsigned plane, unsigned block, bool& seen) {
+  return [plane, block, &seen](const Nand::Job& job) {
+    if (job.op != NOP_PROGRAM) return;
+    for (const ChOp& op : job.ops) {
+      Ppa q = Ppa::from(op.ppa);
+      if (plane_index(q) == plane && q.block == block) seen = true;
+    }
+  };
+}
+
+// Erase failure of a victim block during collection: the block is retired, a spare takes its
+// place, and the superblock returns to use through the spare.
+void test_err_erase_gc(Bench& b) {
+  gc_bring_up(b, corner_geometry());
+  std::mt19937_64 trace(b.rng());
+  write_range(b, 0, b.cfg.max_lba, 32);
+  wait_idle(b);
+  uint64_t erases = b.nand->erases_done;
+  churn(b, trace, [&] { return b.nand->erases_done > erases + 4; }, 3000000, "a collected superblock");
+
+  EraseFault fault;
+  fault.install(b);
+  fault.arm(b);
+  churn(b, trace, [&] { return fault.done; }, 1500000, "a failed collector erase");
+  Ppa failed = Ppa::from(fault.ppa);
+  unsigned sb = b.model->superblock_of(failed);
+  b.model->expected_log.push_back(Model::LogEntry{LOG_ERASE_FAIL, 0, fault.ppa});
+  ++b.model->log_total;
+
+  // the spare is erased and the superblock is programmed again through it
+  wait_idle(b);
+  b.run(20000);
+  uint16_t spare = check_spare(b, failed, sb);
+  b.nand->on_accept = nullptr;
+  b.nand->on_complete = nullptr;
+  b.nand->hold_start = nullptr;
+  if (spare != 0xFFFF) {
+    bool programmed = false;
+    b.nand->on_accept = program_of(plane_index(failed), spare, programmed);
+    churn(b, trace, [&] { return programmed; }, 1500000, "a program of the replacing spare");
+    b.nand->on_accept = nullptr;
+  }
+  wait_idle(b);
+  settle(b);
+  b.check_quiescent("after an erase failure in collection");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+// Erase failure during FORMAT: the block is replaced and its superblock joins the free pool.
+void test_err_erase_format(Bench& b) {
+  GcGeometry g = corner_geometry();
+  EraseFault fault;
+  fault.install(b);
+  fault.armed = true;
+  gc_bring_up(b, g);
+  if (!fault.done) {
+    b.error("FORMAT issued no erase");
+    return;
+  }
+  Ppa failed = Ppa::from(fault.ppa);
+  unsigned sb = b.model->superblock_of(failed);
+  b.model->expected_log.push_back(Model::LogEntry{LOG_ERASE_FAIL, 0, fault.ppa});
+  ++b.model->log_total;
+  uint16_t spare = check_spare(b, failed, sb);
+  b.nand->on_accept = nullptr;
+  b.nand->on_complete = nullptr;
+  b.nand->hold_start = nullptr;
+
+  // writes and overwrites reach every superblock, so the replaced one is programmed through its spare
+  std::mt19937_64 trace(b.rng());
+  bool programmed = false;
+  if (spare != 0xFFFF) b.nand->on_accept = program_of(plane_index(failed), spare, programmed);
+  write_range(b, 0, b.cfg.max_lba, 32);
+  if (spare != 0xFFFF)
+    churn(b, trace, [&] { return programmed; }, 1500000, "a program of the replaced superblock through its spare");
+  b.nand->on_accept = nullptr;
+  wait_idle(b);
+  settle(b);
+  b.check_quiescent("after an erase failure in FORMAT");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+// An uncorrectable host read completes with MEDIA_ERROR and an error log entry, a corrected one
+// returns its data, and the lba reads again once the fault is gone.
+void test_err_read(Bench& b) {
+  GcGeometry g = corner_geometry();
+  gc_bring_up(b, g);
+  write_range(b, 0, 64, 16);
+  wait_idle(b);
+  settle(b);
+  auto ppa = [&](uint32_t lba) { return location(b, lba); };
+  NandFail uncorrectable;
+  uncorrectable.status = CST_UNCORRECTABLE;
+  b.nand->fail_read_at[ppa(5)] = uncorrectable;
+  NandFail corrected;
+  corrected.status = CST_CORRECTED;
+  corrected.bucket = 3;
+  b.nand->fail_read_at[ppa(6)] = corrected;
+  unsigned media = 0;
+  b.model->on_final = [&](const Model::Cmd& c) {
+    if (c.command.opcode == OPC_READ)
+      for (auto& u : c.units) media += u.record == HST_MEDIA_ERROR;
+  };
+  submit(b, OPC_READ, 0, 8);
+  wait_idle(b);
+  if (!b.nand->fail_read_at.empty()) b.error("a directed read fault was never reached");
+  if (media != 1) b.error("%u units completed MEDIA_ERROR, expected the one uncorrectable read", media);
+  submit(b, OPC_READ, 5, 1);
+  wait_idle(b);
+  b.model->on_final = nullptr;
+  b.check_quiescent("after an uncorrectable host read");
+}
+
+// A read with a corrected bucket at REFRESH_BUCKET refreshes its closed superblock although the
+// free pool is far above GC_START, and a lower bucket refreshes nothing.
+void test_wear_refresh(Bench& b) {
+  GcGeometry g = corner_geometry();
+  g.gc_start = 3;
+  g.reserve = 2;
+  gc_bring_up(b, g);
+  b.regs->write(reg::REFRESH_BUCKET, 6);
+  write_range(b, 0, 1600, 32);
+  wait_idle(b);
+  settle(b);
+
+  // two closed superblocks with live data
+  std::vector<unsigned> closed;
+  for (unsigned sb = 1; sb < b.cfg.superblocks && closed.size() < 2; ++sb) {
+    unsigned state = sb_state(b, sb) & 7;
+    if ((state == 2 || state == 3) && !live_lbas(b, sb).empty()) closed.push_back(sb);
+  }
+  if (closed.size() < 2) {
+    b.error("fewer than two closed superblocks with data after the writes");
+    return;
+  }
+  unsigned high = closed[0], low = closed[1];
+  uint32_t high_lba = live_lbas(b, high).front(), low_lba = live_lbas(b, low).front();
+  NandFail bucket7;
+  bucket7.status = CST_CORRECTED;
+  bucket7.bucket = 7;
+  NandFail bucket5 = bucket7;
+  bucket5.bucket = 5;
+  b.nand->fail_read_at[location(b, high_lba)] = bucket7;
+  b.nand->fail_read_at[location(b, low_lba)] = bucket5;
+  uint64_t high_before = b.model->erased_superblocks[high], low_before = b.model->erased_superblocks[low];
+  submit(b, OPC_READ, low_lba, 1);
+  submit(b, OPC_READ, high_lba, 1);
+  wait_idle(b);
+  b.note("bucket 7 read of lba %u in superblock %u, bucket 5 read of lba %u in superblock %u", high_lba, high, low_lba, low);
+  b.run_until([&] { return b.model->erased_superblocks[high] > high_before; }, 1000000,
+              "refresh of the superblock with a bucket 7 read");
+  settle(b);
+  if (b.model->erased_superblocks[low] > low_before) b.error("superblock %u was refreshed after a bucket 5 read", low);
+  if (!live_lbas(b, high).empty()) b.error("superblock %u still holds live data after its refresh", high);
+  b.check_quiescent("after a refresh");
+  b.sweep_reads(0, 1600, 64);
+}
+
+// Erase rounds of a superblock seen on NAND, from the erases of all its blocks.
+unsigned erase_rounds(Bench& b, unsigned sb) {
+  unsigned blocks = 0;
+  for (unsigned c = 0; c < b.cfg.channels; ++c)
+    for (unsigned d = 0; d < b.cfg.dies; ++d) blocks += unsigned(__builtin_popcount(b.cfg.plane_mask(sb, c, d)));
+  auto it = b.model->erased_superblocks.find(sb);
+  return blocks && it != b.model->erased_superblocks.end() ? unsigned(it->second / blocks) : 0;
+}
+
+// Static wear leveling: a superblock of data that is never rewritten must be collected once the
+// erase counts of the others have run more than WL_SPREAD ahead of it.
+void test_wear_level(Bench& b) {
+  GcGeometry g = corner_geometry();
+  g.bad_blocks = false;
+  gc_bring_up(b, g);
+  b.cfg.wl_spread = 2;
+  b.regs->write(reg::WL_SPREAD, 2);
+
+  // cold data first, then overwrites of the other lbas only
+  const uint32_t cold = 1152;
+  write_range(b, 0, cold, 32);
+  wait_idle(b);
+  settle(b);
+  unsigned cold_sb = b.model->superblock_of(Ppa::from(location(b, 0)));
+  unsigned state = sb_state(b, cold_sb) & 7;
+  if (state != 2 && state != 3) b.error("superblock %u of the cold data reads state %u, expected closed", cold_sb, state);
+  uint64_t before = b.model->erased_superblocks[cold_sb];
+  std::mt19937_64 trace(b.rng());
+  uint64_t spread_seen_at = 0;
+  unsigned spread = 0;
+  uint64_t start = b.cycle;
+  while (b.model->erased_superblocks[cold_sb] == before) {
+    if ((b.cycle - start) % 4096 == 0) {
+      unsigned high = 0;
+      for (unsigned sb = 1; sb < b.cfg.superblocks; ++sb) high = std::max(high, erase_rounds(b, sb));
+      spread = high - erase_rounds(b, cold_sb);
+      if (spread > b.cfg.wl_spread && !spread_seen_at) spread_seen_at = b.cycle;
+    }
+    if (spread_seen_at && b.cycle - spread_seen_at > 1000000) {
+      b.error("the cold superblock %u was not collected %llu cycles after the erase spread reached %u (WL_SPREAD %u)",
+              cold_sb, (unsigned long long)(b.cycle - spread_seen_at), spread, b.cfg.wl_spread);
+      throw TestAbort{"wear leveling"};
+    }
+    if (b.cycle - start > 4000000) {
+      b.error("the erase spread never passed WL_SPREAD (largest %u) within the run", spread);
+      throw TestAbort{"wear leveling"};
+    }
+    if (b.host->queue.size() + b.host->in_flight() < 8) submit(b, OPC_WRITE, cold + uint32_t(trace() % (b.cfg.max_lba - cold)), 1);
+    b.step();
+  }
+  b.note("cold superblock %u collected at an erase spread of %u, %llu cycles after it passed WL_SPREAD", cold_sb, spread,
+         (unsigned long long)(spread_seen_at ? b.cycle - spread_seen_at : 0));
+  wait_idle(b);
+  settle(b);
+  b.check_quiescent("after a wear-leveling victim");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+}  // namespace
+
+void add_err_tests(std::map<std::string, TestFn>& table) {
+  table["err_program_ack"] = test_err_program_ack;
+  table["err_program_flush"] = test_err_program_flush;
+  table["err_erase_gc"] = test_err_erase_gc;
+  table["err_erase_format"] = test_err_erase_format;
+  table["err_read"] = test_err_read;
+  table["wear_refresh"] = test_wear_refresh;
+  table["wear_level"] = test_wear_level;
+}
