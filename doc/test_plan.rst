@@ -77,7 +77,8 @@ Garbage collection tests
 
 These cases run on their own simulator runs (``<NAME>_REUSE``), so each is reported apart. The
 small drive has 2 channels of 2 dies, 12 pages per block and 16 or 24 superblocks of 576 slots,
-with the NAND times of the other top-level tests.
+with the NAND times of the other top-level tests in the corner cases and NAND times of 50 (read),
+400 (program) and 300 (erase) cycles in the fill runs.
 
 The write amplification drive has 2 channels of one die, 48 pages per block, 144 superblocks of
 1,440 slots, ``MAX_LBA`` set to the data slots of superblocks 1 and up divided by 1.07,

@@ -239,6 +239,9 @@ void test_gc_fill(Bench& b) {
   GcGeometry g;
   g.superblocks = 24;
   g.max_lba = 6144;
+  g.t_read = 50;
+  g.t_program = 400;
+  g.t_erase = 300;
   gc_bring_up(b, g);
   std::mt19937_64 trace(b.rng());
   b.host->p_cpl_ready = 0.8;
