@@ -84,7 +84,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
 | Fill and three overwrite passes with collection, default build, invariants checked | reported | 29,033 slots relocated, 2,577 block erases | `make test` (test `top_default_gc`) |
 | Write amplification, uniform overwrite at 7% over-provisioning | within 3% of the reference model | not measured: the host stops | `make test` (test `top_default_wa`) |
-| Write amplification, 80/20 trace, with and without the stream split | lower with the split | not measured: past the time limit | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
+| Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.375 with, 6.391 without (reference model 7.342 and 6.813) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | not measured: past the time limit | `make test` (test `top_default_wait`) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -473.3 ps | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +13.2 ps | `make synth` |
@@ -94,9 +94,10 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
-NAND times (read 200, program 1,500, erase 1,000 cycles). The collector's runs use 24
-superblocks, the write-amplification runs 24 pages per block and 128 superblocks, as the test plan
-states. The proofs of `make formal` are bounded: the translation engine's to depth 15, the hazard
+NAND times (read 200, program 1,500, erase 1,000 cycles). The collector's fill runs use 24
+superblocks and NAND times of 50, 400 and 300 cycles, the uniform write-amplification run 2
+channels of one die, 48 pages per block and 144 superblocks, the skew runs 64 superblocks at 25%
+over-provisioning and the placement-wait run 48 superblocks, as the test plan states. The proofs of `make formal` are bounded: the translation engine's to depth 15, the hazard
 table's to depth 28 (about 40 minutes). Power-loss recovery is not measured, because the journal
 and rebuild are not built.
 
