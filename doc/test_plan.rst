@@ -75,20 +75,32 @@ seen at the ports.
 Garbage collection tests
 ------------------------
 
-These cases run on their own simulator runs (``<NAME>_REUSE``), so each is reported apart. All
-use 2 channels of 2 dies. The small drive has 12 pages per block and 16 or 24 superblocks of 576
-slots, with the NAND times of the other top-level tests. The write amplification drive has 24
-pages per block, 128 superblocks of 1,344 slots, ``MAX_LBA`` set to the data slots of
-superblocks 1 and up divided by 1.07, ``GC_START`` 4, ``RESERVE`` 2, ``PAD_IDLE`` above the run
-length, and NAND times of 10 (read), 200 (program) and 200 (erase) cycles. A smaller drive does
-not work at 7% over-provisioning: the pad that seals the relocation group at the end of every
-victim, and the current and next superblocks of three streams, take more than the spare. The
-placement wait drive has 48 superblocks of 576 slots at 25% over-provisioning, ``GC_START`` 6,
-``RESERVE`` 3 and the usual NAND times.
+These cases run on their own simulator runs (``<NAME>_REUSE``), so each is reported apart. The
+small drive has 2 channels of 2 dies, 12 pages per block and 16 or 24 superblocks of 576 slots,
+with the NAND times of the other top-level tests in the corner cases and NAND times of 50 (read),
+400 (program) and 300 (erase) cycles in the fill runs.
 
-Write amplification is counted from the end of the fill (after a FLUSH and the collector's pause)
-to the end of the overwrites (after a FLUSH), in the block from ``HOST_SLOTS``, ``RELOC_SLOTS``
-and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
+The write amplification drive has 2 channels of one die, 48 pages per block, 144 superblocks of
+1,440 slots, ``MAX_LBA`` set to the data slots of superblocks 1 and up divided by 1.07,
+``GC_START`` 4, ``RESERVE`` 2, ``PAD_IDLE`` above the run length, and NAND times of 10 (read), 200
+(program) and 200 (erase) cycles. A smaller drive does not work at 7% over-provisioning. The free
+pool down to ``RESERVE``, the current and next superblocks of three streams and the pad that seals
+the relocation group after every victim take about six superblocks of the spare, and below about
+140 superblocks the reference model stops or settles at twice the write amplification. The
+skew drive has 2 channels of 2 dies, 12 pages per block and 64 superblocks at 25%
+over-provisioning, ``GC_START`` 6, ``RESERVE`` 3 and the NAND times of the write amplification
+drive. The placement wait drive has 48 superblocks of 576 slots at 25% over-provisioning,
+``GC_START`` 6, ``RESERVE`` 3 and the usual NAND times.
+
+Each of these runs fills the drive, then writes a warm-up of single-LBA overwrites and then the
+measured window, at queue depth 32. The fill, the warm-up and the window each end with a FLUSH and
+the collector's pause. Write amplification is counted over the window, in the block from
+``HOST_SLOTS``, ``RELOC_SLOTS`` and ``PAD_SLOTS`` and in the transaction-level FTL from the same
+units. To show that the window is in steady state, the transaction-level FTL then runs alone on
+the continuation of the trace for four times the window, and the uniform run fails when its
+figure there differs from the window's by more than 1.5%. On the write amplification drive the
+reference model's figure over successive fortieths of a pass settles within 0.15 of a pass after
+the fill. A write that waits more than 500,000 cycles for its final record ends the run.
 
 .. list-table::
    :header-rows: 1
@@ -103,19 +115,25 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
        the quiet-point checks, then a read of every LBA
    * - ``top_default_wa``
      - ``wa_uniform``
-     - Fill, then ``MAX_LBA`` uniform random 4 KiB writes at queue depth 32, greedy policy. Fails
-       when the block's write amplification is more than 3% from the reference model's.
+     - Uniform random overwrites, a warm-up of 0.2 and a window of 0.1 times ``MAX_LBA``, greedy
+       policy. Fails when the block's write amplification is more than 3% from the reference
+       model's.
    * - ``top_nohotcold_skew``, ``top_default_skew``
      - ``wa_skew``
-     - The same with 80% of the writes on 20% of the LBAs, cost-benefit policy and a hot window
-       of twice ``MAX_LBA``. The default build's run reads the figure of the build without the
-       split, which runs first, and fails unless its own is lower.
+     - 80% of the writes on 20% of the LBAs, a warm-up and a window of half ``MAX_LBA`` each,
+       cost-benefit policy and a hot window of twice ``MAX_LBA``. The default build's run reads the
+       figure of the build without the split, which runs first, and fails unless its own is lower.
    * - ``top_default_wait``
      - ``place_wait``
      - Fill, then ``MAX_LBA`` uniform random writes at queue depth 32 with ``WL_SPREAD`` 2, so
        that wear victims run. The wait of a write is from the cycle its
        descriptor is accepted to the cycle its final record is taken, over the writes completed
        after the first ERASE that follows the fill. Fails above 50,000 cycles.
+     - Uniform random overwrites, a warm-up of 0.2 and a window of 0.1 times ``MAX_LBA``, with
+       ``WL_SPREAD`` 2, so that wear victims run in the window once the wear unit exists (DR-12).
+       The wait of a write is from the cycle its descriptor is accepted to the cycle its final
+       record is taken, over the writes of the window. Fails above 50,000 cycles, or when the
+       collector erased nothing in the warm-up.
    * - ``top_default_corner``
      - ``gc_overwrite``
      - On the 16-superblock drive with the collector busy, a FUA overwrite of an LBA while the
@@ -141,6 +159,60 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
      - Relocation reads are held until host writes take the free pool down to ``RESERVE``, then
        one plane of the next relocation program fails. The error handler must re-place the slots and retire the block, the
        failure must be logged, and every LBA must read back.
+
+Error handling and wear tests
+-----------------------------
+
+These cases run on the default build, each test on its own simulator run, on the small drive of
+16 superblocks. A NAND fault is injected on a chosen job through the NAND model's hooks, and every
+expected error log entry is added to the reference model's list, which the quiet-point checks
+compare with the log.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - What it does
+   * - ``top_default_err_program``
+     - ``err_program_ack``
+     - The first host program job fails on plane 1, its completion held until every write in it
+       has its final record. Expects ``LOG_PROGRAM_FAIL`` with the PPA of the group's first slot,
+       every LBA of the group programmed again outside it, its handles released only after that,
+       at most one later group of the superblock and die on the failed plane, and every LBA read
+       back.
+   * - ``top_default_err_program``
+     - ``err_program_flush``
+     - DR-06 without the power cut. A group of acknowledged writes fails on two planes while a
+       FLUSH that covers it is outstanding, and the FLUSH must not complete before the writes are
+       programmed again. Then a write covered by a second FLUSH fails only once a later write of
+       its LBA is in a program job, whose completion is held for 20,000 cycles. The FLUSH must
+       not complete before the later write is programmed, and the LBA reads the later data.
+   * - ``top_default_err_erase``
+     - ``err_erase_gc``
+     - The first collector ERASE after warm-up fails, with every other erase held until its
+       completion. Expects ``LOG_ERASE_FAIL`` with the block's PPA, the remap entry in DRAM naming
+       a free good spare of the plane (or ``0xFFFF`` without one), a program of that spare within
+       1,500,000 cycles of overwrites, and the quiet-point checks.
+   * - ``top_default_err_erase``
+     - ``err_erase_format``
+     - The same with the first ERASE of FORMAT. FORMAT must end ready, and a fill and overwrites
+       must reach the spare.
+   * - ``top_default_err_read``
+     - ``err_read``
+     - An uncorrectable read and a corrected read (bucket 3) in one READ command. Expects one
+       MEDIA_ERROR unit record and final record, the ``0x01`` log entry with LBA and PPA, data for
+       the other units, and the data again on a second read without the fault.
+   * - ``top_default_refresh``
+     - ``wear_refresh``
+     - With the free pool far above ``GC_START``, a read of a closed superblock completes corrected
+       with bucket 7 and a read of another with bucket 5 (``REFRESH_BUCKET`` 6). The first must be
+       erased within 1,000,000 cycles with its live data relocated, the second must not be.
+   * - ``top_default_wear``
+     - ``wear_level``
+     - ``WL_SPREAD`` 2. A superblock of data that is never rewritten must be collected within
+       1,000,000 cycles once the erase rounds that the NAND model counts per superblock run more
+       than ``WL_SPREAD`` ahead of it under overwrites of the other LBAs.
 
 Unit tests
 ==========
@@ -242,17 +314,11 @@ The tests below wait for units that are not built yet. Each names the case it mu
    * - DR-05
      - Power cuts at random cycles around FLUSH completion under random writes
    * - DR-06, SR-3
-     - Program failure of a group covered by an outstanding FLUSH, and of a superseded write, then
-       a power cut before the re-placed program
+     - The cases of ``err_program_flush`` followed by a power cut before the re-placed program
    * - DR-07
      - Metadata program failure, power cut and rebuild
    * - DR-10
      - One die held slow so that many host superblocks fill above S_low, then a power cut
-   * - DR-12
-     - Placement-wait measurement with a wear-leveling victim forced in steady state
-   * - DR-14
-     - 80/20 write-amplification comparison between the default build and the build without the
-       split
    * - DR-13
      - Selection tree unit test against a reference ranking over time
    * - SR-1
