@@ -10,7 +10,7 @@ Ddr::Beat& Ddr::beat(uint64_t beat_addr) {
   auto it = mem_.find(beat_addr);
   if (it != mem_.end()) return it->second;
 
-  // unwritten dram holds noise
+  // unwritten dram holds noise, or after a power cut the pattern of the cut
   Beat fresh;
   uint64_t x = (beat_addr * 0x9E3779B97F4A7C15ull) ^ (salt_ * 0xD1B54A32D192ED03ull);
   for (int i = 0; i < 32; ++i) {
@@ -19,6 +19,11 @@ Ddr::Beat& Ddr::beat(uint64_t beat_addr) {
     x ^= x >> 29;
     fresh.bytes[i] = uint8_t(x >> 13);
   }
+  static const uint8_t poison[4] = {0xEF, 0xBE, 0xAD, 0xDE};
+  if (fill_ == 1) memset(fresh.bytes, 0xFF, 32);
+  if (fill_ == 2) memset(fresh.bytes, 0x00, 32);
+  if (fill_ == 3)
+    for (int i = 0; i < 32; ++i) fresh.bytes[i] = poison[i & 3];
   return mem_.emplace(beat_addr, fresh).first->second;
 }
 
@@ -278,6 +283,7 @@ void Ddr::apply_writes() {
     Beat& target = beat(a.addr >> 5);
     for (int i = 0; i < 32; ++i)
       if ((d.strb >> i) & 1) target.bytes[i] = uint8_t(d.data[i / 4] >> (8 * (i % 4)));
+    if (on_write) on_write(a.addr);
     WriteRsp r;
     r.id = a.id;
     r.addr = a.addr;
@@ -323,6 +329,8 @@ void Ddr::block_reset() {
 void Ddr::power_cut() {
   mem_.clear();
   ++salt_;
+  fill_ = loss >= 0 ? unsigned(loss) : unsigned(bench_.range(0, 3));
+  last_loss = fill_;
   reads_.clear();
   writes_.clear();
   aw_.clear();

@@ -179,7 +179,9 @@ void Nand::start(unsigned channel, unsigned d) {
   die.busy = *pick;
   die.queue.erase(pick);
   const Config& cfg = bench_.cfg;
-  unsigned time = die.busy->op == NOP_PROGRAM ? cfg.t_program
+  auto slow = die_program_time.find(channel * 8 + d);
+  unsigned program_time = slow == die_program_time.end() ? cfg.t_program : slow->second;
+  unsigned time = die.busy->op == NOP_PROGRAM ? program_time
                   : die.busy->op == NOP_ERASE ? cfg.t_erase
                                               : cfg.t_read;
   die.busy_until = bench_.cycle + time;
@@ -208,6 +210,7 @@ void Nand::start(unsigned channel, unsigned d) {
       job.source.push_back(c);
     }
   }
+  if (on_start && !job.stale) on_start(job);
 }
 
 // Summary staging names the lba of every earlier slot of the die's block.
@@ -491,7 +494,10 @@ void Nand::execute(Job& job) {
 
       NandFail fail;
       auto it = fail_read_at.find(first.ppa);
-      if (!job.stale && it != fail_read_at.end()) {
+      if (s.state == 3) {
+        fail.status = CST_UNCORRECTABLE;
+        for (auto& w : cpl.oob) w = uint32_t(bench_.rng());
+      } else if (!job.stale && it != fail_read_at.end()) {
         fail = it->second;
         fail_read_at.erase(it);
       } else if (!job.stale) {
@@ -510,7 +516,7 @@ void Nand::execute(Job& job) {
       }
       if (fail.status == CST_UNCORRECTABLE) {
         content = Content{TOKEN_TORN, nullptr};
-        bench_.model->read_fail(first.handle, 1);
+        if (!job.stale) bench_.model->read_fail(first.handle, 1);
       }
       if (job.op == NOP_READ) {
         int64_t page = region_page(first.handle);
@@ -589,32 +595,15 @@ void Nand::block_reset() {
   first_cycle_stale = true;
 }
 
+// A torn program leaves each page of its wordline erased, written, with a bad OOB or
+// uncorrectable. A torn erase leaves the old data or uncorrectable pages. Either block refuses a
+// program until it is erased again.
 void Nand::power_cut() {
-  // the operation in progress on each die is torn
   for (auto& ch : channels_) {
     ch.assembling.clear();
     for (auto& die : ch.dies) {
-      if (die.busy) {
-        Job& job = *die.busy;
-        for (const ChOp& op : job.ops) {
-          Ppa q = Ppa::from(op.ppa);
-          Block& b = block_of(q.channel, q.die, q.plane, q.block);
-          if (job.op == NOP_PROGRAM && q.page < bench_.cfg.pages) {
-            Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
-            s.state = 2;
-            for (auto& w : s.oob) w = bench_.chance(0.5) ? 0xFFFFFFFFu : uint32_t(bench_.rng());
-            s.content = Content{TOKEN_TORN, nullptr};
-            b.next_page = std::max(b.next_page, q.page + 1);
-          } else if (job.op == NOP_ERASE) {
-            b.erased = false;
-            for (auto& s : b.slots) {
-              s.state = 2;
-              for (auto& w : s.oob) w = uint32_t(bench_.rng());
-              s.content = Content{TOKEN_TORN, nullptr};
-            }
-          }
-        }
-      }
+      if (die.busy && die.busy->op == NOP_PROGRAM) tear_program(*die.busy);
+      if (die.busy && die.busy->op == NOP_ERASE) tear_erase(*die.busy);
       die.busy.reset();
       die.queue.clear();
     }
@@ -622,8 +611,69 @@ void Nand::power_cut() {
   }
   jobs_.clear();
   retired_.clear();
+  buffers_.clear();
   hold_stale = false;
   first_cycle_stale = false;
+}
+
+void Nand::tear_program(const Job& job) {
+  ++torn_programs;
+  unsigned mode = unsigned(bench_.range(0, 3));
+  unsigned first_page = Ppa::from(job.ops[0].ppa).page;
+  unsigned outcome[3];
+  for (unsigned k = 0; k < 3; ++k) {
+    if (tear_page) outcome[k] = tear_page(job, k);
+    else if (mode == 3) outcome[k] = unsigned(bench_.range(0, 3));
+    else outcome[k] = mode == 0 ? 0u : mode == 1 ? 3u : 2u;
+    torn_pages_written += outcome[k] == 1;
+  }
+  for (size_t i = 0; i < job.ops.size(); ++i) {
+    const ChOp& op = job.ops[i];
+    Ppa q = Ppa::from(op.ppa);
+    if (q.page >= bench_.cfg.pages) continue;
+    Block& b = block_of(q.channel, q.die, q.plane, q.block);
+    Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
+    unsigned what = outcome[std::min(2u, q.page - first_page)];
+    b.next_page = std::max(b.next_page, q.page + 1);
+    if (what == 0) {
+      s = Slot{};
+    } else if (what == 1 && i < job.source.size()) {
+      s.state = 1;
+      memcpy(s.oob, op.oob, sizeof s.oob);
+      s.content = job.source[i];
+    } else {
+      s.state = what == 3 ? 3 : 2;
+      for (auto& w : s.oob) w = uint32_t(bench_.rng());
+      s.content = Content{TOKEN_TORN, nullptr};
+    }
+  }
+}
+
+void Nand::tear_erase(const Job& job) {
+  ++torn_erases;
+  Ppa p = Ppa::from(job.ops[0].ppa);
+  Block& b = block_of(p.channel, p.die, p.plane, p.block);
+  b.erased = false;
+  unsigned mode = unsigned(bench_.range(0, 2));
+  for (unsigned page = 0; page < bench_.cfg.pages; ++page) {
+    bool lost = mode == 1 || (mode == 2 && bench_.chance(0.5));
+    if (!lost) continue;
+    for (unsigned slot = 0; slot < SLOTS_PER_PAGE; ++slot) {
+      Slot& s = b.slots[page * SLOTS_PER_PAGE + slot];
+      s.state = 3;
+      s.content = Content{TOKEN_TORN, nullptr};
+    }
+  }
+}
+
+void Nand::damage_page(uint32_t ppa) {
+  Ppa p = Ppa::from(ppa);
+  Block& b = block_of(p.channel, p.die, p.plane, p.block);
+  for (unsigned slot = 0; slot < SLOTS_PER_PAGE; ++slot) {
+    Slot& s = b.slots[p.page * SLOTS_PER_PAGE + slot];
+    s.state = 3;
+    s.content = Content{TOKEN_TORN, nullptr};
+  }
 }
 
 size_t Nand::stale_pending() const {

@@ -212,6 +212,12 @@ class Ddr {
   void read_bytes(uint64_t addr, uint8_t* data, size_t length);
   void write_bytes(uint64_t addr, const uint8_t* data, size_t length);
 
+  // content after a power cut: 0 noise, 1 all ones, 2 all zeros, 3 a poison pattern, seeded
+  // when negative
+  int loss = -1;
+  unsigned last_loss = 0;
+  std::function<void(uint64_t addr)> on_write;  // every beat written, as it lands
+
   // injection and settings
   std::set<uint64_t> slverr_read_beats;  // sticky
   std::set<uint64_t> slverr_read_once;
@@ -249,6 +255,7 @@ class Ddr {
   };
   std::unordered_map<uint64_t, Beat> mem_;
   uint64_t salt_ = 1;
+  unsigned fill_ = 0;
   Beat& beat(uint64_t beat_addr);
 
   struct ReadTxn {
@@ -318,6 +325,9 @@ class Nand {
   double p_corrected = 0, p_uncorrectable = 0, p_oob_corrupt = 0, p_program_fail = 0,
          p_erase_fail = 0;
   std::map<uint32_t, NandFail> fail_read_at;  // by slot ppa, once
+  std::map<unsigned, unsigned> die_program_time;  // by 8 channel + die, replaces t_program
+  void damage_page(uint32_t ppa);                 // every slot of the page reads uncorrectable
+  uint64_t torn_programs = 0, torn_erases = 0, torn_pages_written = 0;
   double p_op_ready = 1.0;
   unsigned cpl_delay_max = 8;
 
@@ -354,8 +364,12 @@ class Nand {
   // steering: a job waits in its die queue while hold_start is true, and its completion waits
   // while hold_completion is true
   std::function<bool(const Job&)> hold_start, hold_completion;
-  std::function<void(const Job&)> on_accept, on_complete;
+  std::function<void(const Job&)> on_accept, on_complete, on_start;
   std::function<unsigned(const Job&)> fail_program;  // plane mask to fail, or 0
+
+  // power cut: what a torn program leaves in each page of its wordline (0 erased, 1 written,
+  // 2 bad OOB, 3 uncorrectable), seeded when not set
+  std::function<unsigned(const Job&, unsigned page)> tear_page;
 
   // relocation buffers filled by reads into the block's own handles
   struct Buffer {
@@ -366,7 +380,7 @@ class Nand {
   const Buffer* buffer(uint32_t handle) const;
 
   struct Slot {
-    uint8_t state = 0;  // 0 erased, 1 programmed, 2 untrusted
+    uint8_t state = 0;  // 0 erased, 1 programmed, 2 untrusted, 3 uncorrectable
     uint32_t oob[4] = {0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
     Content content;
   };
@@ -415,6 +429,8 @@ class Nand {
   void accept_op(unsigned channel, const ChOp& op);
   void accept_job(unsigned channel, std::shared_ptr<Job> job);
   void check_program_job(Job& job);
+  void tear_program(const Job& job);
+  void tear_erase(const Job& job);
   void check_summary(const Job& job, const ChOp& op, const std::vector<uint8_t>& bytes);
   void start(unsigned channel, unsigned die);
   void execute(Job& job);
