@@ -132,6 +132,7 @@ void Host::update() {
     ++accepted;
     ++tag_busy[unsigned(current_.tag)];
     bench_.model->accept(current_, bench_.cycle);
+    if (on_accept) on_accept(current_);
   }
   if (cpl_fire_) {
     unsigned tag = cpl_ & 0x3FF;

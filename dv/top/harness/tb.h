@@ -471,6 +471,7 @@ class Host {
   uint64_t cmd_valid_cycles = 0, cmd_stall_cycles = 0;
   uint64_t last_final_cycle = 0;
   std::function<void(uint64_t cycle)> on_final;
+  std::function<void(const Command&)> on_accept;  // after the model took the descriptor
 
   // handles
   std::unordered_map<uint32_t, HandleInfo> handles;
@@ -797,3 +798,4 @@ class Bench {
 using TestFn = std::function<void(Bench&)>;
 const std::map<std::string, TestFn>& test_table();
 void add_gc_tests(std::map<std::string, TestFn>& table);
+void add_power_tests(std::map<std::string, TestFn>& table);

@@ -581,6 +581,7 @@ const std::map<std::string, TestFn>& test_table() {
         {"poison", test_poison},       {"random", test_random}, {"drops", test_drops},
         {"reset", test_reset},         {"xlate_rate", test_xlate_rate}};
     add_gc_tests(t);
+    add_power_tests(t);
     return t;
   }();
   return table;

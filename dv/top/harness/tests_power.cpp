@@ -1,0 +1,1165 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+#include "tb.h"
+
+namespace {
+
+struct PowerCut {};
+
+constexpr uint64_t JOURNAL_MAGIC = 0x4D46544A4E4C0001ull;
+constexpr unsigned RECORDS_PER_PAGE = 504;
+
+struct PowerGeometry {
+  unsigned channels = 2, dies = 2, pages = 12, superblocks = 20;
+  uint32_t max_lba = 2048;
+  uint32_t gc_start = 6, reserve = 3, pad_idle = 1000, ckpt_interval = 2;
+  unsigned t_read = 100, t_program = 600, t_erase = 600;
+};
+
+struct Mix {
+  double write = 0.5, dealloc = 0.08, read = 0.3, flush = 0.06, fua = 0.15;
+  uint32_t hot = 256;
+  size_t depth = 8;
+};
+
+uint64_t le64(const std::vector<uint8_t>& bytes, size_t at) {
+  uint64_t value = 0;
+  memcpy(&value, bytes.data() + at, 8);
+  return value;
+}
+
+// The power-loss reference keeps, per lba, the newest version that a FLUSH or FUA completion
+// made durable and every version accepted after it. After a rebuild an lba may read the durable
+// version, a later deallocate or a later write whose data reached a program, and nothing else.
+class Power {
+ public:
+  Power(Bench& bench, const PowerGeometry& geometry) : b(bench), g(geometry) { install(); }
+  ~Power() {
+    b.each_cycle = nullptr;
+    b.host->on_accept = nullptr;
+    b.model->on_final = nullptr;
+    b.nand->on_accept = nullptr;
+    b.nand->on_start = nullptr;
+    b.nand->on_complete = nullptr;
+    b.nand->fail_program = nullptr;
+    b.nand->hold_start = nullptr;
+    b.nand->tear_page = nullptr;
+    b.ddr->on_write = nullptr;
+  }
+
+  Bench& b;
+  PowerGeometry g;
+
+  // versions of each lba from the durable one on
+  struct Version {
+    uint64_t index, token;  // acceptance order, token 0 for a deallocate
+  };
+  struct Lba {
+    std::vector<Version> versions{{0, 0}};
+    size_t durable = 0;
+  };
+  std::unordered_map<uint32_t, Lba> lbas;
+  std::unordered_map<uint64_t, uint32_t> token_lba;
+  std::unordered_set<uint64_t> programmed;
+  std::vector<std::pair<uint32_t, uint64_t>> finished;
+  std::map<uint64_t, std::vector<std::pair<uint32_t, uint64_t>>> flush_covers;
+  std::set<uint32_t> excused;  // lbas whose slot was made unreadable on purpose
+
+  // verification sweep
+  std::set<uint64_t> sweep_ids;
+  std::unordered_map<uint32_t, uint32_t> read_ppa;  // host read handle: slot read
+
+  // metadata seen on nand
+  std::map<unsigned, std::vector<std::pair<uint32_t, uint32_t>>> meta_pages;  // superblock: (generation, page)
+  std::map<uint32_t, std::pair<uint32_t, uint32_t>> checkpoints;               // segment: (J, location)
+  uint32_t newest_generation = 0;
+  std::set<unsigned> erase_reported;
+
+  // cut control
+  uint64_t cut_at = 0;
+  bool armed = false, in_rebuild = false;
+  std::function<void(const Nand::Job&)> accept_hook, start_hook, complete_hook;
+  std::function<void(uint64_t)> write_hook;
+  std::function<void()> checkpoint_hook;
+
+  // results
+  uint64_t cuts = 0, rebuilds = 0, cuts_in_rebuild = 0, checked = 0, lost = 0, stale = 0, foreign = 0;
+  uint64_t journal_slots = 0, checkpoint_slots = 0, checkpoint_records = 0, metadata_erases = 0;
+  uint64_t max_rebuild_cycles = 0, loss_modes[4] = {0, 0, 0, 0};
+
+  void arm_in(uint64_t delay) {
+    if (!armed || cut_at) return;
+    cut_at = b.cycle + std::max<uint64_t>(delay, 1);
+  }
+
+  // setup
+
+  void configure() {
+    Config& cfg = b.cfg;
+    cfg.channels = g.channels;
+    cfg.dies = g.dies;
+    cfg.pages = g.pages;
+    cfg.superblocks = g.superblocks;
+    cfg.spares = 2;
+    cfg.max_lba = g.max_lba;
+    cfg.gc_start = g.gc_start;
+    cfg.reserve = g.reserve;
+    cfg.pad_idle = g.pad_idle;
+    cfg.t_read = g.t_read;
+    cfg.t_program = g.t_program;
+    cfg.t_erase = g.t_erase;
+    auto plane = [](unsigned channel, unsigned die, unsigned p) { return 4 * (channel * 8 + die) + p; };
+    cfg.factory_bad = {{plane(0, 1, 2), 5}, {plane(1, 0, 0), 3}};
+    cfg.build_remap();
+    cfg.layout();
+  }
+
+  void bring_up() {
+    configure();
+    lbas.clear();
+    finished.clear();
+    flush_covers.clear();
+    meta_pages.clear();
+    checkpoints.clear();
+    newest_generation = 0;
+    erase_reported.clear();
+    b.bring_up();
+    write_settings();
+    b.note("geometry: %u channels, %u dies, %u pages, %u superblocks, max_lba %u, GC_START %u, RESERVE %u, "
+           "CKPT_INTERVAL %u",
+           g.channels, g.dies, g.pages, g.superblocks, g.max_lba, g.gc_start, g.reserve, g.ckpt_interval);
+  }
+
+  void write_settings() {
+    unsigned resp = b.regs->write(reg::CKPT_INTERVAL, g.ckpt_interval);
+    if (resp != 0 || b.regs->read(reg::CKPT_INTERVAL) != g.ckpt_interval)
+      b.error("CKPT_INTERVAL write of %u answered %u or did not take", g.ckpt_interval, resp);
+  }
+
+  // hooks
+
+  void install() {
+    b.each_cycle = [this] {
+      if (cut_at && b.cycle >= cut_at) {
+        cut_at = 0;
+        throw PowerCut{};
+      }
+    };
+    b.host->on_accept = [this](const Command& c) { accepted(c); };
+    b.model->on_final = [this](const Model::Cmd& c) { final(c); };
+    b.nand->on_accept = [this](const Nand::Job& job) {
+      job_accepted(job);
+      if (accept_hook) accept_hook(job);
+    };
+    b.nand->on_start = [this](const Nand::Job& job) {
+      if (start_hook) start_hook(job);
+    };
+    b.nand->on_complete = [this](const Nand::Job& job) {
+      job_completed(job);
+      if (complete_hook) complete_hook(job);
+    };
+    b.ddr->on_write = [this](uint64_t addr) {
+      if (write_hook) write_hook(addr);
+    };
+  }
+
+  void accepted(const Command& c) {
+    auto it = b.model->cmds.find(c.id);
+    if (it == b.model->cmds.end() || it->second->reject) return;
+    const Model::Cmd& cmd = *it->second;
+    switch (c.opcode) {
+      case OPC_WRITE:
+        for (uint32_t i = 0; i < c.count; ++i) {
+          token_lba[cmd.tokens[i]] = c.lba + i;
+          lbas[c.lba + i].versions.push_back({cmd.accept_index, cmd.tokens[i]});
+        }
+        break;
+      case OPC_DEALLOCATE:
+        for (uint32_t i = 0; i < c.count; ++i) lbas[c.lba + i].versions.push_back({cmd.accept_index, 0});
+        break;
+      case OPC_FLUSH:
+        flush_covers[c.id] = finished;
+        break;
+    }
+  }
+
+  void make_durable(uint32_t lba, uint64_t index) {
+    Lba& l = lbas[lba];
+    for (size_t p = l.versions.size(); p-- > l.durable;)
+      if (l.versions[p].index == index) {
+        l.versions.erase(l.versions.begin(), l.versions.begin() + long(p));
+        l.durable = 0;
+        return;
+      }
+  }
+
+  void final(const Model::Cmd& c) {
+    const Command& cmd = c.command;
+    switch (cmd.opcode) {
+      case OPC_WRITE:
+        for (uint32_t i = 0; i < cmd.count; ++i) {
+          if (cmd.fua) make_durable(cmd.lba + i, c.accept_index);
+          else finished.push_back({cmd.lba + i, c.accept_index});
+        }
+        break;
+      case OPC_DEALLOCATE:
+        for (uint32_t i = 0; i < cmd.count; ++i) finished.push_back({cmd.lba + i, c.accept_index});
+        break;
+      case OPC_FLUSH: {
+        auto f = flush_covers.find(cmd.id);
+        if (f == flush_covers.end()) break;
+        for (auto& unit : f->second) make_durable(unit.first, unit.second);
+        flush_covers.erase(f);
+        finished.erase(std::remove_if(finished.begin(), finished.end(),
+                                      [&](const std::pair<uint32_t, uint64_t>& u) {
+                                        return lbas[u.first].versions[0].index >= u.second;
+                                      }),
+                       finished.end());
+        break;
+      }
+      case OPC_READ:
+        if (sweep_ids.count(cmd.id)) check_sweep(cmd.id);
+        break;
+    }
+  }
+
+  void job_accepted(const Nand::Job& job) {
+    Host& host = *b.host;
+    if (job.op == NOP_PROGRAM) {
+      for (const ChOp& op : job.ops) {
+        if (op.pad) continue;
+        HandleInfo* h = host.handle(op.handle);
+        if (h && h->use == HandleUse::HOST_WRITE) programmed.insert(h->token);
+      }
+    } else if (job.op == NOP_READ) {
+      HandleInfo* h = host.handle(job.ops[0].handle);
+      if (h && h->use == HandleUse::HOST_READ) read_ppa[job.ops[0].handle] = job.ops[0].ppa;
+    } else if (job.op == NOP_ERASE) {
+      check_metadata_erase(Ppa::from(job.ops[0].ppa));
+    }
+  }
+
+  // journal pages and checkpoint records that reached nand
+  void job_completed(const Nand::Job& job) {
+    if (job.op != NOP_PROGRAM) return;
+    if (job.cpl.status != CST_CLEAN && job.cpl.status != CST_CORRECTED && job.cpl.status != CST_PROGRAM_FAIL) return;
+    for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
+      const ChOp& op = job.ops[i];
+      Ppa p = Ppa::from(op.ppa);
+      if (job.cpl.status == CST_PROGRAM_FAIL && ((job.cpl.plane_mask >> p.plane) & 1)) continue;
+      Oob o = Oob::from(op.oob);
+      if (o.kind == KIND_CHECKPOINT) ++checkpoint_slots;
+      if (o.kind != KIND_JOURNAL) continue;
+      ++journal_slots;
+      const auto& bytes = job.source[i].bytes;
+      if (!bytes || bytes->size() < 4096 || le64(*bytes, 0) != JOURNAL_MAGIC) {
+        b.error("journal slot %s programmed without the journal page magic", p.str().c_str());
+        continue;
+      }
+      uint32_t number = uint32_t(le64(*bytes, 8)), generation = uint32_t(le64(*bytes, 8) >> 32);
+      if (generation > newest_generation) {
+        // pages of older generations from this number on are dead for replay
+        newest_generation = generation;
+        for (auto& kv : meta_pages)
+          kv.second.erase(std::remove_if(kv.second.begin(), kv.second.end(),
+                                         [&](const std::pair<uint32_t, uint32_t>& page) {
+                                           return page.first < generation && page.second >= number;
+                                         }),
+                          kv.second.end());
+      }
+      meta_pages[b.model->superblock_of(p)].push_back({generation, number});
+      uint64_t count = std::min<uint64_t>(le64(*bytes, 40), RECORDS_PER_PAGE);
+      for (uint64_t r = 0; r + 1 < count; ++r) {
+        uint64_t record = le64(*bytes, 64 + 8 * r);
+        if ((record >> 60) != 15 || ((record >> 56) & 15) != 7) continue;
+        uint64_t location = le64(*bytes, 64 + 8 * (r + 1));
+        if ((location >> 60) != 15 || ((location >> 56) & 15) != 8) {
+          b.error("checkpoint done record in journal page %u not followed by its location record", number);
+          continue;
+        }
+        checkpoints[uint32_t(record >> 32) & 0xFFFF] = {uint32_t(record), uint32_t(location)};
+        ++checkpoint_records;
+        if (checkpoint_hook) checkpoint_hook();
+      }
+    }
+  }
+
+  // DR-01: a metadata superblock is erased only when every page it holds is below the oldest
+  // start page J of the newest durable copies, and it holds none of those copies. Segments whose
+  // copy was never seen make the bound here looser than the block's, never tighter.
+  void check_metadata_erase(const Ppa& ppa) {
+    unsigned sb = b.model->superblock_of(ppa);
+    auto it = meta_pages.find(sb);
+    if (sb == 0 || it == meta_pages.end()) return;
+    ++metadata_erases;
+    uint32_t oldest = 0;
+    if (!checkpoints.empty()) {
+      oldest = 0xFFFFFFFFu;
+      for (auto& kv : checkpoints) oldest = std::min(oldest, kv.second.first);
+    }
+    for (auto& page : it->second)
+      if (page.second >= oldest && erase_reported.insert(sb).second) {
+        b.error("ERASE of %s: metadata superblock %u holds journal page %u of generation %u, at or above the "
+                "oldest live checkpoint start page %u",
+                ppa.str().c_str(), sb, page.second, page.first, oldest);
+        break;
+      }
+    for (auto& kv : checkpoints)
+      if (b.model->superblock_of(Ppa::from(kv.second.second)) == sb && erase_reported.insert(sb).second)
+        b.error("ERASE of %s: metadata superblock %u holds the newest checkpoint copy of segment %u", ppa.str().c_str(),
+                sb, kv.first);
+    meta_pages.erase(it);
+  }
+
+  // the sweep after a rebuild
+
+  void judge(uint32_t lba, int kind, uint64_t token) {
+    ++checked;
+    Lba& l = lbas[lba];
+    const Version& durable = l.versions[l.durable];
+    bool excuse = excused.count(lba) != 0;
+    char want[64] = "deallocated";
+    if (durable.token) snprintf(want, sizeof want, "token 0x%llx", (unsigned long long)durable.token);
+    if (kind == 2) {
+      if (!excuse) {
+        ++lost;
+        b.error("lba %u reads MEDIA_ERROR after rebuild, its durable version is %s", lba, want);
+      }
+      return;
+    }
+    if (kind == 1) {
+      auto owner = token_lba.find(token);
+      if (owner == token_lba.end() || owner->second != lba) {
+        ++foreign;
+        if (owner == token_lba.end())
+          b.error("lba %u reads token 0x%llx after rebuild, which no write carried", lba, (unsigned long long)token);
+        else
+          b.error("lba %u reads the data of lba %u after rebuild (token 0x%llx)", lba, owner->second,
+                  (unsigned long long)token);
+        return;
+      }
+    }
+    for (size_t p = l.durable; p < l.versions.size(); ++p) {
+      const Version& v = l.versions[p];
+      bool allowed = p == l.durable || v.token == 0 || programmed.count(v.token);
+      if (allowed && v.token == token) return;
+    }
+    if (excuse) return;
+    if (kind == 0) {
+      ++lost;
+      b.error("lba %u reads DEALLOCATED after rebuild, its durable version is %s", lba, want);
+    } else {
+      ++stale;
+      b.error("lba %u reads token 0x%llx after rebuild, older than its durable version %s", lba,
+              (unsigned long long)token, want);
+    }
+  }
+
+  // The model takes what the block now holds, once the reference has accepted it, since a write in
+  // flight at the cut may or may not have survived.
+  void check_sweep(uint64_t id) {
+    auto it = b.model->cmds.find(id);
+    if (it == b.model->cmds.end()) return;
+    Model::Cmd& c = *it->second;
+    Model& m = *b.model;
+    for (uint32_t i = 0; i < c.command.count; ++i) {
+      uint32_t lba = c.command.lba + i, h = uint32_t(c.command.handle) + i;
+      Model::UnitExpect& u = c.units[i];
+      int kind = 3;
+      uint64_t token = 0;
+      if (u.record == HST_DEALLOCATED) {
+        kind = 0;
+      } else if (u.record == 0xFF) {
+        kind = 1;
+        HandleInfo* info = b.host->handle(h);
+        token = info ? info->token : 0;
+      } else if (u.record == HST_MEDIA_ERROR) {
+        kind = 2;
+      }
+      if (kind == 3) continue;
+      judge(lba, kind, token);
+
+      // versions accepted after the read stay
+      Lba& l = lbas[lba];
+      std::vector<Version> kept{{0, token}};
+      for (const Version& v : l.versions)
+        if (v.index > c.accept_index) kept.push_back(v);
+      l.versions.swap(kept);
+      l.durable = 0;
+      u.kind = uint8_t(kind);
+      u.token = token;
+      m.history[lba].assign(1, token);
+      if (kind == 1) {
+        Model::WriteUnit w{};
+        w.token = token;
+        w.lba = lba;
+        w.programmed = true;
+        w.freed = true;
+        w.durable = true;
+        auto at = read_ppa.find(h);
+        if (at == read_ppa.end()) {
+          b.error("lba %u returned data after rebuild without a NAND read", lba);
+        } else {
+          w.ppa = at->second;
+          m.block_tokens[Model::block_key(Ppa::from(w.ppa))].insert(token);
+        }
+        m.writes[token] = w;
+        m.lbas[lba] = Model::LbaState{1, token};
+      } else {
+        m.lbas[lba] = Model::LbaState{uint8_t(kind == 2 ? 2 : 0), 0};
+        if (kind == 2) m.history[lba].clear();
+      }
+    }
+  }
+
+  void verify(const char* where) {
+    uint64_t start = b.cycle;
+    armed = false;
+    for (uint32_t lba = 0; lba < g.max_lba; lba += 32) {
+      Command c;
+      c.opcode = OPC_READ;
+      c.lba = lba;
+      c.count = std::min<uint32_t>(32, g.max_lba - lba);
+      sweep_ids.insert(b.host->submit(c));
+    }
+    b.run_until([&] { return b.host->idle(); }, 4000000, "read sweep after rebuild");
+    sweep_ids.clear();
+    read_ppa.clear();
+    excused.clear();
+    if (b.verbose) b.note("sweep %s took %llu cycles", where, (unsigned long long)(b.cycle - start));
+  }
+
+  // quiet-point checks: valid counts, states of superblocks with data, and the error log
+  void quiet(const char* where, const std::set<unsigned>& allowed_log = {}) {
+    armed = false;
+    b.settle();
+    b.run_until(
+        [&] {
+          if (!(b.regs->read(reg::STATUS) & (1u << 6))) return true;
+          b.run(2000);
+          return false;
+        },
+        4000000, "valid-count recount");
+    std::map<unsigned, unsigned> valid = b.model->expected_valid();
+    unsigned shown = 0;
+    for (unsigned sb = 1; sb < b.cfg.superblocks; ++sb) {
+      b.regs->write(reg::SB_SELECT, sb);
+      b.run(10);
+      uint32_t got = b.regs->read(reg::SB_VALID) & 0x1FFFF;
+      uint32_t state = b.regs->read(reg::SB_STATE) & 7;
+      unsigned want = valid.count(sb) ? valid[sb] : 0;
+      if (got != want && shown++ < 4)
+        b.error("%s: SB_VALID of superblock %u reads %u, %u mapping entries point into it", where, sb, got, want);
+      if (want && (state == 0 || state > 3) && shown++ < 4)
+        b.error("%s: superblock %u holds %u mapped slots but SB_STATE reads %u", where, sb, want, state);
+    }
+    unsigned count = b.regs->read(reg::LOG_COUNT) & 63;
+    for (unsigned i = 0; i < count; ++i) {
+      uint32_t h0 = b.regs->read(reg::LOG_HEAD0), h1 = b.regs->read(reg::LOG_HEAD1), h2 = b.regs->read(reg::LOG_HEAD2);
+      b.regs->write(reg::LOG_POP, 1);
+      unsigned code = h0 & 0xFF;
+      if (!allowed_log.count(code)) b.error("%s: error log entry code 0x%02x lba 0x%08x ppa 0x%08x", where, code, h1, h2);
+    }
+    b.model->expected_log.clear();
+    b.model->prune();
+  }
+
+  // power cut and the firmware sequence after it
+
+  void cut() {
+    armed = false;
+    cut_at = 0;
+    ++cuts;
+    cuts_in_rebuild += in_rebuild;
+    in_rebuild = false;
+    b.host->queue.clear();
+    finished.clear();
+    flush_covers.clear();
+    sweep_ids.clear();
+    read_ppa.clear();
+    b.power_cut(unsigned(b.range(2, 12)));
+    ++loss_modes[b.ddr->last_loss & 3];
+  }
+
+  template <typename F>
+  bool until_cut(F f) {
+    try {
+      f();
+    } catch (const PowerCut&) {
+      cut();
+      return true;
+    }
+    return false;
+  }
+
+  void rebuild() {
+    Config& cfg = b.cfg;
+    cfg.epoch = cfg.epoch % 15 + 1;
+    b.setup_registers();
+    write_settings();
+    b.state_hint = ST_REBUILDING;
+    in_rebuild = true;
+    ++rebuilds;
+    uint64_t start = b.cycle;
+    unsigned resp = b.regs->write(reg::CONTROL, 1u << 2);
+    if (resp != 0) b.error("REBUILD start answered %u", resp);
+    uint32_t status = 0;
+    b.run_until(
+        [&] {
+          if (b.regs->busy()) return false;
+          status = b.regs->read(reg::STATUS);
+          unsigned state = status & 7;
+          if (state == ST_READY) return true;
+          if (state == ST_FAILED) {
+            b.error("REBUILD ended in the failed state, STATUS 0x%x", status);
+            throw TestAbort{"rebuild failed"};
+          }
+          if (state != ST_REBUILDING) b.error("STATUS 0x%x during REBUILD", status);
+          b.run(500);
+          return false;
+        },
+        6000000, "REBUILD");
+    in_rebuild = false;
+    max_rebuild_cycles = std::max(max_rebuild_cycles, b.cycle - start);
+    if (!(status & (1u << 4))) b.error("STATUS 0x%x after REBUILD without rebuild done", status);
+    uint32_t irq = b.regs->read(reg::IRQ_STATUS);
+    if (!(irq & 4)) b.error("IRQ_STATUS 0x%x after REBUILD, rebuild done bit not set", irq);
+    b.regs->write(reg::IRQ_STATUS, 4);
+    b.state_hint = ST_RUNNING;
+    resp = b.regs->write(reg::CONTROL, 1);
+    if (resp != 0) b.error("ENABLE after REBUILD answered %u", resp);
+    status = b.regs->read(reg::STATUS);
+    if ((status & 7) != ST_RUNNING) b.error("STATUS 0x%x after ENABLE, expected running", status);
+  }
+
+  // rebuild until one completes without a cut, then read every lba
+  void recover(const char* where) {
+    while (until_cut([&] { rebuild(); })) {
+    }
+    verify(where);
+  }
+
+  // host traffic
+
+  void submit(unsigned opcode, uint32_t lba, uint32_t count, bool fua = false) {
+    Command c;
+    c.opcode = opcode;
+    c.lba = lba;
+    c.count = count;
+    c.fua = fua;
+    b.host->submit(c);
+  }
+
+  void random_command(const Mix& mix) {
+    double r = double(b.rng() % 10000) / 10000.0;
+    uint32_t span = b.chance(0.5) ? std::min(mix.hot, g.max_lba) : g.max_lba;
+    if (r < mix.write) {
+      uint32_t count = uint32_t(b.range(1, 8));
+      submit(OPC_WRITE, uint32_t(b.range(0, span - count)), count, b.chance(mix.fua));
+    } else if (r < mix.write + mix.dealloc) {
+      uint32_t count = uint32_t(b.range(1, 4));
+      submit(OPC_DEALLOCATE, uint32_t(b.range(0, span - count)), count);
+    } else if (r < mix.write + mix.dealloc + mix.read) {
+      uint32_t count = uint32_t(b.range(1, 16));
+      submit(OPC_READ, uint32_t(b.range(0, span - count)), count);
+    } else if (r < mix.write + mix.dealloc + mix.read + mix.flush) {
+      submit(OPC_FLUSH, 0, 0);
+    }
+  }
+
+  // traffic until done() or the limit, which fails the case
+  void traffic(const Mix& mix, const std::function<bool()>& done, uint64_t limit, const char* what) {
+    uint64_t start = b.cycle;
+    while (!done || !done()) {
+      if (b.cycle - start > limit) {
+        if (!done) return;
+        b.error("watchdog: %s did not happen within %llu cycles of traffic", what, (unsigned long long)limit);
+        b.note("NAND activity: %s", b.nand->activity().c_str());
+        throw TestAbort{std::string("watchdog: ") + what};
+      }
+      if (b.host->queue.size() + b.host->in_flight() < mix.depth) random_command(mix);
+      b.step();
+    }
+  }
+
+  void report(const char* name) {
+    printf("%s: %llu power cuts (%llu during rebuild), %llu rebuilds, longest %llu cycles, %llu lba reads checked: "
+           "%llu lost, %llu stale, %llu foreign\n",
+           name, (unsigned long long)cuts, (unsigned long long)cuts_in_rebuild, (unsigned long long)rebuilds,
+           (unsigned long long)max_rebuild_cycles, (unsigned long long)checked, (unsigned long long)lost,
+           (unsigned long long)stale, (unsigned long long)foreign);
+    printf("%s: torn %llu programs (%llu pages written) and %llu erases, dram lost as noise %llu, ones %llu, "
+           "zeros %llu, poison %llu; %llu journal and %llu checkpoint slots, %llu checkpoint records, %llu metadata "
+           "erases\n",
+           name, (unsigned long long)b.nand->torn_programs, (unsigned long long)b.nand->torn_pages_written,
+           (unsigned long long)b.nand->torn_erases, (unsigned long long)loss_modes[0],
+           (unsigned long long)loss_modes[1], (unsigned long long)loss_modes[2], (unsigned long long)loss_modes[3],
+           (unsigned long long)journal_slots, (unsigned long long)checkpoint_slots,
+           (unsigned long long)checkpoint_records, (unsigned long long)metadata_erases);
+    fflush(stdout);
+  }
+};
+
+bool host_program(const Nand::Job& job) {
+  if (job.op != NOP_PROGRAM) return false;
+  unsigned stream = Oob::from(job.ops[0].oob).stream;
+  return stream == STREAM_HOT || stream == STREAM_COLD;
+}
+
+unsigned slots_of_kind(const Nand::Job& job, unsigned kind) {
+  unsigned n = 0;
+  if (job.op != NOP_PROGRAM) return 0;
+  for (const ChOp& op : job.ops) n += !op.pad && Oob::from(op.oob).kind == kind;
+  return n;
+}
+
+bool holds_checkpoint_record(const Nand::Job& job) {
+  for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
+    if (Oob::from(job.ops[i].oob).kind != KIND_JOURNAL || !job.source[i].bytes) continue;
+    const auto& bytes = *job.source[i].bytes;
+    uint64_t count = std::min<uint64_t>(le64(bytes, 40), RECORDS_PER_PAGE);
+    for (uint64_t r = 0; r < count; ++r) {
+      uint64_t record = le64(bytes, 64 + 8 * r);
+      if ((record >> 60) == 15 && ((record >> 56) & 15) == 7) return true;
+    }
+  }
+  return false;
+}
+
+bool in_table(Bench& b, uint64_t addr) {
+  uint64_t start = b.cfg.region_base + 4096ull * b.cfg.table_page;
+  return addr >= start && addr < start + 4ull * b.cfg.max_lba;
+}
+
+// targets
+
+// 200 power cuts at seeded random cycles under mixed traffic with the collector and checkpoints
+// running. One cut in eight lands inside the rebuild that follows the previous one.
+void test_power_cuts(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  const unsigned total = 200;
+  while (p.cuts < total) {
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(500, 40000);
+    if (!p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); })) continue;
+    for (;;) {
+      p.armed = p.cuts < total && b.chance(0.125);
+      if (p.armed) p.cut_at = b.cycle + b.range(50, 20000);
+      if (!p.until_cut([&] { p.rebuild(); })) break;
+    }
+    p.cut_at = 0;
+    p.verify("after a random cut");
+    if (p.cuts % 25 == 0) p.quiet("after a random cut");
+  }
+  p.report("power_cuts");
+  if (p.checkpoint_records == 0) b.error("no checkpoint record reached NAND in %llu cuts", (unsigned long long)p.cuts);
+}
+
+// checkpoint phases
+
+enum class CkptPhase { START, WALK, PAGES, RECORD };
+
+void checkpoint_case(Bench& b, CkptPhase phase, const char* name) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.flush = 0.1;
+  uint64_t journal_accepted = 0;
+  bool crossed = false;
+  for (unsigned round = 0; round < 4; ++round) {
+    crossed = false;
+    p.armed = true;
+    p.accept_hook = [&](const Nand::Job& job) {
+      unsigned pages = slots_of_kind(job, KIND_JOURNAL);
+      if (!pages) return;
+      uint64_t before = journal_accepted;
+      journal_accepted += pages;
+      if (before / g.ckpt_interval != journal_accepted / g.ckpt_interval) crossed = true;
+    };
+    p.complete_hook = [&](const Nand::Job& job) {
+      if (phase == CkptPhase::START && crossed && slots_of_kind(job, KIND_JOURNAL))
+        p.arm_in(b.range(0, g.t_program));
+    };
+    p.write_hook = [&](uint64_t addr) {
+      if (phase == CkptPhase::WALK && crossed && in_table(b, addr)) p.arm_in(b.range(0, 300));
+    };
+    p.start_hook = [&](const Nand::Job& job) {
+      if (phase == CkptPhase::PAGES && slots_of_kind(job, KIND_CHECKPOINT)) p.arm_in(b.range(1, g.t_program - 1));
+      if (phase == CkptPhase::RECORD && holds_checkpoint_record(job)) p.arm_in(b.range(1, g.t_program - 1));
+    };
+    bool cut = p.until_cut([&] { p.traffic(mix, [] { return false; }, 3000000, name); });
+    if (!cut) break;
+    p.accept_hook = nullptr;
+    p.complete_hook = nullptr;
+    p.write_hook = nullptr;
+    p.start_hook = nullptr;
+    p.recover(name);
+    p.quiet(name);
+  }
+  p.report(name);
+}
+
+void test_power_ckpt_start(Bench& b) { checkpoint_case(b, CkptPhase::START, "power_ckpt_start"); }
+void test_power_ckpt_walk(Bench& b) { checkpoint_case(b, CkptPhase::WALK, "power_ckpt_walk"); }
+void test_power_ckpt_pages(Bench& b) { checkpoint_case(b, CkptPhase::PAGES, "power_ckpt_pages"); }
+void test_power_ckpt_record(Bench& b) { checkpoint_case(b, CkptPhase::RECORD, "power_ckpt_record"); }
+
+// SR-1: a cut while rebuild programs its first journal page, and a cut right after a FLUSH that
+// follows ENABLE
+void test_power_second_cut(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.flush = 0.12;
+  unsigned during = 0;
+  for (unsigned round = 0; round < 4; ++round) {
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(20000, 60000);
+    p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+
+    // rebuild, cut at its first journal program
+    p.armed = true;
+    p.start_hook = [&](const Nand::Job& job) {
+      if (p.in_rebuild && slots_of_kind(job, KIND_JOURNAL)) p.arm_in(b.range(1, g.t_program + 200));
+    };
+    bool cut = p.until_cut([&] { p.rebuild(); });
+    p.start_hook = nullptr;
+    p.armed = false;
+    p.cut_at = 0;
+    if (cut) {
+      ++during;
+      p.recover("after a cut during rebuild");
+    } else {
+      p.verify("after a rebuild without a journal program");
+    }
+
+    // a FLUSH right after ENABLE, then a cut
+    p.traffic(mix, nullptr, 3000, "traffic");
+    p.submit(OPC_FLUSH, 0, 0);
+    b.run_until([&] { return b.host->idle(); }, 600000, "FLUSH after rebuild");
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(1, 50);
+    p.until_cut([&] { b.run(100); });
+    p.recover("after a cut just after rebuild");
+  }
+  p.quiet("second cut");
+  p.report("power_second_cut");
+  if (!during) b.error("no rebuild programmed a journal page, so no cut landed during one");
+}
+
+// SR-5: a metadata program torn so that a later journal page lands while an earlier one does not,
+// rebuild, then a second cut after the first new journal page
+void test_power_torn_meta(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.flush = 0.15;
+  unsigned torn = 0;
+  for (unsigned round = 0; round < 4; ++round) {
+    p.armed = true;
+    b.nand->tear_page = [](const Nand::Job&, unsigned page) { return page == 0 ? 3u : 1u; };
+    p.start_hook = [&](const Nand::Job& job) {
+      if (slots_of_kind(job, KIND_JOURNAL) >= 2) {
+        p.arm_in(b.range(1, g.t_program - 1));
+        ++torn;
+      }
+    };
+    if (!p.until_cut([&] { p.traffic(mix, [] { return false; }, 3000000, "a metadata program of two journal pages"); }))
+      break;
+    b.nand->tear_page = nullptr;
+    p.start_hook = nullptr;
+
+    // rebuild, then cut once the first new journal page has been programmed
+    p.armed = true;
+    p.complete_hook = [&](const Nand::Job& job) {
+      if (slots_of_kind(job, KIND_JOURNAL)) p.arm_in(b.range(1, 200));
+    };
+    if (!p.until_cut([&] { p.rebuild(); })) {
+      p.armed = true;
+      p.until_cut([&] { p.traffic(mix, [] { return false; }, 2000000, "a journal program after rebuild"); });
+    }
+    p.complete_hook = nullptr;
+    p.armed = false;
+    p.recover("after a torn metadata group and a second cut");
+  }
+  p.quiet("torn metadata");
+  p.report("power_torn_meta");
+  if (!torn) b.error("no metadata program held two journal pages, so no group was torn");
+}
+
+// DR-07: a metadata program fails, then traffic, a cut and rebuild
+void test_power_meta_fail(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.flush = 0.12;
+  for (unsigned round = 0; round < 3; ++round) {
+    unsigned failed = 0;
+    b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+      if (failed || !slots_of_kind(job, KIND_JOURNAL)) return 0;
+      ++failed;
+      return 1u << Ppa::from(job.ops[0].ppa).plane;
+    };
+    p.traffic(mix, [&] { return failed != 0; }, 3000000, "a metadata program");
+    b.nand->fail_program = nullptr;
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(20000, 80000);
+    p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    p.recover("after a metadata program failure");
+    p.quiet("after a metadata program failure", {0x04});
+  }
+  p.report("power_meta_fail");
+}
+
+// SR-4: the first page of a host wordline that holds flushed data above it is unreadable at rebuild
+void test_power_unreadable(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  for (unsigned round = 0; round < 3; ++round) {
+    uint32_t a = 64 * round, c = 1024 + 96 * round;
+    p.submit(OPC_WRITE, a, 8);
+    p.submit(OPC_FLUSH, 0, 0);
+    b.run_until([&] { return b.host->idle(); }, 600000, "first copies");
+    p.submit(OPC_WRITE, a, 8);
+    p.submit(OPC_WRITE, c, 48);
+    p.submit(OPC_FLUSH, 0, 0);
+    b.run_until([&] { return b.host->idle(); }, 600000, "FLUSH of the second copies");
+    uint64_t token = p.lbas[a].versions.back().token;
+    auto w = b.model->writes.find(token);
+    if (w == b.model->writes.end() || !w->second.programmed) {
+      b.error("the rewrite of lba %u was flushed but no slot holds it", a);
+      throw TestAbort{"setup"};
+    }
+    uint32_t ppa = w->second.ppa;
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(1, 40);
+    p.until_cut([&] { b.run(100); });
+
+    // the page holding the first rewritten slot reads uncorrectable from now on
+    Ppa page = Ppa::from(ppa);
+    page.slot = 0;
+    b.nand->damage_page(page.pack());
+    for (uint32_t lba = a; lba < a + 8; ++lba) p.excused.insert(lba);
+    p.recover("after an unreadable page below flushed data");
+
+    // the excused lbas are written again so the model knows them
+    p.submit(OPC_WRITE, a, 8, true);
+    b.run_until([&] { return b.host->idle(); }, 600000, "rewrite of the damaged lbas");
+    p.quiet("unreadable page", {0x01, 0x06, 0x08});
+  }
+  p.report("power_unreadable");
+}
+
+// SR-2: a cut just after the first relocation group of a newly opened relocation superblock
+void test_power_reloc_open(Bench& b) {
+  PowerGeometry g;
+  g.gc_start = 14;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.read = 0.1;
+  mix.dealloc = 0.02;
+  mix.hot = g.max_lba;
+  std::set<unsigned> opened;
+  unsigned hits = 0;
+  for (unsigned round = 0; round < 3; ++round) {
+    p.armed = true;
+    p.accept_hook = [&](const Nand::Job& job) {
+      if (job.op == NOP_ERASE) opened.erase(b.model->superblock_of(Ppa::from(job.ops[0].ppa)));
+    };
+    p.complete_hook = [&](const Nand::Job& job) {
+      if (job.op != NOP_PROGRAM || Oob::from(job.ops[0].oob).stream != STREAM_RELOC) return;
+      if (opened.insert(b.model->superblock_of(Ppa::from(job.ops[0].ppa))).second && p.armed && !p.cut_at) {
+        p.arm_in(b.range(1, 300));
+        ++hits;
+      }
+    };
+    if (!p.until_cut([&] { p.traffic(mix, [] { return false; }, 6000000, "a new relocation superblock"); })) break;
+    p.recover("after the first relocation group");
+
+    // the superblock comes back free or closed, and taking it again must start with an erase
+    p.traffic(mix, nullptr, 200000, "traffic");
+    p.quiet("relocation superblock");
+  }
+  p.accept_hook = nullptr;
+  p.complete_hook = nullptr;
+  p.report("power_reloc_open");
+  if (!hits) b.error("no relocation superblock was opened");
+}
+
+// DR-10: one die programs slowly, so host superblocks fill above S_low, then a cut
+void test_power_slow_die(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.flush = 0;
+  mix.fua = 0.3;
+  mix.read = 0.05;
+  mix.dealloc = 0.05;
+  mix.hot = g.max_lba;
+  mix.depth = 24;
+  for (unsigned round = 0; round < 3; ++round) {
+    b.nand->die_program_time[8 * 1 + 1] = 40 * g.t_program;
+    std::set<unsigned> host_superblocks;
+    p.accept_hook = [&](const Nand::Job& job) {
+      if (host_program(job)) host_superblocks.insert(b.model->superblock_of(Ppa::from(job.ops[0].ppa)));
+    };
+    p.traffic(mix, [&] { return host_superblocks.size() >= 5; }, 4000000, "five host superblocks past a slow die");
+    p.accept_hook = nullptr;
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(1, 20000);
+    p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    b.nand->die_program_time.clear();
+    p.recover("after a slow die");
+    p.quiet("slow die");
+  }
+  p.report("power_slow_die");
+}
+
+// DR-03: deallocates empty a victim, and the cut lands between its erase and the next journal
+// program
+void test_power_victim_erase(Bench& b) {
+  PowerGeometry g;
+  g.gc_start = 14;
+  Power p(b, g);
+  p.bring_up();
+  unsigned hits = 0;
+  for (unsigned round = 0; round < 3; ++round) {
+    uint32_t first = 600 * round, count = 576;
+    for (uint32_t lba = first; lba < first + count; lba += 16) p.submit(OPC_WRITE, lba, 16);
+    p.submit(OPC_FLUSH, 0, 0);
+    b.run_until([&] { return b.host->idle(); }, 2000000, "writes of the victim");
+    std::set<unsigned> victims;
+    for (uint32_t lba = first; lba < first + count; ++lba) {
+      auto w = b.model->writes.find(b.model->state(lba).token);
+      if (w != b.model->writes.end() && w->second.programmed)
+        victims.insert(b.model->superblock_of(Ppa::from(w->second.ppa)));
+    }
+    bool erased = false;
+    p.armed = true;
+    p.accept_hook = [&](const Nand::Job& job) {
+      if (job.op == NOP_ERASE && victims.count(b.model->superblock_of(Ppa::from(job.ops[0].ppa))) && !erased) {
+        erased = true;
+        ++hits;
+        p.arm_in(b.range(1, 2 * g.t_erase));
+      }
+      if (erased && slots_of_kind(job, KIND_JOURNAL) && p.cut_at > b.cycle + 1) p.cut_at = b.cycle + 1;
+    };
+    Mix mix;
+    mix.write = 0.6;
+    mix.dealloc = 0;
+    mix.flush = 0.02;
+    mix.hot = 1200;
+    bool cut = p.until_cut([&] {
+      for (uint32_t lba = first; lba < first + count; lba += 8) p.submit(OPC_DEALLOCATE, lba, 8);
+      p.traffic(mix, [] { return false; }, 6000000, "the erase of a victim emptied by deallocates");
+    });
+    p.accept_hook = nullptr;
+    if (!cut) break;
+    p.recover("after a victim erase");
+    p.quiet("victim erase");
+  }
+  p.report("power_victim_erase");
+  if (!hits) b.error("no victim emptied by deallocates was erased");
+}
+
+// DR-04: checkpoints under rewrites of cached lines, and a cut after the journal is truncated
+void test_power_truncation(Bench& b) {
+  PowerGeometry g;
+  g.pages = 6;
+  g.superblocks = 40;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.hot = 128;
+  mix.flush = 0.1;
+  mix.read = 0.15;
+  for (unsigned round = 0; round < 2; ++round) {
+    uint64_t erases = p.metadata_erases;
+    p.traffic(mix, [&] { return p.metadata_erases > erases; }, 8000000, "a truncation of the journal");
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(1, 5000);
+    p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    p.recover("after truncation");
+    p.quiet("truncation");
+  }
+  p.report("power_truncation");
+}
+
+// DR-01: a long run with collection and checkpoint rounds, then a cut. Every metadata erase is
+// checked against the durable checkpoint records.
+void test_power_anchor_chain(Bench& b) {
+  PowerGeometry g;
+  g.pages = 6;
+  g.superblocks = 40;
+  g.gc_start = 10;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.hot = g.max_lba;
+  mix.read = 0.1;
+  mix.depth = 16;
+  p.traffic(mix, [&] { return p.metadata_erases >= 3; }, 12000000, "three metadata superblock erases");
+  p.armed = true;
+  p.cut_at = b.cycle + b.range(1, 20000);
+  p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+  p.recover("after a long run");
+  p.traffic(mix, [&] { return p.metadata_erases >= 5; }, 12000000, "two more metadata superblock erases");
+  p.quiet("anchor chain");
+  p.report("power_anchor_chain");
+}
+
+// DR-05: cuts just after a FLUSH completes, and at random cycles after it is accepted
+void test_power_flush_edge(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.flush = 0;
+  mix.depth = 12;
+  for (unsigned round = 0; round < 20; ++round) {
+    p.traffic(mix, nullptr, b.range(2000, 20000), "traffic");
+    p.submit(OPC_FLUSH, 0, 0);
+    p.armed = true;
+    bool after = round % 2 == 0;
+    if (after) {
+      uint64_t finals = b.host->finals;
+      p.until_cut([&] {
+        p.traffic(mix, [&] {
+          if (b.host->finals != finals && !p.cut_at) {
+            // a later final may be another command, so the cut window covers several
+            p.arm_in(b.range(0, 40));
+            finals = b.host->finals;
+          }
+          return false;
+        }, 2000000, "a FLUSH completion");
+      });
+    } else {
+      p.cut_at = b.cycle + b.range(1, 3000);
+      p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    }
+    p.recover("around a FLUSH");
+    if (round % 5 == 4) p.quiet("flush edge");
+  }
+  p.report("power_flush_edge");
+}
+
+// DR-06 and SR-3: the program of a write covered by an outstanding FLUSH fails while a later write
+// of its lba waits for its program, then a cut
+void test_power_drop_ring(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  for (unsigned round = 0; round < 3; ++round) {
+    uint32_t lba = 300 + round;
+    p.submit(OPC_WRITE, lba, 1);
+    b.run_until([&] { return b.host->idle(); }, 600000, "first write");
+    uint32_t first_handle = 0, second_handle = 0;
+    for (auto& kv : b.host->handles)
+      if (kv.second.use == HandleUse::HOST_WRITE && p.token_lba.count(kv.second.token) &&
+          kv.second.token == p.lbas[lba].versions.back().token)
+        first_handle = kv.first;
+    auto holds = [&](const Nand::Job& job, uint32_t handle) {
+      if (job.op != NOP_PROGRAM || !handle) return false;
+      for (const ChOp& op : job.ops)
+        if (!op.pad && op.handle == handle) return true;
+      return false;
+    };
+    unsigned failed = 0;
+    b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+      if (failed || !holds(job, first_handle)) return 0;
+      ++failed;
+      for (const ChOp& op : job.ops)
+        if (op.handle == first_handle) return 1u << Ppa::from(op.ppa).plane;
+      return 0;
+    };
+    b.nand->hold_start = [&](const Nand::Job& job) { return holds(job, second_handle); };
+    uint64_t accepted = b.host->accepted;
+    p.submit(OPC_FLUSH, 0, 0);
+    p.submit(OPC_WRITE, lba, 1);
+    b.run_until([&] { return b.host->accepted >= accepted + 2; }, 100000, "second write accepted");
+    for (auto& kv : b.host->handles)
+      if (kv.second.use == HandleUse::HOST_WRITE && kv.second.token == p.lbas[lba].versions.back().token)
+        second_handle = kv.first;
+    b.run(60000);
+    if (!failed) b.note("the first write's program had completed before the failure could be injected");
+    p.armed = true;
+    p.cut_at = b.cycle + 1;
+    p.until_cut([&] { b.run(10); });
+    b.nand->fail_program = nullptr;
+    b.nand->hold_start = nullptr;
+    p.recover("after a dropped write under FLUSH");
+  }
+  p.quiet("dropped write", {0x04});
+  p.report("power_drop_ring");
+}
+
+// DR-09: queue-depth-one write, read and FLUSH after FORMAT, across superblock changes, and again
+// after a rebuild, each under a cycle watchdog
+void test_power_qd1(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  std::set<unsigned> host_superblocks;
+  p.accept_hook = [&](const Nand::Job& job) {
+    if (host_program(job)) host_superblocks.insert(b.model->superblock_of(Ppa::from(job.ops[0].ppa)));
+  };
+  auto one = [&](uint32_t lba) {
+    const uint64_t limit = 4 * g.pad_idle + 20 * g.t_program + 60000;
+    p.submit(OPC_WRITE, lba, 1);
+    b.run_until([&] { return b.host->idle(); }, limit, "queue-depth-one WRITE");
+    p.submit(OPC_READ, lba, 1);
+    b.run_until([&] { return b.host->idle(); }, limit, "queue-depth-one READ");
+    p.submit(OPC_FLUSH, 0, 0);
+    b.run_until([&] { return b.host->idle(); }, limit, "queue-depth-one FLUSH");
+  };
+  uint32_t lba = 0;
+  while (host_superblocks.size() < 4) {
+    if (lba > 200) {
+      b.error("queue-depth-one writes reached only %zu host superblocks in %u writes", host_superblocks.size(), lba);
+      break;
+    }
+    one(lba++);
+  }
+  p.armed = true;
+  p.cut_at = b.cycle + 1;
+  p.until_cut([&] { b.run(10); });
+  p.recover("after queue-depth-one writes");
+  for (unsigned k = 0; k < 30; ++k) one(1000 + k);
+  p.accept_hook = nullptr;
+  p.quiet("queue depth one");
+  p.report("power_qd1");
+}
+
+}  // namespace
+
+void add_power_tests(std::map<std::string, TestFn>& table) {
+  table["power_cuts"] = test_power_cuts;
+  table["power_ckpt_start"] = test_power_ckpt_start;
+  table["power_ckpt_walk"] = test_power_ckpt_walk;
+  table["power_ckpt_pages"] = test_power_ckpt_pages;
+  table["power_ckpt_record"] = test_power_ckpt_record;
+  table["power_second_cut"] = test_power_second_cut;
+  table["power_torn_meta"] = test_power_torn_meta;
+  table["power_meta_fail"] = test_power_meta_fail;
+  table["power_unreadable"] = test_power_unreadable;
+  table["power_reloc_open"] = test_power_reloc_open;
+  table["power_slow_die"] = test_power_slow_die;
+  table["power_victim_erase"] = test_power_victim_erase;
+  table["power_truncation"] = test_power_truncation;
+  table["power_anchor_chain"] = test_power_anchor_chain;
+  table["power_flush_edge"] = test_power_flush_edge;
+  table["power_drop_ring"] = test_power_drop_ring;
+  table["power_qd1"] = test_power_qd1;
+}
