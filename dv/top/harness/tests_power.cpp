@@ -15,7 +15,7 @@ struct PowerGeometry {
   unsigned channels = 2, dies = 2, pages = 12, superblocks = 20;
   uint32_t max_lba = 2048;
   uint32_t gc_start = 6, reserve = 3, pad_idle = 1000, ckpt_interval = 2;
-  unsigned t_read = 100, t_program = 600, t_erase = 600;
+  unsigned t_read = 50, t_program = 600, t_erase = 600;
 };
 
 struct Mix {
@@ -639,13 +639,19 @@ bool in_table(Bench& b, uint64_t addr) {
 // running. One cut in eight lands inside the rebuild that follows the previous one.
 void test_power_cuts(Bench& b) {
   PowerGeometry g;
+  g.max_lba = 1024;
   Power p(b, g);
   p.bring_up();
+  b.host->p_cpl_ready = 0.8;
+  b.ddr->jitter = 40;
+  b.ddr->p_arready = 0.9;
+  b.ddr->p_wready = 0.9;
+  b.nand->p_op_ready = 0.8;
   Mix mix;
   const unsigned total = 200;
   while (p.cuts < total) {
     p.armed = true;
-    p.cut_at = b.cycle + b.range(500, 40000);
+    p.cut_at = b.cycle + b.range(200, 15000);
     if (!p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); })) continue;
     for (;;) {
       p.armed = p.cuts < total && b.chance(0.125);
@@ -693,7 +699,7 @@ void checkpoint_case(Bench& b, CkptPhase phase, const char* name) {
       if (phase == CkptPhase::PAGES && slots_of_kind(job, KIND_CHECKPOINT)) p.arm_in(b.range(1, g.t_program - 1));
       if (phase == CkptPhase::RECORD && holds_checkpoint_record(job)) p.arm_in(b.range(1, g.t_program - 1));
     };
-    bool cut = p.until_cut([&] { p.traffic(mix, [] { return false; }, 3000000, name); });
+    bool cut = p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, name); });
     if (!cut) break;
     p.accept_hook = nullptr;
     p.complete_hook = nullptr;
@@ -772,7 +778,7 @@ void test_power_torn_meta(Bench& b) {
         ++torn;
       }
     };
-    if (!p.until_cut([&] { p.traffic(mix, [] { return false; }, 3000000, "a metadata program of two journal pages"); }))
+    if (!p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, "a metadata program of two journal pages"); }))
       break;
     b.nand->tear_page = nullptr;
     p.start_hook = nullptr;
@@ -809,7 +815,7 @@ void test_power_meta_fail(Bench& b) {
       ++failed;
       return 1u << Ppa::from(job.ops[0].ppa).plane;
     };
-    p.traffic(mix, [&] { return failed != 0; }, 3000000, "a metadata program");
+    p.traffic(mix, [&] { return failed != 0; }, 1000000, "a metadata program");
     b.nand->fail_program = nullptr;
     p.armed = true;
     p.cut_at = b.cycle + b.range(20000, 80000);
@@ -828,12 +834,16 @@ void test_power_unreadable(Bench& b) {
   for (unsigned round = 0; round < 3; ++round) {
     uint32_t a = 64 * round, c = 1024 + 96 * round;
     p.submit(OPC_WRITE, a, 8);
-    p.submit(OPC_FLUSH, 0, 0);
     b.run_until([&] { return b.host->idle(); }, 600000, "first copies");
+    p.submit(OPC_FLUSH, 0, 0);
+    b.run_until([&] { return b.host->idle(); }, 600000, "FLUSH of the first copies");
     p.submit(OPC_WRITE, a, 8);
     p.submit(OPC_WRITE, c, 48);
+    b.run_until([&] { return b.host->idle(); }, 600000, "second copies");
     p.submit(OPC_FLUSH, 0, 0);
     b.run_until([&] { return b.host->idle(); }, 600000, "FLUSH of the second copies");
+    if (p.lbas[c].versions.size() != 1 || !p.lbas[c].versions[0].token)
+      b.error("the FLUSH did not make lba %u durable, so the case shows nothing", c);
     uint64_t token = p.lbas[a].versions.back().token;
     auto w = b.model->writes.find(token);
     if (w == b.model->writes.end() || !w->second.programmed) {
@@ -938,8 +948,9 @@ void test_power_victim_erase(Bench& b) {
   for (unsigned round = 0; round < 3; ++round) {
     uint32_t first = 600 * round, count = 576;
     for (uint32_t lba = first; lba < first + count; lba += 16) p.submit(OPC_WRITE, lba, 16);
-    p.submit(OPC_FLUSH, 0, 0);
     b.run_until([&] { return b.host->idle(); }, 2000000, "writes of the victim");
+    p.submit(OPC_FLUSH, 0, 0);
+    b.run_until([&] { return b.host->idle(); }, 2000000, "FLUSH of the victim");
     std::set<unsigned> victims;
     for (uint32_t lba = first; lba < first + count; ++lba) {
       auto w = b.model->writes.find(b.model->state(lba).token);
@@ -987,7 +998,7 @@ void test_power_truncation(Bench& b) {
   mix.read = 0.15;
   for (unsigned round = 0; round < 2; ++round) {
     uint64_t erases = p.metadata_erases;
-    p.traffic(mix, [&] { return p.metadata_erases > erases; }, 8000000, "a truncation of the journal");
+    p.traffic(mix, [&] { return p.metadata_erases > erases; }, 4000000, "a truncation of the journal");
     p.armed = true;
     p.cut_at = b.cycle + b.range(1, 5000);
     p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
@@ -1010,12 +1021,12 @@ void test_power_anchor_chain(Bench& b) {
   mix.hot = g.max_lba;
   mix.read = 0.1;
   mix.depth = 16;
-  p.traffic(mix, [&] { return p.metadata_erases >= 3; }, 12000000, "three metadata superblock erases");
+  p.traffic(mix, [&] { return p.metadata_erases >= 3; }, 4000000, "three metadata superblock erases");
   p.armed = true;
   p.cut_at = b.cycle + b.range(1, 20000);
   p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
   p.recover("after a long run");
-  p.traffic(mix, [&] { return p.metadata_erases >= 5; }, 12000000, "two more metadata superblock erases");
+  p.traffic(mix, [&] { return p.metadata_erases >= 5; }, 4000000, "two more metadata superblock erases");
   p.quiet("anchor chain");
   p.report("power_anchor_chain");
 }
