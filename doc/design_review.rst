@@ -22,8 +22,9 @@ yet is marked "not yet written", with the unit it waits for.
      - Data loss
      - Metadata superblocks and superblock 0 never enter the selection trees and are reclaimed
        only by journal truncation.
-     - Not yet written (garbage collection and journal): long write run with checkpoints, power
-       cut and rebuild, asserting no anchor-chain superblock is erased.
+     - Top-level test ``top_default_power_anchor_chain`` (case ``power_anchor_chain``), with the
+       check of every metadata superblock erase against the durable checkpoint records that all
+       power-loss tests run.
    * - DR-02
      - A read translated to a victim waits on a busy die while a deallocate empties the victim,
        and the erase overtakes the read.
@@ -37,35 +38,37 @@ yet is marked "not yet written", with the unit it waits for.
      - Corruption after power loss
      - The erase waits until the page holding the last record appended by then is durable,
        forcing it.
-     - Not yet written (journal and rebuild): power cut between erase and the next journal
-       program.
+     - Top-level test ``top_default_power_victim_erase`` (case ``power_victim_erase``): power cut
+       between the erase of a victim emptied by deallocates and the next journal program.
    * - DR-04
      - A checkpoint copy records J before its clean walk writes back a dirty line, so the copy
        holds the old entry once the covering journal page is truncated.
      - Data loss after power loss
      - The copy waits for responses to every table write issued before the walk ended.
-     - Not yet written (journal): checkpoint under writes with the cache, power cut after
-       truncation.
+     - Top-level test ``top_default_power_truncation`` (case ``power_truncation``): checkpoints
+       under hot rewrites with the cache, power cut after truncation.
    * - DR-05
      - A unit counted as committed before its delta reaches staging lets a page header's S_low
        pass a record that lands in a later page.
      - Flushed write lost
      - A unit commits only when its record has entered journal staging.
-     - Not yet written (journal and rebuild): power cuts around FLUSH completion.
+     - Top-level test ``top_default_power_flush_edge`` (case ``power_flush_edge``): power cuts
+       around FLUSH completion.
    * - DR-06
      - A failed group's numbers are retired, S_low passes the flush head and FLUSH completes
        before the re-placed slots are programmed.
      - Flushed write lost, or hang
      - The failed group keeps its ring place until every slot has committed or been dropped, and
        re-placed slots go into a group sealed at once.
-     - Not yet written (error handler): program failure under an outstanding FLUSH, then power
-       cut.
+     - Top-level test ``top_default_power_drop_ring`` (case ``power_drop_ring``): program failure
+       under an outstanding FLUSH, then power cut.
    * - DR-07
      - A metadata program failure leaves a hole in the journal pages, and rebuild stops at the
        first unwritten page of the failed plane.
      - Data loss
      - Rebuild reads each metadata superblock to its written end and indexes pages by number.
-     - Not yet written (journal and rebuild): metadata program failure, power cut, rebuild.
+     - Top-level test ``top_default_power_meta_fail`` (case ``power_meta_fail``): metadata
+       program failure, power cut, rebuild.
    * - DR-08
      - A completion or AXI response from before a reset matches a new request with the same tag
        or ID.
@@ -81,14 +84,15 @@ yet is marked "not yet written", with the unit it waits for.
      - Hang
      - Any wait on a durable page forces it, and the next host superblock is taken a stripe early.
      - Case ``basic`` of the top-level tests: write, then read and FLUSH right after FORMAT,
-       under the cycle watchdog. The same at a superblock change, and the forcing of the naming
-       page, wait for the journal.
+       under the cycle watchdog. Top-level test ``top_default_power_qd1`` (case ``power_qd1``):
+       the same at queue depth one across four host superblocks and after a rebuild.
    * - DR-10
      - A slow last group of one superblock while two more fill above S_low needs more scan-set
        places than the plan allowed.
      - Flushed write lost
      - Eight places, and a host stream waits to open a superblock while all are taken.
-     - Not yet written (journal): one die held slow, many superblocks above S_low, power cut.
+     - Top-level test ``top_default_power_slow_die`` (case ``power_slow_die``): one die held
+       slow, five host superblocks programmed past it, power cut.
    * - DR-11
      - A rewrite of a hot LBA waits for the earlier write's program and commit.
      - Placement wait target missed
@@ -126,34 +130,37 @@ yet is marked "not yet written", with the unit it waits for.
      - Flushed write lost
      - Pages written until every recovered write is durable carry the recovered S_low and scan
        set, and ``ENABLE`` waits for that point.
-     - Not yet written (rebuild): power cut during and after rebuild.
+     - Top-level test ``top_default_power_second_cut`` (case ``power_second_cut``): power cut
+       during rebuild's first journal program and just after a FLUSH that follows ENABLE.
    * - SR-2
      - A relocation superblock programmed before its open record is durable is taken as free
        after a power cut and programmed again without an erase.
      - Data loss
      - Relocation superblocks are named by a durable page before their first program, like host
        superblocks.
-     - Not yet written (garbage collection and journal): power cut after the first relocation
-       groups.
+     - Top-level test ``top_default_power_reloc_open`` (case ``power_reloc_open``): power cut
+       after the first relocation group of a new relocation superblock.
    * - SR-3
      - A failed write dropped because a later write holds a number leaves the S_low ring, and
        FLUSH completes before the later write is on NAND.
      - Flushed write lost
      - A dropped slot keeps its ring place until the unit that replaces it has committed.
-     - Not yet written (error handler): program failure of a superseded write under FLUSH, then
-       power cut.
+     - Top-level test ``top_default_power_drop_ring`` (case ``power_drop_ring``): program failure
+       of a superseded write under FLUSH, then power cut.
    * - SR-4
      - The recovery scan stops at the first unreadable page and misses later flushed writes.
      - Flushed write lost
      - The scan reads each plane to the end of its block and skips pages that fail.
-     - Not yet written (rebuild): uncorrectable page below flushed data, power cut.
+     - Top-level test ``top_default_power_unreadable`` (case ``power_unreadable``):
+       uncorrectable page below flushed data, power cut.
    * - SR-5
      - A torn metadata group leaves readable pages past a hole, and a restarted numbering mixes
        old and new pages at the next rebuild.
      - Corruption after power loss
      - Page headers carry a rebuild generation whose start page the anchor records, and replay
        ignores older-generation pages from that number on.
-     - Not yet written (journal and rebuild): torn metadata group, rebuild, second power cut.
+     - Top-level test ``top_default_power_torn_meta`` (case ``power_torn_meta``): torn metadata
+       group, rebuild, second power cut.
    * - SR-6
      - With 2,048 four-way buckets and about 6,000 uncommitted writes, one bucket fills and intake
        stalls for a program time.

@@ -15,14 +15,15 @@ Top-level harness
 The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
 
 * a DDR model with a 150-cycle read latency, out-of-order responses across IDs, random ready
-  backpressure, SLVERR injection on chosen addresses, stale responses of an older epoch, and a
-  backdoor for checks;
+  backpressure, SLVERR injection on chosen addresses, stale responses of an older epoch, loss of
+  its contents and of every transaction in flight at a power cut, and a backdoor for checks;
 * a sequencer and NAND model per channel that stores a token per slot, rejects a program out of
   page order or without an erase, refuses every operation on a factory bad block, models read,
   program and erase times, returns OOB on reads, keeps the data that a relocation read puts in
   one of the block's own handles, injects seeded failures (program fail with a plane mask, erase
   fail, uncorrectable, corrected buckets, OOB corruption), tears the operation in progress at a
-  power cut, and can hold the start or the completion of chosen jobs to steer a case;
+  power cut, slows the programs of a chosen die, and can hold the start or the completion of
+  chosen jobs to steer a case;
 * a host driver with completion backpressure, a handle allocator and a release checker (no
   handle released twice, before its program, or never);
 * a register driver on AXI4-Lite;
@@ -142,6 +143,144 @@ and ``PAD_SLOTS`` and in the transaction-level FTL from the same units.
        one plane of the next relocation program fails. The error handler must re-place the slots and retire the block, the
        failure must be logged, and every LBA must read back.
 
+Power-loss tests
+----------------
+
+A power cut is a reset of the block at a chosen cycle together with the loss of everything
+outside NAND. Each die's operation in progress is torn, and queued and completed but undelivered
+jobs vanish with their completions. A torn program leaves each of the three pages of its
+wordline erased, written, with an OOB that fails its CRC, or uncorrectable, all alike or page by
+page as the seed chooses. A torn erase leaves the block's old data, uncorrectable pages, or a mix.
+Either block refuses every program until it is erased again, so a program into a torn block
+fails the test. DRAM loses its contents, and every beat the block reads before writing it
+returns noise, all ones, all zeros or a poison pattern, one of them per cut by seed. Host and
+relocation buffers are lost too.
+
+After the cut the harness follows the firmware sequence of Modes and reset in the Interface
+specification: a new ``EPOCH`` and the geometry and window registers, the factory block remap
+written again into DRAM, ``CKPT_INTERVAL``, then REBUILD, a wait for the ready state with
+``rebuild done`` in ``STATUS`` and ``IRQ_STATUS``, and ENABLE. The failed state, or a rebuild
+longer than 6,000,000 cycles, fails the test.
+
+The power-loss reference keeps, for every LBA, the newest version that a completion made
+durable and every version accepted after it. The final record of a FUA write makes its units
+durable. A FLUSH makes durable every WRITE and DEALLOCATE unit whose final record was sent before
+the FLUSH was accepted. The final record of a DEALLOCATE alone does not, because its journal page
+may not yet be on NAND. After each rebuild, every LBA is read and must return its durable
+version, a later deallocate, or a later write whose data went to the channel ports in a PROGRAM.
+Data of another LBA or of no write is foreign, an older version is stale, and DEALLOCATED or
+MEDIA_ERROR where neither is allowed is a loss. Each is an error. The version read back becomes
+the durable baseline, since rebuild ends only when its own records are durable, and the
+reference model takes it over for the checks of later traffic. At quiet points the valid count
+of every superblock must equal the mapping entries that point into it (from the slots the sweep
+read), a superblock with mapped slots must be open or closed, and the error log must be empty
+except for the codes a case injects.
+
+Every test also checks the truncation of the journal. The harness decodes each journal page
+that reaches NAND (header and records, from the bytes of the region page it was programmed from)
+and keeps the newest checkpoint done and location records per segment. An ERASE of a
+metadata superblock fails the test when that superblock holds a journal page at or above the
+smallest start page J of those records, or the newest copy of a segment. Pages of an older
+rebuild generation at or above the start of a newer one are dead and not counted. A segment
+whose copy has not been seen makes this bound looser than the block's own, never tighter.
+
+The power-loss cases run on a drive of 2 channels of 2 dies, 12 pages per block (6 for the
+truncation cases), 20 superblocks (40), two factory bad blocks replaced by spares, ``MAX_LBA``
+2,048, ``GC_START`` 6, ``RESERVE`` 3, ``CKPT_INTERVAL`` 2 and NAND times of 100 (read), 600
+(program) and 600 (erase) cycles. Each case is its own run of the build it names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - What it does
+   * - ``top_default_power``, ``top_nocache_power``, ``top_nohotcold_power``, ``top_nord_power``
+     - ``power_cuts``
+     - 200 power cuts, each at a seeded random cycle 500 to 40,000 cycles into mixed traffic
+       (writes with 15% FUA, deallocates, reads, FLUSH) with the collector and checkpoints
+       running. One rebuild in eight is cut again at a random cycle. Every rebuild is followed by
+       a read of every LBA, and every 25th by the quiet-point checks. The run prints the cuts, the
+       torn programs, pages and erases, the DRAM loss patterns, the LBA reads checked and the
+       losses.
+   * - ``top_default_power_ckpt_start``
+     - ``power_ckpt_start``
+     - A cut within a program time after the journal program that crosses a multiple of
+       ``CKPT_INTERVAL`` completes, before the page J is durable. Four cuts.
+   * - ``top_default_power_ckpt_walk``
+     - ``power_ckpt_walk``
+     - A cut within 300 cycles of the first mapping table write after that program, during the
+       clean walk. Four cuts.
+   * - ``top_default_power_ckpt_pages``
+     - ``power_ckpt_pages``
+     - A cut while a checkpoint program is in the array, which tears it. Four cuts.
+   * - ``top_default_power_ckpt_record``
+     - ``power_ckpt_record``
+     - A cut while the journal program holding a checkpoint done record is in the array. Four
+       cuts.
+   * - ``top_default_power_truncation``
+     - ``power_truncation``
+     - DR-04: rewrites of 128 hot LBAs (dirty cache lines), FLUSH and checkpoints until a metadata
+       superblock is erased, then a cut within 5,000 cycles. Twice.
+   * - ``top_default_power_second_cut``
+     - ``power_second_cut``
+     - SR-1: a cut in traffic, then a cut while rebuild's first journal program is in the array,
+       a second rebuild and the sweep, then a FLUSH right after ENABLE and a cut within 50
+       cycles of its completion. Four rounds.
+   * - ``top_default_power_torn_meta``
+     - ``power_torn_meta``
+     - SR-5: a cut while a metadata program of two or more journal pages is in the array, the
+       first page of its wordline uncorrectable and the others written, a rebuild, and a second
+       cut after the first journal program that follows. Four rounds.
+   * - ``top_default_power_meta_fail``
+     - ``power_meta_fail``
+     - DR-07: the program of a metadata group fails on one plane, traffic goes on, and a cut
+       follows 20,000 to 80,000 cycles later. Three rounds.
+   * - ``top_default_power_unreadable``
+     - ``power_unreadable``
+     - SR-4: eight LBAs written and flushed, rewritten, 48 more LBAs written behind them and
+       flushed, and a cut within 40 cycles. The page holding the first rewritten slot is then made
+       uncorrectable. The 48 LBAs must read their flushed data. The eight may read any of their
+       own versions or MEDIA_ERROR. Three rounds.
+   * - ``top_default_power_reloc_open``
+     - ``power_reloc_open``
+     - SR-2: uniform overwrites with ``GC_START`` 14, and a cut within 300 cycles of the first
+       relocation program into each newly opened relocation superblock, then more traffic, in
+       which a program into that superblock without an erase fails the test. Three rounds.
+   * - ``top_default_power_slow_die``
+     - ``power_slow_die``
+     - DR-10: one die programs 40 times slower while writes with 30% FUA run at queue depth 24
+       and without FLUSH, until host programs have reached five superblocks, then a cut. Three
+       rounds.
+   * - ``top_default_power_victim_erase``
+     - ``power_victim_erase``
+     - DR-03: 576 LBAs written and flushed, then deallocated while the collector runs
+       (``GC_START`` 14), and a cut between the first ERASE of a superblock that held them and the
+       next journal program. Three rounds.
+   * - ``top_default_power_anchor_chain``
+     - ``power_anchor_chain``
+     - DR-01: uniform traffic at queue depth 16 until three metadata superblocks have been
+       erased, a cut, rebuild, and traffic until two more, each erase checked as above.
+   * - ``top_default_power_flush_edge``
+     - ``power_flush_edge``
+     - DR-05: twenty cuts, alternately within 40 cycles of a completion after a FLUSH is
+       submitted and at a random cycle up to 3,000 cycles after it.
+   * - ``top_default_power_drop_ring``
+     - ``power_drop_ring``
+     - DR-06 and SR-3: a write of one LBA, a FLUSH, and a second write of the LBA whose program is
+       held. The first write's program fails on its plane, and a cut follows 60,000 cycles
+       later. The FLUSH may complete only if the LBA then survives. Three rounds.
+   * - ``top_default_power_qd1``
+     - ``power_qd1``
+     - DR-09: at queue depth one, a write, a read of it and a FLUSH, each under a watchdog of
+       about 76,000 cycles, from FORMAT until host programs have reached four superblocks, then a
+       cut, rebuild and thirty more.
+
+The five counterexamples of the protocol model (Protocol models, Counterexamples and fixes)
+are the cases ``power_second_cut`` (REBUILD_HOLDS_SLOW), ``power_reloc_open``
+(RELOC_OPEN_DURABLE), ``power_drop_ring`` (DROP_KEEPS_RING), ``power_unreadable``
+(SCAN_SKIPS_FAILED) and ``power_torn_meta`` (REBUILD_GENERATION).
+
 Unit tests
 ==========
 
@@ -212,23 +351,6 @@ The tests below wait for units that are not built yet. Each names the case it mu
 
    * - Case
      - Test
-   * - DR-01
-     - Long write run with garbage collection and checkpoint rounds, power cut and rebuild, with an
-       assertion that no superblock of the anchor chain is erased
-   * - DR-03
-     - Power cut between a victim's erase and the next journal program, with deallocates
-       emptying the victim
-   * - DR-04
-     - Checkpoint under writes with the cache built in, power cut after truncation
-   * - DR-05
-     - Power cuts at random cycles around FLUSH completion under random writes
-   * - DR-06, SR-3
-     - Program failure of a group covered by an outstanding FLUSH, and of a superseded write, then
-       a power cut before the re-placed program
-   * - DR-07
-     - Metadata program failure, power cut and rebuild
-   * - DR-10
-     - One die held slow so that many host superblocks fill above S_low, then a power cut
    * - DR-12
      - Placement-wait measurement with a wear-leveling victim forced in steady state
    * - DR-14
@@ -236,18 +358,6 @@ The tests below wait for units that are not built yet. Each names the case it mu
        split
    * - DR-13
      - Selection tree unit test against a reference ranking over time
-   * - SR-1
-     - Power cut during rebuild and again just after it
-   * - SR-2
-     - Power cut after the first relocation groups of a new relocation superblock
-   * - SR-4
-     - An uncorrectable page below flushed data in an open superblock, power cut
-   * - SR-5
-     - Torn metadata group, rebuild, and a second power cut
-   * - Targets
-     - 200 power cuts at seeded cycles
-   * - Corner cases
-     - Power cut during a checkpoint
 
 Cover points
 ============
