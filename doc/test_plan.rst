@@ -186,8 +186,9 @@ whose copy has not been seen makes this bound looser than the block's own, never
 
 The power-loss cases run on a drive of 2 channels of 2 dies, 12 pages per block (6 for the
 truncation cases), 20 superblocks (40), two factory bad blocks replaced by spares, ``MAX_LBA``
-2,048, ``GC_START`` 6, ``RESERVE`` 3, ``CKPT_INTERVAL`` 2 and NAND times of 100 (read), 600
-(program) and 600 (erase) cycles. Each case is its own run of the build it names.
+2,048 (1,024 for the 200 cuts), ``GC_START`` 6, ``RESERVE`` 3, ``CKPT_INTERVAL`` 2 and NAND times
+of 50 (read), 600 (program) and 600 (erase) cycles. Each case is its own run of the build it
+names.
 
 .. list-table::
    :header-rows: 1
@@ -197,9 +198,9 @@ truncation cases), 20 superblocks (40), two factory bad blocks replaced by spare
      - What it does
    * - ``top_default_power``, ``top_nocache_power``, ``top_nohotcold_power``, ``top_nord_power``
      - ``power_cuts``
-     - 200 power cuts, each at a seeded random cycle 500 to 40,000 cycles into mixed traffic
+     - 200 power cuts, each at a seeded random cycle 200 to 15,000 cycles into mixed traffic
        (writes with 15% FUA, deallocates, reads, FLUSH) with the collector and checkpoints
-       running. One rebuild in eight is cut again at a random cycle. Every rebuild is followed by
+       running, and with completion, DRAM and channel backpressure. One rebuild in eight is cut again at a random cycle. Every rebuild is followed by
        a read of every LBA, and every 25th by the quiet-point checks. The run prints the cuts, the
        torn programs, pages and erases, the DRAM loss patterns, the LBA reads checked and the
        losses.
