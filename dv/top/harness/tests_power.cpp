@@ -71,6 +71,11 @@ class Power {
   std::set<uint64_t> sweep_ids;
   std::unordered_map<uint32_t, uint32_t> read_ppa;  // host read handle: slot read
 
+  // relocation copies programmed since the last cut, so that a sweep read of the source that
+  // raced with the copy's commit is followed to the copy
+  std::map<uint64_t, std::vector<std::pair<uint64_t, uint32_t>>> copy_sources;  // job: (token, source)
+  std::map<std::pair<uint64_t, uint32_t>, uint32_t> moved;                       // (token, source): copy
+
   // metadata seen on nand
   std::map<unsigned, std::vector<std::pair<uint32_t, uint32_t>>> meta_pages;  // superblock: (generation, page)
   std::map<uint32_t, std::pair<uint32_t, uint32_t>> checkpoints;               // segment: (J, location)
@@ -232,6 +237,11 @@ class Power {
         if (op.pad) continue;
         HandleInfo* h = host.handle(op.handle);
         if (h && h->use == HandleUse::HOST_WRITE) programmed.insert(h->token);
+        const Nand::Buffer* buffer = b.nand->buffer(op.handle);
+        if (Oob::from(op.oob).stream == STREAM_RELOC && buffer)
+          copy_sources[job.id].push_back({buffer->content.token, buffer->source});
+        else if (Oob::from(op.oob).stream == STREAM_RELOC)
+          copy_sources[job.id].push_back({0, 0});
       }
     } else if (job.op == NOP_READ) {
       HandleInfo* h = host.handle(job.ops[0].handle);
@@ -244,6 +254,17 @@ class Power {
   // journal pages and checkpoint records that reached nand
   void job_completed(const Nand::Job& job) {
     if (job.op != NOP_PROGRAM) return;
+    auto copies = copy_sources.find(job.id);
+    if (copies != copy_sources.end()) {
+      size_t k = 0;
+      for (const ChOp& op : job.ops) {
+        if (op.pad || Oob::from(op.oob).stream != STREAM_RELOC || k >= copies->second.size()) continue;
+        auto copy = copies->second[k++];
+        bool failed = job.cpl.status == CST_PROGRAM_FAIL && ((job.cpl.plane_mask >> Ppa::from(op.ppa).plane) & 1);
+        if (copy.first && !failed && job.cpl.status != CST_UNCORRECTABLE) moved[copy] = op.ppa;
+      }
+      copy_sources.erase(copies);
+    }
     if (job.cpl.status != CST_CLEAN && job.cpl.status != CST_CORRECTED && job.cpl.status != CST_PROGRAM_FAIL) return;
     for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
       const ChOp& op = job.ops[i];
@@ -403,6 +424,11 @@ class Power {
           b.error("lba %u returned data after rebuild without a NAND read", lba);
         } else {
           w.ppa = at->second;
+          for (unsigned hops = 0; hops < 16; ++hops) {
+            auto next = moved.find({token, w.ppa});
+            if (next == moved.end()) break;
+            w.ppa = next->second;
+          }
           m.block_tokens[Model::block_key(Ppa::from(w.ppa))].insert(token);
         }
         m.writes[token] = w;
@@ -479,6 +505,8 @@ class Power {
     flush_covers.clear();
     sweep_ids.clear();
     read_ppa.clear();
+    copy_sources.clear();
+    moved.clear();
     b.power_cut(unsigned(b.range(2, 12)));
     ++loss_modes[b.ddr->last_loss & 3];
   }
