@@ -148,9 +148,9 @@ Power-loss tests
 
 A power cut is a reset of the block at a chosen cycle together with the loss of everything
 outside NAND. Each die's operation in progress is torn, and queued and completed but undelivered
-jobs vanish with their completions. A torn program leaves each of the three pages of its
-wordline erased, written, with an OOB that fails its CRC, or uncorrectable, all alike or page by
-page as the seed chooses. A torn erase leaves the block's old data, uncorrectable pages, or a mix.
+jobs vanish with their completions. A torn program leaves its wordline erased, written, with
+OOB that fails its CRC, or uncorrectable, all alike, page by page, or plane by plane within each
+page, as the seed chooses. A torn erase leaves the block's old data, uncorrectable pages, or a mix.
 Either block refuses every program until it is erased again, so a program into a torn block
 fails the test. DRAM loses its contents, and every beat the block reads before writing it
 returns noise, all ones, all zeros or a poison pattern, one of them per cut by seed. Host and
@@ -230,9 +230,10 @@ names.
        cycles of its completion. Four rounds.
    * - ``top_default_power_torn_meta``
      - ``power_torn_meta``
-     - SR-5: a cut while a metadata program of two or more journal pages is in the array, the
-       first page of its wordline uncorrectable and the others written, a rebuild, and a second
-       cut after the first journal program that follows. Four rounds.
+     - SR-5: a cut while a metadata program of two or more journal pages is in the array, every
+       slot up to its first journal page left uncorrectable and every later slot written, so a
+       later journal page lands past a hole, then a rebuild and a second cut after the first
+       journal program that follows. Four rounds.
    * - ``top_default_power_meta_fail``
      - ``power_meta_fail``
      - DR-07: the program of a metadata group fails on one plane, traffic goes on, and a cut

@@ -595,9 +595,9 @@ void Nand::block_reset() {
   first_cycle_stale = true;
 }
 
-// A torn program leaves each page of its wordline erased, written, with a bad OOB or
-// uncorrectable. A torn erase leaves the old data or uncorrectable pages. Either block refuses a
-// program until it is erased again.
+// A torn program leaves each page of its wordline, or each plane of each page, erased, written,
+// with a bad OOB or uncorrectable. A torn erase leaves the old data or uncorrectable pages. Either
+// block refuses a program until it is erased again.
 void Nand::power_cut() {
   for (auto& ch : channels_) {
     ch.assembling.clear();
@@ -618,23 +618,29 @@ void Nand::power_cut() {
 
 void Nand::tear_program(const Job& job) {
   ++torn_programs;
-  unsigned mode = unsigned(bench_.range(0, 3));
+  unsigned mode = unsigned(bench_.range(0, 4));
   unsigned first_page = Ppa::from(job.ops[0].ppa).page;
-  unsigned outcome[3];
-  for (unsigned k = 0; k < 3; ++k) {
-    if (tear_page) outcome[k] = tear_page(job, k);
-    else if (mode == 3) outcome[k] = unsigned(bench_.range(0, 3));
-    else outcome[k] = mode == 0 ? 0u : mode == 1 ? 3u : 2u;
-    torn_pages_written += outcome[k] == 1;
-  }
+  std::map<unsigned, unsigned> outcome;  // by 4 page + plane
   for (size_t i = 0; i < job.ops.size(); ++i) {
     const ChOp& op = job.ops[i];
     Ppa q = Ppa::from(op.ppa);
     if (q.page >= bench_.cfg.pages) continue;
     Block& b = block_of(q.channel, q.die, q.plane, q.block);
     Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
-    unsigned what = outcome[std::min(2u, q.page - first_page)];
     b.next_page = std::max(b.next_page, q.page + 1);
+    unsigned key = 4 * (mode == 4 ? q.page - first_page : 0) + (mode == 4 ? q.plane : 0);
+    if (mode == 3) key = 4 * (q.page - first_page);
+    auto known = outcome.find(key);
+    unsigned what;
+    if (tear_page) {
+      what = tear_page(job, i);
+    } else if (known != outcome.end()) {
+      what = known->second;
+    } else {
+      what = mode >= 3 ? unsigned(bench_.range(0, 3)) : mode == 0 ? 0u : mode == 1 ? 3u : 2u;
+      outcome[key] = what;
+      torn_pages_written += what == 1;
+    }
     if (what == 0) {
       s = Slot{};
     } else if (what == 1 && i < job.source.size()) {

@@ -367,9 +367,9 @@ class Nand {
   std::function<void(const Job&)> on_accept, on_complete, on_start;
   std::function<unsigned(const Job&)> fail_program;  // plane mask to fail, or 0
 
-  // power cut: what a torn program leaves in each page of its wordline (0 erased, 1 written,
+  // power cut: what a torn program leaves in the slot of each operation (0 erased, 1 written,
   // 2 bad OOB, 3 uncorrectable), seeded when not set
-  std::function<unsigned(const Job&, unsigned page)> tear_page;
+  std::function<unsigned(const Job&, size_t op)> tear_page;
 
   // relocation buffers filled by reads into the block's own handles
   struct Buffer {

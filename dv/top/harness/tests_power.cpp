@@ -692,6 +692,11 @@ void test_power_cuts(Bench& b) {
   }
   p.report("power_cuts");
   if (p.checkpoint_records == 0) b.error("no checkpoint record reached NAND in %llu cuts", (unsigned long long)p.cuts);
+  if (b.nand->torn_programs == 0 || b.nand->torn_erases == 0)
+    b.error("%llu cuts tore %llu programs and %llu erases, both must be torn", (unsigned long long)p.cuts,
+            (unsigned long long)b.nand->torn_programs, (unsigned long long)b.nand->torn_erases);
+  for (unsigned mode = 0; mode < 4; ++mode)
+    if (!p.loss_modes[mode]) b.error("no cut left DRAM in loss pattern %u", mode);
 }
 
 // checkpoint phases
@@ -799,12 +804,19 @@ void test_power_torn_meta(Bench& b) {
   unsigned torn = 0;
   for (unsigned round = 0; round < 4; ++round) {
     p.armed = true;
-    b.nand->tear_page = [](const Nand::Job&, unsigned page) { return page == 0 ? 3u : 1u; };
+
+    // every slot up to the first journal page is left uncorrectable and every later one written
+    size_t first_journal = 0;
+    b.nand->tear_page = [&](const Nand::Job&, size_t op) { return op <= first_journal ? 3u : 1u; };
     p.start_hook = [&](const Nand::Job& job) {
-      if (slots_of_kind(job, KIND_JOURNAL) >= 2) {
-        p.arm_in(b.range(1, g.t_program - 1));
-        ++torn;
-      }
+      if (slots_of_kind(job, KIND_JOURNAL) < 2 || p.cut_at) return;
+      for (size_t i = 0; i < job.ops.size(); ++i)
+        if (!job.ops[i].pad && Oob::from(job.ops[i].oob).kind == KIND_JOURNAL) {
+          first_journal = i;
+          break;
+        }
+      p.arm_in(b.range(1, g.t_program - 1));
+      ++torn;
     };
     if (!p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, "a metadata program of two journal pages"); }))
       break;
