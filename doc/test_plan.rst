@@ -184,6 +184,12 @@ smallest start page J of those records, or the newest copy of a segment. Pages o
 rebuild generation at or above the start of a newer one are dead and not counted. A segment
 whose copy has not been seen makes this bound looser than the block's own, never tighter.
 
+At every cut the harness also checks the scan set of the newest journal page on NAND (the
+highest generation, then the highest number, among pages whose program completed). Every host
+superblock named by a superblock open record in that page or an earlier one, and not erased
+since, that was sent a host data slot with a sequence number at or above the page's S_low must
+be one of its eight places.
+
 The power-loss cases run on a drive of 2 channels of 2 dies, 12 pages per block (6 for the
 truncation cases), 20 superblocks (40), two factory bad blocks replaced by spares, ``MAX_LBA``
 2,048 (1,024 for the 200 cuts), ``GC_START`` 6, ``RESERVE`` 3, ``CKPT_INTERVAL`` 2 and NAND times

@@ -82,6 +82,17 @@ class Power {
   uint32_t newest_generation = 0;
   std::set<unsigned> erase_reported;
 
+  // host superblocks named by a programmed journal page, the highest host sequence number sent
+  // to each, and the header of the newest programmed page
+  struct PageHeader {
+    uint32_t generation, number;
+    uint64_t slow;
+    std::set<unsigned> scan;
+  };
+  std::map<unsigned, std::pair<uint32_t, uint32_t>> host_open;
+  std::map<unsigned, uint64_t> host_max_seq;
+  std::unique_ptr<PageHeader> last_page;
+
   // cut control
   uint64_t cut_at = 0;
   bool armed = false, in_rebuild = false;
@@ -91,6 +102,7 @@ class Power {
 
   // results
   uint64_t cuts = 0, rebuilds = 0, cuts_in_rebuild = 0, checked = 0, lost = 0, stale = 0, foreign = 0;
+  uint64_t scan_misses = 0;
   uint64_t journal_slots = 0, checkpoint_slots = 0, checkpoint_records = 0, metadata_erases = 0;
   uint64_t max_rebuild_cycles = 0, loss_modes[4] = {0, 0, 0, 0};
 
@@ -128,6 +140,9 @@ class Power {
     flush_covers.clear();
     meta_pages.clear();
     checkpoints.clear();
+    host_open.clear();
+    host_max_seq.clear();
+    last_page.reset();
     newest_generation = 0;
     erase_reported.clear();
     b.bring_up();
@@ -237,6 +252,11 @@ class Power {
         if (op.pad) continue;
         HandleInfo* h = host.handle(op.handle);
         if (h && h->use == HandleUse::HOST_WRITE) programmed.insert(h->token);
+        Oob oob = Oob::from(op.oob);
+        if (oob.kind == KIND_DATA && oob.stream <= STREAM_COLD) {
+          uint64_t& top = host_max_seq[b.model->superblock_of(Ppa::from(op.ppa))];
+          top = std::max(top, oob.seq);
+        }
         const Nand::Buffer* buffer = b.nand->buffer(op.handle);
         if (Oob::from(op.oob).stream == STREAM_RELOC && buffer)
           copy_sources[job.id].push_back({buffer->content.token, buffer->source});
@@ -248,6 +268,9 @@ class Power {
       if (h && h->use == HandleUse::HOST_READ) read_ppa[job.ops[0].handle] = job.ops[0].ppa;
     } else if (job.op == NOP_ERASE) {
       check_metadata_erase(Ppa::from(job.ops[0].ppa));
+      unsigned sb = b.model->superblock_of(Ppa::from(job.ops[0].ppa));
+      host_open.erase(sb);
+      host_max_seq.erase(sb);
     }
   }
 
@@ -292,6 +315,18 @@ class Power {
       }
       meta_pages[b.model->superblock_of(p)].push_back({generation, number});
       uint64_t count = std::min<uint64_t>(le64(*bytes, 40), RECORDS_PER_PAGE);
+      PageHeader header{generation, number, le64(*bytes, 24), {}};
+      for (unsigned place = 0; place < 8; ++place) {
+        unsigned entry = unsigned(le64(*bytes, 48 + 8 * (place / 4)) >> (16 * (place % 4))) & 0xFFFF;
+        if (entry & 0x8000) header.scan.insert(entry & 0x3FF);
+      }
+      if (!last_page || std::make_pair(generation, number) >= std::make_pair(last_page->generation, last_page->number))
+        last_page.reset(new PageHeader(header));
+      for (uint64_t r = 0; r < count; ++r) {
+        uint64_t record = le64(*bytes, 64 + 8 * r);
+        if ((record >> 60) != 15 || ((record >> 56) & 15) != 1 || ((record >> 44) & 3) > STREAM_COLD) continue;
+        host_open[unsigned(record >> 46) & 0x3FF] = {generation, number};
+      }
       for (uint64_t r = 0; r + 1 < count; ++r) {
         uint64_t record = le64(*bytes, 64 + 8 * r);
         if ((record >> 60) != 15 || ((record >> 56) & 15) != 7) continue;
@@ -492,9 +527,26 @@ class Power {
     b.model->prune();
   }
 
+  // DR-10: at a cut, the newest programmed journal page must list in its scan set every host
+  // superblock named by then that was sent a sequence number at or above the page's S_low
+  void check_scan_set() {
+    if (!last_page) return;
+    const PageHeader& page = *last_page;
+    for (auto& kv : host_open) {
+      if (kv.second > std::make_pair(page.generation, page.number)) continue;
+      auto top = host_max_seq.find(kv.first);
+      if (top == host_max_seq.end() || top->second < page.slow || page.scan.count(kv.first)) continue;
+      ++scan_misses;
+      b.error("journal page %u of generation %u, the newest on NAND at the cut, has S_low %llu and a scan set "
+              "without host superblock %u, which was sent sequence number %llu",
+              page.number, page.generation, (unsigned long long)page.slow, kv.first, (unsigned long long)top->second);
+    }
+  }
+
   // power cut and the firmware sequence after it
 
   void cut() {
+    check_scan_set();
     armed = false;
     cut_at = 0;
     ++cuts;
