@@ -92,7 +92,8 @@ yet is marked "not yet written", with the unit it waits for.
      - Flushed write lost
      - Eight places, and a host stream waits to open a superblock while all are taken.
      - Top-level test ``top_default_power_slow_die`` (case ``power_slow_die``): one die held
-       slow, five host superblocks programmed past it, power cut.
+       slow, nine host superblocks programmed past it, power cut, with the check of the newest
+       journal page's scan set that every power-loss test makes at a cut.
    * - DR-11
      - A rewrite of a hot LBA waits for the earlier write's program and commit.
      - Placement wait target missed

@@ -258,8 +258,8 @@ names.
    * - ``top_default_power_slow_die``
      - ``power_slow_die``
      - DR-10: one die programs 40 times slower while writes with 30% FUA run at queue depth 24
-       and without FLUSH, until host programs have reached five superblocks, then a cut. Three
-       rounds.
+       and without FLUSH, until host programs have reached nine superblocks, one more than the
+       places of a scan set, then a cut. Three rounds.
    * - ``top_default_power_victim_erase``
      - ``power_victim_erase``
      - DR-03: 576 LBAs written and flushed, then deallocated while the collector runs

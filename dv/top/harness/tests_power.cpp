@@ -1017,7 +1017,7 @@ void test_power_slow_die(Bench& b) {
     p.accept_hook = [&](const Nand::Job& job) {
       if (host_program(job)) host_superblocks.insert(b.model->superblock_of(Ppa::from(job.ops[0].ppa)));
     };
-    p.traffic(mix, [&] { return host_superblocks.size() >= 5; }, 4000000, "five host superblocks past a slow die");
+    p.traffic(mix, [&] { return host_superblocks.size() >= 9; }, 4000000, "nine host superblocks past a slow die");
     p.accept_hook = nullptr;
     p.armed = true;
     p.cut_at = b.cycle + b.range(1, 20000);
