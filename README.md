@@ -86,6 +86,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Write amplification, uniform overwrite at 7% over-provisioning | within 3% of the reference model | not measured: the host stops | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | not measured: past the time limit | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | not measured: past the time limit | `make test` (test `top_default_wait`) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: the first rebuild fails | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -473.3 ps | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +13.2 ps | `make synth` |
 | Standard cells, macros | reported | 534,563, 2,534 | `make synth` |
@@ -97,8 +98,8 @@ The top-level figures use the reduced geometry of the top-level harness (2 chann
 NAND times (read 200, program 1,500, erase 1,000 cycles). The collector's runs use 24
 superblocks, the write-amplification runs 24 pages per block and 128 superblocks, as the test plan
 states. The proofs of `make formal` are bounded: the translation engine's to depth 15, the hazard
-table's to depth 28 (about 40 minutes). Power-loss recovery is not measured, because the journal
-and rebuild are not built.
+table's to depth 28 (about 40 minutes). The power-loss runs use 20 superblocks, MAX_LBA 1,024 and
+NAND times of 50, 600 and 600 cycles, and the journal and rebuild that they need are not built.
 
 Worst path into each unit from `make synth` (ideal clock, slack in ps):
 
