@@ -189,6 +189,8 @@ highest generation, then the highest number, among pages whose program completed
 superblock named by a superblock open record in that page or an earlier one, and not erased
 since, that was sent a host data slot with a sequence number at or above the page's S_low must
 be one of its eight places.
+After each rebuild, every host data slot sent to the channel ports must carry a sequence number
+above that of every host data slot with a good OOB on NAND at the cut.
 
 The power-loss cases run on a drive of 2 channels of 2 dies, 12 pages per block (6 for the
 truncation cases), 20 superblocks (40), two factory bad blocks replaced by spares, ``MAX_LBA``

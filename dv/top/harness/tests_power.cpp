@@ -103,6 +103,10 @@ class Power {
   // results
   uint64_t cuts = 0, rebuilds = 0, cuts_in_rebuild = 0, checked = 0, lost = 0, stale = 0, foreign = 0;
   uint64_t scan_misses = 0;
+
+  // highest sequence number of a host data slot that landed, which numbers after rebuild pass
+  uint64_t seq_floor = 0;
+  unsigned reused = 0;
   uint64_t journal_slots = 0, checkpoint_slots = 0, checkpoint_records = 0, metadata_erases = 0;
   uint64_t max_rebuild_cycles = 0, loss_modes[4] = {0, 0, 0, 0};
 
@@ -143,6 +147,7 @@ class Power {
     host_open.clear();
     host_max_seq.clear();
     last_page.reset();
+    seq_floor = 0;
     newest_generation = 0;
     erase_reported.clear();
     b.bring_up();
@@ -256,6 +261,9 @@ class Power {
         if (oob.kind == KIND_DATA && oob.stream <= STREAM_COLD) {
           uint64_t& top = host_max_seq[b.model->superblock_of(Ppa::from(op.ppa))];
           top = std::max(top, oob.seq);
+          if (oob.seq <= seq_floor && reused++ < 4)
+            b.error("host slot %s takes sequence number %llu after rebuild, while a host slot on NAND holds %llu",
+                    Ppa::from(op.ppa).str().c_str(), (unsigned long long)oob.seq, (unsigned long long)seq_floor);
         }
         const Nand::Buffer* buffer = b.nand->buffer(op.handle);
         if (Oob::from(op.oob).stream == STREAM_RELOC && buffer)
@@ -527,6 +535,33 @@ class Power {
     b.model->prune();
   }
 
+  uint64_t landed_host_seq() const {
+    const Config& cfg = b.cfg;
+    uint64_t top = 0;
+    for (unsigned sb = 1; sb < cfg.superblocks; ++sb)
+      for (unsigned channel = 0; channel < cfg.channels; ++channel)
+        for (unsigned die = 0; die < cfg.dies; ++die)
+          for (unsigned plane = 0; plane < PLANES; ++plane) {
+            unsigned block = cfg.remap[size_t(sb) * 512 + 4 * (channel * 8 + die) + plane];
+            if (block == 0xFFFF) continue;
+            for (unsigned page = 0; page < cfg.pages; ++page)
+              for (unsigned slot = 0; slot < SLOTS_PER_PAGE; ++slot) {
+                Ppa at;
+                at.channel = channel;
+                at.die = die;
+                at.plane = plane;
+                at.block = block;
+                at.page = page;
+                at.slot = slot;
+                const Nand::Slot* s = b.nand->slot_at(at.pack());
+                if (!s || s->state != 1) continue;
+                Oob oob = Oob::from(s->oob);
+                if (oob.crc_ok() && oob.kind == KIND_DATA && oob.stream <= STREAM_COLD) top = std::max(top, oob.seq);
+              }
+          }
+    return top;
+  }
+
   // DR-10: at a cut, the newest programmed journal page must list in its scan set every host
   // superblock named by then that was sent a sequence number at or above the page's S_low
   void check_scan_set() {
@@ -560,6 +595,7 @@ class Power {
     copy_sources.clear();
     moved.clear();
     b.power_cut(unsigned(b.range(2, 12)));
+    seq_floor = std::max(seq_floor, landed_host_seq());
     ++loss_modes[b.ddr->last_loss & 3];
   }
 
