@@ -192,6 +192,9 @@ be one of its eight places.
 After each rebuild, every host data slot sent to the channel ports must carry a sequence number
 above that of every host data slot with a good OOB on NAND at the cut.
 
+Every superblock opened needs a durable journal page that names it, so a case whose traffic has
+run 300,000 cycles after FORMAT without any journal page reaching NAND fails at once.
+
 The power-loss cases run on a drive of 2 channels of 2 dies, 12 pages per block (6 for the
 truncation cases), 20 superblocks (40), two factory bad blocks replaced by spares, ``MAX_LBA``
 2,048 (1,024 for the 200 cuts), ``GC_START`` 6, ``RESERVE`` 3, ``CKPT_INTERVAL`` 2 and NAND times

@@ -10,6 +10,7 @@ struct PowerCut {};
 
 constexpr uint64_t JOURNAL_MAGIC = 0x4D46544A4E4C0001ull;
 constexpr unsigned RECORDS_PER_PAGE = 504;
+constexpr unsigned JOURNAL_WAIT = 300000;
 
 struct PowerGeometry {
   unsigned channels = 2, dies = 2, pages = 12, superblocks = 20;
@@ -102,7 +103,7 @@ class Power {
 
   // results
   uint64_t cuts = 0, rebuilds = 0, cuts_in_rebuild = 0, checked = 0, lost = 0, stale = 0, foreign = 0;
-  uint64_t scan_misses = 0;
+  uint64_t scan_misses = 0, running_since = 0;
 
   // highest sequence number of a host data slot that landed, which numbers after rebuild pass
   uint64_t seq_floor = 0;
@@ -152,6 +153,7 @@ class Power {
     erase_reported.clear();
     b.bring_up();
     write_settings();
+    running_since = b.cycle;
     b.note("geometry: %u channels, %u dies, %u pages, %u superblocks, max_lba %u, GC_START %u, RESERVE %u, "
            "CKPT_INTERVAL %u",
            g.channels, g.dies, g.pages, g.superblocks, g.max_lba, g.gc_start, g.reserve, g.ckpt_interval);
@@ -689,6 +691,11 @@ class Power {
   void traffic(const Mix& mix, const std::function<bool()>& done, uint64_t limit, const char* what) {
     uint64_t start = b.cycle;
     while (!done || !done()) {
+      // every superblock opened needs a durable journal page, so traffic without one is stuck
+      if (!journal_slots && b.cycle > running_since + JOURNAL_WAIT) {
+        b.error("no journal page reached NAND within %u cycles of traffic", JOURNAL_WAIT);
+        throw TestAbort{"no journal"};
+      }
       if (b.cycle - start > limit) {
         if (!done) return;
         b.error("watchdog: %s did not happen within %llu cycles of traffic", what, (unsigned long long)limit);
