@@ -251,8 +251,8 @@ names.
        follows 20,000 to 80,000 cycles later. Three rounds.
    * - ``top_default_power_unreadable``
      - ``power_unreadable``
-     - SR-4: eight LBAs written and flushed, rewritten, 48 more LBAs written behind them and
-       flushed, and a cut within 40 cycles. The page holding the first rewritten slot is then made
+     - SR-4: eight LBAs and 48 more written and flushed, then rewritten in that order (one host
+       stream, one superblock) and flushed, and a cut within 40 cycles. The page holding the first rewritten slot is then made
        uncorrectable. The 48 LBAs must read their flushed data. The eight may read any of their
        own versions or MEDIA_ERROR. Three rounds.
    * - ``top_default_power_reloc_open``

@@ -99,15 +99,14 @@ class Power {
   bool armed = false, in_rebuild = false;
   std::function<void(const Nand::Job&)> accept_hook, start_hook, complete_hook;
   std::function<void(uint64_t)> write_hook;
-  std::function<void()> checkpoint_hook;
-
-  // results
-  uint64_t cuts = 0, rebuilds = 0, cuts_in_rebuild = 0, checked = 0, lost = 0, stale = 0, foreign = 0;
-  uint64_t scan_misses = 0, running_since = 0;
 
   // highest sequence number of a host data slot that landed, which numbers after rebuild pass
   uint64_t seq_floor = 0;
   unsigned reused = 0;
+
+  // results
+  uint64_t cuts = 0, rebuilds = 0, cuts_in_rebuild = 0, checked = 0, lost = 0, stale = 0, foreign = 0;
+  uint64_t scan_misses = 0, running_since = 0;
   uint64_t journal_slots = 0, checkpoint_slots = 0, checkpoint_records = 0, metadata_erases = 0;
   uint64_t max_rebuild_cycles = 0, loss_modes[4] = {0, 0, 0, 0};
 
@@ -347,7 +346,6 @@ class Power {
         }
         checkpoints[uint32_t(record >> 32) & 0xFFFF] = {uint32_t(record), uint32_t(location)};
         ++checkpoint_records;
-        if (checkpoint_hook) checkpoint_hook();
       }
     }
   }
@@ -709,10 +707,10 @@ class Power {
 
   void report(const char* name) {
     printf("%s: %llu power cuts (%llu during rebuild), %llu rebuilds, longest %llu cycles, %llu lba reads checked: "
-           "%llu lost, %llu stale, %llu foreign\n",
+           "%llu lost, %llu stale, %llu foreign, %llu scan sets short\n",
            name, (unsigned long long)cuts, (unsigned long long)cuts_in_rebuild, (unsigned long long)rebuilds,
            (unsigned long long)max_rebuild_cycles, (unsigned long long)checked, (unsigned long long)lost,
-           (unsigned long long)stale, (unsigned long long)foreign);
+           (unsigned long long)stale, (unsigned long long)foreign, (unsigned long long)scan_misses);
     printf("%s: torn %llu programs (%llu pages written) and %llu erases, dram lost as noise %llu, ones %llu, "
            "zeros %llu, poison %llu; %llu journal and %llu checkpoint slots, %llu checkpoint records, %llu metadata "
            "erases\n",
@@ -967,8 +965,11 @@ void test_power_unreadable(Bench& b) {
   Power p(b, g);
   p.bring_up();
   for (unsigned round = 0; round < 3; ++round) {
+    // both ranges are rewritten soon after their first copies, so the hot/cold split puts the
+    // rewrites in one stream, the eight ahead of the 48
     uint32_t a = 64 * round, c = 1024 + 96 * round;
     p.submit(OPC_WRITE, a, 8);
+    p.submit(OPC_WRITE, c, 48);
     b.run_until([&] { return b.host->idle(); }, 600000, "first copies");
     p.submit(OPC_FLUSH, 0, 0);
     b.run_until([&] { return b.host->idle(); }, 600000, "FLUSH of the first copies");
@@ -986,6 +987,10 @@ void test_power_unreadable(Bench& b) {
       throw TestAbort{"setup"};
     }
     uint32_t ppa = w->second.ppa;
+    auto above = b.model->writes.find(p.lbas[c].versions.back().token);
+    if (above == b.model->writes.end() ||
+        b.model->superblock_of(Ppa::from(above->second.ppa)) != b.model->superblock_of(Ppa::from(ppa)))
+      b.error("the rewrites of lba %u and lba %u landed in different superblocks, so the case shows nothing", a, c);
     p.armed = true;
     p.cut_at = b.cycle + b.range(1, 40);
     p.until_cut([&] { b.run(100); });
