@@ -165,8 +165,11 @@ longer than 6,000,000 cycles, fails the test.
 The power-loss reference keeps, for every LBA, the newest version that a completion made
 durable and every version accepted after it. The final record of a FUA write makes its units
 durable. A FLUSH makes durable every WRITE and DEALLOCATE unit whose final record was sent before
-the FLUSH was accepted. The final record of a DEALLOCATE alone does not, because its journal page
-may not yet be on NAND. After each rebuild, every LBA is read and must return its durable
+the FLUSH was accepted. A DEALLOCATE unit is also durable once a journal page holding its
+deallocate record has been programmed, and not before, since its final record only says that it
+committed. The harness counts the deallocate records of each LBA in the journal pages it decodes
+(below), and the k-th record since ENABLE marks the k-th deallocate of that LBA accepted since
+ENABLE. A record more than the deallocates accepted is an error. After each rebuild, every LBA is read and must return its durable
 version, a later deallocate, or a later write whose data went to the channel ports in a PROGRAM.
 Data of another LBA or of no write is foreign, an older version is stale, and DEALLOCATED or
 MEDIA_ERROR where neither is allowed is a loss. Each is an error. The version read back becomes

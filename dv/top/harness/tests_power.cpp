@@ -94,6 +94,19 @@ class Power {
   std::map<unsigned, uint64_t> host_max_seq;
   std::unique_ptr<PageHeader> last_page;
 
+  // Deallocates of each lba accepted since ENABLE, and their records seen in programmed journal
+  // pages. Deallocates of one lba commit in acceptance order and append their records as they
+  // commit, and rebuild's own records are durable before ENABLE, so the k-th record names the
+  // k-th deallocate, or an earlier one if some deallocate wrote no record, which only widens what
+  // may be read.
+  std::unordered_map<uint32_t, std::vector<uint64_t>> deallocates;
+  std::unordered_map<uint32_t, size_t> deallocate_records;
+
+  void enabled() {
+    deallocates.clear();
+    deallocate_records.clear();
+  }
+
   // cut control
   uint64_t cut_at = 0;
   bool armed = false, in_rebuild = false;
@@ -151,6 +164,7 @@ class Power {
     newest_generation = 0;
     erase_reported.clear();
     b.bring_up();
+    enabled();
     write_settings();
     running_since = b.cycle;
     b.note("geometry: %u channels, %u dies, %u pages, %u superblocks, max_lba %u, GC_START %u, RESERVE %u, "
@@ -203,7 +217,10 @@ class Power {
         }
         break;
       case OPC_DEALLOCATE:
-        for (uint32_t i = 0; i < c.count; ++i) lbas[c.lba + i].versions.push_back({cmd.accept_index, 0});
+        for (uint32_t i = 0; i < c.count; ++i) {
+          lbas[c.lba + i].versions.push_back({cmd.accept_index, 0});
+          deallocates[c.lba + i].push_back(cmd.accept_index);
+        }
         break;
       case OPC_FLUSH:
         flush_covers[c.id] = finished;
@@ -333,8 +350,18 @@ class Power {
         last_page.reset(new PageHeader(header));
       for (uint64_t r = 0; r < count; ++r) {
         uint64_t record = le64(*bytes, 64 + 8 * r);
-        if ((record >> 60) != 15 || ((record >> 56) & 15) != 1 || ((record >> 44) & 3) > STREAM_COLD) continue;
-        host_open[unsigned(record >> 46) & 0x3FF] = {generation, number};
+        if ((record >> 60) != 15) continue;
+        unsigned type = unsigned(record >> 56) & 15;
+        if (type == 1 && ((record >> 44) & 3) <= STREAM_COLD) host_open[unsigned(record >> 46) & 0x3FF] = {generation, number};
+        if (type != 0 || in_rebuild) continue;
+        uint32_t lba = uint32_t(record);
+        size_t k = deallocate_records[lba]++;
+        auto& accepted = deallocates[lba];
+        if (k < accepted.size())
+          make_durable(lba, accepted[k]);
+        else
+          b.error("journal page %u holds deallocate record %zu of lba %u, which had %zu deallocates since ENABLE",
+                  number, k + 1, lba, accepted.size());
       }
       for (uint64_t r = 0; r + 1 < count; ++r) {
         uint64_t record = le64(*bytes, 64 + 8 * r);
@@ -594,6 +621,7 @@ class Power {
     read_ppa.clear();
     copy_sources.clear();
     moved.clear();
+    enabled();
     b.power_cut(unsigned(b.range(2, 12)));
     seq_floor = std::max(seq_floor, landed_host_seq());
     ++loss_modes[b.ddr->last_loss & 3];
@@ -644,6 +672,7 @@ class Power {
     if (!(irq & 4)) b.error("IRQ_STATUS 0x%x after REBUILD, rebuild done bit not set", irq);
     b.regs->write(reg::IRQ_STATUS, 4);
     b.state_hint = ST_RUNNING;
+    enabled();
     resp = b.regs->write(reg::CONTROL, 1);
     if (resp != 0) b.error("ENABLE after REBUILD answered %u", resp);
     status = b.regs->read(reg::STATUS);
