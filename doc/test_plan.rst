@@ -228,7 +228,8 @@ names.
        clean walk. Four cuts.
    * - ``top_default_power_ckpt_pages``
      - ``power_ckpt_pages``
-     - A cut while a checkpoint program is in the array, which tears it. Four cuts.
+     - A cut while a program of checkpoint slots taken straight from the mapping table is in
+       the array, which tears it. Four cuts.
    * - ``top_default_power_ckpt_record``
      - ``power_ckpt_record``
      - A cut while the journal program holding a checkpoint done record is in the array. Four

@@ -778,6 +778,19 @@ bool holds_checkpoint_record(const Nand::Job& job) {
   return false;
 }
 
+// checkpoint slots programmed straight from the mapping table, which snapshots are not
+unsigned table_pages(Bench& b, const Nand::Job& job) {
+  const Config& cfg = b.cfg;
+  unsigned n = 0;
+  if (job.op != NOP_PROGRAM) return 0;
+  for (const ChOp& op : job.ops) {
+    uint32_t page = op.handle - cfg.region_handle_base;
+    n += !op.pad && Oob::from(op.oob).kind == KIND_CHECKPOINT && page >= cfg.table_page &&
+         page < cfg.table_page + (cfg.max_lba + 1023) / 1024;
+  }
+  return n;
+}
+
 bool in_table(Bench& b, uint64_t addr) {
   uint64_t start = b.cfg.region_base + 4096ull * b.cfg.table_page;
   return addr >= start && addr < start + 4ull * b.cfg.max_lba;
@@ -851,7 +864,7 @@ void checkpoint_case(Bench& b, CkptPhase phase, const char* name) {
       if (phase == CkptPhase::WALK && crossed && in_table(b, addr)) p.arm_in(b.range(0, 300));
     };
     p.start_hook = [&](const Nand::Job& job) {
-      if (phase == CkptPhase::PAGES && slots_of_kind(job, KIND_CHECKPOINT)) p.arm_in(b.range(1, g.t_program - 1));
+      if (phase == CkptPhase::PAGES && table_pages(b, job)) p.arm_in(b.range(1, g.t_program - 1));
       if (phase == CkptPhase::RECORD && holds_checkpoint_record(job)) p.arm_in(b.range(1, g.t_program - 1));
     };
     bool cut = p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, name); });
