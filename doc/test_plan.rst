@@ -280,8 +280,8 @@ names.
        erased, a cut, rebuild, and traffic until two more, each erase checked as above.
    * - ``top_default_power_flush_edge``
      - ``power_flush_edge``
-     - DR-05: twenty cuts, alternately within 40 cycles of a completion after a FLUSH is
-       submitted and at a random cycle up to 3,000 cycles after it.
+     - DR-05: twenty cuts under writes at queue depth 12, alternately within 40 cycles after a
+       FLUSH completes and at a random cycle up to 3,000 cycles after it is submitted.
    * - ``top_default_power_drop_ring``
      - ``power_drop_ring``
      - DR-06 and SR-3: a write of one LBA, a FLUSH, and a second write of the LBA whose program is

@@ -108,7 +108,7 @@ class Power {
   }
 
   // cut control
-  uint64_t cut_at = 0;
+  uint64_t cut_at = 0, last_flush_final = 0;
   bool armed = false, in_rebuild = false;
   std::function<void(const Nand::Job&)> accept_hook, start_hook, complete_hook;
   std::function<void(uint64_t)> write_hook;
@@ -251,6 +251,7 @@ class Power {
         for (uint32_t i = 0; i < cmd.count; ++i) finished.push_back({cmd.lba + i, c.accept_index});
         break;
       case OPC_FLUSH: {
+        last_flush_final = b.cycle;
         auto f = flush_covers.find(cmd.id);
         if (f == flush_covers.end()) break;
         for (auto& unit : f->second) make_durable(unit.first, unit.second);
@@ -812,6 +813,7 @@ void test_power_cuts(Bench& b) {
   b.nand->p_op_ready = 0.8;
   Mix mix;
   const unsigned total = 200;
+  unsigned sweeps = 0;
   while (p.cuts < total) {
     p.armed = true;
     p.cut_at = b.cycle + b.range(200, 15000);
@@ -823,8 +825,9 @@ void test_power_cuts(Bench& b) {
     }
     p.cut_at = 0;
     p.verify("after a random cut");
-    if (p.cuts % 25 == 0) p.quiet("after a random cut");
+    if (++sweeps % 25 == 0) p.quiet("after a random cut");
   }
+  p.quiet("after the last cut");
   p.report("power_cuts");
   if (p.checkpoint_records == 0) b.error("no checkpoint record reached NAND in %llu cuts", (unsigned long long)p.cuts);
   if (b.nand->torn_programs == 0 || b.nand->torn_erases == 0)
@@ -1227,14 +1230,10 @@ void test_power_flush_edge(Bench& b) {
     p.armed = true;
     bool after = round % 2 == 0;
     if (after) {
-      uint64_t finals = b.host->finals;
+      uint64_t submitted = b.cycle;
       p.until_cut([&] {
         p.traffic(mix, [&] {
-          if (b.host->finals != finals && !p.cut_at) {
-            // a later final may be another command, so the cut window covers several
-            p.arm_in(b.range(0, 40));
-            finals = b.host->finals;
-          }
+          if (p.last_flush_final > submitted) p.arm_in(b.range(0, 40));
           return false;
         }, 2000000, "a FLUSH completion");
       });
