@@ -15,14 +15,15 @@ Top-level harness
 The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
 
 * a DDR model with a 150-cycle read latency, out-of-order responses across IDs, random ready
-  backpressure, SLVERR injection on chosen addresses, stale responses of an older epoch, and a
-  backdoor for checks;
+  backpressure, SLVERR injection on chosen addresses, stale responses of an older epoch, loss of
+  its contents and of every transaction in flight at a power cut, and a backdoor for checks;
 * a sequencer and NAND model per channel that stores a token per slot, rejects a program out of
   page order or without an erase, refuses every operation on a factory bad block, models read,
   program and erase times, returns OOB on reads, keeps the data that a relocation read puts in
   one of the block's own handles, injects seeded failures (program fail with a plane mask, erase
   fail, uncorrectable, corrected buckets, OOB corruption), tears the operation in progress at a
-  power cut, and can hold the start or the completion of chosen jobs to steer a case;
+  power cut, slows the programs of a chosen die, and can hold the start or the completion of
+  chosen jobs to steer a case;
 * a host driver with completion backpressure, a handle allocator and a release checker (no
   handle released twice, before its program, or never);
 * a register driver on AXI4-Lite;
@@ -167,6 +168,66 @@ These cases run on the default build, each test on its own simulator run, on the
 16 superblocks. A NAND fault is injected on a chosen job through the NAND model's hooks, and every
 expected error log entry is added to the reference model's list, which the quiet-point checks
 compare with the log.
+Power-loss tests
+----------------
+
+A power cut is a reset of the block at a chosen cycle together with the loss of everything
+outside NAND. Each die's operation in progress is torn, and queued and completed but undelivered
+jobs vanish with their completions. A torn program leaves its wordline erased, written, with
+OOB that fails its CRC, or uncorrectable, all alike, page by page, or plane by plane within each
+page, as the seed chooses. A torn erase leaves the block's old data, uncorrectable pages, or a mix.
+Either block refuses every program until it is erased again, so a program into a torn block
+fails the test. DRAM loses its contents, and every beat the block reads before writing it
+returns noise, all ones, all zeros or a poison pattern, one of them per cut by seed. Host and
+relocation buffers are lost too.
+
+After the cut the harness follows the firmware sequence of Modes and reset in the Interface
+specification: a new ``EPOCH`` and the geometry and window registers, the factory block remap
+written again into DRAM, ``CKPT_INTERVAL``, then REBUILD, a wait for the ready state with
+``rebuild done`` in ``STATUS`` and ``IRQ_STATUS``, and ENABLE. The failed state, or a rebuild
+longer than 6,000,000 cycles, fails the test.
+
+The power-loss reference keeps, for every LBA, the newest version that a completion made
+durable and every version accepted after it. The final record of a FUA write makes its units
+durable. A FLUSH makes durable every WRITE and DEALLOCATE unit whose final record was sent before
+the FLUSH was accepted. A DEALLOCATE unit is also durable once a journal page holding its
+deallocate record has been programmed, and not before, since its final record only says that it
+committed. The harness counts the deallocate records of each LBA in the journal pages it decodes
+(below), and the k-th record since ENABLE marks the k-th deallocate of that LBA accepted since
+ENABLE. A record more than the deallocates accepted is an error. After each rebuild, every LBA is read and must return its durable
+version, a later deallocate, or a later write whose data went to the channel ports in a PROGRAM.
+Data of another LBA or of no write is foreign, an older version is stale, and DEALLOCATED or
+MEDIA_ERROR where neither is allowed is a loss. Each is an error. The version read back becomes
+the durable baseline, since rebuild ends only when its own records are durable, and the
+reference model takes it over for the checks of later traffic. At quiet points the valid count
+of every superblock must equal the mapping entries that point into it (from the slots the sweep
+read), a superblock with mapped slots must be open or closed, and the error log must be empty
+except for the codes a case injects.
+
+Every test also checks the truncation of the journal. The harness decodes each journal page
+that reaches NAND (header and records, from the bytes of the region page it was programmed from)
+and keeps the newest checkpoint done and location records per segment. An ERASE of a
+metadata superblock fails the test when that superblock holds a journal page at or above the
+smallest start page J of those records, or the newest copy of a segment. Pages of an older
+rebuild generation at or above the start of a newer one are dead and not counted. A segment
+whose copy has not been seen makes this bound looser than the block's own, never tighter.
+
+At every cut the harness also checks the scan set of the newest journal page on NAND (the
+highest generation, then the highest number, among pages whose program completed). Every host
+superblock named by a superblock open record in that page or an earlier one, and not erased
+since, that was sent a host data slot with a sequence number at or above the page's S_low must
+be one of its eight places.
+After each rebuild, every host data slot sent to the channel ports must carry a sequence number
+above that of every host data slot with a good OOB on NAND at the cut.
+
+Every superblock opened needs a durable journal page that names it, so a case whose traffic has
+run 300,000 cycles after FORMAT without any journal page reaching NAND fails at once.
+
+The power-loss cases run on a drive of 2 channels of 2 dies, 12 pages per block (6 for the
+truncation cases), 20 superblocks (40), two factory bad blocks replaced by spares, ``MAX_LBA``
+2,048 (1,024 for the 200 cuts), ``GC_START`` 6, ``RESERVE`` 3, ``CKPT_INTERVAL`` 2 and NAND times
+of 50 (read), 600 (program) and 600 (erase) cycles. Each case is its own run of the build it
+names.
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +274,93 @@ compare with the log.
      - ``WL_SPREAD`` 2. A superblock of data that is never rewritten must be collected within
        1,000,000 cycles once the erase rounds that the NAND model counts per superblock run more
        than ``WL_SPREAD`` ahead of it under overwrites of the other LBAs.
+   * - ``top_default_power``, ``top_nocache_power``, ``top_nohotcold_power``, ``top_nord_power``
+     - ``power_cuts``
+     - 200 power cuts, each at a seeded random cycle 200 to 15,000 cycles into mixed traffic
+       (writes with 15% FUA, deallocates, reads, FLUSH) with the collector and checkpoints
+       running, and with completion, DRAM and channel backpressure. One rebuild in eight is cut again at a random cycle. Every rebuild is followed by
+       a read of every LBA, and every 25th by the quiet-point checks. The run prints the cuts, the
+       torn programs, pages and erases, the DRAM loss patterns, the LBA reads checked and the
+       losses.
+   * - ``top_default_power_ckpt_start``
+     - ``power_ckpt_start``
+     - A cut within a program time after the journal program that crosses a multiple of
+       ``CKPT_INTERVAL`` completes, before the page J is durable. Four cuts.
+   * - ``top_default_power_ckpt_walk``
+     - ``power_ckpt_walk``
+     - A cut within 300 cycles of the first mapping table write after that program, during the
+       clean walk. Four cuts.
+   * - ``top_default_power_ckpt_pages``
+     - ``power_ckpt_pages``
+     - A cut while a program of checkpoint slots taken straight from the mapping table is in
+       the array, which tears it. Four cuts.
+   * - ``top_default_power_ckpt_record``
+     - ``power_ckpt_record``
+     - A cut while the journal program holding a checkpoint done record is in the array. Four
+       cuts.
+   * - ``top_default_power_truncation``
+     - ``power_truncation``
+     - DR-04: rewrites of 128 hot LBAs (dirty cache lines), FLUSH and checkpoints until a metadata
+       superblock is erased, then a cut within 5,000 cycles. Twice.
+   * - ``top_default_power_second_cut``
+     - ``power_second_cut``
+     - SR-1: a cut in traffic, then a cut while rebuild's first journal program is in the array,
+       a second rebuild and the sweep, then a FLUSH right after ENABLE and a cut within 50
+       cycles of its completion. Four rounds.
+   * - ``top_default_power_torn_meta``
+     - ``power_torn_meta``
+     - SR-5: a cut while a metadata program of two or more journal pages is in the array, every
+       slot up to its first journal page left uncorrectable and every later slot written, so a
+       later journal page lands past a hole, then a rebuild and a second cut after the first
+       journal program that follows. Four rounds.
+   * - ``top_default_power_meta_fail``
+     - ``power_meta_fail``
+     - DR-07: the program of a metadata group fails on one plane, traffic goes on, and a cut
+       follows 20,000 to 80,000 cycles later. Three rounds.
+   * - ``top_default_power_unreadable``
+     - ``power_unreadable``
+     - SR-4: eight LBAs and 48 more written and flushed, then rewritten in that order (one host
+       stream, one superblock) and flushed, and a cut within 40 cycles. The page holding the first rewritten slot is then made
+       uncorrectable. The 48 LBAs must read their flushed data. The eight may read any of their
+       own versions or MEDIA_ERROR. Three rounds.
+   * - ``top_default_power_reloc_open``
+     - ``power_reloc_open``
+     - SR-2: uniform overwrites with ``GC_START`` 14, and a cut within 300 cycles of the first
+       relocation program into each newly opened relocation superblock, then more traffic, in
+       which a program into that superblock without an erase fails the test. Three rounds.
+   * - ``top_default_power_slow_die``
+     - ``power_slow_die``
+     - DR-10: one die programs 40 times slower while writes with 30% FUA run at queue depth 24
+       and without FLUSH, until host programs have reached nine superblocks, one more than the
+       places of a scan set, then a cut. Three rounds.
+   * - ``top_default_power_victim_erase``
+     - ``power_victim_erase``
+     - DR-03: 576 LBAs written and flushed, then deallocated while the collector runs
+       (``GC_START`` 14), and a cut between the first ERASE of a superblock that held them and the
+       next journal program. Three rounds.
+   * - ``top_default_power_anchor_chain``
+     - ``power_anchor_chain``
+     - DR-01: uniform traffic at queue depth 16 until three metadata superblocks have been
+       erased, a cut, rebuild, and traffic until two more, each erase checked as above.
+   * - ``top_default_power_flush_edge``
+     - ``power_flush_edge``
+     - DR-05: twenty cuts under writes at queue depth 12, alternately within 40 cycles after a
+       FLUSH completes and at a random cycle up to 3,000 cycles after it is submitted.
+   * - ``top_default_power_drop_ring``
+     - ``power_drop_ring``
+     - DR-06 and SR-3: a write of one LBA, a FLUSH, and a second write of the LBA whose program is
+       held. The first write's program fails on its plane, and a cut follows 60,000 cycles
+       later. The FLUSH may complete only if the LBA then survives. Three rounds.
+   * - ``top_default_power_qd1``
+     - ``power_qd1``
+     - DR-09: at queue depth one, a write, a read of it and a FLUSH, each under a watchdog of
+       about 76,000 cycles, from FORMAT until host programs have reached four superblocks, then a
+       cut, rebuild and thirty more.
+
+The five counterexamples of the protocol model (Protocol models, Counterexamples and fixes)
+are the cases ``power_second_cut`` (REBUILD_HOLDS_SLOW), ``power_reloc_open``
+(RELOC_OPEN_DURABLE), ``power_drop_ring`` (DROP_KEEPS_RING), ``power_unreadable``
+(SCAN_SKIPS_FAILED) and ``power_torn_meta`` (REBUILD_GENERATION).
 
 Unit tests
 ==========
@@ -319,20 +467,13 @@ The tests below wait for units that are not built yet. Each names the case it mu
      - Metadata program failure, power cut and rebuild
    * - DR-10
      - One die held slow so that many host superblocks fill above S_low, then a power cut
+   * - DR-12
+     - Placement-wait measurement with a wear-leveling victim forced in steady state
+   * - DR-14
+     - 80/20 write-amplification comparison between the default build and the build without the
+       split
    * - DR-13
      - Selection tree unit test against a reference ranking over time
-   * - SR-1
-     - Power cut during rebuild and again just after it
-   * - SR-2
-     - Power cut after the first relocation groups of a new relocation superblock
-   * - SR-4
-     - An uncorrectable page below flushed data in an open superblock, power cut
-   * - SR-5
-     - Torn metadata group, rebuild, and a second power cut
-   * - Targets
-     - 200 power cuts at seeded cycles
-   * - Corner cases
-     - Power cut during a checkpoint
 
 Cover points
 ============

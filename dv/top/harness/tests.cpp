@@ -583,6 +583,7 @@ const std::map<std::string, TestFn>& test_table() {
         {"reset", test_reset},         {"xlate_rate", test_xlate_rate}};
     add_gc_tests(t);
     add_err_tests(t);
+    add_power_tests(t);
     return t;
   }();
   return table;
