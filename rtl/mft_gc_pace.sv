@@ -72,9 +72,9 @@ module mft_gc_pace
   end
 
   // counter, cleared at each policy victim and saturating at zero
-  // The counter is a low part that one step cannot overflow twice and a high part that takes the
-  // low part's carry one cycle later, so that no add spans all 48 bits. The high part with the
-  // low part of the cycle before is the counter one cycle late, which the window test reads.
+  // The counter is a low part one bit wider than a step and a high part that adds the low part's
+  // carry one cycle later, so that no add spans all 48 bits. The high part with the low part of
+  // the cycle before gives the counter one cycle late, which the window test reads.
   logic [LOW_W-1:0] low_r;
   logic [LOW_W-1:0] low_late_r;
   logic [HIGH_W-1:0] high_r;
@@ -179,8 +179,8 @@ module mft_gc_pace
       lhs_high_part_r[p] <= counter_late[CHUNK_W*p+:CHUNK_W] * span_r[LIMIT_W-1:FACTOR_LOW_W];
       rhs_low_part_r[p] <= cap_product_r[CHUNK_W*p+:CHUNK_W] * room_r[FACTOR_LOW_W-1:0];
       rhs_high_part_r[p] <= cap_product_r[CHUNK_W*p+:CHUNK_W] * room_r[LIMIT_W-1:FACTOR_LOW_W];
-      lhs_part_r[p] <= PART_W'(lhs_low_part_r[p]) + PART_W'({lhs_high_part_r[p], FACTOR_LOW_W'(0)});
-      rhs_part_r[p] <= PART_W'(rhs_low_part_r[p]) + PART_W'({rhs_high_part_r[p], FACTOR_LOW_W'(0)});
+      lhs_part_r[p] <= PART_W'(lhs_low_part_r[p]) + {lhs_high_part_r[p], FACTOR_LOW_W'(0)};
+      rhs_part_r[p] <= PART_W'(rhs_low_part_r[p]) + {rhs_high_part_r[p], FACTOR_LOW_W'(0)};
     end
     lhs_low_r <= HALF_W'(lhs_part_r[0]) + HALF_W'({lhs_part_r[1], CHUNK_W'(0)});
     lhs_high_r <= HALF_W'(lhs_part_r[2]) + HALF_W'({lhs_part_r[3], CHUNK_W'(0)});
