@@ -176,6 +176,10 @@ Unit tests
        cold victim and a maintenance victim beside them, summary, staging and relocation read
        faults, host overwrites during the checks, a victim that parks after the recount, a failed
        erase, the erase conditions in order, every live LBA's final mapping and the pacing hold
+   * - ``gc_pace``
+     - Pacing counter and hold against a cycle model, with victims up to the full 24-bit slot
+       count so that the counter carries into and borrows from its high part, saturation at zero,
+       free count changes and a reset in mid-traffic
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``regs``
