@@ -45,7 +45,7 @@ module mft_blkmgr_select_score
     logic                policy;
     logic                empty;
     logic                full;
-    slots_t              valid;
+    slots_t              free;
     logic [ERASES_W-1:0] erases;
   } carry_t;
 
@@ -73,6 +73,7 @@ module mft_blkmgr_select_score
   seq_t diff_age_r;
   logic diff_ahead_r;
   slots_t diff_free_r;
+  slots_t diff_count_r;
   logic [SEQ_W:0] age_diff;
 
   assign age_diff = {1'b0, i_seq_head} - {1'b0, i_leaf.close_stamp};
@@ -92,7 +93,8 @@ module mft_blkmgr_select_score
     diff_carry_r.policy <= i_policy;
     diff_carry_r.empty  <= i_leaf.valid == '0;
     diff_carry_r.full   <= i_leaf.valid >= i_leaf.capacity;
-    diff_carry_r.valid  <= i_leaf.valid;
+    diff_carry_r.free   <= i_leaf.capacity - i_leaf.valid;
+    diff_count_r        <= i_leaf.valid;
     diff_carry_r.erases <= i_leaf.erases;
     diff_age_r          <= age_diff[SEQ_W-1:0];
     diff_ahead_r        <= age_diff[SEQ_W];
@@ -127,10 +129,10 @@ module mft_blkmgr_select_score
     lod_carry_r     <= diff_carry_r;
     lod_age_r       <= WIDE_W'(age);
     lod_free_r      <= WIDE_W'(diff_free_r);
-    lod_count_r     <= WIDE_W'(diff_carry_r.valid);
+    lod_count_r     <= WIDE_W'(diff_count_r);
     lod_age_exp_r   <= leading_one(WIDE_W'(age));
     lod_free_exp_r  <= leading_one(WIDE_W'(diff_free_r));
-    lod_count_exp_r <= leading_one(WIDE_W'(diff_carry_r.valid));
+    lod_count_exp_r <= leading_one(WIDE_W'(diff_count_r));
   end
 
   // table reads
@@ -205,12 +207,17 @@ module mft_blkmgr_select_score
     end
   end
 
-  // Higher scores win but the tree takes the lower key, so the score is inverted.
+  // Higher scores and more free slots win but the tree takes the lower key, so both are inverted.
+  // A full leaf counts as no free slot, since its free count can wrap.
+  logic [VICTIM_KEY_W-1:0] key_greedy;
+
+  assign key_greedy = log_carry_r.full ? '1 : VICTIM_KEY_W'(~log_carry_r.free);
+
   always_ff @(posedge i_clk) begin
     key_clear_r  <= log_carry_r.clear;
     key_leaf_r   <= log_carry_r.leaf;
     key_member_r <= log_carry_r.member;
-    key_victim_r <= log_carry_r.policy ? VICTIM_KEY_W'(~score) : log_carry_r.valid;
+    key_victim_r <= log_carry_r.policy ? VICTIM_KEY_W'(~score) : key_greedy;
     key_wear_r   <= log_carry_r.erases;
   end
 

@@ -189,8 +189,10 @@ The module clears its leaves in its first ``LEAVES`` cycles after reset and keep
 the roots reflect it within ``ROOT_LATENCY`` (16) cycles.
 
 The wear tree returns the member with the lowest erase count. In greedy policy the victim tree
-returns the member with the lowest valid count. In cost-benefit policy it returns the member
-with the highest score
+returns the member with the most free slots, its capacity minus its valid count (none when the
+valid count is at or above the capacity), so that a superblock with absent planes is not taken
+ahead of a fuller one that frees more. In cost-benefit policy it returns the member with the
+highest score
 
 ``score = L(capacity - valid) + L(age) - L(valid) + 16,384``
 
@@ -240,8 +242,8 @@ previous cycle takes the fields of that write instead.
    * - Root
      - Last compare, written to the root registers
 
-The victim key is the valid count in greedy policy and 65,535 minus the score in cost-benefit
-policy, so both trees keep the lower key. Each level stage writes the node on the path of its
+The victim key is 2^24 - 1 minus the free slots in greedy policy and 65,535 minus the score in
+cost-benefit policy, so both trees keep the lower key. Each level stage writes the node on the path of its
 leaf and reads the sibling node, and the next stage compares the two. Every node is thus
 recomputed from both stored children, so updates in flight on a shared path need no forwarding
 and the root is exact once the last of them leaves the pipeline. A clear writes empty nodes up

@@ -726,12 +726,16 @@ module blkmgr_tb;
     m_state[want_sb] = SBS_VICTIM;
   endtask
 
-  // victim choice of the model: greedy lowest valid count, wear lowest erase count
+  // victim choice of the model: greedy most free slots, wear lowest erase count
+  function automatic int model_free(input int sb);
+    return (m_live[sb] >= model_capacity(sb)) ? 0 : model_capacity(sb) - m_live[sb];
+  endfunction
+
   function automatic int model_policy();
     int best;
     best = -1;
     for (int sb = 0; sb < SUPERBLOCKS; sb++)
-    if (is_member(sb) && (best < 0 || m_live[sb] < m_live[best])) best = sb;
+    if (is_member(sb) && (best < 0 || model_free(sb) > model_free(best))) best = sb;
     return best;
   endfunction
 
@@ -1001,7 +1005,7 @@ module blkmgr_tb;
     if (int'(erase_max) != 2) fail($sformatf("erase max %0d, expected 2", erase_max));
 
     // policy and wear roots once the trees have settled; the higher-numbered member is emptied so
-    // that the lowest valid count and the lowest number name different superblocks
+    // that the most free slots and the lowest number name different superblocks
     for (int l = 0; l < NLBA; l++) if (entry_sb(m_map[l]) == reloc) record(l, ENTRY_UNMAPPED, 0);
     drain_results();
     repeat (QUIET) @(posedge clk);

@@ -9,6 +9,7 @@ package blkmgr_select_model_pkg;
   localparam int SCORE_OFFSET = 16384;
   localparam int SCORE_EMPTY = 65535;
   localparam int SCORE_FULL = 0;
+  localparam longint COUNT_SLOTS_MAX = (64'd1 << COUNT_SLOTS_W) - 1;
 
   localparam logic POLICY_GREEDY = 1'b0;
   localparam logic POLICY_COST_BENEFIT = 1'b1;
@@ -48,7 +49,9 @@ package blkmgr_select_model_pkg;
   // lower rank wins, and equal ranks go to the lower superblock
   function automatic longint victim_rank(input select_leaf_t leaf, input logic policy,
                                          input seq_t seq_head);
-    if (policy == POLICY_GREEDY) return 64'(leaf.valid);
+    if (policy == POLICY_GREEDY)
+      return leaf.valid >= leaf.capacity ? 64'(COUNT_SLOTS_MAX) :
+          64'(COUNT_SLOTS_MAX) - 64'(leaf.capacity - leaf.valid);
     return 64'(SCORE_EMPTY - cost_benefit_score(leaf, seq_head));
   endfunction
 
