@@ -415,6 +415,10 @@ Unit tests
        hold when one is due, no offer while stopped, a mark for every high-bucket read, marks past
        the read limit, every read count in DRAM after evictions, fill and write-back errors and
        their log entries, no fill of a beat under write-back, and two resets in mid-traffic
+   * - ``gc_pace``
+     - Pacing counter and hold against a cycle model, with victims up to the full 24-bit slot
+       count so that the counter carries into and borrows from its high part, saturation at zero,
+       free count changes and a reset in mid-traffic
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``regs``
