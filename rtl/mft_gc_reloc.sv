@@ -502,7 +502,7 @@ module mft_gc_reloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |-> find_hit);
   a_copy_relocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_valid_r |-> done_r.stream == STREAM_RELOC && done_r.kind == KIND_DATA);
+      done_valid_r |-> done_r.stream == STREAM_RELOC && done_r.kind == KIND_DATA && !done_r.failed);
   a_resolved_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cas_done_valid |-> unresolved_r[done_ctx] != '0);

@@ -84,6 +84,9 @@ module mft_place_done
   logic [PAGE_W-1:0] summary_pages;
   logic [PLANES_PER_DIE-1:0] fail_mask_r;
   logic rp_release;
+  logic rp_valid_r;
+  logic rp_anchor;
+  logic [1:0] rp_out_stream_r;
 
   assign accept = i_prog_done_valid && o_prog_done_ready;
   assign o_prog_done_ready = state_r == IDLE;
@@ -144,7 +147,7 @@ module mft_place_done
   assign op_stream = !op_host;
   assign room = report_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
       hfree_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
-      stream_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
+      stream_count + OUT_COUNT_W'(op_valid_r || rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
   assign op_issue = state_r == WALK && room;
   assign summary_pages = (i_cfg.pages + PAGE_W'(60)) >> 6;
 
@@ -210,15 +213,16 @@ module mft_place_done
 
   assign report_push = op_valid_r && op_data_r && op_host;
   assign hfree_push = report_push;
-  assign stream_push = op_valid_r && op_data_r && op_stream;
+  assign stream_push = (op_valid_r && op_data_r && op_stream) || (rp_valid_r && rp_anchor);
   assign report_in = '{hz_idx: rd_data.aux[HZ_IDX_W-1:0], ppa: op_ppa_r};
   assign stream_in = '{
-          stream: meta.stream,
+          stream: rp_valid_r ? rp_out_stream_r : meta.stream,
           kind: rd_data.kind,
           lba: rd_data.lba,
           handle: rd_data.handle,
           aux: rd_data.aux,
-          ppa: op_ppa_r
+          ppa: rp_valid_r ? ppa_t'('1) : op_ppa_r,
+          failed: rp_valid_r
       };
   mft_fifo #(
       .WIDTH($bits(prog_report_t)),
@@ -343,15 +347,18 @@ module mft_place_done
   logic rp_read_done_r;
   logic [1:0] rp_stream_r;
   fill_t rp_fill_r;
-  logic rp_valid_r;
   logic rp_last_r;
-  logic [1:0] rp_out_stream_r;
   logic [OUT_COUNT_W-1:0] replace_count;
   logic rp_room;
   logic rp_last;
 
   assign failed_pop = !rp_busy_r && failed_valid;
-  assign rp_room = replace_count + OUT_COUNT_W'(rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
+  assign rp_room = replace_count + OUT_COUNT_W'(rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
+      stream_count + OUT_COUNT_W'(op_valid_r || rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
+
+  // An anchor slot is never placed again: it goes back on the stream done port marked failed, and
+  // the anchor writer moves on to its next wordline.
+  assign rp_anchor = rd_data.kind == KIND_ANCHOR;
   assign rp_issue = rp_busy_r && !rp_read_done_r && !(op_issue && op_data) && rp_room;
   assign rp_last = rp_index_r + 1'b1 == rp_fill_r;
   assign rp_release = rp_busy_r && rp_read_done_r && !rp_valid_r;
@@ -397,7 +404,7 @@ module mft_place_done
   ) u_replace (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rp_valid_r),
+      .i_valid(rp_valid_r && !rp_anchor),
       .o_ready(),
       .i_data (replace_in),
       .o_valid(o_replace_valid),

@@ -83,7 +83,8 @@ package mft_place_pkg;
     logic [AUX_W-1:0] aux;
   } stream_slot_t;
 
-  // relocation or metadata slot after its program succeeded
+  // relocation or metadata slot after its program succeeded, or an anchor slot whose program
+  // failed, which is not placed again
   typedef struct packed {
     logic [1:0]       stream;
     logic [2:0]       kind;
@@ -91,6 +92,7 @@ package mft_place_pkg;
     handle_t          handle;
     logic [AUX_W-1:0] aux;
     ppa_t             ppa;
+    logic             failed;
   } stream_done_t;
 
   // group buffer released by one of its two owners
