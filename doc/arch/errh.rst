@@ -21,7 +21,9 @@ The re-placement reader takes the failed groups in order and reads their data sl
 completion copy of the slot RAM, one a cycle, in placement order (positions 0 to fill - 1 of the
 group buffer). It uses the RAM only in cycles where the completion handler does not, and sends
 each slot with its stream and a ``last`` flag on the final slot of the group to the placement core
-through a four-entry queue. Pads and summary slots are not re-placed. When the last slot of a group
+through a four-entry queue. Pads and summary slots are not re-placed. An anchor slot is not re-placed either: it goes back on
+the stream done port with ``failed`` set and an all-ones PPA, so the anchor writer moves on to its
+next wordline. Anchor groups hold anchor slots only. When the last slot of a group
 has been read, its buffer returns to the pool. A failed summary group returns its buffer and frees
 its staging area at once. Its slots on the failed planes are untrusted, so the collector's
 summary reads of them fail the OOB check and fall back to ``READ_OOB`` of the slots they cover.

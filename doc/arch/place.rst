@@ -269,7 +269,8 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
      - Relocation and metadata slots (``stream_slot_t``: stream, kind, LBA, handle, aux), valid/ready
    * - ``o_stream_done_*``
      - out
-     - Their completions with the programmed PPA (``stream_done_t``), valid/ready
+     - Their completions with the programmed PPA (``stream_done_t``), valid/ready. ``failed`` is set
+       only for an anchor slot whose program failed.
    * - ``i_seal_req``
      - in
      - One pulse per stream seals its open group

@@ -88,6 +88,14 @@ module place_tb;
   logic hfree_ready;
   handle_t hfree_handle;
   stream_slot_t stream_slot;
+  logic meta_slot_valid = 1'b0;
+  stream_slot_t meta_slot;
+  logic meta_seal = 1'b0;
+  bit meta_fail_next;
+  lba_t meta_kind[handle_t];
+  int meta_programs[handle_t];
+  ppa_t meta_ppa[handle_t];
+  stream_done_t meta_done_q[$];
   seq_t seq_set;
   logic [DIE_ID_W+PLANE_W-1:0] spare_wr_plane;
   logic spare_wr_valid;
@@ -202,13 +210,13 @@ module place_tb;
       .i_punit               (punit),
       .i_host_hold           (host_hold),
       .o_host_placed         (host_placed),
-      .i_stream_slot_valid   (1'b0),
+      .i_stream_slot_valid   (meta_slot_valid),
       .o_stream_slot_ready   (stream_slot_ready),
-      .i_stream_slot         (stream_slot),
+      .i_stream_slot         (meta_slot_valid ? meta_slot : stream_slot),
       .o_stream_done_valid   (stream_done_valid),
       .i_stream_done_ready   (1'b1),
       .o_stream_done         (stream_done),
-      .i_seal_req            ('0),
+      .i_seal_req            ({meta_seal, 3'b000}),
       .i_flush_valid         (flush_valid),
       .o_flush_ready         (flush_ready),
       .i_flush               (flush_tag),
@@ -668,6 +676,7 @@ module place_tb;
     grown_head.delete();
     grown_groups.delete();
     fail_per_mille = 0;
+    meta_fail_next = 0;
     done_units.delete();
     streaming = 0;
     grp_sent  = 0;
@@ -929,6 +938,11 @@ module place_tb;
                  ));
           end
         end
+      end else if (stream == STREAM_META) begin
+        if (!meta_kind.exists(o.handle) || 32'(o.oob.kind) != meta_kind[o.handle])
+          fail($sformatf("metadata slot of handle %h with kind %0d", o.handle, o.oob.kind));
+        meta_programs[o.handle] = meta_programs.exists(o.handle) ? meta_programs[o.handle] + 1 : 1;
+        meta_ppa[o.handle] = o.ppa;
       end else begin
         int id;
         if (o.oob.kind != KIND_DATA) fail("data slot with wrong kind");
@@ -1133,7 +1147,9 @@ module place_tb;
           flight_mask.delete(pick);
           // a failure names a random non-empty set of the group's planes
           done_fail = holds_unit(done_units, fail_id) ||
-              (fail_per_mille > 0 && ($urandom % 1000) < fail_per_mille);
+              (fail_per_mille > 0 && ($urandom % 1000) < fail_per_mille) ||
+              (meta_fail_next && done_job.cls == CLS_META);
+          if (done_job.cls == CLS_META) meta_fail_next = 0;
           done_fail_mask = '0;
           while (done_fail && done_fail_mask == '0) done_fail_mask = 4'($urandom) & done_mask;
         end
@@ -1431,7 +1447,7 @@ module place_tb;
       if (ev_pad) got_pad++;
       if (ev_meta) got_meta++;
       if (ev_reloc) fail("relocation slot counted without relocation traffic");
-      if (stream_done_valid) fail("relocation or metadata completion without traffic");
+      if (stream_done_valid) meta_done_q.push_back(stream_done);
       if (log_valid && log_ready) fail("unexpected placement log entry");
       if (errh_log_valid && errh_log_ready) begin
         got_logs++;
@@ -1679,6 +1695,59 @@ module place_tb;
     spare_q.push_back('{plane: plane, index: index, used: used, sb: sb_t'(sb)});
   endtask
 
+  task automatic meta_case(input logic [2:0] kind);
+    handle_t handles[$];
+    meta_fail_next = 1;
+    meta_done_q.delete();
+    for (int i = 0; i < 5; i++) begin
+      handle_t h;
+      h = 32'h7000_0000 + 32'(kind) * 256 + 32'(i);
+      handles.push_back(h);
+      meta_kind[h] = 32'(kind);
+      @(negedge clk);
+      meta_slot_valid = 1'b1;
+      meta_slot = '{stream: STREAM_META, kind: kind, lba: LBA_NONE, handle: h, aux: 32'(i)};
+      do @(posedge clk); while (!stream_slot_ready);
+      @(negedge clk);
+      meta_slot_valid = 1'b0;
+    end
+    @(negedge clk);
+    meta_seal = 1'b1;
+    @(negedge clk);
+    meta_seal = 1'b0;
+    while (meta_done_q.size() < handles.size() && errors == 0) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    if (meta_fail_next) fail("metadata program failure not injected");
+    if (meta_done_q.size() != handles.size())
+      fail($sformatf("%0d metadata completions for %0d slots", meta_done_q.size(), handles.size()));
+    foreach (meta_done_q[k]) begin
+      stream_done_t d;
+      d = meta_done_q[k];
+      if (d.handle != handles[k] || d.stream != STREAM_META || d.kind != kind)
+        fail($sformatf("metadata completion of handle %h, expected %h", d.handle, handles[k]));
+      else if (kind == KIND_ANCHOR) begin
+        if (!d.failed || d.ppa != '1 || meta_programs[d.handle] != 1)
+          fail($sformatf(
+               "anchor slot %h after a failure: failed %0d ppa %h programs %0d",
+               d.handle,
+               d.failed,
+               d.ppa,
+               meta_programs[d.handle]
+               ));
+      end else begin
+        if (d.failed || d.ppa != meta_ppa[d.handle] || meta_programs[d.handle] != 2)
+          fail($sformatf(
+               "metadata slot %h after a failure: failed %0d ppa %h programs %0d",
+               d.handle,
+               d.failed,
+               d.ppa,
+               meta_programs[d.handle]
+               ));
+      end
+    end
+    $display("metadata %0d: %0d slots checked after a failed program", kind, handles.size());
+  endtask
+
   task automatic spare_phase();
     longint unsigned start;
     entry_t first;
@@ -1812,6 +1881,11 @@ module place_tb;
     wait_settled("directed failure");
     final_checks("directed failure");
     if (unit_tab[chosen_id].fails != 1) fail("chosen write did not fail once");
+
+    // metadata groups whose program fails: anchor slots come back failed and are not placed
+    // again, journal slots are placed again and come back from their new location
+    meta_case(KIND_ANCHOR);
+    meta_case(KIND_JOURNAL);
 
     spare_phase();
 
