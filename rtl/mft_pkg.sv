@@ -490,11 +490,6 @@ package mft_pkg;
     logic [PLANES_PER_DIE-1:0] plane_mask;
   } grown_bad_t;
 
-  typedef struct packed {
-    sb_t  sb;
-    ppa_t ppa;
-  } erase_fail_t;
-
   // A remap entry with bits 15:14 of 2'b10 names a grown bad block: it is read and erased with
   // its superblock but never programmed again.
   localparam logic [15:0] REMAP_GROWN = 16'h8000;
