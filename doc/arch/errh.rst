@@ -21,10 +21,10 @@ The re-placement reader takes the failed groups in order and reads their data sl
 completion copy of the slot RAM, one a cycle, in placement order (positions 0 to fill - 1 of the
 group buffer). It uses the RAM only in cycles where the completion handler does not, and sends
 each slot with its stream and a ``last`` flag on the final slot of the group to the placement core
-through a four-entry queue. Pads and summary slots are not re-placed. An anchor slot is not re-placed either: it goes back on
-the stream done port with ``failed`` set and an all-ones PPA, so the anchor writer moves on to its
-next wordline. Anchor groups hold anchor slots only. When the last slot of a group
-has been read, its buffer returns to the pool. A failed summary group returns its buffer and frees
+through a four-entry queue. Pads and summary slots are not re-placed. An anchor slot is not
+re-placed either: it goes back on the stream done port with ``failed`` set and an all-ones PPA, so
+the anchor writer moves on to its next wordline. Anchor groups hold anchor slots only. When the
+last slot of a group has been read, its buffer returns to the pool. A failed summary group returns its buffer and frees
 its staging area at once. Its slots on the failed planes are untrusted, so the collector's
 summary reads of them fail the OOB check and fall back to ``READ_OOB`` of the slots they cover.
 
@@ -81,8 +81,6 @@ and releases the other at once. Because holders are made in sequence order, keep
 holds S_low at least as low. The successor also takes over the completion of a dropped FUA
 write (its tag and offset) and sends it when it commits.
 
-
-
 Grown bad planes
 ~~~~~~~~~~~~~~~~
 
@@ -90,10 +88,11 @@ For each notice with a plane set in its mask, the error handler sends a grown ba
 (``grown_bad_t``: superblock, die, failed planes) to the block manager, and writes the remap
 entry of each failed plane as ``0x8000`` plus its block, one plane a cycle, so that every later
 list of the superblock leaves the plane out of placement as well. Such a block is still read and
-erased with its superblock but never programmed again, which retires it at its next erase. The block manager keeps a
-grown bad bit for every plane of each loaded list, cleared when the list is loaded. A mark sets the
-bits of its die in the list of its superblock, with a read in the cycle it is taken and a write in
-the next. A mark is taken only while no list is loading and no block list request reads the list
+erased with its superblock but never programmed again, which retires it at its next erase.
+
+The block manager keeps a grown bad bit for every plane of each loaded list, loaded from the
+remap entries with the list. A mark sets the bits of its die in the list of its superblock, with a
+read in the cycle it is taken and a write in the next. A mark is taken only while no list is loading and no block list request reads the list
 RAM in that cycle, and a mark for a superblock without a loaded list changes nothing. Placement's
 block list answers leave grown bad planes out of the plane mask. A list that placement has already
 fetched keeps the plane, so at most one more group of the stream may use it. The collector's
@@ -227,5 +226,3 @@ Ports
      - superblock, die, planes
    * - ``remap_wr_t``
      - superblock, plane (``4 {channel, die} + plane``), entry
-   * - ``erase_fail_t``
-     - superblock, PPA of the block (for the FORMAT and truncation sources)
