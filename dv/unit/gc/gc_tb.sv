@@ -928,6 +928,7 @@ module gc_tb;
         c.handle = slot.handle;
         c.aux = slot.aux;
         c.ppa = next_copy;
+        c.failed = 1'b0;
         copy_of[slot.lba] = entry_t'(next_copy);
         next_copy.slot = next_copy.slot + 1'b1;
         if (next_copy.slot == '0) next_copy.page = next_copy.page + 1'b1;
