@@ -74,21 +74,34 @@ void check_replaced(Bench& b, const std::vector<uint32_t>& lbas, const std::set<
   }
 }
 
-// Program jobs of one superblock and die that still use a plane after it failed. Placement may
-// have fetched the block list of one more group before the plane was marked.
+// Groups of one superblock and die that still use a plane after it failed. Groups sealed before
+// the failure keep the plane, so only groups sealed after the first re-placed slot count, which
+// their sequence numbers show. Placement may have fetched the block list of one more group before
+// the plane was marked.
 struct PlaneWatch {
   unsigned sb = 0xFFFF, channel = 0, die = 0, planes = 0;
   bool armed = false;
-  unsigned later_groups = 0;
+  std::set<uint32_t> lbas;
+  uint64_t replaced_seq = ~0ull;
+  std::vector<uint64_t> plane_groups;  // first sequence number of each group on the failed plane
   void accept(Bench& b, const Nand::Job& job) {
     if (!armed || job.op != NOP_PROGRAM) return;
+    for (const ChOp& op : job.ops) {
+      Oob o = Oob::from(op.oob);
+      if (!op.pad && o.kind == KIND_DATA && lbas.count(o.lba)) replaced_seq = std::min(replaced_seq, o.seq);
+    }
     Ppa p = Ppa::from(job.ops[0].ppa);
     if (p.channel != channel || p.die != die || b.model->superblock_of(p) != sb) return;
     for (const ChOp& op : job.ops)
       if ((planes >> Ppa::from(op.ppa).plane) & 1) {
-        ++later_groups;
+        plane_groups.push_back(Oob::from(job.ops[0].oob).seq);
         return;
       }
+  }
+  unsigned later_groups() const {
+    unsigned n = 0;
+    for (uint64_t seq : plane_groups) n += seq > replaced_seq;
+    return n;
   }
 };
 
@@ -188,6 +201,7 @@ void test_err_program_ack(Bench& b) {
     watch.channel = p.channel;
     watch.die = p.die;
     watch.planes = 1u << 1;
+    watch.lbas.insert(lbas.begin(), lbas.end());
     b.model->expected_log.push_back(Model::LogEntry{LOG_PROGRAM_FAIL, 0, job.ops[0].ppa});
     ++b.model->log_total;
     return watch.planes;
@@ -211,9 +225,10 @@ void test_err_program_ack(Bench& b) {
   wait_idle(b);
   settle(b);
   check_replaced(b, lbas, failed_ppas);
-  if (watch.later_groups > 1)
-    b.error("%u later groups of superblock %u on ch%u die%u still used the failed plane", watch.later_groups, watch.sb,
-            watch.channel, watch.die);
+  if (watch.replaced_seq == ~0ull) b.error("no program of the failed group's lbas followed the failure");
+  if (watch.later_groups() > 1)
+    b.error("%u groups of superblock %u on ch%u die%u sealed after the re-placement still used the failed plane",
+            watch.later_groups(), watch.sb, watch.channel, watch.die);
   b.check_quiescent("after a host program failure");
   b.sweep_reads(0, 2000, 32);
   b.nand->hold_completion = nullptr;
