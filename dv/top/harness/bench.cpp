@@ -299,10 +299,10 @@ void Bench::settle(bool flush, uint64_t quiet_limit) {
   // keeps going after the host stops
   run_until(
       [&] {
-        if (!nand->idle() || !ddr->idle()) return false;
+        if (!nand->idle() || !ddr->idle() || cycle <= nand->last_activity + 4000) return false;
         for (auto& kv : model->writes)
           if (!kv.second.freed) return false;
-        return cycle > nand->last_activity + 4000;
+        return true;
       },
       quiet_limit, "programs, handle releases and garbage collection after FLUSH");
   run(64);
