@@ -525,8 +525,8 @@ void test_wear_level(Bench& b) {
       if (spread > b.cfg.wl_spread && !spread_seen_at) spread_seen_at = b.cycle;
     }
     if (spread_seen_at && b.cycle - spread_seen_at > 1000000) {
-      b.error("the cold superblock %u was not collected %llu cycles after the erase spread reached %u (WL_SPREAD %u)",
-              cold_sb, (unsigned long long)(b.cycle - spread_seen_at), spread, b.cfg.wl_spread);
+      b.error("the cold superblock %u was not collected %llu cycles after the erase spread passed WL_SPREAD %u (now %u)",
+              cold_sb, (unsigned long long)(b.cycle - spread_seen_at), b.cfg.wl_spread, spread);
       throw TestAbort{"wear leveling"};
     }
     if (b.cycle - start > 4000000) {
