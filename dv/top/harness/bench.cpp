@@ -234,14 +234,6 @@ void Bench::setup_registers() {
     if (back != want) error("register 0x%03x reads 0x%x after writing 0x%x", window_addr[i], back, window[i]);
   }
 
-  // the read counters start from zero, and their register exists with the read counters only
-  regs->write(reg::WEAR_PAGE, cfg.wear_page);
-  if (cfg.read_disturb) {
-    std::vector<uint8_t> zeros(4096, 0);
-    for (unsigned page = 0; page < 512; ++page)
-      ddr->write_bytes(cfg.region_base + 4096ull * (cfg.wear_page + page), zeros.data(), zeros.size());
-  }
-
   // firmware lays the block remap before FORMAT
   cfg.build_remap();
   uint64_t base = cfg.region_base + 4096ull * cfg.remap_page;
