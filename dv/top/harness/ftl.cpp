@@ -189,7 +189,7 @@ int FtlModel::pick_victim() const {
     if (s.state != SbState::CLOSED) continue;
     uint64_t score;
     if (set_.policy == 0) {
-      score = (1ull << 32) - s.valid;
+      score = s.valid < s.capacity ? s.capacity - s.valid : 0;
     } else if (s.valid == 0) {
       score = 65535;
     } else if (s.valid >= s.capacity) {
