@@ -395,7 +395,8 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
     pending_programs[job].push_back({op, w.token});
     return;
   }
-  if (o.lba != NO_LBA) bench_.error("%u-kind slot %s with lba 0x%08x", o.kind, p.str().c_str(), o.lba);
+  // journal, checkpoint and anchor slots carry their page number, copy tag or anchor number there
+  if (o.kind == KIND_SUMMARY && o.lba != NO_LBA) bench_.error("summary slot %s with lba 0x%08x", p.str().c_str(), o.lba);
   if (o.kind == KIND_SUMMARY || o.kind == KIND_JOURNAL || o.kind == KIND_CHECKPOINT || o.kind == KIND_ANCHOR) {
     ++job_slots[job][3];
     if (o.kind != KIND_SUMMARY) sb_streams[sb].insert(o.stream);
