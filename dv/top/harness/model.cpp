@@ -318,8 +318,21 @@ void Model::check_read_final(Cmd& c, unsigned status, uint64_t cycle) {
 
 void Model::read_fail(uint32_t handle, unsigned what) { read_faults[handle] = what; }
 
+// The block remap in DRAM, which the block rewrites when it marks a block grown bad (bit 15) or
+// replaces or retires one after an erase failure.
 unsigned Model::superblock_of(const Ppa& ppa) const {
-  return bench_.cfg.superblock_of(4 * (ppa.channel * 8 + ppa.die) + ppa.plane, ppa.block);
+  const Config& c = bench_.cfg;
+  unsigned plane = 4 * (ppa.channel * 8 + ppa.die) + ppa.plane;
+  auto names = [&](unsigned sb) {
+    uint16_t entry = 0xFFFF;
+    bench_.ddr->read_bytes(c.region_base + 4096ull * c.remap_page + 2ull * (512ull * sb + plane),
+                           reinterpret_cast<uint8_t*>(&entry), 2);
+    return entry != 0xFFFF && (entry & 0x3FF) == ppa.block;
+  };
+  if (ppa.block < c.superblocks && names(ppa.block)) return ppa.block;
+  for (unsigned sb = 0; sb < c.superblocks; ++sb)
+    if (names(sb)) return sb;
+  return 0xFFFF;
 }
 
 void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t tag) {
