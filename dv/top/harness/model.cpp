@@ -318,8 +318,21 @@ void Model::check_read_final(Cmd& c, unsigned status, uint64_t cycle) {
 
 void Model::read_fail(uint32_t handle, unsigned what) { read_faults[handle] = what; }
 
+// The block remap in DRAM, which the block rewrites when it marks a block grown bad (bit 15) or
+// replaces or retires one after an erase failure.
 unsigned Model::superblock_of(const Ppa& ppa) const {
-  return bench_.cfg.superblock_of(4 * (ppa.channel * 8 + ppa.die) + ppa.plane, ppa.block);
+  const Config& c = bench_.cfg;
+  unsigned plane = 4 * (ppa.channel * 8 + ppa.die) + ppa.plane;
+  auto names = [&](unsigned sb) {
+    uint16_t entry = 0xFFFF;
+    bench_.ddr->read_bytes(c.region_base + 4096ull * c.remap_page + 2ull * (512ull * sb + plane),
+                           reinterpret_cast<uint8_t*>(&entry), 2);
+    return entry != 0xFFFF && (entry & 0x3FF) == ppa.block;
+  };
+  if (ppa.block < c.superblocks && names(ppa.block)) return ppa.block;
+  for (unsigned sb = 0; sb < c.superblocks; ++sb)
+    if (names(sb)) return sb;
+  return 0xFFFF;
 }
 
 void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t tag) {
@@ -395,7 +408,8 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
     pending_programs[job].push_back({op, w.token});
     return;
   }
-  if (o.lba != NO_LBA) bench_.error("%u-kind slot %s with lba 0x%08x", o.kind, p.str().c_str(), o.lba);
+  // journal, checkpoint and anchor slots carry their page number, copy tag or anchor number there
+  if (o.kind == KIND_SUMMARY && o.lba != NO_LBA) bench_.error("summary slot %s with lba 0x%08x", p.str().c_str(), o.lba);
   if (o.kind == KIND_SUMMARY || o.kind == KIND_JOURNAL || o.kind == KIND_CHECKPOINT || o.kind == KIND_ANCHOR) {
     ++job_slots[job][3];
     if (o.kind != KIND_SUMMARY) sb_streams[sb].insert(o.stream);
