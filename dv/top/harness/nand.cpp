@@ -628,8 +628,7 @@ void Nand::tear_program(const Job& job) {
     Block& b = block_of(q.channel, q.die, q.plane, q.block);
     Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
     b.next_page = std::max(b.next_page, q.page + 1);
-    unsigned key = 4 * (mode == 4 ? q.page - first_page : 0) + (mode == 4 ? q.plane : 0);
-    if (mode == 3) key = 4 * (q.page - first_page);
+    unsigned key = mode == 4 ? 4 * (q.page - first_page) + q.plane : mode == 3 ? 4 * (q.page - first_page) : 0;
     auto known = outcome.find(key);
     unsigned what;
     if (tear_page) {
