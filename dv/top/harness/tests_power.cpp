@@ -353,7 +353,8 @@ class Power {
         uint64_t record = le64(*bytes, 64 + 8 * r);
         if ((record >> 60) != 15) continue;
         unsigned type = unsigned(record >> 56) & 15;
-        if (type == 1 && ((record >> 44) & 3) <= STREAM_COLD) host_open[unsigned(record >> 46) & 0x3FF] = {generation, number};
+        if (type == 1 && ((record >> 44) & 3) <= STREAM_COLD)
+          host_open[unsigned(record >> 46) & 0x3FF] = {generation, number};
         if (type != 0 || in_rebuild) continue;
         uint32_t lba = uint32_t(record);
         size_t k = deallocate_records[lba]++;
@@ -557,7 +558,8 @@ class Power {
       uint32_t h0 = b.regs->read(reg::LOG_HEAD0), h1 = b.regs->read(reg::LOG_HEAD1), h2 = b.regs->read(reg::LOG_HEAD2);
       b.regs->write(reg::LOG_POP, 1);
       unsigned code = h0 & 0xFF;
-      if (!allowed_log.count(code)) b.error("%s: error log entry code 0x%02x lba 0x%08x ppa 0x%08x", where, code, h1, h2);
+      if (!allowed_log.count(code))
+        b.error("%s: error log entry code 0x%02x lba 0x%08x ppa 0x%08x", where, code, h1, h2);
     }
     b.model->expected_log.clear();
     b.model->prune();
