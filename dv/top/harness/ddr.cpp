@@ -63,7 +63,7 @@ void Ddr::check_area(uint64_t addr, const char* what) {
   } areas[] = {{c.remap_page, 256},
                {c.table_page, (c.max_lba + 1023) / 1024},
                {c.summary_page, c.summary_pages()},
-               {c.journal_page, 256},
+               {c.journal_page, 261},
                {c.rebuild_page, 4096},
                {c.gc_page, 64}};
   for (const Area& a : areas)

@@ -230,16 +230,32 @@ void Nand::check_summary(const Job& job, const ChOp& op, const std::vector<uint8
   }
   unsigned data_pages = cfg.pages - 3;
   unsigned mismatches = 0;
-  unsigned sb = cfg.superblock_of(4 * die_index + p.plane, p.block);
+
+  // the block remap in dram, which the block rewrites when it retires or replaces a block
+  auto entry = [&](unsigned sb, unsigned plane_index) {
+    uint16_t value = 0xFFFF;
+    bench_.ddr->read_bytes(cfg.region_base + 4096ull * cfg.remap_page + 2ull * (512ull * sb + plane_index),
+                           reinterpret_cast<uint8_t*>(&value), 2);
+    return value;
+  };
+  unsigned sb = 0xFFFF;
+  for (unsigned n = 1; n < cfg.superblocks && sb == 0xFFFF; ++n) {
+    uint16_t e = entry(n, 4 * die_index + p.plane);
+    if (e != 0xFFFF && (e & 0x3FF) == p.block) sb = n;
+  }
+  if (sb == 0xFFFF) {
+    bench_.error("summary slot %s lies in a block that the block remap gives to no superblock", p.str().c_str());
+    return;
+  }
   for (unsigned word = 0; word < 1024; ++word) {
     unsigned index = within * 1024 + word;
     unsigned pg = index / 16, plane = (index / 4) % 4, slot = index % 4;
     if (pg >= data_pages) break;
 
     // each plane of the superblock has its own block in the remap
-    size_t at = size_t(sb) * 512 + 4 * die_index + plane;
-    unsigned block = sb < cfg.superblocks && at < cfg.remap.size() ? cfg.remap[at] : p.block;
-    if (block == 0xFFFF) continue;
+    uint16_t e = entry(sb, 4 * die_index + plane);
+    if (e == 0xFFFF) continue;
+    unsigned block = e & 0x3FF;
     const Block* b = find_block(p.channel, p.die, plane, block);
     if (!b) continue;
     const Slot& s = b->slots[pg * SLOTS_PER_PAGE + slot];

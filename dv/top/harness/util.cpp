@@ -129,7 +129,7 @@ void Config::layout() {
   uint32_t table_pages = (max_lba + 1023) / 1024;
   summary_page = table_page + table_pages + 1;
   journal_page = summary_page + summary_pages() + 1;
-  rebuild_page = journal_page + 256 + 1;
+  rebuild_page = journal_page + 261 + 1;
   gc_page = rebuild_page + 4096 + 1;
   region_pages = gc_page + 64;
 }
