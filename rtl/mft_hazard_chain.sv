@@ -162,7 +162,7 @@ module mft_hazard_chain
   logic unused_rsp_bits;
 
   assign unused_rsp_bits = ^{i_xlook_rsp.success, i_xcommit_rsp.old_entry, i_xcommit_rsp.success,
-      i_xcommit_rsp.poisoned, i_xcommit_rsp.cookie[XL_COOKIE_W-1:IDX_W], seq_head.seq,
+      i_xcommit_rsp.poisoned, i_xcommit_rsp.cookie[XL_COOKIE_W-1:IDX_W], seq_head.seq[SEQ_W-1:SEQ_LOW_W],
       i_xlook_rsp.cookie[XL_COOKIE_W-2:IDX_W]};
 
   // marker entries are decoded on the way in to keep the pipeline short
@@ -258,6 +258,7 @@ module mft_hazard_chain
       .o_seq_pop           (seq_pop),
       .i_seq_idx           (seq_head.hz_idx[IDX_W-1:0]),
       .i_seq_holder        (seq_head.holder),
+      .i_seq_low           (seq_head.seq[SEQ_LOW_W-1:0]),
       .i_prog_valid        (prog_valid),
       .o_prog_pop          (prog_pop),
       .i_prog_idx          (prog_head.hz_idx[IDX_W-1:0]),

@@ -18,10 +18,11 @@ module mft_hazard_chain_pick
     input  logic                i_new_linked,
     input  logic [STATIC_W-1:0] i_new_static,
 
-    input  logic                i_seq_valid,
-    output logic                o_seq_pop,
-    input  logic    [IDX_W-1:0] i_seq_idx,
-    input  holder_t             i_seq_holder,
+    input  logic                    i_seq_valid,
+    output logic                    o_seq_pop,
+    input  logic    [    IDX_W-1:0] i_seq_idx,
+    input  holder_t                 i_seq_holder,
+    input  logic    [SEQ_LOW_W-1:0] i_seq_low,
 
     input  logic             i_prog_valid,
     output logic             o_prog_pop,
@@ -254,6 +255,7 @@ module mft_hazard_chain_pick
       ev_r.kind   = CE_SEQ;
       ev_r.ridx   = i_seq_idx;
       ev_r.holder = i_seq_holder;
+      ev_r.entry  = entry_t'(i_seq_low);
     end else if (admit_emit_update) begin
       ev_r.kind = CE_EMIT_UPDATE;
       ev_r.ridx = i_defer_update_idx;

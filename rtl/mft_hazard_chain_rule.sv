@@ -187,6 +187,9 @@ module mft_hazard_chain_rule
       CE_SEQ: begin
         u.resolved = 1'b1;
         u.holder   = i_holder;
+        if (is_dealloc) begin
+          u.ppa = i_entry;
+        end
       end
       CE_PROG: begin
         u.programmed = 1'b1;
@@ -319,6 +322,7 @@ module mft_hazard_chain_rule
     o_commit_data.op = XOP_UPDATE;
     o_commit_data.lba = st_rec.lba;
     o_commit_data.new_entry = is_dealloc ? ENTRY_UNMAPPED : u.ppa;
+    o_commit_data.expected = is_dealloc ? u.ppa : '0;
     o_commit_data.cookie = XL_COOKIE_W'(i_ridx);
 
     o_job_data = '0;

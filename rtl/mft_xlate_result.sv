@@ -69,6 +69,7 @@ module mft_xlate_result
     res_push_data.rec.client    = i_x_item.client;
     res_push_data.rec.poisoned  = i_x_poison_now;
     res_push_data.rec.cookie    = i_x_item.cookie;
+    res_push_data.rec.seq_low   = i_x_item.op == XOP_UPDATE ? i_x_item.expected[SEQ_LOW_W-1:0] : '0;
   end
 
   assign res_push = i_w_fire && i_x_record;

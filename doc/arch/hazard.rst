@@ -137,7 +137,8 @@ The first unit of a chain holds all three. The tokens give the rules of the arch
      - Sequenced
    * - UPDATE of a write (client ``XC_COMMIT``, new entry the programmed PPA)
      - Head, sequence report and program report received
-   * - UPDATE of a deallocate (new entry UNMAPPED)
+   * - UPDATE of a deallocate (new entry UNMAPPED, ``expected`` the low 24 bits of its sequence
+       number)
      - Head and sequence report received
    * - Leave the chain
      - Head, and committed (write, deallocate) or translated (read)
@@ -148,6 +149,10 @@ commit, and UPDATEs of one LBA are issued in acceptance order, each after the pr
 committed. The response to an UPDATE means committed, because the translation engine answers an
 UPDATE in the cycle its result record is taken. The unit then sends its holder release, and a FUA
 write or a deallocate sends ``hz_done`` OK.
+
+A deallocate keeps the low 24 bits of its sequence number, from its sequence report, in the PPA
+field of its unit record, which a deallocate does not otherwise use. The journal rebuilds the
+whole number from them.
 
 ``hot_hint`` is set for a write when the LBA entry counted an uncommitted write at the unit's
 arrival.

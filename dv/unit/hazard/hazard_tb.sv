@@ -149,6 +149,7 @@ module hazard_tb #(
     entry_t base;
     bit sent;
     bit seq_done;
+    longint seq;
     bit prog_done;
     entry_t ppa;
     holder_t holder;
@@ -369,6 +370,7 @@ module hazard_tb #(
         base: '0,
         sent: 1'b0,
         seq_done: 1'b0,
+        seq: 0,
         prog_done: 1'b0,
         ppa: '0,
         holder: '0,
@@ -504,6 +506,11 @@ module hazard_tb #(
       return;
     end
     want = models[id].op == OP_DEALLOC ? ENTRY_UNMAPPED : models[id].ppa;
+    if (xcommit.expected != (models[id].op == OP_DEALLOC ? entry_t'(models[id].seq[23:0]) : '0))
+    begin
+      fail($sformatf("unit %0d update carries %08h, not its sequence number's low bits", id,
+                     xcommit.expected));
+    end
     if (xcommit.lba != models[id].lba || xcommit.new_entry != want) begin
       fail($sformatf(
            "unit %0d update payload differs: lba %0h/%0h entry %08h/%08h",
@@ -681,7 +688,8 @@ module hazard_tb #(
       k  = rnd(placed.size());
       id = placed[k];
       placed.delete(k);
-      seq_counter++;
+      seq_counter += 1 + longint'(rnd(70000));
+      models[id].seq = seq_counter;
       models[id].holder = holder_t'(rnd(1024));
       seq_queue.push_back('{hz_idx: hz_idx_t'(hz_index_of(id)), seq: seq_t'(seq_counter),
                           holder: models[id].holder});

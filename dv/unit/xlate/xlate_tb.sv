@@ -482,6 +482,9 @@ module xlate_tb
       fail($sformatf("record for cookie %0d repeated or with a wrong LBA", result.cookie));
       return;
     end
+    if (result.seq_low != (reqs[seq].op == OP_UPDATE ? reqs[seq].expected[23:0] : 24'd0)) begin
+      fail($sformatf("record for cookie %0d carries seq_low %06h", result.cookie, result.seq_low));
+    end
     reqs[seq].has_rec = 1;
     reqs[seq].rec_old = result.old_entry;
     reqs[seq].rec_new = result.new_entry;
