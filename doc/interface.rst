@@ -700,7 +700,7 @@ bits 9:0 a superblock). The sequence base is S_low when the page was opened.
      - 18:10 plane, 9:0 block
    * - 5
      - Block retired
-     - 18:10 plane, 9:0 block
+     - 18:10 plane, 9:0 block. Plane ``0x1FF`` retires every block of superblock 9:0.
    * - 6
      - Superblock parked
      - 9:0 superblock

@@ -56,6 +56,11 @@ module mft_blkmgr_table
     output logic        o_sb_cmd_rsp_valid,
     output sb_cmd_rsp_t o_sb_cmd_rsp,
 
+    // journal events
+    output logic    o_jevent_valid,
+    input  logic    i_jevent_ready,
+    output jevent_t o_jevent,
+
     // block list loads and releases
     output logic               o_alloc_load_valid,
     input  logic               i_alloc_load_ready,
@@ -268,6 +273,7 @@ module mft_blkmgr_table
   sb_entry_t rd_entry;
   sb_entry_t wr_entry;
   logic changed;
+  logic jevent_room;
   logic leaf_send;
   logic pool_push;
   logic release_list;
@@ -299,7 +305,7 @@ module mft_blkmgr_table
   assign can_take = !i_sweep && 32'(leaf_count) + 32'(eng_w_r) < LEAF_DEPTH;
   assign claim_open = i_victim_req_valid && !claim_busy_r && !(eng_w_r && eng_op_r == OP_CLAIM);
   assign take_event = can_take && i_sb_event_valid;
-  assign take_cmd = can_take && !i_sb_event_valid && i_sb_cmd_valid && free_in_ready;
+  assign take_cmd = can_take && !i_sb_event_valid && i_sb_cmd_valid && free_in_ready && jevent_room;
   assign take_claim = can_take && !i_sb_event_valid && !i_sb_cmd_valid && claim_open;
   assign take_free = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
       i_free_push_valid && free_in_ready;
@@ -593,6 +599,58 @@ module mft_blkmgr_table
   assign o_sb_cmd_rsp_valid = cmd_rsp_valid_r;
   assign o_sb_cmd_rsp = cmd_rsp_r;
 
+  // journal events
+  // A command is taken only into an empty queue, so the event of the command in its write cycle
+  // always finds room.
+  logic jevent_push;
+  jevent_t jevent_data;
+  logic [1:0] jevent_count;
+
+  always_comb begin
+    jevent_push = 1'b0;
+    jevent_data = '0;
+    jevent_data.sb = eng_sb_r;
+    jevent_data.erases = ERASES_W'(wr_entry.erase_count);
+    jevent_data.block = BLOCK_W'(eng_sb_r);
+    if (eng_w_r && eng_op_r == OP_CMD && changed) begin
+      case (eng_cmd_r)
+        SBC_ERASED: begin
+          jevent_push = 1'b1;
+          jevent_data.rec_type = 4'(JREC_ERASE);
+        end
+        SBC_PARK: begin
+          jevent_push = 1'b1;
+          jevent_data.rec_type = 4'(JREC_PARKED);
+        end
+        SBC_RETIRE: begin
+          jevent_push = 1'b1;
+          jevent_data.rec_type = 4'(JREC_RETIRED);
+          jevent_data.plane = '1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  mft_fifo #(
+      .WIDTH($bits(jevent_t)),
+      .DEPTH(2)
+  ) u_jevent_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(jevent_push),
+      .o_ready(),
+      .i_data (jevent_data),
+      .o_valid(o_jevent_valid),
+      .i_ready(i_jevent_ready),
+      .o_data (o_jevent),
+      .o_count(jevent_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign jevent_room = jevent_count == '0;
+
   // victim answers: at once when not found, after the list load when found
   typedef enum logic [1:0] {
     CLAIM_IDLE,
@@ -706,6 +764,8 @@ module mft_blkmgr_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_in_valid |-> free_in_ready);
   a_leaf_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_send |-> leaf_ready);
+  a_jevent_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(jevent_push && jevent_count == 2'd2));
   a_one_alloc_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_loaded |-> alloc_state_r == ALLOC_WAIT);

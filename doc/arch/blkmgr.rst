@@ -294,6 +294,12 @@ the valid-only response, two cycles after it is taken, with the superblock's val
 erase count after the command. ``o_erase_max`` gives the highest erase count written to the
 table since reset, for the wear unit's spread check.
 
+A command that changes the state with ``SBC_ERASED``, ``SBC_PARK`` or ``SBC_RETIRE`` also sends
+one journal event (``jevent_t``) in its write cycle: an erase record with the new erase count, a
+parked record, or a retired record with plane ``0x1FF`` and the superblock in the block field,
+which names every block of the superblock. The events leave through a queue of two, and a
+command is taken only while that queue is empty, so an event always finds room.
+
 Block remap and block lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -402,6 +408,9 @@ Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
    * - ``i_sb_cmd_*``, ``o_sb_cmd_rsp_*``
      - in, out
      - Superblock command (``sb_cmd_t``) and answer (``sb_cmd_rsp_t``)
+   * - ``o_jevent_*``
+     - out
+     - Journal events (``jevent_t``), valid/ready
    * - ``o_erase_max``
      - out
      - Highest erase count

@@ -42,6 +42,26 @@ module blkmgr_tb;
     end
   end
 
+  // journal events, taken with back-pressure from a generator of their own, so the random
+  // sequence of the other stimulus stays as it was
+  logic [15:0] jevent_lfsr;
+
+  always @(posedge clk) begin
+    if (jevent_lfsr == '0) jevent_lfsr <= 16'hACE1;
+    else jevent_lfsr <= {jevent_lfsr[14:0], jevent_lfsr[15] ^ jevent_lfsr[13] ^ jevent_lfsr[12] ^
+        jevent_lfsr[10]};
+    jevent_ready <= jevent_lfsr[3:0] < 4'd10;
+    if (!rst_n) begin
+      jevent_want.delete();
+    end else if (jevent_valid && jevent_ready) begin
+      jevents_seen++;
+      if (jevent_want.size() == 0) fail("journal event without a state change");
+      else if (jevent != jevent_want.pop_front())
+        fail($sformatf("journal event type %0d sb %0d erases %0d differs from the model",
+                       jevent.rec_type, jevent.sb, jevent.erases));
+    end
+  end
+
   task automatic fail(input string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
@@ -110,6 +130,11 @@ module blkmgr_tb;
   sb_cmd_t cmd;
   logic cmd_rsp_valid;
   sb_cmd_rsp_t cmd_rsp;
+  logic jevent_valid;
+  logic jevent_ready;
+  jevent_t jevent;
+  jevent_t jevent_want[$];
+  int jevents_seen;
   logic [ERASES_W-1:0] erase_max;
   seq_t seq_head;
   logic recount_start_valid;
@@ -186,6 +211,9 @@ module blkmgr_tb;
       .i_sb_cmd             (cmd),
       .o_sb_cmd_rsp_valid   (cmd_rsp_valid),
       .o_sb_cmd_rsp         (cmd_rsp),
+      .o_jevent_valid       (jevent_valid),
+      .i_jevent_ready       (jevent_ready),
+      .o_jevent             (jevent),
       .o_erase_max          (erase_max),
       .i_seq_head           (seq_head),
       .i_recount_start_valid(recount_start_valid),
@@ -775,6 +803,18 @@ module blkmgr_tb;
       SBC_RELEASE: if (m_state[sb] == SBS_VICTIM) next_state = SBS_CLOSED;
       default: ;
     endcase
+    if (next_state != m_state[sb] && (op == SBC_ERASED || op == SBC_PARK || op == SBC_RETIRE))
+    begin
+      jevent_t e;
+      e = '0;
+      e.rec_type = op == SBC_ERASED ? 4'(JREC_ERASE) : op == SBC_PARK ? 4'(JREC_PARKED) :
+          4'(JREC_RETIRED);
+      e.sb = sb_t'(sb);
+      e.erases = ERASES_W'(m_erases[sb]);
+      e.plane = op == SBC_RETIRE ? '1 : '0;
+      e.block = BLOCK_W'(sb);
+      jevent_want.push_back(e);
+    end
     m_state[sb] = next_state;
     #1;
     while (!(cmd_rsp_valid)) begin
@@ -1169,8 +1209,11 @@ module blkmgr_tb;
     request_lists(reloc, 0);
     check_readout("reset", 0);
 
-    $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results", rd_count, lists_checked,
-             results_taken);
+    repeat (20) @(posedge clk);
+    if (jevent_want.size() != 0) fail("journal events missing");
+    if (jevents_seen == 0) fail("no journal event seen");
+    $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results, %0d journal events",
+             rd_count, lists_checked, results_taken, jevents_seen);
     if (errors == 0) $display("blkmgr_tb: PASS");
     else $fatal(1, "blkmgr_tb: FAIL with %0d errors", errors);
     $finish;
