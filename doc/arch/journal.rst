@@ -127,8 +127,9 @@ The header S_low and scan set come from registers at seal, so a record taken int
 after the seal never lands in that page. Beats go to memory client ``MC_JOURNAL`` from a command
 queue of 16 entries, at ``REGION_BASE + 4096 (JOURNAL_PAGE + p mod 256) + 32 beat``. A page is
 staged when every write issued up to its second header beat has its response. A write response
-other than OKAY makes a ``LOG_AXI_ERROR`` entry (source ``SRC_JOURNAL``, page number in the
-information field), and the page is still programmed.
+other than OKAY makes a ``LOG_AXI_ERROR`` entry (source ``SRC_JOURNAL``, ring page in the
+information field), and the page is still programmed. An error that finds the two-entry log
+queue full is not logged.
 
 A page is sealed on demand when one of these waits for it and it holds a record:
 
@@ -137,6 +138,9 @@ A page is sealed on demand when one of these waits for it and it holds a record:
 * A naming request, for the page holding its open record and the page that first lists its
   superblock in the scan set. When no page is open at that point, an empty page (header only,
   count 0) is opened and sealed at once.
+* The idle timer. After 1,024 cycles without a record, the open page is sealed, or an empty page
+  is written, when the effective S_low differs from the S_low of the last header. This lets the
+  durable S_low, which the collector waits on, catch up when traffic stops.
 
 Metadata groups
 ~~~~~~~~~~~~~~~
@@ -207,7 +211,7 @@ The journal starts with generation 0 and page 0 after reset. Rebuild loads a new
 is taken, and only then. Rebuild must have the anchor record the generation and its first page
 before it does so. With ``hold`` set, every header written afterwards carries the given S_low
 and scan set instead of the live ones, and the given S_low is the effective S_low for sequence
-bases and deallocate numbers. Rebuild ends the hold with ``i_hold_end_*``, a marker answered
+bases and deallocate numbers, so no superblock may be opened during the hold. Rebuild ends the hold with ``i_hold_end_*``, a marker answered
 (ready) once the page holding the last record taken before it is durable, and the hold ends in
 that cycle.
 

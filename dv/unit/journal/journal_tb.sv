@@ -1,0 +1,945 @@
+module journal_tb;
+  import mft_pkg::*;
+  import mft_place_pkg::*;
+
+  localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h20_0000_0000;
+  localparam handle_t REGION_HANDLE_BASE = 32'h8000_0000;
+  localparam int JOURNAL_PAGE = 300;
+  localparam int NUM_SB = 48;
+  localparam int WATCHDOG = 2_000_000;
+  localparam int MAX_SEQ_GAP = 1 << 20;
+
+  typedef enum int {
+    REC_EXACT,
+    REC_DEALLOC,
+    REC_OPEN
+  } rec_check_e;
+
+  typedef struct {
+    logic [63:0] word;
+    rec_check_e  check;
+    seq_t        number;
+    longint      taken;
+  } rec_t;
+
+  typedef struct {
+    int     page;
+    int     count;
+    seq_t   base;
+    seq_t   slow;
+    seq_t   head;
+    int     scan[$];
+    longint durable_at;
+  } page_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int errors;
+  int unsigned seed;
+  int phase;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic int rnd(input int range);
+    return int'($urandom % unsigned'(range));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return rnd(100) < percent;
+  endfunction
+
+  mft_cfg_t cfg;
+
+  initial begin
+    cfg = '0;
+    cfg.region_base = REGION_BASE;
+    cfg.region_handle_base = REGION_HANDLE_BASE;
+    cfg.journal_page = 32'(JOURNAL_PAGE);
+  end
+
+  // device under test
+  logic result_valid;
+  logic result_ready;
+  xlate_result_t result;
+  logic sb_event_valid;
+  logic sb_event_ready;
+  logic sb_event_close;
+  sb_t sb_event_sb;
+  stream_e sb_event_stream;
+  seq_t sb_event_stamp;
+  logic jevent_valid;
+  logic jevent_ready;
+  jevent_t jevent;
+  logic name_req_valid;
+  logic name_req_ready;
+  sb_t name_req;
+  logic named_valid;
+  logic named_ready;
+  sb_t named;
+  logic jbar_valid;
+  logic jbar_ready;
+  logic jbar_done_valid;
+  logic jbar_done_ready;
+  logic jforce_valid;
+  logic jforce_ready;
+  seq_t slow;
+  seq_t seq_head;
+  seq_t durable_slow;
+  logic meta_slot_valid;
+  logic meta_slot_ready;
+  stream_slot_t meta_slot;
+  logic meta_done_valid;
+  logic meta_done_ready;
+  stream_done_t meta_done;
+  logic seal_meta;
+  logic gen_valid;
+  logic gen_ready;
+  jgen_t gen;
+  logic hold_end_valid;
+  logic hold_end_ready;
+  logic wr_valid;
+  logic wr_ready;
+  mem_wr_req_t wr_req;
+  logic wr_rsp_valid;
+  mem_wr_rsp_t wr_rsp;
+  logic log_valid;
+  logic log_ready;
+  log_entry_t log_entry;
+
+  mft_journal u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_result_valid    (result_valid),
+      .o_result_ready    (result_ready),
+      .i_result          (result),
+      .i_sb_event_valid  (sb_event_valid),
+      .o_sb_event_ready  (sb_event_ready),
+      .i_sb_event_close  (sb_event_close),
+      .i_sb_event_sb     (sb_event_sb),
+      .i_sb_event_stream (sb_event_stream),
+      .i_sb_event_stamp  (sb_event_stamp),
+      .i_jevent_valid    (jevent_valid),
+      .o_jevent_ready    (jevent_ready),
+      .i_jevent          (jevent),
+      .i_name_req_valid  (name_req_valid),
+      .o_name_req_ready  (name_req_ready),
+      .i_name_req        (name_req),
+      .o_named_valid     (named_valid),
+      .i_named_ready     (named_ready),
+      .o_named           (named),
+      .i_jbar_valid      (jbar_valid),
+      .o_jbar_ready      (jbar_ready),
+      .o_jbar_done_valid (jbar_done_valid),
+      .i_jbar_done_ready (jbar_done_ready),
+      .i_jforce_valid    (jforce_valid),
+      .o_jforce_ready    (jforce_ready),
+      .i_jforce_seq      (seq_head),
+      .i_slow            (slow),
+      .i_seq_head        (seq_head),
+      .o_durable_slow    (durable_slow),
+      .o_meta_slot_valid (meta_slot_valid),
+      .i_meta_slot_ready (meta_slot_ready),
+      .o_meta_slot       (meta_slot),
+      .i_meta_done_valid (meta_done_valid),
+      .o_meta_done_ready (meta_done_ready),
+      .i_meta_done       (meta_done),
+      .o_seal_meta       (seal_meta),
+      .i_gen_valid       (gen_valid),
+      .o_gen_ready       (gen_ready),
+      .i_gen             (gen),
+      .i_hold_end_valid  (hold_end_valid),
+      .o_hold_end_ready  (hold_end_ready),
+      .o_mem_wr_req_valid(wr_valid),
+      .i_mem_wr_req_ready(wr_ready),
+      .o_mem_wr_req      (wr_req),
+      .i_mem_wr_rsp_valid(wr_rsp_valid),
+      .i_mem_wr_rsp      (wr_rsp),
+      .o_log_valid       (log_valid),
+      .i_log_ready       (log_ready),
+      .o_log             (log_entry)
+  );
+
+  // traffic knobs of the running phase
+  int p_result;
+  int p_dealloc;
+  int p_event;
+  int p_barrier;
+  int p_force;
+  int p_ready;
+  int slot_latency;
+  bit traffic_on;
+  bit draining;
+  bit gen_request;
+  bit hold_request;
+
+  // model state, cleared at every reset
+  rec_t expected[$];
+  longint rec_taken;
+  longint rec_checked;
+  page_t pages[int];
+  int next_check_page;
+  int first_page;
+  int generation;
+  bit hold_active;
+  seq_t held_slow;
+  int held_scan[$];
+  int durable_records;
+  longint flagged_taken[$];
+  longint barrier_marks[$];
+  longint force_mark;
+  bit force_open;
+  longint hold_mark;
+  bit hold_open;
+  int pages_checked;
+  int barriers_done;
+  int forces_done;
+  int names_done;
+  int groups_done;
+
+  // superblocks
+  typedef enum int {
+    SB_FREE,
+    SB_OPEN,
+    SB_CLOSED
+  } sb_state_e;
+  sb_state_e sb_state[NUM_SB];
+  stream_e sb_stream[NUM_SB];
+  seq_t sb_stamp[NUM_SB];
+  seq_t sb_close[NUM_SB];
+  seq_t sb_close_prev[NUM_SB];
+  bit sb_named[NUM_SB];
+  int sb_open_record[NUM_SB];
+  int event_queue[$];
+  bit event_close_queue[$];
+  int name_queue[$];
+  int name_wait[$];
+  int open_count[4];
+
+  // dram and placement models
+  logic [63:0] dram[longint];
+  mem_wr_req_t write_pending[$];
+  int write_due[$];
+  stream_slot_t open_group[$];
+  int group_capacity;
+  bit group_in_flight;
+  stream_slot_t program_slots[$];
+  int program_due[$];
+  logic [63:0] image_store[$];
+  logic [63:0] page_image[512];
+  int log_errors_expected;
+  int log_errors_seen;
+  int ppa_next;
+
+  // dealloc currently offered, which holds S_low below its number
+  bit dealloc_offered;
+  seq_t dealloc_number;
+
+  function automatic logic [63:0] dram_word(input int ring, input int word);
+    longint address;
+    address = longint'(REGION_BASE) + 64'(4096 * (JOURNAL_PAGE + ring) + 8 * word);
+    if (dram.exists(address)) return dram[address];
+    return 64'hDEAD_DEAD_DEAD_DEAD;
+  endfunction
+
+  task automatic model_reset();
+    expected.delete();
+    rec_taken   = 0;
+    rec_checked = 0;
+    pages.delete();
+    next_check_page = 0;
+    first_page = 0;
+    generation = 0;
+    hold_active = 0;
+    durable_records = 0;
+    flagged_taken.delete();
+    barrier_marks.delete();
+    force_open = 0;
+    hold_open  = 0;
+    for (int s = 0; s < NUM_SB; s++) begin
+      sb_state[s] = SB_FREE;
+      sb_named[s] = 0;
+      sb_close[s] = '1;
+      sb_close_prev[s] = '1;
+    end
+    event_queue.delete();
+    event_close_queue.delete();
+    name_queue.delete();
+    name_wait.delete();
+    for (int s = 0; s < 4; s++) open_count[s] = 0;
+    write_pending.delete();
+    write_due.delete();
+    open_group.delete();
+    group_in_flight = 0;
+    program_slots.delete();
+    program_due.delete();
+    image_store.delete();
+    dealloc_offered = 0;
+  endtask
+
+  // expected word of an escape record
+  function automatic logic [63:0] escape(input int rec_type, input logic [55:0] payload);
+    return {4'hF, 4'(rec_type), payload};
+  endfunction
+
+  // a page as programmed: header, record count and every record against the expected stream
+  task automatic check_page(input int page_number);
+    page_t p;
+    int count;
+    p.page = page_number;
+    if (page_image[0] != 64'h4D46_544A_4E4C_0001)
+      fail($sformatf("page %0d has no magic", page_number));
+    if (page_image[1][31:0] != 32'(page_number))
+      fail($sformatf("page %0d header names page %0d", page_number, page_image[1][31:0]));
+    if (page_image[1][63:32] != 32'(generation))
+      fail($sformatf("page %0d has generation %0d", page_number, page_image[1][63:32]));
+    p.base  = page_image[2][SEQ_W-1:0];
+    p.slow  = page_image[3][SEQ_W-1:0];
+    p.head  = page_image[4][SEQ_W-1:0];
+    count   = int'(page_image[5]);
+    p.count = count;
+    if (count > 504) fail($sformatf("page %0d counts %0d records", page_number, count));
+    if (p.slow < p.base && !hold_active)
+      fail($sformatf("page %0d S_low %0h below its base %0h", page_number, p.slow, p.base));
+    if (p.slow > slow) fail($sformatf("page %0d S_low %0h above S_low", page_number, p.slow));
+    if (hold_active && p.slow != held_slow)
+      fail($sformatf("page %0d S_low %0h during the hold", page_number, p.slow));
+    for (int k = 0; k < SCAN_SET_SIZE; k++) begin
+      logic [15:0] place;
+      place = page_image[6+k/4][16*(k%4)+:16];
+      if (place[15]) p.scan.push_back(int'(place[9:0]));
+    end
+    if (hold_active && p.scan != held_scan)
+      fail($sformatf("page %0d scan set differs from the held one", page_number));
+    // the held scan set is replaced by the live one when the hold ends
+    if (pages.exists(
+            page_number - 1
+        ) && !hold_active && !(generation != 0 && pages[page_number-1].slow == held_slow)) begin
+      page_t prev;
+      prev = pages[page_number-1];
+      if (p.slow < prev.slow) fail($sformatf("page %0d S_low goes back", page_number));
+      foreach (prev.scan[k]) begin
+        bit kept;
+        int s;
+        s = prev.scan[k];
+        kept = 0;
+        foreach (p.scan[j]) if (p.scan[j] == s) kept = 1;
+        if (!kept && sb_close[s] > p.slow && sb_close_prev[s] > p.slow)
+          fail($sformatf(
+               "page %0d drops superblock %0d (state %0d close %0h) at S_low %0h early",
+               page_number,
+               s,
+               sb_state[s],
+               sb_close[s],
+               p.slow
+               ));
+      end
+    end
+    for (int i = 0; i < count; i++) begin
+      logic [63:0] word;
+      rec_t want;
+      word = page_image[8+i];
+      if (expected.size() == 0) begin
+        fail($sformatf("page %0d record %0d was never taken", page_number, i));
+        break;
+      end
+      want = expected.pop_front();
+      rec_checked++;
+      case (want.check)
+        REC_EXACT: begin
+          if (word != want.word)
+            fail($sformatf(
+                 "page %0d record %0d is %016h, expected %016h", page_number, i, word, want.word));
+          if (word[63:56] == 8'hF1) sb_open_record[word[55:46]] = page_number;
+        end
+        REC_DEALLOC: begin
+          if (word[63:56] != want.word[63:56] || word[31:0] != want.word[31:0] ||
+              p.base + seq_t'(word[55:32]) != want.number)
+            fail($sformatf(
+                 "page %0d deallocate %016h, expected number %0h base %0h",
+                 page_number,
+                 word,
+                 want.number,
+                 p.base
+                 ));
+        end
+        REC_OPEN: begin
+          seq_t offset;
+          offset = want.number >= p.base ? want.number - p.base : '0;
+          if (word[63:24] != want.word[63:24] || seq_t'(word[23:0]) != offset)
+            fail($sformatf(
+                 "page %0d open record %016h, expected stamp %0h base %0h",
+                 page_number,
+                 word,
+                 want.number,
+                 p.base
+                 ));
+          sb_open_record[word[55:46]] = page_number;
+        end
+        default: ;
+      endcase
+    end
+    pages[page_number] = p;
+    pages_checked++;
+  endtask
+
+  // durability as the model sees it: a page is durable when its completion has been taken
+  function automatic int durable_count();
+    int n;
+    n = first_page;
+    while (pages.exists(n) && pages[n].durable_at >= 0) n++;
+    return n;
+  endfunction
+
+  function automatic longint durable_record_total();
+    longint total;
+    total = 0;
+    for (int n = first_page; pages.exists(n) && pages[n].durable_at >= 0; n++)
+    total += pages[n].count;
+    return total;
+  endfunction
+
+  // host superblocks named by a durable page that holds the open record and lists them
+  function automatic bit named_durably(input int s);
+    int last;
+    bit listed;
+    last = durable_count() - 1;
+    if (!pages.exists(sb_open_record[s]) || sb_open_record[s] > last) return 0;
+    if (!is_host(sb_stream[s])) return 1;
+    listed = sb_state[s] == SB_CLOSED && sb_close[s] <= pages[last].slow;
+    for (int n = sb_open_record[s]; n <= last; n++) begin
+      foreach (pages[n].scan[k]) if (pages[n].scan[k] == s) listed = 1;
+    end
+    return listed;
+  endfunction
+
+  // stimulus and checks, one cycle at a time
+  int pick;
+  int stalled;
+  longint last_progress;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: the test did not finish");
+    if (!rst_n) begin
+      slow <= seq_t'(1) << 30;
+      seq_head <= (seq_t'(1) << 30) + 100;
+      gen_valid <= 1'b0;
+      hold_end_valid <= 1'b0;
+      // a record is offered already in the first cycle after reset
+      result_valid <= traffic_on;
+      result <= '{lba: 32'h5, old_entry: 32'h6, new_entry: 32'h7, default: '0};
+      sb_event_valid <= 1'b0;
+      jevent_valid <= 1'b0;
+      name_req_valid <= 1'b0;
+      jbar_valid <= 1'b0;
+      jforce_valid <= 1'b0;
+      gen_valid <= 1'b0;
+      hold_end_valid <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      meta_done_valid <= 1'b0;
+    end else begin
+      // records taken this cycle
+      if (result_valid && result_ready) begin
+        rec_t r;
+        r.taken = cycle;
+        if (result.new_entry != result.old_entry) begin
+          if (result.new_entry == ENTRY_UNMAPPED) begin
+            r.word   = escape(0, {24'h0, result.lba});
+            r.check  = REC_DEALLOC;
+            r.number = dealloc_number;
+            flagged_taken.push_back(rec_taken);
+          end else begin
+            r.word  = {result.lba, result.new_entry};
+            r.check = REC_EXACT;
+            if (result.new_entry == ENTRY_POISON) flagged_taken.push_back(rec_taken);
+          end
+          expected.push_back(r);
+          rec_taken++;
+        end
+        dealloc_offered = 0;
+      end
+      if (sb_event_valid && sb_event_ready) begin
+        rec_t r;
+        int   s;
+        s = int'(sb_event_sb);
+        r.taken = cycle;
+        if (sb_event_close) begin
+          r.word  = escape(2, 56'(s));
+          r.check = REC_EXACT;
+        end else begin
+          r.word   = escape(1, {10'(s), 2'(sb_event_stream), 44'h0});
+          r.check  = REC_OPEN;
+          r.number = sb_event_stamp;
+        end
+        expected.push_back(r);
+        rec_taken++;
+      end
+      if (jevent_valid && jevent_ready) begin
+        rec_t r;
+        r.taken = cycle;
+        r.check = REC_EXACT;
+        case (jevent.rec_type)
+          4'd3: r.word = escape(3, {26'h0, jevent.sb, jevent.erases});
+          4'd6: r.word = escape(6, 56'(jevent.sb));
+          default: r.word = escape(int'(jevent.rec_type), {37'h0, jevent.plane, jevent.block});
+        endcase
+        expected.push_back(r);
+        rec_taken++;
+      end
+      if (jbar_valid && jbar_ready) barrier_marks.push_back(rec_taken);
+
+      // answers
+      if (jbar_done_valid && jbar_done_ready) begin
+        if (barrier_marks.size() == 0) fail("barrier answered without a request");
+        else if (durable_record_total() < barrier_marks.pop_front())
+          fail("barrier answered before its records were durable");
+        barriers_done++;
+      end
+      if (jforce_valid && jforce_ready) begin
+        longint total;
+        total = durable_record_total();
+        foreach (flagged_taken[k]) begin
+          if (flagged_taken[k] < force_mark && flagged_taken[k] >= total)
+            fail("forced page answered before a deallocate was durable");
+        end
+        forces_done++;
+      end
+      if (hold_end_valid && hold_end_ready) begin
+        if (durable_record_total() < hold_mark) fail("hold ended before its records were durable");
+        hold_active = 0;
+      end
+      if (named_valid && named_ready) begin
+        int s;
+        s = int'(named);
+        if (name_wait.size() == 0 || name_wait[0] != s)
+          fail($sformatf("superblock %0d named out of request order", s));
+        else void'(name_wait.pop_front());
+        if (!named_durably(s)) begin
+          $display("sb %0d stream %0d open record page %0d durable %0d", s, sb_stream[s],
+                   sb_open_record[s], durable_count());
+          for (int n = first_page; n < durable_count(); n++)
+          $display("  page %0d scan %p", n, pages[n].scan);
+        end
+        if (!named_durably(s))
+          fail($sformatf("superblock %0d named before a durable page holds and lists it", s));
+        sb_named[s] = 1;
+        names_done++;
+      end
+      if (name_req_valid && name_req_ready) begin
+        name_wait.push_back(int'(name_req));
+        void'(name_queue.pop_front());
+      end
+      if (sb_event_valid && sb_event_ready) begin
+        void'(event_queue.pop_front());
+        void'(event_close_queue.pop_front());
+      end
+      if (log_valid && log_ready) begin
+        log_errors_seen++;
+        if (log_entry.code != LOG_AXI_ERROR || log_entry.source != SRC_JOURNAL)
+          fail("unexpected log entry");
+      end
+
+      // dram: a write becomes visible with its response
+      if (wr_valid && wr_ready) begin
+        write_pending.push_back(wr_req);
+        write_due.push_back(int'(cycle) + 5 + rnd(40));
+      end
+      wr_rsp_valid <= 1'b0;
+      if (write_pending.size() != 0 && write_due[0] <= int'(cycle)) begin
+        mem_wr_req_t w;
+        logic [1:0] resp;
+        w = write_pending.pop_front();
+        void'(write_due.pop_front());
+        resp = chance(1) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (resp != AXI_RESP_OKAY) log_errors_expected++;
+        for (int l = 0; l < 4; l++) begin
+          longint address;
+          address = longint'(w.addr) + 64'(8 * l);
+          if (w.strb[8*l+:8] == 8'hFF) dram[address] = w.data[64*l+:64];
+          else if (w.strb[8*l+:8] != 8'h00) fail("partial lane strobe");
+        end
+        wr_rsp_valid <= 1'b1;
+        wr_rsp <= '{resp: resp, tag: w.tag};
+      end
+
+      // placement: groups of the metadata stream
+      if (meta_slot_valid && meta_slot_ready) begin
+        if (group_in_flight) fail("metadata slot sent while a group is in flight");
+        if (meta_slot.stream != STREAM_META || meta_slot.kind != 3'(KIND_JOURNAL) ||
+            meta_slot.lba != LBA_NONE)
+          fail("metadata slot fields");
+        if (meta_slot.handle != REGION_HANDLE_BASE + handle_t'(JOURNAL_PAGE) +
+            handle_t'(meta_slot.aux % 256))
+          fail($sformatf("page %0d sent with handle %08h", meta_slot.aux, meta_slot.handle));
+        open_group.push_back(meta_slot);
+      end
+      if ((seal_meta || open_group.size() == group_capacity) && open_group.size() != 0) begin
+        foreach (open_group[k]) begin
+          int ring;
+          ring = int'(open_group[k].aux % 256);
+          for (int w = 0; w < 512; w++) image_store.push_back(dram_word(ring, w));
+          program_slots.push_back(open_group[k]);
+          program_due.push_back(int'(cycle) + slot_latency + rnd(slot_latency + 1));
+        end
+        open_group.delete();
+        group_in_flight = 1;
+        group_capacity  = 12 * (1 + rnd(4));
+      end
+      if (meta_done_valid && meta_done_ready) begin
+        stream_slot_t s;
+        int page_number;
+        s = program_slots.pop_front();
+        for (int w = 0; w < 512; w++) page_image[w] = image_store.pop_front();
+        void'(program_due.pop_front());
+        page_number = int'(s.aux);
+        if (meta_done.aux != s.aux) fail("completion aux differs");
+        if (page_number != next_check_page)
+          fail($sformatf("page %0d programmed, expected page %0d", page_number, next_check_page));
+        check_page(page_number);
+        pages[page_number].durable_at = cycle;
+        next_check_page = page_number + 1;
+        if (program_slots.size() == 0) begin
+          group_in_flight = 0;
+          groups_done++;
+        end
+        last_progress = cycle;
+      end
+      if (!meta_done_valid || meta_done_ready) begin
+        meta_done_valid <= 1'b0;
+        if (program_slots.size() != 0 && program_due[0] <= int'(cycle)) begin
+          meta_done_valid <= 1'b1;
+          meta_done <= '{
+              stream: STREAM_META,
+              kind: program_slots[0].kind,
+              lba: program_slots[0].lba,
+              handle: program_slots[0].handle,
+              aux: program_slots[0].aux,
+              ppa: ppa_t'(ppa_next)
+          };
+          ppa_next++;
+        end
+      end
+
+      // offered records
+      if (!result_valid || result_ready) begin
+        result_valid <= 1'b0;
+        if (traffic_on && chance(p_result)) begin
+          xlate_result_t r;
+          r = '0;
+          r.lba = lba_t'($urandom % 32'hF000_0000);
+          r.old_entry = $urandom & 32'h7FFF_FFFF;
+          r.new_entry = chance(5) ? r.old_entry : $urandom & 32'h7FFF_FFFF;
+          r.cookie = 16'($urandom);
+          r.client = 3'($urandom);
+          if (chance(p_dealloc)) begin
+            dealloc_number = slow + seq_t'(rnd(MAX_SEQ_GAP));
+            if (dealloc_number > seq_head) dealloc_number = seq_head;
+            r.new_entry = ENTRY_UNMAPPED;
+            r.old_entry = 32'h1234;
+            r.seq_low = dealloc_number[23:0];
+            dealloc_offered = 1;
+          end else if (chance(3)) begin
+            r.new_entry = ENTRY_POISON;
+          end
+          result_valid <= 1'b1;
+          result <= r;
+        end
+      end
+      if (!jevent_valid || jevent_ready) begin
+        jevent_valid <= 1'b0;
+        if (traffic_on && chance(p_event / 2)) begin
+          jevent_t e;
+          e = '0;
+          case (rnd(
+              4
+          ))
+            0: e.rec_type = 4'd3;
+            1: e.rec_type = 4'd4;
+            2: e.rec_type = 4'd5;
+            default: e.rec_type = 4'd6;
+          endcase
+          e.sb = sb_t'($urandom);
+          e.erases = 20'($urandom);
+          e.plane = 9'($urandom);
+          e.block = 10'($urandom);
+          jevent_valid <= 1'b1;
+          jevent <= e;
+        end
+      end
+
+      // S_low and the sequence head
+      begin
+        seq_t step;
+        seq_t limit;
+        seq_head <= seq_head + seq_t'(rnd(4));
+        step  = seq_t'(rnd(5));
+        limit = dealloc_offered ? dealloc_number : seq_head;
+        if (slow + step <= limit) slow <= slow + step;
+      end
+
+      // superblock events: a stream keeps at most two superblocks open, and a host superblock
+      // is reopened only after S_low passed its close
+      if (traffic_on && chance(p_event) && event_queue.size() < 4) begin
+        int s;
+        int st;
+        s  = rnd(NUM_SB - 1) + 1;
+        st = rnd(4);
+        if (sb_state[s] == SB_FREE && open_count[st] < 2 && name_queue.size() < 4) begin
+          sb_state[s] = SB_OPEN;
+          sb_stream[s] = stream_e'(st);
+          sb_stamp[s] = seq_head;
+          sb_named[s] = 0;
+          sb_open_record[s] = -1;
+          open_count[st]++;
+          event_queue.push_back(s);
+          event_close_queue.push_back(0);
+          if (st != int'(STREAM_META)) name_queue.push_back(s);
+        end else if (sb_state[s] == SB_OPEN && (sb_named[s] || sb_stream[s] == STREAM_META ||
+                     chance(
+                20
+            ))) begin
+          sb_state[s] = SB_CLOSED;
+          sb_close_prev[s] = sb_close[s];
+          sb_close[s] = seq_head;
+          open_count[int'(sb_stream[s])]--;
+          event_queue.push_back(s);
+          event_close_queue.push_back(1);
+        end else if (sb_state[s] == SB_CLOSED && sb_close[s] < slow && (sb_named[s] ||
+                     sb_stream[s] == STREAM_META)) begin
+          sb_state[s] = SB_FREE;
+        end
+      end
+      if (!sb_event_valid || sb_event_ready) begin
+        sb_event_valid <= 1'b0;
+        if (event_queue.size() != 0) begin
+          int at;
+          int s;
+          at = 0;
+          s  = event_queue[at];
+          sb_event_valid <= 1'b1;
+          sb_event_close <= event_close_queue[at];
+          sb_event_sb <= sb_t'(s);
+          sb_event_stream <= sb_stream[s];
+          sb_event_stamp <= event_close_queue[at] ? sb_close[s] : sb_stamp[s];
+        end
+      end
+      if (!name_req_valid || name_req_ready) begin
+        int at;
+        at = 0;
+        name_req_valid <= 1'b0;
+        if (name_queue.size() > at) begin
+          name_req_valid <= 1'b1;
+          name_req <= sb_t'(name_queue[at]);
+        end
+      end
+
+      // barriers, forced pages and the hold
+      // while draining, a barrier now and then makes the open page durable
+      if (!jbar_valid || jbar_ready)
+        jbar_valid <= (traffic_on && chance(
+            p_barrier
+        )) || (draining && !jbar_valid && barrier_marks.size() == 0 && rec_checked != rec_taken &&
+               chance(
+            2
+        ));
+      if (jforce_valid && jforce_ready) begin
+        jforce_valid <= 1'b0;
+        force_open = 0;
+      end else if (!jforce_valid && traffic_on && chance(p_force)) begin
+        jforce_valid <= 1'b1;
+        force_mark = rec_taken;
+        force_open = 1;
+      end
+      if (hold_end_valid && hold_end_ready) hold_end_valid <= 1'b0;
+      else if (hold_request) begin
+        hold_end_valid <= 1'b1;
+        hold_mark = rec_taken;
+        hold_request = 0;
+      end
+
+      jbar_done_ready <= chance(p_ready);
+      named_ready <= chance(p_ready);
+      wr_ready <= chance(p_ready);
+      meta_slot_ready <= chance(p_ready);
+      log_ready <= chance(p_ready);
+
+      if (gen_valid && gen_ready) gen_valid <= 1'b0;
+      else if (gen_request) begin
+        gen_valid <= 1'b1;
+        gen_request = 0;
+      end
+    end
+  end
+
+  // every port is quiet from the second cycle of a reset on
+  logic rst_n_d;
+
+  always @(posedge clk) begin
+    rst_n_d <= rst_n;
+    if (!rst_n && !rst_n_d && cycle > 1 && (wr_valid || meta_slot_valid || named_valid || jbar_done_valid || log_valid ||
+        seal_meta))
+      fail("output valid during reset");
+  end
+
+  task automatic reset_dut(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    model_reset();
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // stop the traffic and wait until every record taken is durable and every answer given
+  task automatic drain(input string what);
+    longint start;
+    traffic_on = 0;
+    start = cycle;
+    draining = 1;
+    while (1) begin
+      @(posedge clk);
+      if (rec_checked == rec_taken && event_queue.size() == 0 && name_queue.size() == 0 &&
+          name_wait.size() == 0 && barrier_marks.size() == 0 && !jforce_valid &&
+          program_slots.size() == 0 && write_pending.size() == 0 && !jbar_valid &&
+          !result_valid && !sb_event_valid && !jevent_valid)
+        break;
+      if (cycle - start > 400000) begin
+        fail($sformatf(
+             "%s: drain stuck, %0d of %0d records checked, %0d names waiting",
+             what,
+             rec_checked,
+             rec_taken,
+             name_wait.size()
+             ));
+        break;
+      end
+    end
+    // with no records left, the idle timer carries S_low into a durable header
+    begin
+      seq_t target;
+      target = slow;
+      start = cycle;
+      while (durable_slow < target && cycle - start < 20000) @(posedge clk);
+      if (durable_slow < target)
+        fail($sformatf("%s: durable S_low %0h stays below %0h", what, durable_slow, target));
+    end
+    draining = 0;
+    $display("journal_tb: %s done at cycle %0d, %0d records, %0d pages, %0d groups", what, cycle,
+             rec_checked, pages_checked, groups_done);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    traffic_on = 0;
+    group_capacity = 12;
+    slot_latency = 200;
+    p_result = 60;
+    p_dealloc = 10;
+    p_event = 5;
+    p_barrier = 1;
+    p_force = 1;
+    p_ready = 80;
+    result_valid = 1'b0;
+    sb_event_valid = 1'b0;
+    jevent_valid = 1'b0;
+    name_req_valid = 1'b0;
+    jbar_valid = 1'b0;
+    jforce_valid = 1'b0;
+    wr_rsp_valid = 1'b0;
+    meta_done_valid = 1'b0;
+    model_reset();
+    rst_n = 1'b0;
+    reset_dut(4);
+
+    // full rate with light back-pressure
+    traffic_on = 1;
+    run(30000);
+    drain("full rate");
+
+    // heavy back-pressure and slow programs
+    p_ready = 30;
+    slot_latency = 2000;
+    traffic_on = 1;
+    run(30000);
+    drain("back-pressure");
+
+    // sparse traffic with many waiters, so pages are sealed on demand
+    p_ready = 90;
+    slot_latency = 50;
+    p_result = 3;
+    p_barrier = 5;
+    p_force = 5;
+    p_event = 10;
+    traffic_on = 1;
+    run(30000);
+    drain("sealing on demand");
+
+    // reset in mid-traffic, with traffic offered in the first cycle after it
+    p_result = 60;
+    p_barrier = 1;
+    p_event = 5;
+    traffic_on = 1;
+    run(5000 + rnd(3000));
+    reset_dut(3);
+    traffic_on = 1;
+    run(20000);
+    drain("after reset");
+
+    // rebuild generation with a held S_low and scan set
+    traffic_on = 0;
+    draining   = 0;
+    reset_dut(3);
+    gen_request = 1;
+    gen.generation <= 32'd7;
+    gen.page <= 32'd1000;
+    gen.slow <= seq_t'(1) << 29;
+    gen.hold <= 1'b1;
+    for (int k = 0; k < SCAN_SET_SIZE; k++) begin
+      gen.scan[k] <= '{valid: k < 3, reserved: '0, sb: sb_t'(40 + k)};
+    end
+    @(posedge clk);
+    while (!(gen_valid && gen_ready)) @(posedge clk);
+    generation = 7;
+    first_page = 1000;
+    next_check_page = 1000;
+    hold_active = 1;
+    held_slow = seq_t'(1) << 29;
+    held_scan = {40, 41, 42};
+    p_dealloc = 0;
+    p_event = 0;
+    traffic_on = 1;
+    run(10000);
+    hold_request = 1;
+    while (hold_active) @(posedge clk);
+    run(10000);
+    drain("generation");
+
+    if (log_errors_seen == 0 || log_errors_seen > log_errors_expected)
+      fail($sformatf(
+           "%0d error log entries for %0d error responses", log_errors_seen, log_errors_expected));
+    if (barriers_done == 0 || forces_done == 0 || names_done == 0)
+      fail("a waiter kind was never answered");
+    $display("journal_tb: %0d pages, %0d barriers, %0d forced, %0d names", pages_checked,
+             barriers_done, forces_done, names_done);
+    if (errors == 0) $display("journal_tb: PASS");
+    else $fatal(1, "journal_tb: FAIL with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

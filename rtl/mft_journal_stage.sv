@@ -1,0 +1,241 @@
+module mft_journal_stage
+  import mft_pkg::*;
+  import mft_journal_pkg::*;
+#(
+    parameter int unsigned DEPTH = 8
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input mft_cfg_t i_cfg,
+
+    // from the format stage
+    input  logic                           i_beat_valid,
+    input  jbeat_t                         i_beat,
+    input  logic                           i_header_valid,
+    input  jheader_t                       i_header,
+    output logic     [$clog2(DEPTH+1)-1:0] o_beat_count,
+    output logic     [$clog2(DEPTH+1)-1:0] o_header_count,
+
+    // sealed pages in page order, once their header write is issued
+    output logic     o_sealed_valid,
+    output jsealed_t o_sealed,
+    output mark_t    o_written,
+
+    // memory writes, client MC_JOURNAL
+    output logic        o_mem_wr_req_valid,
+    input  logic        i_mem_wr_req_ready,
+    output mem_wr_req_t o_mem_wr_req,
+    input  logic        i_mem_wr_rsp_valid,
+    input  mem_wr_rsp_t i_mem_wr_rsp,
+
+    // error log
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log
+);
+
+  typedef struct packed {
+    mark_t    mark;
+    jheader_t header;
+  } header_entry_t;
+
+  // queues
+  mark_t beats_pushed_r;
+  logic beat_out_valid;
+  logic beat_out_ready;
+  jbeat_t beat_out;
+  logic header_out_valid;
+  logic header_out_ready;
+  header_entry_t header_in;
+  header_entry_t header_out;
+
+  assign header_in.mark   = beats_pushed_r + mark_t'(i_beat_valid);
+  assign header_in.header = i_header;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats_pushed_r <= '0;
+    end else begin
+      beats_pushed_r <= beats_pushed_r + mark_t'(i_beat_valid);
+    end
+  end
+
+  mft_fifo #(
+      .WIDTH($bits(jbeat_t)),
+      .DEPTH(DEPTH)
+  ) u_beat_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_beat_valid),
+      .o_ready(),
+      .i_data (i_beat),
+      .o_valid(beat_out_valid),
+      .i_ready(beat_out_ready),
+      .o_data (beat_out),
+      .o_count(o_beat_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  mft_fifo #(
+      .WIDTH($bits(header_entry_t)),
+      .DEPTH(DEPTH)
+  ) u_header_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_header_valid),
+      .o_ready(),
+      .i_data (header_in),
+      .o_valid(header_out_valid),
+      .i_ready(header_out_ready),
+      .o_data (header_out),
+      .o_count(o_header_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // writer
+  // A header goes out once every beat pushed before it has gone, so the beats of a page always
+  // precede its header and the header's write count covers them.
+  logic [AXI_ADDR_W-1:0] ring_base_r;
+  mark_t beats_issued_r;
+  mark_t writes_issued_r;
+  mark_t writes_done_r;
+  logic header_second_r;
+  logic wr_valid_r;
+  mem_wr_req_t wr_req_r;
+  logic load;
+  logic take_header;
+  logic take_beat;
+  logic [AXI_DATA_W-1:0] header_data;
+  logic [RING_W-1:0] load_ring;
+  logic [BEAT_W-1:0] load_beat;
+
+  always_ff @(posedge i_clk) begin
+    ring_base_r <= i_cfg.region_base + {i_cfg.journal_page[AXI_ADDR_W-13:0], 12'h000};
+  end
+
+  assign load = !wr_valid_r || i_mem_wr_req_ready;
+  assign take_header = load && header_out_valid && header_out.mark == beats_issued_r;
+  assign take_beat = load && !take_header && beat_out_valid;
+  assign header_out_ready = take_header && header_second_r;
+  assign beat_out_ready = take_beat;
+
+  always_comb begin
+    if (!header_second_r) begin
+      header_data = {
+        64'(header_out.header.slow),
+        64'(header_out.header.base),
+        header_out.header.generation,
+        header_out.header.page,
+        JOURNAL_MAGIC
+      };
+    end else begin
+      header_data = {
+        header_out.header.scan, 64'(header_out.header.count), 64'(header_out.header.head)
+      };
+    end
+    load_ring = take_header ? header_out.header.page[RING_W-1:0] : beat_out.ring;
+    load_beat = take_header ? BEAT_W'(header_second_r) : beat_out.beat;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+      header_second_r <= 1'b0;
+      beats_issued_r <= '0;
+      writes_issued_r <= '0;
+      writes_done_r <= '0;
+    end else begin
+      if (load) begin
+        wr_valid_r <= take_header || take_beat;
+      end
+      if (take_header) begin
+        header_second_r <= !header_second_r;
+      end
+      beats_issued_r  <= beats_issued_r + mark_t'(take_beat);
+      writes_issued_r <= writes_issued_r + mark_t'(take_header || take_beat);
+      writes_done_r   <= writes_done_r + mark_t'(i_mem_wr_rsp_valid);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_header || take_beat) begin
+      wr_req_r.addr <= ring_base_r + AXI_ADDR_W'({load_ring, load_beat, 5'b00000});
+      wr_req_r.data <= take_header ? header_data : beat_out.data;
+      wr_req_r.strb <= take_header ? '1 : beat_out.strb;
+      wr_req_r.tag  <= MEM_TAG_W'(load_ring);
+    end
+  end
+
+  assign o_mem_wr_req_valid = wr_valid_r;
+  assign o_mem_wr_req = wr_req_r;
+
+  // sealed pages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sealed_valid <= 1'b0;
+    end else begin
+      o_sealed_valid <= header_out_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (header_out_ready) begin
+      o_sealed.slow <= header_out.header.slow;
+      o_sealed.mark <= writes_issued_r + 1'b1;
+    end
+  end
+
+  assign o_written = writes_done_r;
+
+  // error log
+  // An error that finds the log queue full is not logged, and the page is programmed anyway.
+  log_entry_t log_in;
+
+  always_comb begin
+    log_in = '0;
+    log_in.code = LOG_AXI_ERROR;
+    log_in.source = SRC_JOURNAL;
+    log_in.info = 20'(i_mem_wr_rsp.tag);
+  end
+
+  mft_fifo #(
+      .WIDTH($bits(log_entry_t)),
+      .DEPTH(2)
+  ) u_log_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_mem_wr_rsp_valid && i_mem_wr_rsp.resp != AXI_RESP_OKAY),
+      .o_ready(),
+      .i_data (log_in),
+      .o_valid(o_log_valid),
+      .i_ready(i_log_ready),
+      .o_data (o_log),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  logic unused_cfg;
+  assign unused_cfg = ^i_cfg;
+
+  a_beat_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> o_beat_count < ($clog2(
+      DEPTH + 1
+  ))'(DEPTH));
+  a_header_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_header_valid |-> o_header_count < ($clog2(
+      DEPTH + 1
+  ))'(DEPTH));
+  a_no_extra_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_wr_rsp_valid |-> writes_done_r != writes_issued_r);
+  a_write_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(
+      o_mem_wr_req
+  ));
+
+endmodule
