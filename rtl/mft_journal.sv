@@ -61,7 +61,14 @@ module mft_journal
     input  logic  i_hold_end_valid,
     output logic  o_hold_end_ready,
 
-    // staging writes
+    // table walks of the checkpoint rounds, client XC_JOURNAL
+    output logic       o_xreq_valid,
+    input  logic       i_xreq_ready,
+    output xlate_req_t o_xreq,
+    input  logic       i_xrsp_valid,
+    input  xlate_rsp_t i_xrsp,
+
+    // staging and snapshot writes
     output logic        o_mem_wr_req_valid,
     input  logic        i_mem_wr_req_ready,
     output mem_wr_req_t o_mem_wr_req,
@@ -95,15 +102,35 @@ module mft_journal
   jmeta_done_t ckpt_done;
   logic page_durable_valid;
   jmeta_done_t page_durable;
+  logic anchor_slot_valid;
+  logic anchor_slot_ready;
+  jmeta_slot_t anchor_slot;
+  logic anchor_done_valid;
+  jmeta_done_t anchor_done;
+  logic meta_tap_valid;
+  stream_done_t meta_tap;
+  logic page_sealed;
+  logic ckpt_wr_valid;
+  logic ckpt_wr_ready;
+  mem_wr_req_t ckpt_wr;
+  logic ckpt_wr_rsp_valid;
+  mem_wr_rsp_t ckpt_wr_rsp;
   jpage_t page_open;
   jpage_t durable_pages;
   logic [JGEN_W-1:0] generation_r;
 
-  // The checkpoint and anchor sub-modules are not built yet, so they send no record and no slot.
+  // The checkpoint and anchor sub-modules are not built yet, so they send no record, slot, walk
+  // or write.
   assign ckpt_rec_valid = 1'b0;
   assign ckpt_rec = '0;
   assign ckpt_slot_valid = 1'b0;
   assign ckpt_slot = '0;
+  assign anchor_slot_valid = 1'b0;
+  assign anchor_slot = '0;
+  assign ckpt_wr_valid = 1'b0;
+  assign ckpt_wr = '0;
+  assign o_xreq_valid = 1'b0;
+  assign o_xreq = '0;
 
   // effective S_low
   // S_low is taken two cycles late, so a unit whose holder release already shows in it has its
@@ -348,6 +375,12 @@ module mft_journal
   logic sealed_valid;
   jsealed_t sealed;
   mark_t written;
+  logic stage_wr_valid;
+  logic stage_wr_ready;
+  mem_wr_req_t stage_wr;
+  logic stage_wr_rsp_valid;
+
+  assign page_sealed = header_valid;
 
   mft_journal_stage #(
       .DEPTH(STAGE_DEPTH)
@@ -364,15 +397,55 @@ module mft_journal
       .o_sealed_valid    (sealed_valid),
       .o_sealed          (sealed),
       .o_written         (written),
-      .o_mem_wr_req_valid(o_mem_wr_req_valid),
-      .i_mem_wr_req_ready(i_mem_wr_req_ready),
-      .o_mem_wr_req      (o_mem_wr_req),
-      .i_mem_wr_rsp_valid(i_mem_wr_rsp_valid),
+      .o_mem_wr_req_valid(stage_wr_valid),
+      .i_mem_wr_req_ready(stage_wr_ready),
+      .o_mem_wr_req      (stage_wr),
+      .i_mem_wr_rsp_valid(stage_wr_rsp_valid),
       .i_mem_wr_rsp      (i_mem_wr_rsp),
       .o_log_valid       (o_log_valid),
       .i_log_ready       (i_log_ready),
       .o_log             (o_log)
   );
+
+  // memory writes of staging and of the checkpoint sub-module
+  // The two writers alternate, the grant is held while a write waits, and a response goes back
+  // by bit 7 of its tag, which only the checkpoint sub-module sets.
+  logic wr_pick_ckpt;
+  logic wr_last_ckpt_r;
+  logic wr_hold_r;
+  logic wr_hold_ckpt_r;
+
+  always_comb begin
+    if (wr_hold_r) begin
+      wr_pick_ckpt = wr_hold_ckpt_r;
+    end else if (stage_wr_valid && ckpt_wr_valid) begin
+      wr_pick_ckpt = !wr_last_ckpt_r;
+    end else begin
+      wr_pick_ckpt = ckpt_wr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_last_ckpt_r <= 1'b0;
+      wr_hold_r <= 1'b0;
+      wr_hold_ckpt_r <= 1'b0;
+    end else begin
+      wr_hold_r <= o_mem_wr_req_valid && !i_mem_wr_req_ready;
+      wr_hold_ckpt_r <= wr_pick_ckpt;
+      if (o_mem_wr_req_valid && i_mem_wr_req_ready) begin
+        wr_last_ckpt_r <= wr_pick_ckpt;
+      end
+    end
+  end
+
+  assign o_mem_wr_req_valid = wr_pick_ckpt ? ckpt_wr_valid : stage_wr_valid;
+  assign o_mem_wr_req = wr_pick_ckpt ? ckpt_wr : stage_wr;
+  assign stage_wr_ready = !wr_pick_ckpt && i_mem_wr_req_ready;
+  assign ckpt_wr_ready = wr_pick_ckpt && i_mem_wr_req_ready;
+  assign stage_wr_rsp_valid = i_mem_wr_rsp_valid && !i_mem_wr_rsp.tag[MEM_TAG_W-1];
+  assign ckpt_wr_rsp_valid = i_mem_wr_rsp_valid && i_mem_wr_rsp.tag[MEM_TAG_W-1];
+  assign ckpt_wr_rsp = i_mem_wr_rsp;
 
   // metadata groups
   jpage_t sent_next;
@@ -387,6 +460,13 @@ module mft_journal
       .i_start_valid       (start),
       .i_start_page        (i_gen.page),
       .i_seal_want         (seal_want_r),
+      .i_anchor_slot_valid (anchor_slot_valid),
+      .o_anchor_slot_ready (anchor_slot_ready),
+      .i_anchor_slot       (anchor_slot),
+      .o_anchor_done_valid (anchor_done_valid),
+      .o_anchor_done       (anchor_done),
+      .o_meta_tap_valid    (meta_tap_valid),
+      .o_meta_tap          (meta_tap),
       .i_ckpt_slot_valid   (ckpt_slot_valid),
       .o_ckpt_slot_ready   (ckpt_slot_ready),
       .i_ckpt_slot         (ckpt_slot),
@@ -554,7 +634,9 @@ module mft_journal
   logic unused_bits;
   assign unused_bits = ^{i_jforce_seq, i_result.client, i_result.poisoned, i_result.cookie,
       ckpt_rec_ready, ckpt_slot_ready, ckpt_done_valid, ckpt_done, page_durable_valid,
-      page_durable, page_open, sent_next};
+      page_durable, page_open, sent_next, anchor_slot_ready, anchor_done_valid, anchor_done,
+      meta_tap_valid, meta_tap, page_sealed, ckpt_wr_ready, ckpt_wr_rsp_valid, ckpt_wr_rsp,
+      i_xreq_ready, i_xrsp_valid, i_xrsp};
 
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -579,6 +661,9 @@ module mft_journal
   a_jbar_done_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_jbar_done_valid && !i_jbar_done_ready |=> o_jbar_done_valid);
+  a_stage_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_wr_valid |-> !stage_wr.tag[MEM_TAG_W-1]);
   a_start_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !take_any);
 

@@ -19,14 +19,21 @@ module mft_journal_meta
     // pages waited for
     input jpage_t i_seal_want,
 
-    // checkpoint slots
-    input  logic        i_ckpt_slot_valid,
-    output logic        o_ckpt_slot_ready,
-    input  jmeta_slot_t i_ckpt_slot,
-    output logic        o_ckpt_done_valid,
-    output jmeta_done_t o_ckpt_done,
-    output logic        o_page_durable_valid,
-    output jmeta_done_t o_page_durable,
+    // checkpoint and anchor slots
+    input  logic         i_anchor_slot_valid,
+    output logic         o_anchor_slot_ready,
+    input  jmeta_slot_t  i_anchor_slot,
+    output logic         o_anchor_done_valid,
+    output jmeta_done_t  o_anchor_done,
+    output logic         o_meta_tap_valid,
+    output stream_done_t o_meta_tap,
+    input  logic         i_ckpt_slot_valid,
+    output logic         o_ckpt_slot_ready,
+    input  jmeta_slot_t  i_ckpt_slot,
+    output logic         o_ckpt_done_valid,
+    output jmeta_done_t  o_ckpt_done,
+    output logic         o_page_durable_valid,
+    output jmeta_done_t  o_page_durable,
 
     // placement's metadata stream
     output logic         o_meta_slot_valid,
@@ -80,6 +87,7 @@ module mft_journal_meta
   logic slot_valid_r;
   stream_slot_t slot_r;
   logic load_ok;
+  logic load_anchor;
   logic load_ckpt;
   logic load_page;
   jpage_t sent_next_r;
@@ -92,6 +100,7 @@ module mft_journal_meta
   logic group_sealed_r;
   logic ckpt_last_r;
   logic seal;
+  logic done_anchor;
   logic group_end;
   logic want_open;
   logic want_sent;
@@ -102,17 +111,22 @@ module mft_journal_meta
     handle_base_r <= i_cfg.region_handle_base + i_cfg.journal_page;
   end
 
+  // Anchor slots go to superblock 0 outside the metadata groups, so they are sent even while a
+  // group is in flight, and a new metadata superblock can wait for its anchor.
+  assign load_anchor = (!slot_valid_r || i_meta_slot_ready) && !i_start_valid &&
+      i_anchor_slot_valid;
   assign load_ok = !group_sealed_r && group_slots_r < group_count_t'(META_GROUP_SLOTS) &&
-      (!slot_valid_r || i_meta_slot_ready) && !i_start_valid;
+      (!slot_valid_r || i_meta_slot_ready) && !i_start_valid && !i_anchor_slot_valid;
   assign load_ckpt = load_ok && i_ckpt_slot_valid;
   assign load_page = load_ok && !i_ckpt_slot_valid && head_staged;
+  assign o_anchor_slot_ready = load_anchor;
   assign o_ckpt_slot_ready = load_ckpt;
   assign head_ready = load_page;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= 1'b0;
-    end else if (load_ckpt || load_page) begin
+    end else if (load_anchor || load_ckpt || load_page) begin
       slot_valid_r <= 1'b1;
     end else if (i_meta_slot_ready) begin
       slot_valid_r <= 1'b0;
@@ -120,13 +134,22 @@ module mft_journal_meta
   end
 
   always_ff @(posedge i_clk) begin
-    if (load_ckpt || load_page) begin
-      slot_r.stream <= STREAM_META;
+    slot_r.stream <= STREAM_META;
+    if (load_anchor) begin
+      slot_r.kind <= i_anchor_slot.kind;
+      slot_r.lba <= i_anchor_slot.aux;
+      slot_r.handle <= i_anchor_slot.handle;
+      slot_r.aux <= i_anchor_slot.aux;
+    end else if (load_ckpt) begin
+      slot_r.kind <= i_ckpt_slot.kind;
+      slot_r.lba <= i_ckpt_slot.aux;
+      slot_r.handle <= i_ckpt_slot.handle;
+      slot_r.aux <= i_ckpt_slot.aux;
+    end else if (load_page) begin
+      slot_r.kind <= 3'(KIND_JOURNAL);
       slot_r.lba <= LBA_NONE;
-      slot_r.kind <= load_ckpt ? i_ckpt_slot.kind : 3'(KIND_JOURNAL);
-      slot_r.handle <= load_ckpt ? i_ckpt_slot.handle : handle_base_r + HANDLE_W'(
-          sent_next_r[RING_W-1:0]);
-      slot_r.aux <= load_ckpt ? i_ckpt_slot.aux : sent_next_r;
+      slot_r.handle <= handle_base_r + HANDLE_W'(sent_next_r[RING_W-1:0]);
+      slot_r.aux <= sent_next_r;
     end
   end
 
@@ -140,6 +163,7 @@ module mft_journal_meta
   assign seal = group_slots_r != '0 && !group_sealed_r && !slot_valid_r &&
       (group_slots_r == group_count_t'(META_GROUP_SLOTS) || ckpt_last_r || (want_open && want_sent));
   assign group_end = group_sealed_r && group_done_r == group_slots_r;
+  assign done_anchor = i_meta_done.kind == 3'(KIND_ANCHOR);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,7 +204,7 @@ module mft_journal_meta
         if (load_ckpt && i_ckpt_slot.last) begin
           ckpt_last_r <= 1'b1;
         end
-        if (i_meta_done_valid) begin
+        if (i_meta_done_valid && !done_anchor) begin
           group_done_r <= group_done_r + 1'b1;
         end
       end
@@ -196,24 +220,31 @@ module mft_journal_meta
     end
   end
 
-  // completions
+  // completions, routed by kind
   assign o_meta_done_ready = 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ckpt_done_valid <= 1'b0;
+      o_anchor_done_valid <= 1'b0;
       o_page_durable_valid <= 1'b0;
+      o_meta_tap_valid <= 1'b0;
     end else begin
-      o_ckpt_done_valid <= i_meta_done_valid && i_meta_done.kind != 3'(KIND_JOURNAL);
+      o_ckpt_done_valid <= i_meta_done_valid && i_meta_done.kind == 3'(KIND_CHECKPOINT);
+      o_anchor_done_valid <= i_meta_done_valid && done_anchor;
       o_page_durable_valid <= i_meta_done_valid && i_meta_done.kind == 3'(KIND_JOURNAL);
+      o_meta_tap_valid <= i_meta_done_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_ckpt_done.aux <= i_meta_done.aux;
     o_ckpt_done.ppa <= i_meta_done.ppa;
+    o_anchor_done.aux <= i_meta_done.aux;
+    o_anchor_done.ppa <= i_meta_done.ppa;
     o_page_durable.aux <= i_meta_done.aux;
     o_page_durable.ppa <= i_meta_done.ppa;
+    o_meta_tap <= i_meta_done;
   end
 
   assign o_durable_pages = durable_pages_r;
@@ -221,7 +252,8 @@ module mft_journal_meta
   assign o_sent_next = sent_next_r;
 
   logic unused_bits;
-  assign unused_bits = ^{i_meta_done.stream, i_meta_done.lba, i_meta_done.handle};
+  assign unused_bits = ^{i_anchor_slot.last, i_meta_done.stream, i_meta_done.lba,
+      i_meta_done.handle};
 
   logic unused_cfg;
   assign unused_cfg = ^i_cfg;
@@ -230,9 +262,10 @@ module mft_journal_meta
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sealed_valid |-> queue_ready);
   a_done_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_meta_done_valid |-> group_done_r < group_slots_r);
+      i_meta_done_valid && !done_anchor |-> group_done_r < group_slots_r);
   a_no_done_at_group_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(group_end && i_meta_done_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(group_end && i_meta_done_valid && !done_anchor));
   a_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_meta_slot_valid && !i_meta_slot_ready |=> o_meta_slot_valid && $stable(
@@ -240,5 +273,8 @@ module mft_journal_meta
   ));
   a_seal_after_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seal |-> !o_meta_slot_valid);
+  a_anchor_outside_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_anchor_slot_valid |-> i_anchor_slot.kind == 3'(KIND_ANCHOR));
 
 endmodule

@@ -164,7 +164,7 @@ module mft_journal_stage
       wr_req_r.addr <= ring_base_r + AXI_ADDR_W'({load_ring, load_beat, 5'b00000});
       wr_req_r.data <= take_header ? header_data : beat_out.data;
       wr_req_r.strb <= take_header ? '1 : beat_out.strb;
-      wr_req_r.tag  <= MEM_TAG_W'(load_ring);
+      wr_req_r.tag  <= {1'b0, load_ring[MEM_TAG_W-2:0]};
     end
   end
 
@@ -197,7 +197,7 @@ module mft_journal_stage
     log_in = '0;
     log_in.code = LOG_AXI_ERROR;
     log_in.source = SRC_JOURNAL;
-    log_in.info = 20'(i_mem_wr_rsp.tag);
+    log_in.info = 20'(i_mem_wr_rsp.tag[MEM_TAG_W-2:0]);
   end
 
   mft_fifo #(

@@ -127,8 +127,8 @@ The header S_low and scan set come from registers at seal, so a record taken int
 after the seal never lands in that page. Beats go to memory client ``MC_JOURNAL`` from a command
 queue of 16 entries, at ``REGION_BASE + 4096 (JOURNAL_PAGE + p mod 256) + 32 beat``. A page is
 staged when every write issued up to its second header beat has its response. A write response
-other than OKAY makes a ``LOG_AXI_ERROR`` entry (source ``SRC_JOURNAL``, ring page in the
-information field), and the page is still programmed. An error that finds the two-entry log
+other than OKAY makes a ``LOG_AXI_ERROR`` entry (source ``SRC_JOURNAL``, the ring page modulo
+128, which is the write's tag, in the information field), and the page is still programmed. An error that finds the two-entry log
 queue full is not logged.
 
 A page is sealed on demand when one of these waits for it and it holds a record:
@@ -150,7 +150,8 @@ writes its staging needs. Staged pages leave the head in page order as metadata 
 metadata, kind journal, handle ``REGION_HANDLE_BASE + JOURNAL_PAGE + p mod 256``, LBA
 ``0xFFFF_FFFF``, and the page number in ``aux``. Checkpoint and snapshot pages of the checkpoint
 sub-module go out on the same port, kind checkpoint, with the sub-module's own handle and
-``aux``, and they are taken ahead of journal pages.
+``aux``, and they are taken ahead of journal pages. The OOB LBA of a checkpoint or anchor slot
+carries its ``aux``, which is the tag the checkpoint sub-module gives it.
 
 The slots sent since the last group ended form one metadata group. At most 12 slots form a group,
 which fits the smallest group placement can open (one good plane), and the journal pulses
@@ -158,7 +159,11 @@ which fits the smallest group placement can open (one good plane), and the journ
 checkpoint slot with ``last`` was sent, or when a waiter needs a page that has been sent and no
 further sealed page can go. No slot of the next group is sent before every slot of the current
 group has come back on the stream done port, so exactly one metadata group is in flight and
-every group starts a new placement group. When the last slot has come back, the group's journal
+every group starts a new placement group. Anchor slots (kind anchor) are programmed in superblock
+0 outside the metadata groups. They are sent ahead of everything else, even while a group is in
+flight, and are not counted in any group. Completions are routed by kind: journal pages to the
+group count, checkpoint slots to the checkpoint sub-module, anchor slots to the anchor
+sub-module. When the last slot has come back, the group's journal
 pages are durable together, the durable page count advances past them, and the durable S_low
 becomes the header S_low of the group's last journal page. A metadata program failure leaves the
 group in flight until the error handler places its slots again.
@@ -238,6 +243,21 @@ through these signals:
    * - ``ckpt_done_*``
      - out
      - Each checkpoint slot after its program (``jmeta_done_t``: ``aux``, PPA), valid only
+   * - ``anchor_slot_*``, ``anchor_done_*``
+     - in, out
+     - Anchor slots (``jmeta_slot_t``, kind anchor), valid/ready, and their completions, valid
+       only
+   * - ``meta_tap_*``
+     - out
+     - Every metadata stream completion (``stream_done_t``), valid only
+   * - ``ckpt_wr_*``
+     - in
+     - Snapshot and anchor page beats, valid/ready, merged with the staging writes onto
+       ``MC_JOURNAL`` by round robin. Their tags have bit 7 set, staging tags never do, and the
+       responses are routed by that bit.
+   * - ``page_sealed``
+     - out
+     - One pulse per sealed page
    * - ``page_durable_*``
      - out
      - Each journal page after its program (``jmeta_done_t``: page number, PPA), valid only
@@ -251,6 +271,14 @@ through these signals:
    * - ``generation``
      - out
      - Current rebuild generation
+
+The checkpoint sub-module reaches the translation engine through the journal's own client
+``XC_JOURNAL`` (``o_xreq_*``, ``i_xrsp_*``), which carries its walks only.
+
+Metadata superblocks are named too once placement asks for them: a naming request of a metadata
+superblock is answered when the anchor sub-module reports that the anchor naming that superblock
+is programmed, and needs no scan-set place and no durable page. Placement does not ask for it yet,
+and the core does not yet pair metadata open records with requests.
 
 The checkpoint sub-module keeps the oldest live J and the page range of each metadata superblock
 from ``page_durable_*``, which is all truncation needs. The staging ring does not depend on it.
@@ -305,9 +333,12 @@ Besides the channels of the unit list, ``mft_journal`` has these ports.
    * - ``i_hold_end_*``
      - in
      - End of the rebuild hold, valid/ready, ready only when served
+   * - ``o_xreq_*``, ``i_xrsp_*``
+     - out, in
+     - Translation client ``XC_JOURNAL``, walks of the checkpoint sub-module
    * - ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
      - out, in
-     - Staging writes, memory client ``MC_JOURNAL``
+     - Staging and snapshot writes, memory client ``MC_JOURNAL``
    * - ``o_log_*``
      - out
      - Error log, source ``SRC_JOURNAL``
