@@ -241,8 +241,10 @@ module mft_top
   logic sb_named_ready;
   sb_t sb_named;
   logic jforce_valid;
+  logic jforce_ready;
   seq_t jforce_seq;
   seq_t slow;
+  seq_t durable_slow;
 
   // garbage collection
   logic stream_slot_valid;
@@ -251,6 +253,11 @@ module mft_top
   logic stream_done_valid;
   logic stream_done_ready;
   mft_place_pkg::stream_done_t stream_done;
+  logic reloc_slot_valid;
+  logic reloc_slot_ready;
+  mft_place_pkg::stream_slot_t reloc_slot;
+  logic reloc_done_valid;
+  logic reloc_done_ready;
   logic seal_reloc;
   logic host_hold;
   logic host_placed;
@@ -283,6 +290,21 @@ module mft_top
   logic [SPARE_W-1:0] spare_wr_index;
   logic spare_wr_used;
   sb_t spare_wr_sb;
+
+  // journal
+  logic bm_result_ready;
+  logic jn_result_ready;
+  logic bm_event_ready;
+  logic jn_event_ready;
+  logic jevent_valid;
+  logic jevent_ready;
+  jevent_t jevent;
+  logic meta_slot_valid;
+  logic meta_slot_ready;
+  mft_place_pkg::stream_slot_t meta_slot;
+  logic meta_done_valid;
+  logic meta_done_ready;
+  logic seal_meta;
 
   // valid-count recount
   logic recount_start_valid;
@@ -462,8 +484,6 @@ module mft_top
   );
 
   // clients of later units
-  assign xreq_valid[XC_JOURNAL] = 1'b0;
-  assign xreq[XC_JOURNAL]       = '0;
   assign job_valid[SC_JOURNAL]  = 1'b0;
   assign job[SC_JOURNAL]        = '0;
   assign done_ready[SC_JOURNAL] = 1'b1;
@@ -491,7 +511,7 @@ module mft_top
       .o_stream_done_valid   (stream_done_valid),
       .i_stream_done_ready   (stream_done_ready),
       .o_stream_done         (stream_done),
-      .i_seal_req            ({1'b0, seal_reloc, 2'b00}),
+      .i_seal_req            ({seal_meta, seal_reloc, 2'b00}),
       .i_flush_valid         (flush_valid),
       .o_flush_ready         (flush_ready),
       .i_flush               (flush_tag),
@@ -499,7 +519,7 @@ module mft_top
       .i_flush_done_ready    (flush_done_ready),
       .o_flush_done          (flush_done_tag),
       .o_jforce_valid        (jforce_valid),
-      .i_jforce_ready        (1'b1),
+      .i_jforce_ready        (jforce_ready),
       .o_jforce_seq          (jforce_seq),
       .o_ack_valid           (ack_valid),
       .i_ack_ready           (ack_ready),
@@ -581,25 +601,6 @@ module mft_top
       .o_ev_meta_slot        (ev_meta_slot)
   );
 
-  // The journal is not built yet, so a naming request is answered at once through a short
-  // queue, and forced pages are taken without a wait.
-  mft_fifo #(
-      .WIDTH(SB_W),
-      .DEPTH(2)
-  ) u_name_queue (
-      .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid(sb_name_req_valid),
-      .o_ready(sb_name_req_ready),
-      .i_data (sb_name_req),
-      .o_valid(sb_named_valid),
-      .i_ready(sb_named_ready),
-      .o_data (sb_named),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
-  );
-
   // block manager
   // The highest erase count is left open for the wear unit, which is not built yet, and nothing
   // waits for the end of a recount.
@@ -613,8 +614,8 @@ module mft_top
       .o_sb_alloc_rsp_valid (sb_alloc_rsp_valid),
       .i_sb_alloc_rsp_ready (sb_alloc_rsp_ready),
       .o_sb_alloc_rsp       (sb_alloc_rsp),
-      .i_sb_event_valid     (sb_event_valid),
-      .o_sb_event_ready     (sb_event_ready),
+      .i_sb_event_valid     (sb_event_valid && jn_event_ready),
+      .o_sb_event_ready     (bm_event_ready),
       .i_sb_event_close     (sb_event_close),
       .i_sb_event_sb        (sb_event_sb),
       .i_sb_event_stream    (sb_event_stream),
@@ -641,6 +642,9 @@ module mft_top
       .i_sb_cmd             (sb_cmd),
       .o_sb_cmd_rsp_valid   (sb_cmd_rsp_valid),
       .o_sb_cmd_rsp         (sb_cmd_rsp),
+      .o_jevent_valid       (jevent_valid),
+      .i_jevent_ready       (jevent_ready),
+      .o_jevent             (jevent),
       .o_erase_max          (),
       .i_seq_head           (seq_head),
       .i_recount_start_valid(recount_start_valid),
@@ -661,8 +665,8 @@ module mft_top
       .i_free_push_valid    (free_push_valid),
       .o_free_push_ready    (free_push_ready),
       .i_free_push          (free_push),
-      .i_result_valid       (result_valid),
-      .o_result_ready       (result_ready),
+      .i_result_valid       (result_valid && jn_result_ready),
+      .o_result_ready       (bm_result_ready),
       .i_result             (result),
       .i_spare_wr_valid     (spare_wr_valid),
       .i_spare_wr_plane     (spare_wr_plane),
@@ -721,11 +725,11 @@ module mft_top
       .o_mem_rd_req       (mem_rd_req[MC_GC]),
       .i_mem_rd_rsp_valid (mem_rd_rsp_valid[MC_GC]),
       .i_mem_rd_rsp       (mem_rd_rsp[MC_GC]),
-      .o_stream_slot_valid(stream_slot_valid),
-      .i_stream_slot_ready(stream_slot_ready),
-      .o_stream_slot      (stream_slot),
-      .i_stream_done_valid(stream_done_valid),
-      .o_stream_done_ready(stream_done_ready),
+      .o_stream_slot_valid(reloc_slot_valid),
+      .i_stream_slot_ready(reloc_slot_ready),
+      .o_stream_slot      (reloc_slot),
+      .i_stream_done_valid(reloc_done_valid),
+      .o_stream_done_ready(reloc_done_ready),
       .i_stream_done      (stream_done),
       .o_seal_reloc       (seal_reloc),
       .i_hal_valid        (i_hal_valid),
@@ -737,7 +741,7 @@ module mft_top
       .i_jbar_ready       (jbar_ready),
       .i_jbar_done_valid  (jbar_done_valid),
       .o_jbar_done_ready  (jbar_done_ready),
-      .i_durable_slow     (slow),
+      .i_durable_slow     (durable_slow),
       .i_host_placed      (host_placed),
       .o_host_hold        (host_hold),
       .i_maint_valid      (maint_valid),
@@ -748,24 +752,113 @@ module mft_top
       .o_log              (log_entry[SRC_GC])
   );
 
-  // The journal is not built yet. Each barrier is answered at once through a short queue, and
-  // S_low stands in for the S_low of the last durable journal page.
-  mft_fifo #(
-      .WIDTH(1),
-      .DEPTH(2)
-  ) u_jbar_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(jbar_valid),
-      .o_ready(jbar_ready),
-      .i_data (1'b0),
-      .o_valid(jbar_done_valid),
-      .i_ready(jbar_done_ready),
-      .o_data (),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
+  // journal
+  // The translation results and the superblock events fork to the block manager and the
+  // journal, and a transfer takes place only in a cycle where both take it.
+  assign result_ready = bm_result_ready && jn_result_ready;
+  assign sb_event_ready = bm_event_ready && jn_event_ready;
+
+  mft_journal u_journal (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_result_valid    (result_valid && bm_result_ready),
+      .o_result_ready    (jn_result_ready),
+      .i_result          (result),
+      .i_sb_event_valid  (sb_event_valid && bm_event_ready),
+      .o_sb_event_ready  (jn_event_ready),
+      .i_sb_event_close  (sb_event_close),
+      .i_sb_event_sb     (sb_event_sb),
+      .i_sb_event_stream (sb_event_stream),
+      .i_sb_event_stamp  (sb_event_stamp),
+      .i_jevent_valid    (jevent_valid),
+      .o_jevent_ready    (jevent_ready),
+      .i_jevent          (jevent),
+      .i_name_req_valid  (sb_name_req_valid),
+      .o_name_req_ready  (sb_name_req_ready),
+      .i_name_req        (sb_name_req),
+      .o_named_valid     (sb_named_valid),
+      .i_named_ready     (sb_named_ready),
+      .o_named           (sb_named),
+      .i_jbar_valid      (jbar_valid),
+      .o_jbar_ready      (jbar_ready),
+      .o_jbar_done_valid (jbar_done_valid),
+      .i_jbar_done_ready (jbar_done_ready),
+      .i_jforce_valid    (jforce_valid),
+      .o_jforce_ready    (jforce_ready),
+      .i_jforce_seq      (jforce_seq),
+      .i_slow            (slow),
+      .i_seq_head        (seq_head),
+      .o_durable_slow    (durable_slow),
+      .o_meta_slot_valid (meta_slot_valid),
+      .i_meta_slot_ready (meta_slot_ready),
+      .o_meta_slot       (meta_slot),
+      .i_meta_done_valid (meta_done_valid),
+      .o_meta_done_ready (meta_done_ready),
+      .i_meta_done       (stream_done),
+      .o_seal_meta       (seal_meta),
+      .i_gen_valid       (1'b0),
+      .o_gen_ready       (),
+      .i_gen             ('0),
+      .i_hold_end_valid  (1'b0),
+      .o_hold_end_ready  (),
+      .o_xreq_valid      (xreq_valid[XC_JOURNAL]),
+      .i_xreq_ready      (xreq_ready[XC_JOURNAL]),
+      .o_xreq            (xreq[XC_JOURNAL]),
+      .i_xrsp_valid      (xrsp_valid[XC_JOURNAL]),
+      .i_xrsp            (xrsp[XC_JOURNAL]),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MC_JOURNAL]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MC_JOURNAL]),
+      .o_mem_wr_req      (mem_wr_req[MC_JOURNAL]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_JOURNAL]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MC_JOURNAL]),
+      .o_log_valid       (log_valid[SRC_JOURNAL]),
+      .i_log_ready       (log_ready[SRC_JOURNAL]),
+      .o_log             (log_entry[SRC_JOURNAL])
   );
+
+  // stream slots of the collector and the journal
+  // Whole slots alternate between the two sources, and the grant is held while the chosen slot
+  // waits so that placement sees a stable payload.
+  logic slot_pick_meta;
+  logic slot_last_meta_r;
+  logic slot_hold_r;
+  logic slot_hold_meta_r;
+
+  always_comb begin
+    if (slot_hold_r) begin
+      slot_pick_meta = slot_hold_meta_r;
+    end else if (reloc_slot_valid && meta_slot_valid) begin
+      slot_pick_meta = !slot_last_meta_r;
+    end else begin
+      slot_pick_meta = meta_slot_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_last_meta_r <= 1'b0;
+      slot_hold_r <= 1'b0;
+      slot_hold_meta_r <= 1'b0;
+    end else begin
+      slot_hold_r <= stream_slot_valid && !stream_slot_ready;
+      slot_hold_meta_r <= slot_pick_meta;
+      if (stream_slot_valid && stream_slot_ready) begin
+        slot_last_meta_r <= slot_pick_meta;
+      end
+    end
+  end
+
+  assign stream_slot_valid = slot_pick_meta ? meta_slot_valid : reloc_slot_valid;
+  assign stream_slot = slot_pick_meta ? meta_slot : reloc_slot;
+  assign meta_slot_ready = slot_pick_meta && stream_slot_ready;
+  assign reloc_slot_ready = !slot_pick_meta && stream_slot_ready;
+
+  // completions go back by stream
+  assign meta_done_valid = stream_done_valid && stream_done.stream == STREAM_META;
+  assign reloc_done_valid = stream_done_valid && stream_done.stream != STREAM_META;
+  assign stream_done_ready = stream_done.stream == STREAM_META ? meta_done_ready :
+      reloc_done_ready;
 
   // die scheduler
   mft_sched u_sched (
@@ -850,8 +943,6 @@ module mft_top
   assign mem_rd_req[MC_PLACE]         = '0;
   assign mem_rd_req_valid[MC_JOURNAL] = 1'b0;
   assign mem_rd_req[MC_JOURNAL]       = '0;
-  assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
-  assign mem_wr_req[MC_JOURNAL]       = '0;
   assign mem_rd_req_valid[MC_WEAR]    = 1'b0;
   assign mem_rd_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
@@ -917,8 +1008,6 @@ module mft_top
   assign log_entry[SRC_BLKMGR]  = '0;
   assign log_valid[SRC_WEAR]    = 1'b0;
   assign log_entry[SRC_WEAR]    = '0;
-  assign log_valid[SRC_JOURNAL] = 1'b0;
-  assign log_entry[SRC_JOURNAL] = '0;
   assign log_valid[SRC_SCHED]   = 1'b0;
   assign log_entry[SRC_SCHED]   = '0;
   assign log_valid[SRC_ERRH]    = 1'b0;
@@ -930,9 +1019,6 @@ module mft_top
   logic unused_later;
   assign unused_later = ^{
     log_ready,
-    xreq_ready[XC_JOURNAL],
-    xrsp_valid[XC_JOURNAL],
-    xrsp[XC_JOURNAL],
     mem_rd_req_ready[MC_PLACE],
     mem_rd_req_ready[MC_JOURNAL],
     mem_rd_req_ready[MC_WEAR],
@@ -942,11 +1028,9 @@ module mft_top
     mem_rd_rsp[MC_PLACE],
     mem_rd_rsp[MC_JOURNAL],
     mem_rd_rsp[MC_WEAR],
-    mem_wr_req_ready[MC_BLKMGR:MC_JOURNAL],
-    mem_wr_rsp_valid[MC_BLKMGR:MC_JOURNAL],
-    mem_wr_rsp[MC_BLKMGR:MC_JOURNAL],
-    jforce_valid,
-    jforce_seq,
+    mem_wr_req_ready[MC_BLKMGR:MC_GC],
+    mem_wr_rsp_valid[MC_BLKMGR:MC_GC],
+    mem_wr_rsp[MC_BLKMGR:MC_GC],
     job_ready[SC_ERRH:SC_JOURNAL],
     done_valid[SC_ERRH:SC_JOURNAL],
     done[SC_ERRH:SC_JOURNAL]
