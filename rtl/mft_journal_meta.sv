@@ -115,8 +115,9 @@ module mft_journal_meta
   // group is in flight, and a new metadata superblock can wait for its anchor.
   assign load_anchor = (!slot_valid_r || i_meta_slot_ready) && !i_start_valid &&
       i_anchor_slot_valid;
-  assign load_ok = !group_sealed_r && group_slots_r < group_count_t'(META_GROUP_SLOTS) &&
-      (!slot_valid_r || i_meta_slot_ready) && !i_start_valid && !i_anchor_slot_valid;
+  assign load_ok = !group_sealed_r && !seal && !ckpt_last_r &&
+      group_slots_r < group_count_t'(META_GROUP_SLOTS) && (!slot_valid_r || i_meta_slot_ready) &&
+      !i_start_valid && !i_anchor_slot_valid;
   assign load_ckpt = load_ok && i_ckpt_slot_valid;
   assign load_page = load_ok && !i_ckpt_slot_valid && head_staged;
   assign o_anchor_slot_ready = load_anchor;
@@ -156,8 +157,7 @@ module mft_journal_meta
   assign o_meta_slot_valid = slot_valid_r;
   assign o_meta_slot = slot_r;
 
-  // The group is sealed once its last slot is with placement and either it is full, the
-  // checkpoint asked for it, or a waiter needs pages that have all been sent.
+  // seal once the last slot is with placement and the group is full, asked for or waited on
   assign want_open = !page_reached(durable_pages_r, i_seal_want);
   assign want_sent = page_reached(sent_next_r, i_seal_want);
   assign seal = group_slots_r != '0 && !group_sealed_r && !slot_valid_r &&

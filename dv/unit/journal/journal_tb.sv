@@ -246,6 +246,31 @@ module journal_tb;
   int log_errors_seen;
   int ppa_next;
 
+  // checkpoint and anchor sub-modules, played by the testbench through the core's internal
+  // signals, which the unit ties off until those sub-modules exist
+  bit ckpt_on;
+  bit ckpt_rec_offered;
+  jckpt_rec_t ckpt_rec_value;
+  bit ckpt_slot_offered;
+  jmeta_slot_t ckpt_slot_value;
+  bit anchor_offered;
+  jmeta_slot_t anchor_value;
+  bit ckpt_wr_offered;
+  mem_wr_req_t ckpt_wr_value;
+  int ckpt_writes_taken;
+  int ckpt_writes_seen;
+  int ckpt_responses;
+  bit expect_seal;
+  logic [31:0] ckpt_done_want[$];
+  logic [31:0] anchor_done_want[$];
+  stream_slot_t anchor_slots[$];
+  jmeta_slot_t ckpt_slot_taken[$];
+  jmeta_slot_t anchor_taken[$];
+  int anchor_due[$];
+  int ckpt_pairs;
+  int ckpt_slots_done;
+  int anchors_done;
+
   // dealloc currently offered, which holds S_low below its number
   bit dealloc_offered;
   seq_t dealloc_number;
@@ -290,6 +315,19 @@ module journal_tb;
     program_due.delete();
     image_store.delete();
     dealloc_offered = 0;
+    ckpt_rec_offered = 0;
+    ckpt_slot_offered = 0;
+    anchor_offered = 0;
+    ckpt_wr_offered = 0;
+    expect_seal = 0;
+    ckpt_done_want.delete();
+    anchor_done_want.delete();
+    anchor_slots.delete();
+    anchor_due.delete();
+    ckpt_slot_taken.delete();
+    anchor_taken.delete();
+    ckpt_writes_taken = 0;
+    ckpt_writes_seen  = 0;
   endtask
 
   // expected word of an escape record
@@ -394,6 +432,8 @@ module journal_tb;
         default: ;
       endcase
     end
+    if (count > 0 && page_image[8+count-1][63:56] == 8'hF7)
+      fail($sformatf("page %0d ends between a checkpoint done and its location", page_number));
     pages[page_number] = p;
     pages_checked++;
   endtask
@@ -502,6 +542,44 @@ module journal_tb;
         expected.push_back(r);
         rec_taken++;
       end
+      if (u_dut.ckpt_rec_valid && u_dut.ckpt_rec_ready) begin
+        rec_t r;
+        r.taken = cycle;
+        r.check = REC_EXACT;
+        r.word  = escape(7, {8'h0, ckpt_rec_value.segment, ckpt_rec_value.start_page});
+        expected.push_back(r);
+        r.word = escape(8, {24'h0, 32'(ckpt_rec_value.ppa)});
+        expected.push_back(r);
+        rec_taken += 2;
+        ckpt_rec_offered = 0;
+        ckpt_pairs++;
+      end
+      if (u_dut.ckpt_slot_valid && u_dut.ckpt_slot_ready) begin
+        ckpt_slot_taken.push_back(ckpt_slot_value);
+        ckpt_slot_offered = 0;
+      end
+      if (u_dut.anchor_slot_valid && u_dut.anchor_slot_ready) begin
+        anchor_taken.push_back(anchor_value);
+        anchor_offered = 0;
+      end
+      if (u_dut.ckpt_wr_valid && u_dut.ckpt_wr_ready) begin
+        ckpt_wr_offered = 0;
+        ckpt_writes_taken++;
+      end
+      if (wr_valid && wr_ready && wr_req.tag[7]) ckpt_writes_seen++;
+      if (wr_rsp_valid && (u_dut.ckpt_wr_rsp_valid != wr_rsp.tag[7] ||
+                           u_dut.stage_wr_rsp_valid == wr_rsp.tag[7]))
+        fail("write response routed to the wrong writer");
+      if (u_dut.ckpt_done_valid) begin
+        if (ckpt_done_want.size() == 0 || u_dut.ckpt_done.aux != ckpt_done_want.pop_front())
+          fail("checkpoint completion not routed to the checkpoint sub-module");
+        ckpt_slots_done++;
+      end
+      if (u_dut.anchor_done_valid) begin
+        if (anchor_done_want.size() == 0 || u_dut.anchor_done.aux != anchor_done_want.pop_front())
+          fail("anchor completion not routed to the anchor sub-module");
+        anchors_done++;
+      end
       if (jbar_valid && jbar_ready) barrier_marks.push_back(rec_taken);
 
       // answers
@@ -580,14 +658,32 @@ module journal_tb;
 
       // placement: groups of the metadata stream
       if (meta_slot_valid && meta_slot_ready) begin
-        if (group_in_flight) fail("metadata slot sent while a group is in flight");
-        if (meta_slot.stream != STREAM_META || meta_slot.kind != 3'(KIND_JOURNAL) ||
-            meta_slot.lba != LBA_NONE)
-          fail("metadata slot fields");
-        if (meta_slot.handle != REGION_HANDLE_BASE + handle_t'(JOURNAL_PAGE) +
-            handle_t'(meta_slot.aux % 256))
-          fail($sformatf("page %0d sent with handle %08h", meta_slot.aux, meta_slot.handle));
-        open_group.push_back(meta_slot);
+        if (meta_slot.stream != STREAM_META) fail("metadata slot of another stream");
+        if (meta_slot.kind == 3'(KIND_ANCHOR)) begin
+          if (anchor_taken.size() == 0 || meta_slot.lba != meta_slot.aux ||
+              meta_slot.handle != anchor_taken.pop_front().handle)
+            fail("anchor slot fields");
+          anchor_slots.push_back(meta_slot);
+          anchor_due.push_back(int'(cycle) + 20 + rnd(100));
+        end else begin
+          if (group_in_flight) fail("metadata slot sent while a group is in flight");
+          if (expect_seal && !group_in_flight)
+            fail("slot sent into a group that a checkpoint slot asked to seal");
+          if (meta_slot.kind == 3'(KIND_CHECKPOINT)) begin
+            jmeta_slot_t want;
+            want = ckpt_slot_taken.size() != 0 ? ckpt_slot_taken.pop_front() : '0;
+            if (meta_slot.lba != meta_slot.aux || meta_slot.handle != want.handle ||
+                meta_slot.aux != want.aux)
+              fail("checkpoint slot fields");
+            expect_seal = want.last;
+          end else if (meta_slot.kind != 3'(KIND_JOURNAL) || meta_slot.lba != LBA_NONE) begin
+            fail("metadata slot fields");
+          end else if (meta_slot.handle != REGION_HANDLE_BASE + handle_t'(JOURNAL_PAGE) +
+                       handle_t'(meta_slot.aux % 256)) begin
+            fail($sformatf("page %0d sent with handle %08h", meta_slot.aux, meta_slot.handle));
+          end
+          open_group.push_back(meta_slot);
+        end
       end
       if ((seal_meta || open_group.size() == group_capacity) && open_group.size() != 0) begin
         foreach (open_group[k]) begin
@@ -599,22 +695,33 @@ module journal_tb;
         end
         open_group.delete();
         group_in_flight = 1;
-        group_capacity  = 12 * (1 + rnd(4));
+        expect_seal = 0;
+        group_capacity = 12 * (1 + rnd(4));
       end
       if (meta_done_valid && meta_done_ready) begin
         stream_slot_t s;
         int page_number;
-        s = program_slots.pop_front();
-        for (int w = 0; w < 512; w++) page_image[w] = image_store.pop_front();
-        void'(program_due.pop_front());
+        if (meta_done.kind == 3'(KIND_ANCHOR)) begin
+          s = anchor_slots.pop_front();
+          void'(anchor_due.pop_front());
+          anchor_done_want.push_back(s.aux);
+        end else begin
+          s = program_slots.pop_front();
+          for (int w = 0; w < 512; w++) page_image[w] = image_store.pop_front();
+          void'(program_due.pop_front());
+        end
         page_number = int'(s.aux);
         if (meta_done.aux != s.aux) fail("completion aux differs");
-        if (page_number != next_check_page)
-          fail($sformatf("page %0d programmed, expected page %0d", page_number, next_check_page));
-        check_page(page_number);
-        pages[page_number].durable_at = cycle;
-        next_check_page = page_number + 1;
-        if (program_slots.size() == 0) begin
+        if (s.kind == 3'(KIND_CHECKPOINT)) begin
+          ckpt_done_want.push_back(s.aux);
+        end else if (s.kind == 3'(KIND_JOURNAL)) begin
+          if (page_number != next_check_page)
+            fail($sformatf("page %0d programmed, expected page %0d", page_number, next_check_page));
+          check_page(page_number);
+          pages[page_number].durable_at = cycle;
+          next_check_page = page_number + 1;
+        end
+        if (s.kind != 3'(KIND_ANCHOR) && program_slots.size() == 0) begin
           group_in_flight = 0;
           groups_done++;
         end
@@ -622,7 +729,18 @@ module journal_tb;
       end
       if (!meta_done_valid || meta_done_ready) begin
         meta_done_valid <= 1'b0;
-        if (program_slots.size() != 0 && program_due[0] <= int'(cycle)) begin
+        if (anchor_slots.size() != 0 && anchor_due[0] <= int'(cycle)) begin
+          meta_done_valid <= 1'b1;
+          meta_done <= '{
+              stream: STREAM_META,
+              kind: anchor_slots[0].kind,
+              lba: anchor_slots[0].lba,
+              handle: anchor_slots[0].handle,
+              aux: anchor_slots[0].aux,
+              ppa: ppa_t'(ppa_next)
+          };
+          ppa_next++;
+        end else if (program_slots.size() != 0 && program_due[0] <= int'(cycle)) begin
           meta_done_valid <= 1'b1;
           meta_done <= '{
               stream: STREAM_META,
@@ -787,6 +905,50 @@ module journal_tb;
     end
   end
 
+  // checkpoint and anchor stand-ins, driven between clock edges
+  always @(negedge clk) begin
+    if (rst_n && ckpt_on && traffic_on) begin
+      if (!ckpt_rec_offered && chance(1)) begin
+        ckpt_rec_value   = '{segment: 16'($urandom), start_page: $urandom, ppa: ppa_t'($urandom)};
+        ckpt_rec_offered = 1;
+      end
+      if (!ckpt_slot_offered && chance(2)) begin
+        ckpt_slot_value = '{
+            last: chance(30),
+            kind: 3'(KIND_CHECKPOINT),
+            handle: $urandom,
+            aux: {1'b1, 31'($urandom)}
+        };
+        ckpt_slot_offered = 1;
+      end
+      if (!anchor_offered && chance(1)) begin
+        anchor_value = '{
+            last: 1'b1,
+            kind: 3'(KIND_ANCHOR),
+            handle: $urandom,
+            aux: {2'b11, 30'($urandom)}
+        };
+        anchor_offered = 1;
+      end
+      if (!ckpt_wr_offered && chance(3)) begin
+        ckpt_wr_value = '0;
+        ckpt_wr_value.addr = REGION_BASE + AXI_ADDR_W'(4096 * (JOURNAL_PAGE + 257) + 32 * rnd(128));
+        ckpt_wr_value.data = {8{$urandom}};
+        ckpt_wr_value.strb = '1;
+        ckpt_wr_value.tag = 8'h80 | 8'(rnd(128));
+        ckpt_wr_offered = 1;
+      end
+    end
+    force u_dut.ckpt_rec_valid = ckpt_rec_offered;
+    force u_dut.ckpt_rec = ckpt_rec_value;
+    force u_dut.ckpt_slot_valid = ckpt_slot_offered;
+    force u_dut.ckpt_slot = ckpt_slot_value;
+    force u_dut.anchor_slot_valid = anchor_offered;
+    force u_dut.anchor_slot = anchor_value;
+    force u_dut.ckpt_wr_valid = ckpt_wr_offered;
+    force u_dut.ckpt_wr = ckpt_wr_value;
+  end
+
   // every port is quiet from the second cycle of a reset on
   logic rst_n_d;
 
@@ -819,6 +981,9 @@ module journal_tb;
       if (rec_checked == rec_taken && event_queue.size() == 0 && name_queue.size() == 0 &&
           name_wait.size() == 0 && barrier_marks.size() == 0 && !jforce_valid &&
           program_slots.size() == 0 && write_pending.size() == 0 && !jbar_valid &&
+          !ckpt_rec_offered && !ckpt_slot_offered && !anchor_offered && !ckpt_wr_offered &&
+          anchor_slots.size() == 0 && ckpt_done_want.size() == 0 &&
+          anchor_done_want.size() == 0 && !expect_seal &&
           !result_valid && !sb_event_valid && !jevent_valid)
         break;
       if (cycle - start > 400000) begin
@@ -836,7 +1001,7 @@ module journal_tb;
     begin
       seq_t target;
       target = slow;
-      start = cycle;
+      start  = cycle;
       while (durable_slow < target && cycle - start < 20000) @(posedge clk);
       if (durable_slow < target)
         fail($sformatf("%s: durable S_low %0h stays below %0h", what, durable_slow, target));
@@ -871,6 +1036,8 @@ module journal_tb;
     model_reset();
     rst_n = 1'b0;
     reset_dut(4);
+
+    ckpt_on = 1;
 
     // full rate with light back-pressure
     traffic_on = 1;
@@ -940,6 +1107,14 @@ module journal_tb;
            "%0d error log entries for %0d error responses", log_errors_seen, log_errors_expected));
     if (barriers_done == 0 || forces_done == 0 || names_done == 0)
       fail("a waiter kind was never answered");
+    if (ckpt_pairs == 0 || ckpt_slots_done == 0 || anchors_done == 0 || ckpt_writes_taken == 0)
+      fail("a checkpoint or anchor path was never used");
+    if (ckpt_writes_seen != ckpt_writes_taken)
+      fail($sformatf(
+           "%0d checkpoint writes reached memory, %0d were taken",
+           ckpt_writes_seen,
+           ckpt_writes_taken
+           ));
     $display("journal_tb: %0d pages, %0d barriers, %0d forced, %0d names", pages_checked,
              barriers_done, forces_done, names_done);
     if (errors == 0) $display("journal_tb: PASS");
