@@ -56,6 +56,11 @@ data: host buffers travel as buffer handles.
   the relocation stream with many slots in flight, installation by CAS, poisoning of
   uncorrectable copies, pacing of host writes by free-pool level, and an erase that waits for
   the journal barrier, a zero valid count and the read epoch to drain.
+- Journal core that logs every mapping change and superblock event as 8-byte records in 4 KiB
+  pages of a DRAM staging ring, one record per cycle, and programs the pages as metadata slots,
+  one metadata group at a time. It names superblocks once a durable page holds their open record
+  and lists them in the scan set, answers the collector's barriers and placement's forced pages,
+  and gives the durable S_low.
 - Die scheduler with per-die queues in a 4,096-entry descriptor RAM, class priority with aging,
   per-die limits, and op tags carrying a generation bit and the reset epoch.
 - AXI4 manager with per-client quotas, 64 reads and 64 writes outstanding, and epoch-tagged IDs.
@@ -97,8 +102,8 @@ The top-level figures use the reduced geometry of the top-level harness (2 chann
 NAND times (read 200, program 1,500, erase 1,000 cycles). The collector's runs use 24
 superblocks, the write-amplification runs 24 pages per block and 128 superblocks, as the test plan
 states. The proofs of `make formal` are bounded: the translation engine's to depth 15, the hazard
-table's to depth 28 (about 40 minutes). Power-loss recovery is not measured, because the journal
-and rebuild are not built.
+table's to depth 28 (about 40 minutes). Power-loss recovery is not measured, because the journal's
+checkpoints and the rebuild are not built.
 
 Worst path into each unit from `make synth` (ideal clock, slack in ps):
 
