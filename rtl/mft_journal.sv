@@ -119,8 +119,7 @@ module mft_journal
   jpage_t durable_pages;
   logic [JGEN_W-1:0] generation_r;
 
-  // The checkpoint and anchor sub-modules are not built yet, so they send no record, slot, walk
-  // or write.
+  // stand-ins for the checkpoint and anchor sub-modules, which are not built yet
   assign ckpt_rec_valid = 1'b0;
   assign ckpt_rec = '0;
   assign ckpt_slot_valid = 1'b0;
@@ -199,9 +198,10 @@ module mft_journal
   assign take_hold = room && !pair_second_r && !take_barrier && !take_force &&
       i_hold_end_valid && hold_state_r == W_IDLE;
   assign event_ready = room && !pair_second_r && !take_barrier && !take_force && !take_hold &&
-      open_count <= 4'd4;
+      (open_count <= 4'd4 || i_sb_event_close || i_sb_event_stream == STREAM_META);
   assign take_event = event_ready && i_sb_event_valid;
-  assign jevent_ready = event_ready && !i_sb_event_valid;
+  assign jevent_ready = room && !pair_second_r && !take_barrier && !take_force && !take_hold &&
+      !take_event;
   assign take_jevent = jevent_ready && i_jevent_valid;
   assign take_ckpt = jevent_ready && !i_jevent_valid && ckpt_rec_valid;
   assign result_ready = jevent_ready && !i_jevent_valid && !ckpt_rec_valid;
@@ -276,7 +276,7 @@ module mft_journal
       if (take_any) begin
         fresh_r <= 1'b0;
       end
-      pair_second_r <= take_ckpt;
+      pair_second_r <= take_ckpt || (pair_second_r && !take_pair_second);
       s1_item_r <= sel_item;
       s2_item_r <= s1_item_r;
       if (s1_item_r.dealloc) begin

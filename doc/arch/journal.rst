@@ -38,9 +38,10 @@ Each cycle one source is taken into the record pipeline, in this priority:
 6. A translation result.
 
 The translation result stream and placement's superblock events each fork at the top to the
-block manager and the journal. A transfer takes place in the cycle both receivers are ready, so a
-unit commits exactly when its record enters the record pipeline (the top ties the result ready to
-both). A translation result whose new entry equals its old entry (a walk record) carries no
+block manager and the journal. Each receiver takes a record once, possibly in different cycles,
+and the sender's transfer completes in the cycle the later of the two takes it. The translation
+engine answers an UPDATE in that cycle, so a unit never commits before its record has entered the
+record pipeline. A translation result whose new entry equals its old entry (a walk record) carries no
 change and is dropped there. Every other result becomes one record:
 
 .. list-table::
@@ -182,6 +183,11 @@ in request order:
    open when the place was taken (the next page if none was open), whichever is later. That page
    is sealed on demand.
 3. Once the target page is durable, the superblock name is returned.
+
+An open event of a host or relocation superblock is taken only while the list has room for it
+and for the open records still in the pipeline. A close or a metadata open event is never held,
+and a held open event holds back no other source, because the records behind it are what lets
+S_low pass the close stamps that free places.
 
 A place holds a host superblock from naming until the effective S_low reaches its close stamp.
 A close record that finds its superblock still in the list of open records marks it there, and

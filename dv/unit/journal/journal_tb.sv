@@ -185,6 +185,8 @@ module journal_tb;
   int slot_latency;
   bit traffic_on;
   bit draining;
+  bit slow_frozen;
+  int held_for_place;
   bit gen_request;
   bit hold_request;
 
@@ -808,7 +810,7 @@ module journal_tb;
         seq_head <= seq_head + seq_t'(rnd(4));
         step  = seq_t'(rnd(5));
         limit = dealloc_offered ? dealloc_number : seq_head;
-        if (slow + step <= limit) slow <= slow + step;
+        if (slow + step <= limit && !slow_frozen) slow <= slow + step;
       end
 
       // superblock events: a stream keeps at most two superblocks open, and a host superblock
@@ -896,6 +898,8 @@ module journal_tb;
       wr_ready <= chance(p_ready);
       meta_slot_ready <= chance(p_ready);
       log_ready <= chance(p_ready);
+
+      if (u_dut.u_name.state_r == 3'd1 && !u_dut.u_name.place_free) held_for_place++;
 
       if (gen_valid && gen_ready) gen_valid <= 1'b0;
       else if (gen_request) begin
@@ -1061,6 +1065,18 @@ module journal_tb;
     traffic_on = 1;
     run(30000);
     drain("sealing on demand");
+
+    // S_low held while host superblocks open and close, so all eight scan-set places fill and a
+    // host superblock waits for its name until S_low passes a close stamp
+    p_result = 20;
+    p_event = 30;
+    p_barrier = 2;
+    slow_frozen = 1;
+    traffic_on = 1;
+    run(20000);
+    slow_frozen = 0;
+    drain("scan set full");
+    if (held_for_place == 0) fail("no naming waited for a scan-set place");
 
     // reset in mid-traffic, with traffic offered in the first cycle after it
     p_result = 60;
