@@ -137,7 +137,7 @@ Channels between units
    * - translation result
      - xlate, blkmgr and journal
      - ``xlate_result_t``
-     - valid/ready, taken by both receivers in one cycle, in application order, one record per
+     - valid/ready, taken once by each receiver, in application order, one record per
        applied change (a failed CAS has none). ``seq_low`` is the low 24 bits of an UPDATE's
        ``expected`` field, 0 for other requests.
    * - place unit
@@ -166,7 +166,7 @@ Channels between units
    * - superblock events
      - place, blkmgr and journal
      - open or close, superblock, stream, stamp
-     - valid/ready, taken by both receivers in one cycle
+     - valid/ready, taken once by each receiver
    * - journal events
      - blkmgr, journal
      - ``jevent_t``

@@ -292,10 +292,18 @@ module mft_top
   sb_t spare_wr_sb;
 
   // journal
+  logic bm_result_valid;
   logic bm_result_ready;
+  logic bm_result_done_r;
+  logic jn_result_valid;
   logic jn_result_ready;
+  logic jn_result_done_r;
+  logic bm_event_valid;
   logic bm_event_ready;
+  logic bm_event_done_r;
+  logic jn_event_valid;
   logic jn_event_ready;
+  logic jn_event_done_r;
   logic jevent_valid;
   logic jevent_ready;
   jevent_t jevent;
@@ -614,7 +622,7 @@ module mft_top
       .o_sb_alloc_rsp_valid (sb_alloc_rsp_valid),
       .i_sb_alloc_rsp_ready (sb_alloc_rsp_ready),
       .o_sb_alloc_rsp       (sb_alloc_rsp),
-      .i_sb_event_valid     (sb_event_valid && jn_event_ready),
+      .i_sb_event_valid     (bm_event_valid),
       .o_sb_event_ready     (bm_event_ready),
       .i_sb_event_close     (sb_event_close),
       .i_sb_event_sb        (sb_event_sb),
@@ -665,7 +673,7 @@ module mft_top
       .i_free_push_valid    (free_push_valid),
       .o_free_push_ready    (free_push_ready),
       .i_free_push          (free_push),
-      .i_result_valid       (result_valid && jn_result_ready),
+      .i_result_valid       (bm_result_valid),
       .o_result_ready       (bm_result_ready),
       .i_result             (result),
       .i_spare_wr_valid     (spare_wr_valid),
@@ -754,18 +762,48 @@ module mft_top
 
   // journal
   // The translation results and the superblock events fork to the block manager and the
-  // journal, and a transfer takes place only in a cycle where both take it.
-  assign result_ready = bm_result_ready && jn_result_ready;
-  assign sb_event_ready = bm_event_ready && jn_event_ready;
+  // journal. Each receiver takes a record once, and the sender's transfer completes in the cycle
+  // the later one takes it, so a commit never precedes its journal record.
+  assign bm_result_valid = result_valid && !bm_result_done_r;
+  assign jn_result_valid = result_valid && !jn_result_done_r;
+  assign result_ready = (bm_result_ready || bm_result_done_r) &&
+      (jn_result_ready || jn_result_done_r);
+  assign bm_event_valid = sb_event_valid && !bm_event_done_r;
+  assign jn_event_valid = sb_event_valid && !jn_event_done_r;
+  assign sb_event_ready = (bm_event_ready || bm_event_done_r) && (jn_event_ready || jn_event_done_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bm_result_done_r <= 1'b0;
+      jn_result_done_r <= 1'b0;
+      bm_event_done_r  <= 1'b0;
+      jn_event_done_r  <= 1'b0;
+    end else begin
+      if (result_valid && result_ready) begin
+        bm_result_done_r <= 1'b0;
+        jn_result_done_r <= 1'b0;
+      end else begin
+        bm_result_done_r <= bm_result_done_r || (bm_result_valid && bm_result_ready);
+        jn_result_done_r <= jn_result_done_r || (jn_result_valid && jn_result_ready);
+      end
+      if (sb_event_valid && sb_event_ready) begin
+        bm_event_done_r <= 1'b0;
+        jn_event_done_r <= 1'b0;
+      end else begin
+        bm_event_done_r <= bm_event_done_r || (bm_event_valid && bm_event_ready);
+        jn_event_done_r <= jn_event_done_r || (jn_event_valid && jn_event_ready);
+      end
+    end
+  end
 
   mft_journal u_journal (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cfg             (cfg),
-      .i_result_valid    (result_valid && bm_result_ready),
+      .i_result_valid    (jn_result_valid),
       .o_result_ready    (jn_result_ready),
       .i_result          (result),
-      .i_sb_event_valid  (sb_event_valid && bm_event_ready),
+      .i_sb_event_valid  (jn_event_valid),
       .o_sb_event_ready  (jn_event_ready),
       .i_sb_event_close  (sb_event_close),
       .i_sb_event_sb     (sb_event_sb),
