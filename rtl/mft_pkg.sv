@@ -451,6 +451,17 @@ package mft_pkg;
     logic [ERASES_W-1:0] erases;
   } sb_cmd_rsp_t;
 
+  // internal: superblock table entry read for a checkpoint snapshot, in its on-NAND layout
+  typedef struct packed {
+    seq_t                close_stamp;
+    seq_t                open_stamp;
+    logic [5:0]          reserved;
+    logic [ERASES_W-1:0] erases;
+    logic                no_summary;
+    logic [1:0]          stream;
+    logic [2:0]          state;
+  } sb_snapshot_t;
+
   // internal: leaf update of the selection trees
   typedef struct packed {
     sb_t                 sb;
