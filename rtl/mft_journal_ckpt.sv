@@ -1,6 +1,5 @@
 module mft_journal_ckpt
   import mft_pkg::*;
-  import mft_place_pkg::*;
   import mft_journal_ckpt_pkg::*;
 #(
     parameter int unsigned BEAT_DEPTH = 4
@@ -10,18 +9,18 @@ module mft_journal_ckpt
     input mft_cfg_t i_cfg,
 
     // journal core
-    input  logic         i_restart_valid,
-    input  page_number_t i_restart_oldest,
-    input  logic         i_run,
-    input  logic         i_page_sealed,
-    input  page_number_t i_open_page,
-    output page_number_t o_oldest_live,
-    output logic         o_busy,
+    input  logic   i_restart_valid,
+    input  jpage_t i_restart_oldest,
+    input  logic   i_run,
+    input  logic   i_page_sealed,
+    input  jpage_t i_open_page,
+    output jpage_t o_oldest_live,
+    output logic   o_busy,
 
     // completion records
-    output logic          o_rec_valid,
-    input  logic          i_rec_ready,
-    output ckpt_records_t o_rec,
+    output logic       o_rec_valid,
+    input  logic       i_rec_ready,
+    output jckpt_rec_t o_rec,
 
     // clean walks on XC_JOURNAL
     output logic       o_xreq_valid,
@@ -31,11 +30,11 @@ module mft_journal_ckpt
     input  xlate_rsp_t i_xrsp,
 
     // checkpoint slots and their completions
-    output logic         o_slot_valid,
-    input  logic         i_slot_ready,
-    output stream_slot_t o_slot,
-    input  logic         i_slot_done_valid,
-    input  stream_done_t i_slot_done,
+    output logic        o_slot_valid,
+    input  logic        i_slot_ready,
+    output jmeta_slot_t o_slot,
+    input  logic        i_slot_done_valid,
+    input  jmeta_done_t i_slot_done,
 
     // superblock table reads
     output logic         o_sbt_req_valid,
@@ -94,12 +93,12 @@ module mft_journal_ckpt
   copy_kind_e round_kind_r;
   logic [SEGMENT_W-1:0] round_segment_r;
   logic round_first_r;
-  page_number_t round_first_j_r;
-  page_number_t oldest_live_r;
+  jpage_t round_first_j_r;
+  jpage_t oldest_live_r;
   logic [15:0] sealed_since_r;
   copy_kind_e copy_kind_r;
   logic [SEGMENT_W-1:0] copy_segment_r;
-  page_number_t copy_j_r;
+  jpage_t copy_j_r;
   logic [COPY_PAGES_W-1:0] copy_pages_r;
   handle_t copy_handle_r;
   logic [COPY_PAGES_W-1:0] slots_sent_r;
@@ -265,7 +264,7 @@ module mft_journal_ckpt
   logic slot_go;
   logic slot_room;
   logic slot_allowed;
-  stream_slot_t slot_in;
+  jmeta_slot_t slot_in;
   logic [3:0] tag_content;
   logic [27:0] tag_index;
 
@@ -288,16 +287,15 @@ module mft_journal_ckpt
       end
     endcase
     slot_in = '{
-        stream: STREAM_META,
+        last: slots_sent_r + 1'b1 == copy_pages_r,
         kind: KIND_CHECKPOINT,
-        lba: {tag_content, tag_index},
         handle: copy_handle_r + handle_t'(slots_sent_r),
-        aux: '0
+        aux: {tag_content, tag_index}
     };
   end
 
   mft_fifo #(
-      .WIDTH($bits(stream_slot_t)),
+      .WIDTH($bits(jmeta_slot_t)),
       .DEPTH(2)
   ) u_slot (
       .i_clk  (i_clk),
@@ -338,24 +336,18 @@ module mft_journal_ckpt
   end
 
   // records
+  logic [SEGMENT_W-1:0] record_segment;
+
+  always_comb begin
+    case (copy_kind_r)
+      COPY_TABLE:    record_segment = copy_segment_r;
+      COPY_SB_TABLE: record_segment = SEGMENT_SB_TABLE;
+      default:       record_segment = SEGMENT_REMAP;
+    endcase
+  end
+
   assign o_rec_valid = state_r == CK_RECORD;
-  assign o_rec = '{
-          done: {
-            REC_ESCAPE,
-            ESC_CKPT_DONE,
-            8'h00,
-            copy_kind_r
-            ==
-            COPY_TABLE
-            ?
-            copy_segment_r
-            : (
-            copy_kind_r == COPY_SB_TABLE ? SEGMENT_SB_TABLE : SEGMENT_REMAP
-            ),
-            copy_j_r
-          },
-          location: {REC_ESCAPE, ESC_CKPT_LOCATION, 24'h00_0000, first_ppa_r}
-      };
+  assign o_rec = '{segment: record_segment, start_page: copy_j_r, ppa: first_ppa_r};
 
   // superblock table snapshot, two entries a beat
   // A failed write leaves the snapshot page undefined, so the copy ends without a record and the
@@ -474,7 +466,7 @@ module mft_journal_ckpt
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_slot_done_valid |-> state_r == CK_SLOTS && slots_done_r < slots_sent_r &&
-      i_slot_done.kind == KIND_CHECKPOINT);
+      i_slot_done.aux[31:28] == tag_content);
   a_sbt_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sbt_rsp_valid |-> state_r == CK_SNAPSHOT && reads_back_r < reads_sent_r);

@@ -6,7 +6,6 @@ package mft_journal_ckpt_pkg;
   localparam int unsigned SEGMENT_PAGE_W = $clog2(SEGMENT_PAGES);
   localparam int unsigned SEGMENT_W = 16;
   localparam int unsigned COPY_PAGES_W = 9;
-  localparam int unsigned PAGE_NUMBER_W = 32;
   localparam int unsigned SNAPSHOT_PAGE = 256;
   localparam int unsigned ANCHOR_PAGE = 260;
 
@@ -18,23 +17,10 @@ package mft_journal_ckpt_pkg;
   localparam logic [3:0] TAG_SB_TABLE = 4'd1;
   localparam logic [3:0] TAG_REMAP = 4'd2;
 
-  // journal escape records
-  localparam logic [3:0] REC_ESCAPE = 4'hF;
-  localparam logic [3:0] ESC_CKPT_DONE = 4'd7;
-  localparam logic [3:0] ESC_CKPT_LOCATION = 4'd8;
-
-  typedef logic [PAGE_NUMBER_W-1:0] page_number_t;
-
   typedef enum logic [1:0] {
     COPY_TABLE    = 2'd0,
     COPY_SB_TABLE = 2'd1,
     COPY_REMAP    = 2'd2
   } copy_kind_e;
-
-  // done and location records of one copy, appended in this order into one page
-  typedef struct packed {
-    logic [63:0] location;
-    logic [63:0] done;
-  } ckpt_records_t;
 
 endpackage

@@ -3,7 +3,6 @@
 // random delays, and every expected slot, record and snapshot beat is computed here.
 module journal_ckpt_tb;
   import mft_pkg::*;
-  import mft_place_pkg::*;
   import mft_journal_ckpt_pkg::*;
 
   localparam int CYCLE_LIMIT = 600000;
@@ -17,15 +16,15 @@ module journal_ckpt_tb;
   logic rst_n;
   mft_cfg_t cfg;
   logic restart_valid;
-  page_number_t restart_oldest;
+  jpage_t restart_oldest;
   logic run;
   logic page_sealed;
-  page_number_t open_page;
-  page_number_t oldest_live;
+  jpage_t open_page;
+  jpage_t oldest_live;
   logic busy;
   logic rec_valid;
   logic rec_ready;
-  ckpt_records_t rec;
+  jckpt_rec_t rec;
   logic xreq_valid;
   logic xreq_ready;
   xlate_req_t xreq;
@@ -33,9 +32,9 @@ module journal_ckpt_tb;
   xlate_rsp_t xrsp;
   logic slot_valid;
   logic slot_ready;
-  stream_slot_t slot;
+  jmeta_slot_t slot;
   logic slot_done_valid;
-  stream_done_t slot_done;
+  jmeta_done_t slot_done;
   logic sbt_req_valid;
   logic sbt_req_ready;
   sb_t sbt_req_sb;
@@ -140,7 +139,7 @@ module journal_ckpt_tb;
   int walk_cookie_q[$];
   longint walk_due_q[$];
   longint done_ppa_q[$];
-  stream_slot_t done_slot_q[$];
+  jmeta_slot_t done_slot_q[$];
   longint done_due_q[$];
   longint ppa_next;
   sb_t sbt_q[$];
@@ -302,14 +301,7 @@ module journal_ckpt_tb;
       foreach (done_due_q[i]) if (pick < 0 && done_due_q[i] <= cycle && chance(50)) pick = i;
       if (pick >= 0) begin
         slot_done_valid <= 1'b1;
-        slot_done <= '{
-            stream: done_slot_q[pick].stream,
-            kind: done_slot_q[pick].kind,
-            lba: done_slot_q[pick].lba,
-            handle: done_slot_q[pick].handle,
-            aux: done_slot_q[pick].aux,
-            ppa: ppa_t'(done_ppa_q[pick])
-        };
+        slot_done <= '{aux: done_slot_q[pick].aux, ppa: ppa_t'(done_ppa_q[pick])};
         if (dones_seen == 0) first_ppa = done_ppa_q[pick];
         dones_seen++;
         done_ppa_q.delete(pick);
@@ -404,9 +396,10 @@ module journal_ckpt_tb;
         if (copy_kind == COPY_SB_TABLE && copy_write_error) begin
           fail("snapshot programmed after a failed write");
         end
-        if (slot.stream != STREAM_META || slot.kind != KIND_CHECKPOINT) fail("slot kind");
-        if (slot.lba != tag_of(copy_kind, copy_segment, k)) begin
-          fail($sformatf("slot tag %0h, expected %0h", slot.lba, tag_of(copy_kind, copy_segment, k)
+        if (slot.kind != KIND_CHECKPOINT) fail("slot kind");
+        if (slot.last != (k == copy_pages - 1)) fail("last marks the wrong slot");
+        if (slot.aux != tag_of(copy_kind, copy_segment, k)) begin
+          fail($sformatf("slot tag %0h, expected %0h", slot.aux, tag_of(copy_kind, copy_segment, k)
                ));
         end
         if (int'(slot.handle) != handle_of(copy_kind, copy_segment, k)) fail("slot handle");
@@ -435,22 +428,21 @@ module journal_ckpt_tb;
 
       if (rec_valid && rec_ready) begin
         longint j;
-        j = longint'(rec.done[31:0]);
+        j = longint'(rec.start_page);
         if (!copy_open) open_copy();
         if (dones_seen != copy_pages || slots_seen != copy_pages) begin
           fail("record before every page of the copy completed");
         end
-        if (rec.done[63:56] != 8'hF7 || rec.location[63:56] != 8'hF8) fail("record types");
-        if (int'(rec.done[47:32]) != segment_field(copy_kind, copy_segment)) begin
+        if (int'(rec.segment) != segment_field(copy_kind, copy_segment)) begin
           fail($sformatf(
                "record names segment %0h, expected %0h",
-               rec.done[47:32],
+               rec.segment,
                segment_field(
                    copy_kind, copy_segment
                )
                ));
         end
-        if (longint'(rec.location[31:0]) != (first_ppa & 64'hFFFF_FFFF)) begin
+        if (longint'(rec.ppa) != (first_ppa & 64'hFFFF_FFFF)) begin
           fail("location is not the first completed page");
         end
         if (j > copy_open_page) fail("J is above the page open at the copy's first request");
@@ -501,7 +493,7 @@ module journal_ckpt_tb;
     clear_environment();
     @(negedge clk);
     restart_valid  = 1'b1;
-    restart_oldest = page_number_t'(oldest);
+    restart_oldest = jpage_t'(oldest);
     model_restart(oldest);
     @(negedge clk);
     restart_valid = 1'b0;

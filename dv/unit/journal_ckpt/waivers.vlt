@@ -1,7 +1,7 @@
 `verilator_config
 
 // the packages serve every unit, and this testbench reads only part of them
-lint_off -rule UNUSEDPARAM -file "*rtl/mft_place_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/mft_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/mft_journal_ckpt_pkg.sv"
 
 // the models keep whole records and compute addresses and counts in int and longint
