@@ -23,4 +23,26 @@ package mft_journal_ckpt_pkg;
     COPY_REMAP    = 2'd2
   } copy_kind_e;
 
+  // anchor
+  localparam int unsigned ANCHOR_PLACES = 64;
+  localparam int unsigned ANCHOR_BEATS = 128;
+  localparam int unsigned ANCHOR_CRC_BEAT = 31;
+  localparam logic [63:0] ANCHOR_MAGIC = 64'h4D46_5441_4E43_0001;
+
+  typedef enum logic [1:0] {
+    LOAD_STATE      = 2'd0,
+    LOAD_GENERATION = 2'd1,
+    LOAD_CHAIN      = 2'd2
+  } anchor_load_e;
+
+  // state found by rebuild in the newest anchor record, loaded before the new generation starts
+  typedef struct packed {
+    logic [1:0]        kind;
+    logic [JGEN_W-1:0] generation;
+    jpage_t            page;
+    logic [31:0]       number;
+    logic              block;
+    sb_t               sb;
+  } anchor_load_t;
+
 endpackage

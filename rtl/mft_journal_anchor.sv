@@ -1,0 +1,781 @@
+module mft_journal_anchor
+  import mft_pkg::*;
+  import mft_place_pkg::*;
+  import mft_journal_ckpt_pkg::*;
+#(
+    parameter int unsigned BEAT_DEPTH = 4
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input mft_cfg_t i_cfg,
+
+    // starts after FORMAT and rebuild
+    input logic                      i_format_valid,
+    input logic         [JGEN_W-1:0] i_format_generation,
+    input logic                      i_load_valid,
+    input anchor_load_t              i_load,
+
+    // rebuild generations
+    input  logic                i_gen_valid,
+    output logic                o_gen_ready,
+    input  logic   [JGEN_W-1:0] i_gen_generation,
+    input  jpage_t              i_gen_page,
+    output logic                o_gen_done,
+
+    // metadata superblocks opened by placement, named once an anchor lists them
+    input  logic i_meta_open_valid,
+    input  sb_t  i_meta_open_sb,
+    output logic o_named_valid,
+    output sb_t  o_named_sb,
+
+    // where metadata pages land, for truncation
+    input jpage_t      i_oldest_live,
+    input jpage_t      i_open_page,
+    input logic        i_page_durable_valid,
+    input jmeta_done_t i_page_durable,
+    input logic        i_ckpt_done_valid,
+    input jmeta_done_t i_ckpt_done,
+
+    // anchor slots and their completions
+    output logic         o_slot_valid,
+    input  logic         i_slot_ready,
+    output stream_slot_t o_slot,
+    input  logic         i_slot_done_valid,
+    input  stream_done_t i_slot_done,
+
+    // erase jobs on SC_JOURNAL
+    output logic        o_job_valid,
+    input  logic        i_job_ready,
+    output sched_job_t  o_job,
+    input  logic        i_done_valid,
+    output logic        o_done_ready,
+    input  sched_done_t i_done,
+
+    // block remap reads
+    output logic        o_mem_rd_req_valid,
+    input  logic        i_mem_rd_req_ready,
+    output mem_rd_req_t o_mem_rd_req,
+    input  logic        i_mem_rd_rsp_valid,
+    input  mem_rd_rsp_t i_mem_rd_rsp,
+
+    // anchor page writes
+    output logic        o_mem_wr_req_valid,
+    input  logic        i_mem_wr_req_ready,
+    output mem_wr_req_t o_mem_wr_req,
+    input  logic        i_mem_wr_rsp_valid,
+    input  mem_wr_rsp_t i_mem_wr_rsp,
+
+    // truncated superblocks into the free pool
+    output logic o_free_push_valid,
+    input  logic i_free_push_ready,
+    output sb_t  o_free_push,
+
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log,
+
+    output logic o_busy
+);
+
+  localparam int unsigned PLACE_W = $clog2(ANCHOR_PLACES);
+  localparam int unsigned PLACE_COUNT_W = PLACE_W + 1;
+  localparam int unsigned BEAT_W = $clog2(ANCHOR_BEATS);
+  localparam int unsigned WRITES_W = 8;
+  localparam int unsigned ENTRY_BITS = 16;
+  localparam logic [SCHED_CTX_W-1:0] ANCHOR_CTX = SCHED_CTX_W'(1) << (SCHED_CTX_W - 1);
+  localparam logic [MEM_TAG_W-1:0] ANCHOR_WR_TAG = MEM_TAG_W'(8'h81);
+  localparam logic [MEM_TAG_W-1:0] BLOCKS_RD_TAG = MEM_TAG_W'(8'h83);
+
+  typedef logic [PLACE_W-1:0] place_t;
+  typedef logic [PLACE_COUNT_W-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    AN_OFF,
+    AN_BLOCKS,
+    AN_IDLE,
+    AN_ERASE,
+    AN_WRITE,
+    AN_SLOT,
+    AN_PROGRAM,
+    AN_NOTIFY
+  } anchor_state_e;
+
+  anchor_state_e state_r;
+
+  // generation list and chain, circular, oldest at the head
+  logic [JGEN_W-1:0] gen_generation_r[ANCHOR_PLACES];
+  jpage_t gen_page_r[ANCHOR_PLACES];
+  place_t gen_head_r;
+  count_t gen_count_r;
+  sb_t chain_sb_r[ANCHOR_PLACES];
+  jpage_t chain_stamp_r[ANCHOR_PLACES];
+  place_t chain_head_r;
+  count_t chain_count_r;
+  place_t fill_r;
+  place_t gen_tail;
+  place_t chain_tail;
+  place_t gen_second;
+
+  assign gen_tail   = gen_head_r + place_t'(gen_count_r);
+  assign chain_tail = chain_head_r + place_t'(chain_count_r);
+  assign gen_second = gen_head_r + 1'b1;
+
+  // position of the next record
+  logic [BLOCK_W-1:0] block_r[2];
+  logic block_index_r;
+  logic [PAGE_W-1:0] page_r;
+  logic need_erase_r;
+  logic [31:0] number_r;
+
+  // changes waiting for a record, and what the record in flight will confirm
+  logic dirty_r;
+  logic gen_pending_r;
+  logic gen_in_record_r;
+  logic trunc_pending_r;
+  logic trunc_in_record_r;
+  sb_t trunc_sb_r;
+  logic handoff_r;
+  place_t named_ptr_r;
+  place_t named_end_r;
+  place_t record_tail_r;
+  jpage_t oldest_r;
+
+  // metadata superblock opens wait here for the idle state
+  logic open_valid;
+  logic open_take;
+  sb_t open_sb;
+  logic open_room;
+
+  mft_fifo #(
+      .WIDTH(SB_W),
+      .DEPTH(4)
+  ) u_open (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_meta_open_valid),
+      .o_ready(open_room),
+      .i_data (i_meta_open_sb),
+      .o_valid(open_valid),
+      .i_ready(open_take),
+      .o_data (open_sb),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // one change per idle cycle, a record once none is left
+  logic   trunc_engine_ready;
+  logic   trunc_ok;
+  logic   gen_take;
+  logic   prune;
+  logic   record_start;
+  logic   record_done;
+  logic   write_done;
+  logic   erase_done;
+  logic   erase_failed;
+  logic   blocks_done;
+  logic   blocks_ok;
+  logic   wl_last;
+  logic   move_fill;
+  place_t fill_next;
+  jpage_t load_stamp_r;
+  logic   write_error_r;
+
+  assign o_gen_ready = state_r == AN_IDLE && !gen_pending_r;
+  assign gen_take = i_gen_valid && o_gen_ready;
+  assign open_take = state_r == AN_IDLE && open_valid && !gen_take &&
+      chain_count_r != count_t'(ANCHOR_PLACES);
+  assign trunc_ok = state_r == AN_IDLE && !gen_take && !open_take && !trunc_pending_r &&
+      !handoff_r && trunc_engine_ready && chain_count_r >= count_t'(2) && fill_r != chain_head_r &&
+      chain_stamp_r[chain_head_r] <= i_oldest_live;
+  assign prune = state_r == AN_IDLE && gen_count_r >= count_t'(2) &&
+      gen_page_r[gen_second] <= i_oldest_live && !gen_take && !(trunc_ok || open_take);
+  assign record_start = state_r == AN_IDLE && dirty_r && !gen_take && !open_take && !trunc_ok &&
+      !prune;
+  assign wl_last = 12'(page_r) + 12'd6 > 12'(i_cfg.pages);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= AN_OFF;
+      gen_head_r <= '0;
+      gen_count_r <= '0;
+      chain_head_r <= '0;
+      chain_count_r <= '0;
+      fill_r <= '0;
+      block_index_r <= 1'b0;
+      page_r <= '0;
+      need_erase_r <= 1'b1;
+      number_r <= '0;
+      dirty_r <= 1'b0;
+      gen_pending_r <= 1'b0;
+      gen_in_record_r <= 1'b0;
+      trunc_pending_r <= 1'b0;
+      trunc_in_record_r <= 1'b0;
+      handoff_r <= 1'b0;
+      named_ptr_r <= '0;
+      named_end_r <= '0;
+    end else begin
+      case (state_r)
+        AN_BLOCKS: begin
+          if (blocks_done) begin
+            state_r <= blocks_ok ? AN_IDLE : AN_OFF;
+          end
+        end
+        AN_IDLE: begin
+          if (gen_take) begin
+            gen_generation_r[gen_tail] <= i_gen_generation;
+            gen_page_r[gen_tail] <= i_gen_page;
+            gen_count_r <= gen_count_r + 1'b1;
+            gen_pending_r <= 1'b1;
+            dirty_r <= 1'b1;
+          end else if (open_take) begin
+            chain_sb_r[chain_tail] <= open_sb;
+            chain_stamp_r[chain_tail] <= '0;
+            chain_count_r <= chain_count_r + 1'b1;
+            if (chain_count_r == '0) begin
+              fill_r <= chain_tail;
+            end
+            dirty_r <= 1'b1;
+          end else if (trunc_ok) begin
+            trunc_sb_r <= chain_sb_r[chain_head_r];
+            chain_head_r <= chain_head_r + 1'b1;
+            chain_count_r <= chain_count_r - 1'b1;
+            trunc_pending_r <= 1'b1;
+            dirty_r <= 1'b1;
+          end else if (prune) begin
+            gen_head_r  <= gen_second;
+            gen_count_r <= gen_count_r - 1'b1;
+          end else if (record_start) begin
+            state_r <= need_erase_r ? AN_ERASE : AN_WRITE;
+            dirty_r <= 1'b0;
+            gen_in_record_r <= gen_pending_r;
+            gen_pending_r <= 1'b0;
+            trunc_in_record_r <= trunc_pending_r;
+            trunc_pending_r <= 1'b0;
+            record_tail_r <= chain_tail;
+            oldest_r <= i_oldest_live;
+          end
+        end
+        AN_ERASE: begin
+          if (erase_done && !erase_failed) begin
+            state_r <= AN_WRITE;
+            need_erase_r <= 1'b0;
+          end
+        end
+        AN_WRITE: begin
+          if (write_done && !write_error_r) begin
+            state_r <= AN_SLOT;
+          end
+        end
+        AN_SLOT: begin
+          if (o_slot_valid && i_slot_ready) begin
+            state_r <= AN_PROGRAM;
+          end
+        end
+        AN_PROGRAM: begin
+          if (record_done) begin
+            state_r <= AN_NOTIFY;
+            number_r <= number_r + 1'b1;
+            named_end_r <= record_tail_r;
+            handoff_r <= trunc_in_record_r;
+            if (wl_last) begin
+              page_r <= '0;
+              block_index_r <= !block_index_r;
+              need_erase_r <= 1'b1;
+            end else begin
+              page_r <= page_r + PAGE_W'(PAGES_PER_WORDLINE);
+            end
+          end
+        end
+        AN_NOTIFY: begin
+          if (named_ptr_r == named_end_r) begin
+            state_r <= AN_IDLE;
+          end else begin
+            named_ptr_r <= named_ptr_r + 1'b1;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      if (handoff_r && trunc_engine_ready) begin
+        handoff_r <= 1'b0;
+      end
+
+      // where pages land: a page in the next superblock of the chain moves the fill point
+      if (i_page_durable_valid || i_ckpt_done_valid) begin
+        if (move_fill) begin
+          fill_r <= fill_next;
+        end
+      end
+
+      // FORMAT empties both lists, the first record goes to block A after its erase
+      if (i_format_valid) begin
+        state_r <= AN_BLOCKS;
+        gen_generation_r[0] <= i_format_generation;
+        gen_page_r[0] <= '0;
+        gen_head_r <= '0;
+        gen_count_r <= count_t'(1);
+        chain_head_r <= '0;
+        chain_count_r <= '0;
+        fill_r <= '0;
+        block_index_r <= 1'b0;
+        page_r <= '0;
+        need_erase_r <= 1'b1;
+        number_r <= '0;
+        dirty_r <= 1'b1;
+        gen_pending_r <= 1'b0;
+        trunc_pending_r <= 1'b0;
+        handoff_r <= 1'b0;
+        named_ptr_r <= '0;
+        named_end_r <= '0;
+      end
+
+      // rebuild loads the newest record, and the next record goes to the other block
+      if (i_load_valid) begin
+        case (i_load.kind)
+          LOAD_STATE: begin
+            state_r <= AN_BLOCKS;
+            gen_head_r <= '0;
+            gen_count_r <= '0;
+            chain_head_r <= '0;
+            chain_count_r <= '0;
+            fill_r <= '0;
+            block_index_r <= !i_load.block;
+            page_r <= '0;
+            need_erase_r <= 1'b1;
+            number_r <= i_load.number;
+            dirty_r <= 1'b0;
+            gen_pending_r <= 1'b0;
+            trunc_pending_r <= 1'b0;
+            handoff_r <= 1'b0;
+            named_ptr_r <= '0;
+            named_end_r <= '0;
+          end
+          LOAD_GENERATION: begin
+            gen_generation_r[gen_tail] <= i_load.generation;
+            gen_page_r[gen_tail] <= i_load.page;
+            gen_count_r <= gen_count_r + 1'b1;
+          end
+          default: begin
+            chain_sb_r[chain_tail] <= i_load.sb;
+            chain_stamp_r[chain_tail] <= load_stamp_r;
+            chain_count_r <= chain_count_r + 1'b1;
+            fill_r <= chain_tail;
+            named_ptr_r <= chain_tail + 1'b1;
+            named_end_r <= chain_tail + 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Entries loaded by rebuild hold no page of the new generation, so their stamp is its first
+  // page, and they are truncated once a round after the rebuild has completed.
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_valid && i_load.kind == LOAD_STATE) begin
+      load_stamp_r <= i_load.page;
+    end
+  end
+
+  // stamps: a journal page counts as its number plus one, a checkpoint page as the open page
+  // plus one when it completes, so a superblock is free once its stamp is at most the oldest J
+  jpage_t stamp_in;
+  ppa_t   done_ppa;
+
+  assign fill_next = fill_r + 1'b1;
+  assign done_ppa = i_page_durable_valid ? i_page_durable.ppa : i_ckpt_done.ppa;
+  assign move_fill = place_t'(fill_next - chain_head_r) < place_t'(chain_count_r) &&
+      chain_count_r != '0 && done_ppa.block == chain_sb_r[fill_next];
+
+  always_comb begin
+    stamp_in = i_open_page + 1'b1;
+    if (i_page_durable_valid && i_page_durable.aux + 1'b1 > stamp_in) begin
+      stamp_in = i_page_durable.aux + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_page_durable_valid || i_ckpt_done_valid) begin
+      chain_stamp_r[move_fill?fill_next : fill_r] <= stamp_in;
+    end
+  end
+
+  assign o_named_valid = state_r == AN_NOTIFY && named_ptr_r != named_end_r;
+  assign o_named_sb = chain_sb_r[named_ptr_r];
+  assign o_gen_done = record_done && gen_in_record_r;
+  assign o_busy = (state_r != AN_IDLE && state_r != AN_OFF) || dirty_r || handoff_r;
+
+  // anchor blocks from the remap entries of superblock 0 on planes 0 and 1
+  logic blocks_sent_r;
+  logic [ENTRY_BITS-1:0] entry_a;
+  logic [ENTRY_BITS-1:0] entry_b;
+  logic anchor_rd_valid;
+  logic anchor_rd_rsp;
+
+  assign anchor_rd_valid = state_r == AN_BLOCKS && !blocks_sent_r;
+  assign anchor_rd_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag == BLOCKS_RD_TAG;
+  assign entry_a = i_mem_rd_rsp.data[ENTRY_BITS-1:0];
+  assign entry_b = i_mem_rd_rsp.data[2*ENTRY_BITS-1:ENTRY_BITS];
+  assign blocks_done = state_r == AN_BLOCKS && anchor_rd_rsp;
+  assign blocks_ok = i_mem_rd_rsp.resp == AXI_RESP_OKAY && entry_a[ENTRY_BITS-1:BLOCK_W] == '0 &&
+      entry_b[ENTRY_BITS-1:BLOCK_W] == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocks_sent_r <= 1'b0;
+    end else if (i_format_valid || i_load_valid && i_load.kind == LOAD_STATE) begin
+      blocks_sent_r <= 1'b0;
+    end else if (anchor_rd_valid && i_mem_rd_req_ready) begin
+      blocks_sent_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (blocks_done) begin
+      block_r[0] <= entry_a[BLOCK_W-1:0];
+      block_r[1] <= entry_b[BLOCK_W-1:0];
+    end
+  end
+
+  ppa_t record_ppa;
+
+  assign record_ppa = '{
+          channel: '0,
+          die: '0,
+          plane: PLANE_W'(block_index_r),
+          block: block_r[block_index_r],
+          page: page_r,
+          slot: '0
+      };
+
+  // erase of the block that takes the next records
+  logic erase_sent_r;
+  logic anchor_job_valid;
+  logic anchor_done;
+  sched_job_t anchor_job;
+
+  assign anchor_job_valid = state_r == AN_ERASE && !erase_sent_r;
+  assign anchor_job = '{
+          cls: CLS_ERASE,
+          op: NOP_ERASE,
+          ppa: '{
+              channel: '0,
+              die: '0,
+              plane: PLANE_W'(block_index_r),
+              block: block_r[block_index_r],
+              page: '0,
+              slot: '0
+          },
+          handle: '0,
+          group: '0,
+          ctx: ANCHOR_CTX
+      };
+  assign anchor_done = i_done_valid && i_done.ctx[SCHED_CTX_W-1];
+  assign erase_done = state_r == AN_ERASE && anchor_done;
+  assign erase_failed = i_done.status != CST_CLEAN && i_done.status != CST_CORRECTED;
+
+  // A failed erase of an anchor block is logged and tried again, because the other block holds
+  // the newest record and must not be touched.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      erase_sent_r <= 1'b0;
+    end else if (anchor_job_valid && i_job_ready) begin
+      erase_sent_r <= 1'b1;
+    end else if (erase_done) begin
+      erase_sent_r <= 1'b0;
+    end
+  end
+
+  // anchor page, built beat by beat with the CRC of beats 0 to 30 in beat 31
+  logic [BEAT_W:0] build_r;
+  logic stage_valid_r;
+  logic [BEAT_W-1:0] stage_beat_r;
+  logic [AXI_DATA_W-1:0] stage_data_r;
+  logic [31:0] crc_r;
+  logic [31:0] crc_next;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic [AXI_DATA_W-1:0] push_data;
+  logic stage_load;
+  logic stage_push;
+  logic beat_room;
+  logic beat_valid;
+  logic [BEAT_W+AXI_DATA_W-1:0] beat_out;
+  logic [WRITES_W-1:0] writes_out_r;
+  logic [AXI_ADDR_W-1:0] anchor_addr_r;
+  handle_t anchor_handle_r;
+
+  always_ff @(posedge i_clk) begin
+    anchor_addr_r <= i_cfg.region_base +
+        {i_cfg.journal_page[AXI_ADDR_W-13:0] + 28'(ANCHOR_PAGE), 12'h000};
+    anchor_handle_r <= i_cfg.region_handle_base + i_cfg.journal_page + 32'(ANCHOR_PAGE);
+  end
+
+  logic [BEAT_W-1:0] build_beat;
+  logic [3:0] gen_row;
+  logic [1:0] chain_row;
+  logic [3:0][63:0] words;
+
+  assign build_beat = build_r[BEAT_W-1:0];
+  assign gen_row = 4'(build_beat - 1'b1);
+  assign chain_row = 2'(build_beat - BEAT_W'(17));
+
+  always_comb begin
+    words = '0;
+    if (build_beat == '0) begin
+      words[0] = ANCHOR_MAGIC;
+      words[1] = 64'(number_r + 1'b1);
+      words[2] = {
+        8'h00, 8'(chain_count_r), 8'h00, 1'b0, 7'(gen_count_r), gen_generation_r[gen_tail-1'b1]
+      };
+      words[3] = 64'(oldest_r);
+    end else if (build_beat <= BEAT_W'(16)) begin
+      for (int i = 0; i < 4; i++) begin
+        if ({1'b0, gen_row, 2'(i)} < gen_count_r) begin
+          words[i] = {
+            gen_generation_r[gen_head_r+{gen_row, 2'(i)}], gen_page_r[gen_head_r+{gen_row, 2'(i)}]
+          };
+        end
+      end
+    end else if (build_beat <= BEAT_W'(20)) begin
+      for (int i = 0; i < 16; i++) begin
+        if ({1'b0, chain_row, 4'(i)} < chain_count_r) begin
+          words[i/4][16*(i%4)+:16] = {1'b1, 5'h00, chain_sb_r[chain_head_r+{chain_row, 4'(i)}]};
+        end
+      end
+    end
+  end
+
+  assign beat_data = words;
+
+  assign stage_push = stage_valid_r && beat_room;
+  assign stage_load = state_r == AN_WRITE && build_r != (BEAT_W + 1)'(ANCHOR_BEATS) &&
+      (!stage_valid_r || stage_push);
+
+  mft_journal_anchor_crc u_crc (
+      .i_crc (crc_r),
+      .i_data(stage_data_r),
+      .o_crc (crc_next)
+  );
+
+  always_comb begin
+    push_data = stage_data_r;
+    if (stage_beat_r == BEAT_W'(ANCHOR_CRC_BEAT)) begin
+      push_data[31:0] = ~crc_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      build_r <= '0;
+      stage_valid_r <= 1'b0;
+      crc_r <= '1;
+      writes_out_r <= '0;
+      write_error_r <= 1'b0;
+    end else begin
+      if (record_start || state_r == AN_WRITE && write_done && write_error_r) begin
+        build_r <= '0;
+        crc_r <= '1;
+        write_error_r <= 1'b0;
+      end else if (stage_load) begin
+        build_r <= build_r + 1'b1;
+      end
+
+      if (stage_load) begin
+        stage_valid_r <= 1'b1;
+      end else if (stage_push) begin
+        stage_valid_r <= 1'b0;
+      end
+
+      if (stage_push && stage_beat_r < BEAT_W'(ANCHOR_CRC_BEAT)) begin
+        crc_r <= crc_next;
+      end
+
+      case ({
+        beat_valid && i_mem_wr_req_ready, i_mem_wr_rsp_valid
+      })
+        2'b10:   writes_out_r <= writes_out_r + 1'b1;
+        2'b01:   writes_out_r <= writes_out_r - 1'b1;
+        default: writes_out_r <= writes_out_r;
+      endcase
+
+      if (i_mem_wr_rsp_valid && i_mem_wr_rsp.resp != AXI_RESP_OKAY) begin
+        write_error_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_load) begin
+      stage_beat_r <= build_r[BEAT_W-1:0];
+      stage_data_r <= beat_data;
+    end
+  end
+
+  mft_fifo #(
+      .WIDTH(BEAT_W + AXI_DATA_W),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beat (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(stage_push),
+      .o_ready(beat_room),
+      .i_data ({stage_beat_r, push_data}),
+      .o_valid(beat_valid),
+      .i_ready(i_mem_wr_req_ready),
+      .o_data (beat_out),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // a failed write builds the page again before it is programmed
+  logic write_all_done;
+
+  assign write_all_done = build_r == (BEAT_W + 1)'(ANCHOR_BEATS) && !stage_valid_r &&
+      !beat_valid && writes_out_r == '0;
+  assign write_done = state_r == AN_WRITE && write_all_done;
+
+  assign o_mem_wr_req_valid = beat_valid;
+  assign o_mem_wr_req = '{
+          addr: anchor_addr_r + AXI_ADDR_W'({beat_out[BEAT_W+AXI_DATA_W-1:AXI_DATA_W], 5'h00}),
+          data: beat_out[AXI_DATA_W-1:0],
+          strb: '1,
+          tag: ANCHOR_WR_TAG
+      };
+
+  // the record, one metadata group of one plane
+  assign o_slot_valid = state_r == AN_SLOT;
+  assign o_slot = '{
+          stream: STREAM_META,
+          kind: KIND_ANCHOR,
+          lba: number_r + 1'b1,
+          handle: anchor_handle_r,
+          aux: record_ppa
+      };
+  assign record_done = state_r == AN_PROGRAM && i_slot_done_valid;
+
+  // truncation engine
+  logic trunc_rd_valid;
+  logic trunc_rd_ready;
+  mem_rd_req_t trunc_rd;
+  logic trunc_job_valid;
+  logic trunc_job_ready;
+  sched_job_t trunc_job;
+  logic trunc_log_valid;
+  logic trunc_log_ready;
+  log_entry_t trunc_log;
+  logic trunc_busy;
+
+  mft_journal_anchor_trunc u_trunc (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_sb_valid        (handoff_r),
+      .o_sb_ready        (trunc_engine_ready),
+      .i_sb              (trunc_sb_r),
+      .o_busy            (trunc_busy),
+      .o_mem_rd_req_valid(trunc_rd_valid),
+      .i_mem_rd_req_ready(trunc_rd_ready),
+      .o_mem_rd_req      (trunc_rd),
+      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && i_mem_rd_rsp.tag != BLOCKS_RD_TAG),
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .o_job_valid       (trunc_job_valid),
+      .i_job_ready       (trunc_job_ready),
+      .o_job             (trunc_job),
+      .i_done_valid      (i_done_valid && !i_done.ctx[SCHED_CTX_W-1]),
+      .i_done            (i_done),
+      .o_free_push_valid (o_free_push_valid),
+      .i_free_push_ready (i_free_push_ready),
+      .o_free_push       (o_free_push),
+      .o_log_valid       (trunc_log_valid),
+      .i_log_ready       (trunc_log_ready),
+      .o_log             (trunc_log)
+  );
+
+  // shared ports, the anchor's own requests first
+  assign o_mem_rd_req_valid = anchor_rd_valid || trunc_rd_valid;
+  assign o_mem_rd_req = anchor_rd_valid ?
+      '{
+          addr: i_cfg.region_base + {i_cfg.remap_page[AXI_ADDR_W-13:0], 12'h000},
+          tag: BLOCKS_RD_TAG
+      }
+      : trunc_rd;
+  assign trunc_rd_ready = i_mem_rd_req_ready && !anchor_rd_valid;
+  assign o_job_valid = anchor_job_valid || trunc_job_valid;
+  assign o_job = anchor_job_valid ? anchor_job : trunc_job;
+  assign trunc_job_ready = i_job_ready && !anchor_job_valid;
+  assign o_done_ready = 1'b1;
+
+  // error log
+  logic anchor_log_valid;
+  log_entry_t anchor_log;
+
+  assign anchor_log_valid = erase_done && erase_failed || blocks_done && !blocks_ok;
+  assign anchor_log = '{
+          code: blocks_done ? LOG_FATAL : LOG_ERASE_FAIL,
+          source: SRC_JOURNAL,
+          info: '0,
+          lba: '0,
+          ppa: blocks_done ? '0 : i_done.ppa
+      };
+
+  logic log_merge_valid;
+  log_entry_t log_merge;
+
+  assign log_merge_valid = anchor_log_valid || trunc_log_valid;
+  assign log_merge = anchor_log_valid ? anchor_log : trunc_log;
+  assign trunc_log_ready = !anchor_log_valid;
+
+  mft_fifo #(
+      .WIDTH($bits(log_entry_t)),
+      .DEPTH(2)
+  ) u_log (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(log_merge_valid),
+      .o_ready(),
+      .i_data (log_merge),
+      .o_valid(o_log_valid),
+      .i_ready(i_log_ready),
+      .o_data (o_log),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    i_cfg,
+    done_ppa, i_load, i_slot_done, i_page_durable, i_ckpt_done, i_mem_rd_rsp, i_mem_wr_rsp,
+    trunc_busy, open_room, i_done
+  };
+
+  // checks
+  a_open_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meta_open_valid |-> open_room);
+  a_gen_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gen_take |-> gen_count_r != count_t'(ANCHOR_PLACES));
+  a_record_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_done_valid |-> state_r == AN_PROGRAM && i_slot_done.aux == AUX_W'(record_ppa) &&
+      i_slot_done.kind == KIND_ANCHOR);
+  a_beat_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !stage_push || beat_room);
+  a_slot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot_valid && !i_slot_ready |=> o_slot_valid && $stable(
+      o_slot
+  ));
+  a_job_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid && !i_job_ready |=> o_job_valid && $stable(
+      o_job
+  ));
+  a_anchor_erase_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      anchor_done |-> state_r == AN_ERASE && erase_sent_r);
+
+endmodule
