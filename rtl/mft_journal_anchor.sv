@@ -84,7 +84,7 @@ module mft_journal_anchor
   localparam int unsigned ENTRY_BITS = 16;
   localparam logic [SCHED_CTX_W-1:0] ANCHOR_CTX = SCHED_CTX_W'(1) << (SCHED_CTX_W - 1);
   localparam logic [MEM_TAG_W-1:0] ANCHOR_WR_TAG = MEM_TAG_W'(8'h81);
-  localparam logic [MEM_TAG_W-1:0] BLOCKS_RD_TAG = MEM_TAG_W'(8'h83);
+  localparam logic [MEM_TAG_W-1:0] BLOCKS_RD_TAG = MEM_TAG_W'(8'hC1);
 
   typedef logic [PLACE_W-1:0] place_t;
   typedef logic [PLACE_COUNT_W-1:0] count_t;
@@ -379,15 +379,18 @@ module mft_journal_anchor
     end
   end
 
-  // stamps: a journal page counts as its number plus one, a checkpoint page as the open page
-  // plus one when it completes, so a superblock is free once its stamp is at most the oldest J
+  // A journal page stamps its superblock with its number plus one, and a checkpoint page with the
+  // open page plus one when it completes, so a superblock may go once its stamp is at most the
+  // oldest J. A page on a block of another superblock moves the fill point one place on. Pages on
+  // spare blocks count for the fill point, which can only make a stamp larger.
   jpage_t stamp_in;
   ppa_t   done_ppa;
 
   assign fill_next = fill_r + 1'b1;
   assign done_ppa = i_page_durable_valid ? i_page_durable.ppa : i_ckpt_done.ppa;
   assign move_fill = place_t'(fill_next - chain_head_r) < place_t'(chain_count_r) &&
-      chain_count_r != '0 && done_ppa.block == chain_sb_r[fill_next];
+      chain_count_r != '0 && done_ppa.block != chain_sb_r[fill_r] &&
+      {1'b0, done_ppa.block} < i_cfg.superblocks;
 
   always_comb begin
     stamp_in = i_open_page + 1'b1;
@@ -427,7 +430,7 @@ module mft_journal_anchor
       blocks_sent_r <= 1'b0;
     end else if (i_format_valid || i_load_valid && i_load.kind == LOAD_STATE) begin
       blocks_sent_r <= 1'b0;
-    end else if (anchor_rd_valid && i_mem_rd_req_ready) begin
+    end else if (anchor_rd_go && i_mem_rd_req_ready) begin
       blocks_sent_r <= 1'b1;
     end
   end
@@ -481,7 +484,7 @@ module mft_journal_anchor
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       erase_sent_r <= 1'b0;
-    end else if (anchor_job_valid && i_job_ready) begin
+    end else if (anchor_job_go && i_job_ready) begin
       erase_sent_r <= 1'b1;
     end else if (erase_done) begin
       erase_sent_r <= 1'b0;
@@ -694,18 +697,36 @@ module mft_journal_anchor
       .o_log             (trunc_log)
   );
 
-  // shared ports, the anchor's own requests first
-  assign o_mem_rd_req_valid = anchor_rd_valid || trunc_rd_valid;
-  assign o_mem_rd_req = anchor_rd_valid ?
+  // shared ports, the anchor's own requests first unless a truncation request is already shown
+  logic trunc_rd_shown_r;
+  logic trunc_job_shown_r;
+  logic anchor_rd_go;
+  logic anchor_job_go;
+
+  assign anchor_rd_go  = anchor_rd_valid && !trunc_rd_shown_r;
+  assign anchor_job_go = anchor_job_valid && !trunc_job_shown_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trunc_rd_shown_r  <= 1'b0;
+      trunc_job_shown_r <= 1'b0;
+    end else begin
+      trunc_rd_shown_r  <= trunc_rd_valid && !anchor_rd_go && !i_mem_rd_req_ready;
+      trunc_job_shown_r <= trunc_job_valid && !anchor_job_go && !i_job_ready;
+    end
+  end
+
+  assign o_mem_rd_req_valid = anchor_rd_go || trunc_rd_valid;
+  assign o_mem_rd_req = anchor_rd_go ?
       '{
           addr: i_cfg.region_base + {i_cfg.remap_page[AXI_ADDR_W-13:0], 12'h000},
           tag: BLOCKS_RD_TAG
       }
       : trunc_rd;
-  assign trunc_rd_ready = i_mem_rd_req_ready && !anchor_rd_valid;
-  assign o_job_valid = anchor_job_valid || trunc_job_valid;
-  assign o_job = anchor_job_valid ? anchor_job : trunc_job;
-  assign trunc_job_ready = i_job_ready && !anchor_job_valid;
+  assign trunc_rd_ready = i_mem_rd_req_ready && !anchor_rd_go;
+  assign o_job_valid = anchor_job_go || trunc_job_valid;
+  assign o_job = anchor_job_go ? anchor_job : trunc_job;
+  assign trunc_job_ready = i_job_ready && !anchor_job_go;
   assign o_done_ready = 1'b1;
 
   // error log

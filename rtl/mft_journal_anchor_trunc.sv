@@ -42,7 +42,7 @@ module mft_journal_anchor_trunc
   localparam int unsigned BEAT_DEPTH = 2;
   localparam int unsigned CREDIT_W = $clog2(BEAT_DEPTH + 1);
   localparam int unsigned JOBS_W = CHANNEL_W + DIE_W + PLANE_W + 1;
-  localparam logic [MEM_TAG_W-1:0] REMAP_TAG = MEM_TAG_W'(8'h82);
+  localparam logic [1:0] REMAP_TAG_HIGH = 2'b10;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
@@ -85,20 +85,17 @@ module mft_journal_anchor_trunc
   assign o_mem_rd_req_valid = state_r == TR_ERASE && !rd_done && credits_r != '0;
   assign o_mem_rd_req = '{
           addr: sb_base_r + AXI_ADDR_W'({rd_channel_r[CHANNEL_W-1:0], rd_half_r, 5'h00}),
-          tag: REMAP_TAG
+          tag: {REMAP_TAG_HIGH, rd_channel_r[CHANNEL_W-1:0], rd_half_r, 1'b0}
       };
   assign rd_go = o_mem_rd_req_valid && i_mem_rd_req_ready;
 
-  // reads return in order on this client, so the beat position follows from the count
-  logic [CHANNEL_W-1:0] back_channel_r;
-  logic back_half_r;
-
+  // the tag names the beat, because reads can return in any order
   assign beat_push = i_mem_rd_rsp_valid;
   assign beat_in = '{
           data: i_mem_rd_rsp.data,
           failed: i_mem_rd_rsp.resp != AXI_RESP_OKAY,
-          channel: back_channel_r,
-          half: back_half_r
+          channel: i_mem_rd_rsp.tag[CHANNEL_W+1:2],
+          half: i_mem_rd_rsp.tag[1]
       };
 
   always_ff @(posedge i_clk) begin
@@ -106,16 +103,12 @@ module mft_journal_anchor_trunc
       state_r <= TR_IDLE;
       rd_channel_r <= '0;
       rd_half_r <= 1'b0;
-      back_channel_r <= '0;
-      back_half_r <= 1'b0;
       credits_r <= CREDIT_W'(BEAT_DEPTH);
     end else begin
       if (i_sb_valid && o_sb_ready) begin
         state_r <= TR_ERASE;
         rd_channel_r <= '0;
         rd_half_r <= 1'b0;
-        back_channel_r <= '0;
-        back_half_r <= 1'b0;
       end
 
       if (rd_go) begin
@@ -124,15 +117,6 @@ module mft_journal_anchor_trunc
         end else begin
           rd_half_r <= 1'b0;
           rd_channel_r <= rd_channel_r + 1'b1;
-        end
-      end
-
-      if (beat_push) begin
-        if (two_halves && !back_half_r) begin
-          back_half_r <= 1'b1;
-        end else begin
-          back_half_r <= 1'b0;
-          back_channel_r <= back_channel_r + 1'b1;
         end
       end
 
