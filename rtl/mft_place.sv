@@ -189,6 +189,8 @@ module mft_place
   logic issue_valid;
   logic issue_ready;
   issue_job_t issue_job;
+  logic anchor_valid;
+  logic anchor_ready;
   logic slot_wr_en;
   logic [SLOT_ADDR_W-1:0] slot_wr_addr;
   place_slot_t slot_wr;
@@ -237,6 +239,8 @@ module mft_place
       .o_issue_valid        (issue_valid),
       .i_issue_ready        (issue_ready),
       .o_issue              (issue_job),
+      .o_anchor_valid       (anchor_valid),
+      .i_anchor_ready       (anchor_ready),
       .o_slot_wr_en         (slot_wr_en),
       .o_slot_wr_addr       (slot_wr_addr),
       .o_slot_wr            (slot_wr),
@@ -393,6 +397,9 @@ module mft_place
       .i_data_valid    (issue_valid),
       .o_data_ready    (issue_ready),
       .i_data          (issue_job),
+      .i_anchor_valid  (anchor_valid),
+      .o_anchor_ready  (anchor_ready),
+      .i_anchor        (issue_job),
       .i_summary_valid (summary_valid),
       .o_summary_ready (summary_ready),
       .i_summary       (summary_job),

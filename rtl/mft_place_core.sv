@@ -50,6 +50,8 @@ module mft_place_core
     output logic        o_issue_valid,
     input  logic        i_issue_ready,
     output issue_job_t  o_issue,
+    output logic        o_anchor_valid,
+    input  logic        i_anchor_ready,
 
     // group buffer writes
     output logic                          o_slot_wr_en,
@@ -166,6 +168,25 @@ module mft_place_core
   logic [STREAM_W-1:0] slot_s;
   place_slot_t slot_data;
 
+  // An anchor record is a group of its own at the PPA in aux, one plane of superblock 0, sealed
+  // at once. It leaves the metadata stream's open group, cursor and order untouched.
+  logic stream_anchor;
+  logic anchor_ok;
+  logic anchor_en;
+  ppa_t anchor_ppa;
+  die_blocks_t anchor_blocks;
+
+  assign stream_anchor = i_stream.kind == KIND_ANCHOR;
+  assign anchor_ok = pool_ok[STREAM_META] && i_stage_ready && i_anchor_ready;
+  assign anchor_en = stream_en && stream_anchor;
+  assign anchor_ppa = ppa_t'(i_stream.aux);
+
+  always_comb begin
+    anchor_blocks = '0;
+    anchor_blocks.plane_mask[anchor_ppa.plane] = 1'b1;
+    anchor_blocks.block[anchor_ppa.plane] = anchor_ppa.block;
+  end
+
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       open_ok[s] = pf_ready[s] && pool_ok[s];
@@ -196,11 +217,12 @@ module mft_place_core
   assign host_stream = i_host.cold ? STREAM_W'(STREAM_COLD) : STREAM_W'(STREAM_HOT);
   assign host_go = i_host_valid && !init_r && (host_dealloc ? (i_hold_ready && i_report_ready) :
       (!i_host_hold && slot_ok[host_stream] && (i_host.unit.fua || ack_ready)));
-  assign stream_go = i_stream_valid && !init_r && slot_ok[i_stream.stream];
+  assign stream_go = i_stream_valid && !init_r &&
+      (stream_anchor ? anchor_ok : slot_ok[i_stream.stream]);
   assign host_en = !maint_en && host_go && (!stream_go || !prefer_stream_r);
   assign stream_en = !maint_en && stream_go && !host_en;
   assign dealloc_en = host_en && host_dealloc;
-  assign slot_en = (host_en && !host_dealloc) || stream_en;
+  assign slot_en = (host_en && !host_dealloc) || (stream_en && !stream_anchor);
   assign slot_s = stream_en ? i_stream.stream : host_stream;
   assign o_host_ready = host_en;
   assign o_host_placed = host_en && !host_dealloc;
@@ -251,16 +273,25 @@ module mft_place_core
 
   assign switch_en = maint_en && m_switch[maint_s];
   assign seal_summary = maint_en && m_summary[maint_s];
-  assign open_en = seal_summary || (slot_en && !grp_valid_r[slot_s]);
+  assign open_en = seal_summary || (slot_en && !grp_valid_r[slot_s]) || anchor_en;
   assign open_s = maint_en ? maint_s : slot_s;
   assign pool_pop = open_en;
   assign seal_en = (maint_en && (m_seal[maint_s] || m_summary[maint_s])) ||
-      (slot_en && fills[slot_s]);
+      (slot_en && fills[slot_s]) || anchor_en;
   assign seal_s = maint_en ? maint_s : slot_s;
   assign seal_host = seal_en && !seal_summary && is_host(seal_s);
 
   always_comb begin
-    if (seal_summary) begin
+    if (anchor_en) begin
+      seal_group = pool_head;
+      seal_fill = fill_t'(1);
+      seal_slots = group_slots(anchor_blocks.plane_mask);
+      seal_blocks = anchor_blocks;
+      seal_page = anchor_ppa.page;
+      seal_die = {anchor_ppa.channel, anchor_ppa.die};
+      seal_sb = '0;
+      seal_index = '0;
+    end else if (seal_summary) begin
       seal_group = pool_head;
       seal_fill = '0;
       seal_slots = group_slots(pf_blocks[seal_s].plane_mask);
@@ -290,11 +321,11 @@ module mft_place_core
     };
   end
 
-  assign slot_group = grp_valid_r[slot_s] ? grp_id_r[slot_s] : pool_head;
-  assign slot_fill = grp_valid_r[slot_s] ? grp_fill_r[slot_s] : '0;
+  assign slot_group = (grp_valid_r[slot_s] && !anchor_en) ? grp_id_r[slot_s] : pool_head;
+  assign slot_fill = (grp_valid_r[slot_s] && !anchor_en) ? grp_fill_r[slot_s] : '0;
 
   // group buffer writes
-  assign o_slot_wr_en = slot_en;
+  assign o_slot_wr_en = slot_en || anchor_en;
   assign o_slot_wr_addr = SLOT_ADDR_W'(slot_group) * SLOT_ADDR_W'(SLOTS_PER_GROUP) +
       SLOT_ADDR_W'(slot_fill);
   assign o_slot_wr = slot_data;
@@ -337,9 +368,11 @@ module mft_place_core
           fill: seal_fill,
           open_index: seal_index,
           order: sealed_r[seal_s],
-          ppa: seal_ppa
+          ppa: seal_ppa,
+          anchor: anchor_en
       };
-  assign o_issue_valid = seal_en && !seal_summary;
+  assign o_issue_valid = seal_en && !seal_summary && !anchor_en;
+  assign o_anchor_valid = anchor_en;
   assign o_issue = '{
           group: seal_group,
           stream: seal_s,
@@ -376,7 +409,7 @@ module mft_place_core
     if (i_host_valid && !host_dealloc) begin
       demand[host_stream] = 1'b1;
     end
-    if (i_stream_valid) begin
+    if (i_stream_valid && !stream_anchor) begin
       demand[i_stream.stream] = 1'b1;
     end
   end
@@ -396,7 +429,7 @@ module mft_place_core
       .o_next_valid        (next_valid),
       .o_cur_sb            (cur_sb),
       .o_cur_index         (cur_index),
-      .i_open_valid        (open_en),
+      .i_open_valid        (open_en && !anchor_en),
       .i_open_stream       (open_s),
       .o_cursor_page       (cursor_page),
       .o_cursor_die        (cursor_die),
@@ -433,7 +466,7 @@ module mft_place_core
       .i_cur_sb       (cur_sb),
       .i_cursor_die   (cursor_die),
       .i_switch_valid (switch_en),
-      .i_open_valid   (open_en),
+      .i_open_valid   (open_en && !anchor_en),
       .i_open_stream  (open_s),
       .o_ready        (pf_ready),
       .o_blocks       (pf_blocks),
@@ -492,7 +525,7 @@ module mft_place_core
 
       // seal requests
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (seal_en && seal_s == STREAM_W'(s) || !grp_valid_r[s]) begin
+        if (seal_en && !anchor_en && seal_s == STREAM_W'(s) || !grp_valid_r[s]) begin
           seal_req_r[s] <= 1'b0;
         end
         if (i_seal_req[s] || (i_seal_host && is_host(STREAM_W'(s)))) begin
@@ -543,7 +576,7 @@ module mft_place_core
   assign o_seal_pending = seal_req_r[1:0];
 
   logic unused_inputs;
-  assign unused_inputs = ^i_cfg;
+  assign unused_inputs = ^{i_cfg, anchor_ppa.slot};
 
   // checks
   a_one_event :
@@ -552,7 +585,7 @@ module mft_place_core
   ));
   a_queues_on_seal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seal_en |-> i_stage_ready && (seal_summary || i_issue_ready));
+      seal_en |-> i_stage_ready && (seal_summary || (anchor_en ? i_anchor_ready : i_issue_ready)));
   a_holder_on_seal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hold_valid |-> i_hold_ready && i_report_ready);

@@ -24,6 +24,9 @@ module mft_place_issue
     input  logic       i_summary_valid,
     output logic       o_summary_ready,
     input  issue_job_t i_summary,
+    input  logic       i_anchor_valid,
+    output logic       o_anchor_ready,
+    input  issue_job_t i_anchor,
 
     input open_index_t [NUM_STREAMS-1:0] i_named_count,
 
@@ -89,14 +92,13 @@ module mft_place_issue
     // a superblock is named once the named count has passed its open index
     assign distance = i_named_count[head[q].stream] - head[q].open_index;
     if (q < NUM_STREAMS) begin : g_data_go
-      assign go[q] = head[q].stream == STREAM_META || (distance != '0 && !distance[OPEN_INDEX_W-1]);
+      assign go[q] = distance != '0 && !distance[OPEN_INDEX_W-1];
     end else begin : g_summary_go
       order_t behind;
 
       // a summary group follows every data group its stream sealed before it
       assign behind = dispatched_r[head[q].stream] - head[q].order;
-      assign go[q] = (head[q].stream == STREAM_META ||
-          (distance != '0 && !distance[OPEN_INDEX_W-1])) && !behind[ORDER_W-1];
+      assign go[q] = distance != '0 && !distance[OPEN_INDEX_W-1] && !behind[ORDER_W-1];
     end
   end
 
@@ -117,12 +119,37 @@ module mft_place_issue
   assign o_data_ready = &ready[NUM_STREAMS-1:0];
   assign o_summary_ready = ready[NUM_STREAMS];
 
+  // An anchor group waits in a register of its own and goes ahead of the queues, because a
+  // metadata group of a new superblock waits in its queue until an anchor names it.
+  logic anchor_valid_r;
+  issue_job_t anchor_r;
+  logic anchor_load;
+
+  assign o_anchor_ready = !anchor_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      anchor_valid_r <= 1'b0;
+    end else if (i_anchor_valid) begin
+      anchor_valid_r <= 1'b1;
+    end else if (anchor_load) begin
+      anchor_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_anchor_valid) begin
+      anchor_r <= i_anchor;
+    end
+  end
+
   // dispatch
   logic job_valid_r;
   sched_job_t job_r;
   logic job_load;
   logic [QUEUES-1:0] grant;
   logic [QUEUE_W-1:0] grant_index;
+  issue_job_t job_next;
 
   mft_rr_arb #(
       .N(QUEUES)
@@ -135,13 +162,18 @@ module mft_place_issue
       .o_gnt_idx(grant_index)
   );
 
-  assign job_load = (!job_valid_r || i_prog_job_ready) && grant != '0;
+  assign anchor_load = anchor_valid_r && (!job_valid_r || i_prog_job_ready);
+  assign job_load = (!job_valid_r || i_prog_job_ready) && grant != '0 && !anchor_valid_r;
   assign pop = job_load ? grant : '0;
+  assign job_next = anchor_valid_r ? anchor_r : head[grant_index];
+
+  logic unused_job;
+  assign unused_job = ^{job_next.open_index, job_next.order};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_valid_r <= 1'b0;
-    end else if (job_load) begin
+    end else if (job_load || anchor_load) begin
       job_valid_r <= 1'b1;
     end else if (i_prog_job_ready) begin
       job_valid_r <= 1'b0;
@@ -149,14 +181,14 @@ module mft_place_issue
   end
 
   always_ff @(posedge i_clk) begin
-    if (job_load) begin
+    if (job_load || anchor_load) begin
       job_r <= '{
-          cls: job_class(head[grant_index].stream),
+          cls: job_class(job_next.stream),
           op: NOP_PROGRAM,
-          ppa: head[grant_index].ppa,
+          ppa: job_next.ppa,
           handle: '0,
-          group: head[grant_index].group,
-          ctx: SCHED_CTX_W'(head[grant_index].group)
+          group: job_next.group,
+          ctx: SCHED_CTX_W'(job_next.group)
       };
     end
   end

@@ -56,6 +56,7 @@ package mft_place_pkg;
     open_index_t               open_index;
     order_t                    order;
     ppa_t                      ppa;
+    logic                      anchor;
   } stage_job_t;
 
   // program job waiting for its superblock name, a summary job also for the data groups

@@ -128,6 +128,8 @@ module mft_place_stage
           op_r   <= '0;
           if (job_valid && job.summary) begin
             state_r <= FENCE;
+          end else if (job_valid && job.anchor) begin
+            state_r <= RELEASE;
           end else if (job_valid && !busy_r[job_area]) begin
             state_r <= WALK;
           end

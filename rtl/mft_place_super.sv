@@ -188,7 +188,7 @@ module mft_place_super
   assign o_sb_event_stamp = event_out.stamp;
 
   // superblock names, answered in request order
-  assign name_push = alloc_take && alloc_stream_r != STREAM_W'(STREAM_META);
+  assign name_push = alloc_take;
   mft_fifo #(
       .WIDTH(SB_W),
       .DEPTH(2)
