@@ -102,7 +102,14 @@ module mft_blkmgr
     output logic [16:0] o_sb_valid,
     output logic [19:0] o_sb_erases,
     output logic [ 2:0] o_sb_state,
-    output logic [ 1:0] o_sb_stream
+    output logic [ 1:0] o_sb_stream,
+
+    // superblock table reads of the checkpoint snapshot, answered in order a cycle later
+    input  logic         i_snap_req_valid,
+    output logic         o_snap_req_ready,
+    input  sb_t          i_snap_req_sb,
+    output logic         o_snap_rsp_valid,
+    output sb_snapshot_t o_snap_rsp
 );
 
   localparam int unsigned REVERSE_DEPTH = NUM_PLANES * SPARE_SLOTS;
@@ -110,6 +117,18 @@ module mft_blkmgr
   localparam int unsigned SWEEP_W = (REVERSE_ADDR_W > SB_W) ? REVERSE_ADDR_W : SB_W;
   localparam int unsigned READOUT_VALID_W = 17;
   localparam int unsigned READOUT_ERASE_W = 20;
+
+  // snapshot reads
+  logic snap_rd;
+  logic snap_table_free;
+  logic snap_stamp_free;
+  logic snap_rsp_valid_r;
+  logic [2:0] snap_state;
+  logic [1:0] snap_stream;
+  logic snap_no_summary;
+  logic [ERASE_W-1:0] snap_erases;
+  seq_t snap_close_stamp;
+  seq_t snap_open_stamp;
 
   // clearing sweep
   logic sweep_r;
@@ -312,7 +331,15 @@ module mft_blkmgr
       .o_update_wr         (table_update_wr),
       .o_rd_erases         (table_erases),
       .o_rd_state          (table_state),
-      .o_rd_stream         (table_stream)
+      .o_rd_stream         (table_stream),
+      .i_snap_rd           (snap_rd),
+      .i_snap_sb           (i_snap_req_sb),
+      .o_snap_free         (snap_table_free),
+      .o_snap_state        (snap_state),
+      .o_snap_stream       (snap_stream),
+      .o_snap_no_summary   (snap_no_summary),
+      .o_snap_erases       (snap_erases),
+      .o_snap_close_stamp  (snap_close_stamp)
   );
 
   // address to superblock, reverse spare table and open stamps
@@ -362,8 +389,36 @@ module mft_blkmgr
       .i_spare_wr_plane  (i_spare_wr_plane),
       .i_spare_wr_index  (i_spare_wr_index),
       .i_spare_wr_used   (i_spare_wr_used),
-      .i_spare_wr_sb     (i_spare_wr_sb)
+      .i_spare_wr_sb     (i_spare_wr_sb),
+      .i_snap_rd         (snap_rd),
+      .i_snap_sb         (i_snap_req_sb),
+      .o_snap_free       (snap_stamp_free),
+      .o_snap_open_stamp (snap_open_stamp)
   );
+
+  // The snapshot reads both RAMs in one cycle that neither uses. An entry written in that cycle
+  // reads as before the write, which the snapshot allows.
+  assign o_snap_req_ready = snap_table_free && snap_stamp_free;
+  assign snap_rd = i_snap_req_valid && o_snap_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_rsp_valid_r <= 1'b0;
+    end else begin
+      snap_rsp_valid_r <= snap_rd;
+    end
+  end
+
+  assign o_snap_rsp_valid = snap_rsp_valid_r;
+  assign o_snap_rsp = '{
+          close_stamp: snap_close_stamp,
+          open_stamp: snap_open_stamp,
+          reserved: '0,
+          erases: snap_erases,
+          no_summary: snap_no_summary,
+          stream: snap_stream,
+          state: snap_state
+      };
 
   // recount window and set control
   logic write_live;

@@ -46,7 +46,13 @@ module mft_blkmgr_locate
     input logic [DIE_ID_W+PLANE_W-1:0] i_spare_wr_plane,
     input logic [         SPARE_W-1:0] i_spare_wr_index,
     input logic                        i_spare_wr_used,
-    input sb_t                         i_spare_wr_sb
+    input sb_t                         i_spare_wr_sb,
+
+    // snapshot reads of the open stamps, only in cycles without an info read
+    input  logic i_snap_rd,
+    input  sb_t  i_snap_sb,
+    output logic o_snap_free,
+    output seq_t o_snap_open_stamp
 );
 
   localparam int unsigned REVERSE_DEPTH = NUM_PLANES * SPARE_SLOTS;
@@ -265,8 +271,8 @@ module mft_blkmgr_locate
   ) u_stamps (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_rd_en  (info_advance),
-      .i_rd_addr(info_r.sb),
+      .i_rd_en  (info_advance || i_snap_rd),
+      .i_rd_addr(info_advance ? info_r.sb : i_snap_sb),
       .o_rd_data(stamp_rd_data),
       .i_wr_en  (stamp_wr_en),
       .i_wr_addr(stamp_wr_addr),
@@ -295,6 +301,8 @@ module mft_blkmgr_locate
   assign o_sbinfo_rsp.sb = info_out_sb_r;
   assign o_sbinfo_rsp.open_stamp = stamp_forward_r ? stamp_forward_data_r : stamp_rd_data;
   assign o_sbinfo_rsp.mapped = info_out_mapped_r;
+  assign o_snap_free = !i_sweep && !info_advance;
+  assign o_snap_open_stamp = stamp_rd_data;
 
   logic unused_fields;
   assign unused_fields = ^{i_cfg, res_old_r.direct, res_old_r.spare, res_new_r.direct,

@@ -96,7 +96,17 @@ module mft_blkmgr_table
     output logic               o_update_wr,
     output logic [ERASE_W-1:0] o_rd_erases,
     output logic [        2:0] o_rd_state,
-    output logic [        1:0] o_rd_stream
+    output logic [        1:0] o_rd_stream,
+
+    // snapshot reads, only in cycles without a take or a readout read
+    input  logic               i_snap_rd,
+    input  sb_t                i_snap_sb,
+    output logic               o_snap_free,
+    output logic [        2:0] o_snap_state,
+    output logic [        1:0] o_snap_stream,
+    output logic               o_snap_no_summary,
+    output logic [ERASE_W-1:0] o_snap_erases,
+    output seq_t               o_snap_close_stamp
 );
 
   typedef logic [VALID_W-1:0] count_t;
@@ -472,8 +482,14 @@ module mft_blkmgr_table
   assign leaf_send = eng_w_r && (changed || eng_op_r == OP_REFRESH);
 
   // table ram
-  assign table_rd_en = take || i_readout_rd;
-  assign table_rd_addr = take ? take_sb : i_sb_select;
+  assign table_rd_en = take || i_readout_rd || i_snap_rd;
+  assign table_rd_addr = take ? take_sb : (i_readout_rd ? i_sb_select : i_snap_sb);
+  assign o_snap_free = !i_sweep && !take && !i_readout_rd;
+  assign o_snap_state = table_rd_data_w.state;
+  assign o_snap_stream = table_rd_data_w.stream;
+  assign o_snap_no_summary = table_rd_data_w.no_summary;
+  assign o_snap_erases = table_rd_data_w.erase_count;
+  assign o_snap_close_stamp = table_rd_data_w.close_stamp;
   assign table_wr_en = i_sweep_table || (eng_w_r && changed);
   assign table_wr_addr = i_sweep_table ? i_sweep_sb : eng_sb_r;
   assign table_wr_data = i_sweep_table ? '0 : wr_entry;

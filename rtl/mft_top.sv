@@ -675,7 +675,12 @@ module mft_top
       .o_sb_valid           (sb_valid),
       .o_sb_erases          (sb_erases),
       .o_sb_state           (sb_state),
-      .o_sb_stream          (sb_stream)
+      .o_sb_stream          (sb_stream),
+      .i_snap_req_valid     (1'b0),
+      .o_snap_req_ready     (),
+      .i_snap_req_sb        ('0),
+      .o_snap_rsp_valid     (),
+      .o_snap_rsp           ()
   );
 
   // The wear unit is not built yet, so no maintenance victim is offered.

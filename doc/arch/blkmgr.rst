@@ -426,3 +426,10 @@ Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
    * - ``o_sb_valid``, ``o_sb_erases``, ``o_sb_state``, ``o_sb_stream``
      - out
      - Valid count (17 bits), erase count, state and last opened stream of the selected superblock
+   * - ``i_snap_req_*``, ``o_snap_rsp_*``
+     - in, out
+     - Superblock table reads of the checkpoint snapshot: request (superblock) valid/ready, answer
+       (``sb_snapshot_t``) valid only, one cycle after the request is taken, in order. A request
+       is taken only in a cycle in which neither a table operation nor the readout reads the table
+       and the superblock info port does not read the open stamps. An entry written in that cycle
+       is answered as it was before the write.

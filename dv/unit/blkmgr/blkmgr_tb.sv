@@ -145,6 +145,11 @@ module blkmgr_tb;
   logic [19:0] sb_erases;
   logic [2:0] sb_state;
   logic [1:0] sb_stream;
+  logic snap_req_valid;
+  logic snap_req_ready;
+  sb_t snap_req_sb;
+  logic snap_rsp_valid;
+  sb_snapshot_t snap_rsp;
 
   mft_blkmgr #(
       .SPARE_SLOTS(SPARE_SLOTS)
@@ -220,7 +225,12 @@ module blkmgr_tb;
       .o_sb_valid           (sb_valid),
       .o_sb_erases          (sb_erases),
       .o_sb_state           (sb_state),
-      .o_sb_stream          (sb_stream)
+      .o_sb_stream          (sb_stream),
+      .i_snap_req_valid     (snap_req_valid),
+      .o_snap_req_ready     (snap_req_ready),
+      .i_snap_req_sb        (snap_req_sb),
+      .o_snap_rsp_valid     (snap_rsp_valid),
+      .o_snap_rsp           (snap_rsp)
   );
 
   // block remap model: per superblock and plane a good block, a spare, an absent plane, or an
@@ -399,6 +409,7 @@ module blkmgr_tb;
   int m_stream[SUPERBLOCKS];
   int m_erases[SUPERBLOCKS];
   seq_t m_stamp[SUPERBLOCKS];
+  seq_t m_open_stamp[SUPERBLOCKS];
   int m_capacity[SUPERBLOCKS];
   int m_live[SUPERBLOCKS];
   int m_pool[$];
@@ -520,6 +531,8 @@ module blkmgr_tb;
 
   // idle drive of every other input
   task automatic idle_inputs();
+    snap_req_valid = 1'b0;
+    snap_req_sb = noise();
     alloc_req_valid <= 1'b0;
     alloc_req <= stream_e'($urandom);
     alloc_rsp_ready <= 1'b0;
@@ -548,6 +561,7 @@ module blkmgr_tb;
       m_stream[sb] = 0;
       m_erases[sb] = 0;
       m_stamp[sb] = '0;
+      m_open_stamp[sb] = '0;
       m_capacity[sb] = 0;
       m_live[sb] = 0;
     end
@@ -641,6 +655,7 @@ module blkmgr_tb;
     end else begin
       m_state[sb] = SBS_OPEN;
       m_stream[sb] = stream;
+      m_open_stamp[sb] = stamp;
       m_capacity[sb] = model_capacity(sb);
     end
     @(negedge clk);
@@ -818,6 +833,40 @@ module blkmgr_tb;
     end
   endtask
 
+  // snapshot reads of every superblock, in order, beside the readout turns
+  sb_snapshot_t snap_got[$];
+
+  always @(posedge clk) begin
+    if (rst_n && snap_rsp_valid) snap_got.push_back(snap_rsp);
+  end
+
+  task automatic check_snapshot(input string phase);
+    snap_got.delete();
+    for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
+      @(negedge clk);
+      snap_req_valid = 1'b1;
+      snap_req_sb = sb_t'(sb);
+      // the readout keeps reading other superblocks meanwhile
+      sb_select = sb_t'((sb * 7) % SUPERBLOCKS);
+      #1;
+      while (!snap_req_ready) begin
+        @(negedge clk);
+        #1;
+      end
+    end
+    @(negedge clk);
+    snap_req_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    if (snap_got.size() != SUPERBLOCKS) fail($sformatf("%s: %0d snapshot answers", phase, snap_got.size()));
+    foreach (snap_got[sb]) begin
+      if (int'(snap_got[sb].state) != m_state[sb] || int'(snap_got[sb].erases) != m_erases[sb] ||
+          snap_got[sb].close_stamp != m_stamp[sb] || snap_got[sb].open_stamp != m_open_stamp[sb] ||
+          (m_state[sb] != SBS_FREE && int'(snap_got[sb].stream) != m_stream[sb])) begin
+        fail($sformatf("%s: snapshot of superblock %0d differs from the model", phase, sb));
+      end
+    end
+  endtask
+
   // fill superblocks with random writes of the lbas below limit
   task automatic write_lbas(input int sbs[$], input int count, input int limit);
     for (int i = 0; i < count; i++) begin
@@ -964,6 +1013,7 @@ module blkmgr_tb;
     write_lbas(sbs, 600, NLBA);
     drain_results();
     check_readout("writes", 0);
+    check_snapshot("writes");
 
     // closed superblocks join the victim set
     sb_event(1, hot, STREAM_HOT, seq_t'(700));
@@ -1019,6 +1069,7 @@ module blkmgr_tb;
     repeat (QUIET) @(posedge clk);
     check_claim(VR_POLICY, 0, model_policy());
     check_readout("commands", 0);
+    check_snapshot("commands");
 
     // a poisoned change hides the old copy, and the recount restores exact counts
     allocate(STREAM_HOT, hot);

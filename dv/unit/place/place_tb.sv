@@ -351,7 +351,12 @@ module place_tb;
       .o_sb_valid           (sb_valid),
       .o_sb_erases          (sb_erases),
       .o_sb_state           (sb_state),
-      .o_sb_stream          (sb_stream)
+      .o_sb_stream          (sb_stream),
+      .i_snap_req_valid     (1'b0),
+      .o_snap_req_ready     (),
+      .i_snap_req_sb        ('0),
+      .o_snap_rsp_valid     (),
+      .o_snap_rsp           ()
   );
 
   // reference helpers
