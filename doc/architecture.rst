@@ -340,5 +340,6 @@ Units
 .. include:: arch/sched.rst
 .. include:: arch/regs.rst
 .. include:: arch/journal.rst
+.. include:: arch/journal_ckpt.rst
 .. include:: arch/rebuild.rst
 .. include:: arch/later.rst

@@ -1,0 +1,203 @@
+mft_journal_ckpt and mft_journal_anchor
+---------------------------------------
+
+Two sub-modules of the journal keep what the journal pages alone cannot: the checkpoint copies
+of the table, the superblock-table and block-remap snapshots, the anchor in superblock 0, and
+the truncation of metadata superblocks. Their on-NAND formats are in the interface specification,
+section Journal formats.
+
+Checkpoint rounds
+~~~~~~~~~~~~~~~~~
+
+``mft_journal_ckpt`` counts sealed journal pages and starts a copy once ``CKPT_INTERVAL`` have
+been sealed since the previous copy started and that copy has ended. The copy records the open
+page as J and works through one of three kinds, in round order: a table segment, the
+superblock-table snapshot, the block-remap snapshot.
+
+A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, one a cycle as the
+engine takes them, with the page's place in the segment as cookie. Walk answers may come in any
+order and set a bit each in a 64-bit map. Table pages go out as checkpoint slots in tag order, one
+a cycle, each as soon as its own walk has answered, so the walks and the programs overlap. The
+slot handle is ``REGION_HANDLE_BASE + TABLE_PAGE + page`` and the tag goes in ``aux``. The last
+slot of a copy carries ``last``, which seals the metadata group behind it.
+
+The superblock-table snapshot reads the block manager's snapshot port, superblock 0 upwards, one a
+cycle, packs two answers into a 256-bit beat and writes each beat to the snapshot pages of journal
+staging. A beat place in a four-entry queue is reserved when the read of its even entry is sent,
+so the valid-only answers always find room. The pages go out as slots once every write has its
+response. A write answered other than OKAY ends the copy without a record, and the round tries
+the snapshot again at its next start. The block-remap snapshot sends the remap pages as slots at
+once.
+
+A completion names its copy by the first one that arrives, whose PPA goes into the location
+record. Once every page of the copy has completed, the done and location pair is offered to the
+journal core. When the pair of the block-remap snapshot is taken, the round ends and the oldest
+live J becomes the J of the round's first copy.
+
+.. list-table:: Ports of ``mft_journal_ckpt``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_restart_valid``, ``i_restart_oldest``
+     - in
+     - Pulse after FORMAT (oldest J 0) or rebuild (oldest J replayed from). The round starts
+       again at segment 0. Given only while no copy runs.
+   * - ``i_run``
+     - in
+     - Copies may start
+   * - ``i_page_sealed``, ``i_open_page``
+     - in
+     - One pulse per sealed journal page, and the journal core's open page number
+   * - ``o_oldest_live``, ``o_busy``
+     - out
+     - Oldest live J, and a copy in progress
+   * - ``o_rec_*``
+     - out
+     - Done and location pair (``jckpt_rec_t``), valid/ready
+   * - ``o_xreq_*``, ``i_xrsp_*``
+     - out, in
+     - Walks on ``XC_JOURNAL``, at most 64 outstanding
+   * - ``o_slot_*``, ``i_slot_done_*``
+     - out, in
+     - Checkpoint slots (``jmeta_slot_t``) valid/ready, their completions (``jmeta_done_t``)
+       valid only
+   * - ``o_sbt_req_*``, ``i_sbt_rsp_*``
+     - out, in
+     - Snapshot reads of the block manager, answered in order
+   * - ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
+     - out, in
+     - Snapshot beats, tag ``0x80``
+
+Anchor
+~~~~~~
+
+``mft_journal_anchor`` holds the generation list and the chain as two 64-place circular lists in
+flip-flops, with the place, block and anchor number of the next record. Changes wait until the
+unit is idle, and then one is applied a cycle: a new generation, a metadata superblock opened by
+placement (from a four-entry queue), or the truncation of the oldest chain entry. A generation
+that no longer covers the oldest live J is dropped from the head in idle cycles, without a record
+of its own. Once no change is left, a record starts.
+
+A record first erases its block when it is the first after FORMAT or a rebuild, or when the
+previous block is full. It then builds the anchor page a beat a cycle into a four-entry write
+queue, all 128 beats, with the CRC-32C carried from beat to beat by a 256-bit step
+(``mft_journal_anchor_crc``) and placed in beat 31. Once every write has its response, the record
+goes to placement as a stream slot of kind anchor with the PPA in ``aux``. Its completion confirms
+every change the record holds: each metadata superblock it added is announced on ``o_named_*``,
+a new generation on ``o_gen_done``, and a removed superblock is handed to the truncation engine.
+A write answered other than OKAY builds the page again. A failed erase of an anchor block is
+logged and tried again, because the other block holds the newest record.
+
+Truncation follows where metadata pages land. Each chain entry keeps a stamp. A journal page
+completion stamps its number plus one, and a checkpoint page completion the open page plus one.
+The fill point is the chain entry receiving pages, and a completion on a block below
+``GEO_SUPERBLOCKS`` other than the fill entry's own moves it one place on. Completions on spare
+blocks count for the fill entry, which can only make its stamp larger than the truth. The oldest
+entry is truncated when the chain holds at least two, the fill point has moved past it and its
+stamp is at most the oldest live J. Entries loaded by rebuild take the first page of the new
+generation as stamp.
+
+``mft_journal_anchor_trunc`` erases one truncated superblock at a time. It reads the remap beats
+of the superblock, one per channel in use (two with more than four dies), with the beat position
+in the tag, since reads return in any order. A walk over each beat sends one erase job per present
+plane of a die in use on ``SC_JOURNAL`` (``ctx`` the superblock, bit 31 clear). When every job has
+completed without failure, the superblock is pushed into the free pool. A failed erase or a remap
+read answered other than OKAY leaves it out of the pool, and a failed erase is logged as
+``LOG_ERASE_FAIL``.
+
+.. list-table:: Ports of ``mft_journal_anchor``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_format_valid``, ``i_format_generation``
+     - in
+     - Pulse after FORMAT. The lists become one generation at page 0 and an empty chain, and the
+       first record erases block A.
+   * - ``i_load_valid``, ``i_load``
+     - in
+     - Rebuild's load of the newest record (``anchor_load_t``): the state first (anchor number,
+       block, first page of the new generation), then generations and chain entries oldest first
+   * - ``i_gen_*``, ``o_gen_done``
+     - in, out
+     - A new generation (number, first page), valid/ready, and a pulse once a record holds it
+   * - ``i_meta_open_*``, ``o_named_*``
+     - in, out
+     - Metadata superblocks opened by placement, valid only, and their names once a record lists
+       them, valid only and in open order
+   * - ``i_oldest_live``, ``i_open_page``
+     - in
+     - Oldest live J of ``mft_journal_ckpt`` and the open page number
+   * - ``i_page_durable_*``, ``i_ckpt_done_*``
+     - in
+     - Completions of journal pages and checkpoint pages (``jmeta_done_t``), valid only
+   * - ``o_slot_*``, ``i_slot_done_*``
+     - out, in
+     - Anchor slot (``stream_slot_t``) to placement's stream slot port, and its completion
+   * - ``o_job_*``, ``i_done_*``
+     - out, in
+     - Erase jobs on ``SC_JOURNAL``, anchor erases with ``ctx`` bit 31 set
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``
+     - out, in
+     - Remap reads: tag ``0xC1`` for the anchor blocks, ``0x80`` to ``0xBE`` for truncation
+   * - ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
+     - out, in
+     - Anchor page beats, tag ``0x81``
+   * - ``o_free_push_*``
+     - out
+     - Truncated superblocks into the free pool
+   * - ``o_log_*``
+     - out
+     - ``LOG_ERASE_FAIL`` and ``LOG_FATAL`` (anchor blocks not named by the remap)
+
+Anchor groups in placement
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stream slot of kind anchor takes a group buffer of the metadata stream and becomes a group of
+its own: one plane, the block and page of the PPA in ``aux``, superblock 0, sealed at once with 12
+operations (the record and 11 pads). It leaves the metadata stream's open group, cursor, block
+list and seal request untouched. The staging writer releases its buffer without a write. The job
+waits in a register of its own in the job issuer and goes ahead of the queues, because metadata
+superblocks are named like the others now and a metadata group of a new superblock waits in its
+queue until an anchor lists that superblock.
+
+Verification
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``journal_ckpt``
+     - Round order, walks of every table page, no table page before its walk has answered, slot
+       tags, handles and ``last``, snapshot beats against the table as read, no snapshot program
+       before its writes have completed, failed snapshot writes, records only after every page,
+       the location, J against the interval, the oldest live J, a reset in a copy, a namespace
+       with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order
+   * - ``journal_anchor``
+     - Every anchor page decoded with an independent CRC-32C: magic, numbering, generation list
+       against the history, chain against the opens and truncations, block and wordline order and
+       erase before program, names only after a record lists the superblock, generation starts,
+       truncation only of superblocks whose pages are all below the oldest live J and never of
+       one the newest record lists, erases of exactly the remap's present blocks, failed erases,
+       a reset and a load from rebuild
+   * - ``place_anchor``
+     - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
+       OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is
+       named
+   * - ``blkmgr``
+     - Snapshot reads of every superblock against the model, beside readout traffic
+
+Limits
+~~~~~~
+
+The oldest live J moves only at the end of a round, to the J of the round's first copy, so
+journal pages are kept for up to two rounds where one would do. An anchor group whose program
+fails is not yet handed back by the error handler, so the anchor waits for it. A new generation
+while all 64 generation places are live fails an assertion and is not otherwise refused. Metadata
+summaries hold the checkpoint tags of their slots, because the staging writer copies each slot's
+LBA field. These modules are not yet instantiated by the journal core or run at the top level.
