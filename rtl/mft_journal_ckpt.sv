@@ -12,7 +12,6 @@ module mft_journal_ckpt
     input  logic   i_restart_valid,
     input  jpage_t i_restart_oldest,
     input  logic   i_run,
-    input  logic   i_page_sealed,
     input  jpage_t i_open_page,
     output jpage_t o_oldest_live,
     output logic   o_busy,
@@ -95,7 +94,8 @@ module mft_journal_ckpt
   logic round_first_r;
   jpage_t round_first_j_r;
   jpage_t oldest_live_r;
-  logic [15:0] sealed_since_r;
+  jpage_t last_start_r;
+  jpage_t sealed_since_r;
   copy_kind_e copy_kind_r;
   logic [SEGMENT_W-1:0] copy_segment_r;
   jpage_t copy_j_r;
@@ -114,7 +114,7 @@ module mft_journal_ckpt
   logic record_taken;
 
   assign start = state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 &&
-      sealed_since_r >= i_cfg.ckpt_interval;
+      sealed_since_r >= jpage_t'(i_cfg.ckpt_interval);
   assign last_segment = SEGMENTS_W'(round_segment_r) + 1'b1 == segments_r;
   assign record_taken = o_rec_valid && i_rec_ready;
 
@@ -150,12 +150,15 @@ module mft_journal_ckpt
       round_first_r <= 1'b1;
       round_first_j_r <= '0;
       oldest_live_r <= '0;
+      last_start_r <= '0;
       sealed_since_r <= '0;
     end else begin
+      // pages sealed since the last start, one cycle late, which is harmless once a copy runs
       if (start) begin
-        sealed_since_r <= 16'(i_page_sealed);
-      end else if (i_page_sealed && sealed_since_r != '1) begin
-        sealed_since_r <= sealed_since_r + 1'b1;
+        last_start_r   <= i_open_page;
+        sealed_since_r <= '0;
+      end else begin
+        sealed_since_r <= i_open_page - last_start_r;
       end
 
       case (state_r)
@@ -209,6 +212,7 @@ module mft_journal_ckpt
         round_segment_r <= '0;
         round_first_r <= 1'b1;
         oldest_live_r <= i_restart_oldest;
+        last_start_r <= i_open_page;
         sealed_since_r <= '0;
       end
     end

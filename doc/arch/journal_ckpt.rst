@@ -9,8 +9,9 @@ section Journal formats.
 Checkpoint rounds
 ~~~~~~~~~~~~~~~~~
 
-``mft_journal_ckpt`` counts sealed journal pages and starts a copy once ``CKPT_INTERVAL`` have
-been sealed since the previous copy started and that copy has ended. The copy records the open
+``mft_journal_ckpt`` starts a copy once the journal core's open page number has moved
+``CKPT_INTERVAL`` pages past its value at the previous start (one page per sealed page) and that
+copy has ended. The copy records the open
 page as J and works through one of three kinds, in round order: a table segment, the
 superblock-table snapshot, the block-remap snapshot.
 
@@ -47,9 +48,9 @@ live J becomes the J of the round's first copy.
    * - ``i_run``
      - in
      - Copies may start
-   * - ``i_page_sealed``, ``i_open_page``
+   * - ``i_open_page``
      - in
-     - One pulse per sealed journal page, and the journal core's open page number
+     - The journal core's open page number (``page_open``)
    * - ``o_oldest_live``, ``o_busy``
      - out
      - Oldest live J, and a copy in progress
@@ -90,8 +91,9 @@ a new generation on ``o_gen_done``, and a removed superblock is handed to the tr
 A write answered other than OKAY builds the page again. A failed erase of an anchor block is
 logged and tried again, because the other block holds the newest record.
 
-Truncation follows where metadata pages land. Each chain entry keeps a stamp. A journal page
-completion stamps its number plus one, and a checkpoint page completion the open page plus one.
+Truncation follows where metadata pages land. Each chain entry keeps a stamp, which every
+completion of a journal or checkpoint page sets to the open page number plus one (at least the
+journal page's own number plus one).
 The fill point is the chain entry receiving pages, and a completion on a block below
 ``GEO_SUPERBLOCKS`` other than the fill entry's own moves it one place on. Completions on spare
 blocks count for the fill entry, which can only make its stamp larger than the truth. The oldest

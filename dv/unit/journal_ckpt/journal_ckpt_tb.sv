@@ -53,7 +53,6 @@ module journal_ckpt_tb;
       .i_restart_valid   (restart_valid),
       .i_restart_oldest  (restart_oldest),
       .i_run             (run),
-      .i_page_sealed     (page_sealed),
       .i_open_page       (open_page),
       .o_oldest_live     (oldest_live),
       .o_busy            (busy),
