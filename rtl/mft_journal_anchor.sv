@@ -82,9 +82,9 @@ module mft_journal_anchor
   localparam int unsigned BEAT_W = $clog2(ANCHOR_BEATS);
   localparam int unsigned WRITES_W = 8;
   localparam int unsigned ENTRY_BITS = 16;
-  localparam logic [SCHED_CTX_W-1:0] ANCHOR_CTX = SCHED_CTX_W'(1) << (SCHED_CTX_W - 1);
-  localparam logic [MEM_TAG_W-1:0] ANCHOR_WR_TAG = MEM_TAG_W'(8'h81);
-  localparam logic [MEM_TAG_W-1:0] BLOCKS_RD_TAG = MEM_TAG_W'(8'hC1);
+  localparam logic [SCHED_CTX_W-1:0] ANCHOR_CTX = {1'b1, {(SCHED_CTX_W - 1) {1'b0}}};
+  localparam logic [MEM_TAG_W-1:0] ANCHOR_WR_TAG = 8'h81;
+  localparam logic [MEM_TAG_W-1:0] BLOCKS_RD_TAG = 8'hC1;
 
   typedef logic [PLACE_W-1:0] place_t;
   typedef logic [PLACE_COUNT_W-1:0] count_t;
@@ -180,6 +180,8 @@ module mft_journal_anchor
   place_t fill_next;
   jpage_t load_stamp_r;
   logic   write_error_r;
+  logic   anchor_rd_go;
+  logic   anchor_job_go;
 
   assign o_gen_ready = state_r == AN_IDLE && !gen_pending_r;
   assign gen_take = i_gen_valid && o_gen_ready;
@@ -230,7 +232,6 @@ module mft_journal_anchor
             dirty_r <= 1'b1;
           end else if (open_take) begin
             chain_sb_r[chain_tail] <= open_sb;
-            chain_stamp_r[chain_tail] <= '0;
             chain_count_r <= chain_count_r + 1'b1;
             if (chain_count_r == '0) begin
               fill_r <= chain_tail;
@@ -359,7 +360,6 @@ module mft_journal_anchor
           end
           default: begin
             chain_sb_r[chain_tail] <= i_load.sb;
-            chain_stamp_r[chain_tail] <= load_stamp_r;
             chain_count_r <= chain_count_r + 1'b1;
             fill_r <= chain_tail;
             named_ptr_r <= chain_tail + 1'b1;
@@ -388,7 +388,7 @@ module mft_journal_anchor
 
   assign fill_next = fill_r + 1'b1;
   assign done_ppa = i_page_durable_valid ? i_page_durable.ppa : i_ckpt_done.ppa;
-  assign move_fill = place_t'(fill_next - chain_head_r) < place_t'(chain_count_r) &&
+  assign move_fill = (fill_next - chain_head_r) < place_t'(chain_count_r) &&
       chain_count_r != '0 && done_ppa.block != chain_sb_r[fill_r] &&
       {1'b0, done_ppa.block} < i_cfg.superblocks;
 
@@ -402,6 +402,12 @@ module mft_journal_anchor
   always_ff @(posedge i_clk) begin
     if (i_page_durable_valid || i_ckpt_done_valid) begin
       chain_stamp_r[move_fill?fill_next : fill_r] <= stamp_in;
+    end
+    if (open_take) begin
+      chain_stamp_r[chain_tail] <= '0;
+    end
+    if (i_load_valid && i_load.kind == LOAD_CHAIN) begin
+      chain_stamp_r[chain_tail] <= load_stamp_r;
     end
   end
 
@@ -512,7 +518,7 @@ module mft_journal_anchor
   always_ff @(posedge i_clk) begin
     anchor_addr_r <= i_cfg.region_base +
         {i_cfg.journal_page[AXI_ADDR_W-13:0] + 28'(ANCHOR_PAGE), 12'h000};
-    anchor_handle_r <= i_cfg.region_handle_base + i_cfg.journal_page + 32'(ANCHOR_PAGE);
+    anchor_handle_r <= i_cfg.region_handle_base + i_cfg.journal_page + ANCHOR_PAGE;
   end
 
   logic [BEAT_W-1:0] build_beat;
@@ -700,8 +706,6 @@ module mft_journal_anchor
   // shared ports, the anchor's own requests first unless a truncation request is already shown
   logic trunc_rd_shown_r;
   logic trunc_job_shown_r;
-  logic anchor_rd_go;
-  logic anchor_job_go;
 
   assign anchor_rd_go  = anchor_rd_valid && !trunc_rd_shown_r;
   assign anchor_job_go = anchor_job_valid && !trunc_job_shown_r;

@@ -81,7 +81,7 @@ module mft_journal_anchor_trunc
   remap_beat_t beat_in;
   remap_beat_t beat;
 
-  assign rd_done = rd_channel_r == 5'(i_cfg.channels);
+  assign rd_done = rd_channel_r == i_cfg.channels;
   assign o_mem_rd_req_valid = state_r == TR_ERASE && !rd_done && credits_r != '0;
   assign o_mem_rd_req = '{
           addr: sb_base_r + AXI_ADDR_W'({rd_channel_r[CHANNEL_W-1:0], rd_half_r, 5'h00}),

@@ -75,7 +75,7 @@ module mft_journal_ckpt
     remap_pages_r <= COPY_PAGES_W'((12'(i_cfg.superblocks) + 12'd3) >> 2);
     table_handle_r <= i_cfg.region_handle_base + i_cfg.table_page;
     remap_handle_r <= i_cfg.region_handle_base + i_cfg.remap_page;
-    snap_page_r <= i_cfg.journal_page + 32'(SNAPSHOT_PAGE);
+    snap_page_r <= i_cfg.journal_page + SNAPSHOT_PAGE;
     snap_handle_r <= i_cfg.region_handle_base + snap_page_r;
     snap_addr_r <= i_cfg.region_base + {snap_page_r[AXI_ADDR_W-13:0], 12'h000};
   end
@@ -371,7 +371,7 @@ module mft_journal_ckpt
   logic [SNAP_BEAT_W+AXI_DATA_W-1:0] beat_in;
   logic [SNAP_BEAT_W+AXI_DATA_W-1:0] beat_out;
 
-  assign sbt_entries = SB_ENTRY_W'({sbt_pages_r, 8'h00});
+  assign sbt_entries = {sbt_pages_r, 8'h00};
   assign o_sbt_req_valid = state_r == CK_SNAPSHOT && reads_sent_r != sbt_entries &&
       (reads_sent_r[0] || credits_r != '0);
   assign o_sbt_req_sb = reads_sent_r[SB_W-1:0];
