@@ -3,4 +3,3 @@ rtl/mft_journal_ckpt.sv
 rtl/mft_journal_anchor_crc.sv
 rtl/mft_journal_anchor_trunc.sv
 rtl/mft_journal_anchor.sv
-rtl/mft_rebuild_anchor.sv
