@@ -166,6 +166,25 @@ waits in a register of its own in the job issuer and goes ahead of the queues, b
 superblocks are named like the others now and a metadata group of a new superblock waits in its
 queue until an anchor lists that superblock.
 
+Anchor search of rebuild
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mft_rebuild_anchor`` is step 1 of rebuild, instantiated by ``mft_rebuild``. It reads the remap
+beat of superblock 0 for the two anchor blocks, then sends a READ_OOB of slot 0 of page ``3w`` for
+every wordline of block A and then block B on ``SC_REBUILD`` (class metadata, ``ctx`` bits 31:30
+``10``, bit 12 set, bit 11 the block, bits 10:0 the page), one a cycle as the scheduler takes
+them. Each completion is registered before its OOB CRC is checked, and the best candidate is the
+trusted anchor slot with the highest number below the current limit. The chosen record is read
+into the anchor staging page (READ, bit 12 clear) and its 32 beats are read from DRAM, in any
+order, into a 32-beat buffer by the beat number in the tag (``0x80`` to ``0x9F``, ``0xC0`` for the
+remap beat). The buffer is then read in order through the CRC. A record that fails its read, its
+magic, its number, its CRC or its counts becomes the limit, and the scan runs again below it.
+``o_done`` rises with ``o_found`` low when no record is left.
+
+On ``i_emit`` the record's lists leave as ``anchor_load_t`` entries, one a cycle: the state (with
+``i_emit_page`` as the first page of the new generation), every generation and every chain place,
+oldest first. Rebuild can ask twice, once for its own lists and once for the anchor sub-module.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -193,6 +212,10 @@ Verification
        named
    * - ``blkmgr``
      - Snapshot reads of every superblock against the model, beside readout traffic
+   * - ``rebuild_anchor``
+     - Anchor blocks written by an encoder of the testbench, with torn pages, bad OOB and
+       unreadable slots and pages: the newest whole record, its block and oldest J, every load
+       entry twice, no read outside the anchor blocks, and a reset in a search
 
 Limits
 ~~~~~~
@@ -202,4 +225,6 @@ journal pages are kept for up to two rounds where one would do. An anchor group 
 fails is not yet handed back by the error handler, so the anchor waits for it. A new generation
 while all 64 generation places are live fails an assertion and is not otherwise refused. Metadata
 summaries hold the checkpoint tags of their slots, because the staging writer copies each slot's
-LBA field. These modules are not yet instantiated by the journal core or run at the top level.
+LBA field. These modules are not yet instantiated by the journal core or the rebuild unit, or run
+at the top level. Steps 2 and 3 of rebuild (the metadata superblock read, the page index and the
+segment load) are not built.
