@@ -169,7 +169,8 @@ Unit tests
      - Block manager with its selection trees against a remap and superblock model: block lists
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
        every kind, every command in legal and illegal states, the reserve, two recount walks with
-       interleaved changes, and requests from the first cycle after reset
+       interleaved changes, snapshot reads beside the readout, and requests from the first cycle
+       after reset
    * - ``gc``
      - Collector against models of the block manager, translation engine, scheduler with NAND
        contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a
@@ -178,6 +179,10 @@ Unit tests
        erase, the erase conditions in order, every live LBA's final mapping and the pacing hold
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
+   * - ``journal_ckpt``, ``journal_anchor``, ``place_anchor``, ``rebuild_anchor``
+     - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the
+       rebuild's anchor search, each against a model of its own (see the checkpoint and anchor
+       sub-modules of the journal)
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``
