@@ -22,9 +22,9 @@ module mft_journal_meta
     // checkpoint and anchor slots
     input  logic         i_anchor_slot_valid,
     output logic         o_anchor_slot_ready,
-    input  jmeta_slot_t  i_anchor_slot,
+    input  stream_slot_t i_anchor_slot,
     output logic         o_anchor_done_valid,
-    output jmeta_done_t  o_anchor_done,
+    output stream_done_t o_anchor_done,
     output logic         o_meta_tap_valid,
     output stream_done_t o_meta_tap,
     input  logic         i_ckpt_slot_valid,
@@ -138,7 +138,7 @@ module mft_journal_meta
     slot_r.stream <= STREAM_META;
     if (load_anchor) begin
       slot_r.kind <= i_anchor_slot.kind;
-      slot_r.lba <= i_anchor_slot.aux;
+      slot_r.lba <= i_anchor_slot.lba;
       slot_r.handle <= i_anchor_slot.handle;
       slot_r.aux <= i_anchor_slot.aux;
     end else if (load_ckpt) begin
@@ -240,8 +240,7 @@ module mft_journal_meta
   always_ff @(posedge i_clk) begin
     o_ckpt_done.aux <= i_meta_done.aux;
     o_ckpt_done.ppa <= i_meta_done.ppa;
-    o_anchor_done.aux <= i_meta_done.aux;
-    o_anchor_done.ppa <= i_meta_done.ppa;
+    o_anchor_done <= i_meta_done;
     o_page_durable.aux <= i_meta_done.aux;
     o_page_durable.ppa <= i_meta_done.ppa;
     o_meta_tap <= i_meta_done;
@@ -252,7 +251,7 @@ module mft_journal_meta
   assign o_sent_next = sent_next_r;
 
   logic unused_bits;
-  assign unused_bits = ^{i_anchor_slot.last, i_meta_done.stream, i_meta_done.lba,
+  assign unused_bits = ^{i_anchor_slot.stream, i_meta_done.stream, i_meta_done.lba,
       i_meta_done.handle};
 
   logic unused_cfg;

@@ -33,6 +33,7 @@ module mft_journal_page
     output logic   o_open_push,
     output sb_t    o_open_sb,
     output logic   o_open_host,
+    output logic   o_open_meta,
     output jpage_t o_open_target,
     output logic   o_close_push,
     output sb_t    o_close_sb,
@@ -147,6 +148,7 @@ module mft_journal_page
     o_open_push = rec_valid && i_item.open && i_item.named;
     o_open_sb = i_item.sb;
     o_open_host = i_item.host;
+    o_open_meta = i_item.meta;
     o_open_target = page_after + 1'b1;
     o_close_push = rec_valid && i_item.close;
     o_close_sb = i_item.sb;
@@ -292,7 +294,7 @@ module mft_journal_page
 
   logic unused_bits;
   assign unused_bits = ^{f_item_r.valid, f_item_r.mark_barrier, f_item_r.mark_force,
-      f_item_r.mark_hold, f_item_r.close, f_item_r.named, f_item_r.host, f_item_r.pair_first, f_item_r.flagged,
+      f_item_r.mark_hold, f_item_r.close, f_item_r.named, f_item_r.host, f_item_r.meta, f_item_r.pair_first, f_item_r.flagged,
       f_item_r.sb, f_item_r.key[SEQ_W-1:24]};
 
   a_one_seal :

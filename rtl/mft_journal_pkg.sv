@@ -24,6 +24,7 @@ package mft_journal_pkg;
     logic                 close;
     logic                 named;
     logic                 host;
+    logic                 meta;
     logic                 pair_first;
     logic                 flagged;
     logic [SEQ_LOW_W-1:0] seq_low;

@@ -15,15 +15,17 @@ checkpoint and anchor sub-modules share its record input and its metadata slot p
    * - Module
      - Job
    * - ``mft_journal``
-     - Record sources, record pipeline, page assignment, checkpoint and anchor sub-modules
+     - The core and the checkpoint and anchor sub-modules, their merged memory writes and log
+   * - ``mft_journal_core``
+     - Record sources, record pipeline, waiters, merge of staging and sub-module writes
    * - ``mft_journal_stage``
      - Staging writes of record beats and page headers, write responses
    * - ``mft_journal_meta``
      - Sealed page queue, metadata slots, metadata groups, durable page count and S_low
    * - ``mft_journal_name``
      - Superblock naming, scan set
-   * - ``mft_journal_ckpt*``, ``mft_journal_anchor*``
-     - Checkpoint rounds, snapshots, anchor and truncation (see Checkpoints and anchor)
+   * - ``mft_journal_ckpt``, ``mft_journal_anchor``
+     - Checkpoint rounds, snapshots, anchor and truncation (see their own section)
 
 Record sources
 ~~~~~~~~~~~~~~
@@ -229,8 +231,8 @@ that cycle.
 Checkpoints and anchor
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The checkpoint and anchor sub-modules are instantiated in ``mft_journal`` and reach the core
-through these signals:
+The checkpoint and anchor sub-modules are instantiated beside the core in ``mft_journal`` and
+reach it through these core ports:
 
 .. list-table::
    :header-rows: 1
@@ -256,11 +258,15 @@ through these signals:
    * - ``meta_tap_*``
      - out
      - Every metadata stream completion (``stream_done_t``), valid only
-   * - ``ckpt_wr_*``
+   * - ``sub_wr_*``
      - in
-     - Snapshot and anchor page beats, valid/ready, merged with the staging writes onto
-       ``MC_JOURNAL`` by round robin. Their tags have bit 7 set, staging tags never do, and the
-       responses are routed by that bit.
+     - Snapshot beats (tag ``0x80``) and anchor page beats (tag ``0x81``), merged in
+       ``mft_journal`` with the snapshot first, then with the staging writes onto ``MC_JOURNAL``
+       by round robin. Staging tags never set bit 7, and the responses are routed by the tag.
+   * - ``anchor_named_*``, ``meta_open_*``
+     - in, out
+     - Metadata superblocks named by a programmed anchor, in open order, and the open records of
+       metadata superblocks as they are placed in pages
    * - ``page_sealed``
      - out
      - One pulse per sealed page
@@ -281,10 +287,10 @@ through these signals:
 The checkpoint sub-module reaches the translation engine through the journal's own client
 ``XC_JOURNAL`` (``o_xreq_*``, ``i_xrsp_*``), which carries its walks only.
 
-Metadata superblocks are named too once placement asks for them: a naming request of a metadata
-superblock is answered when the anchor sub-module reports that the anchor naming that superblock
-is programmed, and needs no scan-set place and no durable page. Placement does not ask for it yet,
-and the core does not yet pair metadata open records with requests.
+Metadata superblocks are named too: a naming request of a metadata superblock is answered when
+the anchor sub-module reports that an anchor naming that superblock is programmed, and needs no
+scan-set place and no durable page. Its open record is paired with the request like the others.
+The anchor's error log entries and the core's share the ``SRC_JOURNAL`` port, the anchor's first.
 
 The checkpoint sub-module keeps the oldest live J and the page range of each metadata superblock
 from ``page_durable_*``, which is all truncation needs. The staging ring does not depend on it.
@@ -357,7 +363,8 @@ relocation to the collector.
 Verification
 ~~~~~~~~~~~~
 
-The unit test ``journal`` drives random translation results, superblock events, block manager
+The unit test ``journal`` runs ``mft_journal_core`` and plays the checkpoint and anchor
+sub-modules at its ports. It drives random translation results, superblock events, block manager
 events, checkpoint pairs, barriers, forced pages and naming requests with random back-pressure,
 answers staging writes and metadata slots from models of DRAM and placement, and resets the
 unit in mid-traffic. An independent model in the testbench checks every record of every staged

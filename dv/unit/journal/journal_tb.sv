@@ -112,67 +112,103 @@ module journal_tb;
   mem_wr_req_t wr_req;
   logic wr_rsp_valid;
   mem_wr_rsp_t wr_rsp;
+  logic ckpt_rec_ready;
+  logic ckpt_slot_ready;
+  logic ckpt_done_valid;
+  jmeta_done_t ckpt_done;
+  logic anchor_slot_ready;
+  logic anchor_done_valid;
+  stream_done_t anchor_done;
+  logic meta_open_valid;
+  sb_t meta_open_sb;
+  logic sub_wr_ready;
+  logic sub_wr_rsp_valid;
   logic log_valid;
   logic log_ready;
   log_entry_t log_entry;
 
-  mft_journal u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_cfg             (cfg),
-      .i_result_valid    (result_valid),
-      .o_result_ready    (result_ready),
-      .i_result          (result),
-      .i_sb_event_valid  (sb_event_valid),
-      .o_sb_event_ready  (sb_event_ready),
-      .i_sb_event_close  (sb_event_close),
-      .i_sb_event_sb     (sb_event_sb),
-      .i_sb_event_stream (sb_event_stream),
-      .i_sb_event_stamp  (sb_event_stamp),
-      .i_jevent_valid    (jevent_valid),
-      .o_jevent_ready    (jevent_ready),
-      .i_jevent          (jevent),
-      .i_name_req_valid  (name_req_valid),
-      .o_name_req_ready  (name_req_ready),
-      .i_name_req        (name_req),
-      .o_named_valid     (named_valid),
-      .i_named_ready     (named_ready),
-      .o_named           (named),
-      .i_jbar_valid      (jbar_valid),
-      .o_jbar_ready      (jbar_ready),
-      .o_jbar_done_valid (jbar_done_valid),
-      .i_jbar_done_ready (jbar_done_ready),
-      .i_jforce_valid    (jforce_valid),
-      .o_jforce_ready    (jforce_ready),
-      .i_jforce_seq      (seq_head),
-      .i_slow            (slow),
-      .i_seq_head        (seq_head),
-      .o_durable_slow    (durable_slow),
-      .o_meta_slot_valid (meta_slot_valid),
-      .i_meta_slot_ready (meta_slot_ready),
-      .o_meta_slot       (meta_slot),
-      .i_meta_done_valid (meta_done_valid),
-      .o_meta_done_ready (meta_done_ready),
-      .i_meta_done       (meta_done),
-      .o_seal_meta       (seal_meta),
-      .i_gen_valid       (gen_valid),
-      .o_gen_ready       (gen_ready),
-      .i_gen             (gen),
-      .i_hold_end_valid  (hold_end_valid),
-      .o_hold_end_ready  (hold_end_ready),
-      .o_xreq_valid      (),
-      .i_xreq_ready      (1'b1),
-      .o_xreq            (),
-      .i_xrsp_valid      (1'b0),
-      .i_xrsp            ('0),
-      .o_mem_wr_req_valid(wr_valid),
-      .i_mem_wr_req_ready(wr_ready),
-      .o_mem_wr_req      (wr_req),
-      .i_mem_wr_rsp_valid(wr_rsp_valid),
-      .i_mem_wr_rsp      (wr_rsp),
-      .o_log_valid       (log_valid),
-      .i_log_ready       (log_ready),
-      .o_log             (log_entry)
+  mft_journal_core u_dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_cfg               (cfg),
+      .i_result_valid      (result_valid),
+      .o_result_ready      (result_ready),
+      .i_result            (result),
+      .i_sb_event_valid    (sb_event_valid),
+      .o_sb_event_ready    (sb_event_ready),
+      .i_sb_event_close    (sb_event_close),
+      .i_sb_event_sb       (sb_event_sb),
+      .i_sb_event_stream   (sb_event_stream),
+      .i_sb_event_stamp    (sb_event_stamp),
+      .i_jevent_valid      (jevent_valid),
+      .o_jevent_ready      (jevent_ready),
+      .i_jevent            (jevent),
+      .i_name_req_valid    (name_req_valid),
+      .o_name_req_ready    (name_req_ready),
+      .i_name_req          (name_req),
+      .o_named_valid       (named_valid),
+      .i_named_ready       (named_ready),
+      .o_named             (named),
+      .i_jbar_valid        (jbar_valid),
+      .o_jbar_ready        (jbar_ready),
+      .o_jbar_done_valid   (jbar_done_valid),
+      .i_jbar_done_ready   (jbar_done_ready),
+      .i_jforce_valid      (jforce_valid),
+      .o_jforce_ready      (jforce_ready),
+      .i_jforce_seq        (seq_head),
+      .i_slow              (slow),
+      .i_seq_head          (seq_head),
+      .o_durable_slow      (durable_slow),
+      .o_meta_slot_valid   (meta_slot_valid),
+      .i_meta_slot_ready   (meta_slot_ready),
+      .o_meta_slot         (meta_slot),
+      .i_meta_done_valid   (meta_done_valid),
+      .o_meta_done_ready   (meta_done_ready),
+      .i_meta_done         (meta_done),
+      .o_seal_meta         (seal_meta),
+      .i_gen_valid         (gen_valid),
+      .o_gen_ready         (gen_ready),
+      .i_gen               (gen),
+      .i_hold_end_valid    (hold_end_valid),
+      .i_ckpt_rec_valid    (ckpt_rec_offered),
+      .o_ckpt_rec_ready    (ckpt_rec_ready),
+      .i_ckpt_rec          (ckpt_rec_value),
+      .i_ckpt_slot_valid   (ckpt_slot_offered),
+      .o_ckpt_slot_ready   (ckpt_slot_ready),
+      .i_ckpt_slot         (ckpt_slot_value),
+      .o_ckpt_done_valid   (ckpt_done_valid),
+      .o_ckpt_done         (ckpt_done),
+      .i_anchor_slot_valid (anchor_offered),
+      .o_anchor_slot_ready (anchor_slot_ready),
+      .i_anchor_slot       (anchor_value),
+      .o_anchor_done_valid (anchor_done_valid),
+      .o_anchor_done       (anchor_done),
+      .i_anchor_named_valid(anchor_name_pulse),
+      .i_anchor_named      (anchor_name_sb),
+      .o_meta_open_valid   (meta_open_valid),
+      .o_meta_open_sb      (meta_open_sb),
+      .o_page_durable_valid(),
+      .o_page_durable      (),
+      .o_meta_tap_valid    (),
+      .o_meta_tap          (),
+      .o_page_sealed       (),
+      .o_page_open         (),
+      .o_durable_pages     (),
+      .o_generation        (),
+      .i_sub_wr_valid      (ckpt_wr_offered),
+      .o_sub_wr_ready      (sub_wr_ready),
+      .i_sub_wr            (ckpt_wr_value),
+      .o_sub_wr_rsp_valid  (sub_wr_rsp_valid),
+      .o_sub_wr_rsp        (),
+      .o_hold_end_ready    (hold_end_ready),
+      .o_mem_wr_req_valid  (wr_valid),
+      .i_mem_wr_req_ready  (wr_ready),
+      .o_mem_wr_req        (wr_req),
+      .i_mem_wr_rsp_valid  (wr_rsp_valid),
+      .i_mem_wr_rsp        (wr_rsp),
+      .o_log_valid         (log_valid),
+      .i_log_ready         (log_ready),
+      .o_log               (log_entry)
   );
 
   // traffic knobs of the running phase
@@ -256,7 +292,11 @@ module journal_tb;
   bit ckpt_slot_offered;
   jmeta_slot_t ckpt_slot_value;
   bit anchor_offered;
-  jmeta_slot_t anchor_value;
+  stream_slot_t anchor_value;
+  int meta_opens[$];
+  int meta_open_due[$];
+  bit anchor_name_pulse;
+  sb_t anchor_name_sb;
   bit ckpt_wr_offered;
   mem_wr_req_t ckpt_wr_value;
   int ckpt_writes_taken;
@@ -267,7 +307,7 @@ module journal_tb;
   logic [31:0] anchor_done_want[$];
   stream_slot_t anchor_slots[$];
   jmeta_slot_t ckpt_slot_taken[$];
-  jmeta_slot_t anchor_taken[$];
+  stream_slot_t anchor_taken[$];
   int anchor_due[$];
   int ckpt_pairs;
   int ckpt_slots_done;
@@ -328,6 +368,8 @@ module journal_tb;
     anchor_due.delete();
     ckpt_slot_taken.delete();
     anchor_taken.delete();
+    meta_opens.delete();
+    meta_open_due.delete();
     ckpt_writes_taken = 0;
     ckpt_writes_seen  = 0;
   endtask
@@ -460,6 +502,7 @@ module journal_tb;
   function automatic bit named_durably(input int s);
     int last;
     bit listed;
+    if (sb_stream[s] == STREAM_META) return 1;
     last = durable_count() - 1;
     if (!pages.exists(sb_open_record[s]) || sb_open_record[s] > last) return 0;
     if (!is_host(sb_stream[s])) return 1;
@@ -544,7 +587,7 @@ module journal_tb;
         expected.push_back(r);
         rec_taken++;
       end
-      if (u_dut.ckpt_rec_valid && u_dut.ckpt_rec_ready) begin
+      if (ckpt_rec_offered && ckpt_rec_ready) begin
         rec_t r;
         r.taken = cycle;
         r.check = REC_EXACT;
@@ -556,29 +599,29 @@ module journal_tb;
         ckpt_rec_offered = 0;
         ckpt_pairs++;
       end
-      if (u_dut.ckpt_slot_valid && u_dut.ckpt_slot_ready) begin
+      if (ckpt_slot_offered && ckpt_slot_ready) begin
         ckpt_slot_taken.push_back(ckpt_slot_value);
         ckpt_slot_offered = 0;
       end
-      if (u_dut.anchor_slot_valid && u_dut.anchor_slot_ready) begin
+      if (anchor_offered && anchor_slot_ready) begin
         anchor_taken.push_back(anchor_value);
         anchor_offered = 0;
       end
-      if (u_dut.ckpt_wr_valid && u_dut.ckpt_wr_ready) begin
+      if (ckpt_wr_offered && sub_wr_ready) begin
         ckpt_wr_offered = 0;
         ckpt_writes_taken++;
       end
       if (wr_valid && wr_ready && wr_req.tag[7]) ckpt_writes_seen++;
-      if (wr_rsp_valid && (u_dut.ckpt_wr_rsp_valid != wr_rsp.tag[7] ||
+      if (wr_rsp_valid && (sub_wr_rsp_valid != wr_rsp.tag[7] ||
                            u_dut.stage_wr_rsp_valid == wr_rsp.tag[7]))
         fail("write response routed to the wrong writer");
-      if (u_dut.ckpt_done_valid) begin
-        if (ckpt_done_want.size() == 0 || u_dut.ckpt_done.aux != ckpt_done_want.pop_front())
+      if (ckpt_done_valid) begin
+        if (ckpt_done_want.size() == 0 || ckpt_done.aux != ckpt_done_want.pop_front())
           fail("checkpoint completion not routed to the checkpoint sub-module");
         ckpt_slots_done++;
       end
-      if (u_dut.anchor_done_valid) begin
-        if (anchor_done_want.size() == 0 || u_dut.anchor_done.aux != anchor_done_want.pop_front())
+      if (anchor_done_valid) begin
+        if (anchor_done_want.size() == 0 || anchor_done.aux != anchor_done_want.pop_front())
           fail("anchor completion not routed to the anchor sub-module");
         anchors_done++;
       end
@@ -662,8 +705,7 @@ module journal_tb;
       if (meta_slot_valid && meta_slot_ready) begin
         if (meta_slot.stream != STREAM_META) fail("metadata slot of another stream");
         if (meta_slot.kind == 3'(KIND_ANCHOR)) begin
-          if (anchor_taken.size() == 0 || meta_slot.lba != meta_slot.aux ||
-              meta_slot.handle != anchor_taken.pop_front().handle)
+          if (anchor_taken.size() == 0 || meta_slot != anchor_taken.pop_front())
             fail("anchor slot fields");
           anchor_slots.push_back(meta_slot);
           anchor_due.push_back(int'(cycle) + 20 + rnd(100));
@@ -829,7 +871,7 @@ module journal_tb;
           open_count[st]++;
           event_queue.push_back(s);
           event_close_queue.push_back(0);
-          if (st != int'(STREAM_META)) name_queue.push_back(s);
+          name_queue.push_back(s);
         end else if (sb_state[s] == SB_OPEN && (sb_named[s] || sb_stream[s] == STREAM_META ||
                      chance(
                 20
@@ -927,10 +969,11 @@ module journal_tb;
       end
       if (!anchor_offered && chance(1)) begin
         anchor_value = '{
-            last: 1'b1,
+            stream: STREAM_META,
             kind: 3'(KIND_ANCHOR),
+            lba: $urandom,
             handle: $urandom,
-            aux: {2'b11, 30'($urandom)}
+            aux: $urandom
         };
         anchor_offered = 1;
       end
@@ -943,14 +986,23 @@ module journal_tb;
         ckpt_wr_offered = 1;
       end
     end
-    force u_dut.ckpt_rec_valid = ckpt_rec_offered;
-    force u_dut.ckpt_rec = ckpt_rec_value;
-    force u_dut.ckpt_slot_valid = ckpt_slot_offered;
-    force u_dut.ckpt_slot = ckpt_slot_value;
-    force u_dut.anchor_slot_valid = anchor_offered;
-    force u_dut.anchor_slot = anchor_value;
-    force u_dut.ckpt_wr_valid = ckpt_wr_offered;
-    force u_dut.ckpt_wr = ckpt_wr_value;
+  end
+
+  // the anchor names each metadata superblock, in open order, some time after its open record
+  always @(negedge clk) begin
+    anchor_name_pulse = 0;
+    if (rst_n && meta_open_due.size() != 0 && meta_open_due[0] <= int'(cycle)) begin
+      anchor_name_pulse = 1;
+      anchor_name_sb = sb_t'(meta_opens.pop_front());
+      void'(meta_open_due.pop_front());
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && meta_open_valid) begin
+      meta_opens.push_back(int'(meta_open_sb));
+      meta_open_due.push_back(int'(cycle) + 10 + rnd(300));
+    end
   end
 
   // every port is quiet from the second cycle of a reset on
