@@ -234,6 +234,17 @@ module mft_top
   logic free_push_valid;
   logic free_push_ready;
   sb_t free_push;
+  logic trunc_push_valid;
+  logic trunc_push_ready;
+  sb_t trunc_push;
+  logic pool_push_valid;
+  logic pool_push_ready;
+  sb_t pool_push;
+  logic snap_req_valid;
+  logic snap_req_ready;
+  sb_t snap_req_sb;
+  logic snap_rsp_valid;
+  sb_snapshot_t snap_rsp;
   logic sb_name_req_valid;
   logic sb_name_req_ready;
   sb_t sb_name_req;
@@ -492,9 +503,6 @@ module mft_top
   );
 
   // clients of later units
-  assign job_valid[SC_JOURNAL]  = 1'b0;
-  assign job[SC_JOURNAL]        = '0;
-  assign done_ready[SC_JOURNAL] = 1'b1;
   assign job_valid[SC_ERRH]     = 1'b0;
   assign job[SC_ERRH]           = '0;
   assign done_ready[SC_ERRH]    = 1'b1;
@@ -670,9 +678,9 @@ module mft_top
       .i_sbinfo_req         (sbinfo_req),
       .o_sbinfo_rsp_valid   (sbinfo_rsp_valid),
       .o_sbinfo_rsp         (sbinfo_rsp),
-      .i_free_push_valid    (free_push_valid),
-      .o_free_push_ready    (free_push_ready),
-      .i_free_push          (free_push),
+      .i_free_push_valid    (pool_push_valid),
+      .o_free_push_ready    (pool_push_ready),
+      .i_free_push          (pool_push),
       .i_result_valid       (bm_result_valid),
       .o_result_ready       (bm_result_ready),
       .i_result             (result),
@@ -688,11 +696,11 @@ module mft_top
       .o_sb_erases          (sb_erases),
       .o_sb_state           (sb_state),
       .o_sb_stream          (sb_stream),
-      .i_snap_req_valid     (1'b0),
-      .o_snap_req_ready     (),
-      .i_snap_req_sb        ('0),
-      .o_snap_rsp_valid     (),
-      .o_snap_rsp           ()
+      .i_snap_req_valid     (snap_req_valid),
+      .o_snap_req_ready     (snap_req_ready),
+      .i_snap_req_sb        (snap_req_sb),
+      .o_snap_rsp_valid     (snap_rsp_valid),
+      .o_snap_rsp           (snap_rsp)
   );
 
   // The wear unit is not built yet, so no maintenance victim is offered.
@@ -840,11 +848,41 @@ module mft_top
       .o_meta_done_ready (meta_done_ready),
       .i_meta_done       (stream_done),
       .o_seal_meta       (seal_meta),
+      .i_format_done     (format_done),
+      .i_run             (running),
+      .i_restart_valid   (1'b0),
+      .i_restart_oldest  ('0),
+      .i_anchor_load_valid(1'b0),
+      .i_anchor_load     ('0),
+      .i_anchor_gen_valid(1'b0),
+      .o_anchor_gen_ready(),
+      .i_anchor_gen_generation('0),
+      .i_anchor_gen_page ('0),
+      .o_anchor_gen_done (),
       .i_gen_valid       (1'b0),
       .o_gen_ready       (),
       .i_gen             ('0),
       .i_hold_end_valid  (1'b0),
       .o_hold_end_ready  (),
+      .o_sbt_req_valid   (snap_req_valid),
+      .i_sbt_req_ready   (snap_req_ready),
+      .o_sbt_req_sb      (snap_req_sb),
+      .i_sbt_rsp_valid   (snap_rsp_valid),
+      .i_sbt_rsp         (snap_rsp),
+      .o_job_valid       (job_valid[SC_JOURNAL]),
+      .i_job_ready       (job_ready[SC_JOURNAL]),
+      .o_job             (job[SC_JOURNAL]),
+      .i_done_valid      (done_valid[SC_JOURNAL]),
+      .o_done_ready      (done_ready[SC_JOURNAL]),
+      .i_done            (done[SC_JOURNAL]),
+      .o_free_push_valid (trunc_push_valid),
+      .i_free_push_ready (trunc_push_ready),
+      .o_free_push       (trunc_push),
+      .o_mem_rd_req_valid(mem_rd_req_valid[MC_JOURNAL]),
+      .i_mem_rd_req_ready(mem_rd_req_ready[MC_JOURNAL]),
+      .o_mem_rd_req      (mem_rd_req[MC_JOURNAL]),
+      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MC_JOURNAL]),
+      .i_mem_rd_rsp      (mem_rd_rsp[MC_JOURNAL]),
       .o_xreq_valid      (xreq_valid[XC_JOURNAL]),
       .i_xreq_ready      (xreq_ready[XC_JOURNAL]),
       .o_xreq            (xreq[XC_JOURNAL]),
@@ -859,6 +897,28 @@ module mft_top
       .i_log_ready       (log_ready[SRC_JOURNAL]),
       .o_log             (log_entry[SRC_JOURNAL])
   );
+
+  // free pool pushes of FORMAT and of journal truncation, FORMAT first, held while one waits
+  logic push_pick_trunc;
+  logic push_hold_r;
+  logic push_hold_trunc_r;
+
+  assign push_pick_trunc = push_hold_r ? push_hold_trunc_r : trunc_push_valid && !free_push_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_hold_r <= 1'b0;
+      push_hold_trunc_r <= 1'b0;
+    end else begin
+      push_hold_r <= pool_push_valid && !pool_push_ready;
+      push_hold_trunc_r <= push_pick_trunc;
+    end
+  end
+
+  assign pool_push_valid = push_pick_trunc ? trunc_push_valid : free_push_valid;
+  assign pool_push = push_pick_trunc ? trunc_push : free_push;
+  assign free_push_ready = !push_pick_trunc && pool_push_ready;
+  assign trunc_push_ready = push_pick_trunc && pool_push_ready;
 
   // stream slots of the collector and the journal
   // Whole slots alternate between the two sources, and the grant is held while the chosen slot
@@ -984,8 +1044,6 @@ module mft_top
   // memory ports of later units
   assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
   assign mem_rd_req[MC_PLACE]         = '0;
-  assign mem_rd_req_valid[MC_JOURNAL] = 1'b0;
-  assign mem_rd_req[MC_JOURNAL]       = '0;
   assign mem_rd_req_valid[MC_WEAR]    = 1'b0;
   assign mem_rd_req[MC_WEAR]          = '0;
   assign mem_wr_req_valid[MC_WEAR]    = 1'b0;
@@ -1063,20 +1121,17 @@ module mft_top
   assign unused_later = ^{
     log_ready,
     mem_rd_req_ready[MC_PLACE],
-    mem_rd_req_ready[MC_JOURNAL],
     mem_rd_req_ready[MC_WEAR],
     mem_rd_rsp_valid[MC_PLACE],
-    mem_rd_rsp_valid[MC_JOURNAL],
     mem_rd_rsp_valid[MC_WEAR],
     mem_rd_rsp[MC_PLACE],
-    mem_rd_rsp[MC_JOURNAL],
     mem_rd_rsp[MC_WEAR],
     mem_wr_req_ready[MC_BLKMGR:MC_GC],
     mem_wr_rsp_valid[MC_BLKMGR:MC_GC],
     mem_wr_rsp[MC_BLKMGR:MC_GC],
-    job_ready[SC_ERRH:SC_JOURNAL],
-    done_valid[SC_ERRH:SC_JOURNAL],
-    done[SC_ERRH:SC_JOURNAL]
+    job_ready[SC_ERRH],
+    done_valid[SC_ERRH],
+    done[SC_ERRH]
   };
 
   // checks
