@@ -358,7 +358,7 @@ module mft_place
       .i_cfg                (i_cfg),
       .i_slot_wr_en         (slot_wr_en),
       .i_slot_wr_addr       (slot_wr_addr),
-      .i_slot_wr_lba        (slot_wr.lba),
+      .i_slot_wr_lba        (slot_wr.kind == 3'(KIND_DATA) ? slot_wr.lba : LBA_NONE),
       .i_job_valid          (stage_valid),
       .o_job_ready          (stage_ready),
       .i_job                (stage_job),

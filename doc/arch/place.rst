@@ -199,7 +199,7 @@ Summary staging
 The staging writer takes sealed groups in seal order from a queue with a place for every buffer.
 For a data group it walks the 48 words of the group's wordline in the staging area of its
 (stream, die) and writes each 32-byte beat in full: the placed slot's LBA, or ``0xFFFF_FFFF`` for
-a pad or an absent plane. This is one word per cycle and six writes per group. Beats go to the
+a pad, a metadata slot or an absent plane. This is one word per cycle and six writes per group. Beats go to the
 ``MC_PLACE`` write port from a four-entry queue under sixteen tags, and each tag keeps the
 address for the error log.
 
