@@ -81,14 +81,16 @@ yet is marked "not yet written", with the unit it waits for.
      - Hang
      - Any wait on a durable page forces it, and the next host superblock is taken a stripe early.
      - Case ``basic`` of the top-level tests: write, then read and FLUSH right after FORMAT,
-       under the cycle watchdog. The same at a superblock change, and the forcing of the naming
-       page, wait for the journal.
+       under the cycle watchdog. Unit test ``journal``: every naming, barrier and forced page is
+       answered under sparse traffic only because the page it waits for is sealed on demand.
    * - DR-10
      - A slow last group of one superblock while two more fill above S_low needs more scan-set
        places than the plan allowed.
      - Flushed write lost
      - Eight places, and a host stream waits to open a superblock while all are taken.
-     - Not yet written (journal): one die held slow, many superblocks above S_low, power cut.
+     - Unit test ``journal`` (phase with S_low held): host namings wait while all eight places
+       are taken, and no page drops a superblock before S_low passes its close stamp. The power
+       cut with one die held slow is not yet written (rebuild).
    * - DR-11
      - A rewrite of a hot LBA waits for the earlier write's program and commit.
      - Placement wait target missed
