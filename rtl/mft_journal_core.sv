@@ -383,6 +383,7 @@ module mft_journal_core
   sb_t open_sb;
   logic open_host;
   logic open_meta;
+  logic place_released;
   jpage_t open_target;
   logic close_push;
   sb_t close_sb;
@@ -573,32 +574,36 @@ module mft_journal_core
       .o_scan              (live_scan),
       .o_want_valid        (name_want_valid),
       .o_want_page         (name_want),
-      .o_open_count        (open_count)
+      .o_open_count        (open_count),
+      .o_place_released    (place_released)
   );
 
   assign meta_open_valid = open_push && open_meta;
 
   // idle sealing
-  // Without records, a page is sealed anyway once S_low has moved past the last header, so the
-  // durable S_low that the collector waits on catches up.
+  // Without records, a page is sealed anyway once S_low has passed the close stamp of a host
+  // superblock since the last header, so the durable S_low that the collector waits on for that
+  // superblock catches up. S_low alone is no reason, because every metadata group moves it.
   logic [$clog2(IDLE_CYCLES+1)-1:0] idle_r;
-  seq_t header_slow_r;
+  logic released_r;
   logic idle_want;
 
-  assign idle_want = idle_r == ($clog2(IDLE_CYCLES + 1))'(IDLE_CYCLES) && slow_r != header_slow_r;
+  assign idle_want = idle_r == ($clog2(IDLE_CYCLES + 1))'(IDLE_CYCLES) && released_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r <= '0;
-      header_slow_r <= '0;
+      released_r <= 1'b0;
     end else begin
       if (take_any || idle_want) begin
         idle_r <= '0;
       end else if (idle_r != ($clog2(IDLE_CYCLES + 1))'(IDLE_CYCLES)) begin
         idle_r <= idle_r + 1'b1;
       end
-      if (header_valid) begin
-        header_slow_r <= header.slow;
+      if (place_released) begin
+        released_r <= 1'b1;
+      end else if (header_valid) begin
+        released_r <= 1'b0;
       end
     end
   end

@@ -39,7 +39,8 @@ module mft_journal_name
     output scan_set_t                       o_scan,
     output logic                            o_want_valid,
     output jpage_t                          o_want_page,
-    output logic      [$clog2(OPENS+1)-1:0] o_open_count
+    output logic      [$clog2(OPENS+1)-1:0] o_open_count,
+    output logic                            o_place_released
 );
 
   localparam int unsigned OPEN_W = $clog2(OPENS);
@@ -258,6 +259,7 @@ module mft_journal_name
   assign o_named_valid = state_r == N_ANSWER;
   assign o_named = req_sb;
   assign o_open_count = list_count_r;
+  assign o_place_released = place_release != '0;
 
   always_comb begin
     for (int k = 0; k < SCAN_SET_SIZE; k++) begin

@@ -142,8 +142,10 @@ A page is sealed on demand when one of these waits for it and it holds a record:
   superblock in the scan set. When no page is open at that point, an empty page (header only,
   count 0) is opened and sealed at once.
 * The idle timer. After 1,024 cycles without a record, the open page is sealed, or an empty page
-  is written, when the effective S_low differs from the S_low of the last header. This lets the
-  durable S_low, which the collector waits on, catch up when traffic stops.
+  is written, when S_low has passed the close stamp of a host superblock (its scan-set place was
+  freed) since the last header. This lets the durable S_low, which the collector waits on before
+  it collects a host superblock, catch up when traffic stops. S_low alone is no reason, because
+  every metadata group takes sequence numbers and moves it.
 
 Metadata groups
 ~~~~~~~~~~~~~~~

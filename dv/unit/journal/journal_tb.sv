@@ -654,8 +654,12 @@ module journal_tb;
           fail($sformatf("superblock %0d named out of request order", s));
         else void'(name_wait.pop_front());
         if (!named_durably(s)) begin
-          $display("sb %0d stream %0d open record page %0d durable %0d", s, sb_stream[s],
-                   sb_open_record[s], durable_count());
+          $display(
+              "sb %0d stream %0d open record page %0d durable %0d dut target %0d dut durable %0d host %0d meta %0d tgt %0d",
+              s, sb_stream[s], sb_open_record[s], durable_count(), u_dut.u_name.target_r,
+              u_dut.durable_pages, u_dut.u_name.list_host_r[u_dut.u_name.list_head_r],
+              u_dut.u_name.list_meta_r[u_dut.u_name.list_head_r],
+              u_dut.u_name.list_target_r[u_dut.u_name.list_head_r]);
           for (int n = first_page; n < durable_count(); n++)
           $display("  page %0d scan %p", n, pages[n].scan);
         end
@@ -882,8 +886,7 @@ module journal_tb;
           open_count[int'(sb_stream[s])]--;
           event_queue.push_back(s);
           event_close_queue.push_back(1);
-        end else if (sb_state[s] == SB_CLOSED && sb_close[s] < slow && (sb_named[s] ||
-                     sb_stream[s] == STREAM_META)) begin
+        end else if (sb_state[s] == SB_CLOSED && sb_close[s] < slow && sb_named[s]) begin
           sb_state[s] = SB_FREE;
         end
       end
@@ -1053,11 +1056,18 @@ module journal_tb;
         break;
       end
     end
-    // with no records left, the idle timer carries S_low into a durable header
+    // with no records left, the idle timer makes durable the S_low that passed the close stamp
+    // of a named host superblock
     begin
       seq_t target;
-      target = slow;
-      start  = cycle;
+      target = '0;
+      for (int k = 0; k < NUM_SB; k++) begin
+        if (sb_state[k] == SB_CLOSED && is_host(
+                sb_stream[k]
+            ) && sb_named[k] && sb_close[k] <= slow && sb_close[k] > target)
+          target = sb_close[k];
+      end
+      start = cycle;
       while (durable_slow < target && cycle - start < 20000) @(posedge clk);
       if (durable_slow < target)
         fail($sformatf("%s: durable S_low %0h stays below %0h", what, durable_slow, target));
