@@ -86,15 +86,19 @@ yet is marked "not yet written", with the unit it waits for.
      - Any wait on a durable page forces it, and the next host superblock is taken a stripe early.
      - Case ``basic`` of the top-level tests: write, then read and FLUSH right after FORMAT,
        under the cycle watchdog. Top-level test ``top_default_power_qd1`` (case ``power_qd1``):
-       the same at queue depth one across four host superblocks and after a rebuild.
+       the same at queue depth one across four host superblocks and after a rebuild. Unit test
+       ``journal``: every naming, barrier and forced page is answered under sparse traffic only
+       because the page it waits for is sealed on demand.
    * - DR-10
      - A slow last group of one superblock while two more fill above S_low needs more scan-set
        places than the plan allowed.
      - Flushed write lost
      - Eight places, and a host stream waits to open a superblock while all are taken.
-     - Top-level test ``top_default_power_slow_die`` (case ``power_slow_die``): one die held
-       slow, nine host superblocks programmed past it, power cut, with the check of the newest
-       journal page's scan set that every power-loss test makes at a cut.
+     - Unit test ``journal`` (phase with S_low held): host namings wait while all eight places
+       are taken, and no page drops a superblock before S_low passes its close stamp. Top-level
+       test ``top_default_power_slow_die`` (case ``power_slow_die``): one die held slow, nine host
+       superblocks programmed past it, power cut, with the check of the newest journal page's scan
+       set that every power-loss test makes at a cut.
    * - DR-11
      - A rewrite of a hot LBA waits for the earlier write's program and commit.
      - Placement wait target missed

@@ -404,6 +404,8 @@ Unit tests
        lists of its superblock, grown bad entries kept in the collector's lists only, every
        retired superblock back in the pool, and in the second half one superblock cycling alone
        so that its list load follows its remap writes at once
+       interleaved changes, snapshot reads beside the readout, and requests from the first cycle
+       after reset
    * - ``gc``
      - Collector against models of the block manager, translation engine, scheduler with NAND
        contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a
@@ -422,6 +424,10 @@ Unit tests
        free count changes and a reset in mid-traffic
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
+   * - ``journal_ckpt``, ``journal_anchor``, ``place_anchor``, ``rebuild_anchor``
+     - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the
+       rebuild's anchor search, each against a model of its own (see the checkpoint and anchor
+       sub-modules of the journal)
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``

@@ -63,6 +63,11 @@ module mft_blkmgr_table
     output logic o_refresh_valid,
     output sb_t  o_refresh_sb,
 
+    // journal events
+    output logic    o_jevent_valid,
+    input  logic    i_jevent_ready,
+    output jevent_t o_jevent,
+
     // block list loads and releases
     output logic               o_alloc_load_valid,
     input  logic               i_alloc_load_ready,
@@ -103,7 +108,17 @@ module mft_blkmgr_table
     output logic               o_update_wr,
     output logic [ERASE_W-1:0] o_rd_erases,
     output logic [        2:0] o_rd_state,
-    output logic [        1:0] o_rd_stream
+    output logic [        1:0] o_rd_stream,
+
+    // snapshot reads, only in cycles without a take or a readout read
+    input  logic               i_snap_rd,
+    input  sb_t                i_snap_sb,
+    output logic               o_snap_free,
+    output logic [        2:0] o_snap_state,
+    output logic [        1:0] o_snap_stream,
+    output logic               o_snap_no_summary,
+    output logic [ERASE_W-1:0] o_snap_erases,
+    output seq_t               o_snap_close_stamp
 );
 
   typedef logic [VALID_W-1:0] count_t;
@@ -278,6 +293,7 @@ module mft_blkmgr_table
   sb_entry_t rd_entry;
   sb_entry_t wr_entry;
   logic changed;
+  logic jevent_room;
   logic leaf_send;
   logic pool_push;
   logic release_list;
@@ -309,7 +325,7 @@ module mft_blkmgr_table
   assign can_take = !i_sweep && 32'(leaf_count) + 32'(eng_w_r) < LEAF_DEPTH;
   assign claim_open = i_victim_req_valid && !claim_busy_r && !(eng_w_r && eng_op_r == OP_CLAIM);
   assign take_event = can_take && i_sb_event_valid;
-  assign take_cmd = can_take && !i_sb_event_valid && i_sb_cmd_valid && free_in_ready;
+  assign take_cmd = can_take && !i_sb_event_valid && i_sb_cmd_valid && free_in_ready && jevent_room;
   assign take_claim = can_take && !i_sb_event_valid && !i_sb_cmd_valid && claim_open;
   assign take_free = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
       i_free_push_valid && free_in_ready;
@@ -518,8 +534,14 @@ module mft_blkmgr_table
   assign leaf_send = eng_w_r && ((changed && eng_op_r != OP_MARK) || eng_op_r == OP_REFRESH);
 
   // table ram
-  assign table_rd_en = take || i_readout_rd;
-  assign table_rd_addr = take ? take_sb : i_sb_select;
+  assign table_rd_en = take || i_readout_rd || i_snap_rd;
+  assign table_rd_addr = take ? take_sb : (i_readout_rd ? i_sb_select : i_snap_sb);
+  assign o_snap_free = !i_sweep && !take && !i_readout_rd;
+  assign o_snap_state = table_rd_data_w.state;
+  assign o_snap_stream = table_rd_data_w.stream;
+  assign o_snap_no_summary = table_rd_data_w.no_summary;
+  assign o_snap_erases = table_rd_data_w.erase_count;
+  assign o_snap_close_stamp = table_rd_data_w.close_stamp;
   assign table_wr_en = i_sweep_table || (eng_w_r && changed);
   assign table_wr_addr = i_sweep_table ? i_sweep_sb : eng_sb_r;
   assign table_wr_data = i_sweep_table ? '0 : wr_entry;
@@ -639,6 +661,58 @@ module mft_blkmgr_table
   assign o_sb_cmd_rsp_valid = cmd_rsp_valid_r;
   assign o_sb_cmd_rsp = cmd_rsp_r;
 
+  // journal events
+  // A command is taken only into an empty queue, so the event of the command in its write cycle
+  // always finds room.
+  logic jevent_push;
+  jevent_t jevent_data;
+  logic [1:0] jevent_count;
+
+  always_comb begin
+    jevent_push = 1'b0;
+    jevent_data = '0;
+    jevent_data.sb = eng_sb_r;
+    jevent_data.erases = ERASES_W'(wr_entry.erase_count);
+    jevent_data.block = BLOCK_W'(eng_sb_r);
+    if (eng_w_r && eng_op_r == OP_CMD && changed) begin
+      case (eng_cmd_r)
+        SBC_ERASED: begin
+          jevent_push = 1'b1;
+          jevent_data.rec_type = 4'(JREC_ERASE);
+        end
+        SBC_PARK: begin
+          jevent_push = 1'b1;
+          jevent_data.rec_type = 4'(JREC_PARKED);
+        end
+        SBC_RETIRE: begin
+          jevent_push = 1'b1;
+          jevent_data.rec_type = 4'(JREC_RETIRED);
+          jevent_data.plane = '1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  mft_fifo #(
+      .WIDTH($bits(jevent_t)),
+      .DEPTH(2)
+  ) u_jevent_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(jevent_push),
+      .o_ready(),
+      .i_data (jevent_data),
+      .o_valid(o_jevent_valid),
+      .i_ready(i_jevent_ready),
+      .o_data (o_jevent),
+      .o_count(jevent_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign jevent_room = jevent_count == '0;
+
   // victim answers: at once when not found, after the list load when found
   typedef enum logic [1:0] {
     CLAIM_IDLE,
@@ -752,6 +826,8 @@ module mft_blkmgr_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_in_valid |-> free_in_ready);
   a_leaf_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_send |-> leaf_ready);
+  a_jevent_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(jevent_push && jevent_count == 2'd2));
   a_one_alloc_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_loaded |-> alloc_state_r == ALLOC_WAIT);

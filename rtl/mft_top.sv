@@ -234,6 +234,17 @@ module mft_top
   logic free_push_valid;
   logic free_push_ready;
   sb_t free_push;
+  logic trunc_push_valid;
+  logic trunc_push_ready;
+  sb_t trunc_push;
+  logic pool_push_valid;
+  logic pool_push_ready;
+  sb_t pool_push;
+  logic snap_req_valid;
+  logic snap_req_ready;
+  sb_t snap_req_sb;
+  logic snap_rsp_valid;
+  sb_snapshot_t snap_rsp;
   logic sb_name_req_valid;
   logic sb_name_req_ready;
   sb_t sb_name_req;
@@ -241,8 +252,10 @@ module mft_top
   logic sb_named_ready;
   sb_t sb_named;
   logic jforce_valid;
+  logic jforce_ready;
   seq_t jforce_seq;
   seq_t slow;
+  seq_t durable_slow;
 
   // garbage collection
   logic stream_slot_valid;
@@ -251,6 +264,11 @@ module mft_top
   logic stream_done_valid;
   logic stream_done_ready;
   mft_place_pkg::stream_done_t stream_done;
+  logic reloc_slot_valid;
+  logic reloc_slot_ready;
+  mft_place_pkg::stream_slot_t reloc_slot;
+  logic reloc_done_valid;
+  logic reloc_done_ready;
   logic seal_reloc;
   logic host_hold;
   logic host_placed;
@@ -298,6 +316,29 @@ module mft_top
   sb_t refresh_sb;
   logic [1:0] tap_valid;
   wear_tap_t [1:0] tap;
+
+  // journal
+  logic bm_result_valid;
+  logic bm_result_ready;
+  logic bm_result_done_r;
+  logic jn_result_valid;
+  logic jn_result_ready;
+  logic jn_result_done_r;
+  logic bm_event_valid;
+  logic bm_event_ready;
+  logic bm_event_done_r;
+  logic jn_event_valid;
+  logic jn_event_ready;
+  logic jn_event_done_r;
+  logic jevent_valid;
+  logic jevent_ready;
+  jevent_t jevent;
+  logic meta_slot_valid;
+  logic meta_slot_ready;
+  mft_place_pkg::stream_slot_t meta_slot;
+  logic meta_done_valid;
+  logic meta_done_ready;
+  logic seal_meta;
 
   // valid-count recount
   logic recount_start_valid;
@@ -477,11 +518,6 @@ module mft_top
   );
 
   // clients of later units
-  assign xreq_valid[XC_JOURNAL] = 1'b0;
-  assign xreq[XC_JOURNAL]       = '0;
-  assign job_valid[SC_JOURNAL]  = 1'b0;
-  assign job[SC_JOURNAL]        = '0;
-  assign done_ready[SC_JOURNAL] = 1'b1;
 
   // placement
   seq_t seq_head;
@@ -506,7 +542,7 @@ module mft_top
       .o_stream_done_valid   (stream_done_valid),
       .i_stream_done_ready   (stream_done_ready),
       .o_stream_done         (stream_done),
-      .i_seal_req            ({1'b0, seal_reloc, 2'b00}),
+      .i_seal_req            ({seal_meta, seal_reloc, 2'b00}),
       .i_flush_valid         (flush_valid),
       .o_flush_ready         (flush_ready),
       .i_flush               (flush_tag),
@@ -514,7 +550,7 @@ module mft_top
       .i_flush_done_ready    (flush_done_ready),
       .o_flush_done          (flush_done_tag),
       .o_jforce_valid        (jforce_valid),
-      .i_jforce_ready        (1'b1),
+      .i_jforce_ready        (jforce_ready),
       .o_jforce_seq          (jforce_seq),
       .o_ack_valid           (ack_valid),
       .i_ack_ready           (ack_ready),
@@ -599,25 +635,6 @@ module mft_top
       .o_ev_meta_slot        (ev_meta_slot)
   );
 
-  // The journal is not built yet, so a naming request is answered at once through a short
-  // queue, and forced pages are taken without a wait.
-  mft_fifo #(
-      .WIDTH(SB_W),
-      .DEPTH(2)
-  ) u_name_queue (
-      .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid(sb_name_req_valid),
-      .o_ready(sb_name_req_ready),
-      .i_data (sb_name_req),
-      .o_valid(sb_named_valid),
-      .i_ready(sb_named_ready),
-      .o_data (sb_named),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
-  );
-
   // error handler
   logic grown_valid;
   logic grown_ready;
@@ -697,8 +714,8 @@ module mft_top
       .o_sb_alloc_rsp_valid (sb_alloc_rsp_valid),
       .i_sb_alloc_rsp_ready (sb_alloc_rsp_ready),
       .o_sb_alloc_rsp       (sb_alloc_rsp),
-      .i_sb_event_valid     (sb_event_valid),
-      .o_sb_event_ready     (sb_event_ready),
+      .i_sb_event_valid     (bm_event_valid),
+      .o_sb_event_ready     (bm_event_ready),
       .i_sb_event_close     (sb_event_close),
       .i_sb_event_sb        (sb_event_sb),
       .i_sb_event_stream    (sb_event_stream),
@@ -742,6 +759,9 @@ module mft_top
       .i_sb_cmd             (sb_cmd),
       .o_sb_cmd_rsp_valid   (sb_cmd_rsp_valid),
       .o_sb_cmd_rsp         (sb_cmd_rsp),
+      .o_jevent_valid       (jevent_valid),
+      .i_jevent_ready       (jevent_ready),
+      .o_jevent             (jevent),
       .o_erase_max          (erase_max),
       .i_seq_head           (seq_head),
       .o_wear_valid         (wear_valid),
@@ -775,11 +795,11 @@ module mft_top
       .i_sbinfo_req         (sbinfo_req),
       .o_sbinfo_rsp_valid   (sbinfo_rsp_valid),
       .o_sbinfo_rsp         (sbinfo_rsp),
-      .i_free_push_valid    (free_push_valid),
-      .o_free_push_ready    (free_push_ready),
-      .i_free_push          (free_push),
-      .i_result_valid       (result_valid),
-      .o_result_ready       (result_ready),
+      .i_free_push_valid    (pool_push_valid),
+      .o_free_push_ready    (pool_push_ready),
+      .i_free_push          (pool_push),
+      .i_result_valid       (bm_result_valid),
+      .o_result_ready       (bm_result_ready),
       .i_result             (result),
       .i_spare_wr_valid     (spare_wr_valid),
       .i_spare_wr_plane     (spare_wr_plane),
@@ -792,7 +812,12 @@ module mft_top
       .o_sb_valid           (sb_valid),
       .o_sb_erases          (sb_erases),
       .o_sb_state           (sb_state),
-      .o_sb_stream          (sb_stream)
+      .o_sb_stream          (sb_stream),
+      .i_snap_req_valid     (snap_req_valid),
+      .o_snap_req_ready     (snap_req_ready),
+      .i_snap_req_sb        (snap_req_sb),
+      .o_snap_rsp_valid     (snap_rsp_valid),
+      .o_snap_rsp           (snap_rsp)
   );
 
   // completions of host reads and of the collector's jobs, tapped for the wear unit
@@ -891,11 +916,11 @@ module mft_top
       .o_mem_rd_req       (mem_rd_req[MC_GC]),
       .i_mem_rd_rsp_valid (mem_rd_rsp_valid[MC_GC]),
       .i_mem_rd_rsp       (mem_rd_rsp[MC_GC]),
-      .o_stream_slot_valid(stream_slot_valid),
-      .i_stream_slot_ready(stream_slot_ready),
-      .o_stream_slot      (stream_slot),
-      .i_stream_done_valid(stream_done_valid),
-      .o_stream_done_ready(stream_done_ready),
+      .o_stream_slot_valid(reloc_slot_valid),
+      .i_stream_slot_ready(reloc_slot_ready),
+      .o_stream_slot      (reloc_slot),
+      .i_stream_done_valid(reloc_done_valid),
+      .o_stream_done_ready(reloc_done_ready),
       .i_stream_done      (stream_done),
       .o_seal_reloc       (seal_reloc),
       .i_hal_valid        (i_hal_valid),
@@ -907,7 +932,7 @@ module mft_top
       .i_jbar_ready       (jbar_ready),
       .i_jbar_done_valid  (jbar_done_valid),
       .o_jbar_done_ready  (jbar_done_ready),
-      .i_durable_slow     (slow),
+      .i_durable_slow     (durable_slow),
       .i_host_placed      (host_placed),
       .o_host_hold        (host_hold),
       .i_maint_valid      (maint_valid),
@@ -918,24 +943,195 @@ module mft_top
       .o_log              (log_entry[SRC_GC])
   );
 
-  // The journal is not built yet. Each barrier is answered at once through a short queue, and
-  // S_low stands in for the S_low of the last durable journal page.
-  mft_fifo #(
-      .WIDTH(1),
-      .DEPTH(2)
-  ) u_jbar_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(jbar_valid),
-      .o_ready(jbar_ready),
-      .i_data (1'b0),
-      .o_valid(jbar_done_valid),
-      .i_ready(jbar_done_ready),
-      .o_data (),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
+  // journal
+  // The translation results and the superblock events fork to the block manager and the
+  // journal. Each receiver takes a record once, and the sender's transfer completes in the cycle
+  // the later one takes it, so a commit never precedes its journal record.
+  assign bm_result_valid = result_valid && !bm_result_done_r;
+  assign jn_result_valid = result_valid && !jn_result_done_r;
+  assign result_ready = (bm_result_ready || bm_result_done_r) &&
+      (jn_result_ready || jn_result_done_r);
+  assign bm_event_valid = sb_event_valid && !bm_event_done_r;
+  assign jn_event_valid = sb_event_valid && !jn_event_done_r;
+  assign sb_event_ready = (bm_event_ready || bm_event_done_r) && (jn_event_ready || jn_event_done_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bm_result_done_r <= 1'b0;
+      jn_result_done_r <= 1'b0;
+      bm_event_done_r  <= 1'b0;
+      jn_event_done_r  <= 1'b0;
+    end else begin
+      if (result_valid && result_ready) begin
+        bm_result_done_r <= 1'b0;
+        jn_result_done_r <= 1'b0;
+      end else begin
+        bm_result_done_r <= bm_result_done_r || (bm_result_valid && bm_result_ready);
+        jn_result_done_r <= jn_result_done_r || (jn_result_valid && jn_result_ready);
+      end
+      if (sb_event_valid && sb_event_ready) begin
+        bm_event_done_r <= 1'b0;
+        jn_event_done_r <= 1'b0;
+      end else begin
+        bm_event_done_r <= bm_event_done_r || (bm_event_valid && bm_event_ready);
+        jn_event_done_r <= jn_event_done_r || (jn_event_valid && jn_event_ready);
+      end
+    end
+  end
+
+  mft_journal u_journal (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_result_valid    (jn_result_valid),
+      .o_result_ready    (jn_result_ready),
+      .i_result          (result),
+      .i_sb_event_valid  (jn_event_valid),
+      .o_sb_event_ready  (jn_event_ready),
+      .i_sb_event_close  (sb_event_close),
+      .i_sb_event_sb     (sb_event_sb),
+      .i_sb_event_stream (sb_event_stream),
+      .i_sb_event_stamp  (sb_event_stamp),
+      .i_jevent_valid    (jevent_valid),
+      .o_jevent_ready    (jevent_ready),
+      .i_jevent          (jevent),
+      .i_name_req_valid  (sb_name_req_valid),
+      .o_name_req_ready  (sb_name_req_ready),
+      .i_name_req        (sb_name_req),
+      .o_named_valid     (sb_named_valid),
+      .i_named_ready     (sb_named_ready),
+      .o_named           (sb_named),
+      .i_jbar_valid      (jbar_valid),
+      .o_jbar_ready      (jbar_ready),
+      .o_jbar_done_valid (jbar_done_valid),
+      .i_jbar_done_ready (jbar_done_ready),
+      .i_jforce_valid    (jforce_valid),
+      .o_jforce_ready    (jforce_ready),
+      .i_jforce_seq      (jforce_seq),
+      .i_slow            (slow),
+      .i_seq_head        (seq_head),
+      .o_durable_slow    (durable_slow),
+      .o_meta_slot_valid (meta_slot_valid),
+      .i_meta_slot_ready (meta_slot_ready),
+      .o_meta_slot       (meta_slot),
+      .i_meta_done_valid (meta_done_valid),
+      .o_meta_done_ready (meta_done_ready),
+      .i_meta_done       (stream_done),
+      .o_seal_meta       (seal_meta),
+      .i_format_done     (format_done),
+      .i_run             (running),
+      .i_restart_valid   (1'b0),
+      .i_restart_oldest  ('0),
+      .i_anchor_load_valid(1'b0),
+      .i_anchor_load     ('0),
+      .i_anchor_gen_valid(1'b0),
+      .o_anchor_gen_ready(),
+      .i_anchor_gen_generation('0),
+      .i_anchor_gen_page ('0),
+      .o_anchor_gen_done (),
+      .i_gen_valid       (1'b0),
+      .o_gen_ready       (),
+      .i_gen             ('0),
+      .i_hold_end_valid  (1'b0),
+      .o_hold_end_ready  (),
+      .o_sbt_req_valid   (snap_req_valid),
+      .i_sbt_req_ready   (snap_req_ready),
+      .o_sbt_req_sb      (snap_req_sb),
+      .i_sbt_rsp_valid   (snap_rsp_valid),
+      .i_sbt_rsp         (snap_rsp),
+      .o_job_valid       (job_valid[SC_JOURNAL]),
+      .i_job_ready       (job_ready[SC_JOURNAL]),
+      .o_job             (job[SC_JOURNAL]),
+      .i_done_valid      (done_valid[SC_JOURNAL]),
+      .o_done_ready      (done_ready[SC_JOURNAL]),
+      .i_done            (done[SC_JOURNAL]),
+      .o_free_push_valid (trunc_push_valid),
+      .i_free_push_ready (trunc_push_ready),
+      .o_free_push       (trunc_push),
+      .o_mem_rd_req_valid(mem_rd_req_valid[MC_JOURNAL]),
+      .i_mem_rd_req_ready(mem_rd_req_ready[MC_JOURNAL]),
+      .o_mem_rd_req      (mem_rd_req[MC_JOURNAL]),
+      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MC_JOURNAL]),
+      .i_mem_rd_rsp      (mem_rd_rsp[MC_JOURNAL]),
+      .o_xreq_valid      (xreq_valid[XC_JOURNAL]),
+      .i_xreq_ready      (xreq_ready[XC_JOURNAL]),
+      .o_xreq            (xreq[XC_JOURNAL]),
+      .i_xrsp_valid      (xrsp_valid[XC_JOURNAL]),
+      .i_xrsp            (xrsp[XC_JOURNAL]),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MC_JOURNAL]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MC_JOURNAL]),
+      .o_mem_wr_req      (mem_wr_req[MC_JOURNAL]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_JOURNAL]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MC_JOURNAL]),
+      .o_log_valid       (log_valid[SRC_JOURNAL]),
+      .i_log_ready       (log_ready[SRC_JOURNAL]),
+      .o_log             (log_entry[SRC_JOURNAL])
   );
+
+  // free pool pushes of FORMAT and of journal truncation, FORMAT first, held while one waits
+  logic push_pick_trunc;
+  logic push_hold_r;
+  logic push_hold_trunc_r;
+
+  assign push_pick_trunc = push_hold_r ? push_hold_trunc_r : trunc_push_valid && !free_push_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_hold_r <= 1'b0;
+      push_hold_trunc_r <= 1'b0;
+    end else begin
+      push_hold_r <= pool_push_valid && !pool_push_ready;
+      push_hold_trunc_r <= push_pick_trunc;
+    end
+  end
+
+  assign pool_push_valid = push_pick_trunc ? trunc_push_valid : free_push_valid;
+  assign pool_push = push_pick_trunc ? trunc_push : free_push;
+  assign free_push_ready = !push_pick_trunc && pool_push_ready;
+  assign trunc_push_ready = push_pick_trunc && pool_push_ready;
+
+  // stream slots of the collector and the journal
+  // Whole slots alternate between the two sources, and the grant is held while the chosen slot
+  // waits so that placement sees a stable payload.
+  logic slot_pick_meta;
+  logic slot_last_meta_r;
+  logic slot_hold_r;
+  logic slot_hold_meta_r;
+
+  always_comb begin
+    if (slot_hold_r) begin
+      slot_pick_meta = slot_hold_meta_r;
+    end else if (reloc_slot_valid && meta_slot_valid) begin
+      slot_pick_meta = !slot_last_meta_r;
+    end else begin
+      slot_pick_meta = meta_slot_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_last_meta_r <= 1'b0;
+      slot_hold_r <= 1'b0;
+      slot_hold_meta_r <= 1'b0;
+    end else begin
+      slot_hold_r <= stream_slot_valid && !stream_slot_ready;
+      slot_hold_meta_r <= slot_pick_meta;
+      if (stream_slot_valid && stream_slot_ready) begin
+        slot_last_meta_r <= slot_pick_meta;
+      end
+    end
+  end
+
+  assign stream_slot_valid = slot_pick_meta ? meta_slot_valid : reloc_slot_valid;
+  assign stream_slot = slot_pick_meta ? meta_slot : reloc_slot;
+  assign meta_slot_ready = slot_pick_meta && stream_slot_ready;
+  assign reloc_slot_ready = !slot_pick_meta && stream_slot_ready;
+
+  // completions go back by stream
+  assign meta_done_valid = stream_done_valid && stream_done.stream == STREAM_META;
+  assign reloc_done_valid = stream_done_valid && stream_done.stream != STREAM_META;
+  assign stream_done_ready = stream_done.stream == STREAM_META ? meta_done_ready :
+      reloc_done_ready;
 
   // die scheduler
   mft_sched u_sched (
@@ -1024,10 +1220,6 @@ module mft_top
   // memory ports of later units
   assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
   assign mem_rd_req[MC_PLACE]         = '0;
-  assign mem_rd_req_valid[MC_JOURNAL] = 1'b0;
-  assign mem_rd_req[MC_JOURNAL]       = '0;
-  assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
-  assign mem_wr_req[MC_JOURNAL]       = '0;
 
   // the collector only reads its staging pages
   assign mem_wr_req_valid[MC_GC] = 1'b0;
@@ -1084,8 +1276,6 @@ module mft_top
   // its dropped completions, and each memory client logs its own AXI errors.
   assign log_valid[SRC_HAZARD]  = 1'b0;
   assign log_entry[SRC_HAZARD]  = '0;
-  assign log_valid[SRC_JOURNAL] = 1'b0;
-  assign log_entry[SRC_JOURNAL] = '0;
   assign log_valid[SRC_SCHED]   = 1'b0;
   assign log_entry[SRC_SCHED]   = '0;
   assign log_valid[SRC_AXI]     = 1'b0;
@@ -1095,23 +1285,12 @@ module mft_top
   logic unused_later;
   assign unused_later = ^{
     log_ready,
-    xreq_ready[XC_JOURNAL],
-    xrsp_valid[XC_JOURNAL],
-    xrsp[XC_JOURNAL],
     mem_rd_req_ready[MC_PLACE],
-    mem_rd_req_ready[MC_JOURNAL],
     mem_rd_rsp_valid[MC_PLACE],
-    mem_rd_rsp_valid[MC_JOURNAL],
     mem_rd_rsp[MC_PLACE],
-    mem_rd_rsp[MC_JOURNAL],
-    mem_wr_req_ready[MC_GC:MC_JOURNAL],
-    mem_wr_rsp_valid[MC_GC:MC_JOURNAL],
-    mem_wr_rsp[MC_GC:MC_JOURNAL],
-    jforce_valid,
-    jforce_seq,
-    job_ready[SC_ERRH:SC_JOURNAL],
-    done_valid[SC_ERRH:SC_JOURNAL],
-    done[SC_ERRH:SC_JOURNAL]
+    mem_wr_req_ready[MC_GC],
+    mem_wr_rsp_valid[MC_GC],
+    mem_wr_rsp[MC_GC]
   };
 
   // checks

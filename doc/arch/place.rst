@@ -128,8 +128,7 @@ head). A stream asks blkmgr for its next superblock when the cursor enters the l
 so the data stream does not wait at the change. The first superblock of a stream is taken when
 its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
 and blkmgr refuses it otherwise, so host placement stops at the reserve. On every allocation
-the core sends the open event (stamp: the sequence head) and, for a host or relocation stream,
-a naming request to the journal.
+the core sends the open event (stamp: the sequence head) and a naming request to the journal.
 
 The sequence counter starts at 1 after reset and is loaded by ``i_seq_set`` (format or rebuild).
 
@@ -204,7 +203,7 @@ Summary staging
 The staging writer takes sealed groups in seal order from a queue with a place for every buffer.
 For a data group it walks the 48 words of the group's wordline in the staging area of its
 (stream, die) and writes each 32-byte beat in full: the placed slot's LBA, or ``0xFFFF_FFFF`` for
-a pad or an absent plane. This is one word per cycle and six writes per group. Beats go to the
+a pad, a metadata slot or an absent plane. This is one word per cycle and six writes per group. Beats go to the
 ``MC_PLACE`` write port from a four-entry queue under sixteen tags, and each tag keeps the
 address for the error log.
 
@@ -223,7 +222,8 @@ Program jobs and slot operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Data groups enter the job queue of their stream when sealed, and summary groups enter a fifth
-queue when staged. A queue head may go when its superblock is named: each stream counts its
+queue when staged. An anchor group (a stream slot of kind anchor) waits in a register of its own
+and goes ahead of them, as described with the journal's anchor. A queue head may go when its superblock is named: each stream counts its
 superblock allocations and the names returned (the journal answers in request order), and a
 group carries the open index of its superblock. A summary group also waits until every data
 group its stream sealed before it has gone, so each die's blocks see their pages in order. A

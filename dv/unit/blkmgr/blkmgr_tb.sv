@@ -42,6 +42,26 @@ module blkmgr_tb;
     end
   end
 
+  // journal events, taken with back-pressure from a generator of their own, so the random
+  // sequence of the other stimulus stays as it was
+  logic [15:0] jevent_lfsr;
+
+  always @(posedge clk) begin
+    if (jevent_lfsr == '0) jevent_lfsr <= 16'hACE1;
+    else jevent_lfsr <= {jevent_lfsr[14:0], jevent_lfsr[15] ^ jevent_lfsr[13] ^ jevent_lfsr[12] ^
+        jevent_lfsr[10]};
+    jevent_ready <= jevent_lfsr[3:0] < 4'd10;
+    if (!rst_n) begin
+      jevent_want.delete();
+    end else if (jevent_valid && jevent_ready) begin
+      jevents_seen++;
+      if (jevent_want.size() == 0) fail("journal event without a state change");
+      else if (jevent != jevent_want.pop_front())
+        fail($sformatf("journal event type %0d sb %0d erases %0d differs from the model",
+                       jevent.rec_type, jevent.sb, jevent.erases));
+    end
+  end
+
   task automatic fail(input string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
@@ -110,6 +130,11 @@ module blkmgr_tb;
   sb_cmd_t cmd;
   logic cmd_rsp_valid;
   sb_cmd_rsp_t cmd_rsp;
+  logic jevent_valid;
+  logic jevent_ready;
+  jevent_t jevent;
+  jevent_t jevent_want[$];
+  int jevents_seen;
   logic [ERASES_W-1:0] erase_max;
   logic wear_valid;
   sb_t wear_sb;
@@ -156,6 +181,11 @@ module blkmgr_tb;
   logic [19:0] sb_erases;
   logic [2:0] sb_state;
   logic [1:0] sb_stream;
+  logic snap_req_valid;
+  logic snap_req_ready;
+  sb_t snap_req_sb;
+  logic snap_rsp_valid;
+  sb_snapshot_t snap_rsp;
 
   mft_blkmgr #(
       .SPARE_SLOTS(SPARE_SLOTS)
@@ -214,6 +244,9 @@ module blkmgr_tb;
       .i_sb_cmd             (cmd),
       .o_sb_cmd_rsp_valid   (cmd_rsp_valid),
       .o_sb_cmd_rsp         (cmd_rsp),
+      .o_jevent_valid       (jevent_valid),
+      .i_jevent_ready       (jevent_ready),
+      .o_jevent             (jevent),
       .o_erase_max          (erase_max),
       .i_seq_head           (seq_head),
       .o_wear_valid         (wear_valid),
@@ -264,7 +297,12 @@ module blkmgr_tb;
       .o_sb_valid           (sb_valid),
       .o_sb_erases          (sb_erases),
       .o_sb_state           (sb_state),
-      .o_sb_stream          (sb_stream)
+      .o_sb_stream          (sb_stream),
+      .i_snap_req_valid     (snap_req_valid),
+      .o_snap_req_ready     (snap_req_ready),
+      .i_snap_req_sb        (snap_req_sb),
+      .o_snap_rsp_valid     (snap_rsp_valid),
+      .o_snap_rsp           (snap_rsp)
   );
 
   // block remap model: per superblock and plane a good block, a spare, an absent plane, or an
@@ -461,6 +499,7 @@ module blkmgr_tb;
   int m_stream[SUPERBLOCKS];
   int m_erases[SUPERBLOCKS];
   seq_t m_stamp[SUPERBLOCKS];
+  seq_t m_open_stamp[SUPERBLOCKS];
   int m_capacity[SUPERBLOCKS];
   int m_live[SUPERBLOCKS];
   int m_pool[$];
@@ -582,6 +621,8 @@ module blkmgr_tb;
 
   // idle drive of every other input
   task automatic idle_inputs();
+    snap_req_valid = 1'b0;
+    snap_req_sb = noise();
     alloc_req_valid <= 1'b0;
     alloc_req <= stream_e'($urandom);
     alloc_rsp_ready <= 1'b0;
@@ -613,6 +654,7 @@ module blkmgr_tb;
       m_stream[sb] = 0;
       m_erases[sb] = 0;
       m_stamp[sb] = '0;
+      m_open_stamp[sb] = '0;
       m_capacity[sb] = 0;
       m_live[sb] = 0;
     end
@@ -706,6 +748,7 @@ module blkmgr_tb;
     end else begin
       m_state[sb] = SBS_OPEN;
       m_stream[sb] = stream;
+      m_open_stamp[sb] = stamp;
       m_capacity[sb] = model_capacity(sb);
     end
     @(negedge clk);
@@ -875,6 +918,18 @@ module blkmgr_tb;
       SBC_RELEASE: if (m_state[sb] == SBS_VICTIM) next_state = SBS_CLOSED;
       default: ;
     endcase
+    if (next_state != m_state[sb] && (op == SBC_ERASED || op == SBC_PARK || op == SBC_RETIRE))
+    begin
+      jevent_t e;
+      e = '0;
+      e.rec_type = op == SBC_ERASED ? 4'(JREC_ERASE) : op == SBC_PARK ? 4'(JREC_PARKED) :
+          4'(JREC_RETIRED);
+      e.sb = sb_t'(sb);
+      e.erases = ERASES_W'(m_erases[sb]);
+      e.plane = op == SBC_RETIRE ? '1 : '0;
+      e.block = BLOCK_W'(sb);
+      jevent_want.push_back(e);
+    end
     m_state[sb] = next_state;
     #1;
     while (!(cmd_rsp_valid)) begin
@@ -915,6 +970,40 @@ module blkmgr_tb;
       if (int'(sb_state) != m_state[sb])
         fail($sformatf(
              "%s: superblock %0d state %0d, expected %0d", phase, sb, sb_state, m_state[sb]));
+    end
+  endtask
+
+  // snapshot reads of every superblock, in order, beside the readout turns
+  sb_snapshot_t snap_got[$];
+
+  always @(posedge clk) begin
+    if (rst_n && snap_rsp_valid) snap_got.push_back(snap_rsp);
+  end
+
+  task automatic check_snapshot(input string phase);
+    snap_got.delete();
+    for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
+      @(negedge clk);
+      snap_req_valid = 1'b1;
+      snap_req_sb = sb_t'(sb);
+      // the readout keeps reading other superblocks meanwhile
+      sb_select = sb_t'((sb * 7) % SUPERBLOCKS);
+      #1;
+      while (!snap_req_ready) begin
+        @(negedge clk);
+        #1;
+      end
+    end
+    @(negedge clk);
+    snap_req_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    if (snap_got.size() != SUPERBLOCKS) fail($sformatf("%s: %0d snapshot answers", phase, snap_got.size()));
+    foreach (snap_got[sb]) begin
+      if (int'(snap_got[sb].state) != m_state[sb] || int'(snap_got[sb].erases) != m_erases[sb] ||
+          snap_got[sb].close_stamp != m_stamp[sb] || snap_got[sb].open_stamp != m_open_stamp[sb] ||
+          (m_state[sb] != SBS_FREE && int'(snap_got[sb].stream) != m_stream[sb])) begin
+        fail($sformatf("%s: snapshot of superblock %0d differs from the model", phase, sb));
+      end
     end
   endtask
 
@@ -1064,6 +1153,7 @@ module blkmgr_tb;
     write_lbas(sbs, 600, NLBA);
     drain_results();
     check_readout("writes", 0);
+    check_snapshot("writes");
 
     // closed superblocks join the victim set
     sb_event(1, hot, STREAM_HOT, seq_t'(700));
@@ -1119,6 +1209,7 @@ module blkmgr_tb;
     repeat (QUIET) @(posedge clk);
     check_claim(VR_POLICY, 0, model_policy());
     check_readout("commands", 0);
+    check_snapshot("commands");
 
     // a poisoned change hides the old copy, and the recount restores exact counts
     allocate(STREAM_HOT, hot);
@@ -1320,8 +1411,11 @@ module blkmgr_tb;
 
     foreach (log_due[a]) if (log_due[a] != 0) fail($sformatf("no log entry for remap beat %h", a));
     if (logs_seen == 0) fail("no failed remap beat was logged");
-    $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results", rd_count, lists_checked,
-             results_taken);
+    repeat (20) @(posedge clk);
+    if (jevent_want.size() != 0) fail("journal events missing");
+    if (jevents_seen == 0) fail("no journal event seen");
+    $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results, %0d journal events",
+             rd_count, lists_checked, results_taken, jevents_seen);
     if (errors == 0) $display("blkmgr_tb: PASS");
     else $fatal(1, "blkmgr_tb: FAIL with %0d errors", errors);
     $finish;

@@ -1,0 +1,48 @@
+package mft_journal_ckpt_pkg;
+
+  import mft_pkg::*;
+
+  localparam int unsigned SEGMENT_PAGES = 64;
+  localparam int unsigned SEGMENT_PAGE_W = $clog2(SEGMENT_PAGES);
+  localparam int unsigned SEGMENT_W = 16;
+  localparam int unsigned COPY_PAGES_W = 9;
+  localparam int unsigned SNAPSHOT_PAGE = 256;
+  localparam int unsigned ANCHOR_PAGE = 260;
+
+  localparam logic [SEGMENT_W-1:0] SEGMENT_SB_TABLE = 16'hFFFF;
+  localparam logic [SEGMENT_W-1:0] SEGMENT_REMAP = 16'hFFFE;
+
+  // checkpoint slot tag contents, bits 31:28 of the OOB lba
+  localparam logic [3:0] TAG_TABLE = 4'd0;
+  localparam logic [3:0] TAG_SB_TABLE = 4'd1;
+  localparam logic [3:0] TAG_REMAP = 4'd2;
+
+  typedef enum logic [1:0] {
+    COPY_TABLE    = 2'd0,
+    COPY_SB_TABLE = 2'd1,
+    COPY_REMAP    = 2'd2
+  } copy_kind_e;
+
+  // anchor
+  localparam int unsigned ANCHOR_PLACES = 64;
+  localparam int unsigned ANCHOR_BEATS = 128;
+  localparam int unsigned ANCHOR_CRC_BEAT = 31;
+  localparam logic [63:0] ANCHOR_MAGIC = 64'h4D46_5441_4E43_0001;
+
+  typedef enum logic [1:0] {
+    LOAD_STATE      = 2'd0,
+    LOAD_GENERATION = 2'd1,
+    LOAD_CHAIN      = 2'd2
+  } anchor_load_e;
+
+  // state found by rebuild in the newest anchor record, loaded before the new generation starts
+  typedef struct packed {
+    logic [1:0]        kind;
+    logic [JGEN_W-1:0] generation;
+    jpage_t            page;
+    logic [31:0]       number;
+    logic              block;
+    sb_t               sb;
+  } anchor_load_t;
+
+endpackage
