@@ -78,7 +78,7 @@ constexpr uint32_t GEO_SPARES = 0x02C, GEO_PAGES = 0x030, MAX_LBA = 0x034;
 constexpr uint32_t REGION_BASE_LO = 0x040, REGION_BASE_HI = 0x044, REGION_HANDLE_BASE = 0x048;
 constexpr uint32_t TABLE_PAGE = 0x04C, SUMMARY_PAGE = 0x050, JOURNAL_PAGE = 0x054;
 constexpr uint32_t REBUILD_PAGE = 0x058, REMAP_PAGE = 0x05C;
-constexpr uint32_t GC_PAGE = 0x070;
+constexpr uint32_t GC_PAGE = 0x070, WEAR_PAGE = 0x074;
 constexpr uint32_t SB_SELECT = 0x060, SB_VALID = 0x064, SB_ERASES = 0x068, SB_STATE = 0x06C;
 constexpr uint32_t GC_POLICY = 0x080, GC_START = 0x084, RESERVE = 0x088, PAD_IDLE = 0x08C;
 constexpr uint32_t HOT_WINDOW_LO = 0x090, HOT_WINDOW_HI = 0x094, WL_SPREAD = 0x098;
@@ -156,7 +156,7 @@ struct Config {
   uint64_t region_base = 0x3A01234000ull;  // bits 39:32 set, 4 KiB aligned
   uint32_t region_handle_base = 0x40000000u;
   uint32_t remap_page = 2, table_page = 0, summary_page = 0, journal_page = 0, rebuild_page = 0;
-  uint32_t gc_page = 0;
+  uint32_t gc_page = 0, wear_page = 0;
   uint32_t region_pages = 0;
   void layout();
   unsigned summary_pages() const;

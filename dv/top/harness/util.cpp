@@ -131,7 +131,8 @@ void Config::layout() {
   journal_page = summary_page + summary_pages() + 1;
   rebuild_page = journal_page + 261 + 1;
   gc_page = rebuild_page + 4096 + 1;
-  region_pages = gc_page + 64;
+  wear_page = gc_page + 64 + 1;
+  region_pages = wear_page + 512;
 }
 
 // A factory bad block takes the highest good spare of its plane, and a plane without one is absent.

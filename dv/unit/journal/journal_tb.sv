@@ -785,7 +785,8 @@ module journal_tb;
               lba: anchor_slots[0].lba,
               handle: anchor_slots[0].handle,
               aux: anchor_slots[0].aux,
-              ppa: ppa_t'(ppa_next)
+              ppa: ppa_t'(ppa_next),
+              failed: 1'b0
           };
           ppa_next++;
         end else if (program_slots.size() != 0 && program_due[0] <= int'(cycle)) begin
@@ -796,7 +797,8 @@ module journal_tb;
               lba: program_slots[0].lba,
               handle: program_slots[0].handle,
               aux: program_slots[0].aux,
-              ppa: ppa_t'(ppa_next)
+              ppa: ppa_t'(ppa_next),
+              failed: 1'b0
           };
           ppa_next++;
         end
