@@ -166,7 +166,7 @@ module mft_journal_core
   assign anchor_named_valid = i_anchor_named_valid;
   assign anchor_named = i_anchor_named;
   assign o_meta_open_valid = meta_open_valid;
-  assign o_meta_open_sb = open_sb;
+  assign o_meta_open_sb = s2_item_r.sb;
   assign o_page_durable_valid = page_durable_valid;
   assign o_page_durable = page_durable;
   assign o_meta_tap_valid = meta_tap_valid;
@@ -287,7 +287,7 @@ module mft_journal_core
         sel_item.word  = {JREC_ESCAPE, 4'(JREC_CLOSE), 46'h0, i_sb_event_sb};
       end else begin
         sel_item.open  = 1'b1;
-        sel_item.named = 1'b1;
+        sel_item.named = i_sb_event_stream != STREAM_META;
         sel_item.meta  = i_sb_event_stream == STREAM_META;
         sel_item.host  = is_host(i_sb_event_stream);
         sel_item.word  = {JREC_ESCAPE, 4'(JREC_OPEN), i_sb_event_sb, i_sb_event_stream, 44'h0};
@@ -382,7 +382,6 @@ module mft_journal_core
   logic open_push;
   sb_t open_sb;
   logic open_host;
-  logic open_meta;
   logic place_released;
   jpage_t open_target;
   logic close_push;
@@ -416,7 +415,6 @@ module mft_journal_core
       .o_open_push     (open_push),
       .o_open_sb       (open_sb),
       .o_open_host     (open_host),
-      .o_open_meta     (open_meta),
       .o_open_target   (open_target),
       .o_close_push    (close_push),
       .o_close_sb      (close_sb),
@@ -560,7 +558,6 @@ module mft_journal_core
       .i_open_push         (open_push),
       .i_open_sb           (open_sb),
       .i_open_host         (open_host),
-      .i_open_meta         (open_meta),
       .i_open_target       (open_target),
       .i_close_push        (close_push),
       .i_close_sb          (close_sb),
@@ -578,7 +575,7 @@ module mft_journal_core
       .o_place_released    (place_released)
   );
 
-  assign meta_open_valid = open_push && open_meta;
+  assign meta_open_valid = s2_item_r.valid && s2_item_r.open && s2_item_r.meta;
 
   // idle sealing
   // Without records, a page is sealed anyway once S_low has passed the close stamp of a host

@@ -19,7 +19,6 @@ module mft_journal_name
     input logic   i_open_push,
     input sb_t    i_open_sb,
     input logic   i_open_host,
-    input logic   i_open_meta,
     input jpage_t i_open_target,
     input logic   i_close_push,
     input sb_t    i_close_sb,
@@ -50,8 +49,7 @@ module mft_journal_name
     N_PLACE,
     N_TARGET,
     N_WAIT,
-    N_ANSWER,
-    N_ANCHOR
+    N_ANSWER
   } name_state_e;
 
   // naming requests
@@ -78,6 +76,7 @@ module mft_journal_name
 
   // anchor names of metadata superblocks
   logic anchor_valid;
+  logic anchor_pop;
   sb_t  anchor_sb;
 
   mft_fifo #(
@@ -90,7 +89,7 @@ module mft_journal_name
       .o_ready(),
       .i_data (i_anchor_named),
       .o_valid(anchor_valid),
-      .i_ready(req_pop && list_meta_r[list_head_r]),
+      .i_ready(anchor_pop),
       .o_data (anchor_sb),
       .o_count(),
       .o_empty(),
@@ -101,7 +100,6 @@ module mft_journal_name
   logic [OPENS-1:0] list_valid_r;
   sb_t [OPENS-1:0] list_sb_r;
   logic [OPENS-1:0] list_host_r;
-  logic [OPENS-1:0] list_meta_r;
   jpage_t [OPENS-1:0] list_target_r;
   logic [OPENS-1:0] list_closed_r;
   seq_t [OPENS-1:0] list_stamp_r;
@@ -183,7 +181,6 @@ module mft_journal_name
       if (i_open_push && list_tail_r == OPEN_W'(k)) begin
         list_sb_r[k] <= i_open_sb;
         list_host_r[k] <= i_open_host;
-        list_meta_r[k] <= i_open_meta;
         list_target_r[k] <= i_open_target;
         list_closed_r[k] <= 1'b0;
       end else if (list_close[k]) begin
@@ -231,8 +228,7 @@ module mft_journal_name
       case (state_r)
         N_IDLE: begin
           if (req_valid && list_valid_r[list_head_r]) begin
-            state_r <= list_meta_r[list_head_r] ? N_ANCHOR :
-                list_host_r[list_head_r] ? N_PLACE : N_WAIT;
+            state_r  <= list_host_r[list_head_r] ? N_PLACE : N_WAIT;
             target_r <= list_target_r[list_head_r];
           end
         end
@@ -241,9 +237,8 @@ module mft_journal_name
           state_r  <= N_WAIT;
           target_r <= i_open ? i_next_page : i_next_page + 1'b1;
         end
-        N_WAIT:   if (page_reached(i_durable_pages, target_r)) state_r <= N_ANSWER;
+        N_WAIT:   if (page_reached(i_durable_pages, target_r) && !anchor_valid) state_r <= N_ANSWER;
         N_ANSWER: if (i_named_ready) state_r <= N_IDLE;
-        N_ANCHOR: if (anchor_valid) state_r <= N_ANSWER;
         default:  state_r <= N_IDLE;
       endcase
     end
@@ -252,12 +247,15 @@ module mft_journal_name
   // A host superblock waits for the page that first lists it, which is the open page when its
   // place was taken, or the next page when none was open.
   assign o_want_valid = state_r == N_TARGET || (state_r == N_IDLE && req_valid &&
-      list_valid_r[list_head_r] && !list_host_r[list_head_r] && !list_meta_r[list_head_r]);
+      list_valid_r[list_head_r] && !list_host_r[list_head_r]);
   assign o_want_page = state_r == N_TARGET ? (i_open ? i_next_page : i_next_page + 1'b1) :
       list_target_r[list_head_r];
 
-  assign o_named_valid = state_r == N_ANSWER;
-  assign o_named = req_sb;
+  // A metadata superblock's name goes out as soon as its anchor is programmed, ahead of any host
+  // or relocation name, which enters its answer state only while none waits.
+  assign anchor_pop = anchor_valid && state_r != N_ANSWER && i_named_ready;
+  assign o_named_valid = state_r == N_ANSWER || anchor_valid;
+  assign o_named = state_r == N_ANSWER ? req_sb : anchor_sb;
   assign o_open_count = list_count_r;
   assign o_place_released = place_release != '0;
 
@@ -270,9 +268,6 @@ module mft_journal_name
   a_pair_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == N_ANSWER |-> list_sb_r[list_head_r] == req_sb);
-  a_anchor_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == N_ANSWER && list_meta_r[list_head_r] |-> anchor_valid && anchor_sb == req_sb);
   a_list_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_open_push |-> !list_valid_r[list_tail_r]);

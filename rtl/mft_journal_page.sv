@@ -33,7 +33,6 @@ module mft_journal_page
     output logic   o_open_push,
     output sb_t    o_open_sb,
     output logic   o_open_host,
-    output logic   o_open_meta,
     output jpage_t o_open_target,
     output logic   o_close_push,
     output sb_t    o_close_sb,
@@ -148,7 +147,6 @@ module mft_journal_page
     o_open_push = rec_valid && i_item.open && i_item.named;
     o_open_sb = i_item.sb;
     o_open_host = i_item.host;
-    o_open_meta = i_item.meta;
     o_open_target = page_after + 1'b1;
     o_close_push = rec_valid && i_item.close;
     o_close_sb = i_item.sb;

@@ -113,6 +113,7 @@ module mft_place_super
   logic pend_ready;
   logic pend_valid;
   logic [1:0] pend_stream;
+  logic meta_named;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -169,7 +170,7 @@ module mft_place_super
       .DEPTH(2)
   ) u_events (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(event_push),
       .o_ready(event_ready),
       .i_data (event_in),
@@ -187,14 +188,19 @@ module mft_place_super
   assign o_sb_event_stream = stream_e'(event_out.stream);
   assign o_sb_event_stamp = event_out.stamp;
 
-  // superblock names, answered in request order
-  assign name_push = alloc_take;
+  // superblock names: host and relocation ones answered in request order, metadata ones sent by
+  // the journal unasked once an anchor lists them, because a journal page waited for by an
+  // earlier request can only be programmed into a named metadata superblock
+  assign name_push = alloc_take && alloc_stream_r != STREAM_W'(STREAM_META);
+  assign meta_named = i_sb_named_valid && (
+      (cur_valid_r[STREAM_META] && i_sb_named == cur_sb_r[STREAM_META]) ||
+      (next_valid_r[STREAM_META] && i_sb_named == next_sb_r[STREAM_META]));
   mft_fifo #(
       .WIDTH(SB_W),
       .DEPTH(2)
   ) u_names (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(name_push),
       .o_ready(name_ready),
       .i_data (i_sb_alloc_rsp),
@@ -210,12 +216,12 @@ module mft_place_super
       .DEPTH(NAME_DEPTH)
   ) u_name_pending (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(name_push),
       .o_ready(pend_ready),
       .i_data (alloc_stream_r),
       .o_valid(pend_valid),
-      .i_ready(i_sb_named_valid),
+      .i_ready(i_sb_named_valid && !meta_named),
       .o_data (pend_stream),
       .o_count(),
       .o_empty(),
@@ -268,7 +274,9 @@ module mft_place_super
         cursor_ch_r[i_switch_stream]   <= '0;
         cursor_die_r[i_switch_stream]  <= '0;
       end
-      if (i_sb_named_valid) begin
+      if (meta_named) begin
+        named_count_r[STREAM_META] <= named_count_r[STREAM_META] + 1'b1;
+      end else if (i_sb_named_valid) begin
         named_count_r[pend_stream] <= named_count_r[pend_stream] + 1'b1;
       end
     end
@@ -302,11 +310,11 @@ module mft_place_super
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_sb_named};
+  assign unused_inputs = ^i_cfg;
 
   // checks
   a_named_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_named_valid |-> pend_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_named_valid && !meta_named |-> pend_valid);
   a_alloc_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sb_alloc_rsp_valid |-> alloc_busy_r && !alloc_req_r);

@@ -268,7 +268,7 @@ reach it through these core ports:
    * - ``anchor_named_*``, ``meta_open_*``
      - in, out
      - Metadata superblocks named by a programmed anchor, in open order, and the open records of
-       metadata superblocks as they are placed in pages
+       metadata superblocks as they reach the assign stage
    * - ``page_sealed``
      - out
      - One pulse per sealed page
@@ -289,9 +289,12 @@ reach it through these core ports:
 The checkpoint sub-module reaches the translation engine through the journal's own client
 ``XC_JOURNAL`` (``o_xreq_*``, ``i_xrsp_*``), which carries its walks only.
 
-Metadata superblocks are named too: a naming request of a metadata superblock is answered when
-the anchor sub-module reports that an anchor naming that superblock is programmed, and needs no
-scan-set place and no durable page. Its open record is paired with the request like the others.
+Metadata superblocks are named too, but unasked: placement sends no request for them, and the
+journal passes each name from the anchor sub-module, in open order, as soon as an anchor listing
+that superblock is programmed, ahead of any host or relocation answer. A request answered in
+order would deadlock, because the first metadata superblock is opened only for the journal page
+that an earlier host naming waits for. A metadata name needs no scan-set place and no durable
+page.
 The anchor's error log entries and the core's share the ``SRC_JOURNAL`` port, the anchor's first.
 
 The checkpoint sub-module keeps the oldest live J and the page range of each metadata superblock

@@ -163,8 +163,8 @@ its own: one plane, the block and page of the PPA in ``aux``, superblock 0, seal
 operations (the record and 11 pads). It leaves the metadata stream's open group, cursor, block
 list and seal request untouched. The staging writer releases its buffer without a write. The job
 waits in a register of its own in the job issuer and goes ahead of the queues, because metadata
-superblocks are named like the others now and a metadata group of a new superblock waits in its
-queue until an anchor lists that superblock.
+superblocks are named too and a metadata group of a new superblock waits in its queue until an
+anchor lists that superblock.
 
 Anchor search of rebuild
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -124,7 +124,8 @@ head). A stream asks blkmgr for its next superblock when the cursor enters the l
 so the data stream does not wait at the change. The first superblock of a stream is taken when
 its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
 and blkmgr refuses it otherwise, so host placement stops at the reserve. On every allocation
-the core sends the open event (stamp: the sequence head) and a naming request to the journal.
+the core sends the open event (stamp: the sequence head) and, for a host or relocation stream,
+a naming request to the journal.
 
 The sequence counter starts at 1 after reset and is loaded by ``i_seq_set`` (format or rebuild).
 
@@ -220,8 +221,11 @@ Program jobs and slot operations
 Data groups enter the job queue of their stream when sealed, and summary groups enter a fifth
 queue when staged. An anchor group (a stream slot of kind anchor) waits in a register of its own
 and goes ahead of them, as described with the journal's anchor. A queue head may go when its superblock is named: each stream counts its
-superblock allocations and the names returned (the journal answers in request order), and a
-group carries the open index of its superblock. A summary group also waits until every data
+superblock allocations and the names returned, and a group carries the open index of its
+superblock. The journal answers host and relocation requests in request order and names a
+metadata superblock unasked once an anchor lists it, because the journal page that an earlier
+request waits for can only be programmed into a named metadata superblock. Placement counts a name
+for the metadata stream when it matches that stream's current or next superblock. A summary group also waits until every data
 group its stream sealed before it has gone, so each die's blocks see their pages in order. A
 round-robin arbiter over the five heads fills the program job register: class by stream, op
 PROGRAM, PPA of the group's first slot, group index in ``group`` and ``ctx``.

@@ -294,6 +294,7 @@ module journal_tb;
   bit anchor_offered;
   stream_slot_t anchor_value;
   int meta_opens[$];
+  int anchor_named_out[$];
   int meta_open_due[$];
   bit anchor_name_pulse;
   sb_t anchor_name_sb;
@@ -369,6 +370,7 @@ module journal_tb;
     ckpt_slot_taken.delete();
     anchor_taken.delete();
     meta_opens.delete();
+    anchor_named_out.delete();
     meta_open_due.delete();
     ckpt_writes_taken = 0;
     ckpt_writes_seen  = 0;
@@ -650,19 +652,13 @@ module journal_tb;
       if (named_valid && named_ready) begin
         int s;
         s = int'(named);
-        if (name_wait.size() == 0 || name_wait[0] != s)
+        // a metadata superblock is named unasked, once its anchor is programmed
+        if (sb_stream[s] == STREAM_META && sb_state[s] != SB_FREE && !sb_named[s] &&
+            anchor_named_out.size() != 0 && anchor_named_out[0] == s) begin
+          void'(anchor_named_out.pop_front());
+        end else if (name_wait.size() == 0 || name_wait[0] != s)
           fail($sformatf("superblock %0d named out of request order", s));
         else void'(name_wait.pop_front());
-        if (!named_durably(s)) begin
-          $display(
-              "sb %0d stream %0d open record page %0d durable %0d dut target %0d dut durable %0d host %0d meta %0d tgt %0d",
-              s, sb_stream[s], sb_open_record[s], durable_count(), u_dut.u_name.target_r,
-              u_dut.durable_pages, u_dut.u_name.list_host_r[u_dut.u_name.list_head_r],
-              u_dut.u_name.list_meta_r[u_dut.u_name.list_head_r],
-              u_dut.u_name.list_target_r[u_dut.u_name.list_head_r]);
-          for (int n = first_page; n < durable_count(); n++)
-          $display("  page %0d scan %p", n, pages[n].scan);
-        end
         if (!named_durably(s))
           fail($sformatf("superblock %0d named before a durable page holds and lists it", s));
         sb_named[s] = 1;
@@ -875,7 +871,7 @@ module journal_tb;
           open_count[st]++;
           event_queue.push_back(s);
           event_close_queue.push_back(0);
-          name_queue.push_back(s);
+          if (st != int'(STREAM_META)) name_queue.push_back(s);
         end else if (sb_state[s] == SB_OPEN && (sb_named[s] || sb_stream[s] == STREAM_META ||
                      chance(
                 20
@@ -997,6 +993,7 @@ module journal_tb;
     if (rst_n && meta_open_due.size() != 0 && meta_open_due[0] <= int'(cycle)) begin
       anchor_name_pulse = 1;
       anchor_name_sb = sb_t'(meta_opens.pop_front());
+      anchor_named_out.push_back(int'(anchor_name_sb));
       void'(meta_open_due.pop_front());
     end
   end

@@ -348,16 +348,16 @@ module place_anchor_tb;
       if (alloc_req_valid && alloc_req_ready) begin
         if (alloc_req != STREAM_META) fail("allocation for another stream");
         alloc_q.push_back(sb_t'(next_sb));
+        // a metadata superblock is named unasked, as the journal does once its anchor is written
+        name_hold_q.push_back(sb_t'(next_sb));
+        name_due_q.push_back(cycle + 200 + $urandom % 400);
         next_sb++;
       end
       if (blk_req_valid) begin
         blk_due_q.push_back(cycle + 3);
         blk_sb_q.push_back(blk_req_sb);
       end
-      if (name_req_valid) begin
-        name_hold_q.push_back(name_req);
-        name_due_q.push_back(cycle + 200 + $urandom % 400);
-      end
+      if (name_req_valid) fail("naming asked for a metadata superblock");
       if (wr_valid) begin
         wr_due_q.push_back(cycle + 5);
         wr_tag_q.push_back(wr_req.tag);
