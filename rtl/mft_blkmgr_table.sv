@@ -626,7 +626,7 @@ module mft_blkmgr_table
     jevent_push = 1'b0;
     jevent_data = '0;
     jevent_data.sb = eng_sb_r;
-    jevent_data.erases = ERASES_W'(wr_entry.erase_count);
+    jevent_data.erases = wr_entry.erase_count;
     jevent_data.block = BLOCK_W'(eng_sb_r);
     if (eng_w_r && eng_op_r == OP_CMD && changed) begin
       case (eng_cmd_r)

@@ -166,7 +166,6 @@ module mft_journal_core
   assign anchor_named_valid = i_anchor_named_valid;
   assign anchor_named = i_anchor_named;
   assign o_meta_open_valid = meta_open_valid;
-  assign o_meta_open_sb = s2_item_r.sb;
   assign o_page_durable_valid = page_durable_valid;
   assign o_page_durable = page_durable;
   assign o_meta_tap_valid = meta_tap_valid;
@@ -576,6 +575,7 @@ module mft_journal_core
   );
 
   assign meta_open_valid = s2_item_r.valid && s2_item_r.open && s2_item_r.meta;
+  assign o_meta_open_sb = s2_item_r.sb;
 
   // idle sealing
   // Without records, a page is sealed anyway once S_low has passed the close stamp of a host
