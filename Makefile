@@ -48,6 +48,10 @@ TEST_GLOB ?= dv/unit/*/test.mk dv/top/*/test.mk
 TEST_MKS := $(sort $(wildcard $(TEST_GLOB)))
 TESTS := $(notdir $(patsubst %/test.mk,%,$(TEST_MKS)))
 include $(TEST_MKS)
+
+# measurements too long for make test, run by their own targets
+MEASURE_MKS := $(sort $(wildcard dv/measure/*/test.mk))
+include $(MEASURE_MKS)
 upper = $(shell echo '$(1)' | tr a-z A-Z)
 T = $(call upper,$*)
 TEST_DIR = $(BUILD)/test/$*
@@ -58,7 +62,7 @@ MODE_cpp := --cc --exe --build
 MODEL_FILES ?= $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT := 300
 
-.PHONY: all lint test elab mutants formal model synth ci clean test-report check-tools FORCE
+.PHONY: all lint test elab mutants formal model synth ci clean test-report check-tools wa FORCE
 all: lint test
 
 lint: $(addprefix lint.,$(CHECK_ITEMS))
@@ -142,6 +146,8 @@ test-%: build-$$(call build_of,$$*)
 
 mutants:
 	@dv/mutants/run.sh
+
+wa: test-top_default_wa_steady
 
 # bounded and unbounded proofs, one SymbiYosys job per folder of dv/formal, run from the top
 # folder, so the file lists of the jobs name paths from there

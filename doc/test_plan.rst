@@ -98,7 +98,8 @@ the collector's pause. Write amplification is counted over the window, in the bl
 ``HOST_SLOTS``, ``RELOC_SLOTS`` and ``PAD_SLOTS`` and in the transaction-level FTL from the same
 units. To show that the window is in steady state, the transaction-level FTL then runs alone on
 the continuation of the trace for four times the window, and the uniform run fails when its
-figure there differs from the window's by more than 1.5%. On the write amplification drive the
+figure there differs from the window's by more than 1.5%. The uniform run of ``make test``
+measures the first window after the fill instead, without a warm-up and without this check. On the write amplification drive the
 reference model's figure over successive fortieths of a pass settles within 0.15 of a pass after
 the fill. A write that waits more than 500,000 cycles for its final record ends the run.
 
@@ -115,9 +116,14 @@ the fill. A write that waits more than 500,000 cycles for its final record ends 
        the quiet-point checks, then a read of every LBA
    * - ``top_default_wa``
      - ``wa_uniform``
-     - Uniform random overwrites, a warm-up of 0.2 and a window of 0.1 times ``MAX_LBA``, greedy
-       policy. Fails when the block's write amplification is more than 3% from the reference
-       model's.
+     - Uniform random overwrites, greedy policy, measured over the first 0.05 times ``MAX_LBA``
+       after the fill, where the collector starts. This window is not in steady state. Fails
+       when the block's write amplification is more than 3% from the reference model's.
+   * - ``top_default_wa_steady`` (``make wa``)
+     - ``wa_uniform_steady``
+     - The same with a warm-up of 0.2 and a window of 0.1 times ``MAX_LBA``, in steady state,
+       with the steady-state check. It needs about 15 million cycles, over an hour of
+       simulation, so it runs outside ``make test``.
    * - ``top_nohotcold_skew``, ``top_default_skew``
      - ``wa_skew``
      - 80% of the writes on 20% of the LBAs, a warm-up and a window of half ``MAX_LBA`` each,
