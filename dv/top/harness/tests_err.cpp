@@ -159,7 +159,10 @@ uint16_t check_spare(Bench& b, const Ppa& failed, unsigned sb) {
   b.note("erase failure of %s in superblock %u, remap entry now 0x%04x, %zu free spares on the plane",
          failed.str().c_str(), sb, entry, free_spares.size());
   if (free_spares.empty()) {
-    if (entry != 0xFFFF) b.error("remap entry 0x%04x after an erase failure with no spare left, expected 0xFFFF", entry);
+    if (entry != 0xFFFF) {
+      b.error("remap entry 0x%04x after an erase failure with no spare left, expected 0xFFFF", entry);
+      return 0xFFFF;
+    }
   } else if (!free_spares.count(entry)) {
     b.error("remap entry of superblock %u plane %u is 0x%04x after the erase failure of block %u, expected a free spare",
             sb, plane, entry, failed.block);
