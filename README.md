@@ -83,7 +83,8 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
 | Fill and three overwrite passes with collection, default build, invariants checked | reported | 29,033 slots relocated, 2,577 block erases | `make test` (test `top_default_gc`) |
-| Write amplification, uniform overwrite at 7% over-provisioning | within 3% of the reference model | not measured: the run needs over an hour | `make test` (test `top_default_wa`) |
+| Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | not measured: host writes stall in the window | `make wa` |
+| The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.375 with, 6.391 without (reference model 7.342 and 6.813) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | above 500,000 cycles: host writes stall in the warm-up | `make test` (test `top_default_wait`) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -473.3 ps | `make synth` |
