@@ -250,6 +250,10 @@ The tests below wait for units that are not built yet. Each names the case it mu
      - An uncorrectable page below flushed data in an open superblock, power cut
    * - SR-5
      - Torn metadata group, rebuild, and a second power cut
+   * - Wear and refresh
+     - At the top level: a drive filled once and then overwritten in a small hot range, where
+       static wear leveling must recycle the cold superblocks; reads with a high corrected bucket
+       and reads past ``RD_LIMIT`` whose superblocks must be refreshed; every LBA reading back
    * - Targets
      - 200 power cuts at seeded cycles
    * - Corner cases
