@@ -491,6 +491,22 @@ The tests below wait for units that are not built yet. Each names the case it mu
        split
    * - DR-13
      - Selection tree unit test against a reference ranking over time
+   * - SR-1
+     - Power cut during rebuild and again just after it
+   * - SR-2
+     - Power cut after the first relocation groups of a new relocation superblock
+   * - SR-4
+     - An uncorrectable page below flushed data in an open superblock, power cut
+   * - SR-5
+     - Torn metadata group, rebuild, and a second power cut
+   * - Wear and refresh
+     - At the top level: a drive filled once and then overwritten in a small hot range, where
+       static wear leveling must recycle the cold superblocks; reads with a high corrected bucket
+       and reads past ``RD_LIMIT`` whose superblocks must be refreshed; every LBA reading back
+   * - Targets
+     - 200 power cuts at seeded cycles
+   * - Corner cases
+     - Power cut during a checkpoint
 
 Cover points
 ============
