@@ -306,11 +306,14 @@ Each piece of state has one owner, and others reach it only through the channels
      - hazard
    * - Mapping table, cache, miss entries, write-hold buffer
      - xlate
-   * - Open superblocks, cursors, group buffers, sequence counter, S_low ring
+   * - Open superblocks, cursors, group buffers, sequence counter, S_low ring, failed groups
+       waiting for re-placement
      - place
-   * - Superblock table, free pool, valid and erase counts, selection trees, block lists,
-       reverse spare table, recount shadow counts
+   * - Superblock table, free pool, valid and erase counts, selection trees, block lists and
+       their grown bad bits, reverse spare table, spare map, recount shadow counts
      - blkmgr
+   * - Erase-failure and retirement queue, spare repair in progress
+     - errh
    * - Victim contexts, relocation handle pool, pacing counter
      - gc
    * - Descriptor RAM, die queues, op tags
