@@ -82,7 +82,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.130 / 0.132 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
-| Fill and three overwrite passes with collection, default build, invariants checked | reported | 29,033 slots relocated, 2,577 block erases | `make test` (test `top_default_gc`) |
+| Fill and three overwrite passes with collection, default build, invariants checked | reported | 30,690 slots relocated, 2,767 block erases | `make test` (test `top_default_gc`) |
 | Write amplification, uniform overwrite at 7% over-provisioning | within 3% of the reference model | not measured: the host stops | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | not measured: past the time limit | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | not measured: past the time limit | `make test` (test `top_default_wait`) |
