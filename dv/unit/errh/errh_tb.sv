@@ -302,7 +302,26 @@ module errh_tb;
       .o_sb_valid             (sb_valid),
       .o_sb_erases            (sb_erases),
       .o_sb_state             (sb_state),
-      .o_sb_stream            (sb_stream)
+      .o_sb_stream            (sb_stream),
+      .o_jevent_valid         (),
+      .i_jevent_ready         (1'b1),
+      .o_jevent               (),
+      .o_wear_valid           (),
+      .o_wear_sb              (),
+      .o_wear_erases          (),
+      .i_mark_valid           ('0),
+      .o_mark_ready           (),
+      .i_mark_sb              ('0),
+      .o_refresh_valid        (),
+      .o_refresh_sb           (),
+      .o_log_valid            (),
+      .i_log_ready            (1'b1),
+      .o_log                  (),
+      .i_snap_req_valid       ('0),
+      .o_snap_req_ready       (),
+      .i_snap_req_sb          ('0),
+      .o_snap_rsp_valid       (),
+      .o_snap_rsp             ()
   );
 
   // block remap in DRAM; a write becomes visible when its response is sent, so a load that does

@@ -361,7 +361,8 @@ module journal_anchor_tb;
             lba: prog_q[0].lba,
             handle: prog_q[0].handle,
             aux: prog_q[0].aux,
-            ppa: ppa_t'(prog_q[0].aux)
+            ppa: ppa_t'(prog_q[0].aux),
+            failed: 1'b0
         };
         void'(prog_q.pop_front());
         void'(prog_due_q.pop_front());

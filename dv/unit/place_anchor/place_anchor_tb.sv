@@ -164,7 +164,10 @@ module place_anchor_tb;
       .o_ev_host_slot        (),
       .o_ev_reloc_slot       (),
       .o_ev_pad_slot         (),
-      .o_ev_meta_slot        ()
+      .o_ev_meta_slot        (),
+      .o_prog_fail_valid      (),
+      .i_prog_fail_ready      (1'b1),
+      .o_prog_fail            ()
   );
 
   initial begin
