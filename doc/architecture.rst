@@ -183,8 +183,9 @@ Channels between units
    * - superblock naming
      - place, journal / journal, place
      - ``sb_t``
-     - valid/ready both ways. Place asks when a host or relocation superblock is opened, and
-       sends no group of it to sched before the journal answers that a durable page names it.
+     - valid/ready both ways. Place asks when a superblock of any stream is opened, and sends no
+       group of it to sched before the journal answers: for a host or relocation superblock once
+       a durable page names it, for a metadata superblock once an anchor record lists it.
        Answered in request order.
    * - free push
      - rebuild, blkmgr
