@@ -207,6 +207,11 @@ module journal_anchor_tb;
   mem_rd_req_t rd_q[$];
   longint rd_due_q[$];
   longint wr_due_q[$];
+  bit wr_error_q[$];
+  int write_error_pct;
+  int write_errors;
+  int beats_since_slot;
+  int errors_since_slot;
   stream_slot_t prog_q[$];
   longint prog_due_q[$];
 
@@ -414,7 +419,7 @@ module journal_anchor_tb;
       wr_rsp_valid <= 1'b0;
       if (wr_due_q.size() > 0 && wr_due_q[0] <= cycle) begin
         wr_rsp_valid <= 1'b1;
-        wr_rsp <= '{resp: AXI_RESP_OKAY, tag: '0};
+        wr_rsp <= '{resp: wr_error_q.pop_front() ? AXI_RESP_SLVERR : AXI_RESP_OKAY, tag: '0};
         void'(wr_due_q.pop_front());
       end
 
@@ -513,11 +518,27 @@ module journal_anchor_tb;
 
       if (wr_valid && wr_ready) begin
         if (wr_req.strb != '1) fail("anchor write strobes");
-        dram[longint'(wr_req.addr)] = wr_req.data;
+        // a failed write leaves its beat corrupt, so only a page written again decodes
+        wr_error_q.push_back(chance(write_error_pct));
+        dram[longint'(wr_req.addr)] = wr_error_q[$] ? ~wr_req.data : wr_req.data;
         wr_due_q.push_back(cycle + 2 + longint'($urandom % delay_max));
+        beats_since_slot++;
+        if (wr_error_q[$]) begin
+          write_errors++;
+          errors_since_slot++;
+        end
       end
 
       if (slot_valid && slot_ready) begin
+        // every page is written whole, once more after each build that met a failed write
+        if (errors_since_slot == 0 && beats_since_slot != 128) begin
+          fail($sformatf("%0d anchor beats written for one record", beats_since_slot));
+        end
+        if (errors_since_slot != 0 && (beats_since_slot % 128 != 0 || beats_since_slot < 256)) begin
+          fail($sformatf("%0d anchor beats written around a failed write", beats_since_slot));
+        end
+        beats_since_slot  = 0;
+        errors_since_slot = 0;
         decode_record(slot);
         slot_taken = 1'b1;
         prog_q.push_back(slot);
@@ -579,6 +600,9 @@ module journal_anchor_tb;
     rd_q.delete();
     rd_due_q.delete();
     wr_due_q.delete();
+    wr_error_q.delete();
+    beats_since_slot  = 0;
+    errors_since_slot = 0;
     prog_q.delete();
     prog_due_q.delete();
     erasing.delete();
@@ -670,6 +694,10 @@ module journal_anchor_tb;
     ready_pct = 80;
     delay_max = 20;
     erase_fail_pct = 0;
+    write_error_pct = 0;
+    write_errors = 0;
+    beats_since_slot = 0;
+    errors_since_slot = 0;
     next_sb_number = 20;
     open_request = 1'b0;
     stream_on = 1'b0;
@@ -688,10 +716,12 @@ module journal_anchor_tb;
     // rebuild generations with backpressure and erase failures of anchor blocks
     ready_pct = 40;
     erase_fail_pct = 10;
+    write_error_pct = 1;
     new_generation(6);
     wait_cycles(40000);
     new_generation(7);
     erase_fail_pct = 0;
+    write_error_pct = 0;
     ready_pct = 80;
     wait_cycles(30000);
 
@@ -753,6 +783,7 @@ module journal_anchor_tb;
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached");
     if (truncations < 3) fail("too few truncations");
     if (failures == 0) fail("no truncation erase failed");
+    if (write_errors == 0) fail("no anchor write failed");
     if (names < 5) fail("too few names");
     if (gens_done != 3) fail("a generation start was not recorded");
     if (named_upto != opened.size()) fail("an opened superblock was never named");
