@@ -45,4 +45,15 @@ package mft_journal_ckpt_pkg;
     sb_t               sb;
   } anchor_load_t;
 
+  // placement order of a metadata slot found by the rebuild's chain read
+  typedef struct packed {
+    logic [5:0]           place;
+    logic [9:0]           wordline;
+    logic [DIE_W-1:0]     die;
+    logic [CHANNEL_W-1:0] channel;
+    logic [PAGE_W-1:0]    page;
+    logic [PLANE_W-1:0]   plane;
+    logic [SLOT_W-1:0]    slot;
+  } meta_order_t;
+
 endpackage
