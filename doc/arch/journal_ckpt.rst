@@ -185,6 +185,60 @@ On ``i_emit`` the record's lists leave as ``anchor_load_t`` entries, one a cycle
 ``i_emit_page`` as the first page of the new generation), every generation and every chain place,
 oldest first. Rebuild can ask twice, once for its own lists and once for the anchor sub-module.
 
+Metadata chain read of rebuild
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mft_rebuild_meta`` is step 2 of rebuild. It takes the generation list and the chain as the
+``anchor_load_t`` entries of the anchor search (a state entry empties both lists), and on
+``i_start`` it indexes every journal page from J (``i_oldest``) up. It first writes all ones to
+the journal page index (pages 0 to 63 of ``REBUILD_PAGE``, 8,192 beats, one a cycle) and waits for
+every response, because DRAM holds nothing useful after a power cut.
+
+It then visits the chain oldest first. For each superblock the 32 remap beats of its 512 planes
+are read into a 32 x 256 RAM, and every slot of every present block (remap bits 15:10 zero) is
+read to the last page of the block, channel fastest, then die, slot, plane, page of the wordline
+and wordline, so that consecutive reads go to different dies. Each visit reads the RAM, selects the
+entry in the next cycle and pushes the job in the cycle after into a four-entry queue, and a visit
+starts only when the queue has room for it and the two visits behind it. The next superblock's
+remap is loaded once the last visit has left the pipeline.
+
+A job is a READ on ``SC_REBUILD`` into one of ``READ_BUFFERS`` read buffers, because a READ
+completion carries the OOB as well. The buffers are the region pages from ``REBUILD_PAGE`` + 72
+up, the start of the scan array, which step 5 clears before it uses it. A job leaves only with a
+free buffer, and the buffer stays with the slot until its outcome is written or passed on.
+
+.. list-table:: Job context and memory tags
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``ctx`` 31:30
+     - ``11``
+   * - ``ctx`` 29:24, 23:14, 4:0
+     - Chain place, wordline, read buffer
+   * - Read tags ``0x40`` to ``0x5F``
+     - Header beat of a read buffer (in the index search, ``0x40`` to ``0x4F`` by beat)
+   * - Read tags ``0x60`` to ``0x7F``
+     - Remap beat of the superblock being visited
+   * - Write tag ``0x40``
+     - Index clearing and entries
+
+Completions are registered and then sorted by their OOB. A slot is trusted when its status is
+clean or corrected, its CRC matches and its stream is metadata. A trusted checkpoint slot is
+offered on ``o_ckpt_*`` with its PPA, tag and placement order (chain place, wordline, die,
+channel, page, plane, slot, ``meta_order_t``), which step 3 compares to find a copy's pages. A
+trusted journal slot has beat 0 of its buffer read, which must hold the journal magic and gives
+the page number p and generation g. The page is indexed only if g is listed, p is at or above the
+first page of g and below the first page of the next listed generation, and p - J is below
+65,536. Its PPA is then written at byte ``4 (p mod 65,536)`` of the index with a four-byte strobe.
+Any other slot, and an unreadable one, returns its buffer at once.
+
+Once every job has completed and every buffer is back, the index is read from the beat of J up,
+up to 16 beats outstanding, and the beats are taken in order through a map of their empty lanes.
+The first empty entry at or above J gives the first missing page on ``o_end_page`` with the
+``o_done`` pulse. ``o_error`` reports a remap, index or write answer other than OKAY, or an index
+with no empty entry in 65,536 pages.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -216,6 +270,12 @@ Verification
      - Anchor blocks written by an encoder of the testbench, with torn pages, bad OOB and
        unreadable slots and pages: the newest whole record, its block and oldest J, every load
        entry twice, no read outside the anchor blocks, and a reset in a search
+   * - ``rebuild_meta``
+     - A chain written by the testbench with live, stale, torn, unreadable and untrusted journal
+       pages of three generations, pages below J and past a hole, checkpoint slots and slots of
+       other kinds: the whole index against the testbench's list, the first missing page, every
+       present slot read once and none else, buffer ownership, every trusted checkpoint slot with
+       its tag and order, an empty chain, back-pressure and a reset in a read
 
 Limits
 ~~~~~~
@@ -226,5 +286,8 @@ fails is not yet handed back by the error handler, so the anchor waits for it. A
 while all 64 generation places are live fails an assertion and is not otherwise refused. Metadata
 summaries hold the checkpoint tags of their slots, because the staging writer copies each slot's
 LBA field. These modules are not yet instantiated by the journal core or the rebuild unit, or run
-at the top level. Steps 2 and 3 of rebuild (the metadata superblock read, the page index and the
-segment load) are not built.
+at the top level. The chain read takes a journal page of any copy that is trusted and whose
+header passes the generation rule, so two good copies of one page (a program reported failed that
+still reads back whole) leave whichever was written last in the index. It reads every metadata
+slot whole, checkpoint slots included, where a READ_OOB pass first would move less data. Step 3
+of rebuild (the segment load and the snapshots) is not built.
