@@ -58,6 +58,8 @@ module mft_rebuild_meta
   localparam int unsigned REMAP_BEAT_W = $clog2(REMAP_BEATS);
   localparam int unsigned ENTRY_BITS = 16;
   localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned OOB_DEPTH = 512;
+  localparam int unsigned OOB_W_COUNT = $clog2(OOB_DEPTH + 1);
   localparam int unsigned END_DEPTH = 16;
   localparam int unsigned END_W = $clog2(END_DEPTH);
   localparam int unsigned LANES = AXI_DATA_W / 32;
@@ -91,10 +93,9 @@ module mft_rebuild_meta
   } index_write_t;
 
   typedef struct packed {
-    logic [BUF_W-1:0] buffer;
-    ppa_t             ppa;
-    lba_t             tag;
-    meta_order_t      order;
+    ppa_t        ppa;
+    lba_t        tag;
+    meta_order_t order;
   } ckpt_slot_t;
 
   meta_state_e state_r;
@@ -172,6 +173,7 @@ module mft_rebuild_meta
   logic [REMAP_BEAT_W:0] remap_back_r;
   logic visit_all_r;
   logic [READ_BUFFERS-1:0] free_r;
+  logic [OOB_W_COUNT-1:0] claims_r;
   logic [$clog2(SCHED_DESCRIPTORS+1)-1:0] jobs_out_r;
   logic [INDEX_BEAT_W:0] end_sent_r;
   logic [INDEX_BEAT_W:0] end_back_r;
@@ -189,8 +191,8 @@ module mft_rebuild_meta
 
   assign clear_go = state_r == MS_CLEAR && clear_sent_r != (INDEX_BEAT_W + 1)'(INDEX_BEATS) &&
       i_mem_wr_req_ready;
-  assign drained = jobs_out_r == '0 && !job_fifo_valid && !job_out_valid_r && &free_r &&
-      wr_pending_r == '0 && !visit_busy;
+  assign drained = claims_r == '0 && jobs_out_r == '0 && !job_out_valid_r && &free_r &&
+      wr_pending_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,7 +327,7 @@ module mft_rebuild_meta
   logic s2_present_r;
 
   assign visit_busy = s1_valid_r || s2_valid_r;
-  assign visit_go = state_r == MS_VISIT && !visit_all_r &&
+  assign visit_go = state_r == MS_VISIT && !visit_all_r && claims_r != OOB_W_COUNT'(OOB_DEPTH) &&
       32'(job_count) + 32'(s1_valid_r) + 32'(s2_valid_r) < JOB_DEPTH;
 
   always_ff @(posedge i_clk) begin
@@ -407,15 +409,22 @@ module mft_rebuild_meta
     end
   end
 
-  // jobs wait for a free read buffer in the output register
+  // visits leave as READ_OOB jobs, and a trusted journal slot comes back as a READ into a free
+  // read buffer, which goes ahead of them
   visit_job_t job_head;
   logic job_fifo_pop;
   logic job_load;
+  logic fetch_load;
+  logic fetch_valid;
+  logic fetch_room;
+  ppa_t fetch_ppa;
   logic [BUF_W-1:0] alloc_buffer;
   logic [BUF_W-1:0] job_buffer_r;
+  logic job_fetch_r;
   visit_job_t job_out_r;
   logic [READ_BUFFERS-1:0] alloc_mask;
   logic [READ_BUFFERS-1:0] release_mask;
+  ppa_t buffer_ppa_r[READ_BUFFERS];
 
   mft_fifo #(
       .WIDTH($bits(visit_job_t)),
@@ -441,9 +450,10 @@ module mft_rebuild_meta
     end
   end
 
-  assign job_load = job_fifo_valid && |free_r && (!job_out_valid_r || i_job_ready);
-  assign job_fifo_pop = job_load;
-  assign alloc_mask = job_load ? {{(READ_BUFFERS - 1) {1'b0}}, 1'b1} << alloc_buffer : '0;
+  assign fetch_load = fetch_valid && |free_r && (!job_out_valid_r || i_job_ready);
+  assign job_load = fetch_load || (job_fifo_valid && (!job_out_valid_r || i_job_ready));
+  assign job_fifo_pop = job_load && !fetch_load;
+  assign alloc_mask = fetch_load ? {{(READ_BUFFERS - 1) {1'b0}}, 1'b1} << alloc_buffer : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -461,23 +471,28 @@ module mft_rebuild_meta
 
   always_ff @(posedge i_clk) begin
     if (job_load) begin
-      job_out_r <= job_head;
-      job_buffer_r <= alloc_buffer;
+      job_fetch_r <= fetch_load;
+      job_out_r <= fetch_load ? '{ppa: fetch_ppa, place: '0, wordline: '0} : job_head;
+      job_buffer_r <= fetch_load ? alloc_buffer : '0;
+    end
+    if (fetch_load) begin
+      buffer_ppa_r[alloc_buffer] <= fetch_ppa;
     end
   end
 
   assign o_job_valid = job_out_valid_r;
   assign o_job = '{
           cls: CLS_META,
-          op: NOP_READ,
+          op: job_fetch_r ? NOP_READ : NOP_READ_OOB,
           ppa: job_out_r.ppa,
-          handle: buffer_handle_r + handle_t'(job_buffer_r),
+          handle: job_fetch_r ? buffer_handle_r + handle_t'(job_buffer_r) : '0,
           group: '0,
           ctx: {
             CTX_META,
+            !job_fetch_r,
             job_out_r.place,
             job_out_r.wordline,
-            {(SCHED_CTX_W - 2 - PLACE_W - WORDLINE_W - BUF_W) {1'b0}},
+            {(SCHED_CTX_W - 3 - PLACE_W - WORDLINE_W - BUF_W) {1'b0}},
             job_buffer_r
           }
       };
@@ -495,11 +510,13 @@ module mft_rebuild_meta
   logic done_r;
   sched_done_t done_data_r;
   logic [31:0] oob_crc;
+  logic done_oob;
+  logic read_ok;
   logic oob_trusted;
   logic is_journal;
   logic is_ckpt;
+  logic is_header;
   logic [BUF_W-1:0] done_buffer;
-  ppa_t buffer_ppa_r[READ_BUFFERS];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -522,30 +539,43 @@ module mft_rebuild_meta
       .o_crc (oob_crc)
   );
 
+  assign done_oob = done_data_r.ctx[SCHED_CTX_W-3];
   assign done_buffer = done_data_r.ctx[BUF_W-1:0];
-  assign oob_trusted = (done_data_r.status == CST_CLEAN || done_data_r.status == CST_CORRECTED) &&
-      oob_crc == done_data_r.oob.crc && done_data_r.oob.stream == STREAM_META;
-  assign is_journal = done_r && oob_trusted && done_data_r.oob.kind == KIND_JOURNAL;
-  assign is_ckpt = done_r && oob_trusted && done_data_r.oob.kind == KIND_CHECKPOINT;
+  assign read_ok = done_data_r.status == CST_CLEAN || done_data_r.status == CST_CORRECTED;
+  assign oob_trusted = read_ok && oob_crc == done_data_r.oob.crc &&
+      done_data_r.oob.stream == STREAM_META;
+  assign is_journal = done_r && done_oob && oob_trusted && done_data_r.oob.kind == KIND_JOURNAL;
+  assign is_ckpt = done_r && done_oob && oob_trusted && done_data_r.oob.kind == KIND_CHECKPOINT;
+  assign is_header = done_r && !done_oob && read_ok;
 
-  always_ff @(posedge i_clk) begin
-    if (is_journal) begin
-      buffer_ppa_r[done_buffer] <= done_data_r.ppa;
-    end
-  end
+  mft_fifo_ram #(
+      .WIDTH($bits(ppa_t)),
+      .DEPTH(OOB_DEPTH)
+  ) u_fetch (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(is_journal),
+      .o_ready(fetch_room),
+      .i_data (done_data_r.ppa),
+      .o_valid(fetch_valid),
+      .i_ready(fetch_load),
+      .o_data (fetch_ppa),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
 
-  // checkpoint slots keep their buffer until taken, which bounds the queue
+  // checkpoint slots
   ckpt_slot_t ckpt_in;
   ckpt_slot_t ckpt_head;
   logic ckpt_room;
 
   assign ckpt_in = '{
-          buffer: done_buffer,
           ppa: done_data_r.ppa,
           tag: done_data_r.oob.lba,
           order: '{
-              place: done_data_r.ctx[SCHED_CTX_W-3-:PLACE_W],
-              wordline: done_data_r.ctx[SCHED_CTX_W-3-PLACE_W-:WORDLINE_W],
+              place: done_data_r.ctx[SCHED_CTX_W-4-:PLACE_W],
+              wordline: done_data_r.ctx[SCHED_CTX_W-4-PLACE_W-:WORDLINE_W],
               die: done_data_r.ppa.die,
               channel: done_data_r.ppa.channel,
               page: done_data_r.ppa.page,
@@ -554,9 +584,9 @@ module mft_rebuild_meta
           }
       };
 
-  mft_fifo #(
+  mft_fifo_ram #(
       .WIDTH($bits(ckpt_slot_t)),
-      .DEPTH(READ_BUFFERS)
+      .DEPTH(OOB_DEPTH)
   ) u_ckpt (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -575,6 +605,22 @@ module mft_rebuild_meta
   assign o_ckpt_tag   = ckpt_head.tag;
   assign o_ckpt_order = ckpt_head.order;
 
+  // a visit holds a claim until its job is dropped, its OOB is passed over or its queue entry
+  // leaves, so neither queue can overflow behind completions that have no ready
+  logic claim_drop;
+
+  assign claim_drop = done_r && done_oob && !is_journal && !is_ckpt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claims_r <= '0;
+    end else begin
+      claims_r <= claims_r + OOB_W_COUNT'(visit_go) - OOB_W_COUNT'(s2_valid_r && !s2_present_r) -
+          OOB_W_COUNT'(claim_drop) - OOB_W_COUNT'(fetch_load) -
+          OOB_W_COUNT'(o_ckpt_valid && i_ckpt_ready);
+    end
+  end
+
   // header reads of journal pages
   logic header_valid;
   logic header_pop;
@@ -587,7 +633,7 @@ module mft_rebuild_meta
   ) u_headers (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(is_journal),
+      .i_valid(is_header),
       .o_ready(header_room),
       .i_data (done_buffer),
       .o_valid(header_valid),
@@ -780,7 +826,7 @@ module mft_rebuild_meta
   // buffers come back from four places
   always_comb begin
     release_mask = '0;
-    if (done_r && !is_journal && !is_ckpt) begin
+    if (done_r && !done_oob && !read_ok) begin
       release_mask[done_buffer] = 1'b1;
     end
     if (g1_valid_r && !accept) begin
@@ -788,9 +834,6 @@ module mft_rebuild_meta
     end
     if (index_pop) begin
       release_mask[index_head.buffer] = 1'b1;
-    end
-    if (o_ckpt_valid && i_ckpt_ready) begin
-      release_mask[ckpt_head.buffer] = 1'b1;
     end
   end
 
@@ -884,7 +927,7 @@ module mft_rebuild_meta
 
   logic unused_inputs;
   assign unused_inputs = ^{i_cfg, i_done, i_load, i_mem_rd_rsp, i_mem_wr_rsp, job_room,
-                           header_room, ckpt_room, index_room, done_data_r, window_offset};
+                           header_room, ckpt_room, index_room, fetch_room, done_data_r, window_offset};
 
   // checks
   a_job_held :
@@ -908,7 +951,9 @@ module mft_rebuild_meta
   a_job_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && s2_present_r |-> job_room);
   a_header_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_journal |-> header_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_header |-> header_room);
+  a_fetch_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_journal |-> fetch_room);
   a_ckpt_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_ckpt |-> ckpt_room);
   a_index_room :
