@@ -125,6 +125,7 @@ module rebuild_meta_tb;
     oob_t oob;
     logic [2:0] status;
     bit magic_good;
+    bit data_bad;
     int unsigned page;
     int generation;
   } slot_t;
@@ -185,6 +186,8 @@ module rebuild_meta_tb;
     free_slots.shuffle();
   endtask
 
+  int unsigned last_slot;
+
   function automatic int unsigned take_slot();
     int unsigned a;
     if (free_slots.size() == 0) $fatal(1, "rebuild_meta: the chain is full");
@@ -197,10 +200,12 @@ module rebuild_meta_tb;
     slot_t s;
     int unsigned a;
     a = take_slot();
+    last_slot = a;
     s.oob = make_oob(KIND_JOURNAL, STREAM_META, '1);
     if (crc_bad) s.oob.crc = ~s.oob.crc;
     s.status = status;
     s.magic_good = magic_good;
+    s.data_bad = 1'b0;
     s.page = page;
     s.generation = generation;
     image[a] = s;
@@ -215,6 +220,7 @@ module rebuild_meta_tb;
     if (crc_bad) s.oob.crc = ~s.oob.crc;
     s.status = chance(5) ? CST_CORRECTED : CST_CLEAN;
     s.magic_good = 1'b1;
+    s.data_bad = 1'b0;
     s.page = 0;
     s.generation = 0;
     image[a] = s;
@@ -270,6 +276,10 @@ module rebuild_meta_tb;
       k = (p - gen_first[2]) < 32'h8000_0000 ? 2 : (p - gen_first[1]) < 32'h8000_0000 ? 1 : 0;
       put_journal(gen_number[k], p, 1'b1, chance(10) ? CST_CORRECTED : CST_CLEAN, 1'b0);
       if (chance(8)) put_journal(gen_number[k], p, 1'b1, CST_UNCORRECTABLE, 1'b0);
+      if (chance(8)) begin
+        put_journal(gen_number[k], p, 1'b1, CST_CLEAN, 1'b0);
+        image[last_slot].data_bad = 1'b1;
+      end
       if (chance(8)) put_journal(gen_number[k], p, 1'b1, CST_CLEAN, 1'b1);
     end
 
@@ -289,6 +299,8 @@ module rebuild_meta_tb;
     put_journal(gen_number[2], end_expected, 1'b0, CST_CLEAN, 1'b0);
     put_journal(gen_number[2], end_expected, 1'b1, CST_UNCORRECTABLE, 1'b0);
     put_journal(gen_number[2], end_expected, 1'b1, CST_CLEAN, 1'b1);
+    put_journal(gen_number[2], end_expected, 1'b1, CST_CLEAN, 1'b0);
+    image[last_slot].data_bad = 1'b1;
 
     // later pages past a hole still go into the index
     for (int unsigned p = end_expected + 1; p != end_expected + 4; p++) begin
@@ -321,7 +333,7 @@ module rebuild_meta_tb;
     foreach (image[a]) begin
       slot_t s;
       s = image[a];
-      if (!trusted(s)) continue;
+      if (!trusted(s) || s.data_bad) continue;
       if (s.oob.kind == KIND_CHECKPOINT) expect_ckpt[a] = s.oob.lba;
       if (s.oob.kind != KIND_JOURNAL || !s.magic_good) continue;
       foreach (gen_number[k]) begin
@@ -344,6 +356,7 @@ module rebuild_meta_tb;
   longint wr_due_q[$];
   int visits[int unsigned];
   bit handle_busy[int];
+  bit fetches[int unsigned];
   int ready_pct;
 
   always @(negedge clk) begin
@@ -377,7 +390,9 @@ module rebuild_meta_tb;
         if (image.exists(a)) begin
           d.status = image[a].status;
           d.oob = image[a].oob;
-          if (d.status == CST_UNCORRECTABLE) begin
+          if (j.op == NOP_READ && image[a].data_bad) d.status = CST_UNCORRECTABLE;
+          if (j.op == NOP_READ_OOB) begin
+          end else if (d.status == CST_UNCORRECTABLE) begin
             dram[page_base] = {8{$urandom}};
           end else begin
             dram[page_base] = {
@@ -388,10 +403,10 @@ module rebuild_meta_tb;
               image[a].magic_good ? JOURNAL_MAGIC : 64'h4D46_544A_4E4C_0002
             };
           end
-        end else begin
+        end else if (j.op == NOP_READ) begin
           dram[page_base] = '1;
         end
-        handle_busy.delete(int'(j.handle));
+        if (j.op == NOP_READ) handle_busy.delete(int'(j.handle));
         done_valid <= 1'b1;
         done_data  <= d;
         job_q.delete(pick);
@@ -456,16 +471,26 @@ module rebuild_meta_tb;
       if (job_valid && job_ready) begin
         int unsigned a;
         a = 32'(job.ppa);
-        if (job.op != NOP_READ || job.cls != CLS_META) fail("chain job is not a metadata READ");
+        if (job.cls != CLS_META) fail("chain job is not of class metadata");
         if (job.ctx[31:30] != 2'b11) fail("chain job context");
-        if (job.handle < HANDLE_BASE + REBUILD_PAGE + 72 ||
-            job.handle >= HANDLE_BASE + REBUILD_PAGE + 72 + BUFFERS) begin
-          fail($sformatf("read buffer handle %0h", job.handle));
+        if (job.op == NOP_READ_OOB) begin
+          if (visits.exists(a)) visits[a]++;
+          else visits[a] = 1;
+        end else if (job.op == NOP_READ) begin
+          if (!image.exists(a) || !trusted(image[a]) || image[a].oob.kind != KIND_JOURNAL) begin
+            fail($sformatf("READ of slot %08h, which is no trusted journal slot", a));
+          end
+          if (fetches.exists(a)) fail($sformatf("journal slot %08h fetched twice", a));
+          fetches[a] = 1;
+          if (job.handle < HANDLE_BASE + REBUILD_PAGE + 72 ||
+              job.handle >= HANDLE_BASE + REBUILD_PAGE + 72 + BUFFERS) begin
+            fail($sformatf("read buffer handle %0h", job.handle));
+          end
+          if (handle_busy.exists(int'(job.handle))) fail("read buffer given to two reads");
+          handle_busy[int'(job.handle)] = 1'b1;
+        end else begin
+          fail("chain job is not a read");
         end
-        if (handle_busy.exists(int'(job.handle))) fail("read buffer given to two reads");
-        handle_busy[int'(job.handle)] = 1'b1;
-        if (visits.exists(a)) visits[a]++;
-        else visits[a] = 1;
         job_q.push_back(job);
         job_due_q.push_back(cycle + 2 + $urandom % 60);
       end
@@ -541,6 +566,7 @@ module rebuild_meta_tb;
     ckpt_seen.delete();
     visits.delete();
     handle_busy.delete();
+    fetches.delete();
     compute_expected();
     send_lists();
     @(negedge clk);
@@ -598,6 +624,12 @@ module rebuild_meta_tb;
       end
     end
     if (visits.size() != 0) fail($sformatf("%s: %0d reads outside the chain", name, visits.size()));
+
+    foreach (image[a]) begin
+      if (trusted(image[a]) && image[a].oob.kind == KIND_JOURNAL && !fetches.exists(a)) begin
+        fail($sformatf("%s: journal slot %08h never fetched", name, a));
+      end
+    end
 
     // the index holds exactly the live pages
     for (int b = 0; b < 8192; b++) begin
