@@ -194,18 +194,58 @@ Metadata chain read of rebuild
 the journal page index (pages 0 to 63 of ``REBUILD_PAGE``, 8,192 beats, one a cycle) and waits for
 every response, because DRAM holds nothing useful after a power cut.
 
+.. list-table:: Ports of ``mft_rebuild_meta``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_load_valid``, ``o_load_ready``, ``i_load``
+     - in, out, in
+     - 1, 1, ``anchor_load_t``
+     - Lists of the newest anchor record, taken only while idle
+   * - ``i_start``, ``i_oldest``
+     - in
+     - 1, ``jpage_t``
+     - Start pulse with J, the oldest live J of the record
+   * - ``o_done``, ``o_end_page``, ``o_error``
+     - out
+     - 1, ``jpage_t``, 1
+     - Done pulse with the first missing page number, error flag held until the next start
+   * - ``o_ckpt_valid``, ``i_ckpt_ready``, ``o_ckpt_ppa``, ``o_ckpt_tag``, ``o_ckpt_order``
+     - out, in, out
+     - 1, 1, ``ppa_t``, ``lba_t``, ``meta_order_t``
+     - Trusted checkpoint slots, in completion order
+   * - ``o_job_*``, ``i_done_*``
+     -
+     - ``sched_job_t``, ``sched_done_t``
+     - ``SC_REBUILD`` jobs, every completion taken (no ready)
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``, ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
+     -
+     - ``mem_rd_req_t``, ``mem_rd_rsp_t``, ``mem_wr_req_t``, ``mem_wr_rsp_t``
+     - ``MC_REBUILD`` reads and writes, every response taken
+
 It then visits the chain oldest first. For each superblock the 32 remap beats of its 512 planes
-are read into a 32 x 256 RAM, and every slot of every present block (remap bits 15:10 zero) is
-read to the last page of the block, channel fastest, then die, slot, plane, page of the wordline
-and wordline, so that consecutive reads go to different dies. Each visit reads the RAM, selects the
+are read into a 32 x 256 RAM, and a READ_OOB job on ``SC_REBUILD`` (class metadata) is sent for
+every slot of every present block (remap bits 15:10 zero) to the last page of the block. Slots
+are visited channel fastest, then die, slot, plane, page of the wordline and wordline, so that
+consecutive reads go to different dies. Each visit reads the RAM, selects the
 entry in the next cycle and pushes the job in the cycle after into a four-entry queue, and a visit
 starts only when the queue has room for it and the two visits behind it. The next superblock's
 remap is loaded once the last visit has left the pipeline.
 
-A job is a READ on ``SC_REBUILD`` into one of ``READ_BUFFERS`` read buffers, because a READ
-completion carries the OOB as well. The buffers are the region pages from ``REBUILD_PAGE`` + 72
-up, the start of the scan array, which step 5 clears before it uses it. A job leaves only with a
-free buffer, and the buffer stays with the slot until its outcome is written or passed on.
+Completions are registered and then sorted by their OOB. A slot is trusted when its status is
+clean or corrected, its CRC matches and its stream is metadata. A trusted journal slot is queued
+for a READ of the whole page into one of 32 read buffers, the region pages from ``REBUILD_PAGE``
++ 72 up. They are the start of the scan array, which step 5 clears before it uses it. These READs
+go ahead of the visits whenever a buffer is free, and a buffer stays with its page until the
+page's index entry is written or the page is passed over. A trusted checkpoint slot is offered on
+``o_ckpt_*`` with its PPA, tag and placement order (chain place, wordline, die, channel, page,
+plane, slot, ``meta_order_t``), which step 3 compares to find a copy's pages. Both queues hold 512
+entries, and a visit holds a claim from the visit until its job is dropped for an absent plane, its
+OOB is passed over or its queue entry leaves. Visits stop at 512 claims, so completions, which
+have no ready, always find room and up to 512 READ_OOB jobs are in flight.
 
 .. list-table:: Job context and memory tags
    :header-rows: 1
@@ -214,7 +254,9 @@ free buffer, and the buffer stays with the slot until its outcome is written or 
      - Content
    * - ``ctx`` 31:30
      - ``11``
-   * - ``ctx`` 29:24, 23:14, 4:0
+   * - ``ctx`` 29
+     - Set for a READ_OOB of the visit, clear for the READ of a journal page
+   * - ``ctx`` 28:23, 22:13, 4:0
      - Chain place, wordline, read buffer
    * - Read tags ``0x40`` to ``0x5F``
      - Header beat of a read buffer (in the index search, ``0x40`` to ``0x4F`` by beat)
@@ -223,15 +265,11 @@ free buffer, and the buffer stays with the slot until its outcome is written or 
    * - Write tag ``0x40``
      - Index clearing and entries
 
-Completions are registered and then sorted by their OOB. A slot is trusted when its status is
-clean or corrected, its CRC matches and its stream is metadata. A trusted checkpoint slot is
-offered on ``o_ckpt_*`` with its PPA, tag and placement order (chain place, wordline, die,
-channel, page, plane, slot, ``meta_order_t``), which step 3 compares to find a copy's pages. A
-trusted journal slot has beat 0 of its buffer read, which must hold the journal magic and gives
-the page number p and generation g. The page is indexed only if g is listed, p is at or above the
-first page of g and below the first page of the next listed generation, and p - J is below
-65,536. Its PPA is then written at byte ``4 (p mod 65,536)`` of the index with a four-byte strobe.
-Any other slot, and an unreadable one, returns its buffer at once.
+A journal page whose READ completes clean or corrected has beat 0 of its buffer read, which must
+hold the journal magic and gives the page number p and generation g. The page is indexed only if
+g is listed, p is at or above the first page of g and below the first page of the next listed
+generation, and p - J is below 65,536. Its PPA is then written at byte ``4 (p mod 65,536)`` of the index with a four-byte strobe.
+A page that fails its READ returns its buffer at once.
 
 Once every job has completed and every buffer is back, the index is read from the beat of J up,
 up to 16 beats outstanding, and the beats are taken in order through a map of their empty lanes.
@@ -273,9 +311,10 @@ Verification
    * - ``rebuild_meta``
      - A chain written by the testbench with live, stale, torn, unreadable and untrusted journal
        pages of three generations, pages below J and past a hole, checkpoint slots and slots of
-       other kinds: the whole index against the testbench's list, the first missing page, every
-       present slot read once and none else, buffer ownership, every trusted checkpoint slot with
-       its tag and order, an empty chain, back-pressure and a reset in a read
+       other kinds, and copies whose page does not read: the whole index against the testbench's
+       list, the first missing page, every present slot read by READ_OOB once and none else, a
+       READ of each trusted journal slot and of nothing else, buffer ownership, every trusted
+       checkpoint slot with its tag and order, an empty chain, back-pressure and a reset in a read
 
 Limits
 ~~~~~~
@@ -288,6 +327,5 @@ summaries hold the checkpoint tags of their slots, because the staging writer co
 LBA field. These modules are not yet instantiated by the journal core or the rebuild unit, or run
 at the top level. The chain read takes a journal page of any copy that is trusted and whose
 header passes the generation rule, so two good copies of one page (a program reported failed that
-still reads back whole) leave whichever was written last in the index. It reads every metadata
-slot whole, checkpoint slots included, where a READ_OOB pass first would move less data. Step 3
+still reads back whole) leave whichever was written last in the index. Step 3
 of rebuild (the segment load and the snapshots) is not built.
