@@ -647,6 +647,7 @@ module mft_rebuild_meta
   // read requests: remap beats ahead of headers, a request not taken is held
   logic remap_want;
   logic end_want;
+  logic [INDEX_BEAT_W-1:0] end_beat_r;
   logic header_held_r;
   logic pick_remap;
 
@@ -666,12 +667,11 @@ module mft_rebuild_meta
 
   always_comb begin
     if (state_r == MS_END) begin
-      o_mem_rd_req.addr = index_base_r +
-          AXI_ADDR_W'({oldest_r[15:LANE_W] + end_sent_r[INDEX_BEAT_W-1:0], 5'h00});
-      o_mem_rd_req.tag = {TAG_META, 2'b00, end_sent_r[END_W-1:0]};
+      o_mem_rd_req.addr = index_base_r + AXI_ADDR_W'({end_beat_r, 5'h00});
+      o_mem_rd_req.tag  = {TAG_META, 2'b00, end_sent_r[END_W-1:0]};
     end else if (pick_remap) begin
-      o_mem_rd_req.addr = remap_base_r + AXI_ADDR_W'({remap_sb, 10'h000}) +
-          AXI_ADDR_W'({remap_sent_r[REMAP_BEAT_W-1:0], 5'h00});
+      o_mem_rd_req.addr = remap_base_r +
+          AXI_ADDR_W'({remap_sb, remap_sent_r[REMAP_BEAT_W-1:0], 5'h00});
       o_mem_rd_req.tag = {TAG_META, 1'b1, remap_sent_r[REMAP_BEAT_W-1:0]};
     end else begin
       o_mem_rd_req.addr = buffer_base_r + AXI_ADDR_W'({header_buffer, 12'h000});
@@ -877,6 +877,7 @@ module mft_rebuild_meta
       end_found_r <= 1'b0;
       end_arrived_r <= '0;
       end_held_r <= 1'b0;
+      end_beat_r <= '0;
     end else if (state_r != MS_END) begin
       end_sent_r <= '0;
       end_back_r <= '0;
@@ -884,10 +885,12 @@ module mft_rebuild_meta
       end_found_r <= 1'b0;
       end_arrived_r <= '0;
       end_held_r <= 1'b0;
+      end_beat_r <= oldest_r[15:LANE_W];
     end else begin
       end_held_r <= end_want && !i_mem_rd_req_ready;
       if (end_want && i_mem_rd_req_ready) begin
         end_sent_r <= end_sent_r + 1'b1;
+        end_beat_r <= end_beat_r + 1'b1;
       end
       if (end_back) begin
         end_back_r <= end_back_r + 1'b1;
