@@ -358,6 +358,9 @@ module rebuild_meta_tb;
   bit handle_busy[int];
   bit fetches[int unsigned];
   int ready_pct;
+  bit fault_remap;
+  bit fault_write;
+  int writes_answered;
 
   always @(negedge clk) begin
     int pick;
@@ -422,6 +425,7 @@ module rebuild_meta_tb;
         longint remap_base;
         a = longint'(rd_q[pick].addr);
         remap_base = longint'(REGION_BASE) + 4096 * longint'(REMAP_PAGE);
+        rd_rsp <= '{data: '0, resp: AXI_RESP_OKAY, tag: rd_q[pick].tag};
         if (a >= remap_base && a < remap_base + 1024 * SUPERBLOCKS) begin
           int sb;
           int c;
@@ -437,7 +441,11 @@ module rebuild_meta_tb;
           data = dram.exists(a) ? dram[a] : {8{32'hDEAD_BEEF}};
         end
         rd_rsp_valid <= 1'b1;
-        rd_rsp <= '{data: data, resp: AXI_RESP_OKAY, tag: rd_q[pick].tag};
+        rd_rsp.data  <= data;
+        if (fault_remap && a >= remap_base && a < remap_base + 1024 * SUPERBLOCKS) begin
+          rd_rsp.resp <= AXI_RESP_SLVERR;
+          fault_remap = 1'b0;
+        end
         rd_q.delete(pick);
         rd_due_q.delete(pick);
       end
@@ -448,6 +456,11 @@ module rebuild_meta_tb;
       if (pick >= 0) begin
         wr_rsp_valid <= 1'b1;
         wr_rsp <= '{resp: AXI_RESP_OKAY, tag: wr_tag_q[pick]};
+        writes_answered++;
+        if (fault_write && writes_answered > 8200) begin
+          wr_rsp.resp <= AXI_RESP_SLVERR;
+          fault_write = 1'b0;
+        end
         wr_tag_q.delete(pick);
         wr_due_q.delete(pick);
       end
@@ -560,6 +573,8 @@ module rebuild_meta_tb;
     end
   endtask
 
+  bit fault_expected;
+
   task automatic run(input string name, input bit cut);
     longint t0;
     longint cut_at;
@@ -582,6 +597,12 @@ module rebuild_meta_tb;
     end
     if (!done) begin
       fail($sformatf("%s: chain read did not end", name));
+      return;
+    end
+    if (fault_remap || fault_write) fail($sformatf("%s: the error was never given", name));
+    if (fault_expected) begin
+      if (!error) fail($sformatf("%s: SLVERR answer not reported", name));
+      $display("%s: error reported after %0d cycles", name, cycle - t0);
       return;
     end
     if (error) fail($sformatf("%s: error reported", name));
@@ -687,8 +708,9 @@ module rebuild_meta_tb;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // three fixed cases, three random ones, an empty chain, and a reset in a read
-    for (int t = 0; t < 9; t++) begin
+    // three fixed cases, three random ones, an empty chain, a reset in a read, then a remap read
+    // and an index write answered SLVERR, and a clean read after them
+    for (int t = 0; t < 12; t++) begin
       int chain_len;
       int span;
       string name;
@@ -697,6 +719,11 @@ module rebuild_meta_tb;
       ready_pct = t == 1 ? 40 : t == 2 ? 95 : 80;
       name = t == 5 ? "empty chain" :
           t == 6 ? "cut" : t == 7 ? "after reset" : $sformatf("case %0d", t);
+      if (t == 9 || t == 10) name = t == 9 ? "remap error" : "write error";
+      fault_remap = t == 9;
+      fault_write = t == 10;
+      fault_expected = t == 9 || t == 10;
+      writes_answered = 0;
       if (t != 7) build_image(chain_len, span);
       run(name, t == 6);
       if (t == 6) begin
