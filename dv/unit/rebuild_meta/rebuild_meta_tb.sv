@@ -358,6 +358,9 @@ module rebuild_meta_tb;
   bit handle_busy[int];
   bit fetches[int unsigned];
   int ready_pct;
+  int job_latency;
+  int oob_out;
+  int oob_out_max;
   bit fault_remap;
   bit fault_write;
   int writes_answered;
@@ -393,9 +396,10 @@ module rebuild_meta_tb;
         if (image.exists(a)) begin
           d.status = image[a].status;
           d.oob = image[a].oob;
+          // a page that does not read still leaves a whole header in its buffer
           if (j.op == NOP_READ && image[a].data_bad) d.status = CST_UNCORRECTABLE;
           if (j.op == NOP_READ_OOB) begin
-          end else if (d.status == CST_UNCORRECTABLE) begin
+          end else if (d.status == CST_UNCORRECTABLE && !image[a].data_bad) begin
             dram[page_base] = {8{$urandom}};
           end else begin
             dram[page_base] = {
@@ -410,6 +414,7 @@ module rebuild_meta_tb;
           dram[page_base] = '1;
         end
         if (j.op == NOP_READ) handle_busy.delete(int'(j.handle));
+        else oob_out--;
         done_valid <= 1'b1;
         done_data  <= d;
         job_q.delete(pick);
@@ -489,6 +494,9 @@ module rebuild_meta_tb;
         if (job.op == NOP_READ_OOB) begin
           if (visits.exists(a)) visits[a]++;
           else visits[a] = 1;
+          oob_out++;
+          if (oob_out > oob_out_max) oob_out_max = oob_out;
+          if (oob_out > 512) fail("more than 512 READ_OOB jobs outstanding");
         end else if (job.op == NOP_READ) begin
           if (!image.exists(a) || !trusted(image[a]) || image[a].oob.kind != KIND_JOURNAL) begin
             fail($sformatf("READ of slot %08h, which is no trusted journal slot", a));
@@ -505,7 +513,7 @@ module rebuild_meta_tb;
           fail("chain job is not a read");
         end
         job_q.push_back(job);
-        job_due_q.push_back(cycle + 2 + $urandom % 60);
+        job_due_q.push_back(cycle + 2 + $urandom % job_latency);
       end
       if (rd_valid && rd_ready) begin
         rd_q.push_back(rd_req);
@@ -677,6 +685,9 @@ module rebuild_meta_tb;
         fail($sformatf("%s: checkpoint slot %08h missing or with a wrong tag", name, a));
       end
     end
+    if (job_latency > 1000 && oob_out_max != 512) begin
+      fail($sformatf("%s: at most %0d READ_OOB jobs outstanding, expected 512", name, oob_out_max));
+    end
     $display("%s: %0d pages indexed, end %0d, %0d checkpoint slots, %0d cycles", name,
              expect_index.size(), end_page, ckpt_seen.size(), cycle - t0);
   endtask
@@ -717,6 +728,9 @@ module rebuild_meta_tb;
       chain_len = t < 2 ? 3 + 2 * t : t == 5 ? 0 : 1 + $urandom % 6;
       span = t == 5 ? 1 : 20 + $urandom % 100;
       ready_pct = t == 1 ? 40 : t == 2 ? 95 : 80;
+      job_latency = t == 3 ? 4000 : 60;
+      oob_out = 0;
+      oob_out_max = 0;
       name = t == 5 ? "empty chain" :
           t == 6 ? "cut" : t == 7 ? "after reset" : $sformatf("case %0d", t);
       if (t == 9 || t == 10) name = t == 9 ? "remap error" : "write error";
