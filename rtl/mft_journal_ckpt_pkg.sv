@@ -56,4 +56,13 @@ package mft_journal_ckpt_pkg;
     logic [SLOT_W-1:0]    slot;
   } meta_order_t;
 
+  // checkpoint done and location pair found by the rebuild's record pass
+  typedef struct packed {
+    logic [SEGMENT_W-1:0] segment;
+    jpage_t               start_page;
+    ppa_t                 ppa;
+    jpage_t               page;
+    logic [8:0]           record;
+  } ckpt_pair_t;
+
 endpackage
