@@ -277,6 +277,56 @@ The first empty entry at or above J gives the first missing page on ``o_end_page
 ``o_done`` pulse. ``o_error`` reports a remap, index or write answer other than OKAY, or an index
 with no empty entry in 65,536 pages.
 
+Record pass of rebuild
+~~~~~~~~~~~~~~~~~~~~~~
+
+``mft_rebuild_records`` is the first part of step 3. It reads the journal pages from J to the
+first missing page, as the chain read left them in the index, and offers every checkpoint done
+record that is followed by a location record on ``o_pair_*`` as a ``ckpt_pair_t``: the segment,
+the copy's J, the location PPA, and the page number and record index of the done record. The
+newest copy of a segment is the pair with the highest page and record, and pairs leave in page
+order. Only a copy named by such a pair may be loaded.
+
+Page k of the pass (page number J + k) uses read buffer k mod 8, the first eight buffers of the
+chain read, and is started at most eight pages ahead of the page being read. A start reads the
+index beat of the page (tags ``0x60`` to ``0x67`` by buffer), and the answer sends a READ of the
+PPA into the buffer (``ctx`` bits 31:30 ``11``, bits 2:0 the buffer). The pages are then read in
+order, each as 128 beats with up to 32 outstanding (tags ``0x40`` to ``0x5F`` by beat), into a
+32-beat reorder RAM, and the beats leave it in order. Beat 0 must hold the journal magic and the
+page number, and beat 1 gives the record count. The records of later beats are looked at one a
+cycle up to the count, and a pair is offered when a location record follows a done record in the
+same page. A page whose READ fails, whose index beat is answered other than OKAY or whose header
+does not match is passed over and raises ``o_error``. ``o_done`` pulses once every page has been
+read and every pair has been taken.
+
+.. list-table:: Ports of ``mft_rebuild_records``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_start``, ``i_first_page``, ``i_end_page``
+     - in
+     - 1, ``jpage_t``, ``jpage_t``
+     - Start pulse with J and the first missing page number
+   * - ``o_done``, ``o_error``
+     - out
+     - 1, 1
+     - Done pulse, error flag held until the next start
+   * - ``o_pair_valid``, ``i_pair_ready``, ``o_pair``
+     - out, in, out
+     - 1, 1, ``ckpt_pair_t``
+     - Checkpoint done and location pairs
+   * - ``o_job_*``, ``i_done_*``
+     -
+     - ``sched_job_t``, ``sched_done_t``
+     - ``SC_REBUILD`` page READs, every completion taken
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``
+     -
+     - ``mem_rd_req_t``, ``mem_rd_rsp_t``
+     - ``MC_REBUILD`` index and page beat reads, every response taken
+
 Verification
 ~~~~~~~~~~~~
 
@@ -315,6 +365,12 @@ Verification
        list, the first missing page, every present slot read by READ_OOB once and none else, a
        READ of each trusted journal slot and of nothing else, buffer ownership, every trusted
        checkpoint slot with its tag and order, an empty chain, back-pressure and a reset in a read
+   * - ``rebuild_records``
+     - Journal pages from an encoder of the testbench with mapping deltas, other escapes, pairs
+       anywhere in a page and across beats, done records not followed by a location, locations
+       without a done, a pair cut by the record count, unreadable pages, an index that wraps, an
+       empty range and a reset in a pass: every pair against the testbench's list and the error
+       flag
 
 Limits
 ~~~~~~
@@ -327,5 +383,10 @@ summaries hold the checkpoint tags of their slots, because the staging writer co
 LBA field. These modules are not yet instantiated by the journal core or the rebuild unit, or run
 at the top level. The chain read takes a journal page of any copy that is trusted and whose
 header passes the generation rule, so two good copies of one page (a program reported failed that
-still reads back whole) leave whichever was written last in the index. Step 3
-of rebuild (the segment load and the snapshots) is not built.
+still reads back whole) leave whichever was written last in the index. Of step 3 only the record
+pass is built. The matching of a copy's pages (the first trusted checkpoint slot of each tag at or
+after the location in placement order, for which the chain read offers the order of every
+checkpoint slot), the READs of table pages into the table area, the all-ones fill of segments
+never copied and the hand-over of the snapshots are not built. Because the chain read offers the
+checkpoint slots before the record pass has found the pairs, that matching needs either a second
+chain read or a list of the slots in DRAM.
