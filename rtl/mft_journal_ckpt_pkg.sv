@@ -45,4 +45,24 @@ package mft_journal_ckpt_pkg;
     sb_t               sb;
   } anchor_load_t;
 
+  // placement order of a metadata slot found by the rebuild's chain read
+  typedef struct packed {
+    logic [5:0]           place;
+    logic [9:0]           wordline;
+    logic [DIE_W-1:0]     die;
+    logic [CHANNEL_W-1:0] channel;
+    logic [PAGE_W-1:0]    page;
+    logic [PLANE_W-1:0]   plane;
+    logic [SLOT_W-1:0]    slot;
+  } meta_order_t;
+
+  // checkpoint done and location pair found by the rebuild's record pass
+  typedef struct packed {
+    logic [SEGMENT_W-1:0] segment;
+    jpage_t               start_page;
+    ppa_t                 ppa;
+    jpage_t               page;
+    logic [8:0]           record;
+  } ckpt_pair_t;
+
 endpackage

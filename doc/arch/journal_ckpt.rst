@@ -185,6 +185,148 @@ On ``i_emit`` the record's lists leave as ``anchor_load_t`` entries, one a cycle
 ``i_emit_page`` as the first page of the new generation), every generation and every chain place,
 oldest first. Rebuild can ask twice, once for its own lists and once for the anchor sub-module.
 
+Metadata chain read of rebuild
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mft_rebuild_meta`` is step 2 of rebuild. It takes the generation list and the chain as the
+``anchor_load_t`` entries of the anchor search (a state entry empties both lists), and on
+``i_start`` it indexes every journal page from J (``i_oldest``) up. It first writes all ones to
+the journal page index (pages 0 to 63 of ``REBUILD_PAGE``, 8,192 beats, one a cycle) and waits for
+every response, because DRAM holds nothing useful after a power cut.
+
+.. list-table:: Ports of ``mft_rebuild_meta``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_load_valid``, ``o_load_ready``, ``i_load``
+     - in, out, in
+     - 1, 1, ``anchor_load_t``
+     - Lists of the newest anchor record, taken only while idle
+   * - ``i_start``, ``i_oldest``
+     - in
+     - 1, ``jpage_t``
+     - Start pulse with J, the oldest live J of the record
+   * - ``o_done``, ``o_end_page``, ``o_error``
+     - out
+     - 1, ``jpage_t``, 1
+     - Done pulse with the first missing page number, error flag held until the next start
+   * - ``o_ckpt_valid``, ``i_ckpt_ready``, ``o_ckpt_ppa``, ``o_ckpt_tag``, ``o_ckpt_order``
+     - out, in, out
+     - 1, 1, ``ppa_t``, ``lba_t``, ``meta_order_t``
+     - Trusted checkpoint slots, in completion order
+   * - ``o_job_*``, ``i_done_*``
+     -
+     - ``sched_job_t``, ``sched_done_t``
+     - ``SC_REBUILD`` jobs, every completion taken (no ready)
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``, ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
+     -
+     - ``mem_rd_req_t``, ``mem_rd_rsp_t``, ``mem_wr_req_t``, ``mem_wr_rsp_t``
+     - ``MC_REBUILD`` reads and writes, every response taken
+
+It then visits the chain oldest first. For each superblock the 32 remap beats of its 512 planes
+are read into a 32 x 256 RAM, and a READ_OOB job on ``SC_REBUILD`` (class metadata) is sent for
+every slot of every present block (remap bits 15:10 zero) to the last page of the block. Slots
+are visited channel fastest, then die, slot, plane, page of the wordline and wordline, so that
+consecutive reads go to different dies. Each visit reads the RAM, selects the
+entry in the next cycle and pushes the job in the cycle after into a four-entry queue, and a visit
+starts only when the queue has room for it and the two visits behind it. The next superblock's
+remap is loaded once the last visit has left the pipeline.
+
+Completions are registered and then sorted by their OOB. A slot is trusted when its status is
+clean or corrected, its CRC matches and its stream is metadata. A trusted journal slot is queued
+for a READ of the whole page into one of 32 read buffers, the region pages from ``REBUILD_PAGE``
++ 72 up. They are the start of the scan array, which step 5 clears before it uses it. These READs
+go ahead of the visits whenever a buffer is free, and a buffer stays with its page until the
+page's index entry is written or the page is passed over. A trusted checkpoint slot is offered on
+``o_ckpt_*`` with its PPA, tag and placement order (chain place, wordline, die, channel, page,
+plane, slot, ``meta_order_t``), which step 3 compares to find a copy's pages. Both queues hold 512
+entries, and a visit holds a claim from the visit until its job is dropped for an absent plane, its
+OOB is passed over or its queue entry leaves. Visits stop at 512 claims, so completions, which
+have no ready, always find room and up to 512 READ_OOB jobs are in flight.
+
+.. list-table:: Job context and memory tags
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``ctx`` 31:30
+     - ``11``
+   * - ``ctx`` 29
+     - Set for a READ_OOB of the visit, clear for the READ of a journal page
+   * - ``ctx`` 28:23, 22:13, 4:0
+     - Chain place, wordline, read buffer
+   * - Read tags ``0x40`` to ``0x5F``
+     - Header beat of a read buffer (in the index search, ``0x40`` to ``0x4F`` by beat)
+   * - Read tags ``0x60`` to ``0x7F``
+     - Remap beat of the superblock being visited
+   * - Write tag ``0x40``
+     - Index clearing and entries
+
+A journal page whose READ completes clean or corrected has beat 0 of its buffer read, which must
+hold the journal magic and gives the page number p and generation g. The page is indexed only if
+g is listed, p is at or above the first page of g and below the first page of the next listed
+generation, and p - J is below 65,536. Its PPA is then written at byte ``4 (p mod 65,536)`` of the index with a four-byte strobe.
+A page that fails its READ returns its buffer at once.
+
+Once every job has completed and every buffer is back, the index is read from the beat of J up,
+up to 16 beats outstanding, and the beats are taken in order through a map of their empty lanes.
+The first empty entry at or above J gives the first missing page on ``o_end_page`` with the
+``o_done`` pulse. ``o_error`` reports a remap, index or write answer other than OKAY, or an index
+with no empty entry in 65,536 pages.
+
+Record pass of rebuild
+~~~~~~~~~~~~~~~~~~~~~~
+
+``mft_rebuild_records`` is the first part of step 3. It reads the journal pages from J to the
+first missing page, as the chain read left them in the index, and offers every checkpoint done
+record that is followed by a location record on ``o_pair_*`` as a ``ckpt_pair_t``: the segment,
+the copy's J, the location PPA, and the page number and record index of the done record. The
+newest copy of a segment is the pair with the highest page and record, and pairs leave in page
+order. Only a copy named by such a pair may be loaded.
+
+Page k of the pass (page number J + k) uses read buffer k mod 8, the first eight buffers of the
+chain read, and is started at most eight pages ahead of the page being read. A start reads the
+index beat of the page (tags ``0x60`` to ``0x67`` by buffer), and the answer sends a READ of the
+PPA into the buffer (``ctx`` bits 31:30 ``11``, bits 2:0 the buffer). The pages are then read in
+order, each as 128 beats with up to 32 outstanding (tags ``0x40`` to ``0x5F`` by beat), into a
+32-beat reorder RAM, and the beats leave it in order. Beat 0 must hold the journal magic and the
+page number, and beat 1 gives the record count. The records of later beats are looked at one a
+cycle up to the count, and a pair is offered when a location record follows a done record in the
+same page. A page whose READ fails, whose index beat is answered other than OKAY or whose header
+does not match is passed over and raises ``o_error``. ``o_done`` pulses once every page has been
+read and every pair has been taken.
+
+.. list-table:: Ports of ``mft_rebuild_records``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_start``, ``i_first_page``, ``i_end_page``
+     - in
+     - 1, ``jpage_t``, ``jpage_t``
+     - Start pulse with J and the first missing page number
+   * - ``o_done``, ``o_error``
+     - out
+     - 1, 1
+     - Done pulse, error flag held until the next start
+   * - ``o_pair_valid``, ``i_pair_ready``, ``o_pair``
+     - out, in, out
+     - 1, 1, ``ckpt_pair_t``
+     - Checkpoint done and location pairs
+   * - ``o_job_*``, ``i_done_*``
+     -
+     - ``sched_job_t``, ``sched_done_t``
+     - ``SC_REBUILD`` page READs, every completion taken
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``
+     -
+     - ``mem_rd_req_t``, ``mem_rd_rsp_t``
+     - ``MC_REBUILD`` index and page beat reads, every response taken
+
 Verification
 ~~~~~~~~~~~~
 
@@ -216,6 +358,19 @@ Verification
      - Anchor blocks written by an encoder of the testbench, with torn pages, bad OOB and
        unreadable slots and pages: the newest whole record, its block and oldest J, every load
        entry twice, no read outside the anchor blocks, and a reset in a search
+   * - ``rebuild_meta``
+     - A chain written by the testbench with live, stale, torn, unreadable and untrusted journal
+       pages of three generations, pages below J and past a hole, checkpoint slots and slots of
+       other kinds, and copies whose page does not read: the whole index against the testbench's
+       list, the first missing page, every present slot read by READ_OOB once and none else, a
+       READ of each trusted journal slot and of nothing else, buffer ownership, every trusted
+       checkpoint slot with its tag and order, an empty chain, back-pressure and a reset in a read
+   * - ``rebuild_records``
+     - Journal pages from an encoder of the testbench with mapping deltas, other escapes, pairs
+       anywhere in a page and across beats, done records not followed by a location, locations
+       without a done, a pair cut by the record count, unreadable pages, an index that wraps, an
+       empty range and a reset in a pass: every pair against the testbench's list and the error
+       flag
 
 Limits
 ~~~~~~
@@ -226,5 +381,12 @@ fails is not yet handed back by the error handler, so the anchor waits for it. A
 while all 64 generation places are live fails an assertion and is not otherwise refused. Metadata
 summaries hold the checkpoint tags of their slots, because the staging writer copies each slot's
 LBA field. These modules are not yet instantiated by the journal core or the rebuild unit, or run
-at the top level. Steps 2 and 3 of rebuild (the metadata superblock read, the page index and the
-segment load) are not built.
+at the top level. The chain read takes a journal page of any copy that is trusted and whose
+header passes the generation rule, so two good copies of one page (a program reported failed that
+still reads back whole) leave whichever was written last in the index. Of step 3 only the record
+pass is built. The matching of a copy's pages (the first trusted checkpoint slot of each tag at or
+after the location in placement order, for which the chain read offers the order of every
+checkpoint slot), the READs of table pages into the table area, the all-ones fill of segments
+never copied and the hand-over of the snapshots are not built. Because the chain read offers the
+checkpoint slots before the record pass has found the pairs, that matching needs either a second
+chain read or a list of the slots in DRAM.
