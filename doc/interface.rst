@@ -641,7 +641,8 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
      - Ring of 256 journal pages
    * - Rebuild arrays
      - ``REBUILD_PAGE``
-     - Journal page index and the sequence-ordered scan array used by rebuild
+     - Journal page index of rebuild (64 pages), then the scan array of rebuild (8 bytes an
+       entry, 16,777,216 entries)
    * - Block remap
      - ``REMAP_PAGE``
      - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``
@@ -1042,6 +1043,9 @@ point into its superblock. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + 
    * - 0x08
      - Uncorrectable relocation read
      - LBA, PPA
+   * - 0x09
+     - Slot skipped by the rebuild scan because it could not be read
+     - 0, PPA
    * - 0x80
      - Fatal error
      - 0, 0

@@ -1,9 +1,11 @@
 mft_rebuild
 -----------
 
-The rebuild unit runs FORMAT and the walk of the valid-count recount. Power-loss rebuild is not
-built yet. A REBUILD start is answered with a fatal pulse and a LOG_FATAL entry, so the block
-enters the failed state.
+The rebuild unit runs FORMAT, the walk of the valid-count recount and the power-loss rebuild.
+Rebuild steps 5 and 6 (the OOB scan and the sequence-ordered walk) are built in
+``mft_rebuild_power``. Steps 1 to 4 and the restore of superblock states are not built yet, so a
+REBUILD start is still answered with a fatal pulse and a LOG_FATAL entry, and the block enters the
+failed state.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -69,10 +71,23 @@ enters the failed state.
      - ``log_entry_t``
      - Error log port of source ``SRC_REBUILD``
 
-The unit is ``mft_rebuild`` with two sub-modules. ``mft_rebuild_remap`` reads the block remap and
-turns it into erase jobs, reverse spare table writes and one post per superblock.
-``mft_rebuild_walk`` sends the lookups of a walk, so that power-loss rebuild can use it as its
-last step.
+The unit is ``mft_rebuild`` with these sub-modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``mft_rebuild_remap``
+     - Block remap reads of FORMAT, erase jobs, reverse spare table writes, one post per superblock
+   * - ``mft_rebuild_walk``
+     - Lookups of the recount walk
+   * - ``mft_rebuild_power``
+     - Scan array clearing, deallocates of replay, sequencing of steps 5 and 6, sequence restart
+   * - ``mft_rebuild_scan``
+     - Step 5: remap loads of the scan set, READ_OOB jobs, OOB checks, scan array writes
+   * - ``mft_rebuild_order``
+     - Step 6: scan array reads in order, UPDATE requests
 
 Format
 ~~~~~~
@@ -141,6 +156,119 @@ order. A 64-bit map marks the answered LBAs above the lowest unanswered one (low
 up by one a cycle over answered LBAs. LBA x is sent only while x - low is below 64, so at most 64
 lookups are outstanding and every response finds its place in the map. The walk ends when every
 LBA is sent and answered. No second start is offered while a walk runs.
+
+Power-loss rebuild
+~~~~~~~~~~~~~~~~~~
+
+Rebuild follows the seven steps given under Units of later releases (``mft_rebuild``).
+``mft_rebuild_power`` runs the part that needs only the last durable page header: it clears the
+scan array, takes the deallocates that replay finds at or above S_low, scans the OOB of the scan
+set (step 5) and applies the array in sequence order (step 6). It is started with S_low, the
+sequence head at seal and the scan set of the last durable journal page, and ends with one done
+pulse and the sequence number at which the counter restarts.
+
+.. list-table:: Ports of ``mft_rebuild_power``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_start``, ``i_slow``, ``i_head``, ``i_scan_set``
+     - in
+     - 1, ``seq_t``, ``seq_t``, 8 x 16
+     - Start pulse with S_low, sequence head and scan set of the last durable page (scan set
+       places as in the page header, bit 15 valid and bits 9:0 the superblock)
+   * - ``o_cleared``
+     - out
+     - 1
+     - Level, the scan array is cleared and deallocates are taken
+   * - ``i_dealloc_valid``, ``o_dealloc_ready``, ``i_dealloc_lba``, ``i_dealloc_seq``
+     - in, out, in, in
+     - 1, 1, ``lba_t``, ``seq_t``
+     - Deallocate records found by replay
+   * - ``i_replay_done``
+     - in
+     - 1
+     - Pulse, replay has sent its last deallocate, so the scan can start
+   * - ``o_done``, ``o_error``, ``o_seq_restart``
+     - out
+     - 1, 1, ``seq_t``
+     - Done pulse, with the error flag and the restart value valid in that cycle
+   * - ``o_mem_rd_req_*``, ``o_mem_wr_req_*``
+     -
+     - ``mem_rd_req_t``, ``mem_wr_req_t``
+     - Remap and scan array reads, array clearing and entry writes
+   * - ``o_job_*``, ``i_done_*``
+     -
+     - ``sched_job_t``, ``sched_done_t``
+     - READ_OOB jobs of the scan
+   * - ``o_xreq_*``, ``i_xrsp_valid``
+     -
+     - ``xlate_req_t``
+     - UPDATE requests of step 6
+   * - ``o_log_*``
+     - out
+     - ``log_entry_t``
+     - LOG_SCAN_SKIP entries
+
+.. list-table:: Parameters of ``mft_rebuild_power``
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SCAN_ENTRIES``
+     - 16,777,216
+     - Entries of the scan array, a power of two (128 MiB of DRAM)
+   * - ``SCAN_DEPTH``
+     - 1,024
+     - READ_OOB jobs outstanding
+   * - ``ORDER_DEPTH``
+     - 32
+     - Scan array reads outstanding in step 6
+
+The scan array starts at region page ``REBUILD_PAGE + 64``, after the 64 pages left to the
+journal page index of step 2. Entry i is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
+and bits 63:32 the new mapping entry (a PPA, or UNMAPPED for a deallocate). Entry i stands for
+sequence number S_low + i. An entry whose LBA is at or above ``0xF000_0000`` is empty. DRAM holds
+nothing useful after a power cut, so the array is first cleared to all ones, one full beat a
+cycle from entry 0 up, and the unit waits for every write response before it takes a
+deallocate. A deallocate at or above S_low becomes the entry (LBA, UNMAPPED) at its index.
+
+Step 5 visits the places of the scan set in order and skips invalid places. For each superblock
+it reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM,
+and then sends a READ_OOB job (class metadata, ``ctx`` 0) for every slot of every present block
+up to the last page of the block. Present means bits 15:10 of the remap entry are zero, as in the
+block manager. The visit order is page outermost, then plane, then slot, then die, then channel
+fastest, so consecutive jobs go to different dies and each die keeps its four reads in flight.
+Each visit reads the remap RAM, selects the entry in the next cycle and pushes the job in the
+cycle after into a four-entry FIFO. A visit starts only when the FIFO has room for it and for the
+two visits behind it, and while fewer than ``SCAN_DEPTH`` jobs are outstanding. The remap of the
+next superblock is loaded after the last visit of the previous one.
+
+Completions are taken in any order, one a cycle, and pass three stages: take, check and write.
+The check computes the OOB CRC and the index (sequence number minus S_low) side by side. A slot is
+a trusted host slot when its status is clean or corrected, its CRC matches, its kind is data, its
+stream is hot or cold and its LBA is below ``MAX_LBA``. Such a slot at or above S_low is written
+as (LBA, PPA) at its index with the eight byte strobes of the entry. A completion with any other
+status is logged as LOG_SCAN_SKIP with the PPA and adds nothing, so the write in that slot is
+lost and its LBA keeps its previous copy. Every readable slot whose CRC matches, of any kind,
+takes part in the highest sequence number found. The scan ends when every job has completed and
+every array write has its response.
+
+Step 6 reads the array beats from 0 to the beat of the highest index written, with up to
+``ORDER_DEPTH`` reads outstanding. A read's tag is its beat number modulo ``ORDER_DEPTH``, the
+beat lands at that place of a reorder RAM, and beats leave the RAM in order through a two-entry
+FIFO. Every entry that is not empty becomes an UPDATE on ``XC_REBUILD`` with the entry's LBA and
+new entry, at most one a cycle. Because the engine applies the requests of one entry in the order
+it takes them, the last change of each LBA is its write or deallocate with the highest sequence
+number. The step ends when every UPDATE has its response.
+
+``o_seq_restart`` is the larger of the page's sequence head and one above the highest sequence
+number found. A write response or array read other than OKAY, a remap read other than OKAY, or an
+index at or above ``SCAN_ENTRIES`` sets ``o_error``, since the rebuilt table could then miss a
+write. The step still runs to its end.
 
 Errors
 ~~~~~~
