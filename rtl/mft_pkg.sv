@@ -526,6 +526,7 @@ package mft_pkg;
     LOG_BAD_OOB            = 8'h06,
     LOG_PARKED             = 8'h07,
     LOG_RELOC_UNCORRECTABLE = 8'h08,
+    LOG_SCAN_SKIP          = 8'h09,
     LOG_FATAL              = 8'h80
   } log_code_e;
 

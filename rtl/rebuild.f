@@ -1,3 +1,6 @@
 rtl/mft_rebuild_remap.sv
 rtl/mft_rebuild_walk.sv
+rtl/mft_rebuild_scan.sv
+rtl/mft_rebuild_order.sv
+rtl/mft_rebuild_power.sv
 rtl/mft_rebuild.sv
