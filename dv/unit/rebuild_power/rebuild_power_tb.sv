@@ -1,0 +1,812 @@
+// The NAND image, the pre-rebuild table and the deallocates come from the model below, and the
+// expected table is computed from that image alone, by taking for each LBA the write or
+// deallocate with the highest sequence number at or above S_low.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+// The model arithmetic mixes int and longint, so width warnings are off.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module rebuild_power_tb;
+  import mft_pkg::*;
+
+  localparam int SCAN_ENTRIES = 16384;
+  localparam int SCAN_DEPTH = 64;
+  localparam int ORDER_DEPTH = 16;
+  localparam longint CYCLE_LIMIT = 3000000;
+  localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h01_2340_0000;
+  localparam int TABLE_PAGE = 0;
+  localparam int REMAP_PAGE = 16;
+  localparam int REBUILD_PAGE = 32;
+  localparam int ARRAY_PAGE = REBUILD_PAGE + 64;
+  localparam int CHANNELS = 3;
+  localparam int DIES = 6;
+  localparam int PAGES = 12;
+  localparam int SUPERBLOCKS = 32;
+  localparam int MAX_LBA = 4000;
+  localparam int FIRST_SPARE = BLOCKS_PER_PLANE - 24;
+  localparam longint S_LOW = 48'h0000_0100_0000;
+
+  logic clk;
+  logic rst_n;
+  mft_cfg_t cfg;
+
+  // dut control
+  logic start;
+  seq_t slow;
+  seq_t head;
+  logic [SCAN_SET_SIZE-1:0][15:0] scan_set;
+  logic cleared;
+  logic replay_done;
+  logic done_pulse;
+  logic dut_error;
+  seq_t seq_restart;
+  logic dealloc_valid;
+  logic dealloc_ready;
+  lba_t dealloc_lba;
+  seq_t dealloc_seq;
+
+  // memory clients, 0 the rebuild and 1 the translation engine
+  logic [1:0] rd_valid;
+  logic [1:0] rd_ready;
+  mem_rd_req_t [1:0] rd_req;
+  logic [1:0] rd_rsp_valid;
+  mem_rd_rsp_t [1:0] rd_rsp;
+  logic [1:0] wr_valid;
+  logic [1:0] wr_ready;
+  mem_wr_req_t [1:0] wr_req;
+  logic [1:0] wr_rsp_valid;
+  mem_wr_rsp_t [1:0] wr_rsp;
+
+  // scheduler port
+  logic job_valid;
+  logic job_ready;
+  sched_job_t job;
+  logic sdone_valid;
+  logic sdone_ready;
+  sched_done_t sdone;
+
+  // translation engine
+  logic [NUM_XC-1:0] xreq_valid;
+  logic [NUM_XC-1:0] xreq_ready;
+  xlate_req_t [NUM_XC-1:0] xreq;
+  logic [NUM_XC-1:0] xrsp_valid;
+  xlate_rsp_t [NUM_XC-1:0] xrsp;
+  logic result_valid;
+  logic result_ready;
+  xlate_result_t result;
+  logic xlog_valid;
+  log_entry_t xlog;
+  logic xlate_idle;
+
+  // log
+  logic log_valid;
+  logic log_ready;
+  log_entry_t log_entry;
+
+  mft_rebuild_power #(
+      .SCAN_ENTRIES(SCAN_ENTRIES),
+      .SCAN_DEPTH  (SCAN_DEPTH),
+      .ORDER_DEPTH (ORDER_DEPTH)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_start           (start),
+      .i_slow            (slow),
+      .i_head            (head),
+      .i_scan_set        (scan_set),
+      .o_cleared         (cleared),
+      .i_replay_done     (replay_done),
+      .o_done            (done_pulse),
+      .o_error           (dut_error),
+      .o_seq_restart     (seq_restart),
+      .i_dealloc_valid   (dealloc_valid),
+      .o_dealloc_ready   (dealloc_ready),
+      .i_dealloc_lba     (dealloc_lba),
+      .i_dealloc_seq     (dealloc_seq),
+      .o_mem_rd_req_valid(rd_valid[0]),
+      .i_mem_rd_req_ready(rd_ready[0]),
+      .o_mem_rd_req      (rd_req[0]),
+      .i_mem_rd_rsp_valid(rd_rsp_valid[0]),
+      .i_mem_rd_rsp      (rd_rsp[0]),
+      .o_mem_wr_req_valid(wr_valid[0]),
+      .i_mem_wr_req_ready(wr_ready[0]),
+      .o_mem_wr_req      (wr_req[0]),
+      .i_mem_wr_rsp_valid(wr_rsp_valid[0]),
+      .i_mem_wr_rsp      (wr_rsp[0]),
+      .o_job_valid       (job_valid),
+      .i_job_ready       (job_ready),
+      .o_job             (job),
+      .i_done_valid      (sdone_valid),
+      .o_done_ready      (sdone_ready),
+      .i_done            (sdone),
+      .o_xreq_valid      (xreq_valid[XC_REBUILD]),
+      .i_xreq_ready      (xreq_ready[XC_REBUILD]),
+      .o_xreq            (xreq[XC_REBUILD]),
+      .i_xrsp_valid      (xrsp_valid[XC_REBUILD]),
+      .o_log_valid       (log_valid),
+      .i_log_ready       (log_ready),
+      .o_log             (log_entry)
+  );
+
+  for (genvar c = 0; c < NUM_XC; c++) begin : g_idle_clients
+    if (c != XC_REBUILD) begin : g_idle
+      assign xreq_valid[c] = 1'b0;
+      assign xreq[c] = '0;
+    end
+  end
+
+  mft_xlate #(
+      .MAP_CACHE(1'b0)
+  ) u_xlate (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_xreq_valid      (xreq_valid),
+      .o_xreq_ready      (xreq_ready),
+      .i_xreq            (xreq),
+      .o_xrsp_valid      (xrsp_valid),
+      .o_xrsp            (xrsp),
+      .o_result_valid    (result_valid),
+      .i_result_ready    (result_ready),
+      .o_result          (result),
+      .o_mem_rd_req_valid(rd_valid[1]),
+      .i_mem_rd_req_ready(rd_ready[1]),
+      .o_mem_rd_req      (rd_req[1]),
+      .i_mem_rd_rsp_valid(rd_rsp_valid[1]),
+      .i_mem_rd_rsp      (rd_rsp[1]),
+      .o_mem_wr_req_valid(wr_valid[1]),
+      .i_mem_wr_req_ready(wr_ready[1]),
+      .o_mem_wr_req      (wr_req[1]),
+      .i_mem_wr_rsp_valid(wr_rsp_valid[1]),
+      .i_mem_wr_rsp      (wr_rsp[1]),
+      .o_log_valid       (xlog_valid),
+      .i_log_ready       (1'b1),
+      .o_log             (xlog),
+      .o_idle            (xlate_idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int errors;
+  longint cycle;
+  int channels_n;
+  int dies_n;
+  int pages_n;
+  int planes_n;
+  int slots_n;
+
+  // image
+  logic [15:0] remap[int];
+  oob_t nand_oob[int unsigned];
+  logic [2:0] nand_status[int unsigned];
+  entry_t pre_table[int];
+  int set_sb[SCAN_SET_SIZE];
+  bit set_valid[SCAN_SET_SIZE];
+  lba_t dealloc_lba_q[$];
+  seq_t dealloc_seq_q[$];
+  longint head_value;
+  longint far_seq;
+
+  // expected results
+  longint best_seq[int];
+  entry_t best_entry[int];
+  entry_t expected_table[int];
+  longint expected_max;
+  bit expected_found;
+  int expected_jobs;
+  bit expected_log[int unsigned];
+
+  // run books
+  logic [AXI_DATA_W-1:0] dram[longint];
+  bit job_seen[int unsigned];
+  int jobs_taken;
+  int jobs_done;
+  int logs_seen;
+  bit log_seen[int unsigned];
+  int xreqs_taken;
+  int outstanding;
+  int max_outstanding;
+  int done_count;
+  int ready_pct;
+  int tb_deallocs;
+  int send_index;
+  bit sending;
+
+  typedef struct {
+    longint due;
+    mem_rd_rsp_t rsp;
+  } rd_pending_t;
+  typedef struct {
+    longint due;
+    mem_wr_rsp_t rsp;
+  } wr_pending_t;
+  typedef struct {
+    longint due;
+    sched_done_t done;
+  } job_pending_t;
+
+  rd_pending_t rd_q[2][$];
+  wr_pending_t wr_q[2][$];
+  job_pending_t job_q[$];
+  sched_done_t done_hold;
+  bit done_busy;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 30) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  // CRC-32C written bit by bit, apart from the design's XOR network
+  function automatic logic [31:0] crc32c(input logic [95:0] data);
+    logic [31:0] crc;
+    crc = 32'hFFFF_FFFF;
+    for (int b = 0; b < 12; b++) begin
+      crc = crc ^ 32'(data[8*b+:8]);
+      for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 32'h82F6_3B78) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  function automatic int plane_index(input int channel, input int die, input int plane);
+    return (channel * DIES_PER_CHANNEL + die) * PLANES_PER_DIE + plane;
+  endfunction
+
+  function automatic logic [15:0] remap_entry(input int sb, input int p);
+    return remap.exists(sb * NUM_PLANES + p) ? remap[sb*NUM_PLANES+p] : 16'(sb);
+  endfunction
+
+  function automatic bit present(input logic [15:0] e);
+    return e[15:10] == 0;
+  endfunction
+
+  function automatic int unsigned ppa_of(input int channel, input int die, input int plane,
+                                         input int block, input int page, input int slot);
+    ppa_t p;
+    p = '{channel: channel, die: die, plane: plane, block: block, page: page, slot: slot};
+    return p;
+  endfunction
+
+  function automatic longint array_base();
+    return longint'(REGION_BASE) + 4096 * ARRAY_PAGE;
+  endfunction
+
+  function automatic longint remap_base();
+    return longint'(REGION_BASE) + 4096 * REMAP_PAGE;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] garbage();
+    logic [AXI_DATA_W-1:0] d;
+    for (int i = 0; i < AXI_DATA_W / 32; i++) d[32*i+:32] = $urandom;
+    return d;
+  endfunction
+
+  // image of a host history around S_low
+  task automatic build_image(input bit with_far);
+    longint seq;
+    int order[$];
+    int lba_span;
+    longint top_counted;
+    seq = S_LOW - 900;
+    lba_span = 700;
+    remap.delete();
+    nand_oob.delete();
+    nand_status.delete();
+    dealloc_lba_q.delete();
+    dealloc_seq_q.delete();
+    expected_log.delete();
+    best_seq.delete();
+    best_entry.delete();
+    expected_found = 0;
+    expected_max = 0;
+    expected_jobs = 0;
+
+    // scan set: five superblocks at random places, one of them a relocation superblock
+    for (int i = 0; i < SCAN_SET_SIZE; i++) begin
+      set_valid[i] = 0;
+      set_sb[i] = $urandom_range(1, SUPERBLOCKS - 1);
+    end
+    for (int n = 0; n < 5; n++) begin
+      int place;
+      int sb;
+      bit used;
+      do place = $urandom_range(0, SCAN_SET_SIZE - 1); while (set_valid[place]);
+      do begin
+        sb = $urandom_range(2, SUPERBLOCKS - 1);
+        used = 0;
+        foreach (set_valid[k]) if (set_valid[k] && set_sb[k] == sb) used = 1;
+      end while (used);
+      set_valid[place] = 1;
+      set_sb[place] = sb;
+    end
+    for (int i = 0; i < SCAN_SET_SIZE; i++) scan_set[i] = {set_valid[i], 5'($urandom), 10'(set_sb[i])};
+
+    // remap with spares, absent planes and out-of-range entries
+    for (int sb = 1; sb < SUPERBLOCKS; sb++) begin
+      for (int p = 0; p < NUM_PLANES; p++) begin
+        int r;
+        r = $urandom_range(0, 99);
+        if (r < 6) remap[sb*NUM_PLANES+p] = 16'(FIRST_SPARE + $urandom_range(0, 23));
+        else if (r < 9) remap[sb*NUM_PLANES+p] = 16'hFFFF;
+        else if (r < 10) remap[sb*NUM_PLANES+p] = 16'h0400 | 16'(sb);
+      end
+    end
+
+    // slots in program order: superblocks of the set, wordline, die, page, plane, slot
+    foreach (set_valid[i]) if (set_valid[i]) order.push_back(i);
+    for (int n = 0; n < order.size(); n++) begin
+      int sb;
+      int stream;
+      int fill;
+      sb = set_sb[order[n]];
+      stream = (n == 1) ? STREAM_RELOC : $urandom_range(0, 1);
+      fill = (n == order.size() - 1) ? 60 : 100;
+      for (int w = 0; w < pages_n / 3; w++)
+      for (int d = 0; d < dies_n; d++)
+      for (int c = 0; c < channels_n; c++) begin
+        if ($urandom_range(0, 99) >= fill && w > 0) continue;
+        for (int pg = 3 * w; pg < 3 * w + 3; pg++)
+        for (int pl = 0; pl < planes_n; pl++) begin
+          logic [15:0] e;
+          e = remap_entry(sb, plane_index(c, d, pl));
+          if (!present(e)) continue;
+          for (int s = 0; s < slots_n; s++) begin
+            oob_t oob;
+            int unsigned key;
+            int r;
+            logic [2:0] status;
+            if ($urandom_range(0, 99) < 3) begin
+              dealloc_lba_q.push_back($urandom_range(0, lba_span - 1));
+              dealloc_seq_q.push_back(seq);
+              seq++;
+            end
+            key = ppa_of(c, d, pl, int'(e[9:0]), pg, s);
+            oob = '0;
+            oob.seq = seq;
+            oob.stream = stream;
+            r = $urandom_range(0, 99);
+            if (w == pages_n / 3 - 1) begin
+              oob.kind = KIND_SUMMARY;
+              oob.lba = '1;
+            end else if (r < 4) begin
+              oob.kind = KIND_PAD;
+              oob.lba = '1;
+            end else if (r < 6) begin
+              oob.kind = KIND_DATA;
+              oob.lba = MAX_LBA + $urandom_range(0, 100);
+            end else begin
+              oob.kind = KIND_DATA;
+              oob.lba = (r < 70) ? $urandom_range(0, lba_span - 1) : $urandom_range(0, MAX_LBA - 1);
+            end
+            oob.crc = crc32c(oob[95:0]);
+            r = $urandom_range(0, 99);
+            status = (r < 6) ? CST_CORRECTED : CST_CLEAN;
+            if (r >= 6 && r < 8) oob.crc = oob.crc ^ (32'd1 << $urandom_range(0, 31));
+            if (r >= 8 && r < 10) status = CST_UNCORRECTABLE;
+            nand_oob[key] = oob;
+            nand_status[key] = status;
+            seq++;
+          end
+        end
+      end
+    end
+
+    // one slot beyond the array, which must end the rebuild with an error
+    if (with_far) begin
+      oob_t oob;
+      int unsigned key;
+      int sb;
+      int p;
+      sb = set_sb[order[0]];
+      for (p = 0; !present(remap_entry(sb, p)); p++);
+      key = ppa_of(p / 4 / DIES_PER_CHANNEL, (p / 4) % DIES_PER_CHANNEL, p % 4,
+                   int'(remap_entry(sb, p)), PAGES - 4, 3);
+      oob = '0;
+      oob.seq = S_LOW + SCAN_ENTRIES + 7;
+      oob.stream = STREAM_HOT;
+      oob.kind = KIND_DATA;
+      oob.lba = 5;
+      oob.crc = crc32c(oob[95:0]);
+      nand_oob[key] = oob;
+      nand_status[key] = CST_CLEAN;
+      far_seq = oob.seq;
+    end
+    head_value = ($urandom_range(0, 1) == 1) ? seq + 500 : S_LOW + 10;
+
+    // expected jobs and logs, the highest readable number and the newest event per lba
+    foreach (set_valid[i]) begin
+      if (!set_valid[i]) continue;
+      for (int c = 0; c < channels_n; c++)
+      for (int d = 0; d < dies_n; d++)
+      for (int pl = 0; pl < planes_n; pl++) begin
+        logic [15:0] e;
+        e = remap_entry(set_sb[i], plane_index(c, d, pl));
+        if (!present(e)) continue;
+        expected_jobs += pages_n * slots_n;
+        for (int pg = 0; pg < pages_n; pg++)
+        for (int s = 0; s < slots_n; s++) begin
+          int unsigned key;
+          oob_t oob;
+          key = ppa_of(c, d, pl, int'(e[9:0]), pg, s);
+          if (!nand_oob.exists(key)) continue;
+          oob = nand_oob[key];
+          if (nand_status[key] == CST_UNCORRECTABLE) begin
+            expected_log[key] = 1;
+            continue;
+          end
+          if (crc32c(oob[95:0]) != oob.crc) continue;
+          if (!expected_found || longint'(oob.seq) > expected_max) expected_max = oob.seq;
+          expected_found = 1;
+          if (oob.kind == KIND_DATA && (oob.stream == STREAM_HOT || oob.stream == STREAM_COLD)
+              && longint'(oob.lba) < MAX_LBA && longint'(oob.seq) >= S_LOW
+              && longint'(oob.seq) < S_LOW + SCAN_ENTRIES) begin
+            if (!best_seq.exists(oob.lba) || best_seq[oob.lba] < longint'(oob.seq)) begin
+              best_seq[oob.lba] = oob.seq;
+              best_entry[oob.lba] = key;
+            end
+          end
+        end
+      end
+    end
+    foreach (dealloc_seq_q[i]) begin
+      if (longint'(dealloc_seq_q[i]) < S_LOW) continue;
+      if (!best_seq.exists(dealloc_lba_q[i]) || best_seq[dealloc_lba_q[i]] < longint'(dealloc_seq_q[i])) begin
+        best_seq[dealloc_lba_q[i]] = dealloc_seq_q[i];
+        best_entry[dealloc_lba_q[i]] = ENTRY_UNMAPPED;
+      end
+    end
+  endtask
+
+  task automatic load_table(input bit fresh);
+    for (int l = 0; l < MAX_LBA; l++) begin
+      if (fresh) pre_table[l] = ($urandom_range(0, 99) < 30) ? ENTRY_UNMAPPED : ($urandom & 32'hFFFF_E7FF);
+      expected_table[l] = best_seq.exists(l) ? best_entry[l] : pre_table[l];
+    end
+    for (int b = 0; b < (MAX_LBA + 7) / 8; b++) begin
+      logic [AXI_DATA_W-1:0] d;
+      for (int i = 0; i < slots_n * 2; i++) d[32*i+:32] = (8 * b + i < MAX_LBA) ? pre_table[8*b+i] : '1;
+      dram[(longint'(REGION_BASE) + 4096 * TABLE_PAGE) / 32 + b] = d;
+    end
+  endtask
+
+  task automatic load_remap();
+    for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
+      for (int b = 0; b < 32; b++) begin
+        logic [AXI_DATA_W-1:0] d;
+        for (int i = 0; i < slots_n * 4; i++) d[16*i+:16] = remap_entry(sb, 16 * b + i);
+        dram[(remap_base() + 1024 * sb) / 32 + b] = d;
+      end
+    end
+  endtask
+
+  // random contents where the scan array lies, as DRAM holds after a power cut
+  task automatic spoil_array();
+    for (int b = 0; b < SCAN_ENTRIES / 4; b++) dram[array_base() / 32 + b] = garbage();
+  endtask
+
+  function automatic entry_t table_entry(input int l);
+    longint beat;
+    beat = (longint'(REGION_BASE) + 4096 * TABLE_PAGE + 4 * l) / 32;
+    return dram[beat][32*(l%8)+:32];
+  endfunction
+
+  // memory, scheduler and log models
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "cycle limit reached");
+    if (!rst_n) begin
+      rd_rsp_valid <= '0;
+      wr_rsp_valid <= '0;
+      sdone_valid <= 1'b0;
+      done_busy = 0;
+      for (int k = 0; k < 2; k++) begin
+        rd_q[k].delete();
+        wr_q[k].delete();
+      end
+      job_q.delete();
+      outstanding = 0;
+      sending = 0;
+      dealloc_valid <= 1'b0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (rd_valid[k] && rd_ready[k]) begin
+          rd_pending_t p;
+          longint beat;
+          longint a;
+          a = longint'(rd_req[k].addr);
+          beat = a / 32;
+          if (a % 32 != 0) fail($sformatf("read address %h not beat aligned", a));
+          if (k == 0) begin
+            if (!(a >= remap_base() && a < remap_base() + 1024 * SUPERBLOCKS)
+                && !(a >= array_base() && a < array_base() + 8 * SCAN_ENTRIES))
+              fail($sformatf("rebuild read outside the remap and scan array: %h", a));
+          end
+          p.due = cycle + 2 + $urandom_range(0, 150);
+          p.rsp.tag = rd_req[k].tag;
+          p.rsp.resp = AXI_RESP_OKAY;
+          p.rsp.data = dram.exists(beat) ? dram[beat] : garbage();
+          rd_q[k].push_back(p);
+        end
+        if (wr_valid[k] && wr_ready[k]) begin
+          wr_pending_t p;
+          longint beat;
+          longint a;
+          logic [AXI_DATA_W-1:0] d;
+          a = longint'(wr_req[k].addr);
+          beat = a / 32;
+          if (k == 0 && !(a >= array_base() && a < array_base() + 8 * SCAN_ENTRIES))
+            fail($sformatf("rebuild write outside the scan array: %h", a));
+          d = dram.exists(beat) ? dram[beat] : garbage();
+          for (int i = 0; i < AXI_STRB_W; i++) if (wr_req[k].strb[i]) d[8*i+:8] = wr_req[k].data[8*i+:8];
+          dram[beat] = d;
+          p.due = cycle + 2 + $urandom_range(0, 100);
+          p.rsp.tag = wr_req[k].tag;
+          p.rsp.resp = AXI_RESP_OKAY;
+          wr_q[k].push_back(p);
+        end
+
+        // one due response a cycle per client, picked at random among the due ones
+        rd_rsp_valid[k] <= 1'b0;
+        if (rd_q[k].size() != 0) begin
+          int pick;
+          pick = $urandom_range(0, rd_q[k].size() - 1);
+          if (rd_q[k][pick].due <= cycle) begin
+            rd_rsp_valid[k] <= 1'b1;
+            rd_rsp[k] <= rd_q[k][pick].rsp;
+            rd_q[k].delete(pick);
+          end
+        end
+        wr_rsp_valid[k] <= 1'b0;
+        if (wr_q[k].size() != 0) begin
+          int pick;
+          pick = $urandom_range(0, wr_q[k].size() - 1);
+          if (wr_q[k][pick].due <= cycle) begin
+            wr_rsp_valid[k] <= 1'b1;
+            wr_rsp[k] <= wr_q[k][pick].rsp;
+            wr_q[k].delete(pick);
+          end
+        end
+        rd_ready[k] <= $urandom_range(0, 99) < ready_pct;
+        wr_ready[k] <= $urandom_range(0, 99) < ready_pct;
+      end
+
+      // read_oob jobs, completed out of order
+      if (job_valid && job_ready) begin
+        job_pending_t p;
+        int unsigned key;
+        key = job.ppa;
+        jobs_taken++;
+        outstanding++;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+        if (job.op != NOP_READ_OOB || job.cls != CLS_META || job.handle != 0)
+          fail($sformatf("scan job malformed: %p", job));
+        if (job_seen.exists(key)) fail($sformatf("slot %h read twice", key));
+        job_seen[key] = 1;
+        p.due = cycle + 3 + $urandom_range(0, 200);
+        p.done = '0;
+        p.done.ppa = job.ppa;
+        p.done.ctx = job.ctx;
+        p.done.status = nand_status.exists(key) ? nand_status[key] : CST_CLEAN;
+        p.done.oob = nand_oob.exists(key) ? nand_oob[key] : '1;
+        job_q.push_back(p);
+      end
+      if (sdone_valid && sdone_ready) begin
+        done_busy = 0;
+        jobs_done++;
+        outstanding--;
+      end
+      if (!done_busy && job_q.size() != 0) begin
+        int pick;
+        pick = $urandom_range(0, job_q.size() - 1);
+        if (job_q[pick].due <= cycle) begin
+          done_busy = 1;
+          sdone <= job_q[pick].done;
+          job_q.delete(pick);
+        end
+      end
+      sdone_valid <= done_busy;
+      job_ready <= $urandom_range(0, 99) < ready_pct;
+
+      // skipped slots
+      if (log_valid && log_ready) begin
+        int unsigned key;
+        key = log_entry.ppa;
+        logs_seen++;
+        if (log_entry.code != LOG_SCAN_SKIP || log_entry.source != SRC_REBUILD)
+          fail($sformatf("log entry malformed: %p", log_entry));
+        if (!expected_log.exists(key)) fail($sformatf("slot %h logged but readable", key));
+        if (log_seen.exists(key)) fail($sformatf("slot %h logged twice", key));
+        log_seen[key] = 1;
+      end
+      log_ready <= $urandom_range(0, 99) < ready_pct;
+      result_ready <= $urandom_range(0, 99) < 80;
+
+      if (xreq_valid[XC_REBUILD] && xreq_ready[XC_REBUILD]) begin
+        xreqs_taken++;
+        if (xreq[XC_REBUILD].op != XOP_UPDATE) fail("step 6 request is not an UPDATE");
+      end
+      if (done_pulse) done_count++;
+
+      // deallocate handshakes are sampled here with the other ports
+      if (dealloc_valid && dealloc_ready) begin
+        tb_deallocs++;
+        send_index++;
+      end
+      if (sending && send_index == dealloc_seq_q.size()) sending = 0;
+      if (sending && !(dealloc_valid && !dealloc_ready) && $urandom_range(0, 3) != 0) begin
+        dealloc_valid <= 1'b1;
+        dealloc_lba <= dealloc_lba_q[send_index];
+        dealloc_seq <= dealloc_seq_q[send_index];
+      end else if (!(dealloc_valid && !dealloc_ready) || !sending) begin
+        dealloc_valid <= 1'b0;
+      end
+      if (xlog_valid) fail($sformatf("translation engine logged %p", xlog));
+    end
+  end
+
+  // deallocates of replay, sent once the array is cleared
+  task automatic send_deallocs();
+    while (!cleared) @(posedge clk);
+    send_index = 0;
+    sending = 1;
+    while (sending) @(posedge clk);
+    replay_done <= 1'b1;
+    @(posedge clk);
+    replay_done <= 1'b0;
+  endtask
+
+  task automatic start_run();
+    job_seen.delete();
+    log_seen.delete();
+    jobs_taken = 0;
+    jobs_done = 0;
+    logs_seen = 0;
+    xreqs_taken = 0;
+    done_count = 0;
+    max_outstanding = 0;
+    slow <= S_LOW;
+    head <= head_value;
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    start <= 1'b0;
+    replay_done <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic finish_run(input string name, input bit want_error);
+    longint waited;
+    int mismatches;
+    longint restart;
+    fork
+      send_deallocs();
+    join_none
+    waited = 0;
+    while (!done_pulse) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (dut_error != want_error) fail($sformatf("%s: error flag %0d, expected %0d", name, dut_error, want_error));
+    restart = (expected_found && expected_max + 1 > head_value) ? expected_max + 1 : head_value;
+    if (longint'(seq_restart) != restart)
+      fail($sformatf("%s: sequence restart %0d, expected %0d", name, seq_restart, restart));
+
+    // wait until the engine has written every changed beat
+    repeat (20) @(posedge clk);
+    while (!xlate_idle || wr_q[1].size() != 0) @(posedge clk);
+    if (jobs_taken != expected_jobs) fail($sformatf("%s: %0d scan jobs, expected %0d", name, jobs_taken, expected_jobs));
+    if (jobs_done != jobs_taken) fail($sformatf("%s: %0d of %0d jobs completed", name, jobs_done, jobs_taken));
+    if (logs_seen != expected_log.num()) fail($sformatf("%s: %0d slots logged, expected %0d", name, logs_seen, expected_log.num()));
+    if (max_outstanding > SCAN_DEPTH) fail($sformatf("%s: %0d jobs outstanding", name, max_outstanding));
+    if (done_count != 1) fail($sformatf("%s: %0d done pulses", name, done_count));
+    mismatches = 0;
+    for (int l = 0; l < MAX_LBA; l++) begin
+      if (table_entry(l) != expected_table[l]) begin
+        mismatches++;
+        if (mismatches < 10) fail($sformatf("%s: lba %0d maps to %h, expected %h", name, l, table_entry(l), expected_table[l]));
+        if (mismatches < 3) begin
+          foreach (dealloc_seq_q[i]) if (dealloc_lba_q[i] == l) begin
+            longint idx;
+            idx = longint'(dealloc_seq_q[i]) - S_LOW;
+            $display("  dealloc seq %0d idx %0d entry %h", dealloc_seq_q[i], idx,
+                     (idx >= 0) ? dram[(array_base() + 8 * idx) / 32][64*(idx%4)+:64] : 64'd0);
+          end
+          foreach (nand_oob[k]) if (nand_oob[k].lba == l) begin
+            longint idx;
+            idx = longint'(nand_oob[k].seq) - S_LOW;
+            $display("  slot %h seq %0d idx %0d kind %0d stream %0d status %0d entry %h", k, nand_oob[k].seq, idx,
+                     nand_oob[k].kind, nand_oob[k].stream, nand_status[k],
+                     (idx >= 0) ? dram[(array_base() + 8 * idx) / 32][64*(idx%4)+:64] : 64'd0);
+          end
+        end
+      end
+    end
+    if (mismatches != 0) fail($sformatf("%s: %0d lbas differ", name, mismatches));
+    $display("%s: %0d jobs (at most %0d outstanding), %0d updates, %0d skipped slots, %0d lbas with events, %0d cycles, restart %0d",
+             name, jobs_taken, max_outstanding, xreqs_taken, logs_seen, best_seq.num(), waited, seq_restart);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    channels_n = CHANNELS;
+    dies_n = DIES;
+    pages_n = PAGES;
+    planes_n = PLANES_PER_DIE;
+    slots_n = SLOTS_PER_PAGE;
+    ready_pct = 80;
+    cfg = '0;
+    cfg.channels = CHANNELS;
+    cfg.dies = DIES;
+    cfg.superblocks = SUPERBLOCKS;
+    cfg.spares = 24;
+    cfg.pages = PAGES;
+    cfg.max_lba = MAX_LBA;
+    cfg.region_base = REGION_BASE;
+    cfg.table_page = TABLE_PAGE;
+    cfg.remap_page = REMAP_PAGE;
+    cfg.rebuild_page = REBUILD_PAGE;
+    rst_n = 1'b0;
+    start = 1'b0;
+    sending = 0;
+    replay_done = 1'b0;
+    dealloc_lba = '0;
+    dealloc_seq = '0;
+    if (!$value$plusargs("seed=%d", errors)) errors = 1;
+    void'($urandom(errors));
+    errors = 0;
+
+    build_image(0);
+    load_table(1);
+    load_remap();
+    spoil_array();
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // a reset in the middle of the scan, then the whole rebuild
+    start_run();
+    fork
+      send_deallocs();
+    join_none
+    while (jobs_taken < 300) @(posedge clk);
+    repeat ($urandom_range(0, 500)) @(posedge clk);
+    disable fork;
+    do_reset();
+    spoil_array();
+    start_run();
+    finish_run("after reset", 0);
+
+    // the same image again over the rebuilt table gives the same table
+    for (int l = 0; l < MAX_LBA; l++) pre_table[l] = table_entry(l);
+    load_table(0);
+    spoil_array();
+    ready_pct = 40;
+    start_run();
+    finish_run("second rebuild", 0);
+
+    // a slot beyond the array ends the rebuild with the error flag
+    ready_pct = 95;
+    do_reset();
+    build_image(1);
+    load_table(1);
+    load_remap();
+    spoil_array();
+    start_run();
+    finish_run("slot beyond the array", 1);
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
