@@ -350,7 +350,8 @@ Every slot carries 16 bytes of OOB, ``oob_t``, little-endian (byte 0 is bits 7:0
      - Meaning
    * - 31:0
      - ``lba``
-     - LBA of a data slot. ``0xFFFF_FFFF`` in a pad, summary or metadata slot.
+     - LBA of a data slot, the tag of a checkpoint slot, the anchor number of an anchor slot.
+       ``0xFFFF_FFFF`` in a pad, summary or journal slot.
    * - 79:32
      - ``seq``
      - Sequence number of the slot
@@ -638,7 +639,8 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
        slot (page, plane, slot) is the 32-bit word at byte ``4 (16 page + 4 plane + slot)``.
    * - Journal staging
      - ``JOURNAL_PAGE``
-     - Ring of 256 journal pages
+     - Ring of 256 journal pages, then four pages of superblock-table snapshot and one anchor
+       page (261 pages)
    * - Rebuild arrays
      - ``REBUILD_PAGE``
      - Journal page index of rebuild (64 pages), then the scan array of rebuild (8 bytes an
@@ -707,15 +709,176 @@ bits 9:0 a superblock). The sequence base is S_low when the page was opened.
      - 9:0 superblock
    * - 7
      - Checkpoint done
-     - 47:32 segment, 31:0 start page J. The next record is type 8.
+     - 47:32 segment (``0xFFFE`` and ``0xFFFF`` for the snapshots), 31:0 start page J. The next
+       record is type 8.
    * - 8
      - Checkpoint location
-     - 31:0 PPA of the copy's first page
+     - 31:0 PPA of the copy's first page (Checkpoint copies)
    * - 9
      - Format
      - 31:0 rebuild generation
 
 A record whose offset from the sequence base would not fit its field goes to a new page.
+
+Checkpoint copies
+-----------------
+
+A table segment is 64 table pages: segment s holds the entries of LBAs ``65536 s`` to
+``65536 s + 65535``, in table pages ``64 s`` to ``64 s + 63``. The last segment ends with the last
+table page that holds an entry below ``MAX_LBA``, so there are ``ceil(MAX_LBA / 65536)`` segments,
+at most 61,440, and segment numbers ``0xFFFE`` and ``0xFFFF`` never name table pages.
+
+A copy of a segment writes each of its table pages into one metadata slot of kind checkpoint,
+straight from the mapping table in DRAM (handle ``REGION_HANDLE_BASE + TABLE_PAGE + page``).
+The slot holds the 4 KiB table page as it stands in DRAM, and its OOB ``lba`` field holds the
+slot's tag:
+
+.. list-table:: Checkpoint slot tag (OOB ``lba``)
+   :header-rows: 1
+
+   * - Bits 31:28
+     - Content
+     - Bits 27:0
+   * - 0
+     - Table page
+     - Table page number (entry of LBA l is in page l / 1024)
+   * - 1
+     - Superblock-table snapshot page
+     - Snapshot page, 0 to 3
+   * - 2
+     - Block-remap snapshot page
+     - Remap page, 0 to ``ceil(GEO_SUPERBLOCKS / 4)`` - 1
+
+Metadata slots are placed in one order, the placement order: the metadata superblocks in chain
+order (Anchor), then within a superblock by wordline, then die (channel fastest, as every stream
+fills a stripe), then operation (page, plane, slot). A copy sends its pages in tag order, but
+pages of a copy can be placed between journal pages, in several groups and superblocks, and a
+page whose program failed is placed again later. The location record names the PPA of the copy's
+slot that comes first in placement order, which is the first slot of the copy to complete. For
+each tag of the copy, the copy's page is the first trusted checkpoint slot with that tag at or
+after the named PPA in placement order. No slot of an older copy lies there, because a copy starts
+only after the copy before it has completed, and no later copy of the same segment comes before
+the copy's own slot.
+
+The done record of a copy is appended only when every page of the copy has been programmed, and
+the location record follows it in the same page. Every record appended before the done record
+covers every change that the copy's pages may hold, so a durable done record makes its copy
+usable. A copy without a durable done record is never loaded.
+
+Checkpoint rounds
+-----------------
+
+A copy records J, the number of the journal page open in staging when it starts. Every change
+applied before then is in a page below J, so replay from J onwards on top of the copy gives the
+table. Copies run one at a time. A copy starts once ``CKPT_INTERVAL`` journal pages have been
+sealed since the previous copy started and that copy has completed. ``CKPT_INTERVAL`` = 0 stops
+checkpoints.
+
+A round copies segments 0 to n - 1 in order, then writes the superblock-table snapshot (segment
+``0xFFFF``), then the block-remap snapshot (segment ``0xFFFE``), and the next round starts again at
+segment 0. The oldest live J is the J of the first copy of the last completed round. Until a round
+has completed after FORMAT it is 0, the first page of the format. After a rebuild it is the J
+that rebuild replayed from, until the first round after the rebuild has completed. Journal pages
+below the oldest live J are no longer needed.
+
+Snapshots
+---------
+
+The superblock-table snapshot holds a 16-byte entry for superblock n at byte ``16 n`` of its four
+pages (256 entries a page, pages beyond ``ceil(GEO_SUPERBLOCKS / 256)`` are not written). It is
+built in the snapshot pages of journal staging and programmed from there.
+
+.. list-table:: Superblock-table snapshot entry (128 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 2:0
+     - State (encoding of ``SB_STATE``)
+   * - 4:3
+     - Stream
+   * - 5
+     - Closed without summary
+   * - 25:6
+     - Erase count
+   * - 31:26
+     - Reserved, 0
+   * - 79:32
+     - Open stamp
+   * - 127:80
+     - Close stamp
+
+Valid counts and capacities are not kept, because rebuild recounts them from the table and the
+block remap. The block-remap snapshot is the block remap itself, programmed page by page straight
+from the remap area (1 KiB per superblock, four superblocks a page). Entries are read over the
+time the snapshot takes, after its J. A superblock event or remap change applied after J may or
+may not be in the snapshot, and replay of the events from J sets the same state either way.
+
+Anchor
+------
+
+The anchor names the live metadata superblocks and the rebuild generations. It lives in two
+blocks of superblock 0: block A on plane 0 and block B on plane 1 of channel 0, die 0, as the
+block remap names them for superblock 0 (so a factory-bad block is replaced by a spare). The
+remap must name both. An anchor record is one metadata group of one plane: wordline w of the
+block (pages ``3w`` to ``3w + 2``), with the record in slot 0 of page ``3w`` and pads in the other
+11 slots. Its OOB has stream metadata, kind anchor and the anchor number in ``lba``.
+
+Records go to the wordlines of one block in order. The first record after FORMAT erases block A
+and goes to its wordline 0. When the block in use is full (``GEO_PAGES / 3`` records), and for the
+first record after a rebuild, the other block is erased and written from wordline 0, so the
+newest record of the old block stands until the new block holds one. Each record takes the next
+anchor number, starting at 1 after FORMAT and at one above the newest record after a rebuild.
+
+Rebuild finds the newest record by reading slot 0 of page ``3w`` of every wordline of both blocks:
+the newest is the trusted anchor slot with the highest anchor number whose page has the magic and
+a good CRC. A torn or failed record is skipped, and the next lower one stands.
+
+.. list-table:: Anchor page (little-endian 64-bit words)
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - Magic ``0x4D46_5441_4E43_0001`` ("MFTANC", version 1)
+   * - 1
+     - 31:0 anchor number
+   * - 2
+     - 31:0 current rebuild generation, 38:32 generations listed (1 to 64), 55:48 chain length
+       (0 to 64)
+   * - 3
+     - 31:0 oldest live J
+   * - 4 to 67
+     - Generation list, oldest first: 63:32 generation, 31:0 first page number. Unused entries 0.
+   * - 68 to 83
+     - Chain, oldest first, four 16-bit places a word (place k in bits ``16 (k mod 4) + 15 :
+       16 (k mod 4)`` of word ``68 + k / 4``): bit 15 valid, bits 9:0 superblock
+   * - 84 to 123
+     - 0
+   * - 124
+     - 31:0 CRC-32C of bytes 0 to 991, 63:32 zero
+   * - 125 to 511
+     - 0, not checked
+
+The generation list holds every generation whose pages can still be replayed: the newest
+generation whose first page is at or below the oldest live J, and every later one. A page of
+generation g with number p is replayed only if g is the newest listed generation whose first page
+is at or below p. The chain lists every metadata superblock that may hold a page at or above the
+oldest live J, in the order they were opened.
+
+A record is programmed whenever the chain or the generation list changes: before any page goes
+to a newly opened metadata superblock, before a truncated superblock is erased, and before the
+first page of a new rebuild generation. Each of these waits until the record's program has
+completed. A record whose program fails is written again at the next wordline.
+
+Truncation
+----------
+
+A metadata superblock is truncated when it is not the newest of the chain and every metadata slot
+programmed into it completed while the open journal page number was below the oldest live J.
+Only the oldest superblock of the chain is truncated, and only one at a time. A record without
+it is programmed first, then its blocks are erased and it returns to the free pool. Truncation
+never relocates, and metadata superblocks never enter the collector's selection trees.
 
 Registers
 =========
