@@ -137,7 +137,9 @@ Channels between units
    * - translation result
      - xlate, blkmgr and journal
      - ``xlate_result_t``
-     - valid/ready, in application order, one record per applied change (a failed CAS has none)
+     - valid/ready, taken by both receivers in one cycle, in application order, one record per
+       applied change (a failed CAS has none). ``seq_low`` is the low 24 bits of an UPDATE's
+       ``expected`` field, 0 for other requests.
    * - place unit
      - hazard, place
      - ``place_unit_t``
@@ -162,9 +164,14 @@ Channels between units
      - valid/ready request and response. A host stream is answered only while the free count
        is above ``RESERVE``.
    * - superblock events
-     - place, blkmgr
+     - place, blkmgr and journal
      - open or close, superblock, stream, stamp
-     - valid/ready
+     - valid/ready, taken by both receivers in one cycle
+   * - journal events
+     - blkmgr, journal
+     - ``jevent_t``
+     - valid/ready. One per erase (new count), park and retirement of a superblock, and later
+       per grown bad block.
    * - block list
      - place, blkmgr
      - (superblock, die) / ``die_blocks_t``
@@ -178,6 +185,7 @@ Channels between units
      - ``sb_t``
      - valid/ready both ways. Place asks when a host or relocation superblock is opened, and
        sends no group of it to sched before the journal answers that a durable page names it.
+       Answered in request order.
    * - free push
      - rebuild, blkmgr
      - ``sb_t``
@@ -213,6 +221,25 @@ Channels between units
      - gc, hazard
      - flip pulse / drained level
      - The collector flips only while the old epoch is drained.
+   * - metadata slots, stream done
+     - journal, place / place, journal
+     - ``stream_slot_t`` / ``stream_done_t``
+     - valid/ready both ways. Stream metadata, kind journal or checkpoint, merged with the
+       relocation slots at the top. One metadata group in flight at a time.
+   * - metadata seal
+     - journal, place
+     - pulse
+     - Seals the open metadata group (``i_seal_req`` of the metadata stream)
+   * - forced pages
+     - place, journal
+     - ``seq_t``
+     - valid/ready, ready once every page with a deallocate or POISON record taken before the
+       request is durable
+   * - generation start, hold end
+     - rebuild, journal
+     - ``jgen_t`` / none
+     - valid/ready. The start is taken only before the first record. The hold end is answered
+       once the page holding the last record before it is durable.
    * - journal barrier
      - gc, journal / journal, gc
      - none
@@ -221,7 +248,7 @@ Channels between units
    * - durable S_low
      - journal, gc
      - ``seq_t``
-     - S_low of the last durable journal page
+     - S_low of the last durable journal page, the held S_low during a rebuild hold
    * - host pacing
      - place, gc / gc, place
      - pulse / level
@@ -295,6 +322,8 @@ Each piece of state has one owner, and others reach it only through the channels
      - sched
    * - AXI outstanding slots
      - axi
+   * - Journal pages, scan set, metadata group in flight
+     - journal
    * - Registers, counters, error log
      - regs
 
@@ -310,5 +339,6 @@ Units
 .. include:: arch/gc.rst
 .. include:: arch/sched.rst
 .. include:: arch/regs.rst
+.. include:: arch/journal.rst
 .. include:: arch/rebuild.rst
 .. include:: arch/later.rst

@@ -46,6 +46,7 @@ package mft_pkg;
   localparam int unsigned SCHED_CTX_W = 32;
   localparam int unsigned OP_TAG_W = 16;
   localparam int unsigned SCAN_SET_SIZE = 8;
+  localparam int unsigned SEQ_LOW_W = 24;
 
   // axi
   localparam int unsigned AXI_ADDR_W = 40;
@@ -282,6 +283,7 @@ package mft_pkg;
     logic [2:0]             client;
     logic                   poisoned;
     logic [XL_COOKIE_W-1:0] cookie;
+    logic [SEQ_LOW_W-1:0]   seq_low;
   } xlate_result_t;
 
   // internal: memory clients of the axi manager, one beat each
@@ -567,4 +569,74 @@ package mft_pkg;
     BLK_FAILED     = 3'd5
   } blk_state_e;
 
+  // journal
+  localparam int unsigned JPAGE_W = 32;
+  localparam int unsigned JGEN_W = 32;
+  localparam int unsigned JOURNAL_RECORDS = 504;
+  localparam int unsigned JOURNAL_RING_PAGES = 256;
+  localparam int unsigned META_GROUP_SLOTS = 12;
+  localparam logic [63:0] JOURNAL_MAGIC = 64'h4D46_544A_4E4C_0001;
+
+  typedef logic [JPAGE_W-1:0] jpage_t;
+
+  typedef enum logic [3:0] {
+    JREC_DEALLOC       = 4'd0,
+    JREC_OPEN          = 4'd1,
+    JREC_CLOSE         = 4'd2,
+    JREC_ERASE         = 4'd3,
+    JREC_GROWN_BAD     = 4'd4,
+    JREC_RETIRED       = 4'd5,
+    JREC_PARKED        = 4'd6,
+    JREC_CKPT_DONE     = 4'd7,
+    JREC_CKPT_LOCATION = 4'd8,
+    JREC_FORMAT        = 4'd9
+  } jrec_type_e;
+
+  localparam logic [3:0] JREC_ESCAPE = 4'hF;
+
+  typedef struct packed {
+    logic       valid;
+    logic [4:0] reserved;
+    sb_t        sb;
+  } scan_place_t;
+
+  typedef scan_place_t [SCAN_SET_SIZE-1:0] scan_set_t;
+
+  // block manager event: erase, grown bad block, retirement or park
+  typedef struct packed {
+    logic [3:0]                  rec_type;
+    sb_t                         sb;
+    logic [ERASES_W-1:0]         erases;
+    logic [DIE_ID_W+PLANE_W-1:0] plane;
+    logic [BLOCK_W-1:0]          block;
+  } jevent_t;
+
+  // rebuild generation start
+  typedef struct packed {
+    logic [JGEN_W-1:0] generation;
+    jpage_t            page;
+    seq_t              slow;
+    scan_set_t         scan;
+    logic              hold;
+  } jgen_t;
+
+  // checkpoint done and location pair
+  typedef struct packed {
+    logic [15:0] segment;
+    jpage_t      start_page;
+    ppa_t        ppa;
+  } jckpt_rec_t;
+
+  // checkpoint or snapshot page offered as a metadata slot
+  typedef struct packed {
+    logic        last;
+    logic [2:0]  kind;
+    handle_t     handle;
+    logic [31:0] aux;
+  } jmeta_slot_t;
+
+  typedef struct packed {
+    logic [31:0] aux;
+    ppa_t        ppa;
+  } jmeta_done_t;
 endpackage

@@ -2,9 +2,9 @@ Units of later releases
 -----------------------
 
 The units below are specified here and are not built yet. The known-issues list in the README
-names them. Until they exist, the top stands in for their channels: the journal answers every
-superblock-naming request and every barrier at once and gives the current S_low as the durable
-one, no maintenance victim is offered, and a program failure holds its group.
+names them. Until they exist, the top stands in for their channels: no maintenance victim is
+offered, and a program failure holds its group. The journal core (see mft_journal) is built, and
+its checkpoint and anchor sub-modules are not.
 
 mft_wear
 ~~~~~~~~
@@ -15,26 +15,8 @@ completes with a corrected bucket at or above ``REFRESH_BUCKET`` sets its superb
 flag. With ``READ_DISTURB`` built in, a small on-chip write-back cache of per-block read counters
 in DRAM flags refresh when a block reaches ``RD_LIMIT`` reads.
 
-mft_journal
-~~~~~~~~~~~
-
-The journal logs the translation result stream in application order, together with superblock
-events and checkpoint completions, as 8-byte records in 4 KiB pages of a DRAM staging ring
-(formats in the interface specification, section Journal formats). A page is sealed when full,
-or at once when anything waits for its durability. Metadata programs are issued one group at a
-time, so pages become durable in page order. Each page header carries S_low at seal and the
-host scan set, every host superblock that may hold a sequence number at or above that S_low. The
-set has eight places, and a host stream waits to open a superblock while all eight are taken.
-
-The journal's metadata slots share placement's stream port with the collector's relocation
-slots, and their completions leave on the same stream done port, which the top now connects to
-the collector alone. The top must then merge both slot sources and route each completion by its
-stream.
-
-The journal answers a superblock-naming request from placement once a durable page holds the
-open record. Both host and relocation superblocks are named this way before their first group
-is programmed, because a relocation superblock reopened after a power cut without an erase would
-otherwise be programmed over written cells.
+Journal checkpoints
+~~~~~~~~~~~~~~~~~~~
 
 Checkpoints copy table segments round-robin, one segment every ``CKPT_INTERVAL`` journal pages.
 A copy records J, the next journal page, runs the translation engine's clean walk for the

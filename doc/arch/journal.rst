@@ -1,0 +1,325 @@
+mft_journal
+-----------
+
+The journal logs every change of the mapping table and every superblock event as 8-byte
+records (formats in the interface specification, section Journal formats). Records are packed
+in application order into 4 KiB pages of the journal staging ring in DRAM, and the ring pages go
+to NAND as metadata slots of placement. The journal core takes one record per cycle. It answers
+superblock-naming requests, journal barriers and placement's forced pages once the pages they
+wait for are durable, keeps the scan set, and gives the S_low of the last durable page. The
+checkpoint and anchor sub-modules share its record input and its metadata slot path.
+
+.. list-table:: Sub-modules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``mft_journal``
+     - Record sources, record pipeline, page assignment, checkpoint and anchor sub-modules
+   * - ``mft_journal_stage``
+     - Staging writes of record beats and page headers, write responses
+   * - ``mft_journal_meta``
+     - Sealed page queue, metadata slots, metadata groups, durable page count and S_low
+   * - ``mft_journal_name``
+     - Superblock naming, scan set
+   * - ``mft_journal_ckpt*``, ``mft_journal_anchor*``
+     - Checkpoint rounds, snapshots, anchor and truncation (see Checkpoints and anchor)
+
+Record sources
+~~~~~~~~~~~~~~
+
+Each cycle one source is taken into the record pipeline, in this priority:
+
+1. The second record of a checkpoint pair.
+2. A marker of a journal barrier, a forced-page request or a hold release.
+3. A superblock event from placement.
+4. A journal event from the block manager.
+5. A checkpoint record pair from the checkpoint sub-module.
+6. A translation result.
+
+The translation result stream and placement's superblock events each fork at the top to the
+block manager and the journal. A transfer takes place in the cycle both receivers are ready, so a
+unit commits exactly when its record enters the record pipeline (the top ties the result ready to
+both). A translation result whose new entry equals its old entry (a walk record) carries no
+change and is dropped there. Every other result becomes one record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Record
+   * - Result with new entry UNMAPPED
+     - Escape deallocate. Its sequence number is rebuilt from ``seq_low`` as the one number in
+       [S, S + 2\ :sup:`24`) whose low 24 bits are ``seq_low``, where S is the effective S_low
+   * - Any other result
+     - Mapping delta (LBA, new entry)
+   * - Superblock open, any stream
+     - Escape superblock open, with the open stamp
+   * - Superblock close, any stream
+     - Escape superblock close
+   * - Block manager event
+     - Escape erase (with the new erase count), grown bad block, block retired or parked
+   * - Checkpoint pair
+     - Escape checkpoint done followed by escape checkpoint location, in one page
+
+The hazard table keeps the low 24 bits of a deallocate's sequence number from its sequence
+report and sends them in the ``expected`` field of the deallocate's UPDATE, which an UPDATE does
+not otherwise use. The translation engine copies ``expected[23:0]`` of an UPDATE into the result's
+``seq_low`` and gives 0 for every other request. A deallocate holds S_low at or below its number
+until it commits, so the number is rebuilt exactly as long as it is less than 2\ :sup:`24` above
+S_low, which an assertion checks.
+
+The effective S_low is placement's S_low, or the held S_low while a rebuild hold is active (see
+Rebuild generations).
+
+Record pipeline
+~~~~~~~~~~~~~~~
+
+The pipeline has four stages and never stalls once a record is taken. A source is taken only
+while the staging command queue has room for every command the stages ahead can still produce,
+and while the ring page two ahead of the open page is free.
+
+1. Select: the chosen record is registered with its kind and, for a deallocate, ``seq_low``.
+2. Number: a deallocate's full sequence number is rebuilt (a 24-bit compare of ``seq_low`` with
+   the low bits of the effective S_low, and a choice between the high bits and the high bits plus
+   one, both registered).
+3. Assign: the record is placed in the open page or opens the next page. The open page is sealed
+   in the same cycle when it is full, when the record does not fit, or when a waiter needs it.
+4. Format: the record's 64-bit word is built (the 24-bit offset from the page's sequence base is
+   one subtract) and written into the beat under assembly.
+
+A record does not fit the open page when its offset from the page's sequence base is
+2\ :sup:`24` or more (deallocate and open records), or when the page has no place left for it (a
+checkpoint pair needs two). A page opened by a record takes the effective S_low as its sequence
+base. The journal pages are numbered consecutively from 0 after reset (or from the number a
+rebuild gives), and page p stays in ring page p mod 256 until it is durable. A page opens only
+when page p - 256 is durable.
+
+Pages and headers
+~~~~~~~~~~~~~~~~~
+
+Four records make one 256-bit staging beat, and record i of a page is lane i mod 4 of beat
+2 + i / 4. A beat is written when its fourth lane is filled, or at seal with the strobes of the
+lanes filled. A sealed page then gets its two header beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content at seal
+   * - 0
+     - Magic ``0x4D46_544A_4E4C_0001``
+   * - 1
+     - Rebuild generation (63:32), page number (31:0)
+   * - 2
+     - Sequence base (effective S_low when the page was opened)
+   * - 3
+     - Effective S_low at seal
+   * - 4
+     - Placement's sequence head at seal
+   * - 5
+     - Record count
+   * - 6, 7
+     - Scan set, places 0 to 3 in word 6 and 4 to 7 in word 7, place k in bits 16 (k mod 4)
+       + 15 to 16 (k mod 4)
+
+The header S_low and scan set come from registers at seal, so a record taken into the pipeline
+after the seal never lands in that page. Beats go to memory client ``MC_JOURNAL`` from a command
+queue of 16 entries, at ``REGION_BASE + 4096 (JOURNAL_PAGE + p mod 256) + 32 beat``. A page is
+staged when every write issued up to its second header beat has its response. A write response
+other than OKAY makes a ``LOG_AXI_ERROR`` entry (source ``SRC_JOURNAL``, page number in the
+information field), and the page is still programmed.
+
+A page is sealed on demand when one of these waits for it and it holds a record:
+
+* A journal barrier or a hold release, for the page holding the last record taken before it.
+* A forced-page request, for the last page holding a deallocate or POISON record.
+* A naming request, for the page holding its open record and the page that first lists its
+  superblock in the scan set. When no page is open at that point, an empty page (header only,
+  count 0) is opened and sealed at once.
+
+Metadata groups
+~~~~~~~~~~~~~~~
+
+Sealed pages enter a queue of 256 entries that keeps each page's header S_low and the count of
+writes its staging needs. Staged pages leave the head in page order as metadata slots: stream
+metadata, kind journal, handle ``REGION_HANDLE_BASE + JOURNAL_PAGE + p mod 256``, LBA
+``0xFFFF_FFFF``, and the page number in ``aux``. Checkpoint and snapshot pages of the checkpoint
+sub-module go out on the same port, kind checkpoint, with the sub-module's own handle and
+``aux``, and they are taken ahead of journal pages.
+
+The slots sent since the last group ended form one metadata group. At most 12 slots form a group,
+which fits the smallest group placement can open (one good plane), and the journal pulses
+``o_seal_meta`` (``i_seal_req`` of the metadata stream) when the group has 12 slots, when a
+checkpoint slot with ``last`` was sent, or when a waiter needs a page that has been sent and no
+further sealed page can go. No slot of the next group is sent before every slot of the current
+group has come back on the stream done port, so exactly one metadata group is in flight and
+every group starts a new placement group. When the last slot has come back, the group's journal
+pages are durable together, the durable page count advances past them, and the durable S_low
+becomes the header S_low of the group's last journal page. A metadata program failure leaves the
+group in flight until the error handler places its slots again.
+
+Superblock naming and scan set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Placement sends the open event of a superblock before its naming request, and asks for naming
+of host and relocation superblocks only. The journal keeps the open records of those streams, once
+assigned to a page, in a list of eight, and pairs the oldest with the oldest naming request
+(their superblocks must match). The pair at the head is served alone, and requests are answered
+in request order:
+
+1. A host superblock takes a scan-set place. While all eight places are taken, it waits.
+2. Its target page is the page that holds its open record or, for a host superblock, the page
+   open when the place was taken (the next page if none was open), whichever is later. That page
+   is sealed on demand.
+3. Once the target page is durable, the superblock name is returned.
+
+A place holds a host superblock from naming until the effective S_low reaches its close stamp.
+A close record that finds its superblock still in the list of open records marks it there, and
+the place it takes later starts closed. The places are registers compared in parallel each
+cycle.
+
+This cannot deadlock. A host superblock waiting for a place holds back every later naming
+request, so only superblocks named before it stay in the set. A host stream asks for its next
+superblock a stripe before closing its current one, so at that moment the other host stream has
+at most its current and next superblocks open, and every other place belongs to a closed
+superblock whose stamp is below every number the waiting superblock can hold. S_low passes those
+stamps without any program of the waiting superblock, so at least five places free up.
+Relocation and metadata superblocks take no place, because they hold no host slot at or above
+S_low that rebuild must scan.
+
+Forced pages and barriers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A barrier of the collector and a hold release of rebuild enter the record pipeline as markers
+and are answered in order once every page up to the page holding the last record before the
+marker is durable. Placement's forced-page request (``i_jforce_*``, payload the flush head H,
+not used) is a marker too, and ready is given once the last page holding a deallocate or POISON
+record taken before the marker is durable. This covers every such record below H, because a
+deallocate below H committed before S_low reached H. The request stays valid until ready, and
+one is served at a time.
+
+Rebuild generations
+~~~~~~~~~~~~~~~~~~~
+
+The journal starts with generation 0 and page 0 after reset. Rebuild loads a new start through
+``i_gen_*`` (``jgen_t``: generation, first page number, S_low, scan set, hold) before any record
+is taken, and only then. Rebuild must have the anchor record the generation and its first page
+before it does so. With ``hold`` set, every header written afterwards carries the given S_low
+and scan set instead of the live ones, and the given S_low is the effective S_low for sequence
+bases and deallocate numbers. Rebuild ends the hold with ``i_hold_end_*``, a marker answered
+(ready) once the page holding the last record taken before it is durable, and the hold ends in
+that cycle.
+
+Checkpoints and anchor
+~~~~~~~~~~~~~~~~~~~~~~
+
+The checkpoint and anchor sub-modules are instantiated in ``mft_journal`` and reach the core
+through these signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (core)
+     - Meaning
+   * - ``ckpt_rec_*``
+     - in
+     - Checkpoint pair (``jckpt_rec_t``: segment, start page J, PPA of the copy's first page),
+       valid/ready. Logged as a done record and a location record in one page.
+   * - ``ckpt_slot_*``
+     - in
+     - Table and snapshot pages (``jmeta_slot_t``: kind, handle, ``aux``, ``last``),
+       valid/ready. ``last`` seals the metadata group after the slot.
+   * - ``ckpt_done_*``
+     - out
+     - Each checkpoint slot after its program (``jmeta_done_t``: ``aux``, PPA), valid only
+   * - ``page_durable_*``
+     - out
+     - Each journal page after its program (``jmeta_done_t``: page number, PPA), valid only
+   * - ``page_open``
+     - out
+     - Number of the open page, or of the next page when none is open. A copy records this as
+       its J.
+   * - ``durable_pages``
+     - out
+     - Every page below this number is durable
+   * - ``generation``
+     - out
+     - Current rebuild generation
+
+The checkpoint sub-module keeps the oldest live J and the page range of each metadata superblock
+from ``page_durable_*``, which is all truncation needs. The staging ring does not depend on it.
+
+Ports
+~~~~~
+
+Besides the channels of the unit list, ``mft_journal`` has these ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_result_*``
+     - in
+     - Translation results (``xlate_result_t``), valid/ready, forked with the block manager
+   * - ``i_sb_event_*``
+     - in
+     - Superblock events of placement (open or close, superblock, stream, stamp), forked with the
+       block manager
+   * - ``i_jevent_*``
+     - in
+     - Journal events of the block manager (``jevent_t``: escape type, superblock, erase count,
+       plane, block), valid/ready
+   * - ``i_name_req_*``, ``o_named_*``
+     - in, out
+     - Superblock naming, valid/ready both ways
+   * - ``i_jbar_*``, ``o_jbar_done_*``
+     - in, out
+     - Journal barrier of the collector, valid/ready both ways
+   * - ``i_jforce_*``
+     - in
+     - Forced pages of placement's flush, valid/ready, ready only when served
+   * - ``i_slow``, ``i_seq_head``
+     - in
+     - Placement's S_low and sequence head
+   * - ``o_durable_slow``
+     - out
+     - S_low of the last durable page (0 before the first)
+   * - ``o_meta_slot_*``, ``i_meta_done_*``
+     - out, in
+     - Metadata slots (``stream_slot_t``) and their completions (``stream_done_t``),
+       valid/ready both ways
+   * - ``o_seal_meta``
+     - out
+     - Pulse that seals the open metadata group
+   * - ``i_gen_*``
+     - in
+     - Rebuild generation start (``jgen_t``), valid/ready
+   * - ``i_hold_end_*``
+     - in
+     - End of the rebuild hold, valid/ready, ready only when served
+   * - ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
+     - out, in
+     - Staging writes, memory client ``MC_JOURNAL``
+   * - ``o_log_*``
+     - out
+     - Error log, source ``SRC_JOURNAL``
+
+At the top the metadata slots are merged with the collector's relocation slots into placement's
+stream slot port, whole slots by round robin, with the grant held while the chosen slot waits.
+Placement's stream done port is routed by the stream of each completion: metadata to the journal,
+relocation to the collector.
+
+Verification
+~~~~~~~~~~~~
+
+The unit test ``journal`` drives random translation results, superblock events, block manager
+events, checkpoint pairs, barriers, forced pages and naming requests with random back-pressure,
+answers staging writes and metadata slots from models of DRAM and placement, and resets the
+unit in mid-traffic. An independent model in the testbench checks every record of every staged
+page in order, every header, that a naming answer comes only after a durable page holding its
+open record and listing its superblock, that barriers and forced pages are answered only when
+their pages are durable and in order, and that one metadata group at a time is in flight.
