@@ -10,6 +10,7 @@ module mft_rebuild_order
 
     // control
     input  logic                  i_start,
+    input  seq_t                  i_slow,
     input  logic [AXI_ADDR_W-1:0] i_base,
     input  logic [   BEATS_W-1:0] i_beats,
     output logic                  o_busy,
@@ -73,6 +74,10 @@ module mft_rebuild_order
   logic [ENTRIES_PER_BEAT-1:0] mask_left;
   scan_entry_t picked;
   logic update_take;
+  logic [SEQ_LOW_W-1:0] pop_seq_r;
+  logic [SEQ_LOW_W-1:0] entries_seq_r;
+  logic [$clog2(ENTRIES_PER_BEAT)-1:0] pick_index;
+  logic unused_slow;
   logic [PENDING_W-1:0] pending_r;
   logic finish;
 
@@ -179,12 +184,14 @@ module mft_rebuild_order
   end
 
   always_comb begin
-    pick   = '0;
+    pick = '0;
+    pick_index = '0;
     picked = entries_r[0];
     for (int i = ENTRIES_PER_BEAT - 1; i >= 0; i--) begin
       if (mask_r[i]) begin
         pick = '0;
         pick[i] = 1'b1;
+        pick_index = i[$clog2(ENTRIES_PER_BEAT)-1:0];
         picked = entries_r[i];
       end
     end
@@ -195,7 +202,7 @@ module mft_rebuild_order
           op: XOP_UPDATE,
           lba: picked.lba,
           new_entry: picked.new_entry,
-          expected: '0,
+          expected: ENTRY_W'(entries_seq_r + SEQ_LOW_W'(pick_index)),
           cookie: '0
       };
   assign update_take = o_xreq_valid && i_xreq_ready;
@@ -212,9 +219,16 @@ module mft_rebuild_order
     end
   end
 
+  // the journal rebuilds a deallocate's number from the low bits carried in expected
   always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      pop_seq_r <= i_slow[SEQ_LOW_W-1:0];
+    end else if (beat_pop) begin
+      pop_seq_r <= pop_seq_r + SEQ_LOW_W'(ENTRIES_PER_BEAT);
+    end
     if (beat_pop) begin
       entries_r <= beat_entries;
+      entries_seq_r <= pop_seq_r;
     end
   end
 
@@ -231,6 +245,7 @@ module mft_rebuild_order
       && (pending_r == '0) && !update_take;
 
   assign o_busy = busy_r;
+  assign unused_slow = ^i_slow[SEQ_W-1:SEQ_LOW_W];
   assign o_error = error_r;
 
   // checks

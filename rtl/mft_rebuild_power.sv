@@ -11,15 +11,15 @@ module mft_rebuild_power
     input mft_cfg_t i_cfg,
 
     // control
-    input  logic                           i_start,
-    input  seq_t                           i_slow,
-    input  seq_t                           i_head,
-    input  logic [SCAN_SET_SIZE-1:0][15:0] i_scan_set,
-    output logic                           o_cleared,
-    input  logic                           i_replay_done,
-    output logic                           o_done,
-    output logic                           o_error,
-    output seq_t                           o_seq_restart,
+    input  logic      i_start,
+    input  seq_t      i_slow,
+    input  seq_t      i_head,
+    input  scan_set_t i_scan_set,
+    output logic      o_cleared,
+    input  logic      i_replay_done,
+    output logic      o_done,
+    output logic      o_error,
+    output seq_t      o_seq_restart,
 
     // deallocates of replay
     input  logic i_dealloc_valid,
@@ -81,7 +81,7 @@ module mft_rebuild_power
   phase_e phase_r;
   seq_t slow_r;
   seq_t head_r;
-  logic [SCAN_SET_SIZE-1:0][15:0] scan_set_r;
+  scan_set_t scan_set_r;
   logic replay_done_r;
   logic step_started_r;
   logic error_r;
@@ -321,6 +321,7 @@ module mft_rebuild_power
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_start           (order_start),
+      .i_slow            (slow_r),
       .i_base            (array_base_r),
       .i_beats           (BEATS_W'(max_index_r[INDEX_W-1:2]) + 1'b1),
       .o_busy            (order_busy),

@@ -11,13 +11,13 @@ module mft_rebuild_scan
     input mft_cfg_t i_cfg,
 
     // control
-    input  logic                           i_start,
-    input  seq_t                           i_slow,
-    input  logic [SCAN_SET_SIZE-1:0][15:0] i_scan_set,
-    output logic                           o_busy,
-    output logic                           o_error,
-    output logic                           o_found,
-    output seq_t                           o_max_seq,
+    input  logic      i_start,
+    input  seq_t      i_slow,
+    input  scan_set_t i_scan_set,
+    output logic      o_busy,
+    output logic      o_error,
+    output logic      o_found,
+    output seq_t      o_max_seq,
 
     // deallocates of replay
     input  logic i_dealloc_valid,
@@ -150,7 +150,7 @@ module mft_rebuild_scan
   logic unused_inputs;
 
   assign remap_base  = i_cfg.region_base + {i_cfg.remap_page[AXI_ADDR_W-13:0], 12'd0};
-  assign place_valid = i_scan_set[place_r[PLACE_W-1:0]][15];
+  assign place_valid = i_scan_set[place_r[PLACE_W-1:0]].valid;
 
   // superblocks of the scan set in place order
   always_ff @(posedge i_clk) begin
@@ -192,7 +192,7 @@ module mft_rebuild_scan
 
   always_ff @(posedge i_clk) begin
     if (state_r == SCAN_PICK) begin
-      sb_base_r <= remap_base + {20'd0, i_scan_set[place_r[PLACE_W-1:0]][SB_W-1:0], 10'd0};
+      sb_base_r <= remap_base + {20'd0, i_scan_set[place_r[PLACE_W-1:0]].sb, 10'd0};
     end
   end
 

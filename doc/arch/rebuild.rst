@@ -176,9 +176,8 @@ pulse and the sequence number at which the counter restarts.
      - Description
    * - ``i_start``, ``i_slow``, ``i_head``, ``i_scan_set``
      - in
-     - 1, ``seq_t``, ``seq_t``, 8 x 16
-     - Start pulse with S_low, sequence head and scan set of the last durable page (scan set
-       places as in the page header, bit 15 valid and bits 9:0 the superblock)
+     - 1, ``seq_t``, ``seq_t``, ``scan_set_t``
+     - Start pulse with S_low, sequence head and scan set of the last durable page
    * - ``o_cleared``
      - out
      - 1
@@ -261,7 +260,9 @@ Step 6 reads the array beats from 0 to the beat of the highest index written, wi
 ``ORDER_DEPTH`` reads outstanding. A read's tag is its beat number modulo ``ORDER_DEPTH``, the
 beat lands at that place of a reorder RAM, and beats leave the RAM in order through a two-entry
 FIFO. Every entry that is not empty becomes an UPDATE on ``XC_REBUILD`` with the entry's LBA and
-new entry, at most one a cycle. Because the engine applies the requests of one entry in the order
+new entry, at most one a cycle. Its ``expected[23:0]`` carries the low 24 bits of the entry's
+sequence number (S_low plus the index), from which the journal rebuilds the number of a
+deallocate record. Because the engine applies the requests of one entry in the order
 it takes them, the last change of each LBA is its write or deallocate with the highest sequence
 number. The step ends when every UPDATE has its response.
 

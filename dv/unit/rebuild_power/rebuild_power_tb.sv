@@ -493,6 +493,20 @@ module rebuild_power_tb;
     return dram[beat][32*(l%8)+:32];
   endfunction
 
+  // an update names a trusted slot or a deallocate, with the low 24 bits of its number
+  task automatic check_update(input xlate_req_t r);
+    bit ok;
+    ok = 0;
+    if (r.new_entry == ENTRY_UNMAPPED) begin
+      foreach (dealloc_seq_q[i])
+        if (dealloc_lba_q[i] == r.lba && longint'(dealloc_seq_q[i]) >= S_LOW
+            && dealloc_seq_q[i][23:0] == r.expected[23:0]) ok = 1;
+    end else if (nand_oob.exists(r.new_entry)) begin
+      ok = nand_oob[r.new_entry].lba == r.lba && nand_oob[r.new_entry].seq[23:0] == r.expected[23:0];
+    end
+    if (!ok || r.expected[31:24] != 0) fail($sformatf("update names no event of its lba: %p", r));
+  endtask
+
   // memory, scheduler and log models
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -627,6 +641,7 @@ module rebuild_power_tb;
       if (xreq_valid[XC_REBUILD] && xreq_ready[XC_REBUILD]) begin
         xreqs_taken++;
         if (xreq[XC_REBUILD].op != XOP_UPDATE) fail("step 6 request is not an UPDATE");
+        check_update(xreq[XC_REBUILD]);
       end
       if (done_pulse) done_count++;
 
