@@ -1227,7 +1227,16 @@ starts FORMAT (a new, empty namespace) or REBUILD (recovery after a power cut). 
 only in the idle state, so exactly one of them runs after each reset. FORMAT writes
 UNMAPPED to every table entry below ``MAX_LBA``, erases every block that the block remap names
 for superblocks 1 to ``GEO_SUPERBLOCKS`` - 1, fills the free pool with the superblocks that have
-at least one block and no failed erase, and ends in the ready state with ``format done`` set. Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
+at least one block and no failed erase, and ends in the ready state with ``format done`` set.
+
+REBUILD reads the block remap to find the blocks of the anchor, the metadata chain and the scan
+set, and DRAM holds nothing useful after a power cut. Before REBUILD, firmware must therefore
+write the block remap again, as it stood before the power cut, and then the geometry and region
+registers as before, a new ``EPOCH`` and ``CKPT_INTERVAL``. REBUILD ends in the ready state with
+``rebuild done`` set and ``IRQ_STATUS`` bit 2 raised, or in the failed state with a LOG_FATAL
+entry.
+
+Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,
 and returns to the ready state.
 
