@@ -643,8 +643,8 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
        page (261 pages)
    * - Rebuild arrays
      - ``REBUILD_PAGE``
-     - Journal page index of rebuild (64 pages), then the scan array of rebuild (8 bytes an
-       entry, 16,777,216 entries)
+     - Journal page index of rebuild (64 pages), eight replay buffers, then the scan array of
+       rebuild (8 bytes an entry, 16,777,216 entries)
    * - Block remap
      - ``REMAP_PAGE``
      - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``

@@ -2,10 +2,10 @@ mft_rebuild
 -----------
 
 The rebuild unit runs FORMAT, the walk of the valid-count recount and the power-loss rebuild.
-Rebuild steps 5 and 6 (the OOB scan and the sequence-ordered walk) are built in
-``mft_rebuild_power``. Steps 1 to 4 and the restore of superblock states are not built yet, so a
-REBUILD start is still answered with a fatal pulse and a LOG_FATAL entry, and the block enters the
-failed state.
+Rebuild steps 4 to 6 (replay, the OOB scan and the sequence-ordered walk) are built in
+``mft_rebuild_power``. Steps 1 to 3, the restore of superblock states and the wiring of these
+steps into ``mft_rebuild`` are not built yet, so a REBUILD start is still answered with a fatal
+pulse and a LOG_FATAL entry, and the block enters the failed state.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -83,7 +83,10 @@ The unit is ``mft_rebuild`` with these sub-modules.
    * - ``mft_rebuild_walk``
      - Lookups of the recount walk
    * - ``mft_rebuild_power``
-     - Scan array clearing, deallocates of replay, sequencing of steps 5 and 6, sequence restart
+     - Sequencing of steps 4 to 6, scan array clearing and writes, sequence restart
+   * - ``mft_rebuild_replay``
+     - Step 4: page index reads, page reads into the replay buffers, headers, UPDATE requests and
+       deallocates of the records
    * - ``mft_rebuild_scan``
      - Step 5: remap loads of the scan set, READ_OOB jobs, OOB checks, scan array writes
    * - ``mft_rebuild_order``
@@ -161,11 +164,10 @@ Power-loss rebuild
 ~~~~~~~~~~~~~~~~~~
 
 Rebuild follows the seven steps given under Units of later releases (``mft_rebuild``).
-``mft_rebuild_power`` runs the part that needs only the last durable page header: it clears the
-scan array, takes the deallocates that replay finds at or above S_low, scans the OOB of the scan
-set (step 5) and applies the array in sequence order (step 6). It is started with S_low, the
-sequence head at seal and the scan set of the last durable journal page, and ends with one done
-pulse and the sequence number at which the counter restarts.
+``mft_rebuild_power`` runs steps 4 to 6. It is started with J, the page number replay starts
+from, and the first missing page number, both found in step 2, and ends with one done pulse and
+the sequence number at which the counter restarts. Step 2 leaves the PPA of every page from J up
+to the first missing number in the journal page index.
 
 .. list-table:: Ports of ``mft_rebuild_power``
    :header-rows: 1
@@ -174,22 +176,10 @@ pulse and the sequence number at which the counter restarts.
      - Dir
      - Type
      - Description
-   * - ``i_start``, ``i_slow``, ``i_head``, ``i_scan_set``
+   * - ``i_start``, ``i_first_page``, ``i_end_page``
      - in
-     - 1, ``seq_t``, ``seq_t``, ``scan_set_t``
-     - Start pulse with S_low, sequence head and scan set of the last durable page
-   * - ``o_cleared``
-     - out
-     - 1
-     - Level, the scan array is cleared and deallocates are taken
-   * - ``i_dealloc_valid``, ``o_dealloc_ready``, ``i_dealloc_lba``, ``i_dealloc_seq``
-     - in, out, in, in
-     - 1, 1, ``lba_t``, ``seq_t``
-     - Deallocate records found by replay
-   * - ``i_replay_done``
-     - in
-     - 1
-     - Pulse, replay has sent its last deallocate, so the scan can start
+     - 1, ``jpage_t``, ``jpage_t``
+     - Start pulse with J and the first missing page number, which must differ
    * - ``o_done``, ``o_error``, ``o_seq_restart``
      - out
      - 1, 1, ``seq_t``
@@ -197,19 +187,33 @@ pulse and the sequence number at which the counter restarts.
    * - ``o_mem_rd_req_*``, ``o_mem_wr_req_*``
      -
      - ``mem_rd_req_t``, ``mem_wr_req_t``
-     - Remap and scan array reads, array clearing and entry writes
+     - Index, replay buffer, remap and scan array reads, array clearing and entry writes
    * - ``o_job_*``, ``i_done_*``
      -
      - ``sched_job_t``, ``sched_done_t``
-     - READ_OOB jobs of the scan
+     - Page reads of replay and READ_OOB jobs of the scan
    * - ``o_xreq_*``, ``i_xrsp_valid``
      -
      - ``xlate_req_t``
-     - UPDATE requests of step 6
+     - UPDATE requests of steps 4 and 6
    * - ``o_log_*``
      - out
      - ``log_entry_t``
      - LOG_SCAN_SKIP entries
+
+The rebuild area at ``REBUILD_PAGE`` holds three parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pages
+     - Content
+   * - 0 to 63
+     - Journal page index: the 32-bit PPA of page number p at byte ``4 (p mod 65,536)``
+   * - 64 to 71
+     - Eight replay buffers, read into by handle ``REGION_HANDLE_BASE + REBUILD_PAGE + 64 + b``
+   * - 72 on
+     - Scan array, ``SCAN_ENTRIES`` entries of 8 bytes
 
 .. list-table:: Parameters of ``mft_rebuild_power``
    :header-rows: 1
@@ -227,13 +231,31 @@ pulse and the sequence number at which the counter restarts.
      - 32
      - Scan array reads outstanding in step 6
 
-The scan array starts at region page ``REBUILD_PAGE + 64``, after the 64 pages left to the
-journal page index of step 2. Entry i is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
+Replay reads the last page (the first missing number minus one) for its header alone, and then
+every page from J up in order. Page k of that sequence goes to replay buffer k mod 8, which it
+takes once the page before it in that buffer has been read out. A page is started by a read of
+its index beat, whose answer sends a READ job (class metadata, ``ctx`` the buffer) into the
+buffer. The beats of the pages whose READ has completed are read in page and beat order with up
+to 32 reads outstanding, land in a 32-beat reorder RAM addressed by the read tag, and leave it in
+order through a four-entry FIFO. Index reads go before beat reads, and a read that is not taken
+is offered again before any other.
+
+Beat 0 of a page must hold the journal magic and the expected page number, and gives the
+sequence base. Beat 1 gives the record count, and, for the last page, the sequence head at seal,
+S_low and the scan set, which start the array clearing. The records of the later beats, up to the
+record count, leave one a cycle. A mapping delta becomes an UPDATE of its LBA to its entry, and a
+deallocate an UPDATE to UNMAPPED with the low 24 bits of its number (sequence base plus offset) in
+``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. Other records are
+passed over, because the superblock states are not restored yet. Replay ends when every page has
+been parsed, every UPDATE has its response and every deallocate has been taken.
+
+Entry i of the scan array is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
 and bits 63:32 the new mapping entry (a PPA, or UNMAPPED for a deallocate). Entry i stands for
 sequence number S_low + i. An entry whose LBA is at or above ``0xF000_0000`` is empty. DRAM holds
 nothing useful after a power cut, so the array is first cleared to all ones, one full beat a
 cycle from entry 0 up, and the unit waits for every write response before it takes a
-deallocate. A deallocate at or above S_low becomes the entry (LBA, UNMAPPED) at its index.
+deallocate. A deallocate at or above S_low becomes the entry (LBA, UNMAPPED) at its index. The
+scan starts once replay has ended.
 
 Step 5 visits the places of the scan set in order and skips invalid places. For each superblock
 it reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM,
@@ -267,9 +289,10 @@ it takes them, the last change of each LBA is its write or deallocate with the h
 number. The step ends when every UPDATE has its response.
 
 ``o_seq_restart`` is the larger of the page's sequence head and one above the highest sequence
-number found. A write response or array read other than OKAY, a remap read other than OKAY, or an
-index at or above ``SCAN_ENTRIES`` sets ``o_error``, since the rebuilt table could then miss a
-write. The step still runs to its end.
+number found. Any DRAM response other than OKAY, a page read that is not clean or corrected, a
+page without the magic or with another page number, and an index at or above ``SCAN_ENTRIES``
+set ``o_error``, since the rebuilt table could then miss a write. The steps still run to their
+end.
 
 Errors
 ~~~~~~
