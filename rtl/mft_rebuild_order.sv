@@ -76,6 +76,7 @@ module mft_rebuild_order
   logic update_take;
   logic [SEQ_LOW_W-1:0] pop_seq_r;
   logic [SEQ_LOW_W-1:0] entries_seq_r;
+  logic [SEQ_LOW_W-1:0] entry_seq_low;
   logic [$clog2(ENTRIES_PER_BEAT)-1:0] pick_index;
   logic unused_slow;
   logic [PENDING_W-1:0] pending_r;
@@ -202,9 +203,10 @@ module mft_rebuild_order
           op: XOP_UPDATE,
           lba: picked.lba,
           new_entry: picked.new_entry,
-          expected: ENTRY_W'(entries_seq_r + SEQ_LOW_W'(pick_index)),
+          expected: ENTRY_W'(entry_seq_low),
           cookie: '0
       };
+  assign entry_seq_low = entries_seq_r + SEQ_LOW_W'(pick_index);
   assign update_take = o_xreq_valid && i_xreq_ready;
   assign mask_left = update_take ? (mask_r & ~pick) : mask_r;
   assign beat_pop = beat_valid && mask_left == '0;

@@ -11,23 +11,14 @@ module mft_rebuild_power
     input mft_cfg_t i_cfg,
 
     // control
-    input  logic      i_start,
-    input  seq_t      i_slow,
-    input  seq_t      i_head,
-    input  scan_set_t i_scan_set,
-    output logic      o_cleared,
-    input  logic      i_replay_done,
-    output logic      o_done,
-    output logic      o_error,
-    output seq_t      o_seq_restart,
+    input  logic   i_start,
+    input  jpage_t i_first_page,
+    input  jpage_t i_end_page,
+    output logic   o_done,
+    output logic   o_error,
+    output seq_t   o_seq_restart,
 
-    // deallocates of replay
-    input  logic i_dealloc_valid,
-    output logic o_dealloc_ready,
-    input  lba_t i_dealloc_lba,
-    input  seq_t i_dealloc_seq,
-
-    // remap and scan array reads
+    // page index, page buffer, remap and scan array reads
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
@@ -41,7 +32,7 @@ module mft_rebuild_power
     input  logic        i_mem_wr_rsp_valid,
     input  mem_wr_rsp_t i_mem_wr_rsp,
 
-    // read_oob jobs
+    // page reads and read_oob jobs
     output logic        o_job_valid,
     input  logic        i_job_ready,
     output sched_job_t  o_job,
@@ -49,7 +40,7 @@ module mft_rebuild_power
     output logic        o_done_ready,
     input  sched_done_t i_done,
 
-    // updates of step 6
+    // updates of steps 4 and 6
     output logic       o_xreq_valid,
     input  logic       i_xreq_ready,
     output xlate_req_t o_xreq,
@@ -60,16 +51,15 @@ module mft_rebuild_power
     input  logic       i_log_ready,
     output log_entry_t o_log
 );
-
-  localparam int unsigned INDEX_PAGES = 64;
+  localparam int unsigned ARRAY_PAGE = 72;
   localparam int unsigned CLEAR_BEATS = SCAN_ENTRIES / 4;
   localparam int unsigned BEATS_W = INDEX_W;
   localparam int unsigned WRITES_W = 32;
   localparam logic [AXI_ADDR_W-1:0] BEAT_BYTES = AXI_ADDR_W'(AXI_DATA_W / 8);
   localparam logic [AXI_STRB_W-1:0] ENTRY_STRB = AXI_STRB_W'(8'hFF);
-
   typedef enum logic [2:0] {
     PHASE_IDLE,
+    PHASE_HEADER,
     PHASE_CLEAR,
     PHASE_REPLAY,
     PHASE_SCAN,
@@ -82,7 +72,30 @@ module mft_rebuild_power
   seq_t slow_r;
   seq_t head_r;
   scan_set_t scan_set_r;
-  logic replay_done_r;
+  logic replay_busy;
+  logic replay_error;
+  logic replay_recovered;
+  seq_t replay_slow;
+  seq_t replay_head;
+  scan_set_t replay_scan_set;
+  logic replay_rd_valid;
+  mem_rd_req_t replay_rd_req;
+  logic replay_job_valid;
+  sched_job_t replay_job;
+  logic replay_done_ready;
+  logic replay_xreq_valid;
+  xlate_req_t replay_xreq;
+  logic order_xreq_valid;
+  xlate_req_t order_xreq;
+  logic scan_job_valid;
+  sched_job_t scan_job;
+  logic scan_done_ready;
+  logic dealloc_valid;
+  logic dealloc_ready;
+  lba_t dealloc_lba;
+  seq_t dealloc_seq;
+  logic replay_active;
+  logic recovered_r;
   logic step_started_r;
   logic error_r;
   logic [31:0] array_page_r;
@@ -125,7 +138,7 @@ module mft_rebuild_power
 
   // scan array location
   always_ff @(posedge i_clk) begin
-    array_page_r <= i_cfg.rebuild_page + 32'(INDEX_PAGES);
+    array_page_r <= i_cfg.rebuild_page + 32'(ARRAY_PAGE);
     array_base_r <= i_cfg.region_base + {array_page_r[AXI_ADDR_W-13:0], 12'd0};
   end
 
@@ -139,7 +152,14 @@ module mft_rebuild_power
       unique case (phase_r)
         PHASE_IDLE: begin
           if (i_start) begin
+            phase_r <= PHASE_HEADER;
+          end
+        end
+        PHASE_HEADER: begin
+          if (replay_recovered) begin
             phase_r <= PHASE_CLEAR;
+          end else if (!step_started_r && !replay_busy) begin
+            phase_r <= PHASE_END;
           end
         end
         PHASE_CLEAR: begin
@@ -172,28 +192,69 @@ module mft_rebuild_power
       endcase
     end
   end
-
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      slow_r <= i_slow;
-      head_r <= i_head;
-      scan_set_r <= i_scan_set;
+    if (replay_recovered) begin
+      slow_r <= replay_slow;
+      head_r <= replay_head;
+      scan_set_r <= replay_scan_set;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      replay_done_r <= 1'b0;
+      recovered_r <= 1'b0;
     end else if (i_start) begin
-      replay_done_r <= 1'b0;
-    end else if (i_replay_done) begin
-      replay_done_r <= 1'b1;
+      recovered_r <= 1'b0;
+    end else if (replay_recovered) begin
+      recovered_r <= 1'b1;
     end
   end
 
-  assign o_cleared  = phase_r == PHASE_REPLAY;
-  assign scan_start = (phase_r == PHASE_REPLAY) && replay_done_r && !scan_busy && !i_dealloc_valid;
+  // step 4, from the last page header to the last deallocate
+  mft_rebuild_replay u_replay (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_start           (i_start),
+      .i_first_page      (i_first_page),
+      .i_end_page        (i_end_page),
+      .o_busy            (replay_busy),
+      .o_error           (replay_error),
+      .o_recovered       (replay_recovered),
+      .o_slow            (replay_slow),
+      .o_head            (replay_head),
+      .o_scan_set        (replay_scan_set),
+      .o_mem_rd_req_valid(replay_rd_valid),
+      .i_mem_rd_req_ready(i_mem_rd_req_ready && replay_active),
+      .o_mem_rd_req      (replay_rd_req),
+      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && replay_active),
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .o_job_valid       (replay_job_valid),
+      .i_job_ready       (i_job_ready && replay_active),
+      .o_job             (replay_job),
+      .i_done_valid      (i_done_valid && replay_active),
+      .o_done_ready      (replay_done_ready),
+      .i_done            (i_done),
+      .o_xreq_valid      (replay_xreq_valid),
+      .i_xreq_ready      (i_xreq_ready && replay_active),
+      .o_xreq            (replay_xreq),
+      .i_xrsp_valid      (i_xrsp_valid && replay_active),
+      .o_dealloc_valid   (dealloc_valid),
+      .i_dealloc_ready   (dealloc_ready),
+      .o_dealloc_lba     (dealloc_lba),
+      .o_dealloc_seq     (dealloc_seq)
+  );
 
+  // replay owns the read, job and update ports until it ends
+  assign replay_active = phase_r == PHASE_HEADER || phase_r == PHASE_CLEAR
+      || phase_r == PHASE_REPLAY;
+  assign scan_start = (phase_r == PHASE_REPLAY) && !replay_busy && !scan_busy;
+
+  assign o_job_valid = replay_active ? replay_job_valid : scan_job_valid;
+  assign o_job = replay_active ? replay_job : scan_job;
+  assign o_done_ready = replay_active ? replay_done_ready : scan_done_ready;
+  assign o_xreq_valid = replay_active ? replay_xreq_valid : order_xreq_valid;
+  assign o_xreq = replay_active ? replay_xreq : order_xreq;
   // one order start in the first cycle of its phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,9 +332,8 @@ module mft_rebuild_power
   end
 
   // step 5 and the deallocates of replay
-  assign scan_dealloc_valid = (phase_r == PHASE_REPLAY) && i_dealloc_valid;
-  assign o_dealloc_ready = (phase_r == PHASE_REPLAY) && scan_dealloc_ready;
-
+  assign scan_dealloc_valid = (phase_r == PHASE_REPLAY) && dealloc_valid;
+  assign dealloc_ready = (phase_r == PHASE_REPLAY) && scan_dealloc_ready;
   mft_rebuild_scan #(
       .SCAN_ENTRIES(SCAN_ENTRIES),
       .SCAN_DEPTH  (SCAN_DEPTH)
@@ -290,18 +350,18 @@ module mft_rebuild_power
       .o_max_seq         (scan_max_seq),
       .i_dealloc_valid   (scan_dealloc_valid),
       .o_dealloc_ready   (scan_dealloc_ready),
-      .i_dealloc_lba     (i_dealloc_lba),
-      .i_dealloc_seq     (i_dealloc_seq),
+      .i_dealloc_lba     (dealloc_lba),
+      .i_dealloc_seq     (dealloc_seq),
       .o_mem_rd_req_valid(scan_rd_valid),
       .i_mem_rd_req_ready(i_mem_rd_req_ready && phase_r == PHASE_SCAN),
       .o_mem_rd_req      (scan_rd_req),
       .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && phase_r == PHASE_SCAN),
       .i_mem_rd_rsp      (i_mem_rd_rsp),
-      .o_job_valid       (o_job_valid),
-      .i_job_ready       (i_job_ready),
-      .o_job             (o_job),
-      .i_done_valid      (i_done_valid),
-      .o_done_ready      (o_done_ready),
+      .o_job_valid       (scan_job_valid),
+      .i_job_ready       (i_job_ready && !replay_active),
+      .o_job             (scan_job),
+      .i_done_valid      (i_done_valid && !replay_active),
+      .o_done_ready      (scan_done_ready),
       .i_done            (i_done),
       .o_entry_valid     (entry_valid),
       .i_entry_ready     (entry_ready),
@@ -331,15 +391,24 @@ module mft_rebuild_power
       .o_mem_rd_req      (order_rd_req),
       .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && phase_r == PHASE_ORDER),
       .i_mem_rd_rsp      (i_mem_rd_rsp),
-      .o_xreq_valid      (o_xreq_valid),
-      .i_xreq_ready      (i_xreq_ready),
-      .o_xreq            (o_xreq),
-      .i_xrsp_valid      (i_xrsp_valid)
+      .o_xreq_valid      (order_xreq_valid),
+      .i_xreq_ready      (i_xreq_ready && phase_r == PHASE_ORDER),
+      .o_xreq            (order_xreq),
+      .i_xrsp_valid      (i_xrsp_valid && phase_r == PHASE_ORDER)
   );
-
-  assign o_mem_rd_req_valid = (phase_r == PHASE_SCAN) ? scan_rd_valid :
-      (phase_r == PHASE_ORDER) && order_rd_valid;
-  assign o_mem_rd_req = (phase_r == PHASE_SCAN) ? scan_rd_req : order_rd_req;
+  always_comb begin
+    o_mem_rd_req_valid = 1'b0;
+    o_mem_rd_req = order_rd_req;
+    if (replay_active) begin
+      o_mem_rd_req_valid = replay_rd_valid;
+      o_mem_rd_req = replay_rd_req;
+    end else if (phase_r == PHASE_SCAN) begin
+      o_mem_rd_req_valid = scan_rd_valid;
+      o_mem_rd_req = scan_rd_req;
+    end else if (phase_r == PHASE_ORDER) begin
+      o_mem_rd_req_valid = order_rd_valid;
+    end
+  end
 
   // result
   always_ff @(posedge i_clk) begin
@@ -366,7 +435,7 @@ module mft_rebuild_power
 
   always_ff @(posedge i_clk) begin
     if (phase_r == PHASE_END) begin
-      o_error <= error_r || scan_error || order_error;
+      o_error <= error_r || replay_error || scan_error || order_error || !recovered_r;
       o_seq_restart <= (scan_found && found_next_r > head_r) ? found_next_r : head_r;
     end
   end
@@ -383,7 +452,9 @@ module mft_rebuild_power
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_wr_rsp_valid |-> !writes_idle);
   a_read_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mem_rd_rsp_valid |-> phase_r == PHASE_SCAN || phase_r == PHASE_ORDER);
+      i_mem_rd_rsp_valid |-> replay_active || phase_r == PHASE_SCAN || phase_r == PHASE_ORDER);
+  a_replay_ended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !replay_active |-> !replay_busy);
   a_entry_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       entry_valid |-> phase_r == PHASE_REPLAY || phase_r == PHASE_SCAN);
