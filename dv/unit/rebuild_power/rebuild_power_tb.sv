@@ -1,6 +1,7 @@
-// The NAND image, the pre-rebuild table and the deallocates come from the model below, and the
-// expected table is computed from that image alone, by taking for each LBA the write or
-// deallocate with the highest sequence number at or above S_low.
+// The NAND image, the journal pages, the checkpoint table and the page index come from the
+// model below. The expected table is computed from them alone: the journal records applied in
+// page order over the checkpoint, then for each LBA the write or deallocate with the highest
+// sequence number at or above the last page's S_low.
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
 // The model arithmetic mixes int and longint, so width warnings are off.
@@ -17,7 +18,7 @@ module rebuild_power_tb;
   localparam int TABLE_PAGE = 0;
   localparam int REMAP_PAGE = 16;
   localparam int REBUILD_PAGE = 32;
-  localparam int ARRAY_PAGE = REBUILD_PAGE + 64;
+  localparam int ARRAY_PAGE = REBUILD_PAGE + 72;
   localparam int CHANNELS = 3;
   localparam int DIES = 6;
   localparam int PAGES = 12;
@@ -32,18 +33,12 @@ module rebuild_power_tb;
 
   // dut control
   logic start;
-  seq_t slow;
-  seq_t head;
+  jpage_t first_page;
+  jpage_t end_page;
   logic [SCAN_SET_SIZE-1:0][15:0] scan_set;
-  logic cleared;
-  logic replay_done;
   logic done_pulse;
   logic dut_error;
   seq_t seq_restart;
-  logic dealloc_valid;
-  logic dealloc_ready;
-  lba_t dealloc_lba;
-  seq_t dealloc_seq;
 
   // memory clients, 0 the rebuild and 1 the translation engine
   logic [1:0] rd_valid;
@@ -92,18 +87,11 @@ module rebuild_power_tb;
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
       .i_start           (start),
-      .i_slow            (slow),
-      .i_head            (head),
-      .i_scan_set        (scan_set),
-      .o_cleared         (cleared),
-      .i_replay_done     (replay_done),
+      .i_first_page      (first_page),
+      .i_end_page        (end_page),
       .o_done            (done_pulse),
       .o_error           (dut_error),
       .o_seq_restart     (seq_restart),
-      .i_dealloc_valid   (dealloc_valid),
-      .o_dealloc_ready   (dealloc_ready),
-      .i_dealloc_lba     (dealloc_lba),
-      .i_dealloc_seq     (dealloc_seq),
       .o_mem_rd_req_valid(rd_valid[0]),
       .i_mem_rd_req_ready(rd_ready[0]),
       .o_mem_rd_req      (rd_req[0]),
@@ -212,9 +200,17 @@ module rebuild_power_tb;
   int max_outstanding;
   int done_count;
   int ready_pct;
-  int tb_deallocs;
-  int send_index;
-  bit sending;
+  int page_jobs;
+
+  // journal
+  logic [AXI_DATA_W-1:0] nand_beat[longint];
+  bit nand_page[int unsigned];
+  int unsigned page_ppa[int];
+  logic [63:0] journal[$];
+  int page_records[$];
+  bit delta_seen[longint];
+  longint first_number;
+  longint end_number;
 
   typedef struct {
     longint due;
@@ -460,10 +456,97 @@ module rebuild_power_tb;
     end
   endtask
 
+  // journal pages from J on, holding every deallocate of the history among mapping deltas and
+  // other records, with the last page's header naming S_low, the head and the scan set
+  task automatic build_journal();
+    logic [63:0] extra[$];
+    int d;
+    int total;
+    int k;
+    longint base;
+    longint index_base;
+    base = S_LOW - 1000;
+    journal.delete();
+    page_records.delete();
+    delta_seen.delete();
+    nand_page.delete();
+    nand_beat.delete();
+    first_number = 65536 - $urandom_range(1, 8);
+    d = 0;
+    total = dealloc_seq_q.size() * 6;
+    for (int i = 0; i < total; i++) begin
+      int r;
+      r = $urandom_range(0, 99);
+      if (d < dealloc_seq_q.size() && (r < 18 || total - i <= dealloc_seq_q.size() - d)) begin
+        journal.push_back({4'hF, 4'(JREC_DEALLOC), 24'(longint'(dealloc_seq_q[d]) - base), 32'(dealloc_lba_q[d])});
+        d++;
+      end else if (r < 90) begin
+        logic [31:0] lba;
+        logic [31:0] entry;
+        lba = (r < 60) ? $urandom_range(0, 699) : $urandom_range(0, MAX_LBA - 1);
+        entry = $urandom & 32'hFFFF_E7FF;
+        delta_seen[{lba, entry}] = 1;
+        journal.push_back({lba, entry});
+      end else begin
+        journal.push_back({4'hF, 4'($urandom_range(1, 9)), 56'({$urandom, $urandom})});
+      end
+    end
+    for (int n = journal.size(); n > 0;) begin
+      int c;
+      c = (n > JOURNAL_RECORDS) ? $urandom_range(350, JOURNAL_RECORDS) : n;
+      page_records.push_back(c);
+      n -= c;
+    end
+    end_number = first_number + page_records.size();
+
+    index_base = longint'(REGION_BASE) + 4096 * REBUILD_PAGE;
+    k = 0;
+    for (int pg = 0; pg < page_records.size(); pg++) begin
+      logic [AXI_DATA_W-1:0] img[128];
+      longint number;
+      int unsigned ppa;
+      number = first_number + pg;
+      for (int b = 0; b < 128; b++) img[b] = garbage();
+      img[0][63:0] = JOURNAL_MAGIC;
+      img[0][127:64] = {32'($urandom_range(1, 5)), 32'(number)};
+      img[0][191:128] = base;
+      img[0][255:192] = (pg == page_records.size() - 1) ? S_LOW : S_LOW - 500 + pg;
+      img[1][63:0] = (pg == page_records.size() - 1) ? head_value : {$urandom, $urandom};
+      img[1][127:64] = page_records[pg];
+      img[1][255:128] = (pg == page_records.size() - 1) ? scan_set : {4{$urandom}};
+      for (int j = 0; j < page_records[pg]; j++) img[2+j/4][64*(j%4)+:64] = journal[k+j];
+      k += page_records[pg];
+      ppa = ppa_of(pg % CHANNELS, (pg / CHANNELS) % DIES, 1, 1, pg / (CHANNELS * DIES), 0);
+      page_ppa[pg] = ppa;
+      nand_page[ppa] = 1;
+      for (int b = 0; b < 128; b++) nand_beat[128*longint'(ppa)+b] = img[b];
+      begin
+        longint beat;
+        beat = (index_base + 4 * (number % 65536)) / 32;
+        if (!dram.exists(beat)) dram[beat] = garbage();
+        dram[beat][32*((number%65536)%8)+:32] = ppa;
+      end
+    end
+  endtask
+
+  function automatic void replay_journal(ref entry_t t[int]);
+    foreach (journal[i]) begin
+      logic [63:0] r;
+      r = journal[i];
+      if (r[63:60] != 4'hF) t[int'(r[63:32])] = r[31:0];
+      else if (r[59:56] == 4'(JREC_DEALLOC)) t[int'(r[31:0])] = ENTRY_UNMAPPED;
+    end
+  endfunction
+
   task automatic load_table(input bit fresh);
+    entry_t replayed[int];
     for (int l = 0; l < MAX_LBA; l++) begin
       if (fresh) pre_table[l] = ($urandom_range(0, 99) < 30) ? ENTRY_UNMAPPED : ($urandom & 32'hFFFF_E7FF);
-      expected_table[l] = best_seq.exists(l) ? best_entry[l] : pre_table[l];
+      replayed[l] = pre_table[l];
+    end
+    replay_journal(replayed);
+    for (int l = 0; l < MAX_LBA; l++) begin
+      expected_table[l] = best_seq.exists(l) ? best_entry[l] : replayed[l];
     end
     for (int b = 0; b < (MAX_LBA + 7) / 8; b++) begin
       logic [AXI_DATA_W-1:0] d;
@@ -499,12 +582,14 @@ module rebuild_power_tb;
     ok = 0;
     if (r.new_entry == ENTRY_UNMAPPED) begin
       foreach (dealloc_seq_q[i])
-        if (dealloc_lba_q[i] == r.lba && longint'(dealloc_seq_q[i]) >= S_LOW
-            && dealloc_seq_q[i][23:0] == r.expected[23:0]) ok = 1;
-    end else if (nand_oob.exists(r.new_entry)) begin
-      ok = nand_oob[r.new_entry].lba == r.lba && nand_oob[r.new_entry].seq[23:0] == r.expected[23:0];
+        if (dealloc_lba_q[i] == r.lba && dealloc_seq_q[i][23:0] == r.expected[23:0]) ok = 1;
+    end else begin
+      if (nand_oob.exists(r.new_entry))
+        ok = nand_oob[r.new_entry].lba == r.lba && nand_oob[r.new_entry].seq[23:0] == r.expected[23:0];
+      if (r.expected == 0 && delta_seen.exists({r.lba, r.new_entry})) ok = 1;
     end
-    if (!ok || r.expected[31:24] != 0) fail($sformatf("update names no event of its lba: %p", r));
+    if (!ok || r.expected[31:24] != 0)
+      fail($sformatf("update of lba %h to %h (expected %h) names no record or slot", r.lba, r.new_entry, r.expected));
   endtask
 
   // memory, scheduler and log models
@@ -522,8 +607,6 @@ module rebuild_power_tb;
       end
       job_q.delete();
       outstanding = 0;
-      sending = 0;
-      dealloc_valid <= 1'b0;
     end else begin
       for (int k = 0; k < 2; k++) begin
         if (rd_valid[k] && rd_ready[k]) begin
@@ -535,8 +618,9 @@ module rebuild_power_tb;
           if (a % 32 != 0) fail($sformatf("read address %h not beat aligned", a));
           if (k == 0) begin
             if (!(a >= remap_base() && a < remap_base() + 1024 * SUPERBLOCKS)
-                && !(a >= array_base() && a < array_base() + 8 * SCAN_ENTRIES))
-              fail($sformatf("rebuild read outside the remap and scan array: %h", a));
+                && !(a >= array_base() && a < array_base() + 8 * SCAN_ENTRIES)
+                && !(a >= longint'(REGION_BASE) + 4096 * REBUILD_PAGE && a < array_base()))
+              fail($sformatf("rebuild read outside the rebuild area and remap: %h", a));
           end
           p.due = cycle + 2 + $urandom_range(0, 150);
           p.rsp.tag = rd_req[k].tag;
@@ -595,10 +679,21 @@ module rebuild_power_tb;
         jobs_taken++;
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
-        if (job.op != NOP_READ_OOB || job.cls != CLS_META || job.handle != 0)
-          fail($sformatf("scan job malformed: %p", job));
-        if (job_seen.exists(key)) fail($sformatf("slot %h read twice", key));
-        job_seen[key] = 1;
+        if (job.op == NOP_READ) begin
+          longint page;
+          page = longint'(job.handle) - longint'(cfg.region_handle_base);
+          page_jobs++;
+          jobs_taken--;
+          if (job.cls != CLS_META || page < REBUILD_PAGE + 64 || page >= REBUILD_PAGE + 72)
+            fail($sformatf("page read malformed: %p", job));
+          else if (!nand_page.exists(key)) fail($sformatf("page read of %h, which holds no journal page", key));
+          else for (int b = 0; b < 128; b++) dram[(longint'(REGION_BASE) + 4096 * page) / 32 + b] = nand_beat[128*longint'(key)+b];
+        end else begin
+          if (job.op != NOP_READ_OOB || job.cls != CLS_META || job.handle != 0)
+            fail($sformatf("scan job malformed: %p", job));
+          if (job_seen.exists(key)) fail($sformatf("slot %h read twice", key));
+          job_seen[key] = 1;
+        end
         p.due = cycle + 3 + $urandom_range(0, 200);
         p.done = '0;
         p.done.ppa = job.ppa;
@@ -645,33 +740,9 @@ module rebuild_power_tb;
       end
       if (done_pulse) done_count++;
 
-      // deallocate handshakes are sampled here with the other ports
-      if (dealloc_valid && dealloc_ready) begin
-        tb_deallocs++;
-        send_index++;
-      end
-      if (sending && send_index == dealloc_seq_q.size()) sending = 0;
-      if (sending && !(dealloc_valid && !dealloc_ready) && $urandom_range(0, 3) != 0) begin
-        dealloc_valid <= 1'b1;
-        dealloc_lba <= dealloc_lba_q[send_index];
-        dealloc_seq <= dealloc_seq_q[send_index];
-      end else if (!(dealloc_valid && !dealloc_ready) || !sending) begin
-        dealloc_valid <= 1'b0;
-      end
       if (xlog_valid) fail($sformatf("translation engine logged %p", xlog));
     end
   end
-
-  // deallocates of replay, sent once the array is cleared
-  task automatic send_deallocs();
-    while (!cleared) @(posedge clk);
-    send_index = 0;
-    sending = 1;
-    while (sending) @(posedge clk);
-    replay_done <= 1'b1;
-    @(posedge clk);
-    replay_done <= 1'b0;
-  endtask
 
   task automatic start_run();
     job_seen.delete();
@@ -682,8 +753,9 @@ module rebuild_power_tb;
     xreqs_taken = 0;
     done_count = 0;
     max_outstanding = 0;
-    slow <= S_LOW;
-    head <= head_value;
+    page_jobs = 0;
+    first_page <= first_number;
+    end_page <= end_number;
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
@@ -692,7 +764,6 @@ module rebuild_power_tb;
   task automatic do_reset();
     rst_n <= 1'b0;
     start <= 1'b0;
-    replay_done <= 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -702,9 +773,6 @@ module rebuild_power_tb;
     longint waited;
     int mismatches;
     longint restart;
-    fork
-      send_deallocs();
-    join_none
     waited = 0;
     while (!done_pulse) begin
       @(posedge clk);
@@ -719,7 +787,9 @@ module rebuild_power_tb;
     repeat (20) @(posedge clk);
     while (!xlate_idle || wr_q[1].size() != 0) @(posedge clk);
     if (jobs_taken != expected_jobs) fail($sformatf("%s: %0d scan jobs, expected %0d", name, jobs_taken, expected_jobs));
-    if (jobs_done != jobs_taken) fail($sformatf("%s: %0d of %0d jobs completed", name, jobs_done, jobs_taken));
+    if (jobs_done != jobs_taken + page_jobs) fail($sformatf("%s: %0d of %0d jobs completed", name, jobs_done, jobs_taken + page_jobs));
+    if (page_jobs != page_records.size() + 1)
+      fail($sformatf("%s: %0d page reads, expected %0d", name, page_jobs, page_records.size() + 1));
     if (logs_seen != expected_log.num()) fail($sformatf("%s: %0d slots logged, expected %0d", name, logs_seen, expected_log.num()));
     if (max_outstanding > SCAN_DEPTH) fail($sformatf("%s: %0d jobs outstanding", name, max_outstanding));
     if (done_count != 1) fail($sformatf("%s: %0d done pulses", name, done_count));
@@ -746,6 +816,7 @@ module rebuild_power_tb;
       end
     end
     if (mismatches != 0) fail($sformatf("%s: %0d lbas differ", name, mismatches));
+    $display("%s: %0d pages of %0d records", name, page_records.size(), journal.size());
     $display("%s: %0d jobs (at most %0d outstanding), %0d updates, %0d skipped slots, %0d lbas with events, %0d cycles, restart %0d",
              name, jobs_taken, max_outstanding, xreqs_taken, logs_seen, best_seq.num(), waited, seq_restart);
   endtask
@@ -770,17 +841,15 @@ module rebuild_power_tb;
     cfg.table_page = TABLE_PAGE;
     cfg.remap_page = REMAP_PAGE;
     cfg.rebuild_page = REBUILD_PAGE;
+    cfg.region_handle_base = 32'h0001_0000;
     rst_n = 1'b0;
     start = 1'b0;
-    sending = 0;
-    replay_done = 1'b0;
-    dealloc_lba = '0;
-    dealloc_seq = '0;
     if (!$value$plusargs("seed=%d", errors)) errors = 1;
     void'($urandom(errors));
     errors = 0;
 
     build_image(0);
+    build_journal();
     load_table(1);
     load_remap();
     spoil_array();
@@ -790,12 +859,8 @@ module rebuild_power_tb;
 
     // a reset in the middle of the scan, then the whole rebuild
     start_run();
-    fork
-      send_deallocs();
-    join_none
     while (jobs_taken < 300) @(posedge clk);
     repeat ($urandom_range(0, 500)) @(posedge clk);
-    disable fork;
     do_reset();
     spoil_array();
     start_run();
@@ -813,6 +878,7 @@ module rebuild_power_tb;
     ready_pct = 95;
     do_reset();
     build_image(1);
+    build_journal();
     load_table(1);
     load_remap();
     spoil_array();
