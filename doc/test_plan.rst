@@ -181,17 +181,24 @@ Unit tests
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``
-     - FORMAT: table initialisation, erases, free pool, erase failures
-   * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
-     - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
-       force: random membership with many equal keys, bursts on one leaf and on siblings, removal
-       of the root, an empty set, policy and sequence-head changes checked at the rescoring bound,
-       the DR-13 case, the clearing after reset and reset in mid-traffic
      - FORMAT against a model of the block remap: table initialisation, erase order, absent
        planes, spares and their reverse spare table writes, a superblock with no block, free
        pool, erase failures, remap read and table write errors, the wait for the block manager's
        clearing sweep, and the erase rate at full width. The recount walk: LBA order, every LBA
        once, the 64-LBA window with answers held back, the start handshake and reset in a walk.
+   * - ``rebuild_power``
+     - Rebuild steps 4 to 6 with the translation engine, against a model of the NAND image, the
+       journal pages, the page index and the table: journal pages across the index wrap with
+       deltas, deallocates and other records, a scan set with a relocation superblock, spares,
+       absent planes, pads, summaries, unreadable and CRC-failed slots, out-of-range LBAs, DRAM
+       garbage in the scan array, out-of-order completions and responses with backpressure,
+       resets during replay and during the scan, a second rebuild over the rebuilt table, a slot
+       beyond the array and a page without the magic
+   * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
+     - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
+       force: random membership with many equal keys, bursts on one leaf and on siblings, removal
+       of the root, an empty set, policy and sequence-head changes checked at the rescoring bound,
+       the DR-13 case, the clearing after reset and reset in mid-traffic
 
 Proofs and models
 =================

@@ -857,7 +857,11 @@ module rebuild_power_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // a reset in the middle of the scan, then the whole rebuild
+    // resets in the middle of replay and of the scan, then the whole rebuild
+    start_run();
+    while (page_jobs < 3) @(posedge clk);
+    repeat ($urandom_range(0, 300)) @(posedge clk);
+    do_reset();
     start_run();
     while (jobs_taken < 300) @(posedge clk);
     repeat ($urandom_range(0, 500)) @(posedge clk);
@@ -884,6 +888,17 @@ module rebuild_power_tb;
     spoil_array();
     start_run();
     finish_run("slot beyond the array", 1);
+
+    // a journal page without the magic ends the rebuild with the error flag
+    do_reset();
+    build_image(0);
+    build_journal();
+    load_table(1);
+    load_remap();
+    spoil_array();
+    nand_beat[128*longint'(page_ppa[1])][7:0] ^= 8'h01;
+    start_run();
+    finish_run("page without the magic", 1);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
