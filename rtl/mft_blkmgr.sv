@@ -82,6 +82,11 @@ module mft_blkmgr
     output logic o_free_push_ready,
     input  sb_t  i_free_push,
 
+    // superblock states of rebuild
+    input  logic        i_restore_valid,
+    output logic        o_restore_ready,
+    input  sb_restore_t i_restore,
+
     // translation results
     input  logic          i_result_valid,
     output logic          o_result_ready,
@@ -266,6 +271,9 @@ module mft_blkmgr
       .i_free_push_valid   (i_free_push_valid),
       .o_free_push_ready   (o_free_push_ready),
       .i_free_push         (i_free_push),
+      .i_restore_valid     (i_restore_valid),
+      .o_restore_ready     (o_restore_ready),
+      .i_restore           (i_restore),
       .i_victim_req_valid  (i_victim_req_valid),
       .o_victim_req_ready  (o_victim_req_ready),
       .i_victim_req        (i_victim_req),

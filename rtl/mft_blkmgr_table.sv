@@ -38,6 +38,11 @@ module mft_blkmgr_table
     output logic o_free_push_ready,
     input  sb_t  i_free_push,
 
+    // superblock states of rebuild
+    input  logic        i_restore_valid,
+    output logic        o_restore_ready,
+    input  sb_restore_t i_restore,
+
     // victim claims
     input  logic        i_victim_req_valid,
     output logic        o_victim_req_ready,
@@ -116,7 +121,8 @@ module mft_blkmgr_table
     OP_FREE,
     OP_CLAIM,
     OP_CMD,
-    OP_REFRESH
+    OP_REFRESH,
+    OP_RESTORE
   } op_e;
 
   function automatic logic is_member(input logic [2:0] state, input logic [1:0] stream,
@@ -257,6 +263,8 @@ module mft_blkmgr_table
   logic take_cmd;
   logic take_claim;
   logic take_free;
+  logic take_restore;
+  sb_restore_t eng_restore_r;
   logic take_marker;
   logic take_refresh;
   logic take;
@@ -303,11 +311,14 @@ module mft_blkmgr_table
   assign take_claim = can_take && !i_sb_event_valid && !i_sb_cmd_valid && claim_open;
   assign take_free = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
       i_free_push_valid && free_in_ready;
+  assign take_restore = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
+      !i_free_push_valid && i_restore_valid && free_in_ready;
   assign take_marker = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
-      !i_free_push_valid && marker_valid;
+      !i_free_push_valid && !i_restore_valid && marker_valid;
   assign take_refresh = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
-      !i_free_push_valid && !marker_valid && refresh_r;
-  assign take = take_event || take_cmd || take_claim || take_free || take_marker || take_refresh;
+      !i_free_push_valid && !i_restore_valid && !marker_valid && refresh_r;
+  assign take = take_event || take_cmd || take_claim || take_free || take_restore || take_marker
+      || take_refresh;
 
   always_comb begin
     take_op = OP_REFRESH;
@@ -324,6 +335,9 @@ module mft_blkmgr_table
     end else if (take_free) begin
       take_op = OP_FREE;
       take_sb = i_free_push;
+    end else if (take_restore) begin
+      take_op = OP_RESTORE;
+      take_sb = i_restore.sb;
     end else if (take_marker) begin
       take_sb = (marker_head.old_valid && !marker_old_done_r) ? marker_head.old_sb :
           marker_head.new_sb;
@@ -335,6 +349,7 @@ module mft_blkmgr_table
   assign o_sb_cmd_ready = take_cmd;
   assign o_victim_req_ready = take_claim;
   assign o_free_push_ready = take_free;
+  assign o_restore_ready = take_restore;
   assign marker_pop = take_marker &&
       (!marker_head.old_valid || !marker_head.new_valid || marker_old_done_r);
 
@@ -365,6 +380,7 @@ module mft_blkmgr_table
       eng_capacity_r <= i_capacity;
       eng_cmd_r <= sb_cmd_e'(i_sb_cmd.op);
       eng_root_ok_r <= claim_root_ok;
+      eng_restore_r <= i_restore;
     end
   end
 
@@ -415,6 +431,16 @@ module mft_blkmgr_table
         wr_entry.erase_count = rd_entry.erase_count + 1'b1;
         changed = 1'b1;
         pool_push = 1'b1;
+      end
+      OP_RESTORE: begin
+        wr_entry.state = eng_restore_r.state;
+        wr_entry.stream = eng_restore_r.stream;
+        wr_entry.no_summary = eng_restore_r.no_summary;
+        wr_entry.erase_count = eng_restore_r.erases;
+        wr_entry.capacity = count_t'(eng_restore_r.capacity);
+        wr_entry.close_stamp = eng_restore_r.close_stamp;
+        changed = 1'b1;
+        pool_push = eng_restore_r.state == SBS_FREE;
       end
       OP_CLAIM: begin
         if (eng_root_ok_r && is_member(rd_entry.state, rd_entry.stream, eng_sb_r)) begin
@@ -659,7 +685,7 @@ module mft_blkmgr_table
   assign o_rd_stream = table_rd_data_w.stream;
 
   logic unused_cfg;
-  assign unused_cfg = ^{i_cfg, marker_in_ready};
+  assign unused_cfg = ^{i_cfg, marker_in_ready, eng_restore_r.sb};
 
   // checks
   a_alloc_rsp_held :
@@ -696,6 +722,15 @@ module mft_blkmgr_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_out_pop && (i_sb_alloc_req == STREAM_HOT || i_sb_alloc_req == STREAM_COLD)
       |-> free_count > i_cfg.reserve);
+  a_restore_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore_valid && !o_restore_ready |=> i_restore_valid && $stable(
+      i_restore
+  ));
+  a_restore_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore_valid |-> i_restore.sb != '0 && i_restore.state != SBS_OPEN
+      && i_restore.state != SBS_VICTIM && i_restore.state != SBS_ERASING);
   a_free_push_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_push_valid |-> i_free_push != '0);
   a_readout_not_on_update :

@@ -412,6 +412,17 @@ package mft_pkg;
   localparam int unsigned ERASES_W = 20;
   typedef logic [COUNT_SLOTS_W-1:0] slots_t;
 
+  // internal: superblock state restored by rebuild
+  typedef struct packed {
+    sb_t                 sb;
+    logic [2:0]          state;
+    logic [1:0]          stream;
+    logic                no_summary;
+    logic [ERASES_W-1:0] erases;
+    slots_t              capacity;
+    seq_t                close_stamp;
+  } sb_restore_t;
+
   // internal: collector to block manager
   typedef enum logic [1:0] {
     VR_POLICY = 2'd0,

@@ -602,7 +602,7 @@ module mft_top
 
   // block manager
   // The highest erase count is left open for the wear unit, which is not built yet, and nothing
-  // waits for the end of a recount.
+  // waits for the end of a recount. Rebuild restores no superblock state yet.
   mft_blkmgr u_blkmgr (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -661,6 +661,9 @@ module mft_top
       .i_free_push_valid    (free_push_valid),
       .o_free_push_ready    (free_push_ready),
       .i_free_push          (free_push),
+      .i_restore_valid      (1'b0),
+      .o_restore_ready      (),
+      .i_restore            ('0),
       .i_result_valid       (result_valid),
       .o_result_ready       (result_ready),
       .i_result             (result),

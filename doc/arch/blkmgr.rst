@@ -72,7 +72,7 @@ the table entry and the live valid count of its superblock in the cycle it is ta
 the entry in the next cycle, and one operation can be taken every cycle. An operation on the
 superblock that the previous one writes takes the entry from that write. Operations
 are taken in this order of priority: placement's open and close events, superblock commands,
-victim claims, free pushes of FORMAT, leaf refreshes from the leaf queue, and the refresh sweep
+victim claims, free pushes of FORMAT, restores of rebuild, leaf refreshes from the leaf queue, and the refresh sweep
 after a recount. The count RAMs have one read port, so the result stream waits in the cycle an
 operation is taken.
 
@@ -100,6 +100,13 @@ pool is not empty. One allocation is in progress at a time. ``o_free_count`` giv
 level two cycles after a push is taken. An open event sets state open, the stream, the open
 stamp and the capacity of the loaded list, and a close event sets state closed and the close
 stamp and releases the list.
+
+A restore of rebuild writes the whole entry of one superblock (``sb_restore_t``: state, stream,
+no-summary flag, erase count, capacity and close stamp) and sends its leaf update. A restore with
+state free also appends the superblock to the pool, so the pool takes the free superblocks in
+restore order. A restore is taken only while the pool has room, may name no superblock 0, and may
+not give the states open, victim or erasing. It leaves the open stamp and the valid counts as they
+are, since the recount after rebuild sets the counts.
 
 Valid counts
 ~~~~~~~~~~~~
@@ -414,6 +421,9 @@ Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
    * - ``i_spare_wr_valid``, ``_plane``, ``_index``, ``_used``, ``_sb``
      - in
      - Reverse spare table write, valid only
+   * - ``i_restore_valid``, ``o_restore_ready``, ``i_restore``
+     - in, out, in
+     - Superblock entry restored by rebuild (``sb_restore_t``), valid/ready
    * - ``o_free_count``
      - out
      - Superblocks in the free pool

@@ -130,6 +130,9 @@ module blkmgr_tb;
   logic free_push_valid;
   logic free_push_ready;
   sb_t free_push;
+  logic restore_valid;
+  logic restore_ready;
+  sb_restore_t restore;
   logic result_valid;
   logic result_ready;
   xlate_result_t result;
@@ -206,6 +209,9 @@ module blkmgr_tb;
       .i_free_push_valid    (free_push_valid),
       .o_free_push_ready    (free_push_ready),
       .i_free_push          (free_push),
+      .i_restore_valid      (restore_valid),
+      .o_restore_ready      (restore_ready),
+      .i_restore            (restore),
       .i_result_valid       (result_valid),
       .o_result_ready       (result_ready),
       .i_result             (result),
@@ -538,6 +544,8 @@ module blkmgr_tb;
     sbinfo_req <= noise();
     free_push_valid <= 1'b0;
     free_push <= noise();
+    restore_valid <= 1'b0;
+    restore <= noise();
     spare_wr_valid <= 1'b0;
     {spare_wr_plane, spare_wr_index, spare_wr_used, spare_wr_sb} <= noise();
   endtask
@@ -1168,6 +1176,80 @@ module blkmgr_tb;
     sb_event(0, reloc, STREAM_RELOC, seq_t'(5));
     request_lists(reloc, 0);
     check_readout("reset", 0);
+
+    // a reset as after a power cut, then every superblock restored as rebuild found it: free ones
+    // enter the pool in restore order, closed ones can be claimed, parked and retired ones cannot
+    rst_n = 1'b0;
+    idle_inputs();
+    repeat (3) @(posedge clk);
+    reset_models();
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    foreach (spare_owner[key]) begin
+      @(negedge clk);
+      spare_wr_valid <= 1'b1;
+      spare_wr_plane <= (DIE_ID_W + PLANE_W)'(key / SPARE_SLOTS);
+      spare_wr_index <= 5'(key % SPARE_SLOTS);
+      spare_wr_used <= 1'b1;
+      spare_wr_sb <= sb_t'(spare_owner[key]);
+    end
+    @(negedge clk);
+    spare_wr_valid <= 1'b0;
+    begin
+      int closed_sb;
+      int parked_sb;
+      victim_rsp_t restored_rsp;
+      closed_sb = 0;
+      parked_sb = 0;
+      for (int sb = 1; sb < SUPERBLOCKS; sb++) begin
+        int r;
+        sb_restore_t e;
+        r = $urandom_range(0, 99);
+        e = noise();
+        e.sb = sb_t'(sb);
+        e.state = (r < 40) ? SBS_FREE : (r < 65) ? SBS_CLOSED_NO_SUM : (r < 80) ? SBS_CLOSED :
+            (r < 90) ? SBS_PARKED : SBS_RESERVED;
+        e.stream = 2'($urandom_range(0, 2));
+        e.no_summary = e.state == SBS_CLOSED_NO_SUM;
+        e.erases = ERASES_W'($urandom_range(0, 3000));
+        e.capacity = slots_t'(model_capacity(sb));
+        @(negedge clk);
+        restore_valid <= 1'b1;
+        restore <= e;
+        #1;
+        while (!restore_ready) begin
+          @(negedge clk);
+          #1;
+        end
+        @(posedge clk);
+        m_state[sb] = int'(e.state);
+        m_stream[sb] = int'(e.stream);
+        m_erases[sb] = int'(e.erases);
+        m_stamp[sb] = e.close_stamp;
+        m_capacity[sb] = model_capacity(sb);
+        if (e.state == SBS_FREE) m_pool.push_back(sb);
+        if ((e.state == SBS_CLOSED || e.state == SBS_CLOSED_NO_SUM) && closed_sb == 0) closed_sb = sb;
+        if (e.state == SBS_PARKED && parked_sb == 0) parked_sb = sb;
+        @(negedge clk);
+        restore_valid <= 1'b0;
+        restore <= noise();
+      end
+      check_readout("restore", 0);
+      allocate(STREAM_RELOC, reloc);
+      if (closed_sb != 0) begin
+        claim(VR_NAMED, closed_sb, restored_rsp);
+        if (!restored_rsp.found || int'(restored_rsp.stream) != m_stream[closed_sb]
+            || restored_rsp.close_stamp != m_stamp[closed_sb]
+            || int'(restored_rsp.capacity) != model_capacity(closed_sb))
+          fail($sformatf("claim of restored superblock %0d: %p", closed_sb, restored_rsp));
+        m_state[closed_sb] = SBS_VICTIM;
+      end
+      if (parked_sb != 0) begin
+        claim(VR_NAMED, parked_sb, restored_rsp);
+        if (restored_rsp.found) fail($sformatf("parked superblock %0d claimed after its restore", parked_sb));
+      end
+      check_readout("restore claims", 0);
+    end
 
     $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results", rd_count, lists_checked,
              results_taken);
