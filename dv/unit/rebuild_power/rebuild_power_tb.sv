@@ -169,6 +169,7 @@ module rebuild_power_tb;
 
   // image
   logic [15:0] remap[int];
+  bit spare_used[int];
   oob_t nand_oob[int unsigned];
   logic [2:0] nand_status[int unsigned];
   entry_t pre_table[int];
@@ -201,6 +202,8 @@ module rebuild_power_tb;
   int done_count;
   int ready_pct;
   int page_jobs;
+  bit slverr_pending;
+  bit skip_table;
 
   // journal
   logic [AXI_DATA_W-1:0] nand_beat[longint];
@@ -320,12 +323,18 @@ module rebuild_power_tb;
     end
     for (int i = 0; i < SCAN_SET_SIZE; i++) scan_set[i] = {set_valid[i], 5'($urandom), 10'(set_sb[i])};
 
-    // remap with spares, absent planes and out-of-range entries
+    // remap with spares, each used once on its plane, absent planes and out-of-range entries
+    spare_used.delete();
     for (int sb = 1; sb < SUPERBLOCKS; sb++) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
         int r;
+        int spare;
         r = $urandom_range(0, 99);
-        if (r < 6) remap[sb*NUM_PLANES+p] = 16'(FIRST_SPARE + $urandom_range(0, 23));
+        spare = FIRST_SPARE + $urandom_range(0, 23);
+        if (r < 6 && !spare_used.exists(p * BLOCKS_PER_PLANE + spare)) begin
+          spare_used[p*BLOCKS_PER_PLANE+spare] = 1;
+          remap[sb*NUM_PLANES+p] = 16'(spare);
+        end else if (r < 6) remap[sb*NUM_PLANES+p] = 16'hFFFF;
         else if (r < 9) remap[sb*NUM_PLANES+p] = 16'hFFFF;
         else if (r < 10) remap[sb*NUM_PLANES+p] = 16'h0400 | 16'(sb);
       end
@@ -626,6 +635,10 @@ module rebuild_power_tb;
           p.rsp.tag = rd_req[k].tag;
           p.rsp.resp = AXI_RESP_OKAY;
           p.rsp.data = dram.exists(beat) ? dram[beat] : garbage();
+          if (k == 0 && slverr_pending && a >= array_base()) begin
+            p.rsp.resp = AXI_RESP_SLVERR;
+            slverr_pending = 0;
+          end
           rd_q[k].push_back(p);
         end
         if (wr_valid[k] && wr_ready[k]) begin
@@ -794,7 +807,7 @@ module rebuild_power_tb;
     if (max_outstanding > SCAN_DEPTH) fail($sformatf("%s: %0d jobs outstanding", name, max_outstanding));
     if (done_count != 1) fail($sformatf("%s: %0d done pulses", name, done_count));
     mismatches = 0;
-    for (int l = 0; l < MAX_LBA; l++) begin
+    for (int l = 0; l < MAX_LBA && !skip_table; l++) begin
       if (table_entry(l) != expected_table[l]) begin
         mismatches++;
         if (mismatches < 10) fail($sformatf("%s: lba %0d maps to %h, expected %h", name, l, table_entry(l), expected_table[l]));
@@ -824,6 +837,8 @@ module rebuild_power_tb;
   initial begin
     errors = 0;
     cycle = 0;
+    slverr_pending = 0;
+    skip_table = 0;
     channels_n = CHANNELS;
     dies_n = DIES;
     pages_n = PAGES;
@@ -899,6 +914,19 @@ module rebuild_power_tb;
     nand_beat[128*longint'(page_ppa[1])][7:0] ^= 8'h01;
     start_run();
     finish_run("page without the magic", 1);
+
+    // an SLVERR on a read of the scan array ends the rebuild with the error flag
+    do_reset();
+    build_image(0);
+    build_journal();
+    load_table(1);
+    load_remap();
+    spoil_array();
+    slverr_pending = 1;
+    skip_table = 1;
+    start_run();
+    finish_run("scan array read error", 1);
+    if (slverr_pending) fail("no scan array read met the injected error");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
