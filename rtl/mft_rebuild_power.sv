@@ -138,7 +138,7 @@ module mft_rebuild_power
 
   // scan array location
   always_ff @(posedge i_clk) begin
-    array_page_r <= i_cfg.rebuild_page + 32'(ARRAY_PAGE);
+    array_page_r <= i_cfg.rebuild_page + ARRAY_PAGE;
     array_base_r <= i_cfg.region_base + {array_page_r[AXI_ADDR_W-13:0], 12'd0};
   end
 
@@ -149,7 +149,7 @@ module mft_rebuild_power
       step_started_r <= 1'b0;
     end else begin
       step_started_r <= scan_start || order_start;
-      unique case (phase_r)
+      case (phase_r)
         PHASE_IDLE: begin
           if (i_start) begin
             phase_r <= PHASE_HEADER;

@@ -158,7 +158,7 @@ module mft_rebuild_replay
   always_ff @(posedge i_clk) begin
     index_base_r <= i_cfg.region_base + {i_cfg.rebuild_page[AXI_ADDR_W-13:0], 12'd0};
     buffer_base_r <= index_base_r + AXI_ADDR_W'(BUFFER_PAGE * 4096);
-    buffer_handle_r <= i_cfg.region_handle_base + i_cfg.rebuild_page + HANDLE_W'(BUFFER_PAGE);
+    buffer_handle_r <= i_cfg.region_handle_base + i_cfg.rebuild_page + BUFFER_PAGE;
   end
 
   // The first page is the last one, read for its header alone, and then every page from J.

@@ -158,7 +158,7 @@ module mft_rebuild_scan
       state_r <= SCAN_IDLE;
       place_r <= '0;
     end else begin
-      unique case (state_r)
+      case (state_r)
         SCAN_IDLE: begin
           if (i_start) begin
             state_r <= SCAN_PICK;
