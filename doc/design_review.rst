@@ -146,7 +146,9 @@ yet is marked "not yet written", with the unit it waits for.
      - The recovery scan stops at the first unreadable page and misses later flushed writes.
      - Flushed write lost
      - The scan reads each plane to the end of its block and skips pages that fail.
-     - Not yet written (rebuild): uncorrectable page below flushed data, power cut.
+     - Unit test ``rebuild_power`` (unreadable slots below later writes of the scan set, every slot
+       read to the end of its block). The top-level case with a power cut is not yet written
+       (journal).
    * - SR-5
      - A torn metadata group leaves readable pages past a hole, and a restarted numbering mixes
        old and new pages at the next rebuild.

@@ -284,7 +284,7 @@ module rebuild_power_tb;
   endfunction
 
   // image of a host history around S_low
-  task automatic build_image(input bit with_far);
+  task automatic build_image(input bit with_far, input int places);
     longint seq;
     int order[$];
     int lba_span;
@@ -308,7 +308,7 @@ module rebuild_power_tb;
       set_valid[i] = 0;
       set_sb[i] = $urandom_range(1, SUPERBLOCKS - 1);
     end
-    for (int n = 0; n < 5; n++) begin
+    for (int n = 0; n < places; n++) begin
       int place;
       int sb;
       bit used;
@@ -467,7 +467,7 @@ module rebuild_power_tb;
 
   // journal pages from J on, holding every deallocate of the history among mapping deltas and
   // other records, with the last page's header naming S_low, the head and the scan set
-  task automatic build_journal();
+  task automatic build_journal(input int limit);
     logic [63:0] extra[$];
     int d;
     int total;
@@ -482,7 +482,7 @@ module rebuild_power_tb;
     nand_beat.delete();
     first_number = 65536 - $urandom_range(1, 8);
     d = 0;
-    total = dealloc_seq_q.size() * 6;
+    total = (dealloc_seq_q.size() != 0 && dealloc_seq_q.size() * 6 < limit) ? dealloc_seq_q.size() * 6 : limit;
     for (int i = 0; i < total; i++) begin
       int r;
       r = $urandom_range(0, 99);
@@ -863,8 +863,8 @@ module rebuild_power_tb;
     void'($urandom(errors));
     errors = 0;
 
-    build_image(0);
-    build_journal();
+    build_image(0, 5);
+    build_journal(1000000);
     load_table(1);
     load_remap();
     spoil_array();
@@ -896,8 +896,8 @@ module rebuild_power_tb;
     // a slot beyond the array ends the rebuild with the error flag
     ready_pct = 95;
     do_reset();
-    build_image(1);
-    build_journal();
+    build_image(1, 5);
+    build_journal(1000000);
     load_table(1);
     load_remap();
     spoil_array();
@@ -906,8 +906,8 @@ module rebuild_power_tb;
 
     // a journal page without the magic ends the rebuild with the error flag
     do_reset();
-    build_image(0);
-    build_journal();
+    build_image(0, 5);
+    build_journal(1000000);
     load_table(1);
     load_remap();
     spoil_array();
@@ -917,8 +917,8 @@ module rebuild_power_tb;
 
     // an SLVERR on a read of the scan array ends the rebuild with the error flag
     do_reset();
-    build_image(0);
-    build_journal();
+    build_image(0, 5);
+    build_journal(1000000);
     load_table(1);
     load_remap();
     spoil_array();
@@ -927,6 +927,17 @@ module rebuild_power_tb;
     start_run();
     finish_run("scan array read error", 1);
     if (slverr_pending) fail("no scan array read met the injected error");
+    skip_table = 0;
+
+    // an empty scan set and a single journal page of deltas
+    do_reset();
+    build_image(0, 0);
+    build_journal(300);
+    load_table(1);
+    load_remap();
+    spoil_array();
+    start_run();
+    finish_run("single page, empty scan set", 0);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
