@@ -69,7 +69,6 @@ module mft_rebuild_replay
   // run
   logic busy_r;
   logic error_r;
-  jpage_t end_r;
   logic [31:0] page_count_r;
   logic [AXI_ADDR_W-1:0] index_base_r;
   logic [AXI_ADDR_W-1:0] buffer_base_r;
@@ -77,7 +76,9 @@ module mft_rebuild_replay
 
   // page issue, index reads and page jobs
   logic [31:0] issued_r;
-  jpage_t issue_page;
+  jpage_t issue_page_r;
+  jpage_t expect_page_r;
+  jpage_t first_r;
   logic [BUFFER_W-1:0] issue_slot;
   logic [BUFFERS-1:0] slot_busy_r;
   logic [BUFFERS-1:0] slot_loaded_r;
@@ -162,7 +163,6 @@ module mft_rebuild_replay
   end
 
   // The first page is the last one, read for its header alone, and then every page from J.
-  assign issue_page = (issued_r == '0) ? end_r - 1'b1 : i_first_page + issued_r - 1'b1;
   assign issue_slot = issued_r[BUFFER_W-1:0];
   assign issue_go = busy_r && (issued_r != page_count_r) && !slot_busy_r[issue_slot]
       && !index_valid_r;
@@ -191,13 +191,16 @@ module mft_rebuild_replay
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      end_r <= i_end_page;
+      first_r <= i_first_page;
       page_count_r <= i_end_page - i_first_page + 1'b1;
+      issue_page_r <= i_end_page - 1'b1;
+    end else if (issue_go) begin
+      issue_page_r <= (issued_r == '0) ? first_r : issue_page_r + 1'b1;
     end
     if (issue_go) begin
-      index_addr_r <= index_base_r + AXI_ADDR_W'({issue_page[INDEX_ENTRIES_W-1:3], 5'd0});
+      index_addr_r <= index_base_r + AXI_ADDR_W'({issue_page_r[INDEX_ENTRIES_W-1:3], 5'd0});
       index_slot_r <= issue_slot;
-      lane_r[issue_slot] <= issue_page[2:0];
+      lane_r[issue_slot] <= issue_page_r[2:0];
     end
   end
 
@@ -401,7 +404,7 @@ module mft_rebuild_replay
         parse_page_r <= parse_page_r + 1'b1;
       end
       if (beat_pop && beat_info.beat == '0 && (beat_data[63:0] != JOURNAL_MAGIC
-          || beat_data[95:64] != ((parse_page_r == '0) ? end_r - 1'b1 : i_first_page + parse_page_r - 1'b1))) begin
+          || beat_data[95:64] != expect_page_r)) begin
         error_r <= 1'b1;
       end
       if (i_done_valid && done_bad) begin
@@ -410,6 +413,14 @@ module mft_rebuild_replay
       if (i_mem_rd_rsp_valid && i_mem_rd_rsp.resp != AXI_RESP_OKAY) begin
         error_r <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      expect_page_r <= i_end_page - 1'b1;
+    end else if (beat_pop && beat_info.last_beat) begin
+      expect_page_r <= (parse_page_r == '0) ? first_r : expect_page_r + 1'b1;
     end
   end
 
@@ -525,7 +536,7 @@ module mft_rebuild_replay
     beat_ready,
     i_mem_rd_rsp.tag[MEM_TAG_W-2:RING_W],
     beat_data[255:208],
-    issue_page[JPAGE_W-1:INDEX_ENTRIES_W],
+    issue_page_r[JPAGE_W-1:INDEX_ENTRIES_W],
     i_cfg.epoch,
     i_cfg.channels,
     i_cfg.dies,
