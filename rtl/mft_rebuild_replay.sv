@@ -262,7 +262,7 @@ module mft_rebuild_replay
   assign o_done_ready = 1'b1;
   assign done_bad = !(i_done.status == CST_CLEAN || i_done.status == CST_CORRECTED);
 
-  // slots: busy from the index read to the last beat drained, loaded once the page is read
+  // a slot is busy from its index read to its last beat drained, and loaded once its page is read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_busy_r   <= '0;
