@@ -11,12 +11,16 @@ module mft_rebuild_power
     input mft_cfg_t i_cfg,
 
     // control
-    input  logic   i_start,
-    input  jpage_t i_first_page,
-    input  jpage_t i_end_page,
-    output logic   o_done,
-    output logic   o_error,
-    output seq_t   o_seq_restart,
+    input  logic      i_start,
+    input  jpage_t    i_first_page,
+    input  jpage_t    i_end_page,
+    output logic      o_recovered,
+    output seq_t      o_slow,
+    output scan_set_t o_scan_set,
+    input  logic      i_records_open,
+    output logic      o_done,
+    output logic      o_error,
+    output seq_t      o_seq_restart,
 
     // page index, page buffer, remap and scan array reads
     output logic        o_mem_rd_req_valid,
@@ -236,7 +240,7 @@ module mft_rebuild_power
       .o_done_ready      (replay_done_ready),
       .i_done            (i_done),
       .o_xreq_valid      (replay_xreq_valid),
-      .i_xreq_ready      (i_xreq_ready && replay_active),
+      .i_xreq_ready      (i_xreq_ready && i_records_open && replay_active),
       .o_xreq            (replay_xreq),
       .i_xrsp_valid      (i_xrsp_valid && replay_active),
       .o_dealloc_valid   (dealloc_valid),
@@ -253,7 +257,8 @@ module mft_rebuild_power
   assign o_job_valid = replay_active ? replay_job_valid : scan_job_valid;
   assign o_job = replay_active ? replay_job : scan_job;
   assign o_done_ready = replay_active ? replay_done_ready : scan_done_ready;
-  assign o_xreq_valid = replay_active ? replay_xreq_valid : order_xreq_valid;
+  // no change is made before the journal has taken the new generation and the held S_low
+  assign o_xreq_valid = i_records_open && (replay_active ? replay_xreq_valid : order_xreq_valid);
   assign o_xreq = replay_active ? replay_xreq : order_xreq;
   // one order start in the first cycle of its phase
   always_ff @(posedge i_clk) begin
@@ -392,7 +397,7 @@ module mft_rebuild_power
       .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && phase_r == PHASE_ORDER),
       .i_mem_rd_rsp      (i_mem_rd_rsp),
       .o_xreq_valid      (order_xreq_valid),
-      .i_xreq_ready      (i_xreq_ready && phase_r == PHASE_ORDER),
+      .i_xreq_ready      (i_xreq_ready && i_records_open && phase_r == PHASE_ORDER),
       .o_xreq            (order_xreq),
       .i_xrsp_valid      (i_xrsp_valid && phase_r == PHASE_ORDER)
   );
@@ -411,6 +416,10 @@ module mft_rebuild_power
   end
 
   // result
+  assign o_recovered = recovered_r;
+  assign o_slow = slow_r;
+  assign o_scan_set = scan_set_r;
+
   always_ff @(posedge i_clk) begin
     found_next_r <= scan_max_seq + 1'b1;
   end
@@ -458,6 +467,9 @@ module mft_rebuild_power
   a_entry_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       entry_valid |-> phase_r == PHASE_REPLAY || phase_r == PHASE_SCAN);
+  a_records_open_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != PHASE_IDLE && i_records_open |=> i_records_open);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == PHASE_IDLE);
 

@@ -180,6 +180,15 @@ to the first missing number in the journal page index.
      - in
      - 1, ``jpage_t``, ``jpage_t``
      - Start pulse with J and the first missing page number, which must differ
+   * - ``o_recovered``, ``o_slow``, ``o_scan_set``
+     - out
+     - 1, ``seq_t``, ``scan_set_t``
+     - Level, S_low and scan set of the last page header are known (held until the next start)
+   * - ``i_records_open``
+     - in
+     - 1
+     - Level, the journal has taken the new generation with the held S_low and scan set. It must
+       stay high until the next reset.
    * - ``o_done``, ``o_error``, ``o_seq_restart``
      - out
      - 1, 1, ``seq_t``
@@ -239,6 +248,11 @@ buffer. The beats of the pages whose READ has completed are read in page and bea
 to 32 reads outstanding, land in a 32-beat reorder RAM addressed by the read tag, and leave it in
 order through a four-entry FIFO. Index reads go before beat reads, and a read that is not taken
 is offered again before any other.
+
+Every UPDATE of steps 4 and 6 waits for ``i_records_open``, because the journal must take the new
+generation (Rebuild generations in the journal's section) before it takes any record. The
+recovered S_low and scan set that the generation carries are on ``o_slow`` and ``o_scan_set``
+from the cycle ``o_recovered`` rises.
 
 Beat 0 of a page must hold the journal magic and the expected page number, and gives the
 sequence base. Beat 1 gives the record count, and, for the last page, the sequence head at seal,

@@ -35,6 +35,11 @@ module rebuild_power_tb;
   logic start;
   jpage_t first_page;
   jpage_t end_page;
+  logic recovered;
+  seq_t recovered_slow;
+  logic [SCAN_SET_SIZE-1:0][15:0] recovered_scan_set;
+  logic records_open;
+  int open_delay;
   logic [SCAN_SET_SIZE-1:0][15:0] scan_set;
   logic done_pulse;
   logic dut_error;
@@ -89,6 +94,10 @@ module rebuild_power_tb;
       .i_start           (start),
       .i_first_page      (first_page),
       .i_end_page        (end_page),
+      .o_recovered       (recovered),
+      .o_slow            (recovered_slow),
+      .o_scan_set        (recovered_scan_set),
+      .i_records_open    (records_open),
       .o_done            (done_pulse),
       .o_error           (dut_error),
       .o_seq_restart     (seq_restart),
@@ -616,6 +625,7 @@ module rebuild_power_tb;
       end
       job_q.delete();
       outstanding = 0;
+      records_open <= 1'b0;
     end else begin
       for (int k = 0; k < 2; k++) begin
         if (rd_valid[k] && rd_ready[k]) begin
@@ -753,6 +763,17 @@ module rebuild_power_tb;
       end
       if (done_pulse) done_count++;
 
+      // the journal takes the recovered start some time after the last page header is read
+      if (xreq_valid[XC_REBUILD] && !records_open) fail("UPDATE offered before records are open");
+      if (start) records_open <= 1'b0;
+      else if (recovered && !records_open) begin
+        if (recovered_slow != S_LOW || recovered_scan_set != scan_set)
+          fail($sformatf("recovered S_low %0d and scan set %h, expected %0d and %h", recovered_slow,
+                         recovered_scan_set, S_LOW, scan_set));
+        if (open_delay == 0) records_open <= 1'b1;
+        else open_delay--;
+      end
+
       if (xlog_valid) fail($sformatf("translation engine logged %p", xlog));
     end
   end
@@ -767,6 +788,7 @@ module rebuild_power_tb;
     done_count = 0;
     max_outstanding = 0;
     page_jobs = 0;
+    open_delay = $urandom_range(0, 3000);
     first_page <= first_number;
     end_page <= end_number;
     start <= 1'b1;
@@ -859,6 +881,7 @@ module rebuild_power_tb;
     cfg.region_handle_base = 32'h0001_0000;
     rst_n = 1'b0;
     start = 1'b0;
+    open_delay = 0;
     if (!$value$plusargs("seed=%d", errors)) errors = 1;
     void'($urandom(errors));
     errors = 0;
