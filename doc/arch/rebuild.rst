@@ -294,7 +294,7 @@ every array write has its response.
 
 Step 6 reads the array beats from 0 to the beat of the highest index written, with up to
 ``ORDER_DEPTH`` reads outstanding. A read's tag is its beat number modulo ``ORDER_DEPTH``, the
-beat lands at that place of a reorder RAM, and beats leave the RAM in order through a two-entry
+beat lands at that place of a reorder RAM, and beats leave the RAM in order through a four-entry
 FIFO. Every entry that is not empty becomes an UPDATE on ``XC_REBUILD`` with the entry's LBA and
 new entry, at most one a cycle. Its ``expected[23:0]`` carries the low 24 bits of the entry's
 sequence number (S_low plus the index), from which the journal rebuilds the number of a
