@@ -192,8 +192,10 @@ Unit tests
        deltas, deallocates and other records, a scan set with a relocation superblock, spares,
        absent planes, pads, summaries, unreadable and CRC-failed slots, out-of-range LBAs, DRAM
        garbage in the scan array, out-of-order completions and responses with backpressure,
-       resets during replay and during the scan, a second rebuild over the rebuilt table, a slot
-       beyond the array and a page without the magic
+       resets during replay and during the scan, UPDATEs held until the journal takes the new
+       generation, a second rebuild over the rebuilt table, a slot beyond the array, a page
+       without the magic, an uncorrectable page read, an SLVERR on a scan array read, and an empty
+       scan set with a single journal page
    * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
      - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
        force: random membership with many equal keys, bursts on one leaf and on siblings, removal

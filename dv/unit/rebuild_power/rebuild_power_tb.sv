@@ -212,6 +212,7 @@ module rebuild_power_tb;
   int ready_pct;
   int page_jobs;
   bit slverr_pending;
+  bit page_fail_pending;
   bit skip_table;
 
   // journal
@@ -722,6 +723,10 @@ module rebuild_power_tb;
         p.done.ppa = job.ppa;
         p.done.ctx = job.ctx;
         p.done.status = nand_status.exists(key) ? nand_status[key] : CST_CLEAN;
+        if (job.op == NOP_READ && page_fail_pending && key == page_ppa[2]) begin
+          p.done.status = CST_UNCORRECTABLE;
+          page_fail_pending = 0;
+        end
         p.done.oob = nand_oob.exists(key) ? nand_oob[key] : '1;
         job_q.push_back(p);
       end
@@ -860,6 +865,7 @@ module rebuild_power_tb;
     errors = 0;
     cycle = 0;
     slverr_pending = 0;
+    page_fail_pending = 0;
     skip_table = 0;
     channels_n = CHANNELS;
     dies_n = DIES;
@@ -951,6 +957,18 @@ module rebuild_power_tb;
     finish_run("scan array read error", 1);
     if (slverr_pending) fail("no scan array read met the injected error");
     skip_table = 0;
+
+    // an uncorrectable journal page read ends the rebuild with the error flag
+    do_reset();
+    build_image(0, 5);
+    build_journal(1000000);
+    load_table(1);
+    load_remap();
+    spoil_array();
+    page_fail_pending = 1;
+    start_run();
+    finish_run("uncorrectable page read", 1);
+    if (page_fail_pending) fail("no page read met the injected failure");
 
     // an empty scan set and a single journal page of deltas
     do_reset();
