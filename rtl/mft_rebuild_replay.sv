@@ -58,7 +58,7 @@ module mft_rebuild_replay
   localparam int unsigned BEAT_FIFO_DEPTH = 4;
   localparam int unsigned DEALLOC_DEPTH = 4;
   localparam int unsigned PENDING_W = 16;
-  localparam logic [MEM_TAG_W-1:0] INDEX_TAG = MEM_TAG_W'(1) << (MEM_TAG_W - 1);
+  localparam logic [MEM_TAG_W-1:0] INDEX_TAG = MEM_TAG_W'(1) << RING_W;
 
   typedef struct packed {
     logic              header_only;
@@ -204,8 +204,8 @@ module mft_rebuild_replay
     end
   end
 
-  // Index reads go ahead of beat reads and are told apart by the top bit of the tag. A request
-  // that was not taken is offered again before any other.
+  // Index reads go ahead of beat reads and are told apart by the tag bit above the ring tags. A
+  // request that was not taken is offered again before any other.
   assign select_index = held_r ? held_index_r : index_valid_r;
   assign o_mem_rd_req_valid = index_valid_r || beat_read_valid;
   assign o_mem_rd_req = select_index ?
@@ -227,8 +227,8 @@ module mft_rebuild_replay
     end
   end
 
-  assign index_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag[MEM_TAG_W-1];
-  assign beat_rsp  = i_mem_rd_rsp_valid && !i_mem_rd_rsp.tag[MEM_TAG_W-1];
+  assign index_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag[RING_W];
+  assign beat_rsp  = i_mem_rd_rsp_valid && !i_mem_rd_rsp.tag[RING_W];
   assign rsp_slot  = i_mem_rd_rsp.tag[BUFFER_W-1:0];
   assign rsp_ppa   = i_mem_rd_rsp.data[{lane_r[rsp_slot], 5'd0}+:ENTRY_W];
   assign job_push  = index_rsp;
@@ -534,7 +534,7 @@ module mft_rebuild_replay
     job_count,
     job_fifo_empty,
     beat_ready,
-    i_mem_rd_rsp.tag[MEM_TAG_W-2:RING_W],
+    i_mem_rd_rsp.tag[MEM_TAG_W-1:RING_W+1],
     beat_data[255:208],
     issue_page_r[JPAGE_W-1:INDEX_ENTRIES_W],
     i_cfg.epoch,
