@@ -196,10 +196,6 @@ Unit tests
        generation, a second rebuild over the rebuilt table, a slot beyond the array, a page
        without the magic, an uncorrectable page read, an SLVERR on a scan array read, and an empty
        scan set with a single journal page
-   * - ``rebuild_anchor``
-     - Anchor search against a model that writes anchor records wordline by wordline and block
-       by block with erases: failed programs written again, torn records, an absent block B, a
-       spare as block A, no good record at all, and out-of-order completions and responses
    * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
      - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
        force: random membership with many equal keys, bursts on one leaf and on siblings, removal

@@ -2,10 +2,9 @@ mft_rebuild
 -----------
 
 The rebuild unit runs FORMAT, the walk of the valid-count recount and the power-loss rebuild.
-The anchor search of rebuild step 1 is built in ``mft_rebuild_anchor``, and steps 4 to 6
-(replay, the OOB scan and the sequence-ordered walk) in ``mft_rebuild_power``. The rest of steps 1
-to 3, the restore of superblock states, step 7 and the wiring of these steps into
-``mft_rebuild`` are not built yet, so a REBUILD start is still answered with a fatal
+Rebuild steps 4 to 6 (replay, the OOB scan and the sequence-ordered walk) are built in
+``mft_rebuild_power``. Steps 1 to 3, the restore of superblock states, step 7 and the wiring of
+these steps into ``mft_rebuild`` are not built yet, so a REBUILD start is still answered with a fatal
 pulse and a LOG_FATAL entry, and the block enters the failed state.
 
 .. list-table:: Ports
@@ -85,9 +84,6 @@ The unit is ``mft_rebuild`` with these sub-modules.
      - Lookups of the recount walk
    * - ``mft_rebuild_power``
      - Sequencing of steps 4 to 6, scan array clearing and writes, sequence restart
-   * - ``mft_rebuild_anchor``
-     - Step 1 up to the newest anchor record: candidate reads, page checks, the best record in
-       replay buffer 0
    * - ``mft_rebuild_replay``
      - Step 4: page index reads, page reads into the replay buffers, headers, UPDATE requests and
        deallocates of the records
@@ -311,28 +307,6 @@ number found. Any DRAM response other than OKAY, a page read that is not clean o
 page without the magic or with another page number, and an index at or above ``SCAN_ENTRIES``
 set ``o_error``, since the rebuilt table could then miss a write. The steps still run to their
 end.
-
-Anchor search
-~~~~~~~~~~~~~
-
-``mft_rebuild_anchor`` runs step 1 up to the newest anchor record. It reads the remap beat of
-superblock 0 that holds channel 0, die 0, and takes block A from plane 0 and block B from plane 1.
-It then sends a READ of slot 0 of page ``3w`` for every wordline w of both blocks, from the last
-wordline down and alternating between the blocks, into replay buffers 1 to 7, with up to seven
-reads outstanding. A completion whose status is clean or corrected and whose OOB is trusted, of
-kind anchor and stream metadata, and names an anchor number above the best found so far is a
-candidate. Any other completion only frees its buffer.
-
-Candidates are checked one at a time. The 32 beats of the page are read with up to 32
-outstanding into a 32-beat RAM and then streamed in order through a CRC-32C chain, where the CRC
-after beat k is the CRC-32C of beat k with the CRC before it laid over its low 32 bits. The page
-is good when beat 0 holds the anchor magic and the OOB's anchor number, and the CRC of bytes 0 to
-991 equals word 124. A good candidate becomes the best. Because the reads go from the last
-wordline down, the newest record of each block is checked first and older records of that block
-are passed over without a check, unless it fails. When every wordline has completed, the best
-record is read again into replay buffer 0, where step 2 finds its generation list and chain, and
-its anchor number, current generation, list counts and oldest J are held on the outputs. No good
-record sets the error flag.
 
 Errors
 ~~~~~~
