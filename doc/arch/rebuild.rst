@@ -4,8 +4,8 @@ mft_rebuild
 The rebuild unit runs FORMAT, the walk of the valid-count recount and the power-loss rebuild.
 Rebuild steps 4 to 6 (replay, the OOB scan and the sequence-ordered walk) are built in
 ``mft_rebuild_power``. Steps 1 to 3, the restore of superblock states, step 7 and the wiring of
-these steps into ``mft_rebuild`` are not built yet, so a REBUILD start is still answered with a fatal
-pulse and a LOG_FATAL entry, and the block enters the failed state.
+these steps into ``mft_rebuild`` are not built yet, so a REBUILD start is still answered with a
+fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
 
 .. list-table:: Ports
    :header-rows: 1
