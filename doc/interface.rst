@@ -1231,10 +1231,12 @@ at least one block and no failed erase, and ends in the ready state with ``forma
 
 REBUILD reads the block remap to find the blocks of the anchor, the metadata chain and the scan
 set, and DRAM holds nothing useful after a power cut. Before REBUILD, firmware must therefore
-write the block remap again, as it stood before the power cut, and then the geometry and region
-registers as before, a new ``EPOCH`` and ``CKPT_INTERVAL``. REBUILD ends in the ready state with
-``rebuild done`` set and ``IRQ_STATUS`` bit 2 raised, or in the failed state with a LOG_FATAL
-entry.
+write the factory block remap again, as before FORMAT, and then the geometry and region
+registers as before, a new ``EPOCH`` and ``CKPT_INTERVAL``. Blocks replaced since FORMAT are known
+only to the block: rebuild writes the block-remap snapshot of the last completed checkpoint round
+over the remap area before it reads any superblock other than superblock 0. REBUILD ends in the
+ready state with ``rebuild done`` set and ``IRQ_STATUS`` bit 2 raised, or in the failed state with
+a LOG_FATAL entry.
 
 Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,
