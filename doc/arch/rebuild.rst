@@ -84,6 +84,9 @@ The unit is ``mft_rebuild`` with these sub-modules.
      - Lookups of the recount walk
    * - ``mft_rebuild_power``
      - Sequencing of steps 4 to 6, scan array clearing and writes, sequence restart
+   * - ``mft_rebuild_states``
+     - Superblock states from the snapshot and the replayed records, capacities from the block
+       remap, restores into the block manager
    * - ``mft_rebuild_replay``
      - Step 4: page index reads, page reads into the replay buffers, headers, UPDATE requests and
        deallocates of the records
@@ -307,6 +310,57 @@ number found. Any DRAM response other than OKAY, a page read that is not clean o
 page without the magic or with another page number, and an index at or above ``SCAN_ENTRIES``
 set ``o_error``, since the rebuilt table could then miss a write. The steps still run to their
 end.
+
+Superblock states
+~~~~~~~~~~~~~~~~~
+
+``mft_rebuild_states`` keeps one entry per superblock in a 1,024-word RAM (known flag, state,
+stream, no-summary flag, erase count and close stamp), which it clears in its first 1,024 cycles
+after ``i_start``. It then takes the entries of the superblock-table snapshot, one a cycle, and
+the superblock records of replay with the sequence base of their page, one every two cycles (a
+read in one cycle, the write in the next). A snapshot entry sets the whole entry. The records
+change the entry they name:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Change
+   * - Superblock open
+     - state open, the record's stream, no-summary flag cleared
+   * - Superblock close
+     - state closed, close stamp the page's sequence base
+   * - Superblock erase
+     - state free, the record's erase count
+   * - Superblock parked
+     - state parked
+
+Other records change nothing. The close record holds no stamp, so the page's sequence base stands
+in for it, which is at or below the real stamp and makes the superblock look older to the
+cost-benefit policy.
+
+After ``i_finish`` the unit visits superblocks 1 to ``GEO_SUPERBLOCKS`` - 1 in order. For each it
+reads the 32 remap beats of the superblock with up to 32 outstanding, counts the present planes
+of the channels and dies in use as the beats arrive, and sends one restore to the block manager
+with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Restored state
+   * - Open or erasing
+     - closed without summary
+   * - Victim
+     - closed, or closed without summary when its flag is set
+   * - Unknown (neither in the snapshot nor in a record)
+     - free, or retired when no plane is present
+   * - Any other
+     - as it is
+
+An unknown superblock can only be one that FORMAT left free and nothing has touched since, because
+the snapshot of a completed round names every superblock. A remap read other than OKAY sets
+``o_error``.
 
 Errors
 ~~~~~~
