@@ -1,0 +1,381 @@
+module mft_rebuild_states
+  import mft_pkg::*;
+(
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input mft_cfg_t i_cfg,
+
+    // control
+    input  logic i_start,
+    output logic o_cleared,
+    input  logic i_finish,
+    output logic o_busy,
+    output logic o_error,
+
+    // snapshot entries of step 3
+    input  logic         i_snap_valid,
+    output logic         o_snap_ready,
+    input  sb_t          i_snap_sb,
+    input  logic [127:0] i_snap,
+
+    // superblock records of replay, with the sequence base of their page
+    input  logic        i_event_valid,
+    output logic        o_event_ready,
+    input  logic [63:0] i_event,
+    input  seq_t        i_event_base,
+
+    // block remap reads
+    output logic        o_mem_rd_req_valid,
+    input  logic        i_mem_rd_req_ready,
+    output mem_rd_req_t o_mem_rd_req,
+    input  logic        i_mem_rd_rsp_valid,
+    input  mem_rd_rsp_t i_mem_rd_rsp,
+
+    // restored entries towards the block manager
+    output logic        o_restore_valid,
+    input  logic        i_restore_ready,
+    output sb_restore_t o_restore
+);
+
+  localparam int unsigned REMAP_BEATS = 32;
+  localparam int unsigned BEAT_INDEX_W = $clog2(REMAP_BEATS);
+  localparam int unsigned PLANE_COUNT_W = 10;
+
+  typedef struct packed {
+    logic                known;
+    logic [2:0]          state;
+    logic [1:0]          stream;
+    logic                no_summary;
+    logic [ERASES_W-1:0] erases;
+    seq_t                close_stamp;
+  } state_entry_t;
+
+  typedef enum logic [2:0] {
+    STATES_IDLE,
+    STATES_CLEAR,
+    STATES_COLLECT,
+    STATES_SWEEP,
+    STATES_COUNT,
+    STATES_PUSH
+  } states_state_e;
+
+  states_state_e state_r;
+  sb_t index_r;
+  logic error_r;
+
+  // entry ram
+  logic rd_en;
+  sb_t rd_addr;
+  state_entry_t rd_data;
+  logic wr_en;
+  sb_t wr_addr;
+  state_entry_t wr_data;
+
+  // record changes, a read in one cycle and the write in the next
+  logic event_take;
+  logic event_w_r;
+  logic [63:0] event_r;
+  seq_t event_base_r;
+  sb_t event_sb;
+  logic [3:0] event_type;
+  state_entry_t event_entry;
+  logic snap_take;
+
+  // sweep
+  logic [AXI_ADDR_W-1:0] remap_base_r;
+  logic [BEAT_INDEX_W:0] sent_r;
+  logic [BEAT_INDEX_W:0] arrived_r;
+  logic [PLANE_COUNT_W-1:0] planes_r;
+  logic [4:0] beat_planes;
+  state_entry_t entry_r;
+  logic entry_due_r;
+  sb_restore_t restore_r;
+  logic [10:0] last_sb;
+  logic [PAGE_W-1:0] block_pages;
+  logic unused_bits;
+
+  always_ff @(posedge i_clk) begin
+    remap_base_r <= i_cfg.region_base + {i_cfg.remap_page[AXI_ADDR_W-13:0], 12'd0};
+  end
+
+  assign last_sb = i_cfg.superblocks - 1'b1;
+  assign block_pages = i_cfg.pages - PAGE_W'(3);
+
+  // phases
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= STATES_IDLE;
+      index_r <= '0;
+    end else begin
+      case (state_r)
+        STATES_IDLE: begin
+          if (i_start) begin
+            state_r <= STATES_CLEAR;
+            index_r <= '0;
+          end
+        end
+        STATES_CLEAR: begin
+          index_r <= index_r + 1'b1;
+          if (index_r == '1) begin
+            state_r <= STATES_COLLECT;
+          end
+        end
+        STATES_COLLECT: begin
+          if (i_finish) begin
+            state_r <= STATES_SWEEP;
+            index_r <= SB_W'(1);
+          end
+        end
+        STATES_SWEEP: begin
+          if ({1'b0, index_r} > last_sb) begin
+            state_r <= STATES_IDLE;
+          end else begin
+            state_r <= STATES_COUNT;
+          end
+        end
+        STATES_COUNT: begin
+          if (arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
+            state_r <= STATES_PUSH;
+          end
+        end
+        STATES_PUSH: begin
+          if (i_restore_ready) begin
+            state_r <= STATES_SWEEP;
+            index_r <= index_r + 1'b1;
+          end
+        end
+        default: state_r <= STATES_IDLE;
+      endcase
+    end
+  end
+
+  assign o_cleared = state_r == STATES_COLLECT;
+  assign o_busy = state_r != STATES_IDLE && state_r != STATES_COLLECT;
+
+  // snapshot entries are written whole, records change the entry they name
+  assign event_type = i_event[63:60] == JREC_ESCAPE ? i_event[59:56] : 4'hF;
+  assign o_event_ready = state_r == STATES_COLLECT && !event_w_r;
+  assign event_take = i_event_valid && o_event_ready;
+  assign o_snap_ready = state_r == STATES_COLLECT && !event_w_r && !i_event_valid;
+  assign snap_take = i_snap_valid && o_snap_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_w_r <= 1'b0;
+    end else begin
+      event_w_r <= event_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (event_take) begin
+      event_r <= i_event;
+      event_base_r <= i_event_base;
+    end
+  end
+
+  always_comb begin
+    event_sb = event_r[SB_W-1:0];
+    case (event_r[59:56])
+      JREC_OPEN: event_sb = event_r[55:46];
+      JREC_ERASE: event_sb = event_r[29:20];
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    event_entry = rd_data;
+    event_entry.known = 1'b1;
+    case (event_r[59:56])
+      JREC_OPEN: begin
+        event_entry.state = SBS_OPEN;
+        event_entry.stream = event_r[45:44];
+        event_entry.no_summary = 1'b0;
+      end
+      JREC_CLOSE: begin
+        event_entry.state = SBS_CLOSED;
+        event_entry.close_stamp = event_base_r;
+      end
+      JREC_ERASE: begin
+        event_entry.state  = SBS_FREE;
+        event_entry.erases = event_r[ERASES_W-1:0];
+      end
+      JREC_PARKED: event_entry.state = SBS_PARKED;
+      default: event_entry = rd_data;
+    endcase
+  end
+
+  always_comb begin
+    rd_en   = 1'b0;
+    rd_addr = index_r;
+    if (event_take) begin
+      rd_en = 1'b1;
+      case (event_type)
+        JREC_OPEN: rd_addr = i_event[55:46];
+        JREC_ERASE: rd_addr = i_event[29:20];
+        default: rd_addr = i_event[SB_W-1:0];
+      endcase
+    end else if (state_r == STATES_SWEEP) begin
+      rd_en = 1'b1;
+    end
+  end
+
+  always_comb begin
+    wr_en   = 1'b0;
+    wr_addr = event_sb;
+    wr_data = event_entry;
+    if (state_r == STATES_CLEAR) begin
+      wr_en   = 1'b1;
+      wr_addr = index_r;
+      wr_data = '0;
+    end else if (event_w_r) begin
+      wr_en = 1'b1;
+    end else if (snap_take) begin
+      wr_en = 1'b1;
+      wr_addr = i_snap_sb;
+      wr_data = '{
+          known: 1'b1,
+          state: i_snap[2:0],
+          stream: i_snap[4:3],
+          no_summary: i_snap[5],
+          erases: i_snap[25:6],
+          close_stamp: i_snap[127:80]
+      };
+    end
+  end
+
+  mft_ram_1r1w #(
+      .WIDTH($bits(state_entry_t)),
+      .DEPTH(NUM_SUPERBLOCKS)
+  ) u_entries (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd_data),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(wr_data)
+  );
+
+  // present planes of the dies in use, counted over the 32 remap beats in any order
+  assign o_mem_rd_req_valid = state_r == STATES_COUNT && sent_r != (BEAT_INDEX_W + 1)'(REMAP_BEATS);
+  assign o_mem_rd_req = '{
+          addr: remap_base_r + AXI_ADDR_W'({index_r, sent_r[BEAT_INDEX_W-1:0], 5'd0}),
+          tag: MEM_TAG_W'(sent_r[BEAT_INDEX_W-1:0])
+      };
+
+  always_comb begin
+    beat_planes = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (i_mem_rd_rsp.resp == AXI_RESP_OKAY && i_mem_rd_rsp.data[16*i+10+:6] == '0
+          && {1'b0, i_mem_rd_rsp.tag[BEAT_INDEX_W-1:1]} < i_cfg.channels
+          && {1'b0, i_mem_rd_rsp.tag[0], i[3:2]} < i_cfg.dies) begin
+        beat_planes = beat_planes + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_r <= '0;
+      arrived_r <= '0;
+      planes_r <= '0;
+    end else if (state_r == STATES_SWEEP) begin
+      sent_r <= '0;
+      arrived_r <= '0;
+      planes_r <= '0;
+    end else begin
+      if (o_mem_rd_req_valid && i_mem_rd_req_ready) begin
+        sent_r <= sent_r + 1'b1;
+      end
+      if (i_mem_rd_rsp_valid) begin
+        arrived_r <= arrived_r + 1'b1;
+        planes_r  <= planes_r + PLANE_COUNT_W'(beat_planes);
+      end
+    end
+  end
+
+  // the entry read in the sweep cycle arrives in the first count cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_due_r <= 1'b0;
+    end else begin
+      entry_due_r <= state_r == STATES_SWEEP;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (entry_due_r) begin
+      entry_r <= rd_data;
+    end
+  end
+
+  // An open or erasing superblock comes back closed without summary and a victim closed as it
+  // was, so the collector takes it again. An unknown superblock is free unless it has no plane.
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATES_COUNT && arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
+      restore_r.sb <= index_r;
+      restore_r.stream <= entry_r.stream;
+      restore_r.erases <= entry_r.erases;
+      restore_r.close_stamp <= entry_r.close_stamp;
+      restore_r.no_summary <= entry_r.no_summary;
+      restore_r.capacity <= slots_t'(planes_r * block_pages) << 2;
+      restore_r.state <= entry_r.state;
+      if (!entry_r.known) begin
+        restore_r.state <= (planes_r == '0) ? SBS_RESERVED : SBS_FREE;
+        restore_r.stream <= '0;
+        restore_r.no_summary <= 1'b0;
+      end else begin
+        case (entry_r.state)
+          SBS_OPEN, SBS_ERASING: begin
+            restore_r.state <= SBS_CLOSED_NO_SUM;
+            restore_r.no_summary <= 1'b1;
+          end
+          SBS_VICTIM: begin
+            restore_r.state <= entry_r.no_summary ? SBS_CLOSED_NO_SUM : SBS_CLOSED;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign o_restore_valid = state_r == STATES_PUSH;
+  assign o_restore = restore_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_r <= 1'b0;
+    end else if (i_start) begin
+      error_r <= 1'b0;
+    end else if (i_mem_rd_rsp_valid && i_mem_rd_rsp.resp != AXI_RESP_OKAY) begin
+      error_r <= 1'b1;
+    end
+  end
+
+  assign o_error = error_r;
+
+  assign unused_bits = ^{
+    event_r[63:60],
+    event_r[43:30],i_snap[31:26], i_snap[79:32], i_mem_rd_rsp.tag[MEM_TAG_W-1:BEAT_INDEX_W],
+                         i_cfg};
+
+  // checks
+  a_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_rd_req_valid && !i_mem_rd_req_ready |=> o_mem_rd_req_valid && $stable(
+      o_mem_rd_req
+  ));
+  a_restore_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_restore_valid && !i_restore_ready |=> o_restore_valid && $stable(
+      o_restore
+  ));
+  a_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_rd_rsp_valid |-> state_r == STATES_COUNT && arrived_r != sent_r);
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == STATES_IDLE);
+
+endmodule
