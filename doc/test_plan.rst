@@ -196,6 +196,10 @@ Unit tests
        generation, a second rebuild over the rebuilt table, a slot beyond the array, a page
        without the magic, an uncorrectable page read, an SLVERR on a scan array read, and an empty
        scan set with a single journal page
+   * - ``rebuild_states``
+     - Superblock states against a model table: snapshot entries of every state, open, close,
+       erase and parked records among others, absent planes and superblocks without a plane, the
+       restore of every superblock in order with backpressure, and a reset between runs
    * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
      - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
        force: random membership with many equal keys, bursts on one leaf and on siblings, removal
