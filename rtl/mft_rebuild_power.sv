@@ -50,6 +50,12 @@ module mft_rebuild_power
     output xlate_req_t o_xreq,
     input  logic       i_xrsp_valid,
 
+    // superblock records of replay
+    output logic        o_event_valid,
+    input  logic        i_event_ready,
+    output logic [63:0] o_event,
+    output seq_t        o_event_base,
+
     // skipped slots
     output logic       o_log_valid,
     input  logic       i_log_ready,
@@ -246,7 +252,11 @@ module mft_rebuild_power
       .o_dealloc_valid   (dealloc_valid),
       .i_dealloc_ready   (dealloc_ready),
       .o_dealloc_lba     (dealloc_lba),
-      .o_dealloc_seq     (dealloc_seq)
+      .o_dealloc_seq     (dealloc_seq),
+      .o_event_valid     (o_event_valid),
+      .i_event_ready     (i_event_ready),
+      .o_event           (o_event),
+      .o_event_base      (o_event_base)
   );
 
   // replay owns the read, job and update ports until it ends

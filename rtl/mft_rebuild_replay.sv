@@ -46,7 +46,13 @@ module mft_rebuild_replay
     output logic o_dealloc_valid,
     input  logic i_dealloc_ready,
     output lba_t o_dealloc_lba,
-    output seq_t o_dealloc_seq
+    output seq_t o_dealloc_seq,
+
+    // superblock records towards the superblock states
+    output logic        o_event_valid,
+    input  logic        i_event_ready,
+    output logic [63:0] o_event,
+    output seq_t        o_event_base
 );
 
   localparam int unsigned PAGE_BEATS = 128;
@@ -141,6 +147,8 @@ module mft_rebuild_replay
   logic [63:0] record;
   logic record_delta;
   logic record_dealloc;
+  logic record_event;
+  logic event_take;
   logic [SEQ_LOW_W-1:0] dealloc_offset;
   logic [SEQ_LOW_W-1:0] dealloc_seq_low;
   logic record_take;
@@ -466,6 +474,13 @@ module mft_rebuild_replay
 
   assign record_delta = record[63:60] != JREC_ESCAPE;
   assign record_dealloc = record[63:60] == JREC_ESCAPE && record[59:56] == 4'(JREC_DEALLOC);
+  assign record_event = record[63:60] == JREC_ESCAPE && (record[59:56] == 4'(JREC_OPEN)
+      || record[59:56] == 4'(JREC_CLOSE) || record[59:56] == 4'(JREC_ERASE)
+      || record[59:56] == 4'(JREC_PARKED));
+  assign o_event_valid = (mask_r != '0) && record_event;
+  assign o_event = record;
+  assign o_event_base = seq_base_r;
+  assign event_take = o_event_valid && i_event_ready;
   assign dealloc_offset = record[32+:SEQ_LOW_W];
   assign dealloc_seq_low = seq_base_r[SEQ_LOW_W-1:0] + dealloc_offset;
   assign dealloc_room = 32'(dealloc_count) < DEALLOC_DEPTH;
@@ -479,7 +494,8 @@ module mft_rebuild_replay
           cookie: '0
       };
   assign update_take = o_xreq_valid && i_xreq_ready;
-  assign record_take = (mask_r != '0) && (update_take || !(record_delta || record_dealloc));
+  assign record_take = (mask_r != '0)
+      && (update_take || event_take || !(record_delta || record_dealloc || record_event));
   assign mask_left = record_take ? (mask_r & ~pick) : mask_r;
   assign dealloc_push = update_take && record_dealloc;
 

@@ -208,6 +208,10 @@ to the first missing number in the journal page index.
      -
      - ``xlate_req_t``
      - UPDATE requests of steps 4 and 6
+   * - ``o_event_valid``, ``i_event_ready``, ``o_event``, ``o_event_base``
+     - out, in, out, out
+     - 1, 1, 64, ``seq_t``
+     - Superblock records of replay in journal order, with the sequence base of their page
    * - ``o_log_*``
      - out
      - ``log_entry_t``
@@ -262,9 +266,10 @@ sequence base. Beat 1 gives the record count, and, for the last page, the sequen
 S_low and the scan set, which start the array clearing. The records of the later beats, up to the
 record count, leave one a cycle. A mapping delta becomes an UPDATE of its LBA to its entry, and a
 deallocate an UPDATE to UNMAPPED with the low 24 bits of its number (sequence base plus offset) in
-``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. Other records are
-passed over, because the superblock states are not restored yet. Replay ends when every page has
-been parsed, every UPDATE has its response and every deallocate has been taken.
+``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. A superblock
+open, close, erase or parked record leaves on ``o_event_*`` with the page's sequence base, for
+the superblock states. Other records are passed over. Replay ends when every page has been
+parsed, every UPDATE has its response and every deallocate has been taken.
 
 Entry i of the scan array is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
 and bits 63:32 the new mapping entry (a PPA, or UNMAPPED for a deallocate). Entry i stands for

@@ -40,6 +40,11 @@ module rebuild_power_tb;
   logic [SCAN_SET_SIZE-1:0][15:0] recovered_scan_set;
   logic records_open;
   int open_delay;
+  logic event_valid;
+  logic event_ready;
+  logic [63:0] event_rec;
+  seq_t event_base;
+  int events_seen;
   logic [SCAN_SET_SIZE-1:0][15:0] scan_set;
   logic done_pulse;
   logic dut_error;
@@ -121,6 +126,10 @@ module rebuild_power_tb;
       .i_xreq_ready      (xreq_ready[XC_REBUILD]),
       .o_xreq            (xreq[XC_REBUILD]),
       .i_xrsp_valid      (xrsp_valid[XC_REBUILD]),
+      .o_event_valid     (event_valid),
+      .i_event_ready     (event_ready),
+      .o_event           (event_rec),
+      .o_event_base      (event_base),
       .o_log_valid       (log_valid),
       .i_log_ready       (log_ready),
       .o_log             (log_entry)
@@ -768,6 +777,26 @@ module rebuild_power_tb;
       end
       if (done_pulse) done_count++;
 
+      // superblock records leave in journal order with their page's sequence base
+      if (event_valid && event_ready) begin
+        int k;
+        int n;
+        k = -1;
+        n = 0;
+        foreach (journal[i]) begin
+          if (journal[i][63:60] == 4'hF && (journal[i][59:56] == 4'(JREC_OPEN)
+              || journal[i][59:56] == 4'(JREC_CLOSE) || journal[i][59:56] == 4'(JREC_ERASE)
+              || journal[i][59:56] == 4'(JREC_PARKED))) begin
+            if (n == events_seen) k = i;
+            n++;
+          end
+        end
+        if (k < 0 || journal[k] != event_rec || longint'(event_base) != S_LOW - 1000)
+          fail($sformatf("superblock record %0d is %h base %0d", events_seen, event_rec, event_base));
+        events_seen++;
+      end
+      event_ready <= $urandom_range(0, 99) < 70;
+
       // the journal takes the recovered start some time after the last page header is read
       if (xreq_valid[XC_REBUILD] && !records_open) fail("UPDATE offered before records are open");
       if (start) records_open <= 1'b0;
@@ -793,6 +822,7 @@ module rebuild_power_tb;
     done_count = 0;
     max_outstanding = 0;
     page_jobs = 0;
+    events_seen = 0;
     open_delay = $urandom_range(0, 3000);
     first_page <= first_number;
     end_page <= end_number;
@@ -833,6 +863,15 @@ module rebuild_power_tb;
     if (logs_seen != expected_log.num()) fail($sformatf("%s: %0d slots logged, expected %0d", name, logs_seen, expected_log.num()));
     if (max_outstanding > SCAN_DEPTH) fail($sformatf("%s: %0d jobs outstanding", name, max_outstanding));
     if (done_count != 1) fail($sformatf("%s: %0d done pulses", name, done_count));
+    begin
+      int n;
+      n = 0;
+      foreach (journal[i])
+        if (journal[i][63:60] == 4'hF && (journal[i][59:56] == 4'(JREC_OPEN)
+            || journal[i][59:56] == 4'(JREC_CLOSE) || journal[i][59:56] == 4'(JREC_ERASE)
+            || journal[i][59:56] == 4'(JREC_PARKED))) n++;
+      if (events_seen != n) fail($sformatf("%s: %0d superblock records, expected %0d", name, events_seen, n));
+    end
     mismatches = 0;
     for (int l = 0; l < MAX_LBA && !skip_table; l++) begin
       if (table_entry(l) != expected_table[l]) begin
