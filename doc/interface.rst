@@ -649,7 +649,8 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
        page (261 pages)
    * - Rebuild arrays
      - ``REBUILD_PAGE``
-     - Journal page index and the sequence-ordered scan array used by rebuild
+     - Journal page index of rebuild (64 pages), eight replay buffers, then the scan array of
+       rebuild (8 bytes an entry, 16,777,216 entries)
    * - Block remap
      - ``REMAP_PAGE``
      - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``
@@ -1228,6 +1229,9 @@ point into its superblock. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + 
    * - 0x08
      - Uncorrectable relocation read
      - LBA, PPA
+   * - 0x09
+     - Slot skipped by the rebuild scan because it could not be read
+     - 0, PPA
    * - 0x80
      - Fatal error
      - 0, 0
@@ -1246,7 +1250,18 @@ starts FORMAT (a new, empty namespace) or REBUILD (recovery after a power cut). 
 only in the idle state, so exactly one of them runs after each reset. FORMAT writes
 UNMAPPED to every table entry below ``MAX_LBA``, erases every block that the block remap names
 for superblocks 1 to ``GEO_SUPERBLOCKS`` - 1, fills the free pool with the superblocks that have
-at least one block and no failed erase, and ends in the ready state with ``format done`` set. Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
+at least one block and no failed erase, and ends in the ready state with ``format done`` set.
+
+REBUILD reads the block remap to find the blocks of the anchor, the metadata chain and the scan
+set, and DRAM holds nothing useful after a power cut. Before REBUILD, firmware must therefore
+write the factory block remap again, as before FORMAT, and then the geometry and region
+registers as before, a new ``EPOCH`` and ``CKPT_INTERVAL``. Blocks replaced since FORMAT are known
+only to the block: rebuild writes the block-remap snapshot of the last completed checkpoint round
+over the remap area before it reads any superblock other than superblock 0. REBUILD ends in the
+ready state with ``rebuild done`` set and ``IRQ_STATUS`` bit 2 raised, or in the failed state with
+a LOG_FATAL entry.
+
+Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,
 and returns to the ready state.
 

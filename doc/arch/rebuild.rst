@@ -1,9 +1,11 @@
 mft_rebuild
 -----------
 
-The rebuild unit runs FORMAT and the walk of the valid-count recount. Power-loss rebuild is not
-built yet. A REBUILD start is answered with a fatal pulse and a LOG_FATAL entry, so the block
-enters the failed state.
+The rebuild unit runs FORMAT, the walk of the valid-count recount and the power-loss rebuild.
+Rebuild steps 4 to 6 (replay, the OOB scan and the sequence-ordered walk) are built in
+``mft_rebuild_power``. Steps 1 to 3, the restore of superblock states, step 7 and the wiring of
+these steps into ``mft_rebuild`` are not built yet, so a REBUILD start is still answered with a
+fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -69,10 +71,29 @@ enters the failed state.
      - ``log_entry_t``
      - Error log port of source ``SRC_REBUILD``
 
-The unit is ``mft_rebuild`` with two sub-modules. ``mft_rebuild_remap`` reads the block remap and
-turns it into erase jobs, reverse spare table writes and one post per superblock.
-``mft_rebuild_walk`` sends the lookups of a walk, so that power-loss rebuild can use it as its
-last step.
+The unit is ``mft_rebuild`` with these sub-modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``mft_rebuild_remap``
+     - Block remap reads of FORMAT, erase jobs, reverse spare table writes, one post per superblock
+   * - ``mft_rebuild_walk``
+     - Lookups of the recount walk
+   * - ``mft_rebuild_power``
+     - Sequencing of steps 4 to 6, scan array clearing and writes, sequence restart
+   * - ``mft_rebuild_states``
+     - Superblock states from the snapshot and the replayed records, capacities from the block
+       remap, restores into the block manager
+   * - ``mft_rebuild_replay``
+     - Step 4: page index reads, page reads into the replay buffers, headers, UPDATE requests and
+       deallocates of the records
+   * - ``mft_rebuild_scan``
+     - Step 5: remap loads of the scan set, READ_OOB jobs, OOB checks, scan array writes
+   * - ``mft_rebuild_order``
+     - Step 6: scan array reads in order, UPDATE requests
 
 Format
 ~~~~~~
@@ -141,6 +162,210 @@ order. A 64-bit map marks the answered LBAs above the lowest unanswered one (low
 up by one a cycle over answered LBAs. LBA x is sent only while x - low is below 64, so at most 64
 lookups are outstanding and every response finds its place in the map. The walk ends when every
 LBA is sent and answered. No second start is offered while a walk runs.
+
+Power-loss rebuild
+~~~~~~~~~~~~~~~~~~
+
+Rebuild follows the seven steps given under Units of later releases (``mft_rebuild``).
+``mft_rebuild_power`` runs steps 4 to 6. It is started with J, the page number replay starts
+from, and the first missing page number, both found in step 2, and ends with one done pulse and
+the sequence number at which the counter restarts. Step 2 leaves the PPA of every page from J up
+to the first missing number in the journal page index.
+
+.. list-table:: Ports of ``mft_rebuild_power``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_start``, ``i_first_page``, ``i_end_page``
+     - in
+     - 1, ``jpage_t``, ``jpage_t``
+     - Start pulse with J and the first missing page number, which must differ
+   * - ``o_recovered``, ``o_slow``, ``o_scan_set``
+     - out
+     - 1, ``seq_t``, ``scan_set_t``
+     - Level, S_low and scan set of the last page header are known (held until the next start)
+   * - ``i_records_open``
+     - in
+     - 1
+     - Level, the journal has taken the new generation with the held S_low and scan set. It must
+       stay high until the next reset.
+   * - ``o_done``, ``o_error``, ``o_seq_restart``
+     - out
+     - 1, 1, ``seq_t``
+     - Done pulse, with the error flag and the restart value valid in that cycle
+   * - ``o_mem_rd_req_*``, ``o_mem_wr_req_*``
+     -
+     - ``mem_rd_req_t``, ``mem_wr_req_t``
+     - Index, replay buffer, remap and scan array reads, array clearing and entry writes
+   * - ``o_job_*``, ``i_done_*``
+     -
+     - ``sched_job_t``, ``sched_done_t``
+     - Page reads of replay and READ_OOB jobs of the scan
+   * - ``o_xreq_*``, ``i_xrsp_valid``
+     -
+     - ``xlate_req_t``
+     - UPDATE requests of steps 4 and 6
+   * - ``o_event_valid``, ``i_event_ready``, ``o_event``, ``o_event_base``
+     - out, in, out, out
+     - 1, 1, 64, ``seq_t``
+     - Superblock records of replay in journal order, with the sequence base of their page
+   * - ``o_log_*``
+     - out
+     - ``log_entry_t``
+     - LOG_SCAN_SKIP entries
+
+The rebuild area at ``REBUILD_PAGE`` holds three parts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pages
+     - Content
+   * - 0 to 63
+     - Journal page index: the 32-bit PPA of page number p at byte ``4 (p mod 65,536)``
+   * - 64 to 71
+     - Eight replay buffers, read into by handle ``REGION_HANDLE_BASE + REBUILD_PAGE + 64 + b``
+   * - 72 on
+     - Scan array, ``SCAN_ENTRIES`` entries of 8 bytes
+
+.. list-table:: Parameters of ``mft_rebuild_power``
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``SCAN_ENTRIES``
+     - 16,777,216
+     - Entries of the scan array, a power of two (128 MiB of DRAM)
+   * - ``SCAN_DEPTH``
+     - 1,024
+     - READ_OOB jobs outstanding
+   * - ``ORDER_DEPTH``
+     - 32
+     - Scan array reads outstanding in step 6
+
+Replay reads the last page (the first missing number minus one) for its header alone, and then
+every page from J up in order. Page k of that sequence goes to replay buffer k mod 8, which it
+takes once the page before it in that buffer has been read out. A page is started by a read of
+its index beat, whose answer sends a READ job (class metadata, ``ctx`` the buffer) into the
+buffer. The beats of the pages whose READ has completed are read in page and beat order with up
+to 32 reads outstanding, land in a 32-beat reorder RAM addressed by the read tag, and leave it in
+order through a four-entry FIFO. Index reads go before beat reads, and a read that is not taken
+is offered again before any other.
+
+Every UPDATE of steps 4 and 6 waits for ``i_records_open``, because the journal must take the new
+generation (Rebuild generations in the journal's section) before it takes any record. The
+recovered S_low and scan set that the generation carries are on ``o_slow`` and ``o_scan_set``
+from the cycle ``o_recovered`` rises.
+
+Beat 0 of a page must hold the journal magic and the expected page number, and gives the
+sequence base. Beat 1 gives the record count, and, for the last page, the sequence head at seal,
+S_low and the scan set, which start the array clearing. The records of the later beats, up to the
+record count, leave one a cycle. A mapping delta becomes an UPDATE of its LBA to its entry, and a
+deallocate an UPDATE to UNMAPPED with the low 24 bits of its number (sequence base plus offset) in
+``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. A superblock
+open, close, erase or parked record leaves on ``o_event_*`` with the page's sequence base, for
+the superblock states. Other records are passed over. Replay ends when every page has been
+parsed, every UPDATE has its response and every deallocate has been taken.
+
+Entry i of the scan array is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
+and bits 63:32 the new mapping entry (a PPA, or UNMAPPED for a deallocate). Entry i stands for
+sequence number S_low + i. An entry whose LBA is at or above ``0xF000_0000`` is empty. DRAM holds
+nothing useful after a power cut, so the array is first cleared to all ones, one full beat a
+cycle from entry 0 up, and the unit waits for every write response before it takes a
+deallocate. A deallocate at or above S_low becomes the entry (LBA, UNMAPPED) at its index. The
+scan starts once replay has ended.
+
+Step 5 visits the places of the scan set in order and skips invalid places. For each superblock
+it reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM,
+and then sends a READ_OOB job (class metadata, ``ctx`` 0) for every slot of every present block
+up to the last page of the block. Present means bits 15:10 of the remap entry are zero, as in the
+block manager. The visit order is page outermost, then plane, then slot, then die, then channel
+fastest, so consecutive jobs go to different dies and each die keeps its four reads in flight.
+Each visit reads the remap RAM, selects the entry in the next cycle and pushes the job in the
+cycle after into a four-entry FIFO. A visit starts only when the FIFO has room for it and for the
+two visits behind it, and while fewer than ``SCAN_DEPTH`` jobs are outstanding. The remap of the
+next superblock is loaded after the last visit of the previous one.
+
+Completions are taken in any order, one a cycle, and pass three stages: take, check and write.
+The check computes the OOB CRC and the index (sequence number minus S_low) side by side. A slot is
+a trusted host slot when its status is clean or corrected, its CRC matches, its kind is data, its
+stream is hot or cold and its LBA is below ``MAX_LBA``. Such a slot at or above S_low is written
+as (LBA, PPA) at its index with the eight byte strobes of the entry. A completion with any other
+status is logged as LOG_SCAN_SKIP with the PPA and adds nothing, so the write in that slot is
+lost and its LBA keeps its previous copy. Every readable slot whose CRC matches, of any kind,
+takes part in the highest sequence number found. The scan ends when every job has completed and
+every array write has its response.
+
+Step 6 reads the array beats from 0 to the beat of the highest index written, with up to
+``ORDER_DEPTH`` reads outstanding. A read's tag is its beat number modulo ``ORDER_DEPTH``, the
+beat lands at that place of a reorder RAM, and beats leave the RAM in order through a four-entry
+FIFO. Every entry that is not empty becomes an UPDATE on ``XC_REBUILD`` with the entry's LBA and
+new entry, at most one a cycle. Its ``expected[23:0]`` carries the low 24 bits of the entry's
+sequence number (S_low plus the index), from which the journal rebuilds the number of a
+deallocate record. Because the engine applies the requests of one entry in the order
+it takes them, the last change of each LBA is its write or deallocate with the highest sequence
+number. The step ends when every UPDATE has its response.
+
+``o_seq_restart`` is the larger of the page's sequence head and one above the highest sequence
+number found. Any DRAM response other than OKAY, a page read that is not clean or corrected, a
+page without the magic or with another page number, and an index at or above ``SCAN_ENTRIES``
+set ``o_error``, since the rebuilt table could then miss a write. The steps still run to their
+end.
+
+Superblock states
+~~~~~~~~~~~~~~~~~
+
+``mft_rebuild_states`` keeps one entry per superblock in a 1,024-word RAM (known flag, state,
+stream, no-summary flag, erase count and close stamp), which it clears in its first 1,024 cycles
+after ``i_start``. It then takes the entries of the superblock-table snapshot, one a cycle, and
+the superblock records of replay with the sequence base of their page, one every two cycles (a
+read in one cycle, the write in the next). A snapshot entry sets the whole entry. The records
+change the entry they name:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Change
+   * - Superblock open
+     - state open, the record's stream, no-summary flag cleared
+   * - Superblock close
+     - state closed, close stamp the page's sequence base
+   * - Superblock erase
+     - state free, the record's erase count
+   * - Superblock parked
+     - state parked
+
+Other records change nothing. The close record holds no stamp, so the page's sequence base stands
+in for it, which is at or below the real stamp and makes the superblock look older to the
+cost-benefit policy.
+
+After ``i_finish`` the unit visits superblocks 1 to ``GEO_SUPERBLOCKS`` - 1 in order. For each it
+reads the 32 remap beats of the superblock with up to 32 outstanding, counts the present planes
+of the channels and dies in use as the beats arrive, and sends one restore to the block manager
+with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Restored state
+   * - Open or erasing
+     - closed without summary
+   * - Victim
+     - closed, or closed without summary when its flag is set
+   * - Unknown (neither in the snapshot nor in a record)
+     - free, or retired when no plane is present
+   * - Any other
+     - as it is
+
+An unknown superblock can only be one that FORMAT left free and nothing has touched since, because
+the snapshot of a completed round names every superblock. A remap read other than OKAY sets
+``o_error``.
 
 Errors
 ~~~~~~

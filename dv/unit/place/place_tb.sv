@@ -463,7 +463,10 @@ module place_tb;
       .o_snap_req_ready       (),
       .i_snap_req_sb          ('0),
       .o_snap_rsp_valid       (),
-      .o_snap_rsp             ()
+      .o_snap_rsp             (),
+      .i_restore_valid        (1'b0),
+      .o_restore_ready        (),
+      .i_restore              ('0)
   );
 
   // reference helpers
