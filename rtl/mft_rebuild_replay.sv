@@ -575,7 +575,8 @@ module mft_rebuild_replay
     i_cfg.rd_limit,
     i_cfg.ckpt_interval,
     i_cfg.age_limit,
-    i_cfg.maint_share
+    i_cfg.maint_share,
+    i_cfg.wear_page
 };
 
   // checks

@@ -474,7 +474,8 @@ module mft_rebuild_scan
                            i_cfg.gc_page, i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve,
                            i_cfg.pad_idle, i_cfg.hot_window, i_cfg.wl_spread,
                            i_cfg.refresh_bucket, i_cfg.rd_limit, i_cfg.ckpt_interval,
-                           i_cfg.age_limit, i_cfg.maint_share, i_cfg.remap_page[31:28]};
+                           i_cfg.age_limit, i_cfg.maint_share, i_cfg.wear_page,
+                           i_cfg.remap_page[31:28]};
 
   // checks
   a_job_room :

@@ -1721,7 +1721,9 @@ module place_tb;
     handle_t handles[$];
     meta_fail_next = 1;
     meta_done_q.delete();
-    for (int i = 0; i < 5; i++) begin
+    // an anchor slot is a group of its own at the PPA in aux, so one is sent, at the first
+    // wordline of block 0 on channel 0, die 0, plane 0
+    for (int i = 0; i < ((kind == KIND_ANCHOR) ? 1 : 5); i++) begin
       handle_t h;
       h = 32'h7000_0000 + 32'(kind) * 256 + 32'(i);
       handles.push_back(h);
