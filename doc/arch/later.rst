@@ -1,24 +1,23 @@
 Units of later releases
 -----------------------
 
-The units below are specified here and are not built yet. The known-issues list in the README
-names them. Until they exist, the top stands in for their channels: the journal answers every
-superblock-naming request and every barrier at once and gives the current S_low as the durable
-one.
+Power-loss rebuild is specified here and is built only in part. The journal (``mft_journal`` with
+its checkpoint and anchor sub-modules) is built and tested at its own ports, but the top does not
+connect it yet, because the collector's fill runs stop with it in place. In that stop the free
+count sits below ``RESERVE``, no naming or metadata group is pending, and the open journal page
+stays unsealed with the durable S_low just below S_low. The likely cause, not yet confirmed, is
+that the collector waits for the durable S_low to pass a victim's last sequence number without
+asking the journal for a seal, while the held host adds no records. Until the journal is
+connected, the top answers every superblock-naming request and every journal barrier at once,
+takes every translation result and superblock event, gives the current S_low as the durable one
+and sends no metadata slot. A REBUILD start is answered with a fatal pulse.
 
-Journal checkpoints
-~~~~~~~~~~~~~~~~~~~
-
-Checkpoints copy table segments round-robin, one segment every ``CKPT_INTERVAL`` journal pages.
-A copy records J, the next journal page, runs the translation engine's clean walk for the
-segment, waits for responses to every table write issued before the walk ended, and programs the
-table pages from DRAM through region handles. Its completion record is journaled when all its
-pages are programmed. Each round also snapshots the superblock and bad-block tables. Journal
-pages older than the oldest live J, and metadata superblocks holding only such pages, are erased
-without relocation. The anchor, in two blocks of superblock 0 used alternately, is programmed
-whenever the chain of live metadata superblocks changes and before a page is written to a newly
-opened metadata superblock. It also records each new rebuild generation and its first page
-number before any page of that generation is written.
+Of the rebuild steps below, step 1 (``mft_rebuild_anchor``), step 2 and the record pass of step 3
+(``mft_rebuild_meta``, ``mft_rebuild_records``, described with the checkpoint sub-modules), steps 4
+to 6 (``mft_rebuild_power``) and the superblock states of step 7 (``mft_rebuild_states``) are built
+with unit tests of their own. The segment load of step 3, the sequencing of the steps inside
+``mft_rebuild``, the hand-over of the new generation to the journal and the connection at the top
+are not built.
 
 mft_rebuild
 ~~~~~~~~~~~

@@ -4,8 +4,12 @@ Manaslu-FTL is a hardware flash translation layer for a 16-channel, 128-die ente
 SSD, written in SystemVerilog. It maps 4 KiB LBAs to NAND slots through a mapping table in DRAM,
 places host writes in open superblocks as one-shot wordline groups, and schedules reads, programs
 and erases on per-die queues. Garbage collection copies the live slots of victim superblocks
-through the relocation stream and installs each copy by conditional update. It never touches user
-data: host buffers travel as buffer handles.
+through the relocation stream and installs each copy by conditional update. An error handler
+places the slots of failed programs again and replaces blocks whose erase failed, and a wear unit
+offers refresh and wear-leveling victims. It never touches user data: host buffers travel as
+buffer handles. The journal, its checkpoints and anchor, and most steps of power-loss rebuild are
+built and tested as units but are not yet connected, so the block does not yet recover from a
+power cut (see Known issues).
 
 ```
                  host commands / completions        AXI4-Lite, irq
@@ -31,6 +35,10 @@ data: host buffers travel as buffer handles.
                           |
               16 channel operation queues and completions
 ```
+
+Not drawn: `mft_errh` (program failures from placement, erase failures from the collector,
+grown bad and spare entries into the block manager), `mft_wear` (completion taps from the
+scheduler, maintenance victims to the collector) and `mft_journal` (built, not yet connected).
 
 ## Features
 
@@ -72,6 +80,11 @@ data: host buffers travel as buffer handles.
 - FORMAT: table initialisation, a read of the block remap, erase of every present block,
   reverse spare table fill and free-pool fill. The rebuild unit also runs the valid-count
   recount walk.
+- Built and tested at their own ports, not yet connected at the top: the journal (records in
+  application order in 4 KiB staging pages, page headers with S_low and the host scan set,
+  metadata groups one at a time, superblock naming after a durable page, barriers and forced
+  pages, checkpoint rounds behind clean walks, snapshots, the anchor and truncation), and rebuild
+  steps 1, 2, the record pass of step 3, steps 4 to 6 and the superblock states of step 7.
 
 Build options of `mft_top`: `MAP_CACHE`, `HOT_COLD` and `READ_DISTURB`, each 1 by default. The four
 shipped builds are the default and each option set to 0 alone, and every one is linted,
@@ -143,7 +156,8 @@ The test command is `make ci`, which runs, in order:
   the RTL and run against the test named in its row.
 
 Outside CI, `make formal` runs the SymbiYosys proofs in `dv/formal`, `make model` the Murphi
-models in `dv/murphi`, and `make synth` synthesizes the full-size default build with the
+models in `dv/murphi`, `make wa` the steady-state write-amplification run in `dv/measure`, and
+`make synth` synthesizes the full-size default build with the
 constraints in `syn/` and prints the slack table above. `.ci/run` installs what the targets need and calls `make ci`. The tools
 used for synthesis, simulation and equivalence, and which step runs on which tool, are listed in
 `tools/README.rst`. `dv/README.rst` describes how tests are added.
