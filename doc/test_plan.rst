@@ -132,10 +132,6 @@ the fill. A write that waits more than 500,000 cycles for its final record ends 
        figure of the build without the split, which runs first, and fails unless its own is lower.
    * - ``top_default_wait``
      - ``place_wait``
-     - Fill, then ``MAX_LBA`` uniform random writes at queue depth 32 with ``WL_SPREAD`` 2, so
-       that wear victims run. The wait of a write is from the cycle its
-       descriptor is accepted to the cycle its final record is taken, over the writes completed
-       after the first ERASE that follows the fill. Fails above 50,000 cycles.
      - Uniform random overwrites, a warm-up of 0.2 and a window of 0.1 times ``MAX_LBA``, with
        ``WL_SPREAD`` 2, so that wear victims run in the window once the wear unit exists (DR-12).
        The wait of a write is from the cycle its descriptor is accepted to the cycle its final

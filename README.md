@@ -104,25 +104,29 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.130 / 0.132 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
-| Fill and three overwrite passes with collection, default build, invariants checked | reported | 29,033 slots relocated, 2,577 block erases | `make test` (test `top_default_gc`) |
+| Fill and three overwrite passes with collection, default build, invariants checked | reported | 24,973 slots relocated, 2,132 block erases | `make test` (test `top_default_gc`) |
 | Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | not measured: host writes stall in the window | `make wa` |
 | The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) | `make test` (test `top_default_wa`) |
-| Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.375 with, 6.391 without (reference model 7.342 and 6.813) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
+| Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | above 500,000 cycles: host writes stall in the warm-up | `make test` (test `top_default_wait`) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: the journal is not connected and REBUILD fails at once | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -345.1 ps | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +19.8 ps | `make synth` |
 | Standard cells, macros | reported | 537,387, 2,534 | `make synth` |
-| Mutants in CI | 30 drawn, at most 2 waived | 32 killed, 2 waived | `make mutants` |
-| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | 31 minutes | `.ci/run` |
+| Mutants in CI | 30 drawn, at most 2 waived | 43 killed, 2 waived (45 rows run, 14 rows of units not in the run) | `make mutants` |
+| Time of `make ci` on 8 cores, tools installed, not a fresh clone | 10 minutes (aim) | 25 minutes | `make ci` |
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
 NAND times (read 200, program 1,500, erase 1,000 cycles). The collector's fill runs use 24
 superblocks and NAND times of 50, 400 and 300 cycles, the uniform write-amplification run 2
 channels of one die, 48 pages per block and 144 superblocks, the skew runs 64 superblocks at 25%
-over-provisioning and the placement-wait run 48 superblocks, as the test plan states. The proofs of `make formal` are bounded: the translation engine's to depth 15, the hazard
-table's to depth 28 (about 40 minutes). Power-loss recovery is not measured, because the journal
-and rebuild are not built.
+over-provisioning and the placement-wait run 48 superblocks, as the test plan states. The
+power-loss runs use 20 superblocks, MAX_LBA 1,024 and NAND times of 50, 600 and 600 cycles. The
+80/20 figures were taken after greedy changed to the most free slots; the synthesis figures below
+were taken before the error handler, the wear unit and that change. The proofs of `make formal`
+are bounded: the translation engine's to depth 15, the hazard table's to depth 28 (about 40
+minutes).
 
 Worst path into each unit from `make synth` (ideal clock, slack in ps):
 
