@@ -231,9 +231,6 @@ module mft_top
   logic sbinfo_rsp_valid;
   sb_info_t sbinfo_rsp;
   logic [SB_W:0] free_count;
-  logic free_push_valid;
-  logic free_push_ready;
-  sb_t free_push;
   logic trunc_push_valid;
   logic trunc_push_ready;
   sb_t trunc_push;
@@ -517,8 +514,6 @@ module mft_top
       .o_idle            ()
   );
 
-  // clients of later units
-
   // placement
   seq_t seq_head;
   logic prog_fail_valid;
@@ -702,8 +697,7 @@ module mft_top
   );
 
   // block manager
-  // The highest erase count is left open for the wear unit, which is not built yet, and nothing
-  // waits for the end of a recount. Rebuild restores no superblock state yet.
+  // Nothing waits for the end of a recount, and rebuild restores no superblock state yet.
   mft_blkmgr u_blkmgr (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -824,7 +818,6 @@ module mft_top
   );
 
   // completions of host reads and of the collector's jobs, tapped for the wear unit
-  // kind field of the collector's job context
   logic [1:0] gc_done_kind;
 
   assign gc_done_kind = done[SC_GC].ctx[SCHED_CTX_W-1-:2];
@@ -1044,27 +1037,61 @@ module mft_top
       .o_full ()
   );
 
-  // free pool pushes of FORMAT and of journal truncation, FORMAT first, held while one waits
-  logic push_pick_trunc;
-  logic push_hold_r;
-  logic push_hold_trunc_r;
+  // free pool pushes of FORMAT, of the error handler and of journal truncation, in that order
+  // of priority. The choice is held while the chosen push waits, so the block manager sees a
+  // stable payload.
+  typedef enum logic [1:0] {
+    PUSH_FORMAT,
+    PUSH_ERRH,
+    PUSH_TRUNC
+  } push_src_e;
 
-  assign push_pick_trunc = push_hold_r ? push_hold_trunc_r : trunc_push_valid && !free_push_valid;
+  push_src_e push_pick;
+  push_src_e push_hold_src_r;
+  logic push_hold_r;
+
+  always_comb begin
+    if (push_hold_r) begin
+      push_pick = push_hold_src_r;
+    end else if (format_push_valid) begin
+      push_pick = PUSH_FORMAT;
+    end else if (errh_push_valid) begin
+      push_pick = PUSH_ERRH;
+    end else begin
+      push_pick = PUSH_TRUNC;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       push_hold_r <= 1'b0;
-      push_hold_trunc_r <= 1'b0;
+      push_hold_src_r <= PUSH_FORMAT;
     end else begin
       push_hold_r <= pool_push_valid && !pool_push_ready;
-      push_hold_trunc_r <= push_pick_trunc;
+      push_hold_src_r <= push_pick;
     end
   end
 
-  assign pool_push_valid = push_pick_trunc ? trunc_push_valid : free_push_valid;
-  assign pool_push = push_pick_trunc ? trunc_push : free_push;
-  assign free_push_ready = !push_pick_trunc && pool_push_ready;
-  assign trunc_push_ready = push_pick_trunc && pool_push_ready;
+  always_comb begin
+    case (push_pick)
+      PUSH_FORMAT: begin
+        pool_push_valid = format_push_valid;
+        pool_push = format_push;
+      end
+      PUSH_ERRH: begin
+        pool_push_valid = errh_push_valid;
+        pool_push = errh_push;
+      end
+      default: begin
+        pool_push_valid = trunc_push_valid;
+        pool_push = trunc_push;
+      end
+    endcase
+  end
+
+  assign format_push_ready = push_pick == PUSH_FORMAT && pool_push_ready;
+  assign errh_push_ready = push_pick == PUSH_ERRH && pool_push_ready;
+  assign trunc_push_ready = push_pick == PUSH_TRUNC && pool_push_ready;
 
   // stream slots of the collector and the journal
   // Whole slots alternate between the two sources, and the grant is held while the chosen slot
@@ -1186,12 +1213,6 @@ module mft_top
       .i_log_ready          (log_ready[SRC_REBUILD]),
       .o_log                (log_entry[SRC_REBUILD])
   );
-
-  // free pushes of FORMAT and of superblocks whose failed blocks were made absent
-  assign free_push_valid = format_push_valid || errh_push_valid;
-  assign free_push = format_push_valid ? format_push : errh_push;
-  assign format_push_ready = free_push_ready;
-  assign errh_push_ready = free_push_ready && !format_push_valid;
 
   // memory ports of later units
   assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
