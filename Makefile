@@ -125,6 +125,7 @@ build-%: FORCE
 	  echo "$*: test.mk must set $(T)_TOP, $(T)_FILES and $(T)_MODE (binary or cpp)" | tee $(TEST_DIR)/build.log; \
 	elif $(VERILATOR) $(SIM_FLAGS) $(MODE_$($(T)_MODE)) $($(T)_VFLAGS) --Mdir $(TEST_DIR)/obj -o sim \
 	    --top-module $($(T)_TOP) $(WAIVERS) $($(T)_FILES) > $(TEST_DIR)/build.log 2>&1; then \
+	  find $(TEST_DIR)/obj -name '*.o' -o -name '*.a' | xargs rm -f; \
 	  touch $(TEST_DIR)/built; \
 	fi
 

@@ -49,6 +49,7 @@ run_row() {
     crash*) echo crash ;;
     *) echo "no build" ;;
   esac > "$dir/verdict"
+  rm -rf "$dir/build/test/$test/obj"
 }
 
 mkdir -p "$out"
