@@ -141,6 +141,52 @@ struct EraseFault {
   }
 };
 
+// One chosen ERASE fails: the first that starts in the array once armed and matches the filter.
+// Later erases wait until it has completed. An erase already in the array on another die fails as
+// well, because the NAND model's erase fault is not tied to a job, and its log entry is expected
+// like the target's.
+struct ChosenEraseFault {
+  bool armed = false, done = false;
+  uint64_t target = 0;
+  uint32_t ppa = 0;
+  unsigned others_failed = 0;
+  std::function<bool(const Nand::Job&)> pick;
+
+  void install(Bench& b) {
+    b.nand->on_start = [this, &b](const Nand::Job& job) {
+      if (job.op != NOP_ERASE || !armed || target || !pick(job)) return;
+      target = job.id;
+      ppa = job.ops[0].ppa;
+      b.nand->p_erase_fail = 1.0;
+    };
+    b.nand->on_complete = [this, &b](const Nand::Job& job) {
+      if (job.op != NOP_ERASE) return;
+      if (job.id == target) {
+        armed = false;
+        done = true;
+        b.nand->p_erase_fail = 0;
+      } else if (job.cpl.status == CST_ERASE_FAIL) {
+        b.model->expected_log.push_back(Model::LogEntry{0x05, 0, job.ops[0].ppa});
+        ++b.model->log_total;
+        ++others_failed;
+      }
+    };
+    b.nand->hold_start = [this](const Nand::Job& job) {
+      return job.op == NOP_ERASE && target && !done && job.id != target;
+    };
+  }
+  void arm() {
+    armed = true;
+    done = false;
+    target = 0;
+  }
+  void remove(Bench& b) {
+    b.nand->on_start = nullptr;
+    b.nand->on_complete = nullptr;
+    b.nand->hold_start = nullptr;
+  }
+};
+
 unsigned plane_index(const Ppa& p) { return 4 * (p.channel * 8 + p.die) + p.plane; }
 
 // After an erase failure the remap entry of the block's superblock and plane must name a spare of
@@ -547,6 +593,475 @@ void test_wear_level(Bench& b) {
   b.sweep_reads(0, b.cfg.max_lba, 64);
 }
 
+bool kind_in(const Nand::Job& job, unsigned kind) {
+  if (job.op != NOP_PROGRAM) return false;
+  for (const ChOp& op : job.ops)
+    if (!op.pad && Oob::from(op.oob).kind == kind) return true;
+  return false;
+}
+
+bool gc_summary_read(Bench& b, const Nand::Job& job) {
+  uint32_t base = b.cfg.region_handle_base + b.cfg.gc_page;
+  return job.op == NOP_READ && job.ops[0].handle >= base && job.ops[0].handle < base + 64;
+}
+
+bool metadata_program(const Nand::Job& job) {
+  return kind_in(job, KIND_JOURNAL) || kind_in(job, KIND_CHECKPOINT) || kind_in(job, KIND_ANCHOR);
+}
+
+void expect_log(Bench& b, unsigned code, uint32_t lba, uint32_t ppa) {
+  b.model->expected_log.push_back(Model::LogEntry{code, lba, ppa});
+  ++b.model->log_total;
+}
+
+// overwrites of every lba of a superblock but one, so that greedy takes it next
+void empty_superblock(Bench& b, unsigned sb) {
+  std::vector<uint32_t> live = live_lbas(b, sb);
+  for (size_t i = 1; i < live.size(); ++i) {
+    wait_depth(b, 16);
+    submit(b, OPC_WRITE, live[i], 1);
+  }
+  wait_idle(b);
+}
+
+// The summary group of a closing host superblock fails on its first plane. The collector must
+// still find every live slot of that superblock, through READ_OOB of the slots that the failed
+// summary slots cover, and relocate them before the erase.
+void test_err_program_summary(Bench& b) {
+  GcGeometry g = corner_geometry();
+  g.bad_blocks = false;
+  gc_bring_up(b, g);
+
+  uint32_t failed_ppa = 0;
+  unsigned failed_sb = 0;
+  b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+    if (failed_ppa || !kind_in(job, KIND_SUMMARY)) return 0;
+    failed_ppa = job.ops[0].ppa;
+    failed_sb = b.model->superblock_of(Ppa::from(failed_ppa));
+    expect_log(b, LOG_PROGRAM_FAIL, 0, failed_ppa);
+    return 1u << Ppa::from(failed_ppa).plane;
+  };
+  write_range(b, 0, 1200, 8);
+  wait_idle(b);
+  settle(b);
+  b.nand->fail_program = nullptr;
+  if (!failed_ppa) {
+    b.error("no summary group was programmed while 1,200 lbas were written");
+    return;
+  }
+  b.note("summary group at %s of superblock %u failed on its first plane", Ppa::from(failed_ppa).str().c_str(), failed_sb);
+
+  // the superblock is made the cheapest victim and collected
+  unsigned oob_reads = 0;
+  b.nand->on_accept = [&](const Nand::Job& job) {
+    if (job.op == NOP_READ_OOB && b.model->superblock_of(Ppa::from(job.ops[0].ppa)) == failed_sb) ++oob_reads;
+  };
+  uint64_t erased_before = b.model->erased_superblocks[failed_sb];
+  empty_superblock(b, failed_sb);
+  std::mt19937_64 trace(b.rng());
+  churn(b, trace, [&] { return b.model->erased_superblocks[failed_sb] > erased_before; }, 3000000,
+        "collection of the superblock whose summary failed");
+  b.nand->on_accept = nullptr;
+  b.note("superblock %u collected after %u READ_OOB jobs on it", failed_sb, oob_reads);
+  if (!oob_reads) b.error("superblock %u was collected without READ_OOB of the slots its failed summary covers", failed_sb);
+  wait_idle(b);
+  settle(b);
+  b.check_quiescent("after a summary program failure");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+// The journal needs checkpoint rounds and truncation to run on the small drive.
+void journal_bring_up(Bench& b, unsigned pages, unsigned superblocks) {
+  GcGeometry g = corner_geometry();
+  g.bad_blocks = false;
+  g.pages = pages;
+  g.superblocks = superblocks;
+  gc_bring_up(b, g);
+  b.regs->write(reg::CKPT_INTERVAL, 2);
+  if (b.regs->read(reg::CKPT_INTERVAL) != 2) b.error("CKPT_INTERVAL did not take 2");
+}
+
+// hot rewrites with FLUSH, which seal journal pages, until a condition holds
+void journal_traffic(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, uint64_t limit,
+                     const char* what, bool& journal_seen) {
+  uint64_t start = b.cycle;
+  while (!done()) {
+    if (!journal_seen && b.cycle - start > 300000) {
+      b.error("no journal page was programmed within 300,000 cycles of traffic, so %s cannot happen", what);
+      throw TestAbort{"no journal page"};
+    }
+    if (b.cycle - start > limit) {
+      b.error("watchdog: %s did not happen within %llu cycles of traffic", what, (unsigned long long)limit);
+      throw TestAbort{std::string("watchdog: ") + what};
+    }
+    if (b.host->queue.size() + b.host->in_flight() < 8) {
+      Command c;
+      c.opcode = trace() % 16 ? OPC_WRITE : OPC_FLUSH;
+      c.lba = uint32_t(trace() % 128);
+      if (trace() % 4 == 0) c.lba = uint32_t(trace() % b.cfg.max_lba);
+      b.host->submit(c);
+    }
+    b.step();
+  }
+}
+
+// A metadata group holding journal pages fails on one plane. The journal pages must be programmed
+// again, and the block must go on with no acknowledged write lost.
+void test_err_program_meta(Bench& b) {
+  journal_bring_up(b, 12, 16);
+  bool journal_seen = false;
+  uint32_t failed_ppa = 0;
+  std::set<uint32_t> pages;  // journal page numbers of the failed group
+  std::set<uint32_t> again;
+  b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+    if (failed_ppa || !kind_in(job, KIND_JOURNAL)) return 0;
+    failed_ppa = job.ops[0].ppa;
+    for (const ChOp& op : job.ops) {
+      Oob o = Oob::from(op.oob);
+      if (!op.pad && o.kind == KIND_JOURNAL) pages.insert(o.lba);
+    }
+    expect_log(b, LOG_PROGRAM_FAIL, 0, failed_ppa);
+    return 1u << Ppa::from(failed_ppa).plane;
+  };
+  b.nand->on_complete = [&](const Nand::Job& job) {
+    if (!metadata_program(job)) return;
+    journal_seen = true;
+    if (!failed_ppa || job.ops[0].ppa == failed_ppa) return;
+    if (job.cpl.status != CST_CLEAN && job.cpl.status != CST_CORRECTED) return;
+    for (const ChOp& op : job.ops) {
+      Oob o = Oob::from(op.oob);
+      if (!op.pad && o.kind == KIND_JOURNAL && pages.count(o.lba)) again.insert(o.lba);
+    }
+  };
+  std::mt19937_64 trace(b.rng());
+  journal_traffic(b, trace, [&] { return failed_ppa != 0; }, 1000000, "a failed journal program", journal_seen);
+  b.note("metadata group at %s with %zu journal pages failed on its first plane", Ppa::from(failed_ppa).str().c_str(),
+         pages.size());
+  b.nand->fail_program = nullptr;
+  journal_traffic(b, trace, [&] { return again.size() == pages.size(); }, 1000000,
+                  "a second program of the failed journal pages", journal_seen);
+  b.nand->on_complete = nullptr;
+  wait_idle(b);
+  settle(b);
+  b.check_quiescent("after a metadata program failure");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+// The first erase of a metadata superblock by journal truncation fails. The block is replaced
+// from its plane's spares like a failed erase of the collector, and the journal goes on.
+void test_err_erase_truncation(Bench& b) {
+  journal_bring_up(b, 6, 40);
+  bool journal_seen = false;
+  std::set<unsigned> metadata_sbs;
+  ChosenEraseFault fault;
+  fault.pick = [&](const Nand::Job& job) {
+    return metadata_sbs.count(b.model->superblock_of(Ppa::from(job.ops[0].ppa))) != 0;
+  };
+  fault.install(b);
+  b.nand->on_accept = [&](const Nand::Job& job) {
+    if (!metadata_program(job)) return;
+    journal_seen = true;
+    unsigned sb = b.model->superblock_of(Ppa::from(job.ops[0].ppa));
+    if (sb != 0) metadata_sbs.insert(sb);
+  };
+  fault.arm();
+  unsigned sb = 0;
+  std::mt19937_64 trace(b.rng());
+  journal_traffic(
+      b, trace,
+      [&] {
+        if (fault.target && !sb) sb = b.model->superblock_of(Ppa::from(fault.ppa));
+        return fault.done;
+      },
+      2500000, "an erase of a metadata superblock", journal_seen);
+  Ppa failed = Ppa::from(fault.ppa);
+  expect_log(b, LOG_ERASE_FAIL, 0, fault.ppa);
+  b.note("truncation erase of %s in metadata superblock %u failed", failed.str().c_str(), sb);
+
+  // the spare is in place once the error handler is done, and the journal goes on
+  b.run(20000);
+  check_spare(b, failed, sb);
+  uint64_t seen_at = b.cycle;
+  uint64_t last_journal = 0;
+  b.nand->on_accept = [&](const Nand::Job& job) {
+    if (metadata_program(job)) last_journal = b.cycle;
+  };
+  fault.remove(b);
+  journal_traffic(b, trace, [&] { return last_journal > seen_at; }, 1000000, "a journal program after the failed erase",
+                  journal_seen);
+  b.nand->on_accept = nullptr;
+  wait_idle(b);
+  settle(b);
+  b.check_quiescent("after an erase failure in journal truncation");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+// Collector erases fail on one plane until its spares are used up. The two failures that find a
+// free spare must name it in the remap, the third must write 0xFFFF, and the superblock must be
+// used again without that plane.
+void test_err_spares_out(Bench& b) {
+  GcGeometry g = corner_geometry();
+  g.bad_blocks = false;
+  gc_bring_up(b, g);
+  std::mt19937_64 trace(b.rng());
+  write_range(b, 0, b.cfg.max_lba, 32);
+  wait_idle(b);
+  uint64_t erases = b.nand->erases_done;
+  churn(b, trace, [&] { return b.nand->erases_done > erases + 4; }, 3000000, "a collected superblock");
+
+  Ppa chosen;
+  chosen.die = 1;
+  chosen.plane = 2;
+  const unsigned plane = plane_index(chosen);
+  ChosenEraseFault fault;
+  fault.pick = [&](const Nand::Job& job) { return plane_index(Ppa::from(job.ops[0].ppa)) == plane; };
+  fault.install(b);
+  unsigned absent_sb = 0;
+  for (unsigned round = 0; round <= b.cfg.spares; ++round) {
+    fault.arm();
+    unsigned sb = 0;
+    churn(
+        b, trace,
+        [&] {
+          if (fault.target && !sb) sb = b.model->superblock_of(Ppa::from(fault.ppa));
+          return fault.done;
+        },
+        2000000, "a failed collector erase on the chosen plane");
+    Ppa failed = Ppa::from(fault.ppa);
+    expect_log(b, LOG_ERASE_FAIL, 0, fault.ppa);
+
+    // the remap entry changes once the spare erase and remap write are done
+    uint64_t at = b.cfg.region_base + 4096ull * b.cfg.remap_page + 2ull * (512ull * sb + plane);
+    b.run_until(
+        [&] {
+          uint32_t word = b.ddr->read32(at & ~3ull);
+          return uint16_t((at & 2) ? word >> 16 : word) != failed.block;
+        },
+        200000, "the remap write after the erase failure");
+    b.run(2000);
+    uint16_t entry = check_spare(b, failed, sb);
+    bool last = round == b.cfg.spares;
+    if (last != (entry == 0xFFFF))
+      b.error("failure %u of plane %u: remap entry 0x%04x, expected %s", round + 1, plane, entry,
+              last ? "0xFFFF with both spares used" : "a spare");
+    if (last) absent_sb = sb;
+  }
+  fault.remove(b);
+  if (fault.others_failed) b.note("%u erases on other dies failed beside the chosen ones", fault.others_failed);
+
+  // the superblock without the plane takes data again, and no program reaches the plane in it
+  bool programmed = false;
+  b.nand->on_accept = [&](const Nand::Job& job) {
+    if (job.op != NOP_PROGRAM) return;
+    Ppa p = Ppa::from(job.ops[0].ppa);
+    if (b.model->superblock_of(p) != absent_sb) return;
+    programmed = true;
+    for (const ChOp& op : job.ops)
+      if (plane_index(Ppa::from(op.ppa)) == plane)
+        b.error("program of %s on the plane that superblock %u has lost", Ppa::from(op.ppa).str().c_str(), absent_sb);
+  };
+  churn(b, trace, [&] { return programmed; }, 2000000, "a program of the superblock without the plane");
+  b.nand->on_accept = nullptr;
+  wait_idle(b);
+  settle(b);
+  b.check_quiescent("after a plane ran out of spares");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+}
+
+// More uncorrectable host reads than the log holds. The first 32 stay in arrival order, the rest
+// are counted in LOG_LOST, and the interrupt follows the level of the log.
+void test_err_log_overflow(Bench& b) {
+  GcGeometry g = corner_geometry();
+  gc_bring_up(b, g);
+  const unsigned depth = 32, reads = 40;
+  write_range(b, 0, reads + 1, 8);
+  wait_idle(b);
+  settle(b);
+  b.regs->write(reg::IRQ_ENABLE, 1);
+  b.run(4);
+  if (b.top_irq()) b.error("o_irq high with an empty error log");
+
+  NandFail uncorrectable;
+  uncorrectable.status = CST_UNCORRECTABLE;
+  for (uint32_t lba = 0; lba < reads; ++lba) {
+    b.nand->fail_read_at[location(b, lba)] = uncorrectable;
+    submit(b, OPC_READ, lba, 1);
+    wait_idle(b);
+    if (lba == 0) {
+      b.run(4);
+      if (!b.top_irq()) b.error("o_irq low after the first error log entry with IRQ_ENABLE bit 0 set");
+    }
+  }
+  b.run(16);
+  std::vector<Model::LogEntry> expected = b.model->expected_log;
+  b.model->expected_log.clear();
+  if (expected.size() != reads) b.error("the reference expects %zu log entries from %u failed reads", expected.size(), reads);
+  unsigned count = b.regs->read(reg::LOG_COUNT) & 63;
+  uint64_t lost = b.regs->read64(reg::LOG_LOST), made = b.regs->read64(reg::LOG_ENTRIES);
+  b.note("LOG_COUNT %u, LOG_ENTRIES %llu, LOG_LOST %llu after %u uncorrectable reads", count, (unsigned long long)made,
+         (unsigned long long)lost, reads);
+  if (count != depth) b.error("LOG_COUNT %u with a full log, expected %u", count, depth);
+  if (lost != reads - depth) b.error("LOG_LOST %llu, expected %u", (unsigned long long)lost, reads - depth);
+  if (made != reads) b.error("LOG_ENTRIES %llu, expected %u", (unsigned long long)made, reads);
+  uint32_t irq = b.regs->read(reg::IRQ_STATUS);
+  if (!(irq & 1) || !b.top_irq()) b.error("IRQ_STATUS 0x%x, o_irq %d with a full log", irq, b.top_irq());
+
+  // the log keeps the oldest entries in order
+  for (unsigned i = 0; i < count; ++i) {
+    uint32_t h0 = b.regs->read(reg::LOG_HEAD0), h1 = b.regs->read(reg::LOG_HEAD1), h2 = b.regs->read(reg::LOG_HEAD2);
+    b.regs->write(reg::LOG_POP, 1);
+    if (i < expected.size() && ((h0 & 0xFF) != expected[i].code || h1 != expected[i].lba || h2 != expected[i].ppa))
+      b.error("log entry %u is code 0x%02x lba %u ppa 0x%08x, expected code 0x%02x lba %u ppa 0x%08x", i, h0 & 0xFF, h1,
+              h2, expected[i].code, expected[i].lba, expected[i].ppa);
+  }
+  b.run(4);
+  irq = b.regs->read(reg::IRQ_STATUS);
+  if ((b.regs->read(reg::LOG_COUNT) & 63) != 0 || (irq & 1) || b.top_irq())
+    b.error("after popping every entry LOG_COUNT %u, IRQ_STATUS 0x%x, o_irq %d", b.regs->read(reg::LOG_COUNT) & 63, irq,
+            b.top_irq());
+  uint32_t h0 = b.regs->read(reg::LOG_HEAD0), h1 = b.regs->read(reg::LOG_HEAD1), h2 = b.regs->read(reg::LOG_HEAD2);
+  if (h0 || h1 || h2) b.error("empty log shows head 0x%x 0x%x 0x%x, expected zeros", h0, h1, h2);
+
+  // the log takes entries again, and the lost count stays
+  b.nand->fail_read_at[location(b, reads)] = uncorrectable;
+  submit(b, OPC_READ, reads, 1);
+  wait_idle(b);
+  b.run(16);
+  if (!b.top_irq()) b.error("o_irq low after a new entry in the drained log");
+  if (b.regs->read64(reg::LOG_LOST) != reads - depth) b.error("LOG_LOST changed with room in the log");
+  b.check_quiescent("after an error log overflow");
+  b.regs->write(reg::IRQ_ENABLE, 0);
+}
+
+// Reads of one block past RD_LIMIT refresh its superblock in the read-disturb build, and fewer
+// reads of another refresh nothing. Without the counters neither is refreshed.
+void test_wear_read_disturb(Bench& b) {
+  GcGeometry g = corner_geometry();
+  g.gc_start = 3;
+  g.reserve = 2;
+  gc_bring_up(b, g);
+  const uint32_t limit = 200;
+  b.regs->write(reg::RD_LIMIT, limit);
+  uint32_t back = b.regs->read(reg::RD_LIMIT);
+  if (back != (b.cfg.read_disturb ? limit : 0u)) b.error("RD_LIMIT reads %u after writing %u", back, limit);
+  write_range(b, 0, 1600, 32);
+  wait_idle(b);
+  settle(b);
+
+  std::vector<unsigned> closed;
+  for (unsigned sb = 1; sb < b.cfg.superblocks && closed.size() < 2; ++sb) {
+    unsigned state = sb_state(b, sb) & 7;
+    if ((state == 2 || state == 3) && !live_lbas(b, sb).empty()) closed.push_back(sb);
+  }
+  if (closed.size() < 2) {
+    b.error("fewer than two closed superblocks with data after the writes");
+    return;
+  }
+  unsigned hot = closed[0], cold = closed[1];
+  uint32_t hot_lba = live_lbas(b, hot).front(), cold_lba = live_lbas(b, cold).front();
+  uint64_t hot_before = b.model->erased_superblocks[hot], cold_before = b.model->erased_superblocks[cold];
+  for (uint32_t i = 0; i < limit / 2; ++i) {
+    wait_depth(b, 4);
+    submit(b, OPC_READ, cold_lba, 1);
+  }
+  for (uint32_t i = 0; i < limit; ++i) {
+    wait_depth(b, 4);
+    submit(b, OPC_READ, hot_lba, 1);
+  }
+  wait_idle(b);
+  b.note("%u reads of lba %u in superblock %u, %u reads of lba %u in superblock %u", limit, hot_lba, hot, limit / 2,
+         cold_lba, cold);
+  uint64_t start = b.cycle;
+  b.run_until([&] { return b.model->erased_superblocks[hot] > hot_before || b.cycle - start > 600000; }, 700000,
+              "read-disturb window");
+  bool refreshed = b.model->erased_superblocks[hot] > hot_before;
+  if (b.cfg.read_disturb && !refreshed)
+    b.error("superblock %u was not refreshed within 600,000 cycles of %u reads at RD_LIMIT %u", hot, limit, limit);
+  if (!b.cfg.read_disturb && refreshed) b.error("superblock %u was refreshed in the build without read counters", hot);
+  if (refreshed) b.note("superblock %u refreshed %llu cycles after its last read", hot, (unsigned long long)(b.cycle - start));
+  settle(b);
+  if (b.model->erased_superblocks[cold] > cold_before)
+    b.error("superblock %u was refreshed after %u reads, below RD_LIMIT", cold, limit / 2);
+  if (refreshed && !live_lbas(b, hot).empty()) b.error("superblock %u still holds live data after its refresh", hot);
+  b.check_quiescent("after reads toward RD_LIMIT");
+  b.sweep_reads(0, 1600, 64);
+}
+
+// Seeded faults on every kind of NAND operation under mixed traffic with the collector running:
+// program failures of any group, erase failures of the collector and of spare erases, corrected
+// reads with every bucket, and uncorrectable or bad-OOB host and summary reads. The three
+// invariants are checked at every read, every erase and every quiet point.
+void test_err_random(Bench& b) {
+  GcGeometry g = corner_geometry();
+  gc_bring_up(b, g);
+  b.regs->write(reg::REFRESH_BUCKET, 5);
+  std::mt19937_64 trace(b.rng());
+  write_range(b, 0, b.cfg.max_lba, 32);
+  wait_idle(b);
+
+  b.nand->p_program_fail = 0.01;
+  b.nand->p_erase_fail = 0.01;
+  b.nand->p_corrected = 0.05;
+  uint64_t programs_failed = 0, erases_failed = 0, read_faults = 0, summary_faults = 0;
+  b.nand->on_start = [&](const Nand::Job& job) {
+    if (job.op != NOP_READ) return;
+    HandleInfo* buffer = b.host->handle(job.ops[0].handle);
+    bool host = buffer && buffer->use == HandleUse::HOST_READ;
+    bool summary = gc_summary_read(b, job);
+    // rates that keep a round's log entries within the 32 the log holds
+    if ((!host || !b.chance(0.006)) && (!summary || !b.chance(0.05))) return;
+    NandFail fail;
+    fail.status = CST_UNCORRECTABLE;
+    if (host && b.chance(0.3)) {
+      fail.status = CST_CLEAN;
+      fail.corrupt_oob = true;
+    }
+    b.nand->fail_read_at[job.ops[0].ppa] = fail;
+    ++(host ? read_faults : summary_faults);
+  };
+  b.nand->on_complete = [&](const Nand::Job& job) {
+    if (job.op == NOP_PROGRAM && job.cpl.status == CST_PROGRAM_FAIL) {
+      expect_log(b, LOG_PROGRAM_FAIL, 0, job.ops[0].ppa);
+      ++programs_failed;
+    }
+    if (job.op == NOP_ERASE && job.cpl.status == CST_ERASE_FAIL) {
+      expect_log(b, LOG_ERASE_FAIL, 0, job.ops[0].ppa);
+      ++erases_failed;
+    }
+  };
+
+  const unsigned rounds = 4 * b.scale;
+  for (unsigned round = 0; round < rounds; ++round) {
+    for (unsigned i = 0; i < 1500; ++i) {
+      wait_depth(b, 16);
+      Command c;
+      unsigned r = unsigned(trace() % 100);
+      c.opcode = r < 60 ? OPC_WRITE : r < 88 ? OPC_READ : r < 97 ? OPC_DEALLOCATE : OPC_FLUSH;
+      c.count = c.opcode == OPC_READ ? uint32_t(1 + trace() % 8) : trace() % 4 ? 1 : uint32_t(1 + trace() % 8);
+      c.fua = c.opcode == OPC_WRITE && trace() % 10 == 0;
+      c.lba = uint32_t(trace() % (b.cfg.max_lba - 8));
+      b.host->submit(c);
+    }
+    wait_idle(b);
+    settle(b);
+    b.note("round %u: %llu program and %llu erase failures, %llu host and %llu summary read faults so far", round,
+           (unsigned long long)programs_failed, (unsigned long long)erases_failed, (unsigned long long)read_faults,
+           (unsigned long long)summary_faults);
+    b.check_quiescent("in seeded NAND failures");
+  }
+  b.nand->p_program_fail = 0;
+  b.nand->p_erase_fail = 0;
+  b.nand->p_corrected = 0;
+  b.nand->on_start = nullptr;
+  b.nand->on_complete = nullptr;
+  if (!programs_failed || !erases_failed || !read_faults || !summary_faults)
+    b.error("a fault class was never injected: %llu program, %llu erase, %llu host read, %llu summary read",
+            (unsigned long long)programs_failed, (unsigned long long)erases_failed, (unsigned long long)read_faults,
+            (unsigned long long)summary_faults);
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+  b.check_quiescent("after seeded NAND failures");
+}
+
 }  // namespace
 
 void add_err_tests(std::map<std::string, TestFn>& table) {
@@ -557,4 +1072,11 @@ void add_err_tests(std::map<std::string, TestFn>& table) {
   table["err_read"] = test_err_read;
   table["wear_refresh"] = test_wear_refresh;
   table["wear_level"] = test_wear_level;
+  table["err_program_summary"] = test_err_program_summary;
+  table["err_program_meta"] = test_err_program_meta;
+  table["err_erase_truncation"] = test_err_erase_truncation;
+  table["err_spares_out"] = test_err_spares_out;
+  table["err_log_overflow"] = test_err_log_overflow;
+  table["wear_read_disturb"] = test_wear_read_disturb;
+  table["err_random"] = test_err_random;
 }
