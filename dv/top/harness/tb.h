@@ -818,6 +818,7 @@ struct GcGeometry {
   uint64_t hot_window = 0x10000;
   unsigned t_read = 200, t_program = 1500, t_erase = 1000;
   bool bad_blocks = true;
+  bool bad_spare = true;  // with bad_blocks, a spare of one plane is factory bad too
 };
 
 GcGeometry corner_geometry();

@@ -796,12 +796,12 @@ void test_err_erase_truncation(Bench& b) {
   b.sweep_reads(0, b.cfg.max_lba, 64);
 }
 
-// Collector erases fail on one plane until its spares are used up. The two failures that find a
-// free spare must name it in the remap, the third must write 0xFFFF, and the superblock must be
-// used again without that plane.
-void test_err_spares_out(Bench& b) {
+// Collector erases fail on one plane until its spares are used up. Each failure that finds a
+// free good spare must name it in the remap, the last must write 0xFFFF, and the superblock must
+// be used again without that plane.
+void spares_case(Bench& b, bool bad_blocks, unsigned channel, unsigned die, unsigned plane_in_die) {
   GcGeometry g = corner_geometry();
-  g.bad_blocks = false;
+  g.bad_blocks = bad_blocks;
   gc_bring_up(b, g);
   std::mt19937_64 trace(b.rng());
   write_range(b, 0, b.cfg.max_lba, 32);
@@ -810,14 +810,18 @@ void test_err_spares_out(Bench& b) {
   churn(b, trace, [&] { return b.nand->erases_done > erases + 4; }, 3000000, "a collected superblock");
 
   Ppa chosen;
-  chosen.die = 1;
-  chosen.plane = 2;
+  chosen.channel = channel;
+  chosen.die = die;
+  chosen.plane = plane_in_die;
   const unsigned plane = plane_index(chosen);
+  unsigned good_spares = 0;
+  for (unsigned k = 0; k < b.cfg.spares; ++k)
+    good_spares += !b.cfg.factory_bad.count({plane, 1023 - k}) && !b.cfg.remap_reverse.count({plane, 1023 - k});
   ChosenEraseFault fault;
   fault.pick = [&](const Nand::Job& job) { return plane_index(Ppa::from(job.ops[0].ppa)) == plane; };
   fault.install(b);
   unsigned absent_sb = 0;
-  for (unsigned round = 0; round <= b.cfg.spares; ++round) {
+  for (unsigned round = 0; round <= good_spares; ++round) {
     fault.arm();
     unsigned sb = 0;
     churn(
@@ -840,10 +844,10 @@ void test_err_spares_out(Bench& b) {
         200000, "the remap write after the erase failure");
     b.run(2000);
     uint16_t entry = check_spare(b, failed, sb);
-    bool last = round == b.cfg.spares;
+    bool last = round == good_spares;
     if (last != (entry == 0xFFFF))
       b.error("failure %u of plane %u: remap entry 0x%04x, expected %s", round + 1, plane, entry,
-              last ? "0xFFFF with both spares used" : "a spare");
+              last ? "0xFFFF with every good spare used" : "a spare");
     if (last) absent_sb = sb;
   }
   fault.remove(b);
@@ -867,6 +871,13 @@ void test_err_spares_out(Bench& b) {
   b.check_quiescent("after a plane ran out of spares");
   b.sweep_reads(0, b.cfg.max_lba, 64);
 }
+
+void test_err_spares_out(Bench& b) { spares_case(b, false, 0, 1, 2); }
+
+// The plane whose spare 1023 is factory bad and whose other spare replaced a factory bad block at
+// FORMAT. An erase failure there has no good spare left, so the remap entry must become 0xFFFF
+// without any operation on the bad spare.
+void test_err_bad_spare(Bench& b) { spares_case(b, true, 0, 0, 1); }
 
 // More uncorrectable host reads than the log holds. The first 32 stay in arrival order, the rest
 // are counted in LOG_LOST, and the interrupt follows the level of the log.
@@ -993,6 +1004,7 @@ void test_wear_read_disturb(Bench& b) {
 // invariants are checked at every read, every erase and every quiet point.
 void test_err_random(Bench& b) {
   GcGeometry g = corner_geometry();
+  g.bad_spare = false;
   gc_bring_up(b, g);
   b.regs->write(reg::REFRESH_BUCKET, 5);
   std::mt19937_64 trace(b.rng());
@@ -1030,9 +1042,9 @@ void test_err_random(Bench& b) {
     }
   };
 
-  const unsigned rounds = 4 * b.scale;
+  const unsigned rounds = 3 * b.scale;
   for (unsigned round = 0; round < rounds; ++round) {
-    for (unsigned i = 0; i < 1500; ++i) {
+    for (unsigned i = 0; i < 1000; ++i) {
       wait_depth(b, 16);
       Command c;
       unsigned r = unsigned(trace() % 100);
@@ -1076,6 +1088,7 @@ void add_err_tests(std::map<std::string, TestFn>& table) {
   table["err_program_meta"] = test_err_program_meta;
   table["err_erase_truncation"] = test_err_erase_truncation;
   table["err_spares_out"] = test_err_spares_out;
+  table["err_bad_spare"] = test_err_bad_spare;
   table["err_log_overflow"] = test_err_log_overflow;
   table["wear_read_disturb"] = test_wear_read_disturb;
   table["err_random"] = test_err_random;

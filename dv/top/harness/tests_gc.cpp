@@ -52,6 +52,9 @@ void gc_bring_up(Bench& b, const GcGeometry& g) {
   cfg.t_erase = g.t_erase;
   cfg.factory_bad.clear();
   if (g.bad_blocks) mark_bad_blocks(cfg);
+  if (!g.bad_spare)
+    for (auto it = cfg.factory_bad.begin(); it != cfg.factory_bad.end();)
+      it = it->second >= 1024 - cfg.spares ? cfg.factory_bad.erase(it) : std::next(it);
   cfg.build_remap();
   cfg.max_lba = g.max_lba;
   b.model->ftl = make_ftl(cfg);
