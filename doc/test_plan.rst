@@ -276,6 +276,54 @@ names.
      - ``WL_SPREAD`` 2. A superblock of data that is never rewritten must be collected within
        1,000,000 cycles once the erase rounds that the NAND model counts per superblock run more
        than ``WL_SPREAD`` ahead of it under overwrites of the other LBAs.
+   * - ``top_default_err_summary``
+     - ``err_program_summary``
+     - The summary group of the first host superblock to close fails on its first plane. Expects
+       ``LOG_PROGRAM_FAIL``, and once the superblock's other LBAs are overwritten, its collection
+       with ``READ_OOB`` jobs on it and every LBA read back.
+   * - ``top_default_err_meta``
+     - ``err_program_meta``
+     - ``CKPT_INTERVAL`` 2 and hot rewrites with FLUSH. The first metadata group holding journal
+       pages fails on its first plane. Expects ``LOG_PROGRAM_FAIL`` and a later clean program of
+       every journal page number of the failed group. A run in which no journal page reaches NAND
+       within 300,000 cycles fails.
+   * - ``top_default_err_truncation``
+     - ``err_erase_truncation``
+     - 6 pages, 40 superblocks, ``CKPT_INTERVAL`` 2 and hot rewrites with FLUSH. The first erase of a
+       metadata superblock fails. Expects ``LOG_ERASE_FAIL``, the remap entry as in ``err_erase_gc``
+       and a journal program afterwards.
+   * - ``top_default_err_spares``
+     - ``err_spares_out``
+     - Collector erases on plane 2 of channel 0, die 1 fail three times. The first two failures
+       must each name a free spare in the remap and the third ``0xFFFF``. The superblock that lost
+       the plane must be programmed again, never on that plane.
+   * - ``top_default_err_bad_spare``
+     - ``err_bad_spare``
+     - The same on plane 1 of channel 0, die 0, whose spare block 1,023 is factory bad and whose
+       other spare replaced a factory bad block at FORMAT. The first failure must write ``0xFFFF``
+       with no operation on the bad spare.
+   * - ``top_default_err_log``
+     - ``err_log_overflow``
+     - Forty uncorrectable host reads at queue depth one with ``IRQ_ENABLE`` bit 0 set. Expects
+       ``LOG_COUNT`` 32 holding the first 32 entries in order, ``LOG_LOST`` 8, ``LOG_ENTRIES`` 40,
+       ``o_irq`` high while the log holds an entry and low once it is popped empty, head registers
+       of zero, and a new entry taken afterwards with ``LOG_LOST`` unchanged.
+   * - ``top_default_read_disturb``, ``top_nord_read_disturb``
+     - ``wear_read_disturb``
+     - ``RD_LIMIT`` 200 with the free pool far above ``GC_START``. 200 reads of one LBA of a closed
+       superblock and 100 of another. With the read counters the first must be erased within
+       600,000 cycles with its data relocated and the second must not be. Without them neither
+       may be erased, and ``RD_LIMIT`` reads 0.
+   * - ``top_default_err_random``, ``top_nocache_err_random``, ``top_nohotcold_err_random``,
+       ``top_nord_err_random``
+     - ``err_random``
+     - After a fill, three rounds of 1,000 mixed commands with seeded faults: program failure of
+       any group (1%), erase failure of any erase (1%), corrected reads (5%, buckets 0 to 5, with
+       ``REFRESH_BUCKET`` 5), and 0.6% of host reads and 5% of summary reads uncorrectable or,
+       for host reads, with bad OOB. The factory bad blocks are those of the collection tests
+       without the bad spare. Every failure's log entry is expected, and the quiet-point checks
+       run after each round. Relocation and ``READ_OOB`` reads are not failed, because the
+       reference model does not follow the poison of a failed relocation.
    * - ``top_default_power``, ``top_nocache_power``, ``top_nohotcold_power``, ``top_nord_power``
      - ``power_cuts``
      - 200 power cuts, each at a seeded random cycle 200 to 15,000 cycles into mixed traffic
@@ -509,10 +557,6 @@ The tests below wait for units that are not built yet. Each names the case it mu
      - An uncorrectable page below flushed data in an open superblock, power cut
    * - SR-5
      - Torn metadata group, rebuild, and a second power cut
-   * - Wear and refresh
-     - At the top level: a drive filled once and then overwritten in a small hot range, where
-       static wear leveling must recycle the cold superblocks; reads with a high corrected bucket
-       and reads past ``RD_LIMIT`` whose superblocks must be refreshed; every LBA reading back
    * - Targets
      - 200 power cuts at seeded cycles
    * - Corner cases
