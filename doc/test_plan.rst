@@ -166,10 +166,14 @@ the fill. A write that waits more than 500,000 cycles for its final record ends 
 Error handling and wear tests
 -----------------------------
 
-These cases run on the default build, each test on its own simulator run, on the small drive of
-16 superblocks. A NAND fault is injected on a chosen job through the NAND model's hooks, and every
+These cases run on the default build unless the test name gives another, each test on its own
+simulator run, on the small drive of 16 superblocks (40 for the truncation case). A NAND fault is
+injected on a chosen job through the NAND model's hooks, or at random in ``err_random``, and every
 expected error log entry is added to the reference model's list, which the quiet-point checks
-compare with the log.
+compare with the log. A fault that the NAND model can not tie to one job (an erase failure) holds
+the start of every other erase until the chosen one completes, and an erase already in the array
+on another die fails with it and is expected in the log too.
+
 Power-loss tests
 ----------------
 
