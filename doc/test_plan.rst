@@ -170,7 +170,7 @@ These cases run on the default build unless the test name gives another, each te
 simulator run, on the small drive of 16 superblocks (40 for the truncation case). A NAND fault is
 injected on a chosen job through the NAND model's hooks, or at random in ``err_random``, and every
 expected error log entry is added to the reference model's list, which the quiet-point checks
-compare with the log. A fault that the NAND model can not tie to one job (an erase failure) holds
+compare with the log. A fault that the NAND model cannot tie to one job (an erase failure) holds
 the start of every other erase until the chosen one completes, and an erase already in the array
 on another die fails with it and is expected in the log too.
 
