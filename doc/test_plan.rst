@@ -34,9 +34,11 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
   summary wordlines, pads, free pool, ``GC_START``, ``RESERVE`` and victim policy, fed with every
   accepted unit, which gives the reference write amplification of the trace.
 
-Before FORMAT the harness writes the block remap. The garbage collection tests mark ten factory
-bad blocks on five planes (2 spares a plane): most are replaced by spares, one spare is bad
-itself, and two planes run out of spares, so each is absent from one superblock (11 and 13).
+Before FORMAT the harness writes the block remap, with a row for each spare block at its own
+block number that holds the block, or ``0xFFFF`` where the factory marked that spare bad. The
+garbage collection tests mark ten factory bad blocks on five planes (2 spares a plane): most are
+replaced by spares, one spare is bad itself, and two planes run out of spares, so each is absent
+from one superblock (11 and 13).
 
 Three invariants are checked. Every read returns the data of the last write accepted before it,
 or DEALLOCATED. At quiet points, once ``STATUS`` bit 6 (recount) is clear, each superblock's

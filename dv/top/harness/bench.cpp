@@ -239,6 +239,14 @@ void Bench::setup_registers() {
   uint64_t base = cfg.region_base + 4096ull * cfg.remap_page;
   ddr->write_bytes(base, reinterpret_cast<const uint8_t*>(cfg.remap.data()), 2 * cfg.remap.size());
 
+  // spare rows, each spare at its own block number, 0xFFFF where the factory marked it bad
+  for (unsigned block = 1024 - cfg.spares; block < 1024; ++block) {
+    std::vector<uint16_t> row(512, uint16_t(block));
+    for (unsigned plane = 0; plane < 512; ++plane)
+      if (cfg.factory_bad.count({plane, block})) row[plane] = 0xFFFF;
+    ddr->write_bytes(base + 1024ull * block, reinterpret_cast<const uint8_t*>(row.data()), 2 * row.size());
+  }
+
   // and clears the read counters, a register of the read-disturb build only
   regs->write(reg::WEAR_PAGE, cfg.wear_page);
   uint32_t wear_back = regs->read(reg::WEAR_PAGE);
