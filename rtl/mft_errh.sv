@@ -22,6 +22,15 @@ module mft_errh
     input logic        i_retire_valid,
     input sb_t         i_retire_sb,
 
+    // erase failures and retirements of FORMAT and of journal truncation
+    input  logic          i_format_report_valid,
+    output logic          o_format_report_ready,
+    input  erase_report_t i_format_report,
+    input  logic          i_trunc_report_valid,
+    output logic          o_trunc_report_ready,
+    input  erase_report_t i_trunc_report,
+    output logic          o_busy,
+
     output logic      o_remap_wr_valid,
     input  logic      i_remap_wr_ready,
     output remap_wr_t o_remap_wr,
@@ -145,6 +154,8 @@ module mft_errh
   logic event_valid;
   logic event_pop;
   erase_event_t event_head;
+  logic [$clog2(EVENTS+1)-1:0] event_count;
+  logic events_empty;
 
   assign fail_push = i_erase_done_valid && i_erase_done.status == CST_ERASE_FAIL;
   assign fail_event = '{
@@ -173,6 +184,28 @@ module mft_errh
     end
   end
   assign mark_push = mark_mask_r != '0 && !fail_push && event_ready;
+
+  // Reports of FORMAT and truncation are taken only while the queue is at most half full, so
+  // that the collector's failures, which cannot wait, always find room.
+  logic report_room;
+  logic format_take;
+  logic trunc_take;
+  erase_report_t report;
+  erase_event_t report_event;
+
+  assign report_room = event_ready && !fail_push && !mark_push && 32'(event_count) < EVENTS / 2;
+  assign format_take = i_format_report_valid && report_room;
+  assign trunc_take = i_trunc_report_valid && !i_format_report_valid && report_room;
+  assign o_format_report_ready = format_take;
+  assign o_trunc_report_ready = trunc_take;
+  assign report = i_format_report_valid ? i_format_report : i_trunc_report;
+  assign report_event = '{
+          retire: report.retire,
+          fail: !report.retire,
+          sb: report.sb,
+          plane: report.plane,
+          entry: 16'hFFFF
+      };
   assign mark_event = '{
           retire: 1'b0,
           fail: 1'b0,
@@ -217,9 +250,11 @@ module mft_errh
       .o_full ()
   );
 
-  assign retire_pop = retire_valid && !fail_push && !mark_push && event_ready;
-  assign event_push = fail_push || mark_push || retire_pop;
-  assign event_in = fail_push ? fail_event : mark_push ? mark_event : '{
+  assign retire_pop = retire_valid && !fail_push && !mark_push && !format_take && !trunc_take &&
+      event_ready;
+  assign event_push = fail_push || mark_push || format_take || trunc_take || retire_pop;
+  assign event_in = fail_push ? fail_event : mark_push ? mark_event :
+      (format_take || trunc_take) ? report_event : '{
           retire: 1'b1,
           fail: 1'b0,
           sb: retire_sb,
@@ -239,8 +274,8 @@ module mft_errh
       .o_valid(event_valid),
       .i_ready(event_pop),
       .o_data (event_head),
-      .o_count(),
-      .o_empty(),
+      .o_count(event_count),
+      .o_empty(events_empty),
       .o_full ()
   );
 
@@ -351,6 +386,8 @@ module mft_errh
   assign event_pop = (o_remap_wr_valid && i_remap_wr_ready) ||
       (o_free_push_valid && i_free_push_ready);
 
+  assign o_busy = !events_empty || state_r != E_IDLE || retire_valid || mark_mask_r != '0;
+
   logic unused_fields;
   assign unused_fields = ^{i_prog_fail.stream, i_prog_fail.summary, i_erase_done, i_done,
                           mark_blocks_r.plane_mask};
@@ -375,6 +412,16 @@ module mft_errh
   a_query_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_spare_query_rsp_valid |-> state_r == E_QUERY_WAIT);
+  a_format_report_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_format_report_valid && !o_format_report_ready |=> i_format_report_valid && $stable(
+      i_format_report
+  ));
+  a_trunc_report_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_trunc_report_valid && !o_trunc_report_ready |=> i_trunc_report_valid && $stable(
+      i_trunc_report
+  ));
   a_grown_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grown_valid && !i_grown_ready |=> o_grown_valid && $stable(

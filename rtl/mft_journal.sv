@@ -92,6 +92,11 @@ module mft_journal
     input  logic i_free_push_ready,
     output sb_t  o_free_push,
 
+    // erase failures and retirements of truncation, to the error handler
+    output logic          o_trunc_report_valid,
+    input  logic          i_trunc_report_ready,
+    output erase_report_t o_trunc_report,
+
     // remap reads of the anchor sub-module
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
@@ -331,6 +336,9 @@ module mft_journal
       .o_free_push_valid   (o_free_push_valid),
       .i_free_push_ready   (i_free_push_ready),
       .o_free_push         (o_free_push),
+      .o_report_valid      (o_trunc_report_valid),
+      .i_report_ready      (i_trunc_report_ready),
+      .o_report            (o_trunc_report),
       .o_log_valid         (anchor_log_valid),
       .i_log_ready         (anchor_log_ready),
       .o_log               (anchor_log),

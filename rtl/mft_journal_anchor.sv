@@ -70,6 +70,11 @@ module mft_journal_anchor
     input  logic i_free_push_ready,
     output sb_t  o_free_push,
 
+    // erase failures and retirements of truncation, to the error handler
+    output logic          o_report_valid,
+    input  logic          i_report_ready,
+    output erase_report_t o_report,
+
     output logic       o_log_valid,
     input  logic       i_log_ready,
     output log_entry_t o_log,
@@ -698,6 +703,9 @@ module mft_journal_anchor
       .o_free_push_valid (o_free_push_valid),
       .i_free_push_ready (i_free_push_ready),
       .o_free_push       (o_free_push),
+      .o_report_valid    (o_report_valid),
+      .i_report_ready    (i_report_ready),
+      .o_report          (o_report),
       .o_log_valid       (trunc_log_valid),
       .i_log_ready       (trunc_log_ready),
       .o_log             (trunc_log)

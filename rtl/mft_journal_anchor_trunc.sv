@@ -30,6 +30,11 @@ module mft_journal_anchor_trunc
     input  logic i_free_push_ready,
     output sb_t  o_free_push,
 
+    // erase failures and retirements to the error handler
+    output logic          o_report_valid,
+    input  logic          i_report_ready,
+    output erase_report_t o_report,
+
     // erase failures
     output logic       o_log_valid,
     input  logic       i_log_ready,
@@ -54,19 +59,31 @@ module mft_journal_anchor_trunc
   typedef enum logic [1:0] {
     TR_IDLE,
     TR_ERASE,
-    TR_PUSH
+    TR_PUSH,
+    TR_RETIRE
   } trunc_state_e;
+
+  typedef struct packed {
+    logic retire;
+    ppa_t ppa;
+  } report_entry_t;
 
   trunc_state_e state_r;
   sb_t sb_r;
-  logic failed_r;
+  logic read_failed_r;
+  logic erase_failed_r;
+  logic erase_failed;
+  logic report_push;
+  logic report_room;
+  logic reports_empty;
+  logic retire_push;
   logic [AXI_ADDR_W-1:0] sb_base_r;
   logic two_halves;
   logic erase_finished;
 
   assign two_halves = i_cfg.dies > 4'd4;
-  assign o_sb_ready = state_r == TR_IDLE;
-  assign o_busy = state_r != TR_IDLE;
+  assign o_sb_ready = state_r == TR_IDLE && reports_empty;
+  assign o_busy = state_r != TR_IDLE || !reports_empty;
 
   // remap beats of the superblock, channel by channel
   logic [CHANNEL_W:0] rd_channel_r;
@@ -128,10 +145,15 @@ module mft_journal_anchor_trunc
         default: credits_r <= credits_r;
       endcase
 
+      // A failed remap read leaves the superblock out of the pool. Erase failures alone retire
+      // it to the error handler, which returns it to the pool after the repairs.
       if (state_r == TR_ERASE && erase_finished) begin
-        state_r <= failed_r ? TR_IDLE : TR_PUSH;
+        state_r <= read_failed_r ? TR_IDLE : erase_failed_r ? TR_RETIRE : TR_PUSH;
       end
       if (state_r == TR_PUSH && i_free_push_ready) begin
+        state_r <= TR_IDLE;
+      end
+      if (retire_push) begin
         state_r <= TR_IDLE;
       end
     end
@@ -188,7 +210,8 @@ module mft_journal_anchor_trunc
       job_valid_r <= 1'b0;
       jobs_sent_r <= '0;
       jobs_done_r <= '0;
-      failed_r <= 1'b0;
+      read_failed_r <= 1'b0;
+      erase_failed_r <= 1'b0;
     end else begin
       if (walk_go) begin
         entry_r <= entry_r + 1'b1;
@@ -207,13 +230,17 @@ module mft_journal_anchor_trunc
       end
 
       if (i_sb_valid && o_sb_ready) begin
-        failed_r <= 1'b0;
+        read_failed_r <= 1'b0;
+        erase_failed_r <= 1'b0;
         jobs_sent_r <= '0;
         jobs_done_r <= '0;
-      end else if (beat_pop && beat.failed ||
-                   i_done_valid && i_done.status != CST_CLEAN &&
-                   i_done.status != CST_CORRECTED) begin
-        failed_r <= 1'b1;
+      end else begin
+        if (beat_pop && beat.failed) begin
+          read_failed_r <= 1'b1;
+        end
+        if (erase_failed) begin
+          erase_failed_r <= 1'b1;
+        end
       end
     end
   end
@@ -244,17 +271,53 @@ module mft_journal_anchor_trunc
   assign o_free_push_valid = state_r == TR_PUSH;
   assign o_free_push = sb_r;
 
-  // erase failures are logged and leave the superblock out of the pool
+  // Failures wait in a queue with room for every job of the superblock, because completions
+  // cannot wait. Each leaves as a report and a log entry together, and the retirement after them.
+  logic report_valid;
+  logic report_pop;
   logic log_push;
+  logic log_room;
+  report_entry_t report_in;
+  report_entry_t report_head;
   log_entry_t log_in;
 
-  assign log_push = i_done_valid && i_done.status != CST_CLEAN && i_done.status != CST_CORRECTED;
+  assign erase_failed = i_done_valid && i_done.status != CST_CLEAN &&
+      i_done.status != CST_CORRECTED;
+  assign retire_push = state_r == TR_RETIRE && report_room;
+  assign report_push = erase_failed || retire_push;
+  assign report_in = '{retire: retire_push, ppa: retire_push ? '0 : i_done.ppa};
+
+  mft_fifo_ram #(
+      .WIDTH($bits(report_entry_t)),
+      .DEPTH(NUM_PLANES)
+  ) u_report (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(report_push),
+      .o_ready(report_room),
+      .i_data (report_in),
+      .o_valid(report_valid),
+      .i_ready(report_pop),
+      .o_data (report_head),
+      .o_count(),
+      .o_empty(reports_empty),
+      .o_full ()
+  );
+
+  assign o_report_valid = report_valid && (report_head.retire || log_room);
+  assign o_report = '{
+          retire: report_head.retire,
+          sb: sb_r,
+          plane: {report_head.ppa.channel, report_head.ppa.die, report_head.ppa.plane}
+      };
+  assign report_pop = o_report_valid && i_report_ready;
+  assign log_push = report_pop && !report_head.retire;
   assign log_in = '{
           code: LOG_ERASE_FAIL,
           source: SRC_JOURNAL,
           info: 20'(sb_r),
           lba: '0,
-          ppa: i_done.ppa
+          ppa: report_head.ppa
       };
 
   mft_fifo #(
@@ -264,7 +327,7 @@ module mft_journal_anchor_trunc
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(log_push),
-      .o_ready(),
+      .o_ready(log_room),
       .i_data (log_in),
       .o_valid(o_log_valid),
       .i_ready(i_log_ready),
@@ -290,6 +353,13 @@ module mft_journal_anchor_trunc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_job_valid && !i_job_ready |=> o_job_valid && $stable(
       o_job
+  ));
+  a_report_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) erase_failed |-> report_room);
+  a_report_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report_valid && !i_report_ready |=> o_report_valid && $stable(
+      o_report
   ));
   a_push_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -532,6 +532,13 @@ package mft_pkg;
     logic [15:0]                 entry;
   } remap_wr_t;
 
+  // erase failure or retirement of FORMAT or journal truncation, to the error handler
+  typedef struct packed {
+    logic                        retire;
+    sb_t                         sb;
+    logic [DIE_ID_W+PLANE_W-1:0] plane;
+  } erase_report_t;
+
   // configuration from the register file
   typedef struct packed {
     logic [EPOCH_W-1:0]    epoch;

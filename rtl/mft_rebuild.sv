@@ -50,6 +50,12 @@ module mft_rebuild
     output logic                        o_spare_wr_used,
     output sb_t                         o_spare_wr_sb,
 
+    // erase failures and retirements to the error handler
+    output logic          o_report_valid,
+    input  logic          i_report_ready,
+    output erase_report_t o_report,
+    input  logic          i_repair_busy,
+
     // valid-count recount
     output logic       o_recount_start_valid,
     input  logic       i_recount_start_ready,
@@ -134,10 +140,21 @@ module mft_rebuild
   logic [SB_COUNT_W-1:0] sb_finished_r;
   logic erases_done;
 
-  // free pool pushes
+  // free pool pushes and retirements
+  typedef struct packed {
+    logic retire;
+    sb_t  sb;
+  } finished_t;
+
   logic free_ready;
   logic [FREE_COUNT_W-1:0] free_count;
   logic free_empty;
+  logic finished_valid;
+  logic finished_pop;
+  finished_t finished_in;
+  finished_t finished_head;
+  logic fail_valid_r;
+  erase_report_t fail_r;
 
   // recount
   logic recount_start_r;
@@ -258,7 +275,7 @@ module mft_rebuild
   assign update_room = running_r && !clearing_r && (free_count <= FREE_COUNT_W'(FREE_DEPTH - 2));
   assign post_take = post_valid && update_room;
   assign post_ready = update_room;
-  assign o_done_ready = update_room && !log_valid_r && !post_valid;
+  assign o_done_ready = update_room && !log_valid_r && !post_valid && !fail_valid_r;
   assign done_take = i_done_valid && o_done_ready;
   assign done_sb = i_done.ctx[SB_W-1:0];
   assign done_ppa = i_done.ppa;
@@ -290,9 +307,11 @@ module mft_rebuild
         count_old.left - ((BLOCKS_W + 1)'(1));
   end
 
-  // a superblock without a present block is finished at its post but never enters the pool
+  // A superblock without a present block is finished at its post but never enters the pool. One
+  // with a failed erase is retired to the error handler, which returns it to the pool once its
+  // failed blocks are replaced.
   assign sb_complete = m_valid_r && count_new.posted && count_new.left == '0;
-  assign sb_push = sb_complete && !count_new.failed && !(m_post_r && m_blocks_r == '0);
+  assign sb_push = sb_complete && !(m_post_r && m_blocks_r == '0);
 
   always_comb begin
     count_we = 1'b0;
@@ -336,27 +355,59 @@ module mft_rebuild
     end
   end
 
+  assign finished_in = '{retire: count_new.failed, sb: m_sb_r};
+
   mft_fifo #(
-      .WIDTH(SB_W),
+      .WIDTH($bits(finished_t)),
       .DEPTH(FREE_DEPTH)
   ) u_free_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(sb_push),
       .o_ready(free_ready),
-      .i_data (m_sb_r),
-      .o_valid(o_free_push_valid),
-      .i_ready(i_free_push_ready),
-      .o_data (o_free_push),
+      .i_data (finished_in),
+      .o_valid(finished_valid),
+      .i_ready(finished_pop),
+      .o_data (finished_head),
       .o_count(free_count),
       .o_empty(free_empty),
       .o_full (unused_free_full)
   );
 
+  assign o_free_push_valid = finished_valid && !finished_head.retire;
+  assign o_free_push = finished_head.sb;
+
+  // Each failed erase is reported as it is taken. A retirement leaves only after the failures
+  // ahead of it, which the error handler must see first.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_format_start) begin
+      fail_valid_r <= 1'b0;
+    end else if (done_take && done_failed) begin
+      fail_valid_r <= 1'b1;
+    end else if (i_report_ready) begin
+      fail_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_take) begin
+      fail_r <= '{
+          retire: 1'b0,
+          sb: done_sb,
+          plane: {done_ppa.channel, done_ppa.die, done_ppa.plane}
+      };
+    end
+  end
+
+  assign o_report_valid = fail_valid_r || (finished_valid && finished_head.retire);
+  assign o_report = fail_valid_r ? fail_r : '{retire: 1'b1, sb: finished_head.sb, plane: '0};
+  assign finished_pop = finished_valid && (finished_head.retire ?
+      (!fail_valid_r && i_report_ready) : i_free_push_ready);
+
   // done once every table write is answered and every superblock is finished
   assign erases_done = (sb_finished_r == sb_end_r) || zero_geometry_r;
   assign finish = running_r && !clearing_r && table_done && !remap_active && !m_valid_r
-      && erases_done && free_empty;
+      && erases_done && free_empty && !fail_valid_r && !i_repair_busy;
   assign end_error = write_error_r || remap_read_error;
 
   always_ff @(posedge i_clk) begin
@@ -449,6 +500,11 @@ module mft_rebuild
   a_done_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done_take |-> done_sb != '0 && 11'(done_sb) < i_cfg.superblocks);
+  a_report_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_report_valid && !i_report_ready |=> o_report_valid && $stable(
+      o_report
+  ));
   a_post_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) m_valid_r && m_post_r |-> !count_old.posted);
   a_no_extra_erase :

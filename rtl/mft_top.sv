@@ -654,6 +654,13 @@ module mft_top
   logic [DIE_ID_W+PLANE_W-1:0] spare_claim_plane;
   logic [SPARE_W-1:0] spare_claim_index;
   sb_t spare_claim_sb;
+  logic format_report_valid;
+  logic format_report_ready;
+  erase_report_t format_report;
+  logic trunc_report_valid;
+  logic trunc_report_ready;
+  erase_report_t trunc_report;
+  logic repair_busy;
 
   mft_errh u_errh (
       .i_clk                  (i_clk),
@@ -668,6 +675,13 @@ module mft_top
       .i_erase_done           (done[SC_GC]),
       .i_retire_valid         (sb_cmd_valid && sb_cmd_ready && sb_cmd.op == SBC_RETIRE),
       .i_retire_sb            (sb_cmd.sb),
+      .i_format_report_valid  (format_report_valid),
+      .o_format_report_ready  (format_report_ready),
+      .i_format_report        (format_report),
+      .i_trunc_report_valid   (trunc_report_valid),
+      .o_trunc_report_ready   (trunc_report_ready),
+      .i_trunc_report         (trunc_report),
+      .o_busy                 (repair_busy),
       .o_remap_wr_valid       (remap_wr_valid),
       .i_remap_wr_ready       (remap_wr_ready),
       .o_remap_wr             (remap_wr),
@@ -991,6 +1005,8 @@ module mft_top
   assign snap_req_sb     = '0;
   assign trunc_push_valid = 1'b0;
   assign trunc_push      = '0;
+  assign trunc_report_valid = 1'b0;
+  assign trunc_report    = '0;
   assign xreq_valid[XC_JOURNAL] = 1'b0;
   assign xreq[XC_JOURNAL]       = '0;
   assign job_valid[SC_JOURNAL]  = 1'b0;
@@ -1201,6 +1217,10 @@ module mft_top
       .o_spare_wr_index     (spare_wr_index),
       .o_spare_wr_used      (spare_wr_used),
       .o_spare_wr_sb        (spare_wr_sb),
+      .o_report_valid       (format_report_valid),
+      .i_report_ready       (format_report_ready),
+      .o_report             (format_report),
+      .i_repair_busy        (repair_busy),
       .o_recount_start_valid(recount_start_valid),
       .i_recount_start_ready(recount_start_ready),
       .i_recount_wanted     (recount_wanted),
@@ -1295,6 +1315,7 @@ module mft_top
     snap_rsp_valid,
     snap_rsp,
     trunc_push_ready,
+    trunc_report_ready,
     meta_done_valid,
     xreq_ready[XC_JOURNAL],
     xrsp_valid[XC_JOURNAL],

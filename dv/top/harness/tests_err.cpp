@@ -111,6 +111,7 @@ struct EraseFault {
   bool armed = false, done = false;
   uint64_t target = 0;
   uint32_t ppa = 0;
+  unsigned sb = 0xFFFF;
   std::set<uint64_t> outstanding;
 
   void install(Bench& b) {
@@ -120,6 +121,8 @@ struct EraseFault {
       if (armed && !target) {
         target = job.id;
         ppa = job.ops[0].ppa;
+        // taken before the repair rewrites the remap entry
+        sb = b.model->superblock_of(Ppa::from(ppa));
         b.nand->p_erase_fail = 1.0;
       }
     };
@@ -356,7 +359,7 @@ void test_err_erase_gc(Bench& b) {
   fault.arm(b);
   churn(b, trace, [&] { return fault.done; }, 1500000, "a failed collector erase");
   Ppa failed = Ppa::from(fault.ppa);
-  unsigned sb = b.model->superblock_of(failed);
+  unsigned sb = fault.sb;
   b.model->expected_log.push_back(Model::LogEntry{LOG_ERASE_FAIL, 0, fault.ppa});
   ++b.model->log_total;
 
@@ -391,7 +394,7 @@ void test_err_erase_format(Bench& b) {
     return;
   }
   Ppa failed = Ppa::from(fault.ppa);
-  unsigned sb = b.model->superblock_of(failed);
+  unsigned sb = fault.sb;
   b.model->expected_log.push_back(Model::LogEntry{LOG_ERASE_FAIL, 0, fault.ppa});
   ++b.model->log_total;
   uint16_t spare = check_spare(b, failed, sb);

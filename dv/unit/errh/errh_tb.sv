@@ -1,8 +1,9 @@
-// Error handler and block manager together: each collector erase failure takes the lowest free
-// spare of its plane, which is erased on the error handler's scheduler port and written into the
-// block remap, or leaves the plane absent when no spare is left, and the retired superblock
-// returns to the free pool. Checked against a model of the remap in DRAM, whose writes become
-// visible only at their response, of the spares of every plane and of the free pool order.
+// Error handler and block manager together: each erase failure of the collector, of FORMAT or of
+// journal truncation takes the lowest free spare of its plane, which is erased on the error
+// handler's scheduler port and written into the block remap, or leaves the plane absent when no
+// spare is left, and the retired superblock returns to the free pool. Checked against a model of
+// the remap in DRAM, whose writes become visible only at their response, of the spares of every
+// plane and of the free pool order.
 module errh_tb;
   import mft_pkg::*;
 
@@ -158,6 +159,16 @@ module errh_tb;
   logic format_spare_valid;
   logic [DIE_ID_W+PLANE_W-1:0] format_spare_plane;
   logic [$clog2(SPARE_SLOTS)-1:0] format_spare_index;
+  logic format_report_valid;
+  logic format_report_ready;
+  erase_report_t format_report;
+  logic trunc_report_valid;
+  logic trunc_report_ready;
+  erase_report_t trunc_report;
+  logic errh_busy;
+  logic jevent_valid;
+  logic jevent_ready;
+  jevent_t jevent;
 
   mft_errh u_errh (
       .i_clk                  (clk),
@@ -172,6 +183,13 @@ module errh_tb;
       .i_erase_done           (erase_done),
       .i_retire_valid         (retire_valid),
       .i_retire_sb            (cmd.sb),
+      .i_format_report_valid  (format_report_valid),
+      .o_format_report_ready  (format_report_ready),
+      .i_format_report        (format_report),
+      .i_trunc_report_valid   (trunc_report_valid),
+      .o_trunc_report_ready   (trunc_report_ready),
+      .i_trunc_report         (trunc_report),
+      .o_busy                 (errh_busy),
       .o_remap_wr_valid       (remap_wr_valid),
       .i_remap_wr_ready       (remap_wr_ready),
       .o_remap_wr             (remap_wr),
@@ -303,9 +321,9 @@ module errh_tb;
       .o_sb_erases            (sb_erases),
       .o_sb_state             (sb_state),
       .o_sb_stream            (sb_stream),
-      .o_jevent_valid         (),
-      .i_jevent_ready         (1'b1),
-      .o_jevent               (),
+      .o_jevent_valid         (jevent_valid),
+      .i_jevent_ready         (jevent_ready),
+      .o_jevent               (jevent),
       .o_wear_valid           (),
       .o_wear_sb              (),
       .o_wear_erases          (),
@@ -341,6 +359,8 @@ module errh_tb;
   int spare_erases;
   longint unsigned wr_due[$];
   int remap_writes;
+  int remap_events;
+  int retire_events;
 
   function automatic longint unsigned remap_offset(input logic [AXI_ADDR_W-1:0] addr);
     return longint'(addr) - longint'(REGION_BASE) - longint'(REMAP_PAGE) * 4096;
@@ -348,6 +368,7 @@ module errh_tb;
 
   always @(negedge clk) begin
     job_ready <= chance(60);
+    jevent_ready <= chance(70);
     done_valid <= 1'b0;
     done <= '0;
     if (done_q.size() > 0 && done_due[0] <= cycle) begin
@@ -466,152 +487,56 @@ module errh_tb;
     end
     if (rst_n && grown_valid) fail("grown bad mark without a program failure");
   end
-
-  // one-cycle handshakes from the sequential flow
-  task automatic handshake_alloc(output sb_t sb);
-    alloc_req_valid <= 1'b1;
-    alloc_req <= STREAM_RELOC;
-    do @(posedge clk); while (!alloc_req_ready);
-    alloc_req_valid <= 1'b0;
-    alloc_rsp_ready <= 1'b1;
-    do @(posedge clk); while (!alloc_rsp_valid);
-    sb = alloc_rsp;
-    alloc_rsp_ready <= 1'b0;
+    pool.push_back(int'(sb));
   endtask
 
-  task automatic send_event(input bit close, input sb_t sb);
-    event_valid <= 1'b1;
-    event_close <= close;
-    event_sb <= sb;
-    do @(posedge clk); while (!event_ready);
-    event_valid <= 1'b0;
-  endtask
-
-  task automatic send_cmd(input sb_cmd_e op, input sb_t sb);
-    cmd_valid <= 1'b1;
-    cmd <= '{op: op, sb: sb};
-    do @(posedge clk); while (!cmd_ready);
-    cmd_valid <= 1'b0;
-    do @(posedge clk); while (!cmd_rsp_valid);
-  endtask
-
-  task automatic check_lists(input sb_t sb, input string when);
-    for (int d = 0; d < CHANNELS * DIES; d++) begin
-      die_id_t die;
-      logic [PLANES_PER_DIE-1:0] want;
-      die = {4'(d % CHANNELS), 3'(d / CHANNELS)};
-      for (int p = 0; p < PLANES_PER_DIE; p++)
-      want[p] = model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == '0;
-      blk_req_valid <= 1'b1;
-      blk_req_sb <= sb;
-      blk_req_die <= die;
-      do @(posedge clk); while (!blk_req_ready);
-      blk_req_valid <= 1'b0;
-      do @(posedge clk); while (!blk_rsp_valid);
-      for (int p = 0; p < PLANES_PER_DIE; p++)
-      if (want[p] && blk_rsp.block[p] != model[sb][PLANES_PER_DIE*int'(die)+p][9:0])
-        fail($sformatf(
-             "%s: superblock %0d die %0d plane %0d block %0d, expected %0d",
-             when,
-             sb,
-             d,
-             p,
-             blk_rsp.block[p],
-             model[sb][PLANES_PER_DIE*int'(die)+p][9:0]
-             ));
-      if (blk_rsp.plane_mask != want)
-        fail($sformatf(
-             "%s: superblock %0d die %0d planes %b, expected %b",
-             when,
-             sb,
-             d,
-             blk_rsp.plane_mask,
-             want
-             ));
+  // Erase failures of FORMAT or truncation on their report channel: each failed plane, then the
+  // retirement, after which the error handler alone returns the superblock to the pool.
+  task automatic send_report(input bit trunc, input erase_report_t r);
+    @(negedge clk);
+    if (trunc) begin
+      trunc_report_valid = 1'b1;
+      trunc_report = r;
+      #1;
+      while (!trunc_report_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      trunc_report_valid = 1'b0;
+    end else begin
+      format_report_valid = 1'b1;
+      format_report = r;
+      #1;
+      while (!format_report_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(negedge clk);
+      format_report_valid = 1'b0;
     end
   endtask
 
-  int pool[$];
-  int failed_blocks;
-  int retired;
-
-  // one victim: erase completions for every present block, some of them failed
-  task automatic erase_victim(input sb_t sb);
-    sched_done_t done_drive;
-    bit any_failed;
-    int order[$];
-    victim_req_valid <= 1'b1;
-    victim_req <= '{kind: 2'(VR_NAMED), sb: sb};
-    do @(posedge clk); while (!victim_req_ready);
-    victim_req_valid <= 1'b0;
-    do @(posedge clk); while (!victim_rsp_valid);
-    if (!victim_rsp.found) fail($sformatf("claim of closed superblock %0d failed", sb));
-    // the collector's lists keep grown bad planes, whose blocks still hold data to check
-    for (int d = 0; d < CHANNELS * DIES; d++) begin
-      die_id_t die;
-      logic [PLANES_PER_DIE-1:0] want;
-      die = {4'(d % CHANNELS), 3'(d / CHANNELS)};
-      for (int p = 0; p < PLANES_PER_DIE; p++)
-      want[p] = model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == '0 ||
-            model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == 6'b100000;
-      gc_blk_req_valid <= 1'b1;
-      gc_blk_req_sb <= sb;
-      gc_blk_req_die <= die;
-      do @(posedge clk); while (!gc_blk_req_ready);
-      gc_blk_req_valid <= 1'b0;
-      do @(posedge clk); while (!gc_blk_rsp_valid);
-      if (gc_blk_rsp.plane_mask != want)
-        fail($sformatf(
-             "claim: superblock %0d die %0d collector planes %b, expected %b",
-             sb,
-             d,
-             gc_blk_rsp.plane_mask,
-             want
-             ));
-    end
-    send_cmd(SBC_ERASING, sb);
+  task automatic report_failures(input bit trunc, input sb_t sb);
+    int order [$];
+    int count;
     for (int p = 0; p < NUM_PLANES; p++)
       if ((p / PLANES_PER_DIE) % 8 < DIES && p / (PLANES_PER_DIE * 8) < CHANNELS &&
-          (model[sb][p][15:10] == '0 || model[sb][p][15:10] == 6'b100000))
+          model[sb][p][15:10] == '0)
         order.push_back(p);
     order.shuffle();
-    any_failed = 0;
-    foreach (order[k]) begin
-      int p;
-      bit bad;
-      p   = order[k];
-      bad = chance(12);
-      repeat ($urandom % 3) @(posedge clk);
-      done_drive = '0;
-      done_drive.status = bad ? 3'(CST_ERASE_FAIL) : 3'(CST_CLEAN);
-      done_drive.ppa = '{
-          channel: 4'(p / (PLANES_PER_DIE * 8)),
-          die: 3'((p / PLANES_PER_DIE) % 8),
-          plane: 2'(p % PLANES_PER_DIE),
-          block: model[sb][p][9:0],
-          page: '0,
-          slot: '0
-      };
-      done_drive.ctx = {2'd3, 1'b0, 21'(sb), 8'd0};
-      @(negedge clk);
-      erase_done_valid = 1'b1;
-      erase_done = done_drive;
-      @(negedge clk);
-      erase_done_valid = 1'b0;
-      if (bad) begin
-        if ($test$plusargs("trace")) $display("%0d model fail sb %0d plane %0d", cycle, sb, p);
-        model[sb][p] = 16'hFFFF;
-        any_failed   = 1;
-        failed_blocks++;
-      end
+    count = 1 + $urandom % 3;
+    for (int k = 0; k < count && k < order.size(); k++) begin
+      send_report(trunc, '{retire: 1'b0, sb: sb, plane: 9'(order[k])});
+      model[sb][order[k]] = 16'hFFFF;
+      failed_blocks++;
     end
-    repeat (2) @(posedge clk);
-    if (any_failed) begin
-      send_cmd(SBC_RETIRE, sb);
-      retired++;
-    end else begin
-      send_cmd(SBC_ERASED, sb);
-    end
+    send_report(trunc, '{retire: 1'b1, sb: sb, plane: '0});
+    retired++;
+    retired_by_report++;
+    @(posedge clk);
+    if (!errh_busy) fail("error handler idle with a retirement queued");
+    while (errh_busy) @(posedge clk);
     pool.push_back(int'(sb));
   endtask
 
@@ -629,10 +554,15 @@ module errh_tb;
     erase_done = '0;
     format_push_valid = 0;
     format_spare_valid = 0;
+    format_report_valid = 0;
+    trunc_report_valid = 0;
+    remap_events = 0;
+    retire_events = 0;
     spare_erases = 0;
     remap_writes = 0;
     failed_blocks = 0;
     retired = 0;
+    retired_by_report = 0;
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
         dram[s][p]  = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
@@ -657,8 +587,11 @@ module errh_tb;
     end
     format_spare_valid <= 1'b0;
 
-    // FORMAT's pushes
+    // FORMAT's failed superblocks, retired to the error handler, then its pushes
+    report_failures(1'b0, sb_t'(2));
+    report_failures(1'b0, sb_t'(5));
     for (int s = 1; s < SUPERBLOCKS; s++) begin
+      if (s == 2 || s == 5) continue;
       format_push_valid <= 1'b1;
       format_push <= sb_t'(s);
       do @(posedge clk); while (!free_push_ready);
@@ -688,7 +621,21 @@ module errh_tb;
       send_event(1'b0, sb);
       check_lists(sb, "after allocation");
       send_event(1'b1, sb);
-      erase_victim(sb);
+      // every third round the superblock is truncated as a metadata superblock would be, once
+      // the retirements before it have reached the pool, whose order the model keeps
+      if (r % 3 == 2) begin
+        while (errh_busy) @(posedge clk);
+        if (chance(60)) report_failures(1'b1, sb);
+        else begin
+          format_push_valid <= 1'b1;
+          format_push <= sb;
+          do @(posedge clk); while (!free_push_ready);
+          format_push_valid <= 1'b0;
+          pool.push_back(int'(sb));
+        end
+      end else begin
+        erase_victim(sb);
+      end
     end
 
     // every failed block is absent in DRAM, and nothing else changed

@@ -63,6 +63,9 @@ module journal_anchor_tb;
   logic push_valid;
   logic push_ready;
   sb_t push_sb;
+  logic report_valid;
+  logic report_ready;
+  erase_report_t report;
   logic log_valid;
   logic log_ready;
   log_entry_t log_entry;
@@ -115,6 +118,9 @@ module journal_anchor_tb;
       .o_free_push_valid   (push_valid),
       .i_free_push_ready   (push_ready),
       .o_free_push         (push_sb),
+      .o_report_valid      (report_valid),
+      .i_report_ready      (report_ready),
+      .o_report            (report),
       .o_log_valid         (log_valid),
       .i_log_ready         (log_ready),
       .o_log               (log_entry),
@@ -200,6 +206,8 @@ module journal_anchor_tb;
   bit erasing[int];
   bit failed_trunc[int];
   int failures;
+  erase_report_t failure_q[$];
+  int retirements;
 
   // outstanding work of the models
   sched_job_t job_q[$];
@@ -345,6 +353,7 @@ module journal_anchor_tb;
       wr_ready <= 1'b0;
       wr_rsp_valid <= 1'b0;
       push_ready <= 1'b0;
+      report_ready <= 1'b0;
       log_ready <= 1'b0;
       open_valid <= 1'b0;
       page_valid <= 1'b0;
@@ -355,6 +364,7 @@ module journal_anchor_tb;
       rd_ready <= chance(ready_pct);
       wr_ready <= chance(ready_pct);
       push_ready <= chance(ready_pct);
+      report_ready <= chance(ready_pct);
       log_ready <= 1'b1;
 
       slot_done_valid <= 1'b0;
@@ -397,6 +407,9 @@ module journal_anchor_tb;
               break;
             end
           end
+          failure_q.push_back(
+              '{retire: 1'b0, sb: sb_t'(job_q[pick].ctx),
+              plane: {job_q[pick].ppa.channel, job_q[pick].ppa.die, job_q[pick].ppa.plane}});
           failures++;
         end
         job_q.delete(pick);
@@ -584,13 +597,35 @@ module journal_anchor_tb;
         if (!erasing.exists(sb)) fail("free push without erases");
         else if (trunc_jobs[sb] != present_planes(sb)) fail("free push before every block erased");
         erasing.delete(sb);
-        // a superblock whose erase failed stays out of the pool
-        while (first_live < opened.size() && failed_trunc.exists(first_live)) first_live++;
         if (failed_trunc.exists(first_live))
           fail("superblock with a failed erase returned to the pool");
         if (opened[first_live] != sb) fail("truncation out of chain order");
         first_live++;
         truncations++;
+      end
+
+      // every failed erase is reported in completion order, and its superblock is retired to the
+      // error handler after its last failure instead of entering the pool
+      if (report_valid && report_ready) begin
+        int sb;
+        sb = int'(report.sb);
+        if (!report.retire) begin
+          if (failure_q.size() == 0) fail("failure report without a failed erase");
+          else if (report != failure_q[0]) fail("failure report differs from the failed erase");
+          else void'(failure_q.pop_front());
+        end else begin
+          if (!erasing.exists(sb)) fail("retirement without erases");
+          else if (trunc_jobs[sb] != present_planes(sb))
+            fail("retirement before every block erased");
+          foreach (failure_q[k])
+          if (int'(failure_q[k].sb) == sb) fail("retirement ahead of a failure");
+          erasing.delete(sb);
+          if (!failed_trunc.exists(first_live)) fail("retirement without a failed erase");
+          if (opened[first_live] != sb) fail("retirement out of chain order");
+          first_live++;
+          truncations++;
+          retirements++;
+        end
       end
     end
   end
@@ -607,6 +642,7 @@ module journal_anchor_tb;
     prog_q.delete();
     prog_due_q.delete();
     erasing.delete();
+    failure_q.delete();
     slot_taken = 1'b0;
   endtask
 
@@ -706,6 +742,7 @@ module journal_anchor_tb;
     names = 0;
     truncations = 0;
     failures = 0;
+    retirements = 0;
     gens_done = 0;
     do_reset();
 
@@ -784,12 +821,13 @@ module journal_anchor_tb;
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached");
     if (truncations < 3) fail("too few truncations");
     if (failures == 0) fail("no truncation erase failed");
+    if (retirements == 0) fail("no superblock was retired after a failed erase");
     if (write_errors == 0) fail("no anchor write failed");
     if (names < 5) fail("too few names");
     if (gens_done != 3) fail("a generation start was not recorded");
     if (named_upto != opened.size()) fail("an opened superblock was never named");
-    $display("records %0d, names %0d, truncations %0d, failed %0d, generations %0d", records,
-             names, truncations, failures, gens_done);
+    $display("records %0d, names %0d, truncations %0d, failed %0d, retired %0d, generations %0d",
+             records, names, truncations, failures, retirements, gens_done);
     if (errors != 0) $fatal(1, "journal_anchor: %0d errors", errors);
     $display("journal_anchor: passed");
     $finish;

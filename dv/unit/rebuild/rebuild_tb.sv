@@ -61,6 +61,10 @@ module rebuild_tb;
   logic log_valid;
   logic log_ready;
   log_entry_t log_entry;
+  logic report_valid;
+  logic report_ready;
+  erase_report_t report;
+  logic repair_busy;
 
   mft_rebuild #(
       .SPARE_SLOTS(SPARE_SLOTS)
@@ -99,6 +103,10 @@ module rebuild_tb;
       .o_spare_wr_index     (spare_index),
       .o_spare_wr_used      (spare_used),
       .o_spare_wr_sb        (spare_sb),
+      .o_report_valid       (report_valid),
+      .i_report_ready       (report_ready),
+      .o_report             (report),
+      .i_repair_busy        (repair_busy),
       .o_recount_start_valid(recount_valid),
       .i_recount_start_ready(recount_ready),
       .i_recount_wanted     (recount_wanted),
@@ -152,6 +160,10 @@ module rebuild_tb;
   int spares_seen[int];
   int fail_logs;
   int failed_erases;
+  erase_report_t failure_q[$];
+  bit retired_sb[int];
+  int repair_left;
+  bit busy_before;
   int fatal_logs;
   int dones;
   int fatals;
@@ -315,6 +327,11 @@ module rebuild_tb;
           if (done.status != CST_CLEAN) begin
             failed_sb[sb] = 1'b1;
             failed_erases++;
+            failure_q.push_back('{
+                retire: 1'b0,
+                sb: sb_t'(sb),
+                plane: {ppa.channel, ppa.die, ppa.plane}
+            });
           end
         end
       end
@@ -333,6 +350,33 @@ module rebuild_tb;
         if (failed_sb.exists(sb))
           fail($sformatf("superblock %0d pushed despite a failed erase", sb));
       end
+
+      // Each failed erase is reported to the error handler in completion order, and its
+      // superblock is retired after its last erase and its last failure. Done waits until the
+      // error handler, played here by a busy time after each report, has finished.
+      if (report_valid && report_ready) begin
+        int sb;
+        sb = int'(report.sb);
+        if (!report.retire) begin
+          if (failure_q.size() == 0) fail("failure report without a failed erase");
+          else if (report != failure_q[0])
+            fail($sformatf("failure report %p, expected %p", report, failure_q[0]));
+          else void'(failure_q.pop_front());
+        end else begin
+          if (!failed_sb.exists(sb)) fail($sformatf("superblock %0d retired without a failure", sb));
+          if (retired_sb.exists(sb)) fail($sformatf("superblock %0d retired twice", sb));
+          if (!erased.exists(sb) || erased[sb] != present_blocks(sb))
+            fail($sformatf("superblock %0d retired before its last erase", sb));
+          foreach (failure_q[k])
+          if (int'(failure_q[k].sb) == sb) fail($sformatf("superblock %0d retired ahead of a failure", sb));
+          retired_sb[sb] = 1'b1;
+        end
+        repair_left = 1 + int'($urandom % 300);
+      end else if (repair_left > 0) begin
+        repair_left--;
+      end
+      if (format_done && busy_before) fail("format done while the error handler was busy");
+      busy_before = repair_busy;
 
       // reverse spare table writes
       if (spare_valid) begin
@@ -427,6 +471,8 @@ module rebuild_tb;
     wr_ready = ($urandom % 4) != 0;
     job_ready = int'($urandom % 100) < job_ready_pct;
     push_ready = ($urandom % 3) != 0;
+    report_ready = ($urandom % 3) != 0;
+    repair_busy = repair_left > 0;
     log_ready = ($urandom % 2) != 0;
     rd_ready = (reads_out < READ_QUOTA) && (($urandom % 4) != 0);
     xreq_ready = ($urandom % 5) != 0;
@@ -491,6 +537,10 @@ module rebuild_tb;
     spares_seen.delete();
     fail_logs = 0;
     failed_erases = 0;
+    failure_q.delete();
+    retired_sb.delete();
+    repair_left = 0;
+    busy_before = 1'b0;
     fatal_logs = 0;
     dones = 0;
     fatals = 0;
@@ -602,10 +652,13 @@ module rebuild_tb;
       if (present_blocks(sb) == 0) begin
         empty_count++;
         if (pushed.exists(sb)) fail($sformatf("superblock %0d without blocks pushed", sb));
-      end else if (failed_sb.exists(sb)) failed_count++;
-      else if (!pushed.exists(sb)) fail($sformatf("superblock %0d never pushed", sb));
+      end else if (failed_sb.exists(sb)) begin
+        failed_count++;
+        if (!retired_sb.exists(sb)) fail($sformatf("superblock %0d never retired", sb));
+      end else if (!pushed.exists(sb)) fail($sformatf("superblock %0d never pushed", sb));
     end
     if (spares_seen.num() != spares_expected) fail("spare table write count wrong");
+    if (failure_q.size() != 0) fail($sformatf("%0d failed erases never reported", failure_q.size()));
     if (pushed.num() + failed_count + empty_count != superblocks - 1) fail("free pool count wrong");
     if (pushed.exists(0)) fail("superblock 0 pushed");
     $display("format %0dx%0d, %0d superblocks: %0d erases, %0d spare entries, %0d pushed",
@@ -700,7 +753,7 @@ module rebuild_tb;
     if (!init_seen_low) fail("the block manager's sweep was not modelled");
     if (dones != 1 || fatals != 0) fail("format with a remap did not end with one done");
 
-    // erase failures are logged and keep their superblock out of the pool
+    // erase failures are logged, reported one by one and retire their superblock
     fail_rate = 5;
     make_remap(12, 5, 5, 0);
     run_format(3, 2, 12, 64, 0);
