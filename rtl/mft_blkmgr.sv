@@ -212,6 +212,34 @@ module mft_blkmgr
         $clog2(PLANES_PER_DIE * SLOTS_PER_PAGE);
   end
 
+  // Journal events of the table and of the remap writes share one port, the table first. The
+  // choice is held while the chosen event waits, so the payload stays stable.
+  logic table_jevent_valid;
+  logic table_jevent_ready;
+  jevent_t table_jevent;
+  logic remap_jevent_valid;
+  logic remap_jevent_ready;
+  jevent_t remap_jevent;
+  logic jevent_hold_r;
+  logic jevent_hold_remap_r;
+  logic jevent_pick_remap;
+
+  assign jevent_pick_remap = jevent_hold_r ? jevent_hold_remap_r : !table_jevent_valid;
+  assign o_jevent_valid = jevent_pick_remap ? remap_jevent_valid : table_jevent_valid;
+  assign o_jevent = jevent_pick_remap ? remap_jevent : table_jevent;
+  assign table_jevent_ready = !jevent_pick_remap && i_jevent_ready;
+  assign remap_jevent_ready = jevent_pick_remap && i_jevent_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jevent_hold_r <= 1'b0;
+      jevent_hold_remap_r <= 1'b0;
+    end else begin
+      jevent_hold_r <= o_jevent_valid && !i_jevent_ready;
+      jevent_hold_remap_r <= jevent_pick_remap;
+    end
+  end
+
   // block lists of allocated and claimed superblocks
   logic alloc_load_valid;
   logic alloc_load_ready;
@@ -273,6 +301,9 @@ module mft_blkmgr
       .i_remap_wr_valid  (i_remap_wr_valid),
       .o_remap_wr_ready  (o_remap_wr_ready),
       .i_remap_wr        (i_remap_wr),
+      .o_jevent_valid    (remap_jevent_valid),
+      .i_jevent_ready    (remap_jevent_ready),
+      .o_jevent          (remap_jevent),
       .o_mem_wr_req_valid(o_mem_wr_req_valid),
       .i_mem_wr_req_ready(i_mem_wr_req_ready),
       .o_mem_wr_req      (o_mem_wr_req),
@@ -373,9 +404,9 @@ module mft_blkmgr
       .i_mark_sb           (i_mark_sb),
       .o_refresh_valid     (o_refresh_valid),
       .o_refresh_sb        (o_refresh_sb),
-      .o_jevent_valid      (o_jevent_valid),
-      .i_jevent_ready      (i_jevent_ready),
-      .o_jevent            (o_jevent),
+      .o_jevent_valid      (table_jevent_valid),
+      .i_jevent_ready      (table_jevent_ready),
+      .o_jevent            (table_jevent),
       .o_alloc_load_valid  (alloc_load_valid),
       .i_alloc_load_ready  (alloc_load_ready),
       .o_alloc_load_sb     (alloc_load_sb),

@@ -55,6 +55,11 @@ module mft_blkmgr_lists
     output logic      o_remap_wr_ready,
     input  remap_wr_t i_remap_wr,
 
+    // grown bad and retired blocks, once their remap entry is written
+    output logic    o_jevent_valid,
+    input  logic    i_jevent_ready,
+    output jevent_t o_jevent,
+
     // block remap reads and writes
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
@@ -419,7 +424,8 @@ module mft_blkmgr_lists
   logic remap_wr_take;
   logic [AXI_ADDR_W-1:0] remap_wr_addr;
 
-  assign remap_wr_take = i_remap_wr_valid && !remap_wr_busy_r && load_state_r == LOAD_IDLE;
+  assign remap_wr_take = i_remap_wr_valid && !remap_wr_busy_r && load_state_r == LOAD_IDLE &&
+      !o_jevent_valid;
   assign o_remap_wr_ready = remap_wr_take;
   assign remap_wr_addr = {
     remap_base_r[AXI_ADDR_W-1:SB_BYTES_W] + (AXI_ADDR_W - SB_BYTES_W)'(i_remap_wr.sb),
@@ -457,6 +463,44 @@ module mft_blkmgr_lists
 
   assign o_mem_wr_req_valid = remap_wr_pending_r;
   assign o_mem_wr_req = remap_wr_req_r;
+
+  // The event of an entry is sent only once its write is answered OKAY, so the journal never names
+  // an entry that DRAM does not hold. A write is taken only while no event waits, which leaves
+  // room for its own.
+  logic jevent_valid_r;
+  jevent_t jevent_r;
+  logic remap_wr_grown;
+  logic remap_wr_absent;
+
+  assign remap_wr_grown = i_remap_wr.entry[ENTRY_BITS-1:BLOCK_W] ==
+      REMAP_GROWN[ENTRY_BITS-1:BLOCK_W];
+  assign remap_wr_absent = i_remap_wr.entry == 16'hFFFF;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jevent_valid_r <= 1'b0;
+    end else if (i_mem_wr_rsp_valid && i_mem_wr_rsp.resp == AXI_RESP_OKAY) begin
+      jevent_valid_r <= 1'b1;
+    end else if (i_jevent_ready) begin
+      jevent_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (remap_wr_take) begin
+      jevent_r <= '{
+          rec_type: remap_wr_grown ? 4'(JREC_GROWN_BAD) : 4'(JREC_RETIRED),
+          sb: i_remap_wr.sb,
+          erases: '0,
+          plane: i_remap_wr.plane,
+          block: remap_wr_absent ? '0 : i_remap_wr.entry[BLOCK_W-1:0],
+          absent: remap_wr_absent
+      };
+    end
+  end
+
+  assign o_jevent_valid = jevent_valid_r;
+  assign o_jevent = jevent_r;
 
   // block list requests: take, slot match, ram read, die select
   logic last_gc_r;
@@ -589,6 +633,9 @@ module mft_blkmgr_lists
   a_remap_wr_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_wr_rsp_valid |-> remap_wr_busy_r && !remap_wr_pending_r);
+  a_jevent_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_wr_rsp_valid && i_mem_wr_rsp.resp == AXI_RESP_OKAY |-> !jevent_valid_r);
   a_remap_wr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_remap_wr_valid && !o_remap_wr_ready |=> i_remap_wr_valid && $stable(

@@ -298,7 +298,15 @@ module mft_journal_core
         sel_item.word = {JREC_ESCAPE, i_jevent.rec_type, 26'h0, i_jevent.sb, i_jevent.erases};
         4'(JREC_PARKED): sel_item.word = {JREC_ESCAPE, i_jevent.rec_type, 46'h0, i_jevent.sb};
         default:
-        sel_item.word = {JREC_ESCAPE, i_jevent.rec_type, 37'h0, i_jevent.plane, i_jevent.block};
+        sel_item.word = {
+          JREC_ESCAPE,
+          i_jevent.rec_type,
+          26'h0,
+          i_jevent.sb,
+          i_jevent.absent,
+          i_jevent.plane,
+          i_jevent.block
+        };
       endcase
     end else if (take_ckpt) begin
       sel_item.valid = 1'b1;

@@ -675,6 +675,7 @@ package mft_pkg;
     logic [ERASES_W-1:0]         erases;
     logic [DIE_ID_W+PLANE_W-1:0] plane;
     logic [BLOCK_W-1:0]          block;
+    logic                        absent;
   } jevent_t;
 
   // rebuild generation start

@@ -55,7 +55,19 @@ module blkmgr_tb;
       jevent_want.delete();
     end else if (jevent_valid && jevent_ready) begin
       jevents_seen++;
-      if (jevent_want.size() == 0) fail("journal event without a state change");
+      if (jevent.rec_type == 4'(JREC_GROWN_BAD) ||
+          (jevent.rec_type == 4'(JREC_RETIRED) && jevent.plane != '1)) begin
+        if (remap_jevent_want.size() == 0) fail("block event without a remap write");
+        else if (jevent != remap_jevent_want.pop_front())
+          fail($sformatf(
+               "block event type %0d sb %0d plane %0d block %0d absent %0d differs from the model",
+               jevent.rec_type,
+               jevent.sb,
+               jevent.plane,
+               jevent.block,
+               jevent.absent
+               ));
+      end else if (jevent_want.size() == 0) fail("journal event without a state change");
       else if (jevent != jevent_want.pop_front())
         fail($sformatf("journal event type %0d sb %0d erases %0d differs from the model",
                        jevent.rec_type, jevent.sb, jevent.erases));
@@ -96,6 +108,17 @@ module blkmgr_tb;
   end
 
   // dut signals
+  logic remap_wr_valid;
+  logic remap_wr_ready;
+  remap_wr_t remap_wr;
+  logic wr_req_valid;
+  logic wr_req_ready;
+  mem_wr_req_t wr_req;
+  logic wr_rsp_valid;
+  mem_wr_rsp_t wr_rsp;
+  logic wr_rsp_error;
+  longint unsigned wr_rsp_due;
+  int remap_writes_done;
   logic alloc_req_valid;
   logic alloc_req_ready;
   stream_e alloc_req;
@@ -135,6 +158,7 @@ module blkmgr_tb;
   jevent_t jevent;
   jevent_t jevent_want[$];
   int jevents_seen;
+  jevent_t remap_jevent_want[$];
   logic [ERASES_W-1:0] erase_max;
   logic wear_valid;
   sb_t wear_sb;
@@ -217,9 +241,9 @@ module blkmgr_tb;
       .i_grown_valid        (1'b0),
       .o_grown_ready        (),
       .i_grown              ('0),
-      .i_remap_wr_valid     (1'b0),
-      .o_remap_wr_ready     (),
-      .i_remap_wr           ('0),
+      .i_remap_wr_valid     (remap_wr_valid),
+      .o_remap_wr_ready     (remap_wr_ready),
+      .i_remap_wr           (remap_wr),
       .i_spare_claim_valid  (1'b0),
       .o_spare_claim_ready  (),
       .i_spare_claim_plane  ('0),
@@ -273,11 +297,11 @@ module blkmgr_tb;
       .o_mem_rd_req         (rd_req),
       .i_mem_rd_rsp_valid   (rd_rsp_valid),
       .i_mem_rd_rsp         (rd_rsp),
-      .o_mem_wr_req_valid   (),
-      .i_mem_wr_req_ready   (1'b1),
-      .o_mem_wr_req         (),
-      .i_mem_wr_rsp_valid   (1'b0),
-      .i_mem_wr_rsp         ('0),
+      .o_mem_wr_req_valid   (wr_req_valid),
+      .i_mem_wr_req_ready   (wr_req_ready),
+      .o_mem_wr_req         (wr_req),
+      .i_mem_wr_rsp_valid   (wr_rsp_valid),
+      .i_mem_wr_rsp         (wr_rsp),
       .i_sbinfo_req_valid   (sbinfo_req_valid),
       .o_sbinfo_req_ready   (sbinfo_req_ready),
       .i_sbinfo_req         (sbinfo_req),
@@ -653,6 +677,83 @@ module blkmgr_tb;
     restore <= noise();
     spare_wr_valid <= 1'b0;
     {spare_wr_plane, spare_wr_index, spare_wr_used, spare_wr_sb} <= noise();
+    remap_wr_valid <= 1'b0;
+    remap_wr <= '0;
+  endtask
+
+  // DRAM model of the remap entry writes: one beat whose strobe names the entry, answered after
+  // a delay, OKAY unless the case asks for SLVERR. Its randomness is a generator of its own, so
+  // the random sequence of the other stimulus stays as it was.
+  logic [15:0] wr_lfsr;
+
+  always @(negedge clk) begin
+    if (wr_lfsr == '0) wr_lfsr <= 16'hB5A3;
+    else wr_lfsr <= {wr_lfsr[14:0], wr_lfsr[15] ^ wr_lfsr[13] ^ wr_lfsr[12] ^ wr_lfsr[10]};
+    if (!rst_n) begin
+      wr_req_ready <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      wr_rsp <= '0;
+      wr_rsp_due = 0;
+    end else begin
+      wr_req_ready <= wr_lfsr[1:0] != 2'b00;
+      wr_rsp_valid <= 1'b0;
+      wr_rsp <= '0;
+      if (wr_rsp_due != 0 && wr_rsp_due <= cycle) begin
+        wr_rsp_valid <= 1'b1;
+        wr_rsp.resp <= wr_rsp_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        wr_rsp_due = 0;
+        remap_writes_done++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      longint unsigned at;
+      at = longint'(REGION_BASE) + 4096 * REMAP_PAGE + 2 * (512 * longint'(remap_wr.sb) +
+          longint'(remap_wr.plane));
+      if (wr_rsp_due != 0) fail("second remap write before the first is answered");
+      if (longint'(wr_req.addr) != (at & ~longint'(31)) ||
+          wr_req.strb != AXI_STRB_W'(2'b11) << (at % 32) ||
+          wr_req.data[8*(at%32)+:16] != remap_wr.entry)
+        fail($sformatf("remap write %h strobe %h, expected the entry %h at %h", wr_req.addr,
+                       wr_req.strb, remap_wr.entry, at));
+      wr_rsp_due = cycle + 3 + longint'(wr_lfsr[7:2]);
+    end
+  end
+
+  // One remap entry write on a die not in use, whose entries no list reads, and its journal
+  // event once the write is answered OKAY.
+  task automatic remap_write(input int sb, input int plane, input logic [15:0] entry,
+                             input bit slverr);
+    jevent_t e;
+    int done_before;
+    done_before = remap_writes_done;
+    wr_rsp_error = slverr;
+    @(negedge clk);
+    remap_wr_valid <= 1'b1;
+    remap_wr <= '{sb: sb_t'(sb), plane: 9'(plane), entry: entry};
+    #1;
+    while (!remap_wr_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    remap_wr_valid <= 1'b0;
+    e = '0;
+    e.sb = sb_t'(sb);
+    e.plane = 9'(plane);
+    if (entry[15:10] == 6'b100000) begin
+      e.rec_type = 4'(JREC_GROWN_BAD);
+      e.block = entry[9:0];
+    end else begin
+      e.rec_type = 4'(JREC_RETIRED);
+      e.absent = entry == 16'hFFFF;
+      e.block = e.absent ? '0 : entry[9:0];
+    end
+    if (!slverr) remap_jevent_want.push_back(e);
+    while (remap_writes_done == done_before) @(posedge clk);
+    remap[sb][plane] = slverr ? remap[sb][plane] : entry;
   endtask
 
   task automatic reset_models();
@@ -1073,6 +1174,8 @@ module blkmgr_tb;
     rd_count = 0;
     results_taken = 0;
     lists_checked = 0;
+    remap_writes_done = 0;
+    wr_rsp_error = 1'b0;
     build_remap();
     reset_models();
     idle_inputs();
@@ -1345,6 +1448,32 @@ module blkmgr_tb;
     alloc_rsp_ready <= 1'b0;
     check_readout("reserve", 0);
 
+    // remap entry writes of every kind, one answered SLVERR, each journaled once it is written
+    begin
+      int writes;
+      writes = 0;
+      for (int k = 0; k < 64 && writes < 9; k++) begin
+        int p;
+        int sb;
+        logic [15:0] entry;
+        p = $urandom % NUM_PLANES;
+        sb = 1 + $urandom % (SUPERBLOCKS - 1);
+        if (!die_in_use(p / PLANES_PER_DIE)) begin
+          case (writes % 3)
+            0: entry = 16'h8000 | 16'($urandom % 1024);
+            1: entry = 16'(BLOCKS_PER_PLANE - 1 - $urandom % SPARE_SLOTS);
+            default: entry = 16'hFFFF;
+          endcase
+          remap_write(sb, p, entry, writes == 4);
+          writes++;
+        end
+      end
+      if (writes < 9) fail("too few planes of dies not in use for the remap writes");
+      repeat (20) @(posedge clk);
+      if (remap_jevent_want.size() != 0)
+        fail($sformatf("%0d block events missing", remap_jevent_want.size()));
+    end
+
     // reset while a list load is in flight, then a clean allocation
     @(negedge clk);
     alloc_req_valid <= 1'b1;
@@ -1421,6 +1550,7 @@ module blkmgr_tb;
     if (logs_seen == 0) fail("no failed remap beat was logged");
     repeat (20) @(posedge clk);
     if (jevent_want.size() != 0) fail("journal events missing");
+    if (remap_jevent_want.size() != 0) fail("block events missing");
     if (jevents_seen == 0) fail("no journal event seen");
     // a reset as after a power cut, then every superblock restored as rebuild found it: free ones
     // enter the pool in restore order, closed ones can be claimed, parked and retired ones cannot

@@ -3,7 +3,7 @@
 // handler's scheduler port and written into the block remap, or leaves the plane absent when no
 // spare is left, and the retired superblock returns to the free pool. Checked against a model of
 // the remap in DRAM, whose writes become visible only at their response, of the spares of every
-// plane and of the free pool order.
+// plane, of the free pool order and of the journal events of the remap writes.
 module errh_tb;
   import mft_pkg::*;
 
@@ -486,7 +486,184 @@ module errh_tb;
       end
     end
     if (rst_n && grown_valid) fail("grown bad mark without a program failure");
+
+    // Each remap write answered OKAY is journaled with the entry it wrote. Writes of one
+    // superblock and plane never overlap here, so the model holds that entry when the event leaves.
+    if (rst_n && jevent_valid && jevent_ready) begin
+      int plane;
+      int sb;
+      plane = int'(jevent.plane);
+      sb = int'(jevent.sb);
+      if (jevent.rec_type == 4'(JREC_RETIRED) && jevent.plane == '1) begin
+        retire_events++;
+        if (int'(jevent.block) != sb) fail("superblock retirement event names another block");
+      end else if (jevent.rec_type == 4'(JREC_RETIRED)) begin
+        remap_events++;
+        if (sb >= SUPERBLOCKS || plane >= NUM_PLANES) fail("retired block event out of range");
+        else if (jevent.absent ? model[sb][plane] != 16'hFFFF || jevent.block != '0 :
+                 model[sb][plane] != 16'(jevent.block))
+          fail($sformatf(
+               "retired block event sb %0d plane %0d block %0d absent %0d, model entry %h",
+               sb,
+               plane,
+               jevent.block,
+               jevent.absent,
+               model[sb][plane]
+               ));
+      end else if (jevent.rec_type == 4'(JREC_GROWN_BAD)) begin
+        fail("grown bad event without a program failure");
+      end else if (jevent.rec_type != 4'(JREC_ERASE) && jevent.rec_type != 4'(JREC_PARKED)) begin
+        fail($sformatf("journal event of type %0d", jevent.rec_type));
+      end
+    end
   end
+
+  // one-cycle handshakes from the sequential flow
+  task automatic handshake_alloc(output sb_t sb);
+    alloc_req_valid <= 1'b1;
+    alloc_req <= STREAM_RELOC;
+    do @(posedge clk); while (!alloc_req_ready);
+    alloc_req_valid <= 1'b0;
+    alloc_rsp_ready <= 1'b1;
+    do @(posedge clk); while (!alloc_rsp_valid);
+    sb = alloc_rsp;
+    alloc_rsp_ready <= 1'b0;
+  endtask
+
+  task automatic send_event(input bit close, input sb_t sb);
+    event_valid <= 1'b1;
+    event_close <= close;
+    event_sb <= sb;
+    do @(posedge clk); while (!event_ready);
+    event_valid <= 1'b0;
+  endtask
+
+  task automatic send_cmd(input sb_cmd_e op, input sb_t sb);
+    cmd_valid <= 1'b1;
+    cmd <= '{op: op, sb: sb};
+    do @(posedge clk); while (!cmd_ready);
+    cmd_valid <= 1'b0;
+    do @(posedge clk); while (!cmd_rsp_valid);
+  endtask
+
+  task automatic check_lists(input sb_t sb, input string when);
+    for (int d = 0; d < CHANNELS * DIES; d++) begin
+      die_id_t die;
+      logic [PLANES_PER_DIE-1:0] want;
+      die = {4'(d % CHANNELS), 3'(d / CHANNELS)};
+      for (int p = 0; p < PLANES_PER_DIE; p++)
+      want[p] = model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == '0;
+      blk_req_valid <= 1'b1;
+      blk_req_sb <= sb;
+      blk_req_die <= die;
+      do @(posedge clk); while (!blk_req_ready);
+      blk_req_valid <= 1'b0;
+      do @(posedge clk); while (!blk_rsp_valid);
+      for (int p = 0; p < PLANES_PER_DIE; p++)
+      if (want[p] && blk_rsp.block[p] != model[sb][PLANES_PER_DIE*int'(die)+p][9:0])
+        fail($sformatf(
+             "%s: superblock %0d die %0d plane %0d block %0d, expected %0d",
+             when,
+             sb,
+             d,
+             p,
+             blk_rsp.block[p],
+             model[sb][PLANES_PER_DIE*int'(die)+p][9:0]
+             ));
+      if (blk_rsp.plane_mask != want)
+        fail($sformatf(
+             "%s: superblock %0d die %0d planes %b, expected %b",
+             when,
+             sb,
+             d,
+             blk_rsp.plane_mask,
+             want
+             ));
+    end
+  endtask
+
+  int pool[$];
+  int failed_blocks;
+  int retired;
+  int retired_by_report;
+
+  // one victim: erase completions for every present block, some of them failed
+  task automatic erase_victim(input sb_t sb);
+    sched_done_t done_drive;
+    bit any_failed;
+    int order[$];
+    victim_req_valid <= 1'b1;
+    victim_req <= '{kind: 2'(VR_NAMED), sb: sb};
+    do @(posedge clk); while (!victim_req_ready);
+    victim_req_valid <= 1'b0;
+    do @(posedge clk); while (!victim_rsp_valid);
+    if (!victim_rsp.found) fail($sformatf("claim of closed superblock %0d failed", sb));
+    // the collector's lists keep grown bad planes, whose blocks still hold data to check
+    for (int d = 0; d < CHANNELS * DIES; d++) begin
+      die_id_t die;
+      logic [PLANES_PER_DIE-1:0] want;
+      die = {4'(d % CHANNELS), 3'(d / CHANNELS)};
+      for (int p = 0; p < PLANES_PER_DIE; p++)
+      want[p] = model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == '0 ||
+            model[sb][PLANES_PER_DIE*int'(die)+p][15:10] == 6'b100000;
+      gc_blk_req_valid <= 1'b1;
+      gc_blk_req_sb <= sb;
+      gc_blk_req_die <= die;
+      do @(posedge clk); while (!gc_blk_req_ready);
+      gc_blk_req_valid <= 1'b0;
+      do @(posedge clk); while (!gc_blk_rsp_valid);
+      if (gc_blk_rsp.plane_mask != want)
+        fail($sformatf(
+             "claim: superblock %0d die %0d collector planes %b, expected %b",
+             sb,
+             d,
+             gc_blk_rsp.plane_mask,
+             want
+             ));
+    end
+    send_cmd(SBC_ERASING, sb);
+    for (int p = 0; p < NUM_PLANES; p++)
+      if ((p / PLANES_PER_DIE) % 8 < DIES && p / (PLANES_PER_DIE * 8) < CHANNELS &&
+          (model[sb][p][15:10] == '0 || model[sb][p][15:10] == 6'b100000))
+        order.push_back(p);
+    order.shuffle();
+    any_failed = 0;
+    foreach (order[k]) begin
+      int p;
+      bit bad;
+      p   = order[k];
+      bad = chance(12);
+      repeat ($urandom % 3) @(posedge clk);
+      done_drive = '0;
+      done_drive.status = bad ? 3'(CST_ERASE_FAIL) : 3'(CST_CLEAN);
+      done_drive.ppa = '{
+          channel: 4'(p / (PLANES_PER_DIE * 8)),
+          die: 3'((p / PLANES_PER_DIE) % 8),
+          plane: 2'(p % PLANES_PER_DIE),
+          block: model[sb][p][9:0],
+          page: '0,
+          slot: '0
+      };
+      done_drive.ctx = {2'd3, 1'b0, 21'(sb), 8'd0};
+      @(negedge clk);
+      erase_done_valid = 1'b1;
+      erase_done = done_drive;
+      @(negedge clk);
+      erase_done_valid = 1'b0;
+      if (bad) begin
+        if ($test$plusargs("trace")) $display("%0d model fail sb %0d plane %0d", cycle, sb, p);
+        model[sb][p] = 16'hFFFF;
+        any_failed   = 1;
+        failed_blocks++;
+      end
+    end
+    repeat (2) @(posedge clk);
+    if (any_failed) begin
+      send_cmd(SBC_RETIRE, sb);
+      retired++;
+    end else begin
+      send_cmd(SBC_ERASED, sb);
+    end
     pool.push_back(int'(sb));
   endtask
 
@@ -656,6 +833,14 @@ module errh_tb;
     end
     if (remap_writes != failed_blocks)
       fail($sformatf("%0d remap writes for %0d failed blocks", remap_writes, failed_blocks));
+    if (remap_events != remap_writes)
+      fail($sformatf("%0d retired block events for %0d remap writes", remap_events, remap_writes));
+    if (retire_events != retired - retired_by_report)
+      fail($sformatf(
+           "%0d superblock retirement events for %0d retirements",
+           retire_events,
+           retired - retired_by_report
+           ));
     if (log_q.size() != 0) fail($sformatf("%0d spare erase failures not logged", log_q.size()));
     if (spare_erases == 0) fail("no spare erased");
     if (int'(free_count) != pool.size())

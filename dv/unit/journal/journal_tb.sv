@@ -584,7 +584,9 @@ module journal_tb;
         case (jevent.rec_type)
           4'd3: r.word = escape(3, {26'h0, jevent.sb, jevent.erases});
           4'd6: r.word = escape(6, 56'(jevent.sb));
-          default: r.word = escape(int'(jevent.rec_type), {37'h0, jevent.plane, jevent.block});
+          default:
+          r.word = escape(int'(jevent.rec_type), {
+                          26'h0, jevent.sb, jevent.absent, jevent.plane, jevent.block});
         endcase
         expected.push_back(r);
         rec_taken++;
@@ -842,6 +844,7 @@ module journal_tb;
           e.erases = 20'($urandom);
           e.plane = 9'($urandom);
           e.block = 10'($urandom);
+          e.absent = 1'($urandom);
           jevent_valid <= 1'b1;
           jevent <= e;
         end
