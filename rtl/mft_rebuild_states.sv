@@ -312,7 +312,9 @@ module mft_rebuild_states
   end
 
   // An open or erasing superblock comes back closed without summary and a victim closed as it
-  // was, so the collector takes it again. An unknown superblock is free unless it has no plane.
+  // was, so the collector takes it again. An unknown superblock is one that FORMAT left free and
+  // nothing touched since, so it comes back free with the one erase of FORMAT, or retired with
+  // none when it has no plane.
   always_ff @(posedge i_clk) begin
     if (state_r == STATES_COUNT && arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
       restore_r.sb <= index_r;
@@ -324,6 +326,7 @@ module mft_rebuild_states
       restore_r.state <= entry_r.state;
       if (!entry_r.known) begin
         restore_r.state <= (planes_r == '0) ? SBS_RESERVED : SBS_FREE;
+        restore_r.erases <= (planes_r == '0) ? '0 : ERASES_W'(1);
         restore_r.stream <= '0;
         restore_r.no_summary <= 1'b0;
       end else begin

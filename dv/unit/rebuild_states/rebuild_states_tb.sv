@@ -152,14 +152,18 @@ module rebuild_states_tb;
         int want_state;
         int want_stream;
         bit want_nosum;
+        int want_erases;
         sb = int'(restore.sb);
         restored++;
         if (sb != next_sb) fail($sformatf("restore of superblock %0d, expected %0d", sb, next_sb));
         want_stream = m_stream[sb];
         want_nosum = m_nosum[sb];
         want_state = m_state[sb];
+        want_erases = m_erases[sb];
+        // an unknown superblock was erased once by FORMAT, unless it has no block
         if (!m_known[sb]) begin
           want_state = (capacity(sb) == 0) ? SBS_RESERVED : SBS_FREE;
+          want_erases = (capacity(sb) == 0) ? 0 : 1;
           want_stream = 0;
           want_nosum = 0;
         end else if (m_state[sb] == SBS_OPEN || m_state[sb] == SBS_ERASING) begin
@@ -169,13 +173,13 @@ module rebuild_states_tb;
           want_state = m_nosum[sb] ? SBS_CLOSED_NO_SUM : SBS_CLOSED;
         end
         if (int'(restore.state) != want_state || int'(restore.capacity) != capacity(sb)
-            || (m_known[sb] && (int'(restore.erases) != m_erases[sb]
-            || restore.close_stamp != m_close[sb])) || int'(restore.stream) != want_stream
+            || int'(restore.erases) != want_erases
+            || (m_known[sb] && restore.close_stamp != m_close[sb]) || int'(restore.stream) != want_stream
             || restore.no_summary != want_nosum)
           fail($sformatf("superblock %0d restored as state %0d stream %0d nosum %0d erases %0d capacity %0d close %h, expected %0d %0d %0d %0d %0d %h (known %0d)",
                          sb, restore.state, restore.stream, restore.no_summary, restore.erases,
                          restore.capacity, restore.close_stamp, want_state, want_stream, want_nosum,
-                         m_erases[sb], capacity(sb), m_close[sb], m_known[sb]));
+                         want_erases, capacity(sb), m_close[sb], m_known[sb]));
         next_sb++;
       end
       restore_ready <= $urandom_range(0, 99) < 60;
