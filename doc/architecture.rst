@@ -299,6 +299,15 @@ Channels between units
      - ``sched_done_t`` / ``sb_t``
      - valid only, copies of the collector's completions and of its ``SBC_RETIRE`` commands as
        they are taken
+   * - erase reports
+     - rebuild, journal; errh
+     - ``erase_report_t``
+     - valid/ready, one channel each. Failed erases of FORMAT and truncation, then the
+       retirement of their superblock, which the error handler returns to the free pool.
+   * - repair busy
+     - errh, rebuild
+     - 1
+     - level, FORMAT ends only while it is low
    * - recount
      - rebuild, blkmgr
      - start / wanted, done

@@ -541,7 +541,9 @@ Error handling seen at the ports
        superseded by the later write or deallocate of its LBA that follows it, in which case its
        handle is released and its command completes when that later unit commits.
    * - Erase failure
-     - The block is retired and replaced from the plane's spares
+     - Error log entry. The block is retired and replaced from the plane's spares, or left out of
+       its superblock when the plane has none left, in FORMAT, garbage collection and journal
+       truncation alike, and the superblock returns to the free pool.
    * - Channel completion with an unknown, retired or other-epoch tag
      - Dropped, ``DROPPED_CPL`` counted
    * - AXI response with an other-epoch or unused ID
@@ -669,12 +671,13 @@ unless the factory marked that block bad, in which case the entry names a spare 
 same plane, or ``0xFFFF`` when none is left. With ``READ_DISTURB`` built in, firmware also
 writes zeros to the read counters before FORMAT and before REBUILD, since a power cut leaves them
 undefined.
-same plane, or ``0xFFFF`` when none is left. The block then writes single entries itself: ``0x8000``
-plus the block for a block whose program failed (grown bad, still read and erased with its
-superblock but never programmed again, and skipped by FORMAT), and for a block whose erase
-failed during garbage collection the spare block that replaces it, or ``0xFFFF`` when the plane
-has no spare left. The block keeps its own record of the spares it has used since reset, so
-firmware must not change the remap while the block runs.
+
+The block then writes single entries itself: ``0x8000`` plus the block for a block whose program
+failed (grown bad, still read and erased with its superblock but never programmed again, and
+skipped by FORMAT), and for a block whose erase failed (during FORMAT, garbage collection or
+journal truncation) the spare block that replaces it, or ``0xFFFF`` when the plane has no spare
+left. Each such entry is also journaled (Journal formats). The block keeps its own record of the
+spares it has used since reset, so firmware must not change the remap while the block runs.
 
 Journal formats
 ===============
@@ -718,10 +721,13 @@ bits 9:0 a superblock). The sequence base is S_low when the page was opened.
      - 29:20 superblock, 19:0 new erase count
    * - 4
      - Grown bad block
-     - 18:10 plane, 9:0 block
+     - 29:20 superblock, 18:10 plane, 9:0 block. The remap entry of the superblock on that plane
+       is now ``0x8000`` plus the block.
    * - 5
      - Block retired
-     - 18:10 plane, 9:0 block. Plane ``0x1FF`` retires every block of superblock 9:0.
+     - 29:20 superblock, 19 no spare left, 18:10 plane, 9:0 the spare block that now stands in
+       the remap entry of the superblock on that plane (0 when bit 19 is set and the entry is
+       ``0xFFFF``). Plane ``0x1FF`` retires the whole superblock, named in 29:20 and 9:0.
    * - 6
      - Superblock parked
      - 9:0 superblock
@@ -737,6 +743,12 @@ bits 9:0 a superblock). The sequence base is S_low when the page was opened.
      - 31:0 rebuild generation
 
 A record whose offset from the sequence base would not fit its field goes to a new page.
+
+Records 4 and 5 of one plane are appended in the order of the remap writes they follow, each
+once its write has been answered OKAY, so replaying them in journal order over the block-remap
+snapshot gives the remap as it stood at the last durable page. The whole-superblock retirement
+comes from ``SBC_RETIRE`` and may come before or after the block records of the failures that
+caused it.
 
 Checkpoint copies
 -----------------
@@ -1249,8 +1261,10 @@ After reset the block is idle. Firmware writes the geometry, windows and a new `
 starts FORMAT (a new, empty namespace) or REBUILD (recovery after a power cut). Either can start
 only in the idle state, so exactly one of them runs after each reset. FORMAT writes
 UNMAPPED to every table entry below ``MAX_LBA``, erases every block that the block remap names
-for superblocks 1 to ``GEO_SUPERBLOCKS`` - 1, fills the free pool with the superblocks that have
-at least one block and no failed erase, and ends in the ready state with ``format done`` set.
+for superblocks 1 to ``GEO_SUPERBLOCKS`` - 1, replaces every block whose erase failed as the
+error handler does (Error handler), fills the free pool with the superblocks that have at least
+one block, and ends in the ready state with ``format done`` set once every replacement is
+written.
 
 REBUILD reads the block remap to find the blocks of the anchor, the metadata chain and the scan
 set, and DRAM holds nothing useful after a power cut. Before REBUILD, firmware must therefore

@@ -396,7 +396,9 @@ Unit tests
      - Block manager with its selection trees against a remap and superblock model: block lists
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
        every kind, every command in legal and illegal states, the reserve, two recount walks with
-       interleaved changes, and requests from the first cycle after reset
+       interleaved changes, snapshot reads beside the readout, remap entry writes of every kind
+       with the beat and strobe of each and a journal event for each write answered OKAY and none
+       for one answered SLVERR, and requests from the first cycle after reset
    * - ``errh``
      - Error handler with the block manager against a model of the block remap in DRAM, whose
        writes become visible only at their response, of the spares of every plane and of the free
@@ -405,9 +407,10 @@ Unit tests
        logged, each failed block replaced by the expected spare or absent in DRAM and in the next
        lists of its superblock, grown bad entries kept in the collector's lists only, every
        retired superblock back in the pool, and in the second half one superblock cycling alone
-       so that its list load follows its remap writes at once
-       interleaved changes, snapshot reads beside the readout, and requests from the first cycle
-       after reset
+       so that its list load follows its remap writes at once. Failures and retirements of FORMAT
+       and of truncation on their report channels with back-pressure, the busy level until the
+       retired superblock is in the pool, and a journal event for every remap write with the
+       entry of the model
    * - ``gc``
      - Collector against models of the block manager, translation engine, scheduler with NAND
        contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a
@@ -436,7 +439,9 @@ Unit tests
    * - ``rebuild``
      - FORMAT against a model of the block remap: table initialisation, erase order, absent
        planes, spares and their reverse spare table writes, a superblock with no block, free
-       pool, erase failures, remap read and table write errors, the wait for the block manager's
+       pool, erase failures each reported in completion order with its superblock retired after
+       its last failure and never pushed, no done while the error handler is busy, remap read
+       and table write errors, the wait for the block manager's
        clearing sweep, and the erase rate at full width. The recount walk: LBA order, every LBA
        once, the 64-LBA window with answers held back, the start handshake and reset in a walk.
    * - ``rebuild_power``
@@ -452,7 +457,8 @@ Unit tests
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
        erase and parked records among others, absent planes and superblocks without a plane, the
-       restore of every superblock in order with backpressure, and a reset between runs
+       erase count of FORMAT on every superblock found in neither, the restore of every superblock
+       in order with backpressure, and a reset between runs
    * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
      - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
        force: random membership with many equal keys, bursts on one leaf and on siblings, removal

@@ -324,6 +324,13 @@ parked record, or a retired record with plane ``0x1FF`` and the superblock in th
 which names every block of the superblock. The events leave through a queue of two, and a
 command is taken only while that queue is empty, so an event always finds room.
 
+Every remap entry write answered OKAY also sends one journal event, built when the write is
+taken: a grown bad block record (superblock, plane, block) for an entry of ``0x8000`` plus a
+block, and otherwise a block retired record with the superblock, the plane and the spare block,
+or with its no-spare flag set for ``0xFFFF``. The event waits in a register of its own, and a
+remap write is taken only while that register is empty. The two sources share ``o_jevent_*``
+with the table's events first, and the choice is held while the chosen event waits.
+
 Block remap and block lists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -345,7 +352,7 @@ Two channels of the error handler change the lists. A grown bad mark sets a grow
 planes of one die in the loaded list of its superblock, and placement's answers leave those planes
 out while the collector's keep them (see ``mft_errh``). A remap entry write goes to DRAM as one
 beat with a two-byte strobe, one at a time, and no list load starts until its response has come
-back.
+back. Its journal event is sent once the response is OKAY.
 
 ``mft_blkmgr_lists`` keeps ``LIST_SLOTS`` lists. A slot is taken when an allocation or a claim
 loads a list and given back when the superblock is closed (placement) or when ``SBC_ERASED``,

@@ -4,9 +4,9 @@ mft_errh
 The error handler turns NAND failures into repairs and error log entries. Program failures are
 repaired inside placement, which still holds every slot of the failed group, and the error handler
 logs them and marks the failed planes grown bad in the block manager and the block remap. Erase
-failures of the collector are repaired by the error handler itself, which replaces the failed
-block from its plane's spares and returns its superblock to the free pool. Uncorrectable host
-reads are reported by intake and need no repair.
+failures of the collector, of FORMAT and of journal truncation are repaired by the error handler
+itself, which replaces the failed block from its plane's spares and returns its superblock to the
+free pool. Uncorrectable host reads are reported by intake and need no repair.
 
 Program failure
 ~~~~~~~~~~~~~~~
@@ -106,9 +106,19 @@ The error handler sees every completion that the scheduler delivers to the colle
 superblock command the block manager takes from it. An erase completion with status erase fail
 names its superblock in bits 17:8 of its context and its plane in its PPA. The collector logs the
 failure, finishes the other erases of the victim and retires it with ``SBC_RETIRE``, so every
-failure of a victim is seen before its retirement. Both go into one queue of ``EVENTS`` entries
-(1,024 at default) with the grown bad entry writes, in this order of priority when they meet in
-one cycle: erase failure, grown bad entry, retirement. Each entry is handled in turn:
+failure of a victim is seen before its retirement.
+
+FORMAT and journal truncation send their failures on report channels of their own
+(``erase_report_t``: retirement flag, superblock, plane), one report for each failed erase as its
+completion is taken and one retirement once every erase of the superblock has completed. A
+superblock with a failed erase is not pushed into the free pool by its unit but retired in this
+way, and the retirement always follows the failures of its superblock on the same channel.
+
+All of these go into one queue of ``EVENTS`` entries (1,024 at default) with the grown bad entry
+writes, in this order of priority when they meet in one cycle: the collector's erase failure, grown
+bad entry, report of FORMAT, report of truncation, the collector's retirement. The collector's
+failures have no ready, so a report is taken only while the queue holds at most ``EVENTS`` / 2
+entries. Each entry is handled in turn:
 
 * A grown bad entry is written into the remap as it is.
 * A failure takes the lowest free spare of its plane and writes it into the remap entry of
@@ -140,13 +150,13 @@ writes go first, then claims, then queries.
 The block manager writes one remap entry at a time as a single beat with a two-byte strobe on its
 memory client ``MC_BLKMGR``, and takes no list load while a remap write waits for its response,
 so a superblock loaded after its retirement never reads an entry that is still being written. A
-remap write answered other than OKAY leaves the entry as it was.
+remap write answered other than OKAY leaves the entry as it was. A write answered OKAY is
+journaled on the block manager's journal event channel, as a grown bad block record for an entry
+of ``0x8000`` plus a block and as a block retired record for a spare or ``0xFFFF``.
 
-Erase failures of FORMAT and of journal truncation are not sent to the error handler yet. FORMAT
-logs them and leaves the superblock out of the free pool.
-
-Grown bad and retired blocks are to be journaled through the block manager's journal event channel
-(records grown bad block and block retired), which does not exist yet.
+``o_busy`` is high while the queue holds an entry, a failure is being repaired, a retirement
+waits or a grown bad entry is still to be queued. FORMAT ends only once it is low, so the remap
+and the free pool hold every repair of FORMAT when ``format done`` is set.
 
 Read errors
 ~~~~~~~~~~~
@@ -161,7 +171,8 @@ Error log entries
 The error handler logs every program failure as ``LOG_PROGRAM_FAIL`` with source ``SRC_ERRH``, the
 group index in the information field and the PPA of the group's first slot, and every failed
 erase of a spare as above. An entry waits for the log port, and the work behind it waits with it.
-Erase failures of the collector's and FORMAT's own erases are logged by those units.
+Erase failures of the collector's, FORMAT's and truncation's own erases are logged by those
+units.
 
 Ports
 ~~~~~
@@ -189,6 +200,18 @@ Ports
      - in
      - ``sb_t``
      - ``SBC_RETIRE`` command taken by the block manager, valid only
+   * - ``i_format_report_valid``, ``o_format_report_ready``, ``i_format_report``
+     - in, out, in
+     - ``erase_report_t``
+     - Erase failures and retirements of FORMAT
+   * - ``i_trunc_report_valid``, ``o_trunc_report_ready``, ``i_trunc_report``
+     - in, out, in
+     - ``erase_report_t``
+     - Erase failures and retirements of journal truncation
+   * - ``o_busy``
+     - out
+     - 1
+     - Erase events queued or in repair
    * - ``o_remap_wr_valid``, ``i_remap_wr_ready``, ``o_remap_wr``
      - out, in, out
      - ``remap_wr_t``
@@ -226,3 +249,5 @@ Ports
      - superblock, die, planes
    * - ``remap_wr_t``
      - superblock, plane (``4 {channel, die} + plane``), entry
+   * - ``erase_report_t``
+     - retirement flag, superblock, plane (of a failure)

@@ -105,9 +105,16 @@ generation as stamp.
 of the superblock, one per channel in use (two with more than four dies), with the beat position
 in the tag, since reads return in any order. A walk over each beat sends one erase job per present
 plane of a die in use on ``SC_JOURNAL`` (``ctx`` the superblock, bit 31 clear). When every job has
-completed without failure, the superblock is pushed into the free pool. A failed erase or a remap
-read answered other than OKAY leaves it out of the pool, and a failed erase is logged as
-``LOG_ERASE_FAIL``.
+completed without failure, the superblock is pushed into the free pool.
+
+A failed erase goes into a queue of ``NUM_PLANES`` entries (512), which has room for every job of
+the superblock because completions cannot wait. Each entry leaves as a report to the error
+handler (``erase_report_t``, on ``o_report_*``) together with a ``LOG_ERASE_FAIL`` entry. Once
+every job has completed, a superblock with a failed erase is retired through the same queue
+instead of pushed, and the error handler returns it to the free pool after replacing its failed
+blocks (see ``mft_errh``). A remap read answered other than OKAY leaves the superblock out of the
+pool, because the planes of that beat were not erased, and its failed erases are still reported.
+The next superblock is taken only once the queue is empty.
 
 .. list-table:: Ports of ``mft_journal_anchor``
    :header-rows: 1
@@ -151,6 +158,10 @@ read answered other than OKAY leaves it out of the pool, and a failed erase is l
    * - ``o_free_push_*``
      - out
      - Truncated superblocks into the free pool
+   * - ``o_report_*``
+     - out
+     - Erase failures and retirements of truncation to the error handler (``erase_report_t``),
+       valid/ready
    * - ``o_log_*``
      - out
      - ``LOG_ERASE_FAIL`` and ``LOG_FATAL`` (anchor blocks not named by the remap)
@@ -346,8 +357,9 @@ Verification
        against the history, chain against the opens and truncations, block and wordline order and
        erase before program, names only after a record lists the superblock, generation starts,
        truncation only of superblocks whose pages are all below the oldest live J and never of
-       one the newest record lists, erases of exactly the remap's present blocks, failed erases,
-       a reset and a load from rebuild
+       one the newest record lists, erases of exactly the remap's present blocks, failed erases
+       each reported in completion order and their superblock retired after its last failure
+       instead of pushed, a reset and a load from rebuild
    * - ``place_anchor``
      - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
        OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is

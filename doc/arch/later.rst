@@ -19,6 +19,15 @@ with unit tests of their own. The segment load of step 3, the sequencing of the 
 ``mft_rebuild``, the hand-over of the new generation to the journal and the connection at the top
 are not built.
 
+Replay is to write each grown bad block and block retired record into the block remap, over the
+block-remap snapshot, but ``mft_rebuild_power`` passes over these records today, and
+``mft_rebuild_states`` passes over the whole-superblock retirement, after which the error handler
+has always returned the superblock to the pool with one more erase. Because the chain read of
+step 2 comes before replay, it reads a metadata superblock whose block was replaced after the last
+completed round through the remap entry of that round. With no completed round the entry is the
+one firmware wrote before FORMAT, so a block replaced by FORMAT's repair is then read in place of
+its spare.
+
 mft_rebuild
 ~~~~~~~~~~~
 

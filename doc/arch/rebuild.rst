@@ -58,6 +58,14 @@ fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
      - out
      -
      - Reverse spare table writes, valid only
+   * - ``o_report_valid``, ``i_report_ready``, ``o_report``
+     - out, in, out
+     - ``erase_report_t``
+     - Erase failures and retirements of FORMAT to the error handler
+   * - ``i_repair_busy``
+     - in
+     - 1
+     - The error handler's ``o_busy``
    * - ``o_recount_start_valid``, ``i_recount_start_ready``, ``i_recount_wanted``
      - out, in, in
      - 1
@@ -145,11 +153,19 @@ sent. Posts and erase completions share one read-modify-write, posts first: a re
 a write of the updated value in the next, with the value written in the previous cycle forwarded
 when both name one superblock. Because erases of a superblock can finish before its post, the
 count may go below zero until the post arrives. A superblock is finished when it is posted and
-the count is zero. A finished superblock with at least one present block and no failed erase is
-pushed into a four-entry FIFO towards the free pool. A superblock with no present block is
-finished at its post and never pushed. Posts and completions are taken only while that FIFO has
-room for two more. ``o_format_done`` pulses when every table write has its response, every
-superblock is finished and the FIFO is empty.
+the count is zero. A finished superblock with at least one present block is pushed into a
+four-entry FIFO, marked as a retirement when one of its erases failed. A superblock with no
+present block is finished at its post and never pushed. Posts and completions are taken only while
+that FIFO has room for two more. An entry of the FIFO leaves on ``o_free_push_*`` towards the
+free pool, or as a retirement on ``o_report_*``.
+
+Each erase completion other than clean or corrected is logged and reported on ``o_report_*``
+with its superblock and plane. The report waits in a register, and completions are taken only
+while it is empty. A retirement leaves the FIFO only while no report waits, so it always follows
+the failures of its superblock. The error handler replaces each failed block and then pushes the
+retired superblock into the free pool (see ``mft_errh``). ``o_format_done`` pulses when every
+table write has its response, every superblock is finished, the FIFO and the report register are
+empty and ``i_repair_busy`` is low.
 
 Valid-count recount
 ~~~~~~~~~~~~~~~~~~~
@@ -364,15 +380,14 @@ with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below
      - as it is
 
 An unknown superblock can only be one that FORMAT left free and nothing has touched since, because
-the snapshot of a completed round names every superblock. A remap read other than OKAY sets
-``o_error``.
+the snapshot of a completed round names every superblock. It comes back with erase count 1, the
+erase of FORMAT, or 0 when it is retired. A remap read other than OKAY sets ``o_error``.
 
 Errors
 ~~~~~~
 
-Erase-failure handling is not built yet. A completion with any status other than clean or
-corrected is logged as LOG_ERASE_FAIL with the block's PPA, and its superblock is left out of
-the free pool. A write response other than OKAY, or a remap read answered other than OKAY, lets
-the format run to its end and then replaces the done pulse with a fatal pulse and a LOG_FATAL
-entry. The beat of a failed remap read is taken as all planes absent, so no block it names is
-erased.
+An erase completion with any status other than clean or corrected is logged as LOG_ERASE_FAIL
+with the block's PPA and repaired by the error handler as described under Format. A write
+response other than OKAY, or a remap read answered other than OKAY, lets the format run to its
+end and then replaces the done pulse with a fatal pulse and a LOG_FATAL entry. The beat of a
+failed remap read is taken as all planes absent, so no block it names is erased.

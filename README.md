@@ -37,7 +37,7 @@ power cut (see Known issues).
 ```
 
 Not drawn: `mft_errh` (program failures from placement, erase failures from the collector,
-grown bad and spare entries into the block manager), `mft_wear` (completion taps from the
+FORMAT and journal truncation, grown bad and spare entries into the block manager), `mft_wear` (completion taps from the
 scheduler, maintenance victims to the collector) and `mft_journal` (built, not yet connected).
 
 ## Features
@@ -75,8 +75,9 @@ scheduler, maintenance victims to the collector) and `mft_journal` (built, not y
 - Error handler: every data slot of a failed program group is placed again in a group of its
   stream sealed at once, with the failed group's S_low holder kept until its units commit. Failed
   planes are left out of placement for the rest of the superblock and marked grown bad in the
-  block remap. A block whose erase fails during collection is replaced by an erased spare of its
-  plane, or made absent when none is left, and its superblock returns to the free pool.
+  block remap. A block whose erase fails during FORMAT, collection or journal truncation is
+  replaced by an erased spare of its plane, or made absent when none is left, and its superblock
+  returns to the free pool. Every remap entry the block writes is sent as a journal event.
 - FORMAT: table initialisation, a read of the block remap, erase of every present block,
   reverse spare table fill and free-pool fill. The rebuild unit also runs the valid-count
   recount walk.
