@@ -30,6 +30,7 @@ module mft_errh
     output logic          o_trunc_report_ready,
     input  erase_report_t i_trunc_report,
     output logic          o_busy,
+    input  logic          i_spare_hold,
 
     output logic      o_remap_wr_valid,
     input  logic      i_remap_wr_ready,
@@ -318,7 +319,7 @@ module mft_errh
       state_r <= E_IDLE;
     end else begin
       case (state_r)
-        E_IDLE:  if (event_valid && event_head.fail) state_r <= E_QUERY;
+        E_IDLE:  if (event_valid && event_head.fail && !i_spare_hold) state_r <= E_QUERY;
         E_QUERY: if (i_spare_query_ready) state_r <= E_QUERY_WAIT;
         E_QUERY_WAIT: begin
           if (i_spare_query_rsp_valid) begin

@@ -55,6 +55,7 @@ module mft_rebuild
     input  logic          i_report_ready,
     output erase_report_t o_report,
     input  logic          i_repair_busy,
+    output logic          o_spare_busy,
 
     // valid-count recount
     output logic       o_recount_start_valid,
@@ -77,6 +78,7 @@ module mft_rebuild
   localparam int BLOCKS_W = CHANNEL_W + DIE_W + PLANE_W + 1;
   localparam int FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
   localparam logic [AXI_ADDR_W-1:0] BEAT_BYTES = AXI_ADDR_W'(AXI_DATA_W / 8);
+  localparam int SPARE_DELAY = 4;
 
   // Posted blocks minus finished erases. Erases may finish before their superblock is posted,
   // so the count can go below zero for a while.
@@ -398,6 +400,24 @@ module mft_rebuild
       };
     end
   end
+
+  // The error handler takes no spare while the plane walk can still write a reverse spare table
+  // entry, since the spare map would not yet show a spare that the remap already names. The
+  // delay covers the block manager's write pipeline.
+  logic [SPARE_DELAY-1:0] spare_busy_r;
+  logic spare_walk;
+
+  assign spare_walk = running_r && (clearing_r || remap_active);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spare_busy_r <= '0;
+    end else begin
+      spare_busy_r <= {spare_busy_r[SPARE_DELAY-2:0], spare_walk};
+    end
+  end
+
+  assign o_spare_busy = spare_walk || spare_busy_r != '0;
 
   assign o_report_valid = fail_valid_r || (finished_valid && finished_head.retire);
   assign o_report = fail_valid_r ? fail_r : '{retire: 1'b1, sb: finished_head.sb, plane: '0};

@@ -661,6 +661,7 @@ module mft_top
   logic trunc_report_ready;
   erase_report_t trunc_report;
   logic repair_busy;
+  logic format_spare_busy;
 
   mft_errh u_errh (
       .i_clk                  (i_clk),
@@ -682,6 +683,7 @@ module mft_top
       .o_trunc_report_ready   (trunc_report_ready),
       .i_trunc_report         (trunc_report),
       .o_busy                 (repair_busy),
+      .i_spare_hold           (format_spare_busy),
       .o_remap_wr_valid       (remap_wr_valid),
       .i_remap_wr_ready       (remap_wr_ready),
       .o_remap_wr             (remap_wr),
@@ -1221,6 +1223,7 @@ module mft_top
       .i_report_ready       (format_report_ready),
       .o_report             (format_report),
       .i_repair_busy        (repair_busy),
+      .o_spare_busy         (format_spare_busy),
       .o_recount_start_valid(recount_start_valid),
       .i_recount_start_ready(recount_start_ready),
       .i_recount_wanted     (recount_wanted),

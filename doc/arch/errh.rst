@@ -154,6 +154,11 @@ remap write answered other than OKAY leaves the entry as it was. A write answere
 journaled on the block manager's journal event channel, as a grown bad block record for an entry
 of ``0x8000`` plus a block and as a block retired record for a spare or ``0xFFFF``.
 
+A failure at the head of the queue starts its spare query only while ``i_spare_hold`` is low.
+FORMAT raises it while its plane walk can still write a reverse spare table entry, because until
+then the spare map does not show every spare that the remap names, and a query could return one
+of them.
+
 ``o_busy`` is high while the queue holds an entry, a failure is being repaired, a retirement
 waits or a grown bad entry is still to be queued. FORMAT ends only once it is low, so the remap
 and the free pool hold every repair of FORMAT when ``format done`` is set.
@@ -212,6 +217,10 @@ Ports
      - out
      - 1
      - Erase events queued or in repair
+   * - ``i_spare_hold``
+     - in
+     - 1
+     - FORMAT may still write reverse spare table entries, no spare query starts
    * - ``o_remap_wr_valid``, ``i_remap_wr_ready``, ``o_remap_wr``
      - out, in, out
      - ``remap_wr_t``

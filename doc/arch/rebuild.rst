@@ -66,6 +66,10 @@ fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
      - in
      - 1
      - The error handler's ``o_busy``
+   * - ``o_spare_busy``
+     - out
+     - 1
+     - Reverse spare table writes may still come, the error handler's ``i_spare_hold``
    * - ``o_recount_start_valid``, ``i_recount_start_ready``, ``i_recount_wanted``
      - out, in, in
      - 1
@@ -163,7 +167,10 @@ Each erase completion other than clean or corrected is logged and reported on ``
 with its superblock and plane. The report waits in a register, and completions are taken only
 while it is empty. A retirement leaves the FIFO only while no report waits, so it always follows
 the failures of its superblock. The error handler replaces each failed block and then pushes the
-retired superblock into the free pool (see ``mft_errh``). ``o_format_done`` pulses when every
+retired superblock into the free pool (see ``mft_errh``). ``o_spare_busy`` is high from the start
+of a format while the count RAM is cleared or the remap reader and plane walk are active, and for
+four cycles after, so that the last reverse spare table write has reached the spare map before
+the error handler queries it. ``o_format_done`` pulses when every
 table write has its response, every superblock is finished, the FIFO and the report register are
 empty and ``i_repair_busy`` is low.
 

@@ -166,6 +166,7 @@ module errh_tb;
   logic trunc_report_ready;
   erase_report_t trunc_report;
   logic errh_busy;
+  logic spare_hold;
   logic jevent_valid;
   logic jevent_ready;
   jevent_t jevent;
@@ -190,6 +191,7 @@ module errh_tb;
       .o_trunc_report_ready   (trunc_report_ready),
       .i_trunc_report         (trunc_report),
       .o_busy                 (errh_busy),
+      .i_spare_hold           (spare_hold),
       .o_remap_wr_valid       (remap_wr_valid),
       .i_remap_wr_ready       (remap_wr_ready),
       .o_remap_wr             (remap_wr),
@@ -486,6 +488,10 @@ module errh_tb;
       end
     end
     if (rst_n && grown_valid) fail("grown bad mark without a program failure");
+    if (rst_n && ((trunc_report_valid && trunc_report_ready) ||
+                  (format_report_valid && format_report_ready)))
+      report_taken = 1;
+    if (rst_n && spare_hold && spare_query_valid) fail("spare query while FORMAT holds the spares");
 
     // Each remap write answered OKAY is journaled with the entry it wrote. Writes of one
     // superblock and plane never overlap here, so the model holds that entry when the event leaves.
@@ -669,40 +675,37 @@ module errh_tb;
 
   // Erase failures of FORMAT or truncation on their report channel: each failed plane, then the
   // retirement, after which the error handler alone returns the superblock to the pool.
+  // A report stays valid until the monitor has seen it taken, so it is taken exactly once.
+  bit report_taken;
+
   task automatic send_report(input bit trunc, input erase_report_t r);
     @(negedge clk);
+    report_taken = 0;
     if (trunc) begin
       trunc_report_valid = 1'b1;
       trunc_report = r;
-      #1;
-      while (!trunc_report_ready) begin
-        @(negedge clk);
-        #1;
-      end
-      @(negedge clk);
-      trunc_report_valid = 1'b0;
     end else begin
       format_report_valid = 1'b1;
       format_report = r;
-      #1;
-      while (!format_report_ready) begin
-        @(negedge clk);
-        #1;
-      end
-      @(negedge clk);
-      format_report_valid = 1'b0;
     end
+    while (!report_taken) @(negedge clk);
+    trunc_report_valid  = 1'b0;
+    format_report_valid = 1'b0;
   endtask
 
   task automatic report_failures(input bit trunc, input sb_t sb);
-    int order [$];
+    int order[$];
     int count;
+    int spare_erases_before;
+    spare_erases_before = spare_erases;
     for (int p = 0; p < NUM_PLANES; p++)
       if ((p / PLANES_PER_DIE) % 8 < DIES && p / (PLANES_PER_DIE * 8) < CHANNELS &&
           model[sb][p][15:10] == '0)
         order.push_back(p);
     order.shuffle();
     count = 1 + $urandom % 3;
+    // FORMAT's spare table writes may still be on their way while its first reports arrive
+    if (!trunc) spare_hold = 1'b1;
     for (int k = 0; k < count && k < order.size(); k++) begin
       send_report(trunc, '{retire: 1'b0, sb: sb, plane: 9'(order[k])});
       model[sb][order[k]] = 16'hFFFF;
@@ -711,8 +714,12 @@ module errh_tb;
     send_report(trunc, '{retire: 1'b1, sb: sb, plane: '0});
     retired++;
     retired_by_report++;
+    repeat (50) @(posedge clk);
+    if (!trunc && spare_erases_before != spare_erases)
+      fail("spare erase while FORMAT holds the spares");
+    @(negedge clk);
+    spare_hold = 1'b0;
     @(posedge clk);
-    if (!errh_busy) fail("error handler idle with a retirement queued");
     while (errh_busy) @(posedge clk);
     pool.push_back(int'(sb));
   endtask
@@ -733,6 +740,7 @@ module errh_tb;
     format_spare_valid = 0;
     format_report_valid = 0;
     trunc_report_valid = 0;
+    spare_hold = 0;
     remap_events = 0;
     retire_events = 0;
     spare_erases = 0;

@@ -65,6 +65,7 @@ module rebuild_tb;
   logic report_ready;
   erase_report_t report;
   logic repair_busy;
+  logic spare_busy;
 
   mft_rebuild #(
       .SPARE_SLOTS(SPARE_SLOTS)
@@ -107,6 +108,7 @@ module rebuild_tb;
       .i_report_ready       (report_ready),
       .o_report             (report),
       .i_repair_busy        (repair_busy),
+      .o_spare_busy         (spare_busy),
       .o_recount_start_valid(recount_valid),
       .i_recount_start_ready(recount_ready),
       .i_recount_wanted     (recount_wanted),
@@ -164,6 +166,7 @@ module rebuild_tb;
   bit retired_sb[int];
   int repair_left;
   bit busy_before;
+  longint last_spare_cycle;
   int fatal_logs;
   int dones;
   int fatals;
@@ -378,6 +381,12 @@ module rebuild_tb;
       if (format_done && busy_before) fail("format done while the error handler was busy");
       busy_before = repair_busy;
 
+      // the error handler is held from the spare map until the last spare table write has had
+      // three cycles to land
+      if (rst_n && !spare_busy && last_spare_cycle >= 0 && cycle - last_spare_cycle < 4)
+        fail("spare hold released right after a spare table write");
+      if (spare_valid) last_spare_cycle = cycle;
+
       // reverse spare table writes
       if (spare_valid) begin
         int p;
@@ -541,6 +550,7 @@ module rebuild_tb;
     retired_sb.delete();
     repair_left = 0;
     busy_before = 1'b0;
+    last_spare_cycle = -1;
     fatal_logs = 0;
     dones = 0;
     fatals = 0;
