@@ -37,8 +37,9 @@ power cut (see Known issues).
 ```
 
 Not drawn: `mft_errh` (program failures from placement, erase failures from the collector,
-FORMAT and journal truncation, grown bad and spare entries into the block manager), `mft_wear` (completion taps from the
-scheduler, maintenance victims to the collector) and `mft_journal` (built, not yet connected).
+FORMAT and journal truncation, grown bad and spare entries into the block manager), `mft_wear`
+(completion taps from the scheduler, maintenance victims to the collector) and `mft_journal`
+(built, not yet connected).
 
 ## Features
 
