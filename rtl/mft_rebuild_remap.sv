@@ -74,6 +74,8 @@ module mft_rebuild_remap
   logic [BUF_ADDR_W-1:0] beats_needed_r;
   logic [AXI_ADDR_W-1:0] remap_base_r;
   logic read_error_r;
+  logic spare_rows_r;
+  logic [SB_W-1:0] spare_first_r;
 
   // remap reader
   logic rd_active_r;
@@ -84,6 +86,8 @@ module mft_rebuild_remap
   logic rd_last_half;
   logic rd_last_channel;
   logic rd_last_sb;
+  logic rd_buf_r;
+  logic [SB_W-1:0] rd_next_sb;
   logic rd_take;
   logic [AXI_ADDR_W-1:0] rd_offset;
 
@@ -105,6 +109,9 @@ module mft_rebuild_remap
   logic gen_last_plane;
   logic gen_last_pos;
   logic gen_last_sb;
+  logic gen_buf_r;
+  logic gen_spare_row;
+  logic [SB_W-1:0] gen_next_sb;
   logic gen_filled;
   logic gen_room;
   logic gen_go;
@@ -113,10 +120,12 @@ module mft_rebuild_remap
   // read stage and decode stage
   logic s1_valid_r;
   logic s1_last_r;
+  logic s1_spare_row_r;
   sb_t s1_sb_r;
   ppa_t s1_ppa_r;
   logic s2_valid_r;
   logic s2_last_r;
+  logic s2_spare_row_r;
   sb_t s2_sb_r;
   ppa_t s2_ppa_r;
   logic [ENTRY_BITS-1:0] s2_entry_r;
@@ -124,6 +133,7 @@ module mft_rebuild_remap
   logic s2_good;
   logic s2_spare;
   logic s2_present;
+  logic s2_bad_spare;
   ppa_t s2_job_ppa;
   logic [BLOCKS_W-1:0] sb_blocks_r;
 
@@ -150,19 +160,31 @@ module mft_rebuild_remap
       beats_needed_r <= (i_cfg.dies > 4'(DIES_PER_CHANNEL / 2)) ?
           {i_cfg.channels, 1'b0} : BUF_ADDR_W'(i_cfg.channels);
       remap_base_r <= i_cfg.region_base + {i_cfg.remap_page[AXI_ADDR_W-13:0], 12'd0};
+      spare_rows_r <= i_cfg.spares != '0;
+      spare_first_r <= SB_W'(BLOCKS_PER_PLANE) - i_cfg.spares;
     end
   end
+
+  // Rows 1 to superblocks - 1, then the rows of the spare blocks, whose row number is the block
+  // number. Two rows in a row can have the same parity, so each side keeps its own buffer half.
+  function automatic logic [SB_W-1:0] next_row(input logic [SB_W-1:0] row);
+    if (SB_COUNT_W'(row) + 1'b1 == sb_end_r && spare_rows_r) begin
+      return spare_first_r;
+    end
+    return row + 1'b1;
+  endfunction
 
   // remap reads, one beat per cycle for the dies in use of each channel
   assign rd_last_half = !two_halves_r || rd_half_r == '1;
   assign rd_last_channel = 5'(rd_channel_r) + 5'd1 >= channels_r;
-  assign rd_last_sb = SB_COUNT_W'(rd_sb_r) + 1'b1 >= sb_end_r;
+  assign rd_last_sb = spare_rows_r ? rd_sb_r == '1 : SB_COUNT_W'(rd_sb_r) + 1'b1 >= sb_end_r;
+  assign rd_next_sb = next_row(rd_sb_r);
   assign rd_offset = AXI_ADDR_W'({rd_sb_r, rd_channel_r, rd_half_r, 5'd0});
 
   assign o_mem_rd_req_valid = rd_active_r && (sb_ahead_r != 2'd2);
   assign o_mem_rd_req = '{
           addr: remap_base_r + rd_offset,
-          tag: MEM_TAG_W'({rd_sb_r[0], rd_channel_r, rd_half_r})
+          tag: MEM_TAG_W'({rd_buf_r, rd_channel_r, rd_half_r})
       };
   assign rd_take = o_mem_rd_req_valid && i_mem_rd_req_ready;
 
@@ -170,11 +192,13 @@ module mft_rebuild_remap
     if (!i_rst_n) begin
       rd_active_r <= 1'b0;
       rd_sb_r <= '0;
+      rd_buf_r <= 1'b0;
       rd_channel_r <= '0;
       rd_half_r <= '0;
     end else if (i_start) begin
       rd_active_r <= (i_cfg.superblocks > 11'd1) && (i_cfg.channels != '0) && (i_cfg.dies != '0);
       rd_sb_r <= SB_W'(1);
+      rd_buf_r <= 1'b0;
       rd_channel_r <= '0;
       rd_half_r <= '0;
     end else if (rd_take) begin
@@ -184,7 +208,8 @@ module mft_rebuild_remap
         rd_channel_r <= rd_channel_r + 1'b1;
         if (rd_last_channel) begin
           rd_channel_r <= '0;
-          rd_sb_r <= rd_sb_r + 1'b1;
+          rd_sb_r <= rd_next_sb;
+          rd_buf_r <= !rd_buf_r;
           if (rd_last_sb) begin
             rd_active_r <= 1'b0;
           end
@@ -236,7 +261,7 @@ module mft_rebuild_remap
       arrived_r <= '0;
     end else begin
       for (int b = 0; b < 2; b++) begin
-        if (gen_go && gen_last_pos && gen_sb_r[0] == b[0]) begin
+        if (gen_go && gen_last_pos && gen_buf_r == b[0]) begin
           arrived_r[b] <= '0;
         end else if (buf_wr_en && rsp_addr[BUF_ADDR_W-1] == b[0]) begin
           arrived_r[b] <= arrived_r[b] + 1'b1;
@@ -250,9 +275,11 @@ module mft_rebuild_remap
   assign gen_last_die = 4'(gen_die_r) + 4'd1 >= dies_r;
   assign gen_last_plane = gen_plane_r == PLANE_W'(PLANES_PER_DIE - 1);
   assign gen_last_pos = gen_last_channel && gen_last_die && gen_last_plane;
-  assign gen_last_sb = SB_COUNT_W'(gen_sb_r) + 1'b1 >= sb_end_r;
-  assign gen_filled = arrived_r[gen_sb_r[0]] == {1'b0, beats_needed_r};
-  assign gen_addr = {gen_sb_r[0], gen_channel_r, gen_die_r[DIE_W-1-:HALF_W]};
+  assign gen_last_sb = spare_rows_r ? gen_sb_r == '1 : SB_COUNT_W'(gen_sb_r) + 1'b1 >= sb_end_r;
+  assign gen_next_sb = next_row(gen_sb_r);
+  assign gen_spare_row = spare_rows_r && gen_sb_r >= spare_first_r;
+  assign gen_filled = arrived_r[gen_buf_r] == {1'b0, beats_needed_r};
+  assign gen_addr = {gen_buf_r, gen_channel_r, gen_die_r[DIE_W-1-:HALF_W]};
 
   // every entry in the two stages may still become a job or a post
   assign gen_room = (32'(job_count) + 32'(s1_valid_r) + 32'(s2_valid_r) < JOB_DEPTH)
@@ -263,12 +290,14 @@ module mft_rebuild_remap
     if (!i_rst_n) begin
       gen_active_r <= 1'b0;
       gen_sb_r <= '0;
+      gen_buf_r <= 1'b0;
       gen_channel_r <= '0;
       gen_die_r <= '0;
       gen_plane_r <= '0;
     end else if (i_start) begin
       gen_active_r <= (i_cfg.superblocks > 11'd1) && (i_cfg.channels != '0) && (i_cfg.dies != '0);
       gen_sb_r <= SB_W'(1);
+      gen_buf_r <= 1'b0;
       gen_channel_r <= '0;
       gen_die_r <= '0;
       gen_plane_r <= '0;
@@ -282,7 +311,8 @@ module mft_rebuild_remap
           gen_plane_r <= gen_plane_r + 1'b1;
           if (gen_last_plane) begin
             gen_plane_r <= '0;
-            gen_sb_r <= gen_sb_r + 1'b1;
+            gen_sb_r <= gen_next_sb;
+            gen_buf_r <= !gen_buf_r;
             if (gen_last_sb) begin
               gen_active_r <= 1'b0;
             end
@@ -306,6 +336,7 @@ module mft_rebuild_remap
   always_ff @(posedge i_clk) begin
     if (gen_go) begin
       s1_sb_r <= gen_sb_r;
+      s1_spare_row_r <= gen_spare_row;
       s1_ppa_r <= '{
           channel: gen_channel_r,
           die: gen_die_r,
@@ -332,16 +363,20 @@ module mft_rebuild_remap
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       s2_sb_r <= s1_sb_r;
+      s2_spare_row_r <= s1_spare_row_r;
       s2_ppa_r <= s1_ppa_r;
       s2_entry_r <= buf_rd_data[ENTRY_BITS*s1_entry_idx+:ENTRY_BITS];
     end
   end
 
-  // decode stage: the superblock's own block, a spare, or absent
+  // Decode stage: the superblock's own block, a spare, or absent. A spare row erases nothing, and
+  // 0xFFFF there marks its spare factory bad, which is then written as used so that it is never
+  // claimed.
   assign s2_good = s2_entry_r == ENTRY_BITS'(s2_sb_r);
   assign s2_spare = !s2_good && s2_entry_r[ENTRY_BITS-1:BLOCK_W] == '0
       && s2_entry_r[BLOCK_W-1:0] >= FIRST_SPARE;
-  assign s2_present = s2_valid_r && (s2_good || s2_spare);
+  assign s2_present = s2_valid_r && !s2_spare_row_r && (s2_good || s2_spare);
+  assign s2_bad_spare = s2_spare_row_r && s2_entry_r == 16'hFFFF;
 
   always_comb begin
     s2_job_ppa = s2_ppa_r;
@@ -392,7 +427,7 @@ module mft_rebuild_remap
   ) u_post_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(s2_valid_r && s2_last_r),
+      .i_valid(s2_valid_r && s2_last_r && !s2_spare_row_r),
       .o_ready(post_push_ready),
       .i_data (post_data),
       .o_valid(o_post_valid),
@@ -411,15 +446,15 @@ module mft_rebuild_remap
     if (!i_rst_n) begin
       o_spare_wr_valid <= 1'b0;
     end else begin
-      o_spare_wr_valid <= s2_valid_r && s2_spare;
+      o_spare_wr_valid <= s2_valid_r && (s2_spare_row_r ? s2_bad_spare : s2_spare);
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_spare_wr_plane <= {s2_ppa_r.channel, s2_ppa_r.die, s2_ppa_r.plane};
-    o_spare_wr_index <= SPARE_W'(~s2_entry_r[BLOCK_W-1:0]);
+    o_spare_wr_index <= s2_spare_row_r ? SPARE_W'(~s2_sb_r) : SPARE_W'(~s2_entry_r[BLOCK_W-1:0]);
     o_spare_wr_used  <= 1'b1;
-    o_spare_wr_sb    <= s2_sb_r;
+    o_spare_wr_sb    <= s2_spare_row_r ? '0 : s2_sb_r;
   end
 
   assign o_active = rd_active_r || gen_active_r || s1_valid_r || s2_valid_r || o_job_valid

@@ -132,6 +132,9 @@ module rebuild_tb;
 
   // environment knobs
   int fail_rate;
+  int geo_spares;
+  int bad_spare_pct;
+  int bad_spares_seen[int];
   bit inject_write_error;
   int read_error_beat;
   int job_ready_pct;
@@ -274,9 +277,11 @@ module rebuild_tb;
         longint key;
         offset = longint'(rd_req.addr) - longint'(REGION_BASE) - 4096 * REMAP_PAGE;
         key = longint'(rd_req.addr) / 32;
-        if (rd_req.addr[4:0] != 0 || offset < 1024 || offset >= 1024 * longint'(cfg.superblocks))
-          fail($sformatf("remap read outside superblocks 1 to %0d: %h", cfg.superblocks - 1,
-                         rd_req.addr));
+        if (rd_req.addr[4:0] != 0 || offset < 1024 || (offset >= 1024 * longint'(cfg.superblocks)
+            && offset < 1024 * longint'(BLOCKS_PER_PLANE - geo_spares))
+            || offset >= 1024 * longint'(BLOCKS_PER_PLANE))
+          fail($sformatf("remap read outside superblocks 1 to %0d and the spare rows: %h",
+                         cfg.superblocks - 1, rd_req.addr));
         if ((offset % 1024) / 64 >= longint'(cfg.channels)
             || (cfg.dies <= 4 && (offset % 64) >= 32))
           fail($sformatf("remap read of planes not in use: %h", rd_req.addr));
@@ -395,7 +400,16 @@ module rebuild_tb;
         block = BLOCKS_PER_PLANE - 1 - int'(spare_index);
         if (!init_done) fail("spare table write during the block manager's clearing sweep");
         if (!spare_used) fail("spare table write without the used bit");
-        if (int'(spare_sb) == 0 || int'(spare_sb) >= int'(cfg.superblocks)
+        // a factory-bad spare, whose own row holds 0xFFFF, is written as used by superblock 0
+        if (int'(spare_sb) == 0) begin
+          if (int'(spare_index) >= geo_spares || remap_entry(block, p) != 16'hFFFF
+              || beat_failed(block, p))
+            fail($sformatf("spare table write plane %0d index %0d for a spare not marked bad", p,
+                           spare_index));
+          else if (bad_spares_seen.exists(key_of(block, p)))
+            fail($sformatf("bad spare plane %0d index %0d written twice", p, spare_index));
+          else bad_spares_seen[key_of(block, p)] = 1;
+        end else if (int'(spare_sb) >= int'(cfg.superblocks)
             || expected_block(int'(spare_sb), p) != block || block == int'(spare_sb)) begin
           fail($sformatf("spare table write plane %0d index %0d superblock %0d not in the remap",
                          p, spare_index, spare_sb));
@@ -544,6 +558,7 @@ module rebuild_tb;
     failed_sb.delete();
     pushed.delete();
     spares_seen.delete();
+    bad_spares_seen.delete();
     fail_logs = 0;
     failed_erases = 0;
     failure_q.delete();
@@ -600,6 +615,10 @@ module rebuild_tb;
         else remap[key_of(sb, p)] = 16'(sb);
       end
     end
+    // the rows of the spare blocks: the block itself, or 0xFFFF for a factory-bad spare
+    for (int b = BLOCKS_PER_PLANE - geo_spares; b < BLOCKS_PER_PLANE; b++)
+    for (int p = 0; p < NUM_PLANES; p++)
+    remap[key_of(b, p)] = (int'($urandom % 100) < bad_spare_pct) ? 16'hFFFF : 16'(b);
   endtask
 
   task automatic run_format(input int channels, input int dies, input int superblocks,
@@ -613,6 +632,7 @@ module rebuild_tb;
     cfg.region_base = REGION_BASE;
     cfg.table_page = 32'd5;
     cfg.remap_page = 32'(REMAP_PAGE);
+    cfg.spares = 10'(geo_spares);
     expect_jobs();
     @(negedge clk);
     init_done = (init_wait == 0);
@@ -668,11 +688,24 @@ module rebuild_tb;
       end else if (!pushed.exists(sb)) fail($sformatf("superblock %0d never pushed", sb));
     end
     if (spares_seen.num() != spares_expected) fail("spare table write count wrong");
+    begin
+      int bad_expected;
+      bad_expected = 0;
+      for (int b = BLOCKS_PER_PLANE - geo_spares; b < BLOCKS_PER_PLANE; b++)
+      for (int c = 0; c < channels; c++)
+      for (int d = 0; d < dies; d++)
+      for (int p = 0; p < PLANES_PER_DIE; p++)
+      if (remap_entry(b, plane_of(c, d, p)) == 16'hFFFF && !beat_failed(b, plane_of(c, d, p)))
+        bad_expected++;
+      if (bad_spares_seen.num() != bad_expected)
+        fail($sformatf("%0d bad spares written, expected %0d", bad_spares_seen.num(), bad_expected));
+    end
     if (failure_q.size() != 0) fail($sformatf("%0d failed erases never reported", failure_q.size()));
     if (pushed.num() + failed_count + empty_count != superblocks - 1) fail("free pool count wrong");
     if (pushed.exists(0)) fail("superblock 0 pushed");
-    $display("format %0dx%0d, %0d superblocks: %0d erases, %0d spare entries, %0d pushed",
-             channels, dies, superblocks, jobs_seen.num(), spares_seen.num(), pushed.num());
+    $display("format %0dx%0d, %0d superblocks: %0d erases, %0d spare entries, %0d bad spares, %0d pushed",
+             channels, dies, superblocks, jobs_seen.num(), spares_seen.num(), bad_spares_seen.num(),
+             pushed.num());
   endtask
 
   task automatic do_reset(input int cycles);
@@ -749,14 +782,18 @@ module rebuild_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // every block good
+    // every block good, no spare rows
+    geo_spares = 0;
+    bad_spare_pct = 0;
     make_remap(9, 0, 0, 0);
     run_format(2, 3, 9, 1001, 0);
     check_format(2, 3, 9, 1001);
     if (dones != 1 || fatals != 0 || fail_logs != 0) fail("clean format did not end with one done");
 
     // spares, absent planes, stray entries and a superblock with no block, while the block
-    // manager still clears its tables
+    // manager still clears its tables, and the rows of six spares of which a quarter are bad
+    geo_spares = 6;
+    bad_spare_pct = 25;
     make_remap(12, 10, 10, 4);
     run_format(3, 6, 12, 64, 3000);
     check_format(3, 6, 12, 64);
