@@ -655,7 +655,8 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
        rebuild (8 bytes an entry, 16,777,216 entries)
    * - Block remap
      - ``REMAP_PAGE``
-     - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``
+     - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``,
+       with the rows of the spare blocks up to row 1,023 (256 pages) when ``GEO_SPARES`` is not 0
    * - Garbage collection staging
      - ``GC_PAGE``
      - 64 pages: the summaries of the victim die being checked, 32 pages for each of the two
@@ -668,7 +669,11 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
 Firmware must keep the areas disjoint. The block never reads or writes DRAM outside them.
 Before FORMAT, firmware writes the block remap: the block of superblock n on each plane is n,
 unless the factory marked that block bad, in which case the entry names a spare block of the
-same plane, or ``0xFFFF`` when none is left. With ``READ_DISTURB`` built in, firmware also
+same plane, or ``0xFFFF`` when none is left. The remap also has a row for every spare block at
+its own block number (rows 1,024 - ``GEO_SPARES`` to 1,023), whose entry on each plane is the
+block number when that spare is good and ``0xFFFF`` when the factory marked it bad. FORMAT takes
+any entry other than ``0xFFFF`` there as a good spare, and never hands out a bad one.
+``GEO_SUPERBLOCKS`` must not exceed 1,024 - ``GEO_SPARES``. With ``READ_DISTURB`` built in, firmware also
 writes zeros to the read counters before FORMAT and before REBUILD, since a power cut leaves them
 undefined.
 

@@ -438,7 +438,9 @@ Unit tests
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``
      - FORMAT against a model of the block remap: table initialisation, erase order, absent
-       planes, spares and their reverse spare table writes, a superblock with no block, free
+       planes, spares and their reverse spare table writes, the rows of the spare blocks with a
+       quarter of the spares factory bad and each bad one written as used, a superblock with no
+       block, free
        pool, erase failures each reported in completion order with its superblock retired after
        its last failure and never pushed, no done while the error handler is busy, remap read
        and table write errors, the wait for the block manager's

@@ -155,7 +155,8 @@ Address to superblock
 A mapping entry with page 2,047 (UNMAPPED, POISON) names no superblock. A block below
 ``GEO_SUPERBLOCKS`` is its own superblock. A block in the top ``SPARE_SLOTS`` blocks of a plane
 is a spare, whose superblock comes from the reverse spare table at (plane, 1,023 - block). Any
-other block, and an unused spare entry, names no superblock and changes no count. The table has
+other block, and an unused spare entry, names no superblock and changes no count. FORMAT marks a
+factory-bad spare used with superblock 0, which holds no host data, so no mapping entry names it. The table has
 one read port, shared by the result stream (which goes first) and the superblock info port, so a
 record or request that needs it takes one extra cycle per lookup. FORMAT writes the entries
 through ``i_spare_wr_*``.

@@ -142,7 +142,7 @@ A failure goes through these steps, one failure at a time:
 
 The block manager keeps the spare map in ``mft_blkmgr_spares``: one row of ``SPARE_SLOTS`` bits
 per plane in a 512 x 32 RAM, cleared by the reset sweep and set by every reverse spare table write
-of FORMAT and by every claim. A write reads its row in one cycle and writes it in the next, with
+of FORMAT (factory-bad spares included) and by every claim. A write reads its row in one cycle and writes it in the next, with
 the row of the previous write forwarded when both name one plane. A spare query reads the row and
 answers two cycles after it is taken with the lowest clear bit below ``GEO_SPARES``. FORMAT's
 writes go first, then claims, then queries.

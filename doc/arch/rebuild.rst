@@ -116,13 +116,14 @@ all, and counts the write responses. It keeps no limit of its own on outstanding
 manager's quota applies). The remap reader and the plane walk send the erase jobs, and a count
 RAM records when each superblock is finished.
 
-The remap reader reads, for superblocks 1 to ``superblocks`` - 1 in order, the beats of the block
+The remap reader reads, for superblocks 1 to ``superblocks`` - 1 in order and then for the rows of
+the spare blocks (1,024 - ``spares`` to 1,023) when ``spares`` is not 0, the beats of the block
 remap that hold the planes in use: for each channel in use the beat at byte
 ``1024 n + 64 channel`` from ``region_base + 4096 * remap_page``, and the beat after it when more
 than four dies are in use. A beat holds the sixteen entries of four dies. The beats go into a
-buffer of two superblocks (64 beats in a 1R1W RAM), addressed by the read tag, and reading runs at
-most one superblock ahead of the plane walk. The AXI manager's read quota bounds the reads
-outstanding.
+buffer of two rows (64 beats in a 1R1W RAM), addressed by the read tag, whose two halves the
+reader and the plane walk take in turn, and reading runs at most one row ahead of the plane walk.
+The AXI manager's read quota bounds the reads outstanding.
 
 Once every beat of superblock n has arrived, the plane walk visits its planes in use, one a
 cycle, channel fastest, then die, then plane, so that consecutive jobs go to different dies and
@@ -144,6 +145,10 @@ entry in the next cycle and decodes it in the cycle after.
    * - ``0xFFFF``, a grown bad block (``0x8000`` plus the block) or any other value
      - none (plane absent)
      - none
+
+A row of a spare block b sends no erase and posts nothing. An entry of ``0xFFFF`` there marks the
+spare factory bad, and is written to the reverse spare table as (plane, index 1,023 - b, used,
+superblock 0), so that the spare map never offers it. Any other entry leaves the spare free.
 
 An erase job has class erase, page and slot 0, and ``ctx`` set to the superblock number. Jobs
 wait in a four-entry FIFO, and a visit starts only when the FIFO has room for it and for the two
