@@ -58,6 +58,18 @@ fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
      - out
      -
      - Reverse spare table writes, valid only
+   * - ``o_report_valid``, ``i_report_ready``, ``o_report``
+     - out, in, out
+     - ``erase_report_t``
+     - Erase failures and retirements of FORMAT to the error handler
+   * - ``i_repair_busy``
+     - in
+     - 1
+     - The error handler's ``o_busy``
+   * - ``o_spare_busy``
+     - out
+     - 1
+     - Reverse spare table writes may still come, the error handler's ``i_spare_hold``
    * - ``o_recount_start_valid``, ``i_recount_start_ready``, ``i_recount_wanted``
      - out, in, in
      - 1
@@ -104,13 +116,14 @@ all, and counts the write responses. It keeps no limit of its own on outstanding
 manager's quota applies). The remap reader and the plane walk send the erase jobs, and a count
 RAM records when each superblock is finished.
 
-The remap reader reads, for superblocks 1 to ``superblocks`` - 1 in order, the beats of the block
+The remap reader reads, for superblocks 1 to ``superblocks`` - 1 in order and then for the rows of
+the spare blocks (1,024 - ``spares`` to 1,023) when ``spares`` is not 0, the beats of the block
 remap that hold the planes in use: for each channel in use the beat at byte
 ``1024 n + 64 channel`` from ``region_base + 4096 * remap_page``, and the beat after it when more
 than four dies are in use. A beat holds the sixteen entries of four dies. The beats go into a
-buffer of two superblocks (64 beats in a 1R1W RAM), addressed by the read tag, and reading runs at
-most one superblock ahead of the plane walk. The AXI manager's read quota bounds the reads
-outstanding.
+buffer of two rows (64 beats in a 1R1W RAM), addressed by the read tag, whose two halves the
+reader and the plane walk take in turn, and reading runs at most one row ahead of the plane walk.
+The AXI manager's read quota bounds the reads outstanding.
 
 Once every beat of superblock n has arrived, the plane walk visits its planes in use, one a
 cycle, channel fastest, then die, then plane, so that consecutive jobs go to different dies and
@@ -133,6 +146,10 @@ entry in the next cycle and decodes it in the cycle after.
      - none (plane absent)
      - none
 
+A row of a spare block b sends no erase and posts nothing. An entry of ``0xFFFF`` there marks the
+spare factory bad, and is written to the reverse spare table as (plane, index 1,023 - b, used,
+superblock 0), so that the spare map never offers it. Any other entry leaves the spare free.
+
 An erase job has class erase, page and slot 0, and ``ctx`` set to the superblock number. Jobs
 wait in a four-entry FIFO, and a visit starts only when the FIFO has room for it and for the two
 visits in the stages behind it, so the walk never stalls inside its pipeline. The plane walk
@@ -145,11 +162,22 @@ sent. Posts and erase completions share one read-modify-write, posts first: a re
 a write of the updated value in the next, with the value written in the previous cycle forwarded
 when both name one superblock. Because erases of a superblock can finish before its post, the
 count may go below zero until the post arrives. A superblock is finished when it is posted and
-the count is zero. A finished superblock with at least one present block and no failed erase is
-pushed into a four-entry FIFO towards the free pool. A superblock with no present block is
-finished at its post and never pushed. Posts and completions are taken only while that FIFO has
-room for two more. ``o_format_done`` pulses when every table write has its response, every
-superblock is finished and the FIFO is empty.
+the count is zero. A finished superblock with at least one present block is pushed into a
+four-entry FIFO, marked as a retirement when one of its erases failed. A superblock with no
+present block is finished at its post and never pushed. Posts and completions are taken only while
+that FIFO has room for two more. An entry of the FIFO leaves on ``o_free_push_*`` towards the
+free pool, or as a retirement on ``o_report_*``.
+
+Each erase completion other than clean or corrected is logged and reported on ``o_report_*``
+with its superblock and plane. The report waits in a register, and completions are taken only
+while it is empty. A retirement leaves the FIFO only while no report waits, so it always follows
+the failures of its superblock. The error handler replaces each failed block and then pushes the
+retired superblock into the free pool (see ``mft_errh``). ``o_spare_busy`` is high from the start
+of a format while the count RAM is cleared or the remap reader and plane walk are active, and for
+four cycles after, so that the last reverse spare table write has reached the spare map before
+the error handler queries it. ``o_format_done`` pulses when every
+table write has its response, every superblock is finished, the FIFO and the report register are
+empty and ``i_repair_busy`` is low.
 
 Valid-count recount
 ~~~~~~~~~~~~~~~~~~~
@@ -364,15 +392,14 @@ with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below
      - as it is
 
 An unknown superblock can only be one that FORMAT left free and nothing has touched since, because
-the snapshot of a completed round names every superblock. A remap read other than OKAY sets
-``o_error``.
+the snapshot of a completed round names every superblock. It comes back with erase count 1, the
+erase of FORMAT, or 0 when it is retired. A remap read other than OKAY sets ``o_error``.
 
 Errors
 ~~~~~~
 
-Erase-failure handling is not built yet. A completion with any status other than clean or
-corrected is logged as LOG_ERASE_FAIL with the block's PPA, and its superblock is left out of
-the free pool. A write response other than OKAY, or a remap read answered other than OKAY, lets
-the format run to its end and then replaces the done pulse with a fatal pulse and a LOG_FATAL
-entry. The beat of a failed remap read is taken as all planes absent, so no block it names is
-erased.
+An erase completion with any status other than clean or corrected is logged as LOG_ERASE_FAIL
+with the block's PPA and repaired by the error handler as described under Format. A write
+response other than OKAY, or a remap read answered other than OKAY, lets the format run to its
+end and then replaces the done pulse with a fatal pulse and a LOG_FATAL entry. The beat of a
+failed remap read is taken as all planes absent, so no block it names is erased.

@@ -1,8 +1,9 @@
-// Error handler and block manager together: each collector erase failure takes the lowest free
-// spare of its plane, which is erased on the error handler's scheduler port and written into the
-// block remap, or leaves the plane absent when no spare is left, and the retired superblock
-// returns to the free pool. Checked against a model of the remap in DRAM, whose writes become
-// visible only at their response, of the spares of every plane and of the free pool order.
+// Error handler and block manager together: each erase failure of the collector, of FORMAT or of
+// journal truncation takes the lowest free spare of its plane, which is erased on the error
+// handler's scheduler port and written into the block remap, or leaves the plane absent when no
+// spare is left, and the retired superblock returns to the free pool. Checked against a model of
+// the remap in DRAM, whose writes become visible only at their response, of the spares of every
+// plane, of the free pool order and of the journal events of the remap writes.
 module errh_tb;
   import mft_pkg::*;
 
@@ -158,6 +159,17 @@ module errh_tb;
   logic format_spare_valid;
   logic [DIE_ID_W+PLANE_W-1:0] format_spare_plane;
   logic [$clog2(SPARE_SLOTS)-1:0] format_spare_index;
+  logic format_report_valid;
+  logic format_report_ready;
+  erase_report_t format_report;
+  logic trunc_report_valid;
+  logic trunc_report_ready;
+  erase_report_t trunc_report;
+  logic errh_busy;
+  logic spare_hold;
+  logic jevent_valid;
+  logic jevent_ready;
+  jevent_t jevent;
 
   mft_errh u_errh (
       .i_clk                  (clk),
@@ -172,6 +184,14 @@ module errh_tb;
       .i_erase_done           (erase_done),
       .i_retire_valid         (retire_valid),
       .i_retire_sb            (cmd.sb),
+      .i_format_report_valid  (format_report_valid),
+      .o_format_report_ready  (format_report_ready),
+      .i_format_report        (format_report),
+      .i_trunc_report_valid   (trunc_report_valid),
+      .o_trunc_report_ready   (trunc_report_ready),
+      .i_trunc_report         (trunc_report),
+      .o_busy                 (errh_busy),
+      .i_spare_hold           (spare_hold),
       .o_remap_wr_valid       (remap_wr_valid),
       .i_remap_wr_ready       (remap_wr_ready),
       .o_remap_wr             (remap_wr),
@@ -303,9 +323,9 @@ module errh_tb;
       .o_sb_erases            (sb_erases),
       .o_sb_state             (sb_state),
       .o_sb_stream            (sb_stream),
-      .o_jevent_valid         (),
-      .i_jevent_ready         (1'b1),
-      .o_jevent               (),
+      .o_jevent_valid         (jevent_valid),
+      .i_jevent_ready         (jevent_ready),
+      .o_jevent               (jevent),
       .o_wear_valid           (),
       .o_wear_sb              (),
       .o_wear_erases          (),
@@ -341,6 +361,8 @@ module errh_tb;
   int spare_erases;
   longint unsigned wr_due[$];
   int remap_writes;
+  int remap_events;
+  int retire_events;
 
   function automatic longint unsigned remap_offset(input logic [AXI_ADDR_W-1:0] addr);
     return longint'(addr) - longint'(REGION_BASE) - longint'(REMAP_PAGE) * 4096;
@@ -348,6 +370,7 @@ module errh_tb;
 
   always @(negedge clk) begin
     job_ready <= chance(60);
+    jevent_ready <= chance(70);
     done_valid <= 1'b0;
     done <= '0;
     if (done_q.size() > 0 && done_due[0] <= cycle) begin
@@ -465,6 +488,40 @@ module errh_tb;
       end
     end
     if (rst_n && grown_valid) fail("grown bad mark without a program failure");
+    if (rst_n && ((trunc_report_valid && trunc_report_ready) ||
+                  (format_report_valid && format_report_ready)))
+      report_taken = 1;
+    if (rst_n && spare_hold && spare_query_valid) fail("spare query while FORMAT holds the spares");
+
+    // Each remap write answered OKAY is journaled with the entry it wrote. Writes of one
+    // superblock and plane never overlap here, so the model holds that entry when the event leaves.
+    if (rst_n && jevent_valid && jevent_ready) begin
+      int plane;
+      int sb;
+      plane = int'(jevent.plane);
+      sb = int'(jevent.sb);
+      if (jevent.rec_type == 4'(JREC_RETIRED) && jevent.plane == '1) begin
+        retire_events++;
+        if (int'(jevent.block) != sb) fail("superblock retirement event names another block");
+      end else if (jevent.rec_type == 4'(JREC_RETIRED)) begin
+        remap_events++;
+        if (sb >= SUPERBLOCKS || plane >= NUM_PLANES) fail("retired block event out of range");
+        else if (jevent.absent ? model[sb][plane] != 16'hFFFF || jevent.block != '0 :
+                 model[sb][plane] != 16'(jevent.block))
+          fail($sformatf(
+               "retired block event sb %0d plane %0d block %0d absent %0d, model entry %h",
+               sb,
+               plane,
+               jevent.block,
+               jevent.absent,
+               model[sb][plane]
+               ));
+      end else if (jevent.rec_type == 4'(JREC_GROWN_BAD)) begin
+        fail("grown bad event without a program failure");
+      end else if (jevent.rec_type != 4'(JREC_ERASE) && jevent.rec_type != 4'(JREC_PARKED)) begin
+        fail($sformatf("journal event of type %0d", jevent.rec_type));
+      end
+    end
   end
 
   // one-cycle handshakes from the sequential flow
@@ -534,6 +591,7 @@ module errh_tb;
   int pool[$];
   int failed_blocks;
   int retired;
+  int retired_by_report;
 
   // one victim: erase completions for every present block, some of them failed
   task automatic erase_victim(input sb_t sb);
@@ -615,6 +673,57 @@ module errh_tb;
     pool.push_back(int'(sb));
   endtask
 
+  // Erase failures of FORMAT or truncation on their report channel: each failed plane, then the
+  // retirement, after which the error handler alone returns the superblock to the pool.
+  // A report stays valid until the monitor has seen it taken, so it is taken exactly once.
+  bit report_taken;
+
+  task automatic send_report(input bit trunc, input erase_report_t r);
+    @(negedge clk);
+    report_taken = 0;
+    if (trunc) begin
+      trunc_report_valid = 1'b1;
+      trunc_report = r;
+    end else begin
+      format_report_valid = 1'b1;
+      format_report = r;
+    end
+    while (!report_taken) @(negedge clk);
+    trunc_report_valid  = 1'b0;
+    format_report_valid = 1'b0;
+  endtask
+
+  task automatic report_failures(input bit trunc, input sb_t sb);
+    int order[$];
+    int count;
+    int spare_erases_before;
+    spare_erases_before = spare_erases;
+    for (int p = 0; p < NUM_PLANES; p++)
+      if ((p / PLANES_PER_DIE) % 8 < DIES && p / (PLANES_PER_DIE * 8) < CHANNELS &&
+          model[sb][p][15:10] == '0)
+        order.push_back(p);
+    order.shuffle();
+    count = 1 + $urandom % 3;
+    // FORMAT's spare table writes may still be on their way while its first reports arrive
+    if (!trunc) spare_hold = 1'b1;
+    for (int k = 0; k < count && k < order.size(); k++) begin
+      send_report(trunc, '{retire: 1'b0, sb: sb, plane: 9'(order[k])});
+      model[sb][order[k]] = 16'hFFFF;
+      failed_blocks++;
+    end
+    send_report(trunc, '{retire: 1'b1, sb: sb, plane: '0});
+    retired++;
+    retired_by_report++;
+    repeat (50) @(posedge clk);
+    if (!trunc && spare_erases_before != spare_erases)
+      fail("spare erase while FORMAT holds the spares");
+    @(negedge clk);
+    spare_hold = 1'b0;
+    @(posedge clk);
+    while (errh_busy) @(posedge clk);
+    pool.push_back(int'(sb));
+  endtask
+
   initial begin
     sb_t sb;
     int  present;
@@ -629,10 +738,16 @@ module errh_tb;
     erase_done = '0;
     format_push_valid = 0;
     format_spare_valid = 0;
+    format_report_valid = 0;
+    trunc_report_valid = 0;
+    spare_hold = 0;
+    remap_events = 0;
+    retire_events = 0;
     spare_erases = 0;
     remap_writes = 0;
     failed_blocks = 0;
     retired = 0;
+    retired_by_report = 0;
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
         dram[s][p]  = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
@@ -657,8 +772,11 @@ module errh_tb;
     end
     format_spare_valid <= 1'b0;
 
-    // FORMAT's pushes
+    // FORMAT's failed superblocks, retired to the error handler, then its pushes
+    report_failures(1'b0, sb_t'(2));
+    report_failures(1'b0, sb_t'(5));
     for (int s = 1; s < SUPERBLOCKS; s++) begin
+      if (s == 2 || s == 5) continue;
       format_push_valid <= 1'b1;
       format_push <= sb_t'(s);
       do @(posedge clk); while (!free_push_ready);
@@ -688,7 +806,21 @@ module errh_tb;
       send_event(1'b0, sb);
       check_lists(sb, "after allocation");
       send_event(1'b1, sb);
-      erase_victim(sb);
+      // every third round the superblock is truncated as a metadata superblock would be, once
+      // the retirements before it have reached the pool, whose order the model keeps
+      if (r % 3 == 2) begin
+        while (errh_busy) @(posedge clk);
+        if (chance(60)) report_failures(1'b1, sb);
+        else begin
+          format_push_valid <= 1'b1;
+          format_push <= sb;
+          do @(posedge clk); while (!free_push_ready);
+          format_push_valid <= 1'b0;
+          pool.push_back(int'(sb));
+        end
+      end else begin
+        erase_victim(sb);
+      end
     end
 
     // every failed block is absent in DRAM, and nothing else changed
@@ -709,6 +841,14 @@ module errh_tb;
     end
     if (remap_writes != failed_blocks)
       fail($sformatf("%0d remap writes for %0d failed blocks", remap_writes, failed_blocks));
+    if (remap_events != remap_writes)
+      fail($sformatf("%0d retired block events for %0d remap writes", remap_events, remap_writes));
+    if (retire_events != retired - retired_by_report)
+      fail($sformatf(
+           "%0d superblock retirement events for %0d retirements",
+           retire_events,
+           retired - retired_by_report
+           ));
     if (log_q.size() != 0) fail($sformatf("%0d spare erase failures not logged", log_q.size()));
     if (spare_erases == 0) fail("no spare erased");
     if (int'(free_count) != pool.size())
