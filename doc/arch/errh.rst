@@ -21,7 +21,8 @@ The re-placement reader takes the failed groups in order and reads their data sl
 completion copy of the slot RAM, one a cycle, in placement order (positions 0 to fill - 1 of the
 group buffer). It uses the RAM only in cycles where the completion handler does not, and sends
 each slot with its stream and a ``last`` flag on the final slot of the group to the placement core
-through a four-entry queue. Pads and summary slots are not re-placed. An anchor slot is not
+through a four-entry queue. Host slots first ask the hazard table whether they are dropped (see
+Dropped host slots). Pads and summary slots are not re-placed. An anchor slot is not
 re-placed either: it goes back on the stream done port with ``failed`` set and an all-ones PPA, so
 the anchor writer moves on to its next wordline. Anchor groups hold anchor slots only. When the
 last slot of a group has been read, its buffer returns to the pool. A failed summary group returns its buffer and frees
@@ -42,7 +43,7 @@ re-placed slot is programmed with a new number. A host re-placement group takes 
 and sends no sequence reports, because each of its host units already counts against the holder
 of the failed group and the hazard table already has its sequence report. The failed group's
 holder therefore stays in the ring until every host unit it counted has committed from its new
-location. Its completion sends program reports and handle releases, and relocation and metadata
+location or, if dropped, until the unit that replaced it has committed. Its completion sends program reports and handle releases, and relocation and metadata
 slots leave on the stream done port, exactly as for a group that was never re-placed. A failed
 re-placement group is re-placed again in the same way. Acknowledged host data is held by its
 handle until a program of it succeeds, so it is never lost.
@@ -57,29 +58,36 @@ of one of them is handled in the same way.
 Dropped host slots
 ~~~~~~~~~~~~~~~~~~
 
-A host slot whose LBA already has a later unit holding a sequence number is dropped instead of
-re-placed, and its command completes when that later unit commits. A dropped slot keeps its place
-in the S_low ring until the later unit that replaces it has committed, following the chain if that
-unit fails too, so a FLUSH never completes while the data it covers is only in a failed group.
-This part is not built yet: every failed host slot is re-placed today. The design below is the
-one to build.
+A host slot whose LBA already has a later write or deallocate in the hazard table is dropped
+instead of re-placed. Its data is superseded, and a copy placed again would take a sequence number
+above that of the later unit, so a power-loss scan would take the older data as the newer. A
+dropped slot keeps its place in the S_low ring until the later unit that replaces it has
+committed, following the chain if that unit fails too, so a FLUSH never completes while the data
+it covers is only in a failed group.
 
-The condition must be decided from the chain, not from sequence numbers. A later unit V that is
-placed but not yet numbered when the failed unit U is checked can have its group sealed before
-U's re-placement group, and U would then carry the higher number. The hazard table therefore
-drops U exactly when U's chain successor is a write or a deallocate. A read between U and V must
-return U's data, so U is then re-placed, and V cannot take a number before that read is
-translated, which waits for U's commit. The link RAM keeps one more bit, set when the successor is
-a write or deallocate.
+The condition is decided from the chain, not from sequence numbers. A later unit V that is placed
+but not yet numbered when the failed unit U is checked can have its group sealed before U's
+re-placement group, and U would then carry the higher number. The hazard table therefore drops U
+exactly when U's chain successor is a write or a deallocate. A read between U and V must return
+U's data, so U is then re-placed, and V cannot take a number before that read is translated, which
+waits for U's commit. A re-placed unit without a successor stops passing its sequenced token until
+its new program has been reported, so a unit that arrives behind it is numbered after the
+re-placement group.
 
-The re-placement reader sends the hazard entry of each failed host slot to the hazard table and
-holds the slot in a queue until the answer, which comes back in order. A dropped slot releases its
-handle on ``o_hfree`` and is not re-placed. In the hazard table a dropped unit passes its tokens
-as if committed, without an UPDATE. It hands the older of its own and its inherited S_low holder
-to its successor, which keeps it in its state record and releases it with its own at its commit,
-and releases the other at once. Because holders are made in sequence order, keeping the older one
-holds S_low at least as low. The successor also takes over the completion of a dropped FUA
-write (its tag and offset) and sends it when it commits.
+The re-placement reader sends the hazard entry of each failed host slot to the hazard table on the
+drop query port and holds the slot in a queue of ``DROP_DEPTH`` entries (8) until the answer, which
+comes back in order. Relocation and metadata slots pass through the same queue without a query, so
+slots leave in placement order. A dropped slot releases its handle on ``o_hfree`` and is not
+re-placed. The last re-placed slot of a group carries ``last`` even when slots after it are
+dropped, because the reader keeps each re-placed slot back until the next decision of its group.
+A group whose host slots are all dropped opens no re-placement group.
+
+In the hazard table a dropped unit passes its tokens as if committed, without an UPDATE, and keeps
+its record. The head token it passes names it as the successor's dropped predecessor. When the
+successor commits, it wakes that predecessor, which then releases its own S_low holder, sends the
+``hz_done`` of a FUA write, leaves the chain and wakes its own dropped predecessor in turn. A run
+of dropped units therefore completes from the newest to the oldest, each after the unit that
+replaced them all has committed.
 
 Grown bad planes
 ~~~~~~~~~~~~~~~~

@@ -28,13 +28,15 @@ split over three RAMs so that each has one writer.
      - LBA table, at acceptance
      - 16,384 x 110 bits
    * - State record
-     - generation, token and progress flags, S_low holder, programmed PPA
+     - generation, token and progress flags, S_low holder, programmed PPA, re-placed and dropped
+       flags, dropped predecessor (valid bit and index)
      - chain engine
-     - 16,384 x 54 bits
+     - 16,384 x 71 bits
    * - Link
-     - valid bit and index of the next unit of the LBA
+     - valid bit, index of the next unit of the LBA, and whether that unit is a write or a
+       deallocate
      - chain engine
-     - 16,384 x 15 bits
+     - 16,384 x 16 bits
    * - Free list
      - free record indices, each with the generation of its next use
      - LBA table
@@ -164,8 +166,9 @@ The engine is a two-stage pipeline: the first stage picks one event and reads th
 RAMs, the second applies the event, evaluates the rules above, writes the state record, and
 emits at most one token message, one release and one send. Writes of the previous cycle are
 forwarded into the second stage. Events in priority order are: token messages (an internal
-queue), UPDATE responses, LOOKUP responses, program reports, sequence reports, deferred sends,
-and new units linked behind a predecessor.
+queue), wake messages (another internal queue), UPDATE responses, LOOKUP responses, program
+reports, sequence reports, drop queries, deferred sends, and new units linked behind a
+predecessor.
 
 A new unit that starts a chain (no predecessor in its LBA entry) needs neither a record read nor
 a record write: it holds all three tokens and only sends its place unit or LOOKUP. The LBA table
@@ -209,6 +212,44 @@ A LOOKUP response of UNMAPPED gives ``hz_done`` DEALLOCATED, POISON (or the pois
 ``hz_done`` MEDIA_ERROR, and any other entry gives a read job (class ``CLS_HOST_READ``,
 ``NOP_READ``, the entry as PPA, the unit's handle, ``ctx`` a ``read_ctx_t``).
 
+Drop queries
+~~~~~~~~~~~~
+
+Placement asks about every host slot of a failed group before it places the slot again (see the
+error handler's Dropped host slots). A query names the unit's record, and the chain engine answers
+it in its second stage, in query order, with one valid-only answer a cycle later. The queried unit
+is a write that has its sequence report and no program report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link of the unit
+     - Answer
+     - State record change
+   * - Successor that is a write or deallocate
+     - drop
+     - Dropped and done, UPDATE marked sent. The unit passes clear and head as if committed.
+   * - Successor that is a read
+     - re-place
+     - Re-placed
+   * - No successor
+     - re-place
+     - Re-placed, sequenced token taken back from a later arrival
+
+A re-placed unit passes its sequenced token only once its program report has arrived (or it is
+dropped on a later query), so that a write or deallocate that arrives behind it is numbered after
+its re-placement group. A read successor may already hold the token, since it cannot be
+translated before the unit commits.
+
+A dropped unit does not leave its chain when it passes its head token. The token message carries
+the unit's index, and the successor keeps it as its dropped predecessor. When the successor's
+UPDATE response arrives, it pushes a wake message for that predecessor. A woken unit releases its
+own holder, sends ``hz_done`` OK if it is a FUA write, sends its release to the LBA table (a write
+with a successor, so the record returns at once), and wakes its own dropped predecessor. The wake
+queue holds four entries. An UPDATE response is admitted only while two entries are free and a
+wake message only while one is, which covers the push of the event already in the second stage. A dropped unit that is woken writes no state
+record, so its record keeps the generation that it wrote at the drop.
+
 Read epochs
 ~~~~~~~~~~~
 
@@ -249,6 +290,12 @@ Ports
    * - ``i_xcommit_rsp_valid``, ``i_xcommit_rsp``
      - in
      - Their responses, valid only
+   * - ``i_drop_query_valid``, ``o_drop_query_ready``, ``i_drop_query_idx``
+     - in
+     - Drop queries from placement (``hz_idx_t``)
+   * - ``o_drop_rsp_valid``, ``o_drop_rsp_drop``
+     - out
+     - Their answers in order, valid only
    * - ``o_hz_done_*``, ``o_read_job_*``, ``o_holder_release_*``
      - out
      - Unit done events to intake, read jobs to the scheduler, holder releases to placement

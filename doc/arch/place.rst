@@ -255,7 +255,8 @@ instead. The group buffer then returns to the pool, and a summary group frees it
 
 Any other status sends a program failure notice to the error handler and queues the group for
 re-placement (see ``mft_errh``). The failed group sends no report and releases no handle, and
-its S_low holder stays taken until its host units commit from their new locations.
+its S_low holder stays taken until its host units commit from their new locations or are
+dropped and replaced by a committed later unit.
 
 Ports
 ~~~~~
@@ -275,6 +276,12 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
      - out
      - Their completions with the programmed PPA (``stream_done_t``), valid/ready. ``failed`` is set
        only for an anchor slot whose program failed.
+   * - ``o_drop_query_valid``, ``i_drop_query_ready``, ``o_drop_query_idx``
+     - out, in, out
+     - Hazard entry of a failed host slot, asking whether it is dropped (``hz_idx_t``)
+   * - ``i_drop_rsp_valid``, ``i_drop_rsp_drop``
+     - in
+     - Answers in query order, valid only. ``drop`` set means the slot is dropped
    * - ``i_seal_req``
      - in
      - One pulse per stream seals its open group
