@@ -25,6 +25,13 @@ module mft_hazard
     output logic         o_prog_report_ready,
     input  prog_report_t i_prog_report,
 
+    // failed host slots asking whether they are dropped
+    input  logic    i_drop_query_valid,
+    output logic    o_drop_query_ready,
+    input  hz_idx_t i_drop_query_idx,
+    output logic    o_drop_rsp_valid,
+    output logic    o_drop_rsp_drop,
+
     output logic       o_xlook_valid,
     input  logic       i_xlook_ready,
     output xlate_req_t o_xlook,
@@ -168,6 +175,11 @@ module mft_hazard
       .i_prog_report_valid   (i_prog_report_valid),
       .o_prog_report_ready   (o_prog_report_ready),
       .i_prog_report         (i_prog_report),
+      .i_drop_query_valid    (i_drop_query_valid),
+      .o_drop_query_ready    (o_drop_query_ready),
+      .i_drop_query_idx      (i_drop_query_idx[IDX_W-1:0]),
+      .o_drop_rsp_valid      (o_drop_rsp_valid),
+      .o_drop_rsp_drop       (o_drop_rsp_drop),
       .o_xlook_valid         (o_xlook_valid),
       .i_xlook_ready         (i_xlook_ready),
       .o_xlook               (o_xlook),
@@ -241,7 +253,8 @@ module mft_hazard
   a_report_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (!i_seq_report_valid || 32'(i_seq_report.hz_idx) < UNITS) &&
-      (!i_prog_report_valid || 32'(i_prog_report.hz_idx) < UNITS));
+      (!i_prog_report_valid || 32'(i_prog_report.hz_idx) < UNITS) &&
+      (!i_drop_query_valid || 32'(i_drop_query_idx) < UNITS));
   a_ready_low_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_valid_r |-> !o_unit_ready);
   a_quiet_in_reset :
@@ -250,6 +263,8 @@ module mft_hazard
     o_punit_valid,
     o_seq_report_ready,
     o_prog_report_ready,
+    o_drop_query_ready,
+    o_drop_rsp_valid,
     o_xlook_valid,
     o_xcommit_valid,
     o_hz_done_valid,

@@ -52,6 +52,12 @@ module mft_hazard_chain
     output logic         o_prog_report_ready,
     input  prog_report_t i_prog_report,
 
+    input  logic             i_drop_query_valid,
+    output logic             o_drop_query_ready,
+    input  logic [IDX_W-1:0] i_drop_query_idx,
+    output logic             o_drop_rsp_valid,
+    output logic             o_drop_rsp_drop,
+
     output logic       o_xlook_valid,
     input  logic       i_xlook_ready,
     output xlate_req_t o_xlook,
@@ -165,6 +171,30 @@ module mft_hazard_chain
       i_xcommit_rsp.poisoned, i_xcommit_rsp.cookie[XL_COOKIE_W-1:IDX_W], seq_head.seq[SEQ_W-1:SEQ_LOW_W],
       i_xlook_rsp.cookie[XL_COOKIE_W-2:IDX_W]};
 
+  logic drop_valid;
+  logic drop_pop;
+  logic [IDX_W-1:0] drop_head;
+  logic [$clog2(IN_DEPTH+1)-1:0] unused_drop_in_count;
+  logic unused_drop_in_empty;
+  logic unused_drop_in_full;
+
+  mft_fifo #(
+      .WIDTH(IDX_W),
+      .DEPTH(IN_DEPTH)
+  ) u_drop_in (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_drop_query_valid),
+      .o_ready(o_drop_query_ready),
+      .i_data (i_drop_query_idx),
+      .o_valid(drop_valid),
+      .i_ready(drop_pop),
+      .o_data (drop_head),
+      .o_count(unused_drop_in_count),
+      .o_empty(unused_drop_in_empty),
+      .o_full (unused_drop_in_full)
+  );
+
   // marker entries are decoded on the way in to keep the pipeline short
   always_comb begin
     look_rsp_in.entry = i_xlook_rsp.old_entry;
@@ -221,6 +251,12 @@ module mft_hazard_chain
   logic                     follow_push;
   logic      [   IDX_W-1:0] follow_idx;
   logic      [         2:0] follow_tokens;
+  logic                     follow_pred_valid;
+  logic      [   IDX_W-1:0] follow_pred_idx;
+  logic                     wake_push;
+  logic      [   IDX_W-1:0] wake_idx;
+  logic                     ev_pred_valid;
+  logic      [   IDX_W-1:0] ev_pred_idx;
   logic                     room_done;
   logic                     room_job;
   logic                     room_holder;
@@ -273,6 +309,9 @@ module mft_hazard_chain
       .i_commit_rsp_valid  (commit_rsp_valid),
       .o_commit_rsp_pop    (commit_rsp_pop),
       .i_commit_rsp_idx    (commit_rsp_head),
+      .i_drop_valid        (drop_valid),
+      .o_drop_pop          (drop_pop),
+      .i_drop_idx          (drop_head),
       .i_defer_punit_valid (defer_punit_valid),
       .o_defer_punit_pop   (defer_punit_pop),
       .i_defer_punit_idx   (defer_punit_idx),
@@ -285,6 +324,10 @@ module mft_hazard_chain
       .i_follow_push       (follow_push),
       .i_follow_idx        (follow_idx),
       .i_follow_tokens     (follow_tokens),
+      .i_follow_pred_valid (follow_pred_valid),
+      .i_follow_pred_idx   (follow_pred_idx),
+      .i_wake_push         (wake_push),
+      .i_wake_idx          (wake_idx),
       .i_release_count     (i_release_count),
       .i_room_done         (room_done),
       .i_room_job          (room_job),
@@ -302,6 +345,8 @@ module mft_hazard_chain
       .o_unmapped          (ev_unmapped),
       .o_poison            (ev_poison),
       .o_epoch             (ev_epoch),
+      .o_pred_valid        (ev_pred_valid),
+      .o_pred_idx          (ev_pred_idx),
       .o_fast              (ev_fast),
       .o_new_idx           (ev_new_idx),
       .o_new_static        (ev_new_static)
@@ -314,6 +359,7 @@ module mft_hazard_chain
   dyn_t             dyn_x;
   logic             next_x_valid;
   logic [IDX_W-1:0] next_x_idx;
+  logic             next_x_write;
   logic             dyn_wr_en;
   logic [IDX_W-1:0] dyn_wr_addr;
   dyn_t             dyn_wr_data;
@@ -321,6 +367,7 @@ module mft_hazard_chain
   logic [IDX_W-1:0] next_wr_addr;
   logic             next_wr_valid;
   logic [IDX_W-1:0] next_wr_idx;
+  logic             next_wr_write;
 
   mft_hazard_chain_rec #(
       .UNITS(UNITS)
@@ -337,9 +384,11 @@ module mft_hazard_chain
       .i_next_wr_addr (next_wr_addr),
       .i_next_wr_valid(next_wr_valid),
       .i_next_wr_idx  (next_wr_idx),
+      .i_next_wr_write(next_wr_write),
       .o_dyn          (dyn_x),
       .o_next_valid   (next_x_valid),
-      .o_next_idx     (next_x_idx)
+      .o_next_idx     (next_x_idx),
+      .o_next_write   (next_x_write)
   );
 
   // second stage: token engine
@@ -363,6 +412,8 @@ module mft_hazard_chain
   holder_t                 holder_data;
   logic                    retire_resolved;
   logic                    retire_resolved_epoch;
+  logic                    drop_rsp_valid;
+  logic                    drop_rsp_drop;
 
   mft_hazard_chain_rule #(
       .UNITS (UNITS),
@@ -381,6 +432,8 @@ module mft_hazard_chain
       .i_unmapped             (ev_unmapped),
       .i_poison               (ev_poison),
       .i_epoch                (ev_epoch),
+      .i_pred_valid           (ev_pred_valid),
+      .i_pred_idx             (ev_pred_idx),
       .i_fast                 (ev_fast),
       .i_new_idx              (ev_new_idx),
       .i_new_static           (ev_new_static),
@@ -388,6 +441,7 @@ module mft_hazard_chain
       .i_dyn                  (dyn_x),
       .i_next_valid           (next_x_valid),
       .i_next_idx             (next_x_idx),
+      .i_next_write           (next_x_write),
       .i_read_epoch           (epoch_r),
       .o_dyn_wr_en            (dyn_wr_en),
       .o_dyn_wr_addr          (dyn_wr_addr),
@@ -396,9 +450,16 @@ module mft_hazard_chain
       .o_next_wr_addr         (next_wr_addr),
       .o_next_wr_valid        (next_wr_valid),
       .o_next_wr_idx          (next_wr_idx),
+      .o_next_wr_write        (next_wr_write),
       .o_follow_push          (follow_push),
       .o_follow_idx           (follow_idx),
       .o_follow_tokens        (follow_tokens),
+      .o_follow_pred_valid    (follow_pred_valid),
+      .o_follow_pred_idx      (follow_pred_idx),
+      .o_drop_rsp_valid       (drop_rsp_valid),
+      .o_drop_rsp_drop        (drop_rsp_drop),
+      .o_wake_push            (wake_push),
+      .o_wake_idx             (wake_idx),
       .o_release_valid        (o_release_valid),
       .o_release_check        (o_release_check),
       .o_release_write        (o_release_write),
@@ -490,6 +551,19 @@ module mft_hazard_chain
       .i_holder_release_ready(i_holder_release_ready),
       .o_holder_release      (o_holder_release)
   );
+
+  // drop answers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_drop_rsp_valid <= 1'b0;
+    end else begin
+      o_drop_rsp_valid <= drop_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_drop_rsp_drop <= drop_rsp_drop;
+  end
 
   // read epochs
   logic [EPOCH_CNT_W-1:0] epoch_count_r[2];

@@ -41,6 +41,10 @@ module mft_hazard_chain_pick
     output logic             o_commit_rsp_pop,
     input  logic [IDX_W-1:0] i_commit_rsp_idx,
 
+    input  logic             i_drop_valid,
+    output logic             o_drop_pop,
+    input  logic [IDX_W-1:0] i_drop_idx,
+
     input  logic             i_defer_punit_valid,
     output logic             o_defer_punit_pop,
     input  logic [IDX_W-1:0] i_defer_punit_idx,
@@ -55,6 +59,12 @@ module mft_hazard_chain_pick
     input logic             i_follow_push,
     input logic [IDX_W-1:0] i_follow_idx,
     input logic [      2:0] i_follow_tokens,
+    input logic             i_follow_pred_valid,
+    input logic [IDX_W-1:0] i_follow_pred_idx,
+
+    // wake messages to dropped predecessors
+    input logic             i_wake_push,
+    input logic [IDX_W-1:0] i_wake_idx,
 
     // output room
     input logic [2:0] i_release_count,
@@ -78,6 +88,8 @@ module mft_hazard_chain_pick
     output logic                  o_unmapped,
     output logic                  o_poison,
     output logic                  o_epoch,
+    output logic                  o_pred_valid,
+    output logic      [IDX_W-1:0] o_pred_idx,
 
     // second stage arrival, beside the event on the fast lane when unlinked
     output logic                o_fast,
@@ -87,6 +99,8 @@ module mft_hazard_chain_pick
 
   localparam int FOLLOW_DEPTH = 8;
   localparam int FOLLOW_PTR_W = $clog2(FOLLOW_DEPTH);
+  localparam int WAKE_DEPTH = 4;
+  localparam int WAKE_PTR_W = $clog2(WAKE_DEPTH);
 
   typedef struct packed {
     chain_ev_e        kind;
@@ -97,11 +111,15 @@ module mft_hazard_chain_pick
     logic             unmapped;
     logic             poison;
     logic             epoch;
+    logic             pred_valid;
+    logic [IDX_W-1:0] pred_idx;
   } chain_ev_t;
 
   typedef struct packed {
     logic [IDX_W-1:0] idx;
     logic [2:0]       tokens;
+    logic             pred_valid;
+    logic [IDX_W-1:0] pred_idx;
   } follow_t;
 
   chain_ev_t ev_r;
@@ -134,7 +152,12 @@ module mft_hazard_chain_pick
   logic follow_pop;
 
   assign follow_push = i_follow_push;
-  assign follow_push_data = '{idx: i_follow_idx, tokens: i_follow_tokens};
+  assign follow_push_data = '{
+          idx: i_follow_idx,
+          tokens: i_follow_tokens,
+          pred_valid: i_follow_pred_valid,
+          pred_idx: i_follow_pred_idx
+      };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,13 +182,45 @@ module mft_hazard_chain_pick
     end
   end
 
+  // wake messages
+  logic [IDX_W-1:0] wake_r[WAKE_DEPTH];
+  logic [WAKE_PTR_W-1:0] wake_wr_r;
+  logic [WAKE_PTR_W-1:0] wake_rd_r;
+  logic [WAKE_PTR_W:0] wake_count_r;
+  logic wake_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_wr_r    <= '0;
+      wake_rd_r    <= '0;
+      wake_count_r <= '0;
+    end else begin
+      if (i_wake_push) begin
+        wake_wr_r <= wake_wr_r + 1'b1;
+      end
+      if (wake_pop) begin
+        wake_rd_r <= wake_rd_r + 1'b1;
+      end
+      wake_count_r <= wake_count_r + (WAKE_PTR_W + 1)'(i_wake_push) - (WAKE_PTR_W + 1)'(wake_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wake_push) begin
+      wake_r[wake_wr_r] <= i_wake_idx;
+    end
+  end
+
   // admission, one event per cycle in fixed priority
   logic room_follow;
   logic room_release;
   logic emit_punit_ok;
   logic emit_look_ok;
   logic emit_update_ok;
+  logic room_wake;
   logic admit_token;
+  logic admit_wake;
+  logic admit_drop;
   logic admit_commit;
   logic admit_look;
   logic admit_prog;
@@ -178,12 +233,17 @@ module mft_hazard_chain_pick
 
   assign room_follow = 32'(follow_count_r) + 3 <= FOLLOW_DEPTH;
   assign room_release = 32'(i_release_count) + 2 <= 4;
+
+  // the event in the second stage may push one wake message besides the admitted one
+  assign room_wake = 32'(wake_count_r) + 2 <= WAKE_DEPTH;
   assign emit_punit_ok = i_emit_punit_ok;
   assign emit_look_ok = i_emit_look_ok;
   assign emit_update_ok = i_emit_update_ok;
 
   always_comb begin
     admit_token = 1'b0;
+    admit_wake = 1'b0;
+    admit_drop = 1'b0;
     admit_commit = 1'b0;
     admit_look = 1'b0;
     admit_prog = 1'b0;
@@ -196,14 +256,20 @@ module mft_hazard_chain_pick
       admit_token = 1'b0;
     end else if (follow_count_r != '0 && room_release) begin
       admit_token = 1'b1;
-    end else if (commit_rsp_valid && room_holder && room_done && room_follow && room_release) begin
+    end else if (wake_count_r != '0 && room_holder && room_done && room_release &&
+                 32'(wake_count_r) < WAKE_DEPTH) begin
+      admit_wake = 1'b1;
+    end else if (commit_rsp_valid && room_holder && room_done && room_follow && room_release &&
+                 room_wake) begin
       admit_commit = 1'b1;
     end else if (look_rsp_valid && room_done && room_job && room_follow && room_release) begin
       admit_look = 1'b1;
-    end else if (prog_valid) begin
+    end else if (prog_valid && room_follow) begin
       admit_prog = 1'b1;
     end else if (seq_valid && room_follow) begin
       admit_seq = 1'b1;
+    end else if (i_drop_valid && room_follow && room_release) begin
+      admit_drop = 1'b1;
     end else if (i_defer_update_valid && emit_update_ok) begin
       admit_emit_update = 1'b1;
     end else if (i_defer_look_valid && emit_look_ok) begin
@@ -221,6 +287,8 @@ module mft_hazard_chain_pick
       !admit_emit_look && !admit_emit_punit;
 
   assign follow_pop = admit_token;
+  assign wake_pop = admit_wake;
+  assign o_drop_pop = admit_drop;
   assign o_commit_rsp_pop = admit_commit;
   assign o_look_rsp_pop = admit_look;
   assign o_prog_pop = admit_prog;
@@ -234,9 +302,14 @@ module mft_hazard_chain_pick
     ev_r = '0;
     ev_r.kind = CE_NONE;
     if (admit_token) begin
-      ev_r.kind   = CE_TOKEN;
-      ev_r.ridx   = follow_r[follow_rd_r].idx;
+      ev_r.kind = CE_TOKEN;
+      ev_r.ridx = follow_r[follow_rd_r].idx;
       ev_r.tokens = follow_r[follow_rd_r].tokens;
+      ev_r.pred_valid = follow_r[follow_rd_r].pred_valid;
+      ev_r.pred_idx = follow_r[follow_rd_r].pred_idx;
+    end else if (admit_wake) begin
+      ev_r.kind = CE_WAKE;
+      ev_r.ridx = wake_r[wake_rd_r];
     end else if (admit_commit) begin
       ev_r.kind = CE_COMMIT_RSP;
       ev_r.ridx = i_commit_rsp_idx;
@@ -256,6 +329,9 @@ module mft_hazard_chain_pick
       ev_r.ridx   = i_seq_idx;
       ev_r.holder = i_seq_holder;
       ev_r.entry  = entry_t'(i_seq_low);
+    end else if (admit_drop) begin
+      ev_r.kind = CE_DROP;
+      ev_r.ridx = i_drop_idx;
     end else if (admit_emit_update) begin
       ev_r.kind = CE_EMIT_UPDATE;
       ev_r.ridx = i_defer_update_idx;
@@ -296,13 +372,15 @@ module mft_hazard_chain_pick
   end
 
   always_ff @(posedge i_clk) begin
-    ev_x_r.ridx     <= ev_r.ridx;
-    ev_x_r.tokens   <= ev_r.tokens;
-    ev_x_r.holder   <= ev_r.holder;
-    ev_x_r.entry    <= ev_r.entry;
-    ev_x_r.unmapped <= ev_r.unmapped;
-    ev_x_r.poison   <= ev_r.poison;
-    ev_x_r.epoch    <= ev_r.epoch;
+    ev_x_r.ridx       <= ev_r.ridx;
+    ev_x_r.tokens     <= ev_r.tokens;
+    ev_x_r.holder     <= ev_r.holder;
+    ev_x_r.entry      <= ev_r.entry;
+    ev_x_r.unmapped   <= ev_r.unmapped;
+    ev_x_r.poison     <= ev_r.poison;
+    ev_x_r.epoch      <= ev_r.epoch;
+    ev_x_r.pred_valid <= ev_r.pred_valid;
+    ev_x_r.pred_idx   <= ev_r.pred_idx;
   end
 
   assign o_kind = ev_x_r.kind;
@@ -313,6 +391,8 @@ module mft_hazard_chain_pick
   assign o_unmapped = ev_x_r.unmapped;
   assign o_poison = ev_x_r.poison;
   assign o_epoch = ev_x_r.epoch;
+  assign o_pred_valid = ev_x_r.pred_valid;
+  assign o_pred_idx = ev_x_r.pred_idx;
   assign o_fast = fast_r;
   assign o_new_idx = new_idx_r;
   assign o_new_static = new_static_r;
@@ -326,6 +406,9 @@ module mft_hazard_chain_pick
   a_no_event_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_init_valid |-> ev_x_r.kind == CE_NONE && !fast_r);
+  a_wake_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(wake_count_r) <= WAKE_DEPTH && (!i_wake_push || wake_pop || 32'(wake_count_r) < WAKE_DEPTH));
   a_one_arrival :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(admit_new && admit_fast));
 `endif

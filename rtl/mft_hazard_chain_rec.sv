@@ -21,15 +21,18 @@ module mft_hazard_chain_rec
     input logic [IDX_W-1:0] i_next_wr_addr,
     input logic             i_next_wr_valid,
     input logic [IDX_W-1:0] i_next_wr_idx,
+    input logic             i_next_wr_write,
 
     output dyn_t             o_dyn,
     output logic             o_next_valid,
-    output logic [IDX_W-1:0] o_next_idx
+    output logic [IDX_W-1:0] o_next_idx,
+    output logic             o_next_write
 );
 
   typedef struct packed {
     logic             valid;
     logic [IDX_W-1:0] idx;
+    logic             write;
   } link_t;
 
   // unit state RAMs
@@ -44,7 +47,7 @@ module mft_hazard_chain_rec
   logic [IDX_W-1:0] last_next_addr_r;
   link_t last_next_data_r;
 
-  assign next_wr_data = '{valid: i_next_wr_valid, idx: i_next_wr_idx};
+  assign next_wr_data = '{valid: i_next_wr_valid, idx: i_next_wr_idx, write: i_next_wr_write};
 
   mft_ram_1r1w #(
       .WIDTH($bits(dyn_t)),
@@ -97,5 +100,6 @@ module mft_hazard_chain_rec
       last_next_data_r : next_rdata;
   assign o_next_valid = next_x.valid;
   assign o_next_idx = next_x.idx;
+  assign o_next_write = next_x.write;
 
 endmodule

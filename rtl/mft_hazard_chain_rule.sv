@@ -23,6 +23,8 @@ module mft_hazard_chain_rule
     input logic                  i_unmapped,
     input logic                  i_poison,
     input logic                  i_epoch,
+    input logic                  i_pred_valid,
+    input logic      [IDX_W-1:0] i_pred_idx,
 
     // arrival of the second stage, on the fast lane when unlinked
     input logic                i_fast,
@@ -34,6 +36,7 @@ module mft_hazard_chain_rule
     input dyn_t                i_dyn,
     input logic                i_next_valid,
     input logic [   IDX_W-1:0] i_next_idx,
+    input logic                i_next_write,
     input logic                i_read_epoch,
 
     output logic             o_dyn_wr_en,
@@ -43,11 +46,20 @@ module mft_hazard_chain_rule
     output logic [IDX_W-1:0] o_next_wr_addr,
     output logic             o_next_wr_valid,
     output logic [IDX_W-1:0] o_next_wr_idx,
+    output logic             o_next_wr_write,
 
     // token message to the successor
     output logic             o_follow_push,
     output logic [IDX_W-1:0] o_follow_idx,
     output logic [      2:0] o_follow_tokens,
+    output logic             o_follow_pred_valid,
+    output logic [IDX_W-1:0] o_follow_pred_idx,
+
+    // drop answers and wake messages
+    output logic             o_drop_rsp_valid,
+    output logic             o_drop_rsp_drop,
+    output logic             o_wake_push,
+    output logic [IDX_W-1:0] o_wake_idx,
 
     output logic             o_release_valid,
     output logic             o_release_check,
@@ -131,6 +143,9 @@ module mft_hazard_chain_rule
   logic pass_head;
   logic want_punit;
   logic want_look;
+  logic drop;
+
+  assign drop = i_next_valid && i_next_write;
 
   always_comb begin
     u = dyn_x;
@@ -156,6 +171,11 @@ module mft_hazard_chain_rule
     o_next_wr_addr = i_ridx;
     o_next_wr_valid = 1'b0;
     o_next_wr_idx = '0;
+    o_next_wr_write = 1'b0;
+    o_drop_rsp_valid = 1'b0;
+    o_drop_rsp_drop = drop;
+    o_wake_push = 1'b0;
+    o_wake_idx = IDX_W'(dyn_x.pred_idx);
     o_retire_resolved = 1'b0;
     o_retire_resolved_epoch = i_epoch;
     o_emit_punit = 1'b0;
@@ -177,12 +197,17 @@ module mft_hazard_chain_rule
           o_next_wr_en    = 1'b1;
           o_next_wr_valid = 1'b1;
           o_next_wr_idx   = i_new_idx;
+          o_next_wr_write = st_new.op != UOP_READ;
         end
       end
       CE_TOKEN: begin
         u.tok_seq   = u.tok_seq || i_tokens[2];
         u.tok_clear = u.tok_clear || i_tokens[1];
         u.tok_head  = u.tok_head || i_tokens[0];
+        if (i_pred_valid) begin
+          u.pred_valid = 1'b1;
+          u.pred_idx   = hz_idx_t'(i_pred_idx);
+        end
       end
       CE_SEQ: begin
         u.resolved = 1'b1;
@@ -210,6 +235,29 @@ module mft_hazard_chain_rule
         u.done = 1'b1;
         o_holder_push = 1'b1;
         o_done_push = is_dealloc || st_rec.fua;
+        o_wake_push = dyn_x.pred_valid;
+      end
+      // A superseded unit passes its tokens as if committed but keeps its record, holder and
+      // completion until the unit that replaced it commits and wakes it.
+      CE_DROP: begin
+        o_drop_rsp_valid = 1'b1;
+        if (drop) begin
+          u.dropped = 1'b1;
+          u.done = 1'b1;
+          u.update_sent = 1'b1;
+        end else begin
+          u.replaced = 1'b1;
+          if (!i_next_valid) begin
+            u.passed_seq = 1'b0;
+          end
+        end
+      end
+      CE_WAKE: begin
+        evaluate = 1'b0;
+        o_holder_push = 1'b1;
+        o_done_push = st_rec.fua;
+        o_release_valid = 1'b1;
+        o_wake_push = dyn_x.pred_valid;
       end
       CE_EMIT_PUNIT: begin
         evaluate = 1'b0;
@@ -232,7 +280,8 @@ module mft_hazard_chain_rule
     want_release = evaluate && !u.released && (is_read ? u.tok_clear : u.tok_seq);
     want_update = evaluate && !is_read && !u.update_sent && u.tok_head && u.resolved &&
         (is_dealloc || u.programmed);
-    pass_seq = evaluate && !u.passed_seq && u.tok_seq && u.resolved;
+    pass_seq = evaluate && !u.passed_seq && u.tok_seq && u.resolved &&
+        (!u.replaced || u.programmed || u.dropped);
     pass_clear = evaluate && !u.passed_clear && u.tok_clear && (is_read || u.done);
     pass_head = evaluate && !u.popped && u.tok_head && u.done;
 
@@ -249,6 +298,11 @@ module mft_hazard_chain_rule
       o_release_valid = 1'b1;
       o_release_idx   = unit_idx;
       o_release_write = unit_op == UOP_WRITE;
+      // A dropped unit's release is sent as a tail check, which never matches because its
+      // successor is behind it, so only its write is counted and the record stays taken.
+      if (u.dropped) begin
+        o_release_check = 1'b1;
+      end
       if (next_valid) begin
         o_next_wr_en    = 1'b1;
         o_next_wr_addr  = unit_idx;
@@ -276,6 +330,8 @@ module mft_hazard_chain_rule
   assign o_follow_push = evaluate && next_valid && (pass_seq || pass_clear || pass_head);
   assign o_follow_idx = i_next_idx;
   assign o_follow_tokens = {pass_seq, pass_clear, pass_head};
+  assign o_follow_pred_valid = pass_head && u.dropped;
+  assign o_follow_pred_idx = unit_idx;
 
   // the fast lane sends the first request of an unlinked arrival
   static_t send_st;
@@ -370,6 +426,16 @@ module mft_hazard_chain_rule
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_kind == CE_TOKEN |->
       (i_tokens & {dyn_x.tok_seq, dyn_x.tok_clear, dyn_x.tok_head}) == '0);
+  a_drop_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_DROP |->
+      unit_op == UOP_WRITE && dyn_x.released && dyn_x.resolved && !dyn_x.programmed && !dyn_x.done);
+  a_wake_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_WAKE |-> dyn_x.dropped && dyn_x.popped);
+  a_pred_with_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_kind == CE_TOKEN && i_pred_valid |-> i_tokens[0] && !dyn_x.pred_valid);
   a_head_has_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evaluate && u.tok_head |-> u.tok_seq && u.tok_clear);

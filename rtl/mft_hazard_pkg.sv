@@ -12,7 +12,9 @@ package mft_hazard_pkg;
     CE_COMMIT_RSP  = 4'd6,
     CE_EMIT_PUNIT  = 4'd7,
     CE_EMIT_LOOK   = 4'd8,
-    CE_EMIT_UPDATE = 4'd9
+    CE_EMIT_UPDATE = 4'd9,
+    CE_DROP        = 4'd10,
+    CE_WAKE        = 4'd11
   } chain_ev_e;
 
   // tokens: all earlier units sequenced, no earlier write or deallocate open, head of chain
@@ -31,6 +33,10 @@ package mft_hazard_pkg;
     logic    popped;
     holder_t holder;
     entry_t  ppa;
+    logic    replaced;
+    logic    dropped;
+    logic    pred_valid;
+    hz_idx_t pred_idx;
   } dyn_t;
 
 endpackage

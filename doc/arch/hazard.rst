@@ -340,7 +340,13 @@ unit has its sequence number or translation, that every read returns the entry o
 earlier write or deallocate, that every unit completes once and every holder is released once,
 and that the old epoch never reads as drained while a read from before the flip is outstanding.
 It drives hot-LBA rewrite bursts, random backpressure on every port, a reset in mid-traffic, and
-a bucket overflow with placement held, which must stall the unit channel and resume.
+a bucket overflow with placement held, which must stall the unit channel and resume. One write in
+eight that would get its program report fails instead and is queried. The testbench checks that a
+drop has a write or deallocate behind it, that a unit whose successor write or deallocate had
+reached placement before the answer is dropped, that a dropped unit is never updated, that its
+holder and FUA completion come only after the unit behind it has committed, that a write or
+deallocate accepted after a re-place answer reaches placement only after the re-placed unit's
+program report, and that the run has both answers.
 The same testbench runs at default sizes as ``hazard_full``.
 
 The fill test (``dv/unit/hazard_fill``) offers writes of distinct random LBAs at default sizes

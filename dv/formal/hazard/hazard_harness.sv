@@ -71,6 +71,10 @@ module hazard_harness
   logic unused_epoch;
   logic unused_full;
 
+  logic unused_drop_query_ready;
+  logic unused_drop_rsp_valid;
+  logic unused_drop_rsp_drop;
+
   mft_hazard #(
       .UNITS      (UNITS),
       .BUCKETS    (1),
@@ -91,6 +95,11 @@ module hazard_harness
       .i_prog_report_valid   (prog_valid),
       .o_prog_report_ready   (prog_ready),
       .i_prog_report         (prog_report),
+      .i_drop_query_valid    (1'b0),
+      .o_drop_query_ready    (unused_drop_query_ready),
+      .i_drop_query_idx      ('0),
+      .o_drop_rsp_valid      (unused_drop_rsp_valid),
+      .o_drop_rsp_drop       (unused_drop_rsp_drop),
       .o_xlook_valid         (xlook_valid),
       .i_xlook_ready         (in_xlook_ready),
       .o_xlook               (xlook),
@@ -408,6 +417,9 @@ module hazard_harness
     unused_drained,
     unused_epoch,
     unused_full,
+    unused_drop_query_ready,
+    unused_drop_rsp_valid,
+    unused_drop_rsp_drop,
     punit,
     xlook,
     xcommit

@@ -1,5 +1,6 @@
 // Plays intake, placement, translation and the scheduler around mft_hazard. Expected values come
-// from the ordering rules of the host path, per LBA and in acceptance order.
+// from the ordering rules of the host path, per LBA and in acceptance order. Program failures ask
+// the table whether the failed write is dropped, and the answer is checked against the chain.
 // The models index their arrays with integers and read only the fields that they check.
 /* verilator lint_off UNUSEDSIGNAL */
 module hazard_tb #(
@@ -42,6 +43,11 @@ module hazard_tb #(
   logic prog_valid;
   logic prog_ready;
   prog_report_t prog_report;
+  logic drop_query_valid;
+  logic drop_query_ready;
+  hz_idx_t drop_query_idx;
+  logic drop_rsp_valid;
+  logic drop_rsp_drop;
   logic xlook_valid;
   logic xlook_ready;
   xlate_req_t xlook;
@@ -88,6 +94,11 @@ module hazard_tb #(
       .i_prog_report_valid   (prog_valid),
       .o_prog_report_ready   (prog_ready),
       .i_prog_report         (prog_report),
+      .i_drop_query_valid    (drop_query_valid),
+      .o_drop_query_ready    (drop_query_ready),
+      .i_drop_query_idx      (drop_query_idx),
+      .o_drop_rsp_valid      (drop_rsp_valid),
+      .o_drop_rsp_drop       (drop_rsp_drop),
       .o_xlook_valid         (xlook_valid),
       .i_xlook_ready         (xlook_ready),
       .o_xlook               (xlook),
@@ -157,6 +168,9 @@ module hazard_tb #(
     bit committed;
     bit completed;
     bit lost;
+    bit dropped;
+    bit replacing;
+    int replace_cycle;
   } unit_model_t;
 
   unit_model_t models[MAX_IDS];
@@ -169,6 +183,8 @@ module hazard_tb #(
   int hz_owner[UNITS];
   bit record_used[UNITS];
   int holders_due[1024];
+  int drops;
+  int replacements;
 
   int cycle;
   int errors;
@@ -178,6 +194,7 @@ module hazard_tb #(
 
   // run control
   bit place_stall;
+  bit fail_programs;
   int gen_mode;
   int hot_lba;
   int overflow_base;
@@ -327,6 +344,8 @@ module hazard_tb #(
     prog_queue.delete();
     retire_due.delete();
     retire_bit.delete();
+    query_wait.delete();
+    query_open.delete();
     outstanding_reads.delete();
     outstanding_epoch.delete();
     flip_snapshot.delete();
@@ -377,7 +396,10 @@ module hazard_tb #(
         update_sent: 1'b0,
         committed: 1'b0,
         completed: 1'b0,
-        lost: 1'b0
+        lost: 1'b0,
+        dropped: 1'b0,
+        replacing: 1'b0,
+        replace_cycle: 0
     };
     unit <= '{
         op: unit_op_e'(op),
@@ -434,8 +456,12 @@ module hazard_tb #(
       if (lba_list[l][k] == id) begin
         break;
       end
-      if (models[lba_list[l][k]].op == OP_WRITE && !models[lba_list[l][k]].committed) begin
+      if (models[lba_list[l][k]].op == OP_WRITE && !models[lba_list[l][k]].committed &&
+          !models[lba_list[l][k]].dropped) begin
         models[id].hot_required = 1'b1;
+      end
+      if (models[lba_list[l][k]].dropped && !models[lba_list[l][k]].committed) begin
+        models[id].hot_allowed = 1'b1;
       end
     end
     if (models[id].op == OP_WRITE && models[id].hot_required && !punit.hot_hint) begin
@@ -452,6 +478,10 @@ module hazard_tb #(
       end
       if (models[p].op != OP_READ && !models[p].seq_done) begin
         fail($sformatf("unit %0d reached placement before unit %0d had a sequence number", id, p));
+      end
+      if (models[p].replacing && models[id].arrive_cycle > models[p].replace_cycle) begin
+        fail($sformatf("unit %0d reached placement before re-placed unit %0d was programmed", id,
+                       p));
       end
     end
     if (lookups_answered[l] < reads_before(l, id)) begin
@@ -522,7 +552,7 @@ module hazard_tb #(
            ));
     end
     if (!models[id].seq_done || (models[id].op == OP_WRITE && !models[id].prog_done) ||
-        models[id].update_sent) begin
+        models[id].update_sent || models[id].dropped) begin
       fail($sformatf("unit %0d updated before its program report", id));
     end
     foreach (lba_list[l][k]) begin
@@ -531,7 +561,7 @@ module hazard_tb #(
       if (p == id) begin
         break;
       end
-      if (models[p].op != OP_READ && !models[p].committed) begin
+      if (models[p].op != OP_READ && !models[p].committed && !models[p].dropped) begin
         fail($sformatf("unit %0d updated ahead of earlier unit %0d", id, p));
       end
     end
@@ -660,11 +690,98 @@ module hazard_tb #(
         models[id].completed = 1'b1;
         completed_count++;
       end
+      wake_dropped(commit_pending[pick].l, id);
       commit_pending.delete(pick);
     end
   endtask
 
   int retire_key[$];
+
+  // the run of dropped writes just ahead of a committed unit is done with it
+  function automatic void wake_dropped(input int l, input int id);
+    int at;
+    at = -1;
+    foreach (lba_list[l][k]) begin
+      if (lba_list[l][k] == id) begin
+        at = k;
+      end
+    end
+    for (int k = at - 1; k >= 0; k--) begin
+      int p;
+      p = lba_list[l][k];
+      if (!models[p].dropped || models[p].committed) begin
+        break;
+      end
+      models[p].committed = 1'b1;
+      holders_due[models[p].holder]++;
+      hz_owner[hz_index_of(p)] = -1;
+      if (!models[p].fua) begin
+        models[p].completed = 1'b1;
+        completed_count++;
+      end
+    end
+  endfunction
+
+  // program failures ask whether the write is dropped
+  int query_wait[$];
+  int query_open[$];
+
+  task automatic drive_query();
+    if (!drop_query_valid || drop_query_ready) begin
+      drop_query_valid <= 1'b0;
+      if (query_wait.size() != 0 && chance(70)) begin
+        drop_query_idx   <= hz_idx_t'(hz_index_of(query_wait[0]));
+        drop_query_valid <= 1'b1;
+      end
+    end
+  endtask
+
+  task automatic on_query();
+    query_open.push_back(query_wait.pop_front());
+  endtask
+
+  // A drop needs a later write or deallocate behind the unit. One that has reached placement by
+  // the answer was linked before the query was taken, so the unit must then be dropped.
+  task automatic on_drop_answer();
+    int id;
+    int l;
+    int at;
+    int next;
+    checks++;
+    if (query_open.size() == 0) begin
+      fail("drop answer without a query");
+      return;
+    end
+    id = query_open.pop_front();
+    l = lba_index(models[id].lba);
+    at = -1;
+    next = -1;
+    foreach (lba_list[l][k]) begin
+      if (at >= 0 && next < 0) begin
+        next = lba_list[l][k];
+      end
+      if (lba_list[l][k] == id) begin
+        at = k;
+      end
+    end
+    if (drop_rsp_drop) begin
+      if (next < 0 || models[next].op == OP_READ) begin
+        fail($sformatf("unit %0d dropped without a later write or deallocate", id));
+      end
+      models[id].dropped = 1'b1;
+      models[id].replacing = 1'b0;
+      drops++;
+    end else begin
+      if (next >= 0 && models[next].op != OP_READ && models[next].sent) begin
+        fail($sformatf("unit %0d placed again behind unit %0d, which holds a number", id, next));
+      end
+      models[id].replacing = 1'b1;
+      models[id].replace_cycle = cycle;
+      models[id].ppa = random_ppa();
+      programmed.push_back(id);
+      replacements++;
+    end
+  endtask
 
   // placement: sequence numbers and program reports in random order
   task automatic drive_place();
@@ -700,7 +817,11 @@ module hazard_tb #(
       k  = rnd(programmed.size());
       id = programmed[k];
       programmed.delete(k);
-      prog_queue.push_back('{hz_idx: hz_idx_t'(hz_index_of(id)), ppa: models[id].ppa});
+      if (fail_programs && chance(12)) begin
+        query_wait.push_back(id);
+      end else begin
+        prog_queue.push_back('{hz_idx: hz_idx_t'(hz_index_of(id)), ppa: models[id].ppa});
+      end
     end
   endtask
 
@@ -781,6 +902,10 @@ module hazard_tb #(
     retire_valid = 1'b0;
     epoch_flip = 1'b0;
     place_stall = 1'b0;
+    fail_programs = 1'b1;
+    drop_query_valid = 1'b0;
+    drops = 0;
+    replacements = 0;
     saw_table_full = 1'b0;
     gen_mode = 0;
     reset_at = 3000 + int'(rnd(500));
@@ -842,6 +967,7 @@ module hazard_tb #(
     xcommit_rsp_valid <= 1'b0;
     retire_valid <= 1'b0;
     epoch_flip <= 1'b0;
+    drop_query_valid <= 1'b0;
     repeat (3) @(posedge clk);
     model_reset();
     retire_key.delete();
@@ -918,6 +1044,14 @@ module hazard_tb #(
       end
       if (prog_valid && prog_ready) begin
         models[hz_owner[int'(prog_report.hz_idx)%UNITS]].prog_done = 1'b1;
+        models[hz_owner[int'(prog_report.hz_idx)%UNITS]].replacing = 1'b0;
+      end
+      if (drop_query_valid && drop_query_ready) begin
+        on_query();
+      end
+      if (drop_rsp_valid) begin
+        on_drop_answer();
+        last_progress = cycle;
       end
       // the old epoch must hold every read looked up before the flip
       if (epoch_drained && flip_snapshot.size() != 0 && cycle > flip_cycle + 1) begin
@@ -930,6 +1064,7 @@ module hazard_tb #(
       end
       drive_responses();
       drive_place();
+      drive_query();
       drive_retire();
       drive_ready();
     end
@@ -977,9 +1112,13 @@ module hazard_tb #(
     if (flips == 0) begin
       fail("no epoch flip exercised");
     end
+    if (drops == 0 || replacements == 0) begin
+      fail($sformatf("program failures gave %0d drops and %0d re-placements", drops,
+                     replacements));
+    end
     $display(
-        "hazard: %0d units, %0d completed, %0d checks, %0d epoch flips, overflow stall %0d cycles",
-        next_id, completed_count, checks, flips, stall_cycles);
+        "hazard: %0d units, %0d completed, %0d checks, %0d epoch flips, %0d drops, %0d re-placements, overflow stall %0d cycles",
+        next_id, completed_count, checks, flips, drops, replacements, stall_cycles);
     if (errors != 0) begin
       $fatal(1, "hazard: FAILED with %0d errors", errors);
     end

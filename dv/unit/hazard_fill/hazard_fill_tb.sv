@@ -45,6 +45,10 @@ module hazard_fill_tb;
   logic epoch;
   logic table_full;
 
+  logic drop_query_ready;
+  logic drop_rsp_valid;
+  logic drop_rsp_drop;
+
   mft_hazard u_dut (
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
@@ -60,6 +64,11 @@ module hazard_fill_tb;
       .i_prog_report_valid   (1'b0),
       .o_prog_report_ready   (prog_report_ready),
       .i_prog_report         ('0),
+      .i_drop_query_valid    (1'b0),
+      .o_drop_query_ready    (drop_query_ready),
+      .i_drop_query_idx      ('0),
+      .o_drop_rsp_valid      (drop_rsp_valid),
+      .o_drop_rsp_drop       (drop_rsp_drop),
       .o_xlook_valid         (xlook_valid),
       .i_xlook_ready         (1'b1),
       .o_xlook               (xlook),
@@ -342,7 +351,7 @@ module hazard_fill_tb;
   endtask
 
   // outputs left unchecked
-  wire unused = &{1'b0, prog_report_ready, epoch_drained, epoch, punit.hot_hint, xlook, xcommit,
+  wire unused = &{1'b0, prog_report_ready, drop_query_ready, drop_rsp_valid, drop_rsp_drop, epoch_drained, epoch, punit.hot_hint, xlook, xcommit,
                   hz_done.status, read_job};
 
 endmodule
