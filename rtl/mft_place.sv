@@ -54,6 +54,13 @@ module mft_place
     output logic         o_holder_release_ready,
     input  holder_t      i_holder_release,
 
+    // failed host slots asking whether they are dropped
+    output logic    o_drop_query_valid,
+    input  logic    i_drop_query_ready,
+    output hz_idx_t o_drop_query_idx,
+    input  logic    i_drop_rsp_valid,
+    input  logic    i_drop_rsp_drop,
+
     // host write handles
     output logic    o_hfree_valid,
     input  logic    i_hfree_ready,
@@ -465,6 +472,11 @@ module mft_place
       .o_replace_valid      (replace_valid),
       .i_replace_ready      (replace_ready),
       .o_replace            (replace),
+      .o_drop_query_valid   (o_drop_query_valid),
+      .i_drop_query_ready   (i_drop_query_ready),
+      .o_drop_query_idx     (o_drop_query_idx),
+      .i_drop_rsp_valid     (i_drop_rsp_valid),
+      .i_drop_rsp_drop      (i_drop_rsp_drop),
       .o_ev_host_slot       (o_ev_host_slot),
       .o_ev_reloc_slot      (o_ev_reloc_slot),
       .o_ev_pad_slot        (o_ev_pad_slot),

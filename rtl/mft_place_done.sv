@@ -45,6 +45,12 @@ module mft_place_done
     input  logic          i_replace_ready,
     output replace_slot_t o_replace,
 
+    output logic    o_drop_query_valid,
+    input  logic    i_drop_query_ready,
+    output hz_idx_t o_drop_query_idx,
+    input  logic    i_drop_rsp_valid,
+    input  logic    i_drop_rsp_drop,
+
     output logic o_ev_host_slot,
     output logic o_ev_reloc_slot,
     output logic o_ev_pad_slot,
@@ -53,6 +59,8 @@ module mft_place_done
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned DROP_DEPTH = 8;
+  localparam int unsigned DROP_COUNT_W = $clog2(DROP_DEPTH + 1);
 
   typedef enum logic [2:0] {
     IDLE,
@@ -87,6 +95,8 @@ module mft_place_done
   logic rp_valid_r;
   logic rp_anchor;
   logic [1:0] rp_out_stream_r;
+  logic drop_free;
+  logic [OUT_COUNT_W-1:0] hfree_pending;
 
   assign accept = i_prog_done_valid && o_prog_done_ready;
   assign o_prog_done_ready = state_r == IDLE;
@@ -145,8 +155,9 @@ module mft_place_done
   assign op_data = index < meta.fill;
   assign op_host = meta.stream == STREAM_HOT || meta.stream == STREAM_COLD;
   assign op_stream = !op_host;
+  assign hfree_pending = OUT_COUNT_W'(op_valid_r) + OUT_COUNT_W'(drop_free);
   assign room = report_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
-      hfree_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
+      hfree_count + hfree_pending < OUT_COUNT_W'(OUT_DEPTH) &&
       stream_count + OUT_COUNT_W'(op_valid_r || rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
   assign op_issue = state_r == WALK && room;
   assign summary_pages = (i_cfg.pages + PAGE_W'(60)) >> 6;
@@ -212,7 +223,7 @@ module mft_place_done
   stream_done_t stream_in;
 
   assign report_push = op_valid_r && op_data_r && op_host;
-  assign hfree_push = report_push;
+  assign hfree_push = report_push || drop_free;
   assign stream_push = (op_valid_r && op_data_r && op_stream) || (rp_valid_r && rp_anchor);
   assign report_in = '{hz_idx: rd_data.aux[HZ_IDX_W-1:0], ppa: op_ppa_r};
   assign stream_in = '{
@@ -248,7 +259,7 @@ module mft_place_done
       .i_rst_n(i_rst_n),
       .i_valid(hfree_push),
       .o_ready(),
-      .i_data (rd_data.handle),
+      .i_data (report_push ? rd_data.handle : decide_slot.slot.handle),
       .o_valid(o_hfree_valid),
       .i_ready(i_hfree_ready),
       .o_data (o_hfree_handle),
@@ -348,12 +359,12 @@ module mft_place_done
   logic [1:0] rp_stream_r;
   fill_t rp_fill_r;
   logic rp_last_r;
-  logic [OUT_COUNT_W-1:0] replace_count;
+  logic [DROP_COUNT_W-1:0] pend_count;
   logic rp_room;
   logic rp_last;
 
   assign failed_pop = !rp_busy_r && failed_valid;
-  assign rp_room = replace_count + OUT_COUNT_W'(rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
+  assign rp_room = pend_count + DROP_COUNT_W'(rp_valid_r) < DROP_COUNT_W'(DROP_DEPTH) &&
       stream_count + OUT_COUNT_W'(op_valid_r || rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
 
   // An anchor slot is never placed again: it goes back on the stream done port marked failed, and
@@ -394,9 +405,129 @@ module mft_place_done
     end
   end
 
-  replace_slot_t replace_in;
+  // host slots wait for the drop answer, other slots pass in order behind them
+  typedef struct packed {
+    logic          query;
+    replace_slot_t replace;
+  } pend_slot_t;
 
-  assign replace_in = '{stream: rp_out_stream_r, last: rp_last_r, slot: rd_data};
+  pend_slot_t pend_in;
+  pend_slot_t pend_head;
+  logic pend_push;
+  logic pend_valid;
+  logic pend_pop;
+  logic query_ready;
+  logic answer_valid;
+  logic answer_drop;
+  logic answer_pop;
+  logic answer_ready;
+
+  assign pend_push = rp_valid_r && !rp_anchor;
+  assign pend_in = '{
+          query: is_host(rp_out_stream_r),
+          replace: '{stream: rp_out_stream_r, last: rp_last_r, slot: rd_data}
+      };
+
+  mft_fifo #(
+      .WIDTH($bits(pend_slot_t)),
+      .DEPTH(DROP_DEPTH)
+  ) u_pend (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pend_push),
+      .o_ready(),
+      .i_data (pend_in),
+      .o_valid(pend_valid),
+      .i_ready(pend_pop),
+      .o_data (pend_head),
+      .o_count(pend_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  mft_fifo #(
+      .WIDTH(HZ_IDX_W),
+      .DEPTH(DROP_DEPTH)
+  ) u_query (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pend_push && pend_in.query),
+      .o_ready(query_ready),
+      .i_data (rd_data.aux[HZ_IDX_W-1:0]),
+      .o_valid(o_drop_query_valid),
+      .i_ready(i_drop_query_ready),
+      .o_data (o_drop_query_idx),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  mft_fifo #(
+      .WIDTH(1),
+      .DEPTH(DROP_DEPTH)
+  ) u_answer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_drop_rsp_valid),
+      .o_ready(answer_ready),
+      .i_data (i_drop_rsp_drop),
+      .o_valid(answer_valid),
+      .i_ready(answer_pop),
+      .o_data (answer_drop),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  // The last slot of a group may be dropped, so each kept slot waits in a holding register until
+  // the next decision of its group shows whether it is the last one placed again.
+  replace_slot_t held_r;
+  logic held_valid_r;
+  replace_slot_t decide_slot;
+  logic decide_ready;
+  logic decide_drop;
+  logic decide;
+  logic replace_push;
+  replace_slot_t replace_in;
+  logic replace_ready;
+  logic flush_held;
+
+  assign decide_slot = pend_head.replace;
+  assign decide_ready = pend_valid && (!pend_head.query || answer_valid);
+  assign decide_drop = pend_head.query && answer_drop;
+  assign flush_held = held_valid_r && held_r.last;
+  assign decide = decide_ready && !flush_held && (decide_drop ?
+      (!report_push && hfree_count < OUT_COUNT_W'(OUT_DEPTH) &&
+      (!(decide_slot.last && held_valid_r) || replace_ready)) :
+      (!held_valid_r || replace_ready));
+  assign drop_free = decide && decide_drop;
+  assign pend_pop = decide;
+  assign answer_pop = decide && pend_head.query;
+
+  assign replace_push = flush_held ? replace_ready :
+      decide && held_valid_r && (!decide_drop || decide_slot.last);
+  always_comb begin
+    replace_in = held_r;
+    if (decide_drop && decide_slot.last) begin
+      replace_in.last = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+    end else if (flush_held) begin
+      held_valid_r <= !replace_ready;
+    end else if (decide) begin
+      held_valid_r <= !decide_drop || (held_valid_r && !decide_slot.last);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide && !decide_drop) begin
+      held_r <= decide_slot;
+    end
+  end
 
   mft_fifo #(
       .WIDTH($bits(replace_slot_t)),
@@ -404,13 +535,13 @@ module mft_place_done
   ) u_replace (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rp_valid_r && !rp_anchor),
-      .o_ready(),
+      .i_valid(replace_push),
+      .o_ready(replace_ready),
       .i_data (replace_in),
       .o_valid(o_replace_valid),
       .i_ready(i_replace_ready),
       .o_data (o_replace),
-      .o_count(replace_count),
+      .o_count(),
       .o_empty(),
       .o_full ()
   );
@@ -450,9 +581,18 @@ module mft_place_done
   assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_push |-> failed_ready);
   a_failed_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) failed_push |-> meta.fill != '0);
-  a_replace_room :
+  a_pend_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rp_valid_r |-> replace_count < OUT_COUNT_W'(OUT_DEPTH));
+      rp_valid_r |-> pend_count < DROP_COUNT_W'(DROP_DEPTH) && query_ready);
+  a_answer_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drop_rsp_valid |-> answer_ready);
+  a_answer_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_valid |-> pend_valid);
+  a_hfree_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(report_push && drop_free));
+  a_held_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide && held_valid_r |-> decide_slot.stream == held_r.stream);
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rp_issue && op_issue && op_data));
   a_one_event :

@@ -438,6 +438,12 @@ module mft_top
   );
 
   // same-lba hazard table
+  logic drop_query_valid;
+  logic drop_query_ready;
+  hz_idx_t drop_query_idx;
+  logic drop_rsp_valid;
+  logic drop_rsp_drop;
+
   // Read lookups get enough response credit to cover the 150-cycle DRAM at one per 4 cycles.
   mft_hazard #(
       .RSP_DEPTH(64)
@@ -456,6 +462,11 @@ module mft_top
       .i_prog_report_valid   (prog_report_valid),
       .o_prog_report_ready   (prog_report_ready),
       .i_prog_report         (prog_report),
+      .i_drop_query_valid    (drop_query_valid),
+      .o_drop_query_ready    (drop_query_ready),
+      .i_drop_query_idx      (drop_query_idx),
+      .o_drop_rsp_valid      (drop_rsp_valid),
+      .o_drop_rsp_drop       (drop_rsp_drop),
       .o_xlook_valid         (xreq_valid[XC_HOST_READ]),
       .i_xlook_ready         (xreq_ready[XC_HOST_READ]),
       .o_xlook               (xreq[XC_HOST_READ]),
@@ -559,6 +570,11 @@ module mft_top
       .i_holder_release_valid(holder_release_valid),
       .o_holder_release_ready(holder_release_ready),
       .i_holder_release      (holder_release),
+      .o_drop_query_valid    (drop_query_valid),
+      .i_drop_query_ready    (drop_query_ready),
+      .o_drop_query_idx      (drop_query_idx),
+      .i_drop_rsp_valid      (drop_rsp_valid),
+      .i_drop_rsp_drop       (drop_rsp_drop),
       .o_hfree_valid         (hfree_valid_unit),
       .i_hfree_ready         (i_hfree_ready),
       .o_hfree_handle        (o_hfree_handle),

@@ -84,6 +84,11 @@ module place_tb;
   logic release_valid;
   logic release_ready;
   holder_t release_holder;
+  logic drop_query_valid;
+  logic drop_query_ready;
+  hz_idx_t drop_query_idx;
+  logic drop_rsp_valid;
+  logic drop_rsp_drop;
   logic hfree_valid;
   logic hfree_ready;
   handle_t hfree_handle;
@@ -238,6 +243,11 @@ module place_tb;
       .i_holder_release_valid(release_valid),
       .o_holder_release_ready(release_ready),
       .i_holder_release      (release_holder),
+      .o_drop_query_valid    (drop_query_valid),
+      .i_drop_query_ready    (drop_query_ready),
+      .o_drop_query_idx      (drop_query_idx),
+      .i_drop_rsp_valid      (drop_rsp_valid),
+      .i_drop_rsp_drop       (drop_rsp_drop),
       .o_hfree_valid         (hfree_valid),
       .i_hfree_ready         (hfree_ready),
       .o_hfree_handle        (hfree_handle),
@@ -534,6 +544,7 @@ module place_tb;
     int stream;
     int fails;
     seq_t first_seq;
+    bit dropped;
   } unit_t;
 
   unit_t unit_tab[int];
@@ -554,6 +565,11 @@ module place_tb;
   } timed_t;
 
   timed_t release_q[$];
+
+  // the hazard table's drop answers, in query order; a dropped write's holder is released later
+  timed_t drop_q[$];
+  int drop_per_cent;
+  int drops_seen;
   xlate_rsp_t xrsp_q[$];
   longint unsigned xrsp_due[$];
   sb_t named_q[$];
@@ -698,6 +714,7 @@ module place_tb;
     grown_head.delete();
     grown_groups.delete();
     fail_per_mille = 0;
+    drop_per_cent  = 0;
     meta_fail_next = 0;
     done_units.delete();
     streaming = 0;
@@ -765,6 +782,7 @@ module place_tb;
     u.programmed = 0;
     u.prog_reported = 0;
     u.freed = 0;
+    u.dropped = 0;
     u.released = 0;
     u.stream = -1;
     u.fails = 0;
@@ -798,7 +816,7 @@ module place_tb;
     entry_t new_entry;
     l = int'(unit_tab[id].lba);
     new_entry = unit_tab[id].dealloc ? ENTRY_UNMAPPED : entry_t'(unit_tab[id].slot_ppa);
-    if (unit_tab[id].seq > map_seq[l]) begin
+    if (unit_tab[id].seq > map_seq[l] && !unit_tab[id].dropped) begin
       if (map_entry[l] != ENTRY_UNMAPPED || new_entry != ENTRY_UNMAPPED) begin
         result_q.push_back('{lba: unit_tab[id].lba, old_entry: map_entry[l],
                            new_entry: new_entry, client: 3'(XC_COMMIT), poisoned: 1'b0,
@@ -973,6 +991,7 @@ module place_tb;
         end else begin
           id = by_handle[o.handle];
           if (unit_tab[id].placed) fail("write programmed twice");
+          if (unit_tab[id].dropped) fail("dropped write placed again");
           if (o.oob.lba != unit_tab[id].lba) fail("data slot lba does not match its write");
           if (unit_tab[id].hot_hint && stream != STREAM_HOT)
             fail("hot-hinted write not in the hot stream");
@@ -1031,6 +1050,10 @@ module place_tb;
       seq_report_ready <= 1'b0;
       prog_report_ready <= 1'b0;
       hfree_ready <= 1'b0;
+      drop_query_ready <= 1'b0;
+      drop_rsp_valid <= 1'b0;
+      drop_rsp_drop <= noise();
+      drop_q.delete();
       xreq_ready <= 1'b0;
       jforce_ready <= 1'b0;
       flush_done_ready <= 1'b0;
@@ -1064,7 +1087,24 @@ module place_tb;
       flush_valid <= flush_pending && !flush_waiting;
       flush_tag <= flush_pending && !flush_waiting ? flush_want : noise();
 
-      release_valid <= 1'b0;
+      drop_rsp_valid <= 1'b0;
+      drop_rsp_drop <= noise();
+      if (drop_q.size() > 0 && drop_q[0].due <= cycle) begin
+        int id;
+        bit drop;
+        id = drop_q[0].id;
+        void'(drop_q.pop_front());
+        drop = ($urandom % 100) < drop_per_cent;
+        drop_rsp_valid <= 1'b1;
+        drop_rsp_drop  <= drop;
+        if (drop) begin
+          unit_tab[id].dropped = 1;
+          drops_seen++;
+          release_q.push_back('{due: cycle + 5 + ($urandom % 80), id: id});
+        end
+      end
+
+      release_valid  <= 1'b0;
       release_holder <= noise();
       if (release_q.size() > 0 && release_q[0].due <= cycle && chance(80)) begin
         release_valid  <= 1'b1;
@@ -1191,6 +1231,7 @@ module place_tb;
       seq_report_ready <= chance(70);
       prog_report_ready <= chance(70);
       hfree_ready <= chance(70);
+      drop_query_ready <= chance(70);
       xreq_ready <= chance(60);
       jforce_ready <= chance(50);
       flush_done_ready <= chance(60);
@@ -1316,9 +1357,20 @@ module place_tb;
           int id;
           id = by_handle[hfree_handle];
           if (unit_tab[id].freed) fail("handle released twice");
-          if (!unit_tab[id].programmed) fail("handle released before its program completed");
+          if (!unit_tab[id].programmed && !unit_tab[id].dropped)
+            fail("handle released before its program completed");
           unit_tab[id].freed = 1;
         end
+      end
+      if (drop_query_valid && drop_query_ready) begin
+        int id;
+        id = int'(drop_query_idx);
+        if (!unit_tab.exists(
+                id
+            ) || unit_tab[id].dealloc || unit_tab[id].fails == 0 || unit_tab[id].placed ||
+                unit_tab[id].dropped)
+          fail($sformatf("drop query for unit %0d, which is no failed write", id));
+        else drop_q.push_back('{due: cycle + 1 + ($urandom % 6), id: id});
       end
       if (xreq_valid && xreq_ready) begin
         if (xreq.op != XOP_LOOKUP) fail("classifier sent other than LOOKUP");
@@ -1535,7 +1587,8 @@ module place_tb;
       if (!unit_tab[id].dealloc) begin
         if (!unit_tab[id].fua && !unit_tab[id].acked)
           fail($sformatf("%s: write %0d never acknowledged", phase, id));
-        if (!unit_tab[id].prog_reported) fail($sformatf("%s: write %0d never reported", phase, id));
+        if (!unit_tab[id].prog_reported && !unit_tab[id].dropped)
+          fail($sformatf("%s: write %0d never reported", phase, id));
         if (!unit_tab[id].freed) fail($sformatf("%s: write %0d handle never released", phase, id));
       end
     end
@@ -1870,6 +1923,8 @@ module place_tb;
     running = 1;
     start_phase(PHASE3_UNITS, 2000);
     fail_per_mille = FAIL_PER_MILLE;
+    drop_per_cent = 30;
+    drops_seen = 0;
     failed_groups = 0;
     replaced_groups = 0;
     grown_checked = 0;
@@ -1877,7 +1932,9 @@ module place_tb;
     got_logs = 0;
     wait_settled("phase 3");
     fail_per_mille = 0;
+    drop_per_cent  = 0;
     final_checks("phase 3");
+    if (drops_seen == 0) fail("no failed write dropped in phase 3");
     if (failed_groups == 0 || replaced_groups == 0)
       fail($sformatf(
            "%0d failed and %0d re-placement groups in phase 3", failed_groups, replaced_groups));
@@ -1887,8 +1944,8 @@ module place_tb;
       fail($sformatf("%0d log entries for %0d failed groups", got_logs, failed_groups));
     if (grown_checked == 0) fail("no group came after a grown bad mark in its die and block");
     $display(
-        "phase 3: %0d failed groups, %0d re-placement groups, %0d groups after a grown bad mark, %0d dies passed over",
-        failed_groups, replaced_groups, grown_checked, skipped_dies);
+        "phase 3: %0d failed groups, %0d re-placement groups, %0d dropped writes, %0d groups after a grown bad mark, %0d dies passed over",
+        failed_groups, replaced_groups, drops_seen, grown_checked, skipped_dies);
 
     // one chosen write fails, so a failure under a waiting flush does not depend on the random
     // sequence; the flush may complete only once the write is programmed again
