@@ -496,8 +496,9 @@ Handles
 The block takes buffer handles for its relocation pool on the allocate port (``i_hal_*``) when
 enabled. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
 until the block releases it on ``o_hfree_*``, which happens exactly once per write unit, after
-its slot has been programmed successfully, or when a failed program of it is dropped because a
-later write or deallocate of its LBA follows it (see Error handling seen at the ports). The front end must not reuse the buffer before then.
+its slot has been programmed successfully, or, when a failed program of it is dropped because a
+later write or deallocate of its LBA follows it, after that later unit has committed (see Error
+handling seen at the ports). The front end must not reuse the buffer before then.
 A read unit's handle is written by the sequencer and is the host's again at the final record.
 
 Flush

@@ -379,7 +379,9 @@ Unit tests
      - Validation order, splitting, completion records and the running gate
    * - ``hazard``
      - Same-LBA mixes with random program-report order, hot-LBA rewrite bursts, a full bucket that
-       stalls and resumes, and full-size occupancy
+       stalls and resumes, full-size occupancy, and program failures of one write in eight whose
+       drop answers are checked against the chain, with the holder, handle and completion
+       of a dropped write only after the unit behind it has committed
    * - ``xlate``, ``xlate_nocache``
      - Miss merging, held-beat reads after writes, eviction and write-back, SLVERR and other
        errors, back-to-back requests to one beat, reset, and the translation and commit rates
@@ -387,8 +389,9 @@ Unit tests
      - Placement, block manager and error handler: stripe and page order, sequence numbers, OOB
        and CRC, acks, reports, handle release, FLUSH, summary staging, valid counts, the readout,
        host writes held by the pacing input, and program failures on random planes of one group
-       in five: every write re-placed in its stream with a new number and never beside a new
-       write, S_low never above an uncommitted unit, a FLUSH that waits on a failed write, one log
+       in five: every write that the hazard model does not drop (three in ten are) re-placed in
+       its stream with a new number and never beside a new write, a dropped write's handle
+       released and never placed again, S_low never above an uncommitted unit, a FLUSH that waits on a failed write, one log
        entry and one grown bad mark per failure, grown bad planes left out from the second group
        after the mark, dies without a good plane passed over, and failed metadata groups whose
        anchor slots come back failed and whose journal slots come back from a second program

@@ -56,6 +56,11 @@ module mft_hazard
     input  logic    i_holder_release_ready,
     output holder_t o_holder_release,
 
+    // handles of dropped writes, released once the unit behind them has committed
+    output logic    o_drop_free_valid,
+    input  logic    i_drop_free_ready,
+    output handle_t o_drop_free_handle,
+
     input logic i_read_retire_valid,
     input logic i_read_retire,
 
@@ -199,6 +204,9 @@ module mft_hazard
       .o_holder_release_valid(o_holder_release_valid),
       .i_holder_release_ready(i_holder_release_ready),
       .o_holder_release      (o_holder_release),
+      .o_drop_free_valid     (o_drop_free_valid),
+      .i_drop_free_ready     (i_drop_free_ready),
+      .o_drop_free_handle    (o_drop_free_handle),
       .i_read_retire_valid   (i_read_retire_valid),
       .i_read_retire         (i_read_retire),
       .i_epoch_flip          (i_epoch_flip),
@@ -265,6 +273,7 @@ module mft_hazard
     o_prog_report_ready,
     o_drop_query_ready,
     o_drop_rsp_valid,
+    o_drop_free_valid,
     o_xlook_valid,
     o_xcommit_valid,
     o_hz_done_valid,

@@ -82,6 +82,10 @@ module mft_hazard_chain
     input  logic    i_holder_release_ready,
     output holder_t o_holder_release,
 
+    output logic    o_drop_free_valid,
+    input  logic    i_drop_free_ready,
+    output handle_t o_drop_free_handle,
+
     // read epochs
     input  logic i_read_retire_valid,
     input  logic i_read_retire,
@@ -260,6 +264,7 @@ module mft_hazard_chain
   logic                     room_done;
   logic                     room_job;
   logic                     room_holder;
+  logic                     room_free;
   logic                     emit_punit_ok;
   logic                     emit_look_ok;
   logic                     emit_update_ok;
@@ -332,6 +337,7 @@ module mft_hazard_chain
       .i_room_done         (room_done),
       .i_room_job          (room_job),
       .i_room_holder       (room_holder),
+      .i_room_free         (room_free),
       .i_emit_punit_ok     (emit_punit_ok),
       .i_emit_look_ok      (emit_look_ok),
       .i_emit_update_ok    (emit_update_ok),
@@ -410,6 +416,8 @@ module mft_hazard_chain
   sched_job_t              job_data;
   logic                    holder_push;
   holder_t                 holder_data;
+  logic                    free_push;
+  handle_t                 free_handle;
   logic                    retire_resolved;
   logic                    retire_resolved_epoch;
   logic                    drop_rsp_valid;
@@ -483,6 +491,8 @@ module mft_hazard_chain
       .o_job_data             (job_data),
       .o_holder_push          (holder_push),
       .o_holder_data          (holder_data),
+      .o_free_push            (free_push),
+      .o_free_handle          (free_handle),
       .o_retire_resolved      (retire_resolved),
       .o_retire_resolved_epoch(retire_resolved_epoch)
   );
@@ -552,6 +562,31 @@ module mft_hazard_chain
       .o_holder_release      (o_holder_release)
   );
 
+  // handles of woken dropped writes
+  logic [$clog2(OUT_DEPTH+1)-1:0] free_count;
+  logic free_ready;
+  logic unused_free_empty;
+  logic unused_free_full;
+
+  mft_fifo #(
+      .WIDTH($bits(handle_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_free_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(free_push),
+      .o_ready(free_ready),
+      .i_data (free_handle),
+      .o_valid(o_drop_free_valid),
+      .i_ready(i_drop_free_ready),
+      .o_data (o_drop_free_handle),
+      .o_count(free_count),
+      .o_empty(unused_free_empty),
+      .o_full (unused_free_full)
+  );
+
+  assign room_free = 32'(free_count) + 2 <= OUT_DEPTH;
+
   // drop answers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -600,6 +635,8 @@ module mft_hazard_chain
   a_commit_rsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_xcommit_rsp_valid |-> commit_rsp_ready);
+  a_free_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_ready);
   a_release_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |-> i_release_ready);
   a_epoch_no_wrap :

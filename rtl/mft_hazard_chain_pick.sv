@@ -71,6 +71,7 @@ module mft_hazard_chain_pick
     input logic       i_room_done,
     input logic       i_room_job,
     input logic       i_room_holder,
+    input logic       i_room_free,
     input logic       i_emit_punit_ok,
     input logic       i_emit_look_ok,
     input logic       i_emit_update_ok,
@@ -256,7 +257,7 @@ module mft_hazard_chain_pick
       admit_token = 1'b0;
     end else if (follow_count_r != '0 && room_release) begin
       admit_token = 1'b1;
-    end else if (wake_count_r != '0 && room_holder && room_done && room_release &&
+    end else if (wake_count_r != '0 && room_holder && room_done && room_release && i_room_free &&
                  32'(wake_count_r) < WAKE_DEPTH) begin
       admit_wake = 1'b1;
     end else if (commit_rsp_valid && room_holder && room_done && room_follow && room_release &&

@@ -87,6 +87,8 @@ module mft_hazard_chain_rule
     output sched_job_t o_job_data,
     output logic       o_holder_push,
     output holder_t    o_holder_data,
+    output logic       o_free_push,
+    output handle_t    o_free_handle,
 
     // reads resolved without NAND
     output logic o_retire_resolved,
@@ -161,6 +163,7 @@ module mft_hazard_chain_rule
     o_done_data.status = HST_OK;
     o_job_push = 1'b0;
     o_holder_push = 1'b0;
+    o_free_push = 1'b0;
     o_release_valid = 1'b0;
     o_release_check = 1'b0;
     o_release_write = 1'b0;
@@ -255,6 +258,7 @@ module mft_hazard_chain_rule
       CE_WAKE: begin
         evaluate = 1'b0;
         o_holder_push = 1'b1;
+        o_free_push = 1'b1;
         o_done_push = st_rec.fua;
         o_release_valid = 1'b1;
         o_wake_push = dyn_x.pred_valid;
@@ -394,6 +398,7 @@ module mft_hazard_chain_rule
     };
 
     o_holder_data = u.holder;
+    o_free_handle = st_rec.handle;
   end
 
   // checks

@@ -60,6 +60,9 @@ module mft_place
     output hz_idx_t o_drop_query_idx,
     input  logic    i_drop_rsp_valid,
     input  logic    i_drop_rsp_drop,
+    input  logic    i_drop_free_valid,
+    output logic    o_drop_free_ready,
+    input  handle_t i_drop_free_handle,
 
     // host write handles
     output logic    o_hfree_valid,
@@ -477,6 +480,9 @@ module mft_place
       .o_drop_query_idx     (o_drop_query_idx),
       .i_drop_rsp_valid     (i_drop_rsp_valid),
       .i_drop_rsp_drop      (i_drop_rsp_drop),
+      .i_drop_free_valid    (i_drop_free_valid),
+      .o_drop_free_ready    (o_drop_free_ready),
+      .i_drop_free_handle   (i_drop_free_handle),
       .o_ev_host_slot       (o_ev_host_slot),
       .o_ev_reloc_slot      (o_ev_reloc_slot),
       .o_ev_pad_slot        (o_ev_pad_slot),

@@ -50,6 +50,9 @@ module mft_place_done
     output hz_idx_t o_drop_query_idx,
     input  logic    i_drop_rsp_valid,
     input  logic    i_drop_rsp_drop,
+    input  logic    i_drop_free_valid,
+    output logic    o_drop_free_ready,
+    input  handle_t i_drop_free_handle,
 
     output logic o_ev_host_slot,
     output logic o_ev_reloc_slot,
@@ -155,7 +158,8 @@ module mft_place_done
   assign op_data = index < meta.fill;
   assign op_host = meta.stream == STREAM_HOT || meta.stream == STREAM_COLD;
   assign op_stream = !op_host;
-  assign hfree_pending = OUT_COUNT_W'(op_valid_r) + OUT_COUNT_W'(drop_free);
+  // the walk counts a waiting handle of a dropped write, which keeps the merge off its issue timing
+  assign hfree_pending = OUT_COUNT_W'(op_valid_r) + OUT_COUNT_W'(i_drop_free_valid);
   assign room = report_count + OUT_COUNT_W'(op_valid_r) < OUT_COUNT_W'(OUT_DEPTH) &&
       hfree_count + hfree_pending < OUT_COUNT_W'(OUT_DEPTH) &&
       stream_count + OUT_COUNT_W'(op_valid_r || rp_valid_r) < OUT_COUNT_W'(OUT_DEPTH);
@@ -224,6 +228,11 @@ module mft_place_done
 
   assign report_push = op_valid_r && op_data_r && op_host;
   assign hfree_push = report_push || drop_free;
+
+  // handles of dropped writes take the release queue in cycles the walk does not
+  assign drop_free = i_drop_free_valid && !report_push && hfree_count < OUT_COUNT_W'(OUT_DEPTH);
+  assign o_drop_free_ready = drop_free;
+
   assign stream_push = (op_valid_r && op_data_r && op_stream) || (rp_valid_r && rp_anchor);
   assign report_in = '{hz_idx: rd_data.aux[HZ_IDX_W-1:0], ppa: op_ppa_r};
   assign stream_in = '{
@@ -259,7 +268,7 @@ module mft_place_done
       .i_rst_n(i_rst_n),
       .i_valid(hfree_push),
       .o_ready(),
-      .i_data (report_push ? rd_data.handle : decide_slot.slot.handle),
+      .i_data (report_push ? rd_data.handle : i_drop_free_handle),
       .o_valid(o_hfree_valid),
       .i_ready(i_hfree_ready),
       .o_data (o_hfree_handle),
@@ -497,10 +506,7 @@ module mft_place_done
   assign decide_drop = pend_head.query && answer_drop;
   assign flush_held = held_valid_r && held_r.last;
   assign decide = decide_ready && !flush_held && (decide_drop ?
-      (!report_push && hfree_count < OUT_COUNT_W'(OUT_DEPTH) &&
-      (!(decide_slot.last && held_valid_r) || replace_ready)) :
-      (!held_valid_r || replace_ready));
-  assign drop_free = decide && decide_drop;
+      (!(decide_slot.last && held_valid_r) || replace_ready) : (!held_valid_r || replace_ready));
   assign pend_pop = decide;
   assign answer_pop = decide && pend_head.query;
 

@@ -443,6 +443,9 @@ module mft_top
   hz_idx_t drop_query_idx;
   logic drop_rsp_valid;
   logic drop_rsp_drop;
+  logic drop_free_valid;
+  logic drop_free_ready;
+  handle_t drop_free_handle;
 
   // Read lookups get enough response credit to cover the 150-cycle DRAM at one per 4 cycles.
   mft_hazard #(
@@ -486,6 +489,9 @@ module mft_top
       .o_holder_release_valid(holder_release_valid),
       .i_holder_release_ready(holder_release_ready),
       .o_holder_release      (holder_release),
+      .o_drop_free_valid     (drop_free_valid),
+      .i_drop_free_ready     (drop_free_ready),
+      .o_drop_free_handle    (drop_free_handle),
       .i_read_retire_valid   (read_retire_valid),
       .i_read_retire         (read_retire),
       .i_epoch_flip          (epoch_flip),
@@ -575,6 +581,9 @@ module mft_top
       .o_drop_query_idx      (drop_query_idx),
       .i_drop_rsp_valid      (drop_rsp_valid),
       .i_drop_rsp_drop       (drop_rsp_drop),
+      .i_drop_free_valid     (drop_free_valid),
+      .o_drop_free_ready     (drop_free_ready),
+      .i_drop_free_handle    (drop_free_handle),
       .o_hfree_valid         (hfree_valid_unit),
       .i_hfree_ready         (i_hfree_ready),
       .o_hfree_handle        (o_hfree_handle),

@@ -244,7 +244,8 @@ translated before the unit commits.
 A dropped unit does not leave its chain when it passes its head token. The token message carries
 the unit's index, and the successor keeps it as its dropped predecessor. When the successor's
 UPDATE response arrives, it pushes a wake message for that predecessor. A woken unit releases its
-own holder, sends ``hz_done`` OK if it is a FUA write, sends its release to the LBA table (a write
+own holder, sends its handle to placement's handle free queue, sends ``hz_done`` OK if it is a
+FUA write, sends its release to the LBA table (a write
 with a successor, so the record returns at once), and wakes its own dropped predecessor. The wake
 queue holds four entries. An UPDATE response is admitted only while two entries are free and a
 wake message only while one is, which covers the push of the event already in the second stage. A dropped unit that is woken writes no state
@@ -296,6 +297,9 @@ Ports
    * - ``o_drop_rsp_valid``, ``o_drop_rsp_drop``
      - out
      - Their answers in order, valid only
+   * - ``o_drop_free_valid``, ``i_drop_free_ready``, ``o_drop_free_handle``
+     - out
+     - Handles of woken dropped writes, released through placement
    * - ``o_hz_done_*``, ``o_read_job_*``, ``o_holder_release_*``
      - out
      - Unit done events to intake, read jobs to the scheduler, holder releases to placement
@@ -344,7 +348,7 @@ a bucket overflow with placement held, which must stall the unit channel and res
 eight that would get its program report fails instead and is queried. The testbench checks that a
 drop has a write or deallocate behind it, that a unit whose successor write or deallocate had
 reached placement before the answer is dropped, that a dropped unit is never updated, that its
-holder and FUA completion come only after the unit behind it has committed, that a write or
+holder, handle and FUA completion come only after the unit behind it has committed, that a write or
 deallocate accepted after a re-place answer reaches placement only after the re-placed unit's
 program report, and that the run has both answers.
 The same testbench runs at default sizes as ``hazard_full``.

@@ -282,6 +282,10 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``i_drop_rsp_valid``, ``i_drop_rsp_drop``
      - in
      - Answers in query order, valid only. ``drop`` set means the slot is dropped
+   * - ``i_drop_free_valid``, ``o_drop_free_ready``, ``i_drop_free_handle``
+     - in, out, in
+     - Handles of dropped writes from the hazard table, put on ``o_hfree`` in cycles without a
+       program report
    * - ``i_seal_req``
      - in
      - One pulse per stream seals its open group

@@ -74,6 +74,8 @@ module hazard_harness
   logic unused_drop_query_ready;
   logic unused_drop_rsp_valid;
   logic unused_drop_rsp_drop;
+  logic unused_drop_free_valid;
+  handle_t unused_drop_free_handle;
 
   mft_hazard #(
       .UNITS      (UNITS),
@@ -119,6 +121,9 @@ module hazard_harness
       .o_holder_release_valid(unused_holder_valid),
       .i_holder_release_ready(in_holder_ready),
       .o_holder_release      (unused_holder),
+      .o_drop_free_valid     (unused_drop_free_valid),
+      .i_drop_free_ready     (1'b1),
+      .o_drop_free_handle    (unused_drop_free_handle),
       .i_read_retire_valid   (1'b0),
       .i_read_retire         (1'b0),
       .i_epoch_flip          (1'b0),
@@ -420,6 +425,8 @@ module hazard_harness
     unused_drop_query_ready,
     unused_drop_rsp_valid,
     unused_drop_rsp_drop,
+    unused_drop_free_valid,
+    unused_drop_free_handle,
     punit,
     xlook,
     xcommit

@@ -48,6 +48,9 @@ module hazard_tb #(
   hz_idx_t drop_query_idx;
   logic drop_rsp_valid;
   logic drop_rsp_drop;
+  logic drop_free_valid;
+  logic drop_free_ready;
+  handle_t drop_free_handle;
   logic xlook_valid;
   logic xlook_ready;
   xlate_req_t xlook;
@@ -118,6 +121,9 @@ module hazard_tb #(
       .o_holder_release_valid(holder_valid),
       .i_holder_release_ready(holder_ready),
       .o_holder_release      (holder),
+      .o_drop_free_valid     (drop_free_valid),
+      .i_drop_free_ready     (drop_free_ready),
+      .o_drop_free_handle    (drop_free_handle),
       .i_read_retire_valid   (retire_valid),
       .i_read_retire         (retire),
       .i_epoch_flip          (epoch_flip),
@@ -169,6 +175,7 @@ module hazard_tb #(
     bit completed;
     bit lost;
     bit dropped;
+    bit freed;
     bit replacing;
     int replace_cycle;
   } unit_model_t;
@@ -398,6 +405,7 @@ module hazard_tb #(
         completed: 1'b0,
         lost: 1'b0,
         dropped: 1'b0,
+        freed: 1'b0,
         replacing: 1'b0,
         replace_cycle: 0
     };
@@ -625,6 +633,27 @@ module hazard_tb #(
     retire_due.push_back(cycle + 2 + rnd(40));
     retire_bit.push_back(ctx.read_epoch);
     retire_key.push_back(job_key(lba_index(models[id].lba)));
+  endtask
+
+  // a dropped write's handle comes back once the unit behind it has committed
+  task automatic on_drop_free();
+    int found;
+    checks++;
+    found = -1;
+    for (int id = 0; id < next_id; id++) begin
+      if (models[id].dropped && !models[id].freed && !models[id].lost &&
+          models[id].handle == drop_free_handle) begin
+        found = id;
+      end
+    end
+    if (found < 0) begin
+      fail($sformatf("handle %08h released for no dropped write", drop_free_handle));
+    end else if (!models[found].committed) begin
+      fail($sformatf("handle of dropped unit %0d released before the unit behind it committed",
+                     found));
+    end else begin
+      models[found].freed = 1'b1;
+    end
   endtask
 
   task automatic on_holder();
@@ -867,6 +896,7 @@ module hazard_tb #(
     done_ready    <= chance(60);
     job_ready     <= chance(60);
     holder_ready  <= chance(70);
+    drop_free_ready <= chance(70);
   endtask
 
   initial begin
@@ -1030,6 +1060,10 @@ module hazard_tb #(
         on_job();
         last_progress = cycle;
       end
+      if (drop_free_valid && drop_free_ready) begin
+        on_drop_free();
+        last_progress = cycle;
+      end
       if (holder_valid && holder_ready) begin
         on_holder();
         last_progress = cycle;
@@ -1111,6 +1145,11 @@ module hazard_tb #(
     end
     if (flips == 0) begin
       fail("no epoch flip exercised");
+    end
+    for (int id = 0; id < next_id; id++) begin
+      if (models[id].dropped && !models[id].lost && !models[id].freed) begin
+        fail($sformatf("handle of dropped unit %0d never released", id));
+      end
     end
     if (drops == 0 || replacements == 0) begin
       fail($sformatf("program failures gave %0d drops and %0d re-placements", drops,

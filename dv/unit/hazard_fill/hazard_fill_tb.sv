@@ -48,6 +48,8 @@ module hazard_fill_tb;
   logic drop_query_ready;
   logic drop_rsp_valid;
   logic drop_rsp_drop;
+  logic drop_free_valid;
+  handle_t drop_free_handle;
 
   mft_hazard u_dut (
       .i_clk                 (clk),
@@ -88,6 +90,9 @@ module hazard_fill_tb;
       .o_holder_release_valid(holder_release_valid),
       .i_holder_release_ready(1'b1),
       .o_holder_release      (holder_release),
+      .o_drop_free_valid     (drop_free_valid),
+      .i_drop_free_ready     (1'b1),
+      .o_drop_free_handle    (drop_free_handle),
       .i_read_retire_valid   (1'b0),
       .i_read_retire         (1'b0),
       .i_epoch_flip          (1'b0),
@@ -351,7 +356,8 @@ module hazard_fill_tb;
   endtask
 
   // outputs left unchecked
-  wire unused = &{1'b0, prog_report_ready, drop_query_ready, drop_rsp_valid, drop_rsp_drop, epoch_drained, epoch, punit.hot_hint, xlook, xcommit,
+  wire unused = &{1'b0, prog_report_ready, drop_query_ready, drop_rsp_valid, drop_rsp_drop,
+                  drop_free_valid, drop_free_handle, epoch_drained, epoch, punit.hot_hint, xlook, xcommit,
                   hz_done.status, read_job};
 
 endmodule

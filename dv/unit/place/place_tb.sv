@@ -89,6 +89,9 @@ module place_tb;
   hz_idx_t drop_query_idx;
   logic drop_rsp_valid;
   logic drop_rsp_drop;
+  logic drop_free_valid;
+  logic drop_free_ready;
+  handle_t drop_free_handle;
   logic hfree_valid;
   logic hfree_ready;
   handle_t hfree_handle;
@@ -248,6 +251,9 @@ module place_tb;
       .o_drop_query_idx      (drop_query_idx),
       .i_drop_rsp_valid      (drop_rsp_valid),
       .i_drop_rsp_drop       (drop_rsp_drop),
+      .i_drop_free_valid     (drop_free_valid),
+      .o_drop_free_ready     (drop_free_ready),
+      .i_drop_free_handle    (drop_free_handle),
       .o_hfree_valid         (hfree_valid),
       .i_hfree_ready         (hfree_ready),
       .o_hfree_handle        (hfree_handle),
@@ -568,6 +574,13 @@ module place_tb;
 
   // the hazard table's drop answers, in query order; a dropped write's holder is released later
   timed_t drop_q[$];
+  timed_t drop_free_q[$];
+
+  // The release input is ready from combinational state, so it is sampled at the edge where
+  // placement takes it rather than at the falling edge where the models run.
+  bit drop_free_taken;
+
+  always @(posedge clk) drop_free_taken = rst_n && drop_free_valid && drop_free_ready;
   int drop_per_cent;
   int drops_seen;
   xlate_rsp_t xrsp_q[$];
@@ -1054,6 +1067,9 @@ module place_tb;
       drop_rsp_valid <= 1'b0;
       drop_rsp_drop <= noise();
       drop_q.delete();
+      drop_free_q.delete();
+      drop_free_valid <= 1'b0;
+      drop_free_handle <= noise();
       xreq_ready <= 1'b0;
       jforce_ready <= 1'b0;
       flush_done_ready <= 1'b0;
@@ -1101,6 +1117,16 @@ module place_tb;
           unit_tab[id].dropped = 1;
           drops_seen++;
           release_q.push_back('{due: cycle + 5 + ($urandom % 80), id: id});
+          drop_free_q.push_back('{due: cycle + 5 + ($urandom % 80), id: id});
+        end
+      end
+      if (drop_free_taken) void'(drop_free_q.pop_front());
+      if (!drop_free_valid || drop_free_taken) begin
+        drop_free_valid  <= 1'b0;
+        drop_free_handle <= noise();
+        if (drop_free_q.size() > 0 && drop_free_q[0].due <= cycle) begin
+          drop_free_valid  <= 1'b1;
+          drop_free_handle <= unit_tab[drop_free_q[0].id].handle;
         end
       end
 
