@@ -73,7 +73,9 @@ scheduler, maintenance victims to the collector) and `mft_journal` (built, not y
 - AXI4 manager with per-client quotas, 64 reads and 64 writes outstanding, and epoch-tagged IDs.
 - Register file with geometry, windows, policies, 64-bit counters, an error log and an interrupt.
 - Error handler: every data slot of a failed program group is placed again in a group of its
-  stream sealed at once, with the failed group's S_low holder kept until its units commit. Failed
+  stream sealed at once, with the failed group's S_low holder kept until its units commit. A host
+  slot whose LBA already has a later write or deallocate is dropped instead, and its holder,
+  handle and FUA completion wait for that later unit to commit. Failed
   planes are left out of placement for the rest of the superblock and marked grown bad in the
   block remap. A block whose erase fails during collection is replaced by an erased spare of its
   plane, or made absent when none is left, and its superblock returns to the free pool.
