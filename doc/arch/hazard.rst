@@ -198,7 +198,7 @@ Events that produce ``hz_done``, read jobs or holder releases wait in the first 
 their output FIFO has room. These outputs do not depend on the hazard table's own progress.
 
 The chain engine is built from four sub-modules around the report and response FIFOs and the
-epoch counters. ``mft_hazard_chain_pick`` is the first stage: it holds the token message queue,
+epoch counters. ``mft_hazard_chain_pick`` is the first stage: it holds the token message and wake queues,
 admits one event in the priority order above, and registers it for the second stage.
 ``mft_hazard_chain_rec`` holds the state record and link RAMs and forwards the previous cycle's
 writes. ``mft_hazard_chain_rule`` is the token engine of the second stage, which applies the
