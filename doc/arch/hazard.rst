@@ -345,7 +345,8 @@ earlier write or deallocate, that every unit completes once and every holder is 
 and that the old epoch never reads as drained while a read from before the flip is outstanding.
 It drives hot-LBA rewrite bursts, random backpressure on every port, a reset in mid-traffic, and
 a bucket overflow with placement held, which must stall the unit channel and resume. One write in
-eight that would get its program report fails instead and is queried. The testbench checks that a
+eight that would get its program report fails instead and is queried, and a re-placed write gets
+its program report 50 to 300 cycles after the answer, so later units of its LBA arrive meanwhile. The testbench checks that a
 drop has a write or deallocate behind it, that a unit whose successor write or deallocate had
 reached placement before the answer is dropped, that a dropped unit is never updated, that its
 holder, handle and FUA completion come only after the unit behind it has committed, that a write or

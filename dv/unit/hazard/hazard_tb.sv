@@ -353,6 +353,8 @@ module hazard_tb #(
     retire_bit.delete();
     query_wait.delete();
     query_open.delete();
+    replace_id.delete();
+    replace_due.delete();
     outstanding_reads.delete();
     outstanding_epoch.delete();
     flip_snapshot.delete();
@@ -755,6 +757,10 @@ module hazard_tb #(
   int query_wait[$];
   int query_open[$];
 
+  // a re-placed write waits a program time, so later units of its LBA arrive meanwhile
+  int replace_id[$];
+  int replace_due[$];
+
   task automatic drive_query();
     if (!drop_query_valid || drop_query_ready) begin
       drop_query_valid <= 1'b0;
@@ -807,7 +813,8 @@ module hazard_tb #(
       models[id].replacing = 1'b1;
       models[id].replace_cycle = cycle;
       models[id].ppa = random_ppa();
-      programmed.push_back(id);
+      replace_id.push_back(id);
+      replace_due.push_back(cycle + 50 + rnd(250));
       replacements++;
     end
   endtask
@@ -839,6 +846,10 @@ module hazard_tb #(
       models[id].holder = holder_t'(rnd(1024));
       seq_queue.push_back('{hz_idx: hz_idx_t'(hz_index_of(id)), seq: seq_t'(seq_counter),
                           holder: models[id].holder});
+    end
+    if (replace_due.size() != 0 && replace_due[0] <= cycle) begin
+      programmed.push_back(replace_id.pop_front());
+      void'(replace_due.pop_front());
     end
     if (programmed.size() != 0 && chance(25)) begin
       int k;
@@ -878,8 +889,9 @@ module hazard_tb #(
       void'(retire_due.pop_front());
       retire_bit.delete(0);
     end else if (chance(2)) begin
-      // garbage collection flips only when the old epoch is drained
-      if (epoch_drained && flip_snapshot.size() == 0) begin
+      // garbage collection flips only when the old epoch is drained, and the drained flag is
+      // sampled here before it reflects a flip of the previous cycle
+      if (epoch_drained && flip_snapshot.size() == 0 && cycle > flip_cycle + 1) begin
         epoch_flip <= 1'b1;
         flip_snapshot = outstanding_reads;
         flip_cycle = cycle;
@@ -922,6 +934,7 @@ module hazard_tb #(
     next_read_key = 0;
     seq_counter = 0;
     flips = 0;
+    flip_cycle = 0;
     drained_checks = 0;
     model_reset();
     unit_valid = 1'b0;
