@@ -28,13 +28,15 @@ split over three RAMs so that each has one writer.
      - LBA table, at acceptance
      - 16,384 x 110 bits
    * - State record
-     - generation, token and progress flags, S_low holder, programmed PPA
+     - generation, token and progress flags, S_low holder, programmed PPA, re-placed and dropped
+       flags, dropped predecessor (valid bit and index)
      - chain engine
-     - 16,384 x 54 bits
+     - 16,384 x 71 bits
    * - Link
-     - valid bit and index of the next unit of the LBA
+     - valid bit, index of the next unit of the LBA, and whether that unit is a write or a
+       deallocate
      - chain engine
-     - 16,384 x 15 bits
+     - 16,384 x 16 bits
    * - Free list
      - free record indices, each with the generation of its next use
      - LBA table
@@ -164,8 +166,9 @@ The engine is a two-stage pipeline: the first stage picks one event and reads th
 RAMs, the second applies the event, evaluates the rules above, writes the state record, and
 emits at most one token message, one release and one send. Writes of the previous cycle are
 forwarded into the second stage. Events in priority order are: token messages (an internal
-queue), UPDATE responses, LOOKUP responses, program reports, sequence reports, deferred sends,
-and new units linked behind a predecessor.
+queue), wake messages (another internal queue), UPDATE responses, LOOKUP responses, program
+reports, sequence reports, drop queries, deferred sends, and new units linked behind a
+predecessor.
 
 A new unit that starts a chain (no predecessor in its LBA entry) needs neither a record read nor
 a record write: it holds all three tokens and only sends its place unit or LOOKUP. The LBA table
@@ -195,7 +198,7 @@ Events that produce ``hz_done``, read jobs or holder releases wait in the first 
 their output FIFO has room. These outputs do not depend on the hazard table's own progress.
 
 The chain engine is built from four sub-modules around the report and response FIFOs and the
-epoch counters. ``mft_hazard_chain_pick`` is the first stage: it holds the token message queue,
+epoch counters. ``mft_hazard_chain_pick`` is the first stage: it holds the token message and wake queues,
 admits one event in the priority order above, and registers it for the second stage.
 ``mft_hazard_chain_rec`` holds the state record and link RAMs and forwards the previous cycle's
 writes. ``mft_hazard_chain_rule`` is the token engine of the second stage, which applies the
@@ -208,6 +211,45 @@ type are shared through the package ``mft_hazard_pkg``.
 A LOOKUP response of UNMAPPED gives ``hz_done`` DEALLOCATED, POISON (or the poisoned flag) gives
 ``hz_done`` MEDIA_ERROR, and any other entry gives a read job (class ``CLS_HOST_READ``,
 ``NOP_READ``, the entry as PPA, the unit's handle, ``ctx`` a ``read_ctx_t``).
+
+Drop queries
+~~~~~~~~~~~~
+
+Placement asks about every host slot of a failed group before it places the slot again (see the
+error handler's Dropped host slots). A query names the unit's record, and the chain engine answers
+it in its second stage, in query order, with one valid-only answer a cycle later. The queried unit
+is a write that has its sequence report and no program report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link of the unit
+     - Answer
+     - State record change
+   * - Successor that is a write or deallocate
+     - drop
+     - Dropped and done, UPDATE marked sent. The unit passes clear and head as if committed.
+   * - Successor that is a read
+     - re-place
+     - Re-placed
+   * - No successor
+     - re-place
+     - Re-placed, sequenced token taken back from a later arrival
+
+A re-placed unit passes its sequenced token only once its program report has arrived (or it is
+dropped on a later query), so that a write or deallocate that arrives behind it is numbered after
+its re-placement group. A read successor may already hold the token, since it cannot be
+translated before the unit commits.
+
+A dropped unit does not leave its chain when it passes its head token. The token message carries
+the unit's index, and the successor keeps it as its dropped predecessor. When the successor's
+UPDATE response arrives, it pushes a wake message for that predecessor. A woken unit releases its
+own holder, sends its handle to placement's handle free queue, sends ``hz_done`` OK if it is a
+FUA write, sends its release to the LBA table (a write
+with a successor, so the record returns at once), and wakes its own dropped predecessor. The wake
+queue holds four entries. An UPDATE response is admitted only while two entries are free and a
+wake message only while one is, which covers the push of the event already in the second stage. A dropped unit that is woken writes no state
+record, so its record keeps the generation that it wrote at the drop.
 
 Read epochs
 ~~~~~~~~~~~
@@ -249,6 +291,15 @@ Ports
    * - ``i_xcommit_rsp_valid``, ``i_xcommit_rsp``
      - in
      - Their responses, valid only
+   * - ``i_drop_query_valid``, ``o_drop_query_ready``, ``i_drop_query_idx``
+     - in
+     - Drop queries from placement (``hz_idx_t``)
+   * - ``o_drop_rsp_valid``, ``o_drop_rsp_drop``
+     - out
+     - Their answers in order, valid only
+   * - ``o_drop_free_valid``, ``i_drop_free_ready``, ``o_drop_free_handle``
+     - out
+     - Handles of woken dropped writes, released through placement
    * - ``o_hz_done_*``, ``o_read_job_*``, ``o_holder_release_*``
      - out
      - Unit done events to intake, read jobs to the scheduler, holder releases to placement
@@ -293,7 +344,14 @@ unit has its sequence number or translation, that every read returns the entry o
 earlier write or deallocate, that every unit completes once and every holder is released once,
 and that the old epoch never reads as drained while a read from before the flip is outstanding.
 It drives hot-LBA rewrite bursts, random backpressure on every port, a reset in mid-traffic, and
-a bucket overflow with placement held, which must stall the unit channel and resume.
+a bucket overflow with placement held, which must stall the unit channel and resume. One write in
+eight that would get its program report fails instead and is queried, and a re-placed write gets
+its program report 50 to 300 cycles after the answer, so later units of its LBA arrive meanwhile. The testbench checks that a
+drop has a write or deallocate behind it, that a unit whose successor write or deallocate had
+reached placement before the answer is dropped, that a dropped unit is never updated, that its
+holder, handle and FUA completion come only after the unit behind it has committed, that a write or
+deallocate accepted after a re-place answer reaches placement only after the re-placed unit's
+program report, and that the run has both answers.
 The same testbench runs at default sizes as ``hazard_full``.
 
 The fill test (``dv/unit/hazard_fill``) offers writes of distinct random LBAs at default sizes

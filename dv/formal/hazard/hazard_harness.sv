@@ -71,6 +71,12 @@ module hazard_harness
   logic unused_epoch;
   logic unused_full;
 
+  logic unused_drop_query_ready;
+  logic unused_drop_rsp_valid;
+  logic unused_drop_rsp_drop;
+  logic unused_drop_free_valid;
+  handle_t unused_drop_free_handle;
+
   mft_hazard #(
       .UNITS      (UNITS),
       .BUCKETS    (1),
@@ -91,6 +97,11 @@ module hazard_harness
       .i_prog_report_valid   (prog_valid),
       .o_prog_report_ready   (prog_ready),
       .i_prog_report         (prog_report),
+      .i_drop_query_valid    (1'b0),
+      .o_drop_query_ready    (unused_drop_query_ready),
+      .i_drop_query_idx      ('0),
+      .o_drop_rsp_valid      (unused_drop_rsp_valid),
+      .o_drop_rsp_drop       (unused_drop_rsp_drop),
       .o_xlook_valid         (xlook_valid),
       .i_xlook_ready         (in_xlook_ready),
       .o_xlook               (xlook),
@@ -110,6 +121,9 @@ module hazard_harness
       .o_holder_release_valid(unused_holder_valid),
       .i_holder_release_ready(in_holder_ready),
       .o_holder_release      (unused_holder),
+      .o_drop_free_valid     (unused_drop_free_valid),
+      .i_drop_free_ready     (1'b1),
+      .o_drop_free_handle    (unused_drop_free_handle),
       .i_read_retire_valid   (1'b0),
       .i_read_retire         (1'b0),
       .i_epoch_flip          (1'b0),
@@ -408,6 +422,11 @@ module hazard_harness
     unused_drained,
     unused_epoch,
     unused_full,
+    unused_drop_query_ready,
+    unused_drop_rsp_valid,
+    unused_drop_rsp_drop,
+    unused_drop_free_valid,
+    unused_drop_free_handle,
     punit,
     xlook,
     xcommit
