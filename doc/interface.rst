@@ -1232,6 +1232,9 @@ point into its superblock. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + 
    * - 0x09
      - Slot skipped by the rebuild scan because it could not be read
      - 0, PPA
+   * - 0x0A
+     - Rebuild ended with errors (a step saw a failed read, a bad page or an AXI error)
+     - Mask of the steps that saw one (bit n for step n), 0
    * - 0x80
      - Fatal error
      - 0, 0

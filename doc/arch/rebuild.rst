@@ -2,10 +2,10 @@ mft_rebuild
 -----------
 
 The rebuild unit runs FORMAT, the walk of the valid-count recount and the power-loss rebuild.
-Rebuild steps 4 to 6 (replay, the OOB scan and the sequence-ordered walk) are built in
-``mft_rebuild_power``. Steps 1 to 3, the restore of superblock states, step 7 and the wiring of
-these steps into ``mft_rebuild`` are not built yet, so a REBUILD start is still answered with a
-fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
+``mft_rebuild_seq`` runs the seven rebuild steps in order through their sub-modules and hands the
+new generation to the journal. Of step 3 only the record pass is built. Until the segment load is
+built, a stand-in in ``mft_rebuild_seq`` ends step 3 by writing UNMAPPED to the whole mapping
+table, as FORMAT does, so a rebuild is exact only while no checkpoint copy has a durable record.
 
 .. list-table:: Ports
    :header-rows: 1
@@ -29,7 +29,7 @@ fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
    * - ``i_rebuild_start``, ``o_rebuild_done``
      - in, out
      - 1
-     - Rebuild start and done (done is never raised yet)
+     - Rebuild start and done pulse
    * - ``o_fatal``
      - out
      - 1
@@ -37,11 +37,11 @@ fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
    * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``
      -
      - ``mem_rd_req_t``, ``mem_rd_rsp_t``
-     - Read port of client ``MC_REBUILD``, block remap reads
+     - Read port of client ``MC_REBUILD``
    * - ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
      -
      - ``mem_wr_req_t``, ``mem_wr_rsp_t``
-     - Write port of client ``MC_REBUILD``, mapping table writes
+     - Write port of client ``MC_REBUILD``
    * - ``o_job_*``, ``i_done_*``
      -
      - ``sched_job_t``, ``sched_done_t``
@@ -58,10 +58,39 @@ fatal pulse and a LOG_FATAL entry, and the block enters the failed state.
      - out
      -
      - Reverse spare table writes, valid only
-   * - ``o_recount_start_valid``, ``i_recount_start_ready``, ``i_recount_wanted``
-     - out, in, in
+   * - ``o_recount_start_valid``, ``i_recount_start_ready``, ``i_recount_wanted``,
+       ``i_recount_done``
+     - out, in, in, in
      - 1
      - Recount channel of the block manager
+   * - ``o_restore_valid``, ``i_restore_ready``, ``o_restore``
+     - out, in, out
+     - 1, 1, ``sb_restore_t``
+     - Superblock states restored by rebuild into the block manager
+   * - ``o_seq_set_valid``, ``o_seq_set``
+     - out
+     - 1, ``seq_t``
+     - Sequence restart of placement, valid only
+   * - ``o_jrestart_valid``, ``o_jrestart_oldest``
+     - out
+     - 1, ``jpage_t``
+     - Restart of the checkpoint rounds with the oldest live J (the journal's ``i_restart_*``)
+   * - ``o_anchor_load_valid``, ``o_anchor_load``
+     - out
+     - 1, ``anchor_load_t``
+     - Lists of the newest anchor record for the journal's anchor sub-module, valid only
+   * - ``o_anchor_gen_*``, ``i_anchor_gen_ready``, ``i_anchor_gen_done``
+     - out, in, in
+     -
+     - New generation (number, first page) for the anchor, and the pulse once a record holds it
+   * - ``o_gen_valid``, ``i_gen_ready``, ``o_gen``
+     - out, in, out
+     - 1, 1, ``jgen_t``
+     - Generation start of the journal, with the hold
+   * - ``o_hold_end_valid``, ``i_hold_end_ready``
+     - out, in
+     - 1
+     - End of the journal's rebuild hold, ready once every record taken before it is durable
    * - ``o_xreq_*``, ``i_xrsp_*``
      -
      - ``xlate_req_t``, ``xlate_rsp_t``
@@ -82,6 +111,12 @@ The unit is ``mft_rebuild`` with these sub-modules.
      - Block remap reads of FORMAT, erase jobs, reverse spare table writes, one post per superblock
    * - ``mft_rebuild_walk``
      - Lookups of the recount walk
+   * - ``mft_rebuild_seq``
+     - Order of the seven rebuild steps, sharing of the scheduler and memory ports among them,
+       hand-over to the journal, sequence restart, end of rebuild and its log
+   * - ``mft_rebuild_anchor``, ``mft_rebuild_meta``, ``mft_rebuild_records``
+     - Steps 1, 2 and the record pass of step 3 (see the section on the checkpoint and anchor
+       sub-modules)
    * - ``mft_rebuild_power``
      - Sequencing of steps 4 to 6, scan array clearing and writes, sequence restart
    * - ``mft_rebuild_states``
@@ -167,6 +202,115 @@ Power-loss rebuild
 ~~~~~~~~~~~~~~~~~~
 
 Rebuild follows the seven steps given under Units of later releases (``mft_rebuild``).
+``mft_rebuild_seq`` starts them one after the other, each when the one before it has ended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Sub-modules
+     - Ends with
+   * - Step 1
+     - ``mft_rebuild_anchor``
+     - The newest anchor record, its oldest live J and its lists
+   * - Step 2
+     - ``mft_rebuild_meta``, after the anchor has emitted its lists into it
+     - The journal page index and the first missing page number E
+   * - Step 3
+     - ``mft_rebuild_records`` and the segment load, side by side
+     - The loaded table, the snapshots, and every checkpoint pair taken
+   * - Anchor hand-over
+     - ``mft_rebuild_anchor`` emits its lists again, with E as the first page of the new
+       generation, into the journal's anchor
+     - The anchor's pulse that a record holds the new generation
+   * - Steps 4 to 6
+     - ``mft_rebuild_power``, with the generation start of the journal
+     - Every UPDATE of steps 4 and 6 answered, and the sequence restart
+   * - Step 7
+     - ``mft_rebuild_states`` restores, the recount walk and the end of the journal's hold, side
+       by side
+     - The last restore taken, the block manager's recount done and the hold end served
+
+``mft_rebuild_states`` is started with the rebuild, so its clearing is over long before step 3
+offers snapshot entries, and it takes the superblock records of replay while steps 4 to 6 run.
+When step 2 finds no page (E equal to J), steps 4 to 6 are skipped: the recovered S_low and the
+sequence restart are 1 and the scan set is empty.
+
+The steps share the unit's scheduler and memory ports. A request port is granted to one
+sub-module at a time, by fixed priority, and the grant is held while the request waits. Every
+completion and response is taken at once, except a completion of steps 4 to 6, which waits for
+their ready. They are routed by range:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Steps 1 to 3
+     - Steps 4 to 7
+   * - ``ctx`` bits 31:30 ``10``
+     - Anchor search
+     -
+   * - ``ctx`` bits 31:30 ``11``
+     - Chain read, then record pass
+     -
+   * - ``ctx`` bits 31:30 ``01``
+     - Segment load
+     -
+   * - ``ctx`` bits 31:30 ``00``
+     -
+     - ``mft_rebuild_power``
+   * - Read tags ``0x00`` to ``0x3F``
+     -
+     - ``mft_rebuild_power``, then ``mft_rebuild_states``
+   * - Read tags ``0x40`` to ``0x7F``
+     - Chain read, then record pass
+     -
+   * - Read tags ``0x80`` to ``0x9F`` and ``0xC0``
+     - Anchor search
+     -
+   * - Read tags ``0xA0`` to ``0xBF``
+     - Segment load
+     -
+   * - Write tags ``0x00`` to ``0x3F``, ``0x40`` to ``0x7F``, ``0x80`` to ``0xFF``
+     - Chain read (``0x40``), segment load (``0x80`` up)
+     - ``mft_rebuild_power`` (``0x00``)
+
+The translation client ``XC_REBUILD`` carries the UPDATEs of steps 4 and 6 and then the lookups
+of the recount walk, which is the walk the block runs while it is running.
+
+Journal hand-over
+~~~~~~~~~~~~~~~~~
+
+The new generation is one above the newest generation that the anchor record lists, and its
+first page is E. Once step 3 has ended, the anchor's lists go to the journal's anchor on
+``o_anchor_load_*``, the state entry first, and the new generation follows on ``o_anchor_gen_*``.
+``mft_rebuild_power`` is started when ``i_anchor_gen_done`` pulses, so no journal page of the new
+generation can be written before an anchor record lists it. When ``mft_rebuild_power`` raises
+``o_recovered``, the generation start ``o_gen`` (the new generation, first page E, the recovered
+S_low and scan set, hold set) is offered. In the cycle it is taken, ``o_jrestart_valid`` pulses
+with J, and the records of steps 4 and 6 are let through from the next cycle on.
+
+When steps 4 to 6 end, ``o_seq_set_valid`` pulses with their sequence restart, before any
+superblock is restored to the free pool, so every metadata group after the rebuild takes numbers
+above every number found on NAND. ``o_hold_end_valid`` is raised at the same time and held until
+taken. The journal answers it once every page holding a record of steps 4 and 6 is durable,
+which needs the metadata superblocks that step 7 returns to the pool. Until then every page the
+journal writes carries the recovered S_low and scan set.
+
+End and errors
+~~~~~~~~~~~~~~
+
+``o_rebuild_done`` pulses when step 7 has ended and the rebuild's log entry, if any, has been
+taken, so ``ENABLE`` can be set only after every record of step 6 is durable. An error flag of
+any step (the chain read, the record pass, the segment load, steps 4 to 6 or the superblock
+states) does not stop the rebuild. The steps run to their end, and one ``LOG_REBUILD_ERROR``
+entry gives the steps that reported an error as a mask in its LBA field (bit n for step n). Only
+an anchor search that finds no record ends the rebuild in the failed state, with ``o_fatal`` and
+a ``LOG_FATAL`` entry instead of the done pulse.
+
+Steps 4 to 6
+~~~~~~~~~~~~
+
 ``mft_rebuild_power`` runs steps 4 to 6. It is started with J, the page number replay starts
 from, and the first missing page number, both found in step 2, and ends with one done pulse and
 the sequence number at which the counter restarts. Step 2 leaves the PPA of every page from J up
