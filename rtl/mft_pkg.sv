@@ -588,6 +588,7 @@ package mft_pkg;
     LOG_PARKED             = 8'h07,
     LOG_RELOC_UNCORRECTABLE = 8'h08,
     LOG_SCAN_SKIP          = 8'h09,
+    LOG_REBUILD_ERROR      = 8'h0A,
     LOG_FATAL              = 8'h80
   } log_code_e;
 

@@ -1,8 +1,12 @@
 module mft_rebuild
   import mft_pkg::*;
+  import mft_journal_ckpt_pkg::anchor_load_t;
 #(
     parameter int FREE_DEPTH = 4,
     parameter int unsigned SPARE_SLOTS = 32,
+    parameter int unsigned SCAN_ENTRIES = 16777216,
+    parameter int unsigned SCAN_DEPTH = 1024,
+    parameter int unsigned ORDER_DEPTH = 32,
     localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS)
 ) (
     input logic     i_clk,
@@ -17,21 +21,21 @@ module mft_rebuild
     output logic o_rebuild_done,
     output logic o_fatal,
 
-    // block remap reads
+    // block remap, index, page and array reads
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
     input  logic        i_mem_rd_rsp_valid,
     input  mem_rd_rsp_t i_mem_rd_rsp,
 
-    // mapping table writes
+    // mapping table, index and array writes
     output logic        o_mem_wr_req_valid,
     input  logic        i_mem_wr_req_ready,
     output mem_wr_req_t o_mem_wr_req,
     input  logic        i_mem_wr_rsp_valid,
     input  mem_wr_rsp_t i_mem_wr_rsp,
 
-    // erase jobs
+    // erase and read jobs
     output logic        o_job_valid,
     input  logic        i_job_ready,
     output sched_job_t  o_job,
@@ -54,11 +58,35 @@ module mft_rebuild
     output logic       o_recount_start_valid,
     input  logic       i_recount_start_ready,
     input  logic       i_recount_wanted,
+    input  logic       i_recount_done,
     output logic       o_xreq_valid,
     input  logic       i_xreq_ready,
     output xlate_req_t o_xreq,
     input  logic       i_xrsp_valid,
     input  xlate_rsp_t i_xrsp,
+
+    // superblock states and sequence restart
+    output logic        o_restore_valid,
+    input  logic        i_restore_ready,
+    output sb_restore_t o_restore,
+    output logic        o_seq_set_valid,
+    output seq_t        o_seq_set,
+
+    // journal hand-over
+    output logic                      o_jrestart_valid,
+    output jpage_t                    o_jrestart_oldest,
+    output logic                      o_anchor_load_valid,
+    output anchor_load_t              o_anchor_load,
+    output logic                      o_anchor_gen_valid,
+    input  logic                      i_anchor_gen_ready,
+    output logic         [JGEN_W-1:0] o_anchor_gen_generation,
+    output jpage_t                    o_anchor_gen_page,
+    input  logic                      i_anchor_gen_done,
+    output logic                      o_gen_valid,
+    input  logic                      i_gen_ready,
+    output jgen_t                     o_gen,
+    output logic                      o_hold_end_valid,
+    input  logic                      i_hold_end_ready,
 
     // error log
     output logic       o_log_valid,
@@ -153,6 +181,34 @@ module mft_rebuild
   log_entry_t log_r;
   logic fatal_r;
 
+  // format and rebuild sides of the shared ports
+  logic rebuild_mode_r;
+  logic fmt_rd_valid;
+  mem_rd_req_t fmt_rd_req;
+  logic fmt_wr_valid;
+  mem_wr_req_t fmt_wr_req;
+  logic fmt_wr_rsp_valid;
+  logic fmt_job_valid;
+  sched_job_t fmt_job;
+  logic fmt_done_ready;
+  logic walk_xreq_valid;
+  xlate_req_t walk_xreq;
+  logic seq_rd_valid;
+  mem_rd_req_t seq_rd_req;
+  logic seq_wr_valid;
+  mem_wr_req_t seq_wr_req;
+  logic seq_job_valid;
+  sched_job_t seq_job;
+  logic seq_done_ready;
+  logic seq_xlate_owned;
+  logic seq_xreq_valid;
+  xlate_req_t seq_xreq;
+  logic seq_recount_valid;
+  logic seq_done;
+  logic seq_fatal;
+  logic seq_log_valid;
+  log_entry_t seq_log;
+
   assign table_base = i_cfg.region_base + {i_cfg.table_page[AXI_ADDR_W-13:0], 12'd0};
 
   // start, finish
@@ -184,14 +240,15 @@ module mft_rebuild
       beat_addr_r <= table_base;
       sb_end_r <= (i_cfg.superblocks > 11'd1) ? i_cfg.superblocks : SB_COUNT_W'(1);
       zero_geometry_r <= (i_cfg.channels == '0) || (i_cfg.dies == '0);
-    end else if (o_mem_wr_req_valid && i_mem_wr_req_ready) begin
+    end else if (fmt_wr_valid && i_mem_wr_req_ready) begin
       beat_addr_r <= beat_addr_r + BEAT_BYTES;
     end
   end
 
   // mapping table to UNMAPPED, one beat per cycle with any number outstanding
-  assign o_mem_wr_req_valid = running_r && beats_sent_r != beats_total_r;
-  assign o_mem_wr_req = '{
+  assign fmt_wr_valid = running_r && beats_sent_r != beats_total_r;
+  assign fmt_wr_rsp_valid = i_mem_wr_rsp_valid && !rebuild_mode_r;
+  assign fmt_wr_req = '{
           addr: beat_addr_r,
           data: {AXI_DATA_W{1'b1}},
           strb: {AXI_STRB_W{1'b1}},
@@ -208,10 +265,10 @@ module mft_rebuild
       beats_acked_r <= '0;
       write_error_r <= 1'b0;
     end else begin
-      if (o_mem_wr_req_valid && i_mem_wr_req_ready) begin
+      if (fmt_wr_valid && i_mem_wr_req_ready) begin
         beats_sent_r <= beats_sent_r + 1'b1;
       end
-      if (i_mem_wr_rsp_valid) begin
+      if (fmt_wr_rsp_valid) begin
         beats_acked_r <= beats_acked_r + 1'b1;
         if (i_mem_wr_rsp.resp != AXI_RESP_OKAY) begin
           write_error_r <= 1'b1;
@@ -235,14 +292,14 @@ module mft_rebuild
       .i_hold            (clearing_r || !i_init_done),
       .o_active          (remap_active),
       .o_read_error      (remap_read_error),
-      .o_mem_rd_req_valid(o_mem_rd_req_valid),
+      .o_mem_rd_req_valid(fmt_rd_valid),
       .i_mem_rd_req_ready(i_mem_rd_req_ready),
-      .o_mem_rd_req      (o_mem_rd_req),
-      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid),
+      .o_mem_rd_req      (fmt_rd_req),
+      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && !rebuild_mode_r),
       .i_mem_rd_rsp      (i_mem_rd_rsp),
-      .o_job_valid       (o_job_valid),
+      .o_job_valid       (fmt_job_valid),
       .i_job_ready       (i_job_ready),
-      .o_job             (o_job),
+      .o_job             (fmt_job),
       .o_post_valid      (post_valid),
       .i_post_ready      (post_ready),
       .o_post_sb         (post_sb),
@@ -258,8 +315,8 @@ module mft_rebuild
   assign update_room = running_r && !clearing_r && (free_count <= FREE_COUNT_W'(FREE_DEPTH - 2));
   assign post_take = post_valid && update_room;
   assign post_ready = update_room;
-  assign o_done_ready = update_room && !log_valid_r && !post_valid;
-  assign done_take = i_done_valid && o_done_ready;
+  assign fmt_done_ready = update_room && !log_valid_r && !post_valid;
+  assign done_take = i_done_valid && fmt_done_ready;
   assign done_sb = i_done.ctx[SB_W-1:0];
   assign done_ppa = i_done.ppa;
   assign done_failed = !(i_done.status == CST_CLEAN || i_done.status == CST_CORRECTED);
@@ -365,12 +422,11 @@ module mft_rebuild
       fatal_r <= 1'b0;
     end else begin
       o_format_done <= finish && !end_error;
-      fatal_r <= (finish && end_error) || i_rebuild_start;
+      fatal_r <= (finish && end_error) || seq_fatal;
     end
   end
 
   assign o_fatal = fatal_r;
-  assign o_rebuild_done = 1'b0;
 
   // recount walk, started when the block manager wants one while the block runs
   always_ff @(posedge i_clk) begin
@@ -378,7 +434,7 @@ module mft_rebuild
       recount_start_r <= 1'b0;
     end else if (walk_start) begin
       recount_start_r <= 1'b0;
-    end else if (i_running && i_recount_wanted && !walk_busy) begin
+    end else if ((i_running && i_recount_wanted || seq_recount_valid) && !walk_busy) begin
       recount_start_r <= 1'b1;
     end
   end
@@ -393,12 +449,93 @@ module mft_rebuild
       .i_lba_end   (i_cfg.max_lba),
       .o_busy      (walk_busy),
       .o_done      (walk_done),
-      .o_xreq_valid(o_xreq_valid),
-      .i_xreq_ready(i_xreq_ready),
-      .o_xreq      (o_xreq),
-      .i_xrsp_valid(i_xrsp_valid),
+      .o_xreq_valid(walk_xreq_valid),
+      .i_xreq_ready(i_xreq_ready && !seq_xlate_owned),
+      .o_xreq      (walk_xreq),
+      .i_xrsp_valid(i_xrsp_valid && !seq_xlate_owned),
       .i_xrsp      (i_xrsp)
   );
+
+  // power-loss rebuild
+  mft_rebuild_seq #(
+      .SCAN_ENTRIES(SCAN_ENTRIES),
+      .SCAN_DEPTH  (SCAN_DEPTH),
+      .ORDER_DEPTH (ORDER_DEPTH)
+  ) u_seq (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_cfg                  (i_cfg),
+      .i_start                (i_rebuild_start),
+      .o_done                 (seq_done),
+      .o_fatal                (seq_fatal),
+      .o_mem_rd_req_valid     (seq_rd_valid),
+      .i_mem_rd_req_ready     (i_mem_rd_req_ready),
+      .o_mem_rd_req           (seq_rd_req),
+      .i_mem_rd_rsp_valid     (i_mem_rd_rsp_valid && rebuild_mode_r),
+      .i_mem_rd_rsp           (i_mem_rd_rsp),
+      .o_mem_wr_req_valid     (seq_wr_valid),
+      .i_mem_wr_req_ready     (i_mem_wr_req_ready),
+      .o_mem_wr_req           (seq_wr_req),
+      .i_mem_wr_rsp_valid     (i_mem_wr_rsp_valid && rebuild_mode_r),
+      .i_mem_wr_rsp           (i_mem_wr_rsp),
+      .o_job_valid            (seq_job_valid),
+      .i_job_ready            (i_job_ready),
+      .o_job                  (seq_job),
+      .i_done_valid           (i_done_valid && rebuild_mode_r),
+      .o_done_ready           (seq_done_ready),
+      .i_done                 (i_done),
+      .o_xlate_owned          (seq_xlate_owned),
+      .o_xreq_valid           (seq_xreq_valid),
+      .i_xreq_ready           (i_xreq_ready),
+      .o_xreq                 (seq_xreq),
+      .i_xrsp_valid           (i_xrsp_valid),
+      .o_recount_valid        (seq_recount_valid),
+      .i_recount_taken        (walk_start),
+      .i_recount_done         (i_recount_done),
+      .o_restore_valid        (o_restore_valid),
+      .i_restore_ready        (i_restore_ready),
+      .o_restore              (o_restore),
+      .o_seq_set_valid        (o_seq_set_valid),
+      .o_seq_set              (o_seq_set),
+      .o_jrestart_valid       (o_jrestart_valid),
+      .o_jrestart_oldest      (o_jrestart_oldest),
+      .o_anchor_load_valid    (o_anchor_load_valid),
+      .o_anchor_load          (o_anchor_load),
+      .o_anchor_gen_valid     (o_anchor_gen_valid),
+      .i_anchor_gen_ready     (i_anchor_gen_ready),
+      .o_anchor_gen_generation(o_anchor_gen_generation),
+      .o_anchor_gen_page      (o_anchor_gen_page),
+      .i_anchor_gen_done      (i_anchor_gen_done),
+      .o_gen_valid            (o_gen_valid),
+      .i_gen_ready            (i_gen_ready),
+      .o_gen                  (o_gen),
+      .o_hold_end_valid       (o_hold_end_valid),
+      .i_hold_end_ready       (i_hold_end_ready),
+      .o_log_valid            (seq_log_valid),
+      .i_log_ready            (i_log_ready && !log_valid_r),
+      .o_log                  (seq_log)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebuild_mode_r <= 1'b0;
+    end else if (i_rebuild_start) begin
+      rebuild_mode_r <= 1'b1;
+    end
+  end
+
+  assign o_rebuild_done = seq_done;
+
+  // one of format and rebuild runs after each reset, so the shared ports follow the mode
+  assign o_mem_rd_req_valid = rebuild_mode_r ? seq_rd_valid : fmt_rd_valid;
+  assign o_mem_rd_req = rebuild_mode_r ? seq_rd_req : fmt_rd_req;
+  assign o_mem_wr_req_valid = rebuild_mode_r ? seq_wr_valid : fmt_wr_valid;
+  assign o_mem_wr_req = rebuild_mode_r ? seq_wr_req : fmt_wr_req;
+  assign o_job_valid = rebuild_mode_r ? seq_job_valid : fmt_job_valid;
+  assign o_job = rebuild_mode_r ? seq_job : fmt_job;
+  assign o_done_ready = rebuild_mode_r ? seq_done_ready : fmt_done_ready;
+  assign o_xreq_valid = seq_xlate_owned ? seq_xreq_valid : walk_xreq_valid;
+  assign o_xreq = seq_xlate_owned ? seq_xreq : walk_xreq;
 
   assign unused_inputs = ^{i_done.bucket, i_done.plane_mask, i_done.oob, i_done.ctx[SCHED_CTX_W-1:SB_W], i_mem_wr_rsp.tag,
                            i_cfg.epoch, i_cfg.spares, i_cfg.pages, i_cfg.region_handle_base,
@@ -416,7 +553,7 @@ module mft_rebuild
     end else if (done_take && done_failed) begin
       log_valid_r <= 1'b1;
       log_r <= '{code: LOG_ERASE_FAIL, source: SRC_REBUILD, info: '0, lba: '0, ppa: done_ppa};
-    end else if ((finish && end_error) || i_rebuild_start) begin
+    end else if (finish && end_error) begin
       log_valid_r <= 1'b1;
       log_r <= '{code: LOG_FATAL, source: SRC_REBUILD, info: '0, lba: '0, ppa: '0};
     end else if (i_log_ready) begin
@@ -424,8 +561,8 @@ module mft_rebuild
     end
   end
 
-  assign o_log_valid = log_valid_r;
-  assign o_log = log_r;
+  assign o_log_valid = log_valid_r || seq_log_valid;
+  assign o_log = log_valid_r ? log_r : seq_log;
 
   // checks
   a_mem_held :
@@ -445,7 +582,7 @@ module mft_rebuild
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sb_push |-> free_ready);
   a_no_extra_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mem_wr_rsp_valid |-> beats_acked_r != beats_sent_r);
+      fmt_wr_rsp_valid |-> beats_acked_r != beats_sent_r);
   a_done_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       done_take |-> done_sb != '0 && 11'(done_sb) < i_cfg.superblocks);
@@ -456,8 +593,11 @@ module mft_rebuild
       m_valid_r && !m_post_r && count_old.posted |-> count_old.left > 0);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_format_start |-> !running_r);
+  a_one_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_format_start && rebuild_mode_r) && !(i_rebuild_start && running_r));
   a_log_free_on_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((finish && end_error) || i_rebuild_start) |-> !log_valid_r || i_log_ready);
+      (finish && end_error) |-> !log_valid_r || i_log_ready);
 
 endmodule

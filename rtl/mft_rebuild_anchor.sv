@@ -20,6 +20,7 @@ module mft_rebuild_anchor
     output logic         o_load_valid,
     input  logic         i_load_ready,
     output anchor_load_t o_load,
+    output logic         o_emit_busy,
 
     // anchor reads on SC_REBUILD
     output logic        o_job_valid,
@@ -555,6 +556,8 @@ module mft_rebuild_anchor
       .o_empty(),
       .o_full ()
   );
+
+  assign o_emit_busy = emit_r != EM_IDLE || o_load_valid;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_cfg, i_done, i_mem_rd_rsp, generation_r, done_data_r};

@@ -5,4 +5,8 @@ rtl/mft_rebuild_replay.sv
 rtl/mft_rebuild_scan.sv
 rtl/mft_rebuild_order.sv
 rtl/mft_rebuild_power.sv
+rtl/mft_rebuild_anchor.sv
+rtl/mft_rebuild_meta.sv
+rtl/mft_rebuild_records.sv
+rtl/mft_rebuild_seq.sv
 rtl/mft_rebuild.sv

@@ -102,11 +102,31 @@ module rebuild_tb;
       .o_recount_start_valid(recount_valid),
       .i_recount_start_ready(recount_ready),
       .i_recount_wanted     (recount_wanted),
+      .i_recount_done       (1'b0),
       .o_xreq_valid         (xreq_valid),
       .i_xreq_ready         (xreq_ready),
       .o_xreq               (xreq),
       .i_xrsp_valid         (xrsp_valid),
       .i_xrsp               (xrsp),
+      .o_restore_valid      (),
+      .i_restore_ready      (1'b0),
+      .o_restore            (),
+      .o_seq_set_valid      (),
+      .o_seq_set            (),
+      .o_jrestart_valid     (),
+      .o_jrestart_oldest    (),
+      .o_anchor_load_valid  (),
+      .o_anchor_load        (),
+      .o_anchor_gen_valid   (),
+      .i_anchor_gen_ready   (1'b0),
+      .o_anchor_gen_generation(),
+      .o_anchor_gen_page    (),
+      .i_anchor_gen_done    (1'b0),
+      .o_gen_valid          (),
+      .i_gen_ready          (1'b0),
+      .o_gen                (),
+      .o_hold_end_valid     (),
+      .i_hold_end_ready     (1'b0),
       .o_log_valid          (log_valid),
       .i_log_ready          (log_ready),
       .o_log                (log_entry)
@@ -784,16 +804,6 @@ module rebuild_tb;
     do_reset(2);
     walk_low = 0;
     run_walk(777, 2);
-
-    // rebuild is not built: a start ends in a fatal error
-    fatals = 0;
-    fatal_logs = 0;
-    @(negedge clk);
-    rebuild_start = 1'b1;
-    @(negedge clk);
-    rebuild_start = 1'b0;
-    repeat (20) @(negedge clk);
-    if (fatals != 1 || fatal_logs != 1) fail("rebuild start did not end in a fatal error");
 
     if (errors != 0) $fatal(1, "rebuild: FAILED with %0d errors", errors);
     $display("rebuild: PASSED");

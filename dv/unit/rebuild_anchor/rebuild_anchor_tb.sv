@@ -53,6 +53,7 @@ module rebuild_anchor_tb;
       .o_load_valid      (load_valid),
       .i_load_ready      (load_ready),
       .o_load            (load),
+      .o_emit_busy       (),
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),

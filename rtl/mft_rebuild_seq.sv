@@ -1,0 +1,840 @@
+module mft_rebuild_seq
+  import mft_pkg::*;
+  import mft_journal_ckpt_pkg::*;
+#(
+    parameter int unsigned SCAN_ENTRIES = 16777216,
+    parameter int unsigned SCAN_DEPTH   = 1024,
+    parameter int unsigned ORDER_DEPTH  = 32
+) (
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input mft_cfg_t i_cfg,
+
+    // control
+    input  logic i_start,
+    output logic o_done,
+    output logic o_fatal,
+
+    // shared memory ports of MC_REBUILD
+    output logic        o_mem_rd_req_valid,
+    input  logic        i_mem_rd_req_ready,
+    output mem_rd_req_t o_mem_rd_req,
+    input  logic        i_mem_rd_rsp_valid,
+    input  mem_rd_rsp_t i_mem_rd_rsp,
+    output logic        o_mem_wr_req_valid,
+    input  logic        i_mem_wr_req_ready,
+    output mem_wr_req_t o_mem_wr_req,
+    input  logic        i_mem_wr_rsp_valid,
+    input  mem_wr_rsp_t i_mem_wr_rsp,
+
+    // shared scheduler port of SC_REBUILD
+    output logic        o_job_valid,
+    input  logic        i_job_ready,
+    output sched_job_t  o_job,
+    input  logic        i_done_valid,
+    output logic        o_done_ready,
+    input  sched_done_t i_done,
+
+    // updates of steps 4 and 6, owning XC_REBUILD while o_xlate_owned
+    output logic       o_xlate_owned,
+    output logic       o_xreq_valid,
+    input  logic       i_xreq_ready,
+    output xlate_req_t o_xreq,
+    input  logic       i_xrsp_valid,
+
+    // recount walk of step 7
+    output logic o_recount_valid,
+    input  logic i_recount_taken,
+    input  logic i_recount_done,
+
+    // block manager and placement
+    output logic        o_restore_valid,
+    input  logic        i_restore_ready,
+    output sb_restore_t o_restore,
+    output logic        o_seq_set_valid,
+    output seq_t        o_seq_set,
+
+    // journal hand-over
+    output logic                      o_jrestart_valid,
+    output jpage_t                    o_jrestart_oldest,
+    output logic                      o_anchor_load_valid,
+    output anchor_load_t              o_anchor_load,
+    output logic                      o_anchor_gen_valid,
+    input  logic                      i_anchor_gen_ready,
+    output logic         [JGEN_W-1:0] o_anchor_gen_generation,
+    output jpage_t                    o_anchor_gen_page,
+    input  logic                      i_anchor_gen_done,
+    output logic                      o_gen_valid,
+    input  logic                      i_gen_ready,
+    output jgen_t                     o_gen,
+    output logic                      o_hold_end_valid,
+    input  logic                      i_hold_end_ready,
+
+    // error log
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log
+);
+
+  typedef enum logic [3:0] {
+    PH_IDLE,
+    PH_ANCHOR,
+    PH_EMIT_META,
+    PH_META,
+    PH_SEGMENTS,
+    PH_EMIT_JOURNAL,
+    PH_ANCHOR_GEN,
+    PH_ANCHOR_WAIT,
+    PH_POWER,
+    PH_STATES,
+    PH_LOG,
+    PH_FATAL
+  } phase_e;
+
+  // request sources, lowest index first
+  localparam int unsigned RD_ANCHOR = 0;
+  localparam int unsigned RD_META = 1;
+  localparam int unsigned RD_RECORDS = 2;
+  localparam int unsigned RD_LOAD = 3;
+  localparam int unsigned RD_POWER = 4;
+  localparam int unsigned RD_STATES = 5;
+  localparam int unsigned RD_SOURCES = 6;
+
+  localparam int unsigned JOB_ANCHOR = 0;
+  localparam int unsigned JOB_META = 1;
+  localparam int unsigned JOB_RECORDS = 2;
+  localparam int unsigned JOB_LOAD = 3;
+  localparam int unsigned JOB_POWER = 4;
+  localparam int unsigned JOB_SOURCES = 5;
+
+  localparam int unsigned WR_META = 0;
+  localparam int unsigned WR_LOAD = 1;
+  localparam int unsigned WR_POWER = 2;
+  localparam int unsigned WR_SOURCES = 3;
+
+  localparam logic [1:0] CTX_POWER = 2'b00;
+  localparam logic [1:0] CTX_LOAD = 2'b01;
+  localparam logic [1:0] CTX_ANCHOR = 2'b10;
+
+  // bits of the error mask, by step
+  localparam int unsigned ERR_META = 2;
+  localparam int unsigned ERR_SEGMENTS = 3;
+  localparam int unsigned ERR_POWER = 4;
+  localparam int unsigned ERR_STATES = 7;
+
+  localparam int BEAT_W = LBA_W - 2;
+  localparam logic [AXI_ADDR_W-1:0] BEAT_BYTES = AXI_ADDR_W'(AXI_DATA_W / 8);
+
+  phase_e phase_r;
+  logic phase_chain;
+  logic phase_late;
+
+  // results of the steps
+  jpage_t oldest_r;
+  jpage_t end_page_r;
+  logic [JGEN_W-1:0] newest_gen_r;
+  logic skip_power_r;
+  logic [7:0] errors_r;
+  logic gen_taken_r;
+  logic records_open_r;
+  logic records_done_r;
+  logic load_done_r;
+  logic finish_given_r;
+  logic recount_taken_r;
+  logic recount_done_r;
+  logic hold_ended_r;
+  logic step7_end;
+  logic emit_started_r;
+
+  // anchor search
+  logic anchor_start;
+  logic anchor_done;
+  logic anchor_found;
+  logic [31:0] anchor_number;
+  logic anchor_block;
+  jpage_t anchor_oldest;
+  logic anchor_emit;
+  logic anchor_load_valid;
+  logic anchor_load_ready;
+  anchor_load_t anchor_load;
+  logic anchor_emit_busy;
+
+  // chain read
+  logic meta_start;
+  logic meta_load_ready;
+  logic meta_done;
+  logic meta_error;
+  jpage_t meta_end_page;
+  logic meta_ckpt_valid;
+  logic meta_ckpt_ready;
+  ppa_t meta_ckpt_ppa;
+  lba_t meta_ckpt_tag;
+  meta_order_t meta_ckpt_order;
+
+  // record pass
+  logic records_start;
+  logic records_done;
+  logic records_error;
+  logic pair_valid;
+  logic pair_ready;
+  ckpt_pair_t pair;
+
+  // segment load
+  logic load_start;
+  logic load_done;
+  logic load_error;
+  logic snap_valid;
+  logic snap_ready;
+  sb_t snap_sb;
+  logic [127:0] snap;
+
+  // steps 4 to 6
+  logic power_start;
+  logic power_recovered;
+  seq_t power_slow;
+  scan_set_t power_scan_set;
+  logic power_done;
+  logic power_error;
+  seq_t power_seq_restart;
+  logic power_done_ready;
+  logic power_log_valid;
+  log_entry_t power_log;
+  logic event_valid;
+  logic event_ready;
+  logic [63:0] event_word;
+  seq_t event_base;
+
+  // superblock states
+  logic states_start;
+  logic states_cleared;
+  logic states_finish;
+  logic states_busy;
+  logic states_error;
+
+  // shared ports
+  logic [RD_SOURCES-1:0] rd_valid;
+  logic [RD_SOURCES-1:0] rd_ready;
+  logic [RD_SOURCES-1:0] rd_rsp_valid;
+  logic [RD_SOURCES-1:0] rd_grant;
+  logic [RD_SOURCES-1:0] rd_hold_r;
+  mem_rd_req_t rd_req[RD_SOURCES];
+  logic [JOB_SOURCES-1:0] job_valid;
+  logic [JOB_SOURCES-1:0] job_ready;
+  logic [JOB_SOURCES-1:0] job_done_valid;
+  logic [JOB_SOURCES-1:0] job_grant;
+  logic [JOB_SOURCES-1:0] job_hold_r;
+  sched_job_t job_req[JOB_SOURCES];
+  logic [WR_SOURCES-1:0] wr_valid;
+  logic [WR_SOURCES-1:0] wr_ready;
+  logic [WR_SOURCES-1:0] wr_rsp_valid;
+  logic [WR_SOURCES-1:0] wr_grant;
+  logic [WR_SOURCES-1:0] wr_hold_r;
+  mem_wr_req_t wr_req[WR_SOURCES];
+  logic [1:0] done_ctx;
+  logic [7:0] rd_tag;
+  logic [1:0] wr_tag;
+
+  // own log
+  logic own_log_valid;
+
+  assign phase_chain = phase_r == PH_EMIT_META || phase_r == PH_META;
+  assign phase_late  = phase_r == PH_STATES || phase_r == PH_LOG;
+
+  // phases
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= PH_IDLE;
+      emit_started_r <= 1'b0;
+    end else begin
+      emit_started_r <= 1'b0;
+      case (phase_r)
+        PH_IDLE: begin
+          if (i_start) begin
+            phase_r <= PH_ANCHOR;
+          end
+        end
+        PH_ANCHOR: begin
+          if (anchor_done) begin
+            phase_r <= anchor_found ? PH_EMIT_META : PH_FATAL;
+            emit_started_r <= 1'b1;
+          end
+        end
+        PH_EMIT_META: begin
+          if (!emit_started_r && !anchor_emit_busy) begin
+            phase_r <= PH_META;
+          end
+        end
+        PH_META: begin
+          if (meta_done) begin
+            phase_r <= PH_SEGMENTS;
+          end
+        end
+        PH_SEGMENTS: begin
+          if (records_done_r && load_done_r) begin
+            phase_r <= PH_EMIT_JOURNAL;
+            emit_started_r <= 1'b1;
+          end
+        end
+        PH_EMIT_JOURNAL: begin
+          if (!emit_started_r && !anchor_emit_busy) begin
+            phase_r <= PH_ANCHOR_GEN;
+          end
+        end
+        PH_ANCHOR_GEN: begin
+          if (i_anchor_gen_ready) begin
+            phase_r <= PH_ANCHOR_WAIT;
+          end
+        end
+        PH_ANCHOR_WAIT: begin
+          if (i_anchor_gen_done) begin
+            phase_r <= PH_POWER;
+          end
+        end
+        PH_POWER: begin
+          if (skip_power_r ? gen_taken_r : power_done) begin
+            phase_r <= PH_STATES;
+          end
+        end
+        PH_STATES: begin
+          if (step7_end) begin
+            phase_r <= PH_LOG;
+          end
+        end
+        PH_LOG: begin
+          if (!own_log_valid || i_log_ready && !power_log_valid) begin
+            phase_r <= PH_IDLE;
+          end
+        end
+        default: begin
+          if (i_log_ready && !power_log_valid) begin
+            phase_r <= PH_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign anchor_start = phase_r == PH_IDLE && i_start;
+  assign states_start = anchor_start;
+  assign anchor_emit = emit_started_r;
+  assign meta_start = phase_r == PH_EMIT_META && !emit_started_r && !anchor_emit_busy;
+  assign records_start = phase_r == PH_META && meta_done;
+  assign load_start = records_start;
+  assign power_start = phase_r == PH_ANCHOR_WAIT && i_anchor_gen_done && !skip_power_r;
+  assign states_finish = phase_r == PH_POWER && (skip_power_r ? gen_taken_r : power_done);
+
+  // step results
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PH_ANCHOR && anchor_done) begin
+      oldest_r <= anchor_oldest;
+      newest_gen_r <= '0;
+    end
+    if (anchor_load_valid && anchor_load_ready && anchor_load.kind == LOAD_GENERATION
+        && phase_r == PH_EMIT_META) begin
+      newest_gen_r <= anchor_load.generation;
+    end
+    if (records_start) begin
+      end_page_r   <= meta_end_page;
+      skip_power_r <= meta_end_page == oldest_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      errors_r <= '0;
+      gen_taken_r <= 1'b0;
+      records_open_r <= 1'b0;
+      records_done_r <= 1'b0;
+      load_done_r <= 1'b0;
+      finish_given_r <= 1'b0;
+      recount_taken_r <= 1'b0;
+      recount_done_r <= 1'b0;
+      hold_ended_r <= 1'b0;
+    end else if (anchor_start) begin
+      errors_r <= '0;
+      gen_taken_r <= 1'b0;
+      records_done_r <= 1'b0;
+      load_done_r <= 1'b0;
+      finish_given_r <= 1'b0;
+      recount_taken_r <= 1'b0;
+      recount_done_r <= 1'b0;
+      hold_ended_r <= 1'b0;
+    end else begin
+      if (meta_done && meta_error) begin
+        errors_r[ERR_META] <= 1'b1;
+      end
+      if (records_done && records_error || load_done && load_error) begin
+        errors_r[ERR_SEGMENTS] <= 1'b1;
+      end
+      if (power_done && power_error) begin
+        errors_r[ERR_POWER] <= 1'b1;
+      end
+      if (finish_given_r && !states_busy && states_error) begin
+        errors_r[ERR_STATES] <= 1'b1;
+      end
+      if (records_done) begin
+        records_done_r <= 1'b1;
+      end
+      if (load_done) begin
+        load_done_r <= 1'b1;
+      end
+
+      // the journal takes records only once it has the new generation
+      if (o_gen_valid && i_gen_ready) begin
+        gen_taken_r <= 1'b1;
+        records_open_r <= 1'b1;
+      end
+      if (states_finish) begin
+        finish_given_r <= 1'b1;
+      end
+      if (o_recount_valid && i_recount_taken) begin
+        recount_taken_r <= 1'b1;
+      end
+      if (recount_taken_r && i_recount_done) begin
+        recount_done_r <= 1'b1;
+      end
+      if (o_hold_end_valid && i_hold_end_ready) begin
+        hold_ended_r <= 1'b1;
+      end
+    end
+  end
+
+  assign step7_end = finish_given_r && !states_busy && recount_done_r && hold_ended_r;
+
+  // journal hand-over
+  assign o_anchor_load_valid = phase_r == PH_EMIT_JOURNAL && anchor_load_valid;
+  assign o_anchor_load = anchor_load;
+  assign anchor_load_ready = phase_r == PH_EMIT_JOURNAL || meta_load_ready;
+
+  assign o_anchor_gen_valid = phase_r == PH_ANCHOR_GEN;
+  assign o_anchor_gen_generation = newest_gen_r + 1'b1;
+  assign o_anchor_gen_page = end_page_r;
+
+  assign o_gen_valid = phase_r == PH_POWER && !gen_taken_r && (skip_power_r || power_recovered);
+  assign o_gen = '{
+          generation: newest_gen_r + 1'b1,
+          page: end_page_r,
+          slow: skip_power_r ? seq_t'(1) : power_slow,
+          scan: skip_power_r ? '0 : power_scan_set,
+          hold: 1'b1
+      };
+  assign o_jrestart_valid = o_gen_valid && i_gen_ready;
+  assign o_jrestart_oldest = oldest_r;
+
+  assign o_seq_set_valid = states_finish;
+  assign o_seq_set = skip_power_r ? seq_t'(1) : power_seq_restart;
+
+  assign o_hold_end_valid = phase_r == PH_STATES && !hold_ended_r;
+  assign o_recount_valid = phase_r == PH_STATES && !recount_taken_r;
+
+  // end of rebuild
+  assign own_log_valid = phase_r == PH_FATAL || phase_r == PH_LOG && errors_r != '0;
+  assign o_log_valid = power_log_valid || own_log_valid;
+  assign o_log = power_log_valid ? power_log : '{
+          code: phase_r == PH_FATAL ? LOG_FATAL : LOG_REBUILD_ERROR,
+          source: SRC_REBUILD,
+          info: '0,
+          lba: phase_r == PH_FATAL ? lba_t'(0) : lba_t'(errors_r),
+          ppa: '0
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done  <= 1'b0;
+      o_fatal <= 1'b0;
+    end else begin
+      o_done  <= phase_r == PH_LOG && (!own_log_valid || i_log_ready && !power_log_valid);
+      o_fatal <= phase_r == PH_FATAL && i_log_ready && !power_log_valid;
+    end
+  end
+
+  // shared read port, grant held while a request waits
+  assign rd_grant = rd_hold_r != '0 ? rd_hold_r : rd_valid & (~rd_valid + 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_hold_r  <= '0;
+      wr_hold_r  <= '0;
+      job_hold_r <= '0;
+    end else begin
+      rd_hold_r  <= o_mem_rd_req_valid && !i_mem_rd_req_ready ? rd_grant : '0;
+      wr_hold_r  <= o_mem_wr_req_valid && !i_mem_wr_req_ready ? wr_grant : '0;
+      job_hold_r <= o_job_valid && !i_job_ready ? job_grant : '0;
+    end
+  end
+
+  always_comb begin
+    o_mem_rd_req = '0;
+    for (int i = 0; i < RD_SOURCES; i++) begin
+      if (rd_grant[i]) begin
+        o_mem_rd_req = rd_req[i];
+      end
+    end
+  end
+
+  assign o_mem_rd_req_valid = rd_valid != '0;
+  assign rd_ready = rd_grant & {RD_SOURCES{i_mem_rd_req_ready}};
+
+  // read responses by tag
+  assign rd_tag = i_mem_rd_rsp.tag;
+
+  always_comb begin
+    rd_rsp_valid = '0;
+    if (i_mem_rd_rsp_valid) begin
+      if (rd_tag[7:6] == 2'b00) begin
+        rd_rsp_valid[phase_late?RD_STATES : RD_POWER] = 1'b1;
+      end else if (rd_tag[7:6] == 2'b01) begin
+        rd_rsp_valid[phase_chain?RD_META : RD_RECORDS] = 1'b1;
+      end else if (rd_tag[7:5] == 3'b101) begin
+        rd_rsp_valid[RD_LOAD] = 1'b1;
+      end else begin
+        rd_rsp_valid[RD_ANCHOR] = 1'b1;
+      end
+    end
+  end
+
+  // shared write port
+  assign wr_grant = wr_hold_r != '0 ? wr_hold_r : wr_valid & (~wr_valid + 1'b1);
+
+  always_comb begin
+    o_mem_wr_req = '0;
+    for (int i = 0; i < WR_SOURCES; i++) begin
+      if (wr_grant[i]) begin
+        o_mem_wr_req = wr_req[i];
+      end
+    end
+  end
+
+  assign o_mem_wr_req_valid = wr_valid != '0;
+  assign wr_ready = wr_grant & {WR_SOURCES{i_mem_wr_req_ready}};
+  assign wr_tag = i_mem_wr_rsp.tag[MEM_TAG_W-1-:2];
+
+  always_comb begin
+    wr_rsp_valid = '0;
+    if (i_mem_wr_rsp_valid) begin
+      if (wr_tag[1]) begin
+        wr_rsp_valid[WR_LOAD] = 1'b1;
+      end else if (wr_tag[0]) begin
+        wr_rsp_valid[WR_META] = 1'b1;
+      end else begin
+        wr_rsp_valid[WR_POWER] = 1'b1;
+      end
+    end
+  end
+
+  // shared scheduler port, completions by context
+  assign job_grant = job_hold_r != '0 ? job_hold_r : job_valid & (~job_valid + 1'b1);
+
+  always_comb begin
+    o_job = '0;
+    for (int i = 0; i < JOB_SOURCES; i++) begin
+      if (job_grant[i]) begin
+        o_job = job_req[i];
+      end
+    end
+  end
+
+  assign o_job_valid = job_valid != '0;
+  assign job_ready = job_grant & {JOB_SOURCES{i_job_ready}};
+  assign done_ctx = i_done.ctx[SCHED_CTX_W-1-:2];
+
+  always_comb begin
+    job_done_valid = '0;
+    if (i_done_valid) begin
+      case (done_ctx)
+        CTX_POWER:  job_done_valid[JOB_POWER] = 1'b1;
+        CTX_LOAD:   job_done_valid[JOB_LOAD] = 1'b1;
+        CTX_ANCHOR: job_done_valid[JOB_ANCHOR] = 1'b1;
+        default:    job_done_valid[phase_chain ? JOB_META : JOB_RECORDS] = 1'b1;
+      endcase
+    end
+  end
+
+  assign o_done_ready = done_ctx == CTX_POWER ? power_done_ready : 1'b1;
+
+  // step 1
+  mft_rebuild_anchor u_anchor (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_start           (anchor_start),
+      .o_done            (anchor_done),
+      .o_found           (anchor_found),
+      .o_number          (anchor_number),
+      .o_block           (anchor_block),
+      .o_oldest          (anchor_oldest),
+      .i_emit            (anchor_emit),
+      .i_emit_page       (phase_r == PH_EMIT_JOURNAL ? end_page_r : '0),
+      .o_load_valid      (anchor_load_valid),
+      .i_load_ready      (anchor_load_ready),
+      .o_load            (anchor_load),
+      .o_emit_busy       (anchor_emit_busy),
+      .o_job_valid       (job_valid[JOB_ANCHOR]),
+      .i_job_ready       (job_ready[JOB_ANCHOR]),
+      .o_job             (job_req[JOB_ANCHOR]),
+      .i_done_valid      (job_done_valid[JOB_ANCHOR]),
+      .i_done            (i_done),
+      .o_mem_rd_req_valid(rd_valid[RD_ANCHOR]),
+      .i_mem_rd_req_ready(rd_ready[RD_ANCHOR]),
+      .o_mem_rd_req      (rd_req[RD_ANCHOR]),
+      .i_mem_rd_rsp_valid(rd_rsp_valid[RD_ANCHOR]),
+      .i_mem_rd_rsp      (i_mem_rd_rsp)
+  );
+
+  // step 2
+  mft_rebuild_meta u_meta (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_load_valid      (anchor_load_valid && phase_r == PH_EMIT_META),
+      .o_load_ready      (meta_load_ready),
+      .i_load            (anchor_load),
+      .i_start           (meta_start),
+      .i_oldest          (oldest_r),
+      .o_done            (meta_done),
+      .o_error           (meta_error),
+      .o_end_page        (meta_end_page),
+      .o_ckpt_valid      (meta_ckpt_valid),
+      .i_ckpt_ready      (meta_ckpt_ready),
+      .o_ckpt_ppa        (meta_ckpt_ppa),
+      .o_ckpt_tag        (meta_ckpt_tag),
+      .o_ckpt_order      (meta_ckpt_order),
+      .o_job_valid       (job_valid[JOB_META]),
+      .i_job_ready       (job_ready[JOB_META]),
+      .o_job             (job_req[JOB_META]),
+      .i_done_valid      (job_done_valid[JOB_META]),
+      .i_done            (i_done),
+      .o_mem_rd_req_valid(rd_valid[RD_META]),
+      .i_mem_rd_req_ready(rd_ready[RD_META]),
+      .o_mem_rd_req      (rd_req[RD_META]),
+      .i_mem_rd_rsp_valid(rd_rsp_valid[RD_META]),
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .o_mem_wr_req_valid(wr_valid[WR_META]),
+      .i_mem_wr_req_ready(wr_ready[WR_META]),
+      .o_mem_wr_req      (wr_req[WR_META]),
+      .i_mem_wr_rsp_valid(wr_rsp_valid[WR_META]),
+      .i_mem_wr_rsp      (i_mem_wr_rsp)
+  );
+
+  // step 3, record pass
+  mft_rebuild_records u_records (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_start           (records_start),
+      .i_first_page      (oldest_r),
+      .i_end_page        (meta_end_page),
+      .o_done            (records_done),
+      .o_error           (records_error),
+      .o_pair_valid      (pair_valid),
+      .i_pair_ready      (pair_ready),
+      .o_pair            (pair),
+      .o_job_valid       (job_valid[JOB_RECORDS]),
+      .i_job_ready       (job_ready[JOB_RECORDS]),
+      .o_job             (job_req[JOB_RECORDS]),
+      .i_done_valid      (job_done_valid[JOB_RECORDS]),
+      .i_done            (i_done),
+      .o_mem_rd_req_valid(rd_valid[RD_RECORDS]),
+      .i_mem_rd_req_ready(rd_ready[RD_RECORDS]),
+      .o_mem_rd_req      (rd_req[RD_RECORDS]),
+      .i_mem_rd_rsp_valid(rd_rsp_valid[RD_RECORDS]),
+      .i_mem_rd_rsp      (i_mem_rd_rsp)
+  );
+
+  // step 3, segment load
+  // Stand-in until the segment load is built: it takes every checkpoint slot and pair and writes
+  // UNMAPPED over the whole mapping table, so only a namespace with no durable copy comes back
+  // whole. The load's ports are the signals load_*, snap_*, meta_ckpt_* and pair_*, with the
+  // context bits 01, read tags 0xA0 to 0xBF and write tags 0x80 up.
+  logic [BEAT_W-1:0] fill_total_r;
+  logic [BEAT_W-1:0] fill_sent_r;
+  logic [BEAT_W-1:0] fill_acked_r;
+  logic [AXI_ADDR_W-1:0] fill_addr_r;
+  logic fill_active_r;
+  logic fill_error_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_active_r <= 1'b0;
+      fill_sent_r   <= '0;
+      fill_acked_r  <= '0;
+      fill_error_r  <= 1'b0;
+    end else if (load_start) begin
+      fill_active_r <= 1'b1;
+      fill_sent_r   <= '0;
+      fill_acked_r  <= '0;
+      fill_error_r  <= 1'b0;
+    end else begin
+      if (wr_valid[WR_LOAD] && wr_ready[WR_LOAD]) begin
+        fill_sent_r <= fill_sent_r + 1'b1;
+      end
+      if (wr_rsp_valid[WR_LOAD]) begin
+        fill_acked_r <= fill_acked_r + 1'b1;
+        if (i_mem_wr_rsp.resp != AXI_RESP_OKAY) begin
+          fill_error_r <= 1'b1;
+        end
+      end
+      if (load_done) begin
+        fill_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_start) begin
+      fill_total_r <= BEAT_W'((33'(i_cfg.max_lba) + 33'd7) >> 3);
+      fill_addr_r  <= i_cfg.region_base + {i_cfg.table_page[AXI_ADDR_W-13:0], 12'd0};
+    end else if (wr_valid[WR_LOAD] && wr_ready[WR_LOAD]) begin
+      fill_addr_r <= fill_addr_r + BEAT_BYTES;
+    end
+  end
+
+  assign wr_valid[WR_LOAD] = fill_active_r && fill_sent_r != fill_total_r;
+  assign wr_req[WR_LOAD] = '{
+          addr: fill_addr_r,
+          data: {AXI_DATA_W{1'b1}},
+          strb: {AXI_STRB_W{1'b1}},
+          tag: 8'h80
+      };
+  assign load_done = fill_active_r && fill_acked_r == fill_total_r && fill_sent_r == fill_total_r
+      && records_done_r;
+  assign load_error = fill_error_r;
+  assign meta_ckpt_ready = 1'b1;
+  assign pair_ready = 1'b1;
+  assign snap_valid = 1'b0;
+  assign snap_sb = '0;
+  assign snap = '0;
+  assign job_valid[JOB_LOAD] = 1'b0;
+  assign job_req[JOB_LOAD] = '0;
+  assign rd_valid[RD_LOAD] = 1'b0;
+  assign rd_req[RD_LOAD] = '0;
+
+  // steps 4 to 6
+  mft_rebuild_power #(
+      .SCAN_ENTRIES(SCAN_ENTRIES),
+      .SCAN_DEPTH  (SCAN_DEPTH),
+      .ORDER_DEPTH (ORDER_DEPTH)
+  ) u_power (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_start           (power_start),
+      .i_first_page      (oldest_r),
+      .i_end_page        (end_page_r),
+      .o_recovered       (power_recovered),
+      .o_slow            (power_slow),
+      .o_scan_set        (power_scan_set),
+      .i_records_open    (records_open_r),
+      .o_done            (power_done),
+      .o_error           (power_error),
+      .o_seq_restart     (power_seq_restart),
+      .o_mem_rd_req_valid(rd_valid[RD_POWER]),
+      .i_mem_rd_req_ready(rd_ready[RD_POWER]),
+      .o_mem_rd_req      (rd_req[RD_POWER]),
+      .i_mem_rd_rsp_valid(rd_rsp_valid[RD_POWER]),
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .o_mem_wr_req_valid(wr_valid[WR_POWER]),
+      .i_mem_wr_req_ready(wr_ready[WR_POWER]),
+      .o_mem_wr_req      (wr_req[WR_POWER]),
+      .i_mem_wr_rsp_valid(wr_rsp_valid[WR_POWER]),
+      .i_mem_wr_rsp      (i_mem_wr_rsp),
+      .o_job_valid       (job_valid[JOB_POWER]),
+      .i_job_ready       (job_ready[JOB_POWER]),
+      .o_job             (job_req[JOB_POWER]),
+      .i_done_valid      (job_done_valid[JOB_POWER]),
+      .o_done_ready      (power_done_ready),
+      .i_done            (i_done),
+      .o_xreq_valid      (o_xreq_valid),
+      .i_xreq_ready      (i_xreq_ready),
+      .o_xreq            (o_xreq),
+      .i_xrsp_valid      (i_xrsp_valid && o_xlate_owned),
+      .o_event_valid     (event_valid),
+      .i_event_ready     (event_ready),
+      .o_event           (event_word),
+      .o_event_base      (event_base),
+      .o_log_valid       (power_log_valid),
+      .i_log_ready       (i_log_ready),
+      .o_log             (power_log)
+  );
+
+  assign o_xlate_owned = phase_r == PH_POWER;
+
+  // step 7, superblock states
+  mft_rebuild_states u_states (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_start           (states_start),
+      .o_cleared         (states_cleared),
+      .i_finish          (states_finish),
+      .o_busy            (states_busy),
+      .o_error           (states_error),
+      .i_snap_valid      (snap_valid),
+      .o_snap_ready      (snap_ready),
+      .i_snap_sb         (snap_sb),
+      .i_snap            (snap),
+      .i_event_valid     (event_valid),
+      .o_event_ready     (event_ready),
+      .i_event           (event_word),
+      .i_event_base      (event_base),
+      .o_mem_rd_req_valid(rd_valid[RD_STATES]),
+      .i_mem_rd_req_ready(rd_ready[RD_STATES]),
+      .o_mem_rd_req      (rd_req[RD_STATES]),
+      .i_mem_rd_rsp_valid(rd_rsp_valid[RD_STATES]),
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .o_restore_valid   (o_restore_valid),
+      .i_restore_ready   (i_restore_ready),
+      .o_restore         (o_restore)
+  );
+
+  logic unused_signals;
+  assign unused_signals = ^{anchor_number, anchor_block, meta_ckpt_valid, meta_ckpt_ppa,
+                            meta_ckpt_tag, meta_ckpt_order, pair_valid, pair, snap_ready,
+                            states_cleared, i_done_valid};
+
+  // checks
+  a_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_rd_req_valid && !i_mem_rd_req_ready |=> o_mem_rd_req_valid && $stable(
+      o_mem_rd_req
+  ));
+  a_write_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(
+      o_mem_wr_req
+  ));
+  a_job_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid && !i_job_ready |=> o_job_valid && $stable(
+      o_job
+  ));
+  a_log_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_log_valid && !i_log_ready |=> o_log_valid && $stable(
+      o_log
+  ));
+  a_gen_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_gen_valid && !i_gen_ready |=> o_gen_valid && $stable(
+      o_gen
+  ));
+  a_read_tag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_rd_rsp_valid && rd_tag[7] && rd_tag[7:5] != 3'b101 |-> rd_tag[7:5] == 3'b100
+      || rd_tag == 8'hC0);
+  a_completion_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done_valid |-> phase_r != PH_IDLE && phase_r != PH_FATAL);
+  a_events_while_collecting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_valid |-> !finish_given_r);
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == PH_IDLE);
+  a_anchor_gen_after_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_anchor_gen_done |-> phase_r == PH_ANCHOR_WAIT);
+  a_no_scan_log_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_LOG |=> !$rose(
+      power_log_valid
+  ));
+
+endmodule
