@@ -10,14 +10,15 @@ that the collector waits for the durable S_low to pass a victim's last sequence 
 asking the journal for a seal, while the held host adds no records. Until the journal is
 connected, the top answers every superblock-naming request and every journal barrier at once,
 takes every translation result and superblock event, gives the current S_low as the durable one
-and sends no metadata slot. A REBUILD start is answered with a fatal pulse.
+and sends no metadata slot.
 
 Of the rebuild steps below, step 1 (``mft_rebuild_anchor``), step 2 and the record pass of step 3
 (``mft_rebuild_meta``, ``mft_rebuild_records``, described with the checkpoint sub-modules), steps 4
 to 6 (``mft_rebuild_power``) and the superblock states of step 7 (``mft_rebuild_states``) are built
-with unit tests of their own. The segment load of step 3, the sequencing of the steps inside
-``mft_rebuild``, the hand-over of the new generation to the journal and the connection at the top
-are not built.
+with unit tests of their own. ``mft_rebuild_seq`` runs them in order and hands the new generation
+to the journal (Power-loss rebuild in the rebuild unit's section). The segment load of step 3 is
+not built, and a stand-in writes UNMAPPED over the whole table in its place, so the loaded table
+and the snapshots are missing whenever a checkpoint copy has a durable record.
 
 mft_rebuild
 ~~~~~~~~~~~
@@ -57,3 +58,12 @@ The protocol model (see Protocol models) settled the rest of the rebuild's choic
   durable open record comes back free, which is safe because no group of it was programmed.
 * A write whose only copy sits in an unreadable slot is lost, and its LBA returns the previous
   copy. The scan logs every unreadable page it skips.
+* The new generation is one above the newest generation the anchor record lists. The anchor
+  records it before the journal takes the generation start, and the journal takes the start
+  before any record of steps 4 and 6.
+* The sequence restart is loaded into placement before any superblock returns to the free pool,
+  so no metadata group of the new generation takes a number at or below one found on NAND.
+* With no journal page from J on, there is nothing to replay or scan: the recovered S_low and the
+  restart are 1 and the scan set is empty.
+* A step that reports an error does not stop the rebuild. Only a missing anchor record ends it in
+  the failed state.

@@ -271,8 +271,8 @@ their ready. They are routed by range:
    * - Read tags ``0xA0`` to ``0xBF``
      - Segment load
      -
-   * - Write tags ``0x00`` to ``0x3F``, ``0x40`` to ``0x7F``, ``0x80`` to ``0xFF``
-     - Chain read (``0x40``), segment load (``0x80`` up)
+   * - Write tags ``0x00``, ``0x40`` and ``0x80`` to ``0x9F``
+     - Chain read (``0x40``), segment load (``0x80`` to ``0x9F``)
      - ``mft_rebuild_power`` (``0x00``)
 
 The translation client ``XC_REBUILD`` carries the UPDATEs of steps 4 and 6 and then the lookups
@@ -307,6 +307,14 @@ states) does not stop the rebuild. The steps run to their end, and one ``LOG_REB
 entry gives the steps that reported an error as a mask in its LBA field (bit n for step n). Only
 an anchor search that finds no record ends the rebuild in the failed state, with ``o_fatal`` and
 a ``LOG_FATAL`` entry instead of the done pulse.
+
+Every UPDATE of steps 4 and 6 becomes a journal record, and the journal's pages can reach NAND
+only once step 7 has returned free superblocks to the pool for the metadata stream. Steps 4 and 6
+together must therefore give fewer records than the journal staging ring can hold before its
+first page is durable (about 254 pages of 504 records, 128,016 records), or the journal stops
+taking results and the rebuild does not end. This is not yet enforced. Replay's own records
+repeat pages that stay live from J on, so they could be kept out of the journal, and the
+superblock states and the sequence restart could be restored between steps 5 and 6.
 
 Steps 4 to 6
 ~~~~~~~~~~~~
