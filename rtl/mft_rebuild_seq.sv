@@ -180,7 +180,9 @@ module mft_rebuild_seq
   ckpt_pair_t pair;
 
   // segment load
+  logic load_clear;
   logic load_start;
+  logic pairs_done;
   logic load_done;
   logic load_error;
   logic snap_valid;
@@ -320,6 +322,8 @@ module mft_rebuild_seq
   assign meta_start = phase_r == PH_EMIT_META && !emit_started_r && !anchor_emit_busy;
   assign records_start = phase_r == PH_META && meta_done;
   assign load_start = records_start;
+  assign load_clear = anchor_start;
+  assign pairs_done = records_done;
   assign power_start = phase_r == PH_ANCHOR_WAIT && i_anchor_gen_done && !skip_power_r;
   assign states_finish = phase_r == PH_POWER && (skip_power_r ? gen_taken_r : power_done);
 
@@ -642,10 +646,11 @@ module mft_rebuild_seq
   );
 
   // step 3, segment load
-  // Stand-in until the segment load is built: it takes every checkpoint slot and pair and writes
+  // Stand-in until mft_rebuild_load is built: it takes every checkpoint slot and pair and writes
   // UNMAPPED over the whole mapping table, so only a namespace with no durable copy comes back
-  // whole. The load's ports are the signals load_*, snap_*, meta_ckpt_* and pair_*, with the
-  // context bits 01, read tags 0xA0 to 0xBF and write tags 0x80 up.
+  // whole. The load connects to load_clear, load_start, meta_ckpt_*, pair_*, pairs_done,
+  // load_done, load_error, snap_* and the JOB_LOAD, RD_LOAD and WR_LOAD places of the shared
+  // ports, with context bits 01, read tags 0xA0 to 0xBF and write tags 0x80 to 0x9F.
   logic [BEAT_W-1:0] fill_total_r;
   logic [BEAT_W-1:0] fill_sent_r;
   logic [BEAT_W-1:0] fill_acked_r;
@@ -790,7 +795,7 @@ module mft_rebuild_seq
   logic unused_signals;
   assign unused_signals = ^{anchor_number, anchor_block, meta_ckpt_valid, meta_ckpt_ppa,
                             meta_ckpt_tag, meta_ckpt_order, pair_valid, pair, snap_ready,
-                            states_cleared, i_done_valid};
+                            states_cleared, i_done_valid, load_clear, pairs_done};
 
   // checks
   a_read_held :
