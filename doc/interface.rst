@@ -34,8 +34,14 @@ edge of ``i_clk``.
    * - ``READ_DISTURB``
      - 1
      - Per-block read counters that flag refresh at ``RD_LIMIT``.
+   * - ``SCAN_ENTRIES``
+     - 16,777,216
+     - Entries of the rebuild's scan array (8 bytes each, a power of two). A rebuild clears the
+       whole array, and a scanned slot whose sequence number lies this far above S_low or more
+       ends the rebuild with an error. The top-level tests build with 131,072.
 
-The four shipped builds are the default and each option set to 0 alone. The options change
+The four shipped builds are the default and each option set to 0 alone, all with the default
+``SCAN_ENTRIES``. The options change
 no port, register address or encoding. A register of a left-out feature reads 0 and ignores
 writes.
 
@@ -650,7 +656,7 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
    * - Rebuild arrays
      - ``REBUILD_PAGE``
      - Journal page index of rebuild (64 pages), eight replay buffers, then the scan array of
-       rebuild (8 bytes an entry, 16,777,216 entries)
+       rebuild (8 bytes an entry, ``SCAN_ENTRIES`` entries)
    * - Block remap
      - ``REMAP_PAGE``
      - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``

@@ -3,7 +3,8 @@ module mft_top
 #(
     parameter bit MAP_CACHE = 1'b1,
     parameter bit HOT_COLD = 1'b1,
-    parameter bit READ_DISTURB = 1'b1
+    parameter bit READ_DISTURB = 1'b1,
+    parameter int unsigned SCAN_ENTRIES = 16777216
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -115,6 +116,26 @@ module mft_top
   logic format_done;
   logic rebuild_start;
   logic rebuild_done;
+  logic rb_restore_valid;
+  logic rb_restore_ready;
+  sb_restore_t rb_restore;
+  logic rb_seq_set_valid;
+  seq_t rb_seq_set;
+  logic recount_done;
+  logic rb_jrestart_valid;
+  jpage_t rb_jrestart_oldest;
+  logic rb_anchor_load_valid;
+  mft_journal_ckpt_pkg::anchor_load_t rb_anchor_load;
+  logic rb_anchor_gen_valid;
+  logic rb_anchor_gen_ready;
+  logic [JGEN_W-1:0] rb_anchor_gen_generation;
+  jpage_t rb_anchor_gen_page;
+  logic rb_anchor_gen_done;
+  logic rb_gen_valid;
+  logic rb_gen_ready;
+  jgen_t rb_gen;
+  logic rb_hold_end_valid;
+  logic rb_hold_end_ready;
   logic fatal;
   logic recount_busy;
   sb_t sb_select;
@@ -614,8 +635,8 @@ module mft_top
       .o_mem_wr_req          (mem_wr_req[MC_PLACE]),
       .i_mem_wr_rsp_valid    (mem_wr_rsp_valid[MC_PLACE]),
       .i_mem_wr_rsp          (mem_wr_rsp[MC_PLACE]),
-      .i_seq_set_valid       (format_start),
-      .i_seq_set             (SEQ_W'(1)),
+      .i_seq_set_valid       (format_start || rb_seq_set_valid),
+      .i_seq_set             (format_start ? SEQ_W'(1) : rb_seq_set),
       .o_seq_head            (seq_head),
       .o_slow                (slow),
       .o_prog_fail_valid     (prog_fail_valid),
@@ -697,7 +718,6 @@ module mft_top
   );
 
   // block manager
-  // Nothing waits for the end of a recount, and rebuild restores no superblock state yet.
   mft_blkmgr u_blkmgr (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -773,7 +793,7 @@ module mft_top
       .o_recount_start_ready(recount_start_ready),
       .o_recount_wanted     (recount_wanted),
       .o_recount_busy       (recount_busy),
-      .o_recount_done       (),
+      .o_recount_done       (recount_done),
       .o_mem_rd_req_valid   (mem_rd_req_valid[MC_BLKMGR]),
       .i_mem_rd_req_ready   (mem_rd_req_ready[MC_BLKMGR]),
       .o_mem_rd_req         (mem_rd_req[MC_BLKMGR]),
@@ -792,9 +812,9 @@ module mft_top
       .i_free_push_valid    (pool_push_valid),
       .o_free_push_ready    (pool_push_ready),
       .i_free_push          (pool_push),
-      .i_restore_valid      (1'b0),
-      .o_restore_ready      (),
-      .i_restore            ('0),
+      .i_restore_valid      (rb_restore_valid),
+      .o_restore_ready      (rb_restore_ready),
+      .i_restore            (rb_restore),
       .i_result_valid       (bm_result_valid),
       .o_result_ready       (bm_result_ready),
       .i_result             (result),
@@ -1165,7 +1185,8 @@ module mft_top
 
   // format and rebuild
   mft_rebuild #(
-      .SPARE_SLOTS(SPARE_SLOTS)
+      .SPARE_SLOTS (SPARE_SLOTS),
+      .SCAN_ENTRIES(SCAN_ENTRIES)
   ) u_rebuild (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -1204,15 +1225,41 @@ module mft_top
       .o_recount_start_valid(recount_start_valid),
       .i_recount_start_ready(recount_start_ready),
       .i_recount_wanted     (recount_wanted),
+      .i_recount_done       (recount_done),
       .o_xreq_valid         (xreq_valid[XC_REBUILD]),
       .i_xreq_ready         (xreq_ready[XC_REBUILD]),
       .o_xreq               (xreq[XC_REBUILD]),
       .i_xrsp_valid         (xrsp_valid[XC_REBUILD]),
       .i_xrsp               (xrsp[XC_REBUILD]),
+      .o_restore_valid      (rb_restore_valid),
+      .i_restore_ready      (rb_restore_ready),
+      .o_restore            (rb_restore),
+      .o_seq_set_valid      (rb_seq_set_valid),
+      .o_seq_set            (rb_seq_set),
+      .o_jrestart_valid     (rb_jrestart_valid),
+      .o_jrestart_oldest    (rb_jrestart_oldest),
+      .o_anchor_load_valid  (rb_anchor_load_valid),
+      .o_anchor_load        (rb_anchor_load),
+      .o_anchor_gen_valid   (rb_anchor_gen_valid),
+      .i_anchor_gen_ready   (rb_anchor_gen_ready),
+      .o_anchor_gen_generation(rb_anchor_gen_generation),
+      .o_anchor_gen_page    (rb_anchor_gen_page),
+      .i_anchor_gen_done    (rb_anchor_gen_done),
+      .o_gen_valid          (rb_gen_valid),
+      .i_gen_ready          (rb_gen_ready),
+      .o_gen                (rb_gen),
+      .o_hold_end_valid     (rb_hold_end_valid),
+      .i_hold_end_ready     (rb_hold_end_ready),
       .o_log_valid          (log_valid[SRC_REBUILD]),
       .i_log_ready          (log_ready[SRC_REBUILD]),
       .o_log                (log_entry[SRC_REBUILD])
   );
+
+  // The journal is not connected yet, so the rebuild's generation hand-over is never answered.
+  assign rb_anchor_gen_ready = 1'b0;
+  assign rb_anchor_gen_done = 1'b0;
+  assign rb_gen_ready = 1'b0;
+  assign rb_hold_end_ready = 1'b0;
 
   // memory ports of later units
   assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
@@ -1282,6 +1329,16 @@ module mft_top
   logic unused_later;
   assign unused_later = ^{
     log_ready,
+    rb_jrestart_valid,
+    rb_jrestart_oldest,
+    rb_anchor_load_valid,
+    rb_anchor_load,
+    rb_anchor_gen_valid,
+    rb_anchor_gen_generation,
+    rb_anchor_gen_page,
+    rb_gen_valid,
+    rb_gen,
+    rb_hold_end_valid,
     mem_rd_req_ready[MC_PLACE],
     mem_rd_rsp_valid[MC_PLACE],
     mem_rd_rsp[MC_PLACE],
