@@ -327,6 +327,135 @@ read and every pair has been taken.
      - ``mem_rd_req_t``, ``mem_rd_rsp_t``
      - ``MC_REBUILD`` index and page beat reads, every response taken
 
+Segment load of rebuild
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``mft_rebuild_load`` is the rest of step 3. It collects the checkpoint slots of the chain read
+and the pairs of the record pass in two DRAM tables, and then loads the newest usable copy of
+every segment, the superblock-table snapshot and the block-remap snapshot with READ jobs. A
+segment with no pair is written with UNMAPPED.
+
+.. list-table:: Ports of ``mft_rebuild_load``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``i_clear``
+     - in
+     - 1
+     - Pulse at the start of a rebuild, before the first checkpoint slot. Clears both tables and
+       the error flag.
+   * - ``i_slot_valid``, ``o_slot_ready``, ``i_slot_ppa``, ``i_slot_tag``, ``i_slot_order``
+     - in, out, in
+     - 1, 1, ``ppa_t``, ``lba_t``, ``meta_order_t``
+     - Trusted checkpoint slots of the chain read. Ready is low until the tables are cleared.
+   * - ``i_start``
+     - in
+     - 1
+     - Pulse once the chain read has ended
+   * - ``i_pair_valid``, ``o_pair_ready``, ``i_pair``
+     - in, out, in
+     - 1, 1, ``ckpt_pair_t``
+     - Pairs of the record pass, in page order
+   * - ``i_pairs_done``
+     - in
+     - 1
+     - Pulse once the record pass has ended
+   * - ``o_done``, ``o_error``
+     - out
+     - 1, 1
+     - Done pulse, error flag held until the next ``i_clear``
+   * - ``o_snap_valid``, ``i_snap_ready``, ``o_snap_sb``, ``o_snap``
+     - out, in, out, out
+     - 1, 1, ``sb_t``, 128
+     - Superblock-table snapshot entries for ``mft_rebuild_states``, superblock 0 upwards
+   * - ``o_job_*``, ``i_done_*``
+     -
+     - ``sched_job_t``, ``sched_done_t``
+     - ``SC_REBUILD`` READs of copy pages, every completion taken
+   * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``, ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
+     -
+     - ``mem_rd_req_t``, ``mem_rd_rsp_t``, ``mem_wr_req_t``, ``mem_wr_rsp_t``
+     - ``MC_REBUILD`` table reads and writes, UNMAPPED fill, every response taken
+
+The two tables lie in the scan array, above the read buffers of the chain read, and are cleared
+to all ones one beat a cycle after ``i_clear``. Step 5 clears the scan array again before it
+uses it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pages from ``REBUILD_PAGE``
+     - Content
+   * - 104 to 163
+     - Segment table: the location PPA of the newest pair of segment s at byte ``4 s``
+   * - 164 on
+     - Slot table: one beat per checkpoint tag, beats 0 to 3 for the superblock-table snapshot
+       pages, 4 to 259 for the remap snapshot pages and ``260 + p`` for table page p
+
+A beat of the slot table holds four candidates of 64 bits, each a slot's PPA in bits 31:0 and
+its placement order in bits 60:32 (chain place, wordline, die, channel, page within the
+wordline, plane, slot, most significant first). A PPA of all ones marks an empty candidate. A
+slot is added with a read of its beat and a write of one candidate. It takes an empty place, or
+when all four are full the place of the oldest one if the slot is newer, and is otherwise
+dropped. So each tag keeps its four newest slots in placement order. Up to 16 slots are in this
+read and write at a time, and a slot whose beat is already in flight waits. A slot with a tag
+beyond the table pages of ``MAX_LBA``, beyond page 3 of the superblock table or beyond the
+remap pages of ``GEO_SUPERBLOCKS`` is passed over.
+
+A pair writes its location PPA over the segment's entry. Pairs arrive in page order, so the last
+write is the newest copy. A pair waits while an earlier write to the same entry is outstanding,
+because the manager may reorder writes of different tags. The locations of the two snapshots
+are kept in registers.
+
+Once ``i_pairs_done`` has arrived and every slot and pair write has its response, the load
+visits the superblock-table snapshot, the remap snapshot and the table segments 0 upwards. A
+visit of a segment with a location reads the segment's slot beats (up to 32 outstanding) into a
+64-beat RAM, and the candidate whose PPA equals the location gives the location's order. Each
+page is then loaded from the oldest candidate at or after that order, one page a cycle. This is
+the first trusted slot of the tag at or after the location in placement order, as long as no
+more than three newer slots of the tag exist. The READ is sent with handle ``REGION_HANDLE_BASE``
+plus the page's place:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Region page of page k
+   * - Table segment s
+     - ``TABLE_PAGE + 64 s + k``
+   * - Superblock-table snapshot
+     - ``JOURNAL_PAGE + 256 + k`` (the snapshot pages of journal staging)
+   * - Block-remap snapshot
+     - ``REMAP_PAGE + k``
+
+A table segment without a location, or a page without a candidate, is written with all ones, one
+beat a cycle. Segment s has pages ``64 s`` up to the last table page of ``MAX_LBA``. After every
+READ has completed, the beats of the superblock-table snapshot pages are read back from journal
+staging and leave as ``o_snap_*`` entries, two a beat, for superblocks 0 to
+``GEO_SUPERBLOCKS`` - 1. Without a location for the superblock-table snapshot no entry leaves.
+
+.. list-table:: Job context and memory tags
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``ctx`` 31:30, 23:22, 21:0
+     - ``01``, copy kind (0 table, 1 superblock table, 2 remap), page
+   * - Read tags ``0xA0`` to ``0xAF``
+     - Slot beats being added, by place in flight
+   * - Read tags ``0xA0`` to ``0xBF``
+     - Segment table beats, slot beats of a visit and snapshot beats, by beat number modulo 32
+   * - Write tags ``0x80``, ``0x81``, ``0x84`` to ``0x87``, ``0x90`` to ``0x9F``
+     - Table clearing, UNMAPPED fill, pair writes, candidate writes
+
+``o_error`` reports a DRAM answer other than OKAY, a pair of a segment beyond ``MAX_LBA``, a
+location found among no candidate of its segment, a page of a located copy without a
+candidate, and a READ that is not clean or corrected. The load then still runs to its end. A
+page whose READ failed holds what the sequencer wrote, so the rebuild must not be trusted.
+
 Verification
 ~~~~~~~~~~~~
 
@@ -371,22 +500,34 @@ Verification
        without a done, a pair cut by the record count, unreadable pages, an index that wraps, an
        empty range and a reset in a pass: every pair against the testbench's list and the error
        flag
+   * - ``rebuild_load``
+     - Rounds of copies placed by the testbench with failed programs placed again, pages that
+       failed and still read whole, copies newer than the newest durable pair and older than J,
+       slots with tags beyond the limits, no durable pair, part of a round durable, a location
+       slot that no longer reads and a page whose READ fails, with DRAM garbage before the
+       clearing, writes that land in any order and a reset in a load: every table page, remap
+       page and snapshot entry against the testbench's own choice of slot, READs only of trusted
+       slots and each page once, writes only inside the load's areas, no tag in use twice and
+       the error flag
 
 Limits
 ~~~~~~
 
-The oldest live J moves only at the end of a round, to the J of the round's first copy, so
-journal pages are kept for up to two rounds where one would do. An anchor group whose program
-fails is not yet handed back by the error handler, so the anchor waits for it. A new generation
-while all 64 generation places are live fails an assertion and is not otherwise refused. Metadata
-summaries hold the checkpoint tags of their slots, because the staging writer copies each slot's
-LBA field. These modules are not yet instantiated by the journal core or the rebuild unit, or run
-at the top level. The chain read takes a journal page of any copy that is trusted and whose
-header passes the generation rule, so two good copies of one page (a program reported failed that
-still reads back whole) leave whichever was written last in the index. Of step 3 only the record
-pass is built. The matching of a copy's pages (the first trusted checkpoint slot of each tag at or
-after the location in placement order, for which the chain read offers the order of every
-checkpoint slot), the READs of table pages into the table area, the all-ones fill of segments
-never copied and the hand-over of the snapshots are not built. Because the chain read offers the
-checkpoint slots before the record pass has found the pairs, that matching needs either a second
-chain read or a list of the slots in DRAM.
+The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
+pages are kept for up to two rounds where one would do. An anchor group whose program fails is not
+yet handed back by the error handler, so the anchor waits for it. A new generation while all 64
+generation places are live fails an assertion and is not otherwise refused. Metadata summaries hold
+the checkpoint tags of their slots, because the staging writer copies each slot's LBA field. These
+modules are not yet instantiated by the journal core or the rebuild unit, or run at the top level.
+The chain read takes a journal page of any copy that is trusted and whose header passes the
+generation rule, so two good copies of one page (a program reported failed that still reads back
+whole) leave whichever was written last in the index. The segment load keeps only the four newest
+slots of each tag, so a page whose wanted slot has four or more newer slots of the same tag behind
+it (copies newer than the newest durable pair, or pages that failed and still read back whole) is
+loaded from a newer copy or reported as missing. A location slot that no longer reads is not found
+among the candidates, and its segment is then filled with UNMAPPED and reported as an error,
+although its other pages may still be readable. The load visits one segment at a time and reads the
+segment table entry of every segment, so a visit of a never-copied segment waits for one DRAM round
+trip. The interface specification asks for the remap snapshot to be written over the remap area
+before any superblock other than superblock 0 is read, but the chain read reads the chain's
+superblocks with the factory remap before step 3 can know where that snapshot is.
