@@ -15,9 +15,9 @@ and sends no metadata slot. A REBUILD start is answered with a fatal pulse.
 Of the rebuild steps below, step 1 (``mft_rebuild_anchor``), step 2 and the record pass of step 3
 (``mft_rebuild_meta``, ``mft_rebuild_records``, described with the checkpoint sub-modules), steps 4
 to 6 (``mft_rebuild_power``) and the superblock states of step 7 (``mft_rebuild_states``) are built
-with unit tests of their own. The segment load of step 3, the sequencing of the steps inside
-``mft_rebuild``, the hand-over of the new generation to the journal and the connection at the top
-are not built.
+with unit tests of their own, and so is the segment load of step 3 (``mft_rebuild_load``). The
+sequencing of the steps inside ``mft_rebuild``, the hand-over of the new generation to the
+journal and the connection at the top are not built.
 
 mft_rebuild
 ~~~~~~~~~~~

@@ -84,6 +84,11 @@ The unit is ``mft_rebuild`` with these sub-modules.
      - Lookups of the recount walk
    * - ``mft_rebuild_power``
      - Sequencing of steps 4 to 6, scan array clearing and writes, sequence restart
+   * - ``mft_rebuild_load``
+     - Step 3 after the record pass: checkpoint slots and pairs collected in DRAM, READs of the
+       newest usable copy of each segment and of both snapshots, UNMAPPED over never-copied
+       segments, snapshot entries for ``mft_rebuild_states`` (described with the checkpoint
+       sub-modules of the journal)
    * - ``mft_rebuild_states``
      - Superblock states from the snapshot and the replayed records, capacities from the block
        remap, restores into the block manager
