@@ -427,9 +427,9 @@ Unit tests
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``journal_ckpt``, ``journal_anchor``, ``place_anchor``, ``rebuild_anchor``,
-       ``rebuild_meta``, ``rebuild_records``
+       ``rebuild_meta``, ``rebuild_records``, ``rebuild_load``
      - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the
-       rebuild's anchor search, metadata chain read and record pass, each against a model of its own (see the checkpoint and anchor
+       rebuild's anchor search, metadata chain read, record pass and segment load, each against a model of its own (see the checkpoint and anchor
        sub-modules of the journal)
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
