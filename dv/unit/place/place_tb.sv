@@ -557,6 +557,7 @@ module place_tb;
   xlate_rsp_t xrsp_q[$];
   longint unsigned xrsp_due[$];
   sb_t named_q[$];
+  stream_e alloc_stream_q[$];
   longint unsigned named_due[$];
   mem_wr_req_t mem_q[$];
   longint unsigned mem_due[$];
@@ -675,6 +676,7 @@ module place_tb;
     xrsp_q.delete();
     xrsp_due.delete();
     named_q.delete();
+    alloc_stream_q.delete();
     named_due.delete();
     mem_q.delete();
     mem_due.delete();
@@ -864,7 +866,7 @@ module place_tb;
     if (g[0].ppa != j.ppa) fail("job ppa is not the first slot address");
     if (j.cls != ((stream == STREAM_RELOC) ? CLS_RELOC : (stream == STREAM_META) ? CLS_META : CLS_HOST_PROG))
       fail("job class does not match the stream");
-    if (stream != STREAM_META && !sb_named.exists(block))
+    if (g[0].oob.kind != KIND_ANCHOR && !sb_named.exists(block))
       fail($sformatf("superblock %0d programmed before it was named", block));
     if (page_base % 3 != 0) fail("group does not start a wordline");
 
@@ -1339,6 +1341,14 @@ module place_tb;
       if (alloc_req_valid && alloc_req_ready) begin
         if ((alloc_req == STREAM_HOT || alloc_req == STREAM_COLD) && free_count <= cfg.reserve)
           fail("host stream got a superblock at the reserve");
+        alloc_stream_q.push_back(alloc_req);
+      end
+      // a metadata superblock is named unasked, as the journal does once its anchor is written
+      if (alloc_rsp_valid && alloc_rsp_ready && alloc_stream_q.size() > 0) begin
+        if (alloc_stream_q.pop_front() == STREAM_META) begin
+          named_q.push_back(alloc_rsp);
+          named_due.push_back(cycle + 50 + ($urandom % 200));
+        end
       end
       if (wr_req_valid && wr_req_ready) begin
         if (wr_req.addr[4:0] != '0) fail("unaligned staging write");
@@ -1908,9 +1918,6 @@ module place_tb;
 
     // metadata groups whose program fails: anchor slots come back failed and are not placed
     // again, journal slots are placed again and come back from their new location
-    // These cases run only in the test place_meta_fail, which does not pass yet: metadata
-    // superblocks are now named unasked after their anchor, and an anchor slot is a group of its
-    // own at the PPA in aux.
     if ($test$plusargs("meta_fail")) begin
       meta_case(KIND_ANCHOR);
       meta_case(KIND_JOURNAL);
