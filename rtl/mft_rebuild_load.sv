@@ -119,14 +119,14 @@ module mft_rebuild_load
     remap_pages_r <= 9'((12'(i_cfg.superblocks) + 12'd3) >> 2);
     snap_beats_r <= SB_W'((12'(i_cfg.superblocks) + 12'd1) >> 1);
     segment_beats_r <= (CLEAR_W'(segments_r) + CLEAR_W'(7)) >> 3;
-    clear_beats_r <= CLEAR_W'(segment_beats_r) + CLEAR_W'(TABLE_BEAT) + CLEAR_W'(table_pages_r);
+    clear_beats_r <= segment_beats_r + CLEAR_W'(TABLE_BEAT) + CLEAR_W'(table_pages_r);
   end
 
   // phases
   logic clear_go;
   logic [CLEAR_W-1:0] clear_sent_r;
+  logic [AXI_ADDR_W-1:0] clear_addr_r;
   logic [PENDING_W-1:0] clear_out_r;
-  logic clear_slot_table;
   logic start_seen_r;
   logic pairs_done_r;
   logic error_r;
@@ -140,7 +140,16 @@ module mft_rebuild_load
   ppa_t remap_location;
 
   assign clear_go = state_r == LD_CLEAR && clear_sent_r != clear_beats_r && i_mem_wr_req_ready;
-  assign clear_slot_table = clear_sent_r >= segment_beats_r;
+
+  // the segment table and then the slot table, one running address
+  always_ff @(posedge i_clk) begin
+    if (i_clear) begin
+      clear_addr_r <= segment_beats_r == '0 ? slot_base_r : segment_base_r;
+    end else if (clear_go) begin
+      clear_addr_r <= clear_sent_r + 1'b1 == segment_beats_r ? slot_base_r :
+          clear_addr_r + AXI_ADDR_W'(32);
+    end
+  end
   assign walk_start = state_r == LD_COLLECT && pairs_done_r && slots_idle;
 
   always_ff @(posedge i_clk) begin
@@ -300,6 +309,8 @@ module mft_rebuild_load
   logic [SNAP_BEAT_W:0] snap_sent_r;
   logic [SNAP_BEAT_W:0] snap_left_r;
   logic [SNAP_TAGS-1:0] snap_busy_r;
+  logic [SNAP_TAGS-1:0] snap_set;
+  logic [SNAP_TAGS-1:0] snap_clear;
   logic [SNAP_BEAT_W-1:0] snap_beat_r[SNAP_TAGS];
   logic [$clog2(SNAP_TAGS+1)-1:0] snap_out_r;
   logic [$clog2(SNAP_DEPTH+1)-1:0] snap_count;
@@ -341,9 +352,8 @@ module mft_rebuild_load
       if (snap_go) begin
         snap_sent_r <= snap_sent_r + 1'b1;
       end
-      snap_busy_r <= (snap_busy_r | (snap_go ? SNAP_TAGS'(1) << snap_sent_r[SNAP_TAG_W-1:0] : '0)) &
-          ~(snap_back ? SNAP_TAGS'(1) << snap_back_tag : '0);
-      snap_out_r <= snap_out_r + $bits(snap_out_r)'(snap_go) - $bits(snap_out_r)'(snap_back);
+      snap_busy_r <= (snap_busy_r | snap_set) & ~snap_clear;
+      snap_out_r  <= snap_out_r + $bits(snap_out_r)'(snap_go) - $bits(snap_out_r)'(snap_back);
       if (o_snap_valid && i_snap_ready) begin
         snap_lane_r <= !snap_last_lane;
       end
@@ -351,6 +361,13 @@ module mft_rebuild_load
         snap_left_r <= snap_left_r - 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    snap_set   = '0;
+    snap_clear = '0;
+    if (snap_go) snap_set[snap_sent_r[SNAP_TAG_W-1:0]] = 1'b1;
+    if (snap_back) snap_clear[snap_back_tag] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -393,19 +410,7 @@ module mft_rebuild_load
         tag: SNAP_TAG | MEM_TAG_W'(snap_sent_r[SNAP_TAG_W-1:0])
     };
     o_mem_wr_req_valid = 1'b0;
-    o_mem_wr_req = '{
-        addr:
-        (
-        clear_slot_table ? slot_base_r - AXI_ADDR_W'({segment_beats_r, 5'h00}) : segment_base_r
-        ) +
-        AXI_ADDR_W
-        '(
-        {clear_sent_r, 5'h00}
-        ),
-        data: '1,
-        strb: '1,
-        tag: CLEAR_TAG
-    };
+    o_mem_wr_req = '{addr: clear_addr_r, data: '1, strb: '1, tag: CLEAR_TAG};
     case (state_r)
       LD_CLEAR: begin
         o_mem_wr_req_valid = clear_sent_r != clear_beats_r;

@@ -69,7 +69,7 @@ module mft_rebuild_load_slots
     logic [FLIGHT_W-1:0] entry;
   } lane_write_t;
 
-  // slot intake: beat and candidate
+  // slot intake
   logic a_valid_r;
   logic a_keep_r;
   logic [BEAT_W-1:0] a_beat_r;
@@ -213,7 +213,7 @@ module mft_rebuild_load_slots
 
   assign o_mem_rd_req_valid = rq_valid_r;
 
-  // candidate choice: an empty place, else the oldest one if the slot is newer
+  // an empty place first, else the oldest candidate if the slot is newer
   logic r1_valid_r;
   logic r1_ok_r;
   logic [FLIGHT_W-1:0] r1_entry_r;
@@ -321,7 +321,7 @@ module mft_rebuild_load_slots
       .o_full ()
   );
 
-  // pairs: snapshot locations in registers, segment locations written to the segment table
+  // snapshot locations in registers, segment locations in the segment table
   logic p_valid_r;
   ckpt_pair_t p_r;
   logic p_table;

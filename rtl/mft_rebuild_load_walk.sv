@@ -120,7 +120,7 @@ module mft_rebuild_load_walk
   assign chunk_left = total_r - chunk_next;
   assign fill_push_segment = state_r == WK_FILL && fill_room;
 
-  // visits: the superblock-table snapshot, the remap snapshot, then the table segments
+  // both snapshots first, then the table segments
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= WK_IDLE;
@@ -267,11 +267,17 @@ module mft_rebuild_load_walk
 
   // slot beats of the visit, out of order by tag into the visit ram
   logic [READ_TAGS-1:0] tag_busy_r;
+  logic [READ_TAGS-1:0] tag_set;
+  logic [READ_TAGS-1:0] tag_clear;
   logic [READ_TAGS-1:0] tag_high_r;
   logic beat_go;
   logic beat_back;
   logic [VISIT_W-1:0] beat_index;
   logic [21:0] beat_base;
+  logic [21:0] beat_base_r;
+  logic [AXI_ADDR_W-1:0] beat_addr_r;
+  logic [1:0] beat_wait_r;
+  logic beat_want;
   logic [LANES-1:0] lane_hit;
   logic [ORDER_W-1:0] hit_order;
 
@@ -284,13 +290,33 @@ module mft_rebuild_load_walk
     beat_base = beat_base + 22'(chunk_r);
   end
 
-  assign beat_go = state_r == WK_BEATS && sent_r != beats_r &&
-      !tag_busy_r[sent_r[READ_TAG_W-1:0]] && i_mem_rd_req_ready;
+  // the first beat address of a pass settles over two cycles, one add in each
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_wait_r <= 2'd2;
+    end else if (state_r != WK_BEATS || arrived_r == beats_r) begin
+      beat_wait_r <= 2'd2;
+    end else if (beat_wait_r != '0) begin
+      beat_wait_r <= beat_wait_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_base_r <= beat_base;
+    if (beat_wait_r == 2'd1) begin
+      beat_addr_r <= i_slot_base + AXI_ADDR_W'({beat_base_r, 5'h00});
+    end else if (beat_go) begin
+      beat_addr_r <= beat_addr_r + AXI_ADDR_W'(32);
+    end
+  end
+
+  assign beat_want = state_r == WK_BEATS && beat_wait_r == '0 && sent_r != beats_r &&
+      !tag_busy_r[sent_r[READ_TAG_W-1:0]];
+  assign beat_go = beat_want && i_mem_rd_req_ready;
   assign beat_back = state_r == WK_BEATS && rsp_valid_r;
   assign beat_index = {tag_high_r[rsp_tag_r], rsp_tag_r};
 
-  assign o_mem_rd_req_valid = (state_r == WK_LOCATE && !locate_sent_r) ||
-      (state_r == WK_BEATS && sent_r != beats_r && !tag_busy_r[sent_r[READ_TAG_W-1:0]]);
+  assign o_mem_rd_req_valid = (state_r == WK_LOCATE && !locate_sent_r) || beat_want;
 
   always_comb begin
     if (state_r == WK_LOCATE) begin
@@ -299,10 +325,7 @@ module mft_rebuild_load_walk
           tag: READ_TAG
       };
     end else begin
-      o_mem_rd_req = '{
-          addr: i_slot_base + AXI_ADDR_W'({beat_base + 22'(sent_r), 5'h00}),
-          tag: READ_TAG | MEM_TAG_W'(sent_r[READ_TAG_W-1:0])
-      };
+      o_mem_rd_req = '{addr: beat_addr_r, tag: READ_TAG | MEM_TAG_W'(sent_r[READ_TAG_W-1:0])};
     end
   end
 
@@ -312,6 +335,13 @@ module mft_rebuild_load_walk
       lane_hit[l] = rsp_ok_r && rsp_data_r[64*l+:32] == location_r;
       if (lane_hit[l]) hit_order = rsp_data_r[64*l+32+:ORDER_W];
     end
+  end
+
+  always_comb begin
+    tag_set   = '0;
+    tag_clear = '0;
+    if (beat_go) tag_set[sent_r[READ_TAG_W-1:0]] = 1'b1;
+    if (beat_back) tag_clear[rsp_tag_r] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -337,8 +367,7 @@ module mft_rebuild_load_walk
         sent_r <= '0;
         arrived_r <= '0;
       end
-      tag_busy_r <= (tag_busy_r | (beat_go ? READ_TAGS'(1) << sent_r[READ_TAG_W-1:0] : '0)) &
-          ~(beat_back ? READ_TAGS'(1) << rsp_tag_r : '0);
+      tag_busy_r <= (tag_busy_r | tag_set) & ~tag_clear;
     end
   end
 
@@ -369,7 +398,7 @@ module mft_rebuild_load_walk
       .i_wr_data(rsp_ok_r ? rsp_data_r : '1)
   );
 
-  // pages of the visit, one a cycle: the oldest candidate at or after the location
+  // oldest candidate at or after the location, one page a cycle
   logic s1_valid_r;
   logic s2_valid_r;
   logic [VISIT_W-1:0] s1_page_r;
