@@ -410,14 +410,15 @@ write is the newest copy. A pair waits while an earlier write to the same entry 
 because the manager may reorder writes of different tags. The locations of the two snapshots
 are kept in registers.
 
-Once ``i_pairs_done`` has arrived and every slot and pair write has its response, the load
-visits the superblock-table snapshot, the remap snapshot and the table segments 0 upwards. A
-visit of a segment with a location reads the segment's slot beats (up to 32 outstanding) into a
-64-beat RAM, and the candidate whose PPA equals the location gives the location's order. Each
-page is then loaded from the oldest candidate at or after that order, one page a cycle. This is
-the first trusted slot of the tag at or after the location in placement order, as long as no
-more than three newer slots of the tag exist. The READ is sent with handle ``REGION_HANDLE_BASE``
-plus the page's place:
+Once ``i_pairs_done`` has arrived and every slot and pair write has its response, the load visits
+the superblock-table snapshot, the remap snapshot and the table segments 0 upwards. A visit of a
+segment with a location reads the segment's slot beats (up to 32 outstanding) into a 64-beat RAM,
+and the candidate whose PPA equals the location gives the location's order. Each page is then loaded
+from the oldest candidate at or after that order, one page a cycle. This is the first trusted slot
+of the tag at or after the location in placement order, as long as no more than three newer slots of
+the tag exist. The remap snapshot can have up to 256 pages, so its beats are first read all for the
+location alone and then again 64 at a time for the pages. The READ is sent with handle
+``REGION_HANDLE_BASE`` plus the page's place:
 
 .. list-table::
    :header-rows: 1
