@@ -304,6 +304,8 @@ module rebuild_load_tb;
   longint wr_due_q[$];
   int ready_pct;
   int reads_out;
+  int slverr_after;
+  bit slverr_case;
   int writes_out;
   int jobs_read[int unsigned];
   int snap_seen[int];
@@ -398,9 +400,10 @@ module rebuild_load_tb;
         rd_rsp_valid <= 1'b1;
         rd_rsp <= '{
             data: dram_read(longint'(rd_q[pick].addr)),
-            resp: AXI_RESP_OKAY,
+            resp: slverr_after == 1 ? AXI_RESP_SLVERR : AXI_RESP_OKAY,
             tag: rd_q[pick].tag
         };
+        if (slverr_after > 0) slverr_after--;
         rd_q.delete(pick);
         rd_due_q.delete(pick);
         reads_out--;
@@ -660,7 +663,13 @@ module rebuild_load_tb;
     if (rd_q.size() != 0 || wr_q.size() != 0 || job_q.size() != 0) begin
       fail($sformatf("%s: requests outstanding after done", name));
     end
-    check(name);
+    // after a DRAM error only the flag is defined
+    if (slverr_case) begin
+      if (error !== 1'b1) fail($sformatf("%s: no error flag after a read answered SLVERR", name));
+      $display("%s: error flag %0d", name, error);
+    end else begin
+      check(name);
+    end
     $display("%s: %0d cycles", name, cycle - t0);
   endtask
 
@@ -682,6 +691,8 @@ module rebuild_load_tb;
     slot_order = '0;
     pair = '0;
     ready_pct = 80;
+    slverr_after = 0;
+    slverr_case = 1'b0;
     cfg = '0;
     cfg.superblocks = 11'(SUPERBLOCKS);
     cfg.max_lba = lba_t'(MAX_LBA);
@@ -728,6 +739,21 @@ module rebuild_load_tb;
       placed[i].unreadable = 1'b1;
     end
     run("errors", 0);
+
+    // one read answered SLVERR, in the collection or in the walk
+    for (int c = 0; c < 2; c++) begin
+      int trusted;
+      build(1, 2, 0, SEGMENTS + 3, 0, 0);
+      trusted = 0;
+      foreach (placed[i]) trusted += placed[i].trusted;
+      // every trusted slot costs exactly one read while slots are collected
+      slverr_after = c == 0 ? 1 + $urandom % 200 : trusted + 20 + $urandom % 200;
+      slverr_case  = 1'b1;
+      run(c == 0 ? "slot read error" : "walk read error", 0);
+      if (slverr_after != 0) fail("no read was answered SLVERR");
+      slverr_after = 0;
+      slverr_case  = 1'b0;
+    end
 
     if (errors == 0) $display("rebuild_load_tb: PASS");
     else $fatal(1, "rebuild_load_tb: FAIL with %0d errors", errors);
