@@ -4,7 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/mft_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/mft_journal_ckpt_pkg.sv"
 
-// the models keep whole pages and compute addresses and counts in int and longint
+// the models take whole records from the ports and compute addresses and counts in int and longint
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/rebuild_load/rebuild_load_tb.sv"
 lint_off -rule WIDTHEXPAND -file "*dv/unit/rebuild_load/rebuild_load_tb.sv"
 lint_off -rule WIDTHTRUNC -file "*dv/unit/rebuild_load/rebuild_load_tb.sv"
