@@ -14,7 +14,7 @@ module rebuild_load_tb;
   localparam int JOURNAL_PAGE = 400;
   localparam int REBUILD_PAGE = 700;
   localparam int REMAP_PAGE = 1200;
-  localparam int SUPERBLOCKS = 600;
+  localparam int SUPERBLOCKS = 601;
   localparam int SBT_PAGES = (SUPERBLOCKS + 255) / 256;
   localparam int REMAP_PAGES = (SUPERBLOCKS + 3) / 4;
   localparam int MAX_LBA = 4 * 65536 + 2500;
