@@ -390,7 +390,8 @@ Unit tests
        in five: every write re-placed in its stream with a new number and never beside a new
        write, S_low never above an uncommitted unit, a FLUSH that waits on a failed write, one log
        entry and one grown bad mark per failure, grown bad planes left out from the second group
-       after the mark, dies without a good plane passed over, and failed metadata groups whose
+       after the mark, dies without a good plane passed over, no group but an anchor programmed
+       before its superblock is named, and (``place_meta_fail``) failed metadata groups whose
        anchor slots come back failed and whose journal slots come back from a second program
    * - ``blkmgr``
      - Block manager with its selection trees against a remap and superblock model: block lists
@@ -427,9 +428,9 @@ Unit tests
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``journal_ckpt``, ``journal_anchor``, ``place_anchor``, ``rebuild_anchor``,
-       ``rebuild_meta``, ``rebuild_records``
+       ``rebuild_meta``, ``rebuild_records``, ``rebuild_load``
      - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the
-       rebuild's anchor search, metadata chain read and record pass, each against a model of its own (see the checkpoint and anchor
+       rebuild's anchor search, metadata chain read, record pass and segment load, each against a model of its own (see the checkpoint and anchor
        sub-modules of the journal)
    * - ``regs``
      - Register map, locks, counters, error log and interrupt

@@ -15,10 +15,9 @@ and sends no metadata slot.
 Of the rebuild steps below, step 1 (``mft_rebuild_anchor``), step 2 and the record pass of step 3
 (``mft_rebuild_meta``, ``mft_rebuild_records``, described with the checkpoint sub-modules), steps 4
 to 6 (``mft_rebuild_power``) and the superblock states of step 7 (``mft_rebuild_states``) are built
-with unit tests of their own. ``mft_rebuild_seq`` runs them in order and hands the new generation
-to the journal (Power-loss rebuild in the rebuild unit's section). The segment load of step 3 is
-not built, and a stand-in writes UNMAPPED over the whole table in its place, so the loaded table
-and the snapshots are missing whenever a checkpoint copy has a durable record.
+with unit tests of their own, and so is the segment load of step 3 (``mft_rebuild_load``).
+``mft_rebuild_seq`` runs them in order and hands the new generation to the journal (Power-loss
+rebuild in the rebuild unit's section).
 
 mft_rebuild
 ~~~~~~~~~~~
