@@ -122,8 +122,6 @@ module mft_rebuild_seq
   localparam int unsigned ERR_POWER = 4;
   localparam int unsigned ERR_STATES = 7;
 
-  localparam int BEAT_W = LBA_W - 2;
-  localparam logic [AXI_ADDR_W-1:0] BEAT_BYTES = AXI_ADDR_W'(AXI_DATA_W / 8);
 
   phase_e phase_r;
   logic phase_chain;
@@ -646,73 +644,43 @@ module mft_rebuild_seq
   );
 
   // step 3, segment load
-  // Stand-in until mft_rebuild_load is built: it takes every checkpoint slot and pair and writes
-  // UNMAPPED over the whole mapping table, so only a namespace with no durable copy comes back
-  // whole. The load connects to load_clear, load_start, meta_ckpt_*, pair_*, pairs_done,
-  // load_done, load_error, snap_* and the JOB_LOAD, RD_LOAD and WR_LOAD places of the shared
-  // ports, with context bits 01, read tags 0xA0 to 0xBF and write tags 0x80 to 0x9F.
-  logic [BEAT_W-1:0] fill_total_r;
-  logic [BEAT_W-1:0] fill_sent_r;
-  logic [BEAT_W-1:0] fill_acked_r;
-  logic [AXI_ADDR_W-1:0] fill_addr_r;
-  logic fill_active_r;
-  logic fill_error_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_active_r <= 1'b0;
-      fill_sent_r   <= '0;
-      fill_acked_r  <= '0;
-      fill_error_r  <= 1'b0;
-    end else if (load_start) begin
-      fill_active_r <= 1'b1;
-      fill_sent_r   <= '0;
-      fill_acked_r  <= '0;
-      fill_error_r  <= 1'b0;
-    end else begin
-      if (wr_valid[WR_LOAD] && wr_ready[WR_LOAD]) begin
-        fill_sent_r <= fill_sent_r + 1'b1;
-      end
-      if (wr_rsp_valid[WR_LOAD]) begin
-        fill_acked_r <= fill_acked_r + 1'b1;
-        if (i_mem_wr_rsp.resp != AXI_RESP_OKAY) begin
-          fill_error_r <= 1'b1;
-        end
-      end
-      if (load_done) begin
-        fill_active_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (load_start) begin
-      fill_total_r <= BEAT_W'((33'(i_cfg.max_lba) + 33'd7) >> 3);
-      fill_addr_r  <= i_cfg.region_base + {i_cfg.table_page[AXI_ADDR_W-13:0], 12'd0};
-    end else if (wr_valid[WR_LOAD] && wr_ready[WR_LOAD]) begin
-      fill_addr_r <= fill_addr_r + BEAT_BYTES;
-    end
-  end
-
-  assign wr_valid[WR_LOAD] = fill_active_r && fill_sent_r != fill_total_r;
-  assign wr_req[WR_LOAD] = '{
-          addr: fill_addr_r,
-          data: {AXI_DATA_W{1'b1}},
-          strb: {AXI_STRB_W{1'b1}},
-          tag: 8'h80
-      };
-  assign load_done = fill_active_r && fill_acked_r == fill_total_r && fill_sent_r == fill_total_r
-      && records_done_r;
-  assign load_error = fill_error_r;
-  assign meta_ckpt_ready = 1'b1;
-  assign pair_ready = 1'b1;
-  assign snap_valid = 1'b0;
-  assign snap_sb = '0;
-  assign snap = '0;
-  assign job_valid[JOB_LOAD] = 1'b0;
-  assign job_req[JOB_LOAD] = '0;
-  assign rd_valid[RD_LOAD] = 1'b0;
-  assign rd_req[RD_LOAD] = '0;
+  mft_rebuild_load u_load (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_clear           (load_clear),
+      .i_start           (load_start),
+      .i_pairs_done      (pairs_done),
+      .o_done            (load_done),
+      .o_error           (load_error),
+      .i_slot_valid      (meta_ckpt_valid),
+      .o_slot_ready      (meta_ckpt_ready),
+      .i_slot_ppa        (meta_ckpt_ppa),
+      .i_slot_tag        (meta_ckpt_tag),
+      .i_slot_order      (meta_ckpt_order),
+      .i_pair_valid      (pair_valid),
+      .o_pair_ready      (pair_ready),
+      .i_pair            (pair),
+      .o_snap_valid      (snap_valid),
+      .i_snap_ready      (snap_ready),
+      .o_snap_sb         (snap_sb),
+      .o_snap            (snap),
+      .o_job_valid       (job_valid[JOB_LOAD]),
+      .i_job_ready       (job_ready[JOB_LOAD]),
+      .o_job             (job_req[JOB_LOAD]),
+      .i_done_valid      (job_done_valid[JOB_LOAD]),
+      .i_done            (i_done),
+      .o_mem_rd_req_valid(rd_valid[RD_LOAD]),
+      .i_mem_rd_req_ready(rd_ready[RD_LOAD]),
+      .o_mem_rd_req      (rd_req[RD_LOAD]),
+      .i_mem_rd_rsp_valid(rd_rsp_valid[RD_LOAD]),
+      .i_mem_rd_rsp      (i_mem_rd_rsp),
+      .o_mem_wr_req_valid(wr_valid[WR_LOAD]),
+      .i_mem_wr_req_ready(wr_ready[WR_LOAD]),
+      .o_mem_wr_req      (wr_req[WR_LOAD]),
+      .i_mem_wr_rsp_valid(wr_rsp_valid[WR_LOAD]),
+      .i_mem_wr_rsp      (i_mem_wr_rsp)
+  );
 
   // steps 4 to 6
   mft_rebuild_power #(
@@ -793,9 +761,7 @@ module mft_rebuild_seq
   );
 
   logic unused_signals;
-  assign unused_signals = ^{anchor_number, anchor_block, meta_ckpt_valid, meta_ckpt_ppa,
-                            meta_ckpt_tag, meta_ckpt_order, pair_valid, pair, snap_ready,
-                            states_cleared, i_done_valid, load_clear, pairs_done};
+  assign unused_signals = ^{anchor_number, anchor_block, states_cleared, i_done_valid};
 
   // checks
   a_read_held :

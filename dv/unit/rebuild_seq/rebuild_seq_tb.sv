@@ -12,7 +12,7 @@ module rebuild_seq_tb;
   import mft_pkg::*;
   import mft_journal_ckpt_pkg::*;
 
-  localparam int SCAN_ENTRIES = 16384;
+  localparam int SCAN_ENTRIES = 131072;
   localparam int SCAN_DEPTH = 64;
   localparam int ORDER_DEPTH = 16;
   localparam longint CYCLE_LIMIT = 4000000;
@@ -785,7 +785,7 @@ module rebuild_seq_tb;
 
   function automatic bit write_allowed(input longint a);
     return (a >= page_base(REBUILD_PAGE) && a < page_base(ARRAY_PAGE) + 8 * SCAN_ENTRIES)
-        || (a >= page_base(TABLE_PAGE) && a < page_base(TABLE_PAGE) + 4 * MAX_LBA + 32);
+        || (a >= page_base(TABLE_PAGE) && a < page_base(TABLE_PAGE + (MAX_LBA + 1023) / 1024));
   endfunction
 
   // memory, scheduler and log models
