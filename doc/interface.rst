@@ -38,7 +38,9 @@ edge of ``i_clk``.
      - 16,777,216
      - Entries of the rebuild's scan array (8 bytes each, a power of two). A rebuild clears the
        whole array, and a scanned slot whose sequence number lies this far above S_low or more
-       ends the rebuild with an error. The top-level tests build with 131,072.
+       ends the rebuild with an error. The segment load keeps its tables in the array from
+       page 104 of the rebuild area, so ``SCAN_ENTRIES / 512`` must be at least 92 +
+       ``ceil((260 + ceil(MAX_LBA / 1024)) / 128)``. The top-level tests build with 131,072.
 
 The four shipped builds are the default and each option set to 0 alone, all with the default
 ``SCAN_ENTRIES``. The options change

@@ -3,9 +3,7 @@ mft_rebuild
 
 The rebuild unit runs FORMAT, the walk of the valid-count recount and the power-loss rebuild.
 ``mft_rebuild_seq`` runs the seven rebuild steps in order through their sub-modules and hands the
-new generation to the journal. Of step 3 only the record pass is built. Until the segment load is
-built, a stand-in in ``mft_rebuild_seq`` ends step 3 by writing UNMAPPED to the whole mapping
-table, as FORMAT does, so a rebuild is exact only while no checkpoint copy has a durable record.
+new generation to the journal.
 
 .. list-table:: Ports
    :header-rows: 1
