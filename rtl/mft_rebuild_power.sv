@@ -18,6 +18,8 @@ module mft_rebuild_power
     output seq_t      o_slow,
     output scan_set_t o_scan_set,
     input  logic      i_records_open,
+    output logic      o_scanned,
+    input  logic      i_order_go,
     output logic      o_done,
     output logic      o_error,
     output seq_t      o_seq_restart,
@@ -119,6 +121,7 @@ module mft_rebuild_power
   logic [WRITES_W-1:0] writes_sent_r;
   logic [WRITES_W-1:0] writes_acked_r;
   logic writes_idle;
+  logic drained_r;
   logic write_take;
   logic entry_valid;
   logic entry_ready;
@@ -188,7 +191,7 @@ module mft_rebuild_power
           end
         end
         PHASE_DRAIN: begin
-          if (writes_idle) begin
+          if (writes_idle && i_order_go) begin
             phase_r <= any_written_r ? PHASE_ORDER : PHASE_END;
           end
         end
@@ -452,10 +455,23 @@ module mft_rebuild_power
     end
   end
 
+  // step 6 waits in the drain for i_order_go, with the restart already known
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drained_r <= 1'b0;
+    end else begin
+      drained_r <= phase_r == PHASE_DRAIN;
+    end
+  end
+
+  assign o_scanned = phase_r == PHASE_DRAIN && drained_r && writes_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PHASE_DRAIN || phase_r == PHASE_END) begin
+      o_seq_restart <= (scan_found && found_next_r > head_r) ? found_next_r : head_r;
+    end
     if (phase_r == PHASE_END) begin
       o_error <= error_r || replay_error || scan_error || order_error || !recovered_r;
-      o_seq_restart <= (scan_found && found_next_r > head_r) ? found_next_r : head_r;
     end
   end
 

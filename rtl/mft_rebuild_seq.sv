@@ -125,7 +125,9 @@ module mft_rebuild_seq
 
   phase_e phase_r;
   logic phase_chain;
-  logic phase_late;
+  logic states_reading;
+  logic states_end;
+  logic order_go;
 
   // results of the steps
   jpage_t oldest_r;
@@ -194,6 +196,7 @@ module mft_rebuild_seq
   seq_t power_slow;
   scan_set_t power_scan_set;
   logic power_done;
+  logic power_scanned;
   logic power_error;
   seq_t power_seq_restart;
   logic power_done_ready;
@@ -238,7 +241,9 @@ module mft_rebuild_seq
   logic own_log_valid;
 
   assign phase_chain = phase_r == PH_EMIT_META || phase_r == PH_META;
-  assign phase_late  = phase_r == PH_STATES || phase_r == PH_LOG;
+  assign states_end = finish_given_r && !states_busy;
+  assign states_reading = finish_given_r && states_busy;
+  assign order_go = states_end;
 
   // phases
   always_ff @(posedge i_clk) begin
@@ -291,7 +296,7 @@ module mft_rebuild_seq
           end
         end
         PH_POWER: begin
-          if (skip_power_r ? gen_taken_r : power_done) begin
+          if (skip_power_r ? states_end : power_done) begin
             phase_r <= PH_STATES;
           end
         end
@@ -323,7 +328,8 @@ module mft_rebuild_seq
   assign load_clear = anchor_start;
   assign pairs_done = records_done;
   assign power_start = phase_r == PH_ANCHOR_WAIT && i_anchor_gen_done && !skip_power_r;
-  assign states_finish = phase_r == PH_POWER && (skip_power_r ? gen_taken_r : power_done);
+  assign states_finish = phase_r == PH_POWER && !finish_given_r
+      && (skip_power_r ? gen_taken_r : power_scanned);
 
   // step results
   always_ff @(posedge i_clk) begin
@@ -371,7 +377,7 @@ module mft_rebuild_seq
       if (power_done && power_error) begin
         errors_r[ERR_POWER] <= 1'b1;
       end
-      if (finish_given_r && !states_busy && states_error) begin
+      if (states_end && states_error) begin
         errors_r[ERR_STATES] <= 1'b1;
       end
       if (records_done) begin
@@ -401,7 +407,7 @@ module mft_rebuild_seq
     end
   end
 
-  assign step7_end = finish_given_r && !states_busy && recount_done_r && hold_ended_r;
+  assign step7_end = states_end && recount_done_r && hold_ended_r;
 
   // journal hand-over
   assign o_anchor_load_valid = phase_r == PH_EMIT_JOURNAL && anchor_load_valid;
@@ -484,7 +490,7 @@ module mft_rebuild_seq
     rd_rsp_valid = '0;
     if (i_mem_rd_rsp_valid) begin
       if (rd_tag[7:6] == 2'b00) begin
-        rd_rsp_valid[phase_late?RD_STATES : RD_POWER] = 1'b1;
+        rd_rsp_valid[states_reading?RD_STATES : RD_POWER] = 1'b1;
       end else if (rd_tag[7:6] == 2'b01) begin
         rd_rsp_valid[phase_chain?RD_META : RD_RECORDS] = 1'b1;
       end else if (rd_tag[7:5] == 3'b101) begin
@@ -698,6 +704,8 @@ module mft_rebuild_seq
       .o_slow            (power_slow),
       .o_scan_set        (power_scan_set),
       .i_records_open    (records_open_r),
+      .o_scanned         (power_scanned),
+      .i_order_go        (order_go),
       .o_done            (power_done),
       .o_error           (power_error),
       .o_seq_restart     (power_seq_restart),

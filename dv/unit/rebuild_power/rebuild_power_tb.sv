@@ -103,6 +103,8 @@ module rebuild_power_tb;
       .o_slow            (recovered_slow),
       .o_scan_set        (recovered_scan_set),
       .i_records_open    (records_open),
+      .o_scanned         (),
+      .i_order_go        (1'b1),
       .o_done            (done_pulse),
       .o_error           (dut_error),
       .o_seq_restart     (seq_restart),

@@ -986,7 +986,8 @@ module rebuild_seq_tb;
         updates_taken++;
         if (!gen_taken) fail("UPDATE before the journal took the generation start");
         if (hold_end_seen) fail("UPDATE after the hold end was offered");
-        if (seq_sets != 0) fail("UPDATE after the sequence restart");
+        if (recount_started) fail("UPDATE after the recount started");
+        if (seq_sets != 0 && restores_seen != SUPERBLOCKS - 1) fail("UPDATE while superblocks are restored");
         check_update(xreq[XC_REBUILD]);
       end
       if (xrsp_valid[XC_REBUILD] && !recount_started) updates_answered++;
@@ -999,6 +1000,14 @@ module rebuild_seq_tb;
         if (no_pages) restart = 1;
         if (longint'(seq_set) != restart) fail($sformatf("sequence restart %0d, expected %0d", seq_set, restart));
         if (updates_answered != updates_taken) fail("sequence restart with UPDATEs outstanding");
+        begin
+          int replayed;
+          replayed = 0;
+          foreach (journal[i])
+            if (journal[i][63:60] != 4'hF || journal[i][59:56] == 4'(JREC_DEALLOC)) replayed++;
+          if (!no_pages && updates_taken != replayed)
+            fail($sformatf("sequence restart after %0d UPDATEs, replay gives %0d", updates_taken, replayed));
+        end
       end
 
       // hold end served once every record is durable, played as some time after the last answer
@@ -1006,7 +1015,7 @@ module rebuild_seq_tb;
         hold_end_seen = 1;
         hold_delay = $urandom_range(0, 2000);
         if (updates_answered != updates_taken) fail("hold end offered with UPDATEs outstanding");
-        if (seq_sets != 1) fail("hold end offered before the sequence restart");
+        if (seq_sets != 1 || restores_seen != SUPERBLOCKS - 1) fail("hold end offered before the sequence restart and restores");
       end
       hold_end_ready <= 1'b0;
       if (hold_end_valid && hold_end_ready) hold_ended = 1;
