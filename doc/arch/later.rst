@@ -60,8 +60,9 @@ The protocol model (see Protocol models) settled the rest of the rebuild's choic
 * The new generation is one above the newest generation the anchor record lists. The anchor
   records it before the journal takes the generation start, and the journal takes the start
   before any record of steps 4 and 6.
-* The sequence restart is loaded into placement before any superblock returns to the free pool,
-  so no metadata group of the new generation takes a number at or below one found on NAND.
+* The sequence restart is loaded into placement when the scan has ended, and the superblock
+  states are restored before step 6, so no metadata group of the new generation takes a number at
+  or below one found on NAND, and the pages of step 6's records find a free superblock.
 * With no journal page from J on, there is nothing to replay or scan: the recovered S_low and the
   restart are 1 and the scan set is empty.
 * A step that reports an error does not stop the rebuild. Only a missing anchor record ends it in

@@ -226,16 +226,21 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
      - ``mft_rebuild_anchor`` emits its lists again, with E as the first page of the new
        generation, into the journal's anchor
      - The anchor's pulse that a record holds the new generation
-   * - Steps 4 to 6
+   * - Steps 4 and 5
      - ``mft_rebuild_power``, with the generation start of the journal
-     - Every UPDATE of steps 4 and 6 answered, and the sequence restart
+     - Every UPDATE of step 4 answered, every scan write answered, and the sequence restart
+   * - Superblock states
+     - ``mft_rebuild_states`` restores, while ``mft_rebuild_power`` waits before step 6
+     - The last restore taken
+   * - Step 6
+     - ``mft_rebuild_power``
+     - Every UPDATE of step 6 answered
    * - Step 7
-     - ``mft_rebuild_states`` restores, the recount walk and the end of the journal's hold, side
-       by side
-     - The last restore taken, the block manager's recount done and the hold end served
+     - The recount walk and the end of the journal's hold, side by side
+     - The block manager's recount done and the hold end served
 
 ``mft_rebuild_states`` is started with the rebuild, so its clearing is over long before step 3
-offers snapshot entries, and it takes the superblock records of replay while steps 4 to 6 run.
+offers snapshot entries, and it takes the superblock records of replay while step 4 runs.
 When step 2 finds no page (E equal to J), steps 4 to 6 are skipped: the recovered S_low and the
 sequence restart are 1 and the scan set is empty.
 
@@ -293,12 +298,15 @@ generation can be written before an anchor record lists it. When ``mft_rebuild_p
 S_low and scan set, hold set) is offered. In the cycle it is taken, ``o_jrestart_valid`` pulses
 with J, and the records of steps 4 and 6 are let through from the next cycle on.
 
-When steps 4 to 6 end, ``o_seq_set_valid`` pulses with their sequence restart, before any
-superblock is restored to the free pool, so every metadata group after the rebuild takes numbers
-above every number found on NAND. ``o_hold_end_valid`` is raised at the same time and held until
-taken. The journal answers it once every page holding a record of steps 4 and 6 is durable,
-which needs the metadata superblocks that step 7 returns to the pool. Until then every page the
-journal writes carries the recovered S_low and scan set.
+``mft_rebuild_power`` raises ``o_scanned`` when the scan has ended and every scan write has its
+response, with the sequence restart on ``o_seq_restart``, and holds step 6 until ``i_order_go``.
+In the cycle ``o_scanned`` is first seen, ``o_seq_set_valid`` pulses with the restart and the
+superblock states start their restores, so every metadata group after the rebuild takes numbers
+above every number found on NAND, and the metadata stream finds free superblocks for the pages of
+step 6. ``i_order_go`` rises when the last restore has been taken. When step 6 has ended,
+``o_hold_end_valid`` is raised and held until taken. The journal answers it once every page
+holding a record of steps 4 and 6 is durable. Until then every page the journal writes carries
+the recovered S_low and scan set.
 
 End and errors
 ~~~~~~~~~~~~~~
@@ -311,13 +319,12 @@ entry gives the steps that reported an error as a mask in its LBA field (bit n f
 an anchor search that finds no record ends the rebuild in the failed state, with ``o_fatal`` and
 a ``LOG_FATAL`` entry instead of the done pulse.
 
-Every UPDATE of steps 4 and 6 becomes a journal record, and the journal's pages can reach NAND
-only once step 7 has returned free superblocks to the pool for the metadata stream. Steps 4 and 6
-together must therefore give fewer records than the journal staging ring can hold before its
-first page is durable (about 254 pages of 504 records, 128,016 records), or the journal stops
-taking results and the rebuild does not end. This is not yet enforced. Replay's own records
-repeat pages that stay live from J on, so they could be kept out of the journal, and the
-superblock states and the sequence restart could be restored between steps 5 and 6.
+Every UPDATE of step 4 becomes a journal record too, and the journal's pages can reach NAND only
+once the restores have returned free superblocks to the pool for the metadata stream. Step 4
+must therefore give fewer records than the journal staging ring can hold before its first page is
+durable (about 254 pages of 504 records, 128,016 records), or the journal stops taking results
+and the rebuild does not end. This is not yet enforced. Replay's own records repeat pages that
+stay live from J on, so they could be kept out of the journal.
 
 Steps 4 to 6
 ~~~~~~~~~~~~
@@ -347,6 +354,11 @@ to the first missing number in the journal page index.
      - 1
      - Level, the journal has taken the new generation with the held S_low and scan set. It must
        stay high until the next reset.
+   * - ``o_scanned``, ``i_order_go``
+     - out, in
+     - 1, 1
+     - Level, the scan has ended and the restart is valid. Step 6 starts only with
+       ``i_order_go`` high.
    * - ``o_done``, ``o_error``, ``o_seq_restart``
      - out
      - 1, 1, ``seq_t``
