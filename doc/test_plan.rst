@@ -47,7 +47,7 @@ earlier versions commit. Older versions are not checked at an ERASE, because a c
 seen at the ports.
 
 .. list-table:: Top-level tests, each run on the four shipped builds (``top_default``,
-   ``top_nocache``, ``top_nohotcold``, ``top_nord``)
+   ``top_nocache``, ``top_nohotcold``, ``top_nord``), built with ``SCAN_ENTRIES`` 131,072
    :header-rows: 1
 
    * - Test
@@ -450,6 +450,18 @@ Unit tests
        generation, a second rebuild over the rebuilt table, a slot beyond the array, a page
        without the magic, an uncorrectable page read, an SLVERR on a scan array read, and an empty
        scan set with a single journal page
+   * - ``rebuild_seq``
+     - A whole rebuild at ``mft_rebuild``'s ports with the translation engine, against a model of
+       two anchor records, a metadata chain of journal pages across the index wrap, a scan set with
+       spares, absent planes and unreadable and CRC-failed slots: the anchor lists and the new
+       generation handed to the journal's anchor, the generation start only after the anchor holds
+       it and with the recovered S_low and scan set, the checkpoint restart with it, no UPDATE
+       before it, the sequence restart after every replay UPDATE and before the restores, every
+       restore in order against the model's superblock states and capacities, no UPDATE during
+       the restores, the hold end after the last UPDATE, the recount, one done pulse after all of
+       them, the table against the model, a reset in the chain read, backpressure on every port,
+       an SLVERR on a scan array read logged as a rebuild error, no page since J, and no anchor
+       record (failed state and LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
        erase and parked records among others, absent planes and superblocks without a plane, the
