@@ -231,13 +231,17 @@ module mft_journal_ckpt
   assign o_oldest_live = oldest_live_r;
   assign o_busy = state_r != CK_IDLE;
 
-  // clean walks, one per table page, answered in any order
+  // clean walks, one per table page
+  // The next walk is sent only once the previous one has answered. The translation engine runs
+  // one walk at a time, and a second walk waiting in its decision stage would hold back the cache
+  // probes of the first.
   logic [COPY_PAGES_W-1:0] walks_sent_r;
   logic [SEGMENT_PAGES-1:0] walked_r;
+  logic walk_out_r;
   logic walk_go;
 
   assign o_xreq_valid = state_r == CK_SLOTS && copy_kind_r == COPY_TABLE &&
-      walks_sent_r != copy_pages_r;
+      walks_sent_r != copy_pages_r && !walk_out_r;
   assign walk_go = o_xreq_valid && i_xreq_ready;
   assign o_xreq = '{
           op: XOP_WALK,
@@ -251,12 +255,17 @@ module mft_journal_ckpt
     if (!i_rst_n) begin
       walks_sent_r <= '0;
       walked_r <= '0;
+      walk_out_r <= 1'b0;
     end else if (start) begin
       walks_sent_r <= '0;
       walked_r <= '0;
+      walk_out_r <= 1'b0;
     end else begin
       if (walk_go) begin
         walks_sent_r <= walks_sent_r + 1'b1;
+        walk_out_r <= 1'b1;
+      end else if (i_xrsp_valid) begin
+        walk_out_r <= 1'b0;
       end
       if (i_xrsp_valid) begin
         walked_r[i_xrsp.cookie[SEGMENT_PAGE_W-1:0]] <= 1'b1;
@@ -465,7 +474,7 @@ module mft_journal_ckpt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_valid |-> state_r == CK_IDLE);
   a_walk_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_xrsp_valid |-> copy_kind_r == COPY_TABLE && i_xrsp.success &&
+      i_xrsp_valid |-> copy_kind_r == COPY_TABLE && walk_out_r && i_xrsp.success &&
       32'(i_xrsp.cookie) < 32'(walks_sent_r) && !walked_r[i_xrsp.cookie[SEGMENT_PAGE_W-1:0]]);
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

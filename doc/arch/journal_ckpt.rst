@@ -15,10 +15,12 @@ copy has ended. The copy records the open
 page as J and works through one of three kinds, in round order: a table segment, the
 superblock-table snapshot, the block-remap snapshot.
 
-A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, one a cycle as the
-engine takes them, with the page's place in the segment as cookie. Walk answers may come in any
-order and set a bit each in a 64-bit map. Table pages go out as checkpoint slots in tag order, one
-a cycle, each as soon as its own walk has answered, so the walks and the programs overlap. The
+A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, with the page's
+place in the segment as cookie. The next walk goes only once the previous one has answered,
+because the translation engine runs one walk at a time and a second walk waiting in its decision
+stage would hold back the cache probes of the first. Each answer sets a bit in a 64-bit map.
+Table pages go out as checkpoint slots in tag order, one a cycle, each as soon as its own walk
+has answered, so the walks and the programs overlap. The
 slot handle is ``REGION_HANDLE_BASE + TABLE_PAGE + page`` and the tag goes in ``aux``. The last
 slot of a copy carries ``last``, which seals the metadata group behind it.
 
@@ -59,7 +61,7 @@ live J becomes the J of the round's first copy.
      - Done and location pair (``jckpt_rec_t``), valid/ready
    * - ``o_xreq_*``, ``i_xrsp_*``
      - out, in
-     - Walks on ``XC_JOURNAL``, at most 64 outstanding
+     - Walks on ``XC_JOURNAL``, one outstanding
    * - ``o_slot_*``, ``i_slot_done_*``
      - out, in
      - Checkpoint slots (``jmeta_slot_t``) valid/ready, their completions (``jmeta_done_t``)
