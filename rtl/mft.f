@@ -5,6 +5,8 @@ rtl/mft_pkg.sv
 -f rtl/xlate.f
 -f rtl/axi.f
 -f rtl/place.f
+-f rtl/journal_ckpt.f
+-f rtl/journal.f
 -f rtl/blkmgr.f
 -f rtl/gc.f
 -f rtl/sched.f

@@ -975,66 +975,94 @@ module mft_top
     end
   end
 
-  // The journal is built and tested at its own ports but is not connected yet, because the
-  // collector's fill runs stop with it. The top answers naming requests and barriers at once,
-  // takes every record and event, gives S_low as the durable S_low and sends no metadata slot.
-  assign jn_result_ready = 1'b1;
-  assign jn_event_ready  = 1'b1;
-  assign jevent_ready    = 1'b1;
-  assign jforce_ready    = 1'b1;
-  assign durable_slow    = slow;
-  assign meta_slot_valid = 1'b0;
-  assign meta_slot       = '0;
-  assign meta_done_ready = 1'b1;
-  assign seal_meta       = 1'b0;
-  assign snap_req_valid  = 1'b0;
-  assign snap_req_sb     = '0;
-  assign trunc_push_valid = 1'b0;
-  assign trunc_push      = '0;
-  assign xreq_valid[XC_JOURNAL] = 1'b0;
-  assign xreq[XC_JOURNAL]       = '0;
-  assign job_valid[SC_JOURNAL]  = 1'b0;
-  assign job[SC_JOURNAL]        = '0;
-  assign done_ready[SC_JOURNAL] = 1'b1;
-  assign mem_rd_req_valid[MC_JOURNAL] = 1'b0;
-  assign mem_rd_req[MC_JOURNAL]       = '0;
-  assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
-  assign mem_wr_req[MC_JOURNAL]       = '0;
-  assign log_valid[SRC_JOURNAL] = 1'b0;
-  assign log_entry[SRC_JOURNAL] = '0;
-
-  mft_fifo #(
-      .WIDTH(SB_W),
-      .DEPTH(2)
-  ) u_name_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(sb_name_req_valid),
-      .o_ready(sb_name_req_ready),
-      .i_data (sb_name_req),
-      .o_valid(sb_named_valid),
-      .i_ready(sb_named_ready),
-      .o_data (sb_named),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
-  );
-
-  mft_fifo #(
-      .WIDTH(1),
-      .DEPTH(2)
-  ) u_jbar_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(jbar_valid),
-      .o_ready(jbar_ready),
-      .i_data (1'b0),
-      .o_valid(jbar_done_valid),
-      .i_ready(jbar_done_ready),
-      .o_data (),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
+  // Rebuild does not hand over a generation or a hold yet, so the journal starts from FORMAT.
+  mft_journal u_journal (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_cfg                  (cfg),
+      .i_result_valid         (jn_result_valid),
+      .o_result_ready         (jn_result_ready),
+      .i_result               (result),
+      .i_sb_event_valid       (jn_event_valid),
+      .o_sb_event_ready       (jn_event_ready),
+      .i_sb_event_close       (sb_event_close),
+      .i_sb_event_sb          (sb_event_sb),
+      .i_sb_event_stream      (sb_event_stream),
+      .i_sb_event_stamp       (sb_event_stamp),
+      .i_jevent_valid         (jevent_valid),
+      .o_jevent_ready         (jevent_ready),
+      .i_jevent               (jevent),
+      .i_name_req_valid       (sb_name_req_valid),
+      .o_name_req_ready       (sb_name_req_ready),
+      .i_name_req             (sb_name_req),
+      .o_named_valid          (sb_named_valid),
+      .i_named_ready          (sb_named_ready),
+      .o_named                (sb_named),
+      .i_jbar_valid           (jbar_valid),
+      .o_jbar_ready           (jbar_ready),
+      .o_jbar_done_valid      (jbar_done_valid),
+      .i_jbar_done_ready      (jbar_done_ready),
+      .i_jforce_valid         (jforce_valid),
+      .o_jforce_ready         (jforce_ready),
+      .i_jforce_seq           (jforce_seq),
+      .i_slow                 (slow),
+      .i_seq_head             (seq_head),
+      .o_durable_slow         (durable_slow),
+      .o_meta_slot_valid      (meta_slot_valid),
+      .i_meta_slot_ready      (meta_slot_ready),
+      .o_meta_slot            (meta_slot),
+      .i_meta_done_valid      (meta_done_valid),
+      .o_meta_done_ready      (meta_done_ready),
+      .i_meta_done            (stream_done),
+      .o_seal_meta            (seal_meta),
+      .i_format_done          (format_done),
+      .i_run                  (running),
+      .i_restart_valid        (1'b0),
+      .i_restart_oldest       ('0),
+      .i_anchor_load_valid    (1'b0),
+      .i_anchor_load          ('0),
+      .i_anchor_gen_valid     (1'b0),
+      .o_anchor_gen_ready     (),
+      .i_anchor_gen_generation('0),
+      .i_anchor_gen_page      ('0),
+      .o_anchor_gen_done      (),
+      .i_gen_valid            (1'b0),
+      .o_gen_ready            (),
+      .i_gen                  ('0),
+      .i_hold_end_valid       (1'b0),
+      .o_hold_end_ready       (),
+      .o_sbt_req_valid        (snap_req_valid),
+      .i_sbt_req_ready        (snap_req_ready),
+      .o_sbt_req_sb           (snap_req_sb),
+      .i_sbt_rsp_valid        (snap_rsp_valid),
+      .i_sbt_rsp              (snap_rsp),
+      .o_job_valid            (job_valid[SC_JOURNAL]),
+      .i_job_ready            (job_ready[SC_JOURNAL]),
+      .o_job                  (job[SC_JOURNAL]),
+      .i_done_valid           (done_valid[SC_JOURNAL]),
+      .o_done_ready           (done_ready[SC_JOURNAL]),
+      .i_done                 (done[SC_JOURNAL]),
+      .o_free_push_valid      (trunc_push_valid),
+      .i_free_push_ready      (trunc_push_ready),
+      .o_free_push            (trunc_push),
+      .o_mem_rd_req_valid     (mem_rd_req_valid[MC_JOURNAL]),
+      .i_mem_rd_req_ready     (mem_rd_req_ready[MC_JOURNAL]),
+      .o_mem_rd_req           (mem_rd_req[MC_JOURNAL]),
+      .i_mem_rd_rsp_valid     (mem_rd_rsp_valid[MC_JOURNAL]),
+      .i_mem_rd_rsp           (mem_rd_rsp[MC_JOURNAL]),
+      .o_xreq_valid           (xreq_valid[XC_JOURNAL]),
+      .i_xreq_ready           (xreq_ready[XC_JOURNAL]),
+      .o_xreq                 (xreq[XC_JOURNAL]),
+      .i_xrsp_valid           (xrsp_valid[XC_JOURNAL]),
+      .i_xrsp                 (xrsp[XC_JOURNAL]),
+      .o_mem_wr_req_valid     (mem_wr_req_valid[MC_JOURNAL]),
+      .i_mem_wr_req_ready     (mem_wr_req_ready[MC_JOURNAL]),
+      .o_mem_wr_req           (mem_wr_req[MC_JOURNAL]),
+      .i_mem_wr_rsp_valid     (mem_wr_rsp_valid[MC_JOURNAL]),
+      .i_mem_wr_rsp           (mem_wr_rsp[MC_JOURNAL]),
+      .o_log_valid            (log_valid[SRC_JOURNAL]),
+      .i_log_ready            (log_ready[SRC_JOURNAL]),
+      .o_log                  (log_entry[SRC_JOURNAL])
   );
 
   // free pool pushes of FORMAT, of the error handler and of journal truncation, in that order
@@ -1287,30 +1315,7 @@ module mft_top
     mem_rd_rsp[MC_PLACE],
     mem_wr_req_ready[MC_GC],
     mem_wr_rsp_valid[MC_GC],
-    mem_wr_rsp[MC_GC],
-    jevent_valid,
-    jevent,
-    meta_slot_ready,
-    snap_req_ready,
-    snap_rsp_valid,
-    snap_rsp,
-    trunc_push_ready,
-    meta_done_valid,
-    xreq_ready[XC_JOURNAL],
-    xrsp_valid[XC_JOURNAL],
-    xrsp[XC_JOURNAL],
-    job_ready[SC_JOURNAL],
-    done_valid[SC_JOURNAL],
-    done[SC_JOURNAL],
-    mem_rd_req_ready[MC_JOURNAL],
-    mem_rd_rsp_valid[MC_JOURNAL],
-    mem_rd_rsp[MC_JOURNAL],
-    mem_wr_req_ready[MC_JOURNAL],
-    mem_wr_rsp_valid[MC_JOURNAL],
-    mem_wr_rsp[MC_JOURNAL],
-    jforce_valid,
-    jforce_seq,
-    format_done
+    mem_wr_rsp[MC_GC]
   };
 
   // checks

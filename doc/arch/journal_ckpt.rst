@@ -382,10 +382,10 @@ journal pages are kept for up to two rounds where one would do. An anchor group 
 fails is not yet handed back by the error handler, so the anchor waits for it. A new generation
 while all 64 generation places are live fails an assertion and is not otherwise refused. Metadata
 summaries hold the checkpoint tags of their slots, because the staging writer copies each slot's
-LBA field. These modules are not yet instantiated by the journal core or the rebuild unit, or run
-at the top level. The chain read takes a journal page of any copy that is trusted and whose
-header passes the generation rule, so two good copies of one page (a program reported failed that
-still reads back whole) leave whichever was written last in the index. Of step 3 only the record
+LBA field. The rebuild steps are not yet run at the top level. The chain read takes a journal
+page of any copy that is trusted and whose header passes the generation rule, so two good copies
+of one page (a program reported failed that still reads back whole) leave whichever was written
+last in the index. Of step 3 only the record
 pass is built. The matching of a copy's pages (the first trusted checkpoint slot of each tag at or
 after the location in placement order, for which the chain read offers the order of every
 checkpoint slot), the READs of table pages into the table area, the all-ones fill of segments

@@ -2,15 +2,9 @@ Units of later releases
 -----------------------
 
 Power-loss rebuild is specified here and is built only in part. The journal (``mft_journal`` with
-its checkpoint and anchor sub-modules) is built and tested at its own ports, but the top does not
-connect it yet, because the collector's fill runs stop with it in place. In that stop the free
-count sits below ``RESERVE``, no naming or metadata group is pending, and the open journal page
-stays unsealed with the durable S_low just below S_low. The likely cause, not yet confirmed, is
-that the collector waits for the durable S_low to pass a victim's last sequence number without
-asking the journal for a seal, while the held host adds no records. Until the journal is
-connected, the top answers every superblock-naming request and every journal barrier at once,
-takes every translation result and superblock event, gives the current S_low as the durable one
-and sends no metadata slot. A REBUILD start is answered with a fatal pulse.
+its checkpoint and anchor sub-modules) is connected at the top and writes its pages, checkpoint
+copies and anchor records to NAND, but rebuild hands it no new generation and no hold yet, so it
+always starts from FORMAT. A REBUILD start is answered with a fatal pulse.
 
 Of the rebuild steps below, step 1 (``mft_rebuild_anchor``), step 2 and the record pass of step 3
 (``mft_rebuild_meta``, ``mft_rebuild_records``, described with the checkpoint sub-modules), steps 4

@@ -7,9 +7,9 @@ and erases on per-die queues. Garbage collection copies the live slots of victim
 through the relocation stream and installs each copy by conditional update. An error handler
 places the slots of failed programs again and replaces blocks whose erase failed, and a wear unit
 offers refresh and wear-leveling victims. It never touches user data: host buffers travel as
-buffer handles. The journal, its checkpoints and anchor, and most steps of power-loss rebuild are
-built and tested as units but are not yet connected, so the block does not yet recover from a
-power cut (see Known issues).
+buffer handles. The journal writes its pages, checkpoint copies and anchor to NAND, but most steps
+of power-loss rebuild are built and tested only as units and are not yet connected, so the block
+does not yet recover from a power cut (see Known issues).
 
 ```
                  host commands / completions        AXI4-Lite, irq
@@ -38,7 +38,8 @@ power cut (see Known issues).
 
 Not drawn: `mft_errh` (program failures from placement, erase failures from the collector,
 grown bad and spare entries into the block manager), `mft_wear` (completion taps from the
-scheduler, maintenance victims to the collector) and `mft_journal` (built, not yet connected).
+scheduler, maintenance victims to the collector) and `mft_journal` (translation results and
+superblock events in, metadata slots to placement, naming, barriers and the durable S_low out).
 
 ## Features
 
@@ -80,11 +81,12 @@ scheduler, maintenance victims to the collector) and `mft_journal` (built, not y
 - FORMAT: table initialisation, a read of the block remap, erase of every present block,
   reverse spare table fill and free-pool fill. The rebuild unit also runs the valid-count
   recount walk.
-- Built and tested at their own ports, not yet connected at the top: the journal (records in
-  application order in 4 KiB staging pages, page headers with S_low and the host scan set,
-  metadata groups one at a time, superblock naming after a durable page, barriers and forced
-  pages, checkpoint rounds behind clean walks, snapshots, the anchor and truncation), and rebuild
-  steps 1, 2, the record pass of step 3, steps 4 to 6 and the superblock states of step 7.
+- Journal with records in application order in 4 KiB staging pages, page headers with S_low and
+  the host scan set, metadata groups one at a time, superblock naming after a durable page,
+  barriers and forced pages, checkpoint rounds behind clean walks, snapshots, the anchor and
+  truncation of metadata superblocks.
+- Built and tested at their own ports, not yet connected at the top: rebuild steps 1, 2, the
+  record pass of step 3, steps 4 to 6 and the superblock states of step 7.
 
 Build options of `mft_top`: `MAP_CACHE`, `HOT_COLD` and `READ_DISTURB`, each 1 by default. The four
 shipped builds are the default and each option set to 0 alone, and every one is linted,
@@ -109,7 +111,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | above 500,000 cycles: host writes stall in the warm-up | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: the journal is not connected and REBUILD fails at once | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: REBUILD fails at once | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -345.1 ps | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +19.8 ps | `make synth` |
 | Standard cells, macros | reported | 537,387, 2,534 | `make synth` |
