@@ -216,7 +216,8 @@ void Bench::setup_registers() {
                 {reg::GC_START, cfg.gc_start},
                 {reg::GC_POLICY, cfg.gc_policy},
                 {reg::WL_SPREAD, cfg.wl_spread},
-                {reg::EPOCH, cfg.epoch}};
+                {reg::EPOCH, cfg.epoch},
+                {reg::CKPT_INTERVAL, cfg.ckpt_interval}};
   for (auto& w : writes) {
     unsigned resp = regs->write(w.addr, w.value);
     if (resp != 0) error("register write 0x%03x = 0x%x answered %u", w.addr, w.value, resp);

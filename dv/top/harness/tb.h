@@ -141,6 +141,10 @@ struct Config {
   uint32_t wl_spread = 1000;
   unsigned epoch = 1;
 
+  // A checkpoint copy every two journal pages, because a metadata superblock of the small drives
+  // holds 16 forced pages and truncation waits for a whole round of copies.
+  uint32_t ckpt_interval = 2;
+
   // factory bad blocks as (plane index 4 {channel, die} + plane, block), and the remap built from them
   std::set<std::pair<unsigned, unsigned>> factory_bad;
   std::vector<uint16_t> remap;
