@@ -34,9 +34,11 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
   summary wordlines, pads, free pool, ``GC_START``, ``RESERVE`` and victim policy, fed with every
   accepted unit, which gives the reference write amplification of the trace.
 
-Before FORMAT the harness writes the block remap. The garbage collection tests mark ten factory
-bad blocks on five planes (2 spares a plane): most are replaced by spares, one spare is bad
-itself, and two planes run out of spares, so each is absent from one superblock (11 and 13).
+Before FORMAT the harness writes the block remap and sets ``CKPT_INTERVAL`` to 2, so that
+checkpoint rounds complete and truncation frees metadata superblocks on the small drives. The
+garbage collection tests mark ten factory bad blocks on five planes (2 spares a plane): most are
+replaced by spares, one spare is bad itself, and two planes run out of spares, so each is absent
+from one superblock (11 and 13).
 
 Three invariants are checked. Every read returns the data of the last write accepted before it,
 or DEALLOCATED. At quiet points, once ``STATUS`` bit 6 (recount) is clear, each superblock's
@@ -77,7 +79,7 @@ Garbage collection tests
 ------------------------
 
 These cases run on their own simulator runs (``<NAME>_REUSE``), so each is reported apart. The
-small drive has 2 channels of 2 dies, 12 pages per block and 16 or 24 superblocks of 576 slots,
+small drive has 2 channels of 2 dies, 12 pages per block and 16 or 28 superblocks of 576 slots,
 with the NAND times of the other top-level tests in the corner cases and NAND times of 50 (read),
 400 (program) and 300 (erase) cycles in the fill runs.
 
@@ -112,7 +114,7 @@ the fill. A write that waits more than 500,000 cycles for its final record ends 
      - What it does
    * - ``top_default_gc``, ``top_nocache_gc``, ``top_nohotcold_gc``, ``top_nord_gc``
      - ``gc_fill``
-     - Fill of 6,144 LBAs on 24 superblocks, then three passes of mixed traffic (writes, reads,
+     - Fill of 6,144 LBAs on 28 superblocks, then three passes of mixed traffic (writes, reads,
        deallocates, FUA and FLUSH) with backpressure and corrected reads, each pass ending with
        the quiet-point checks, then a read of every LBA
    * - ``top_default_wa``

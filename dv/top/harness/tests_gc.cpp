@@ -235,9 +235,12 @@ void mixed_traffic(Bench& b, std::mt19937_64& trace, uint64_t units) {
 
 // cases
 
+// The journal keeps two or three metadata superblocks live between truncations, so the drive has
+// four more superblocks than its data and open superblocks need to let the free count reach
+// GC_START.
 void test_gc_fill(Bench& b) {
   GcGeometry g;
-  g.superblocks = 24;
+  g.superblocks = 28;
   g.max_lba = 6144;
   g.t_read = 50;
   g.t_program = 400;
