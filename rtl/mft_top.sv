@@ -995,7 +995,7 @@ module mft_top
     end
   end
 
-  // Rebuild does not hand over a generation or a hold yet, so the journal starts from FORMAT.
+  // journal
   mft_journal u_journal (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -1037,20 +1037,20 @@ module mft_top
       .o_seal_meta            (seal_meta),
       .i_format_done          (format_done),
       .i_run                  (running),
-      .i_restart_valid        (1'b0),
-      .i_restart_oldest       ('0),
-      .i_anchor_load_valid    (1'b0),
-      .i_anchor_load          ('0),
-      .i_anchor_gen_valid     (1'b0),
-      .o_anchor_gen_ready     (),
-      .i_anchor_gen_generation('0),
-      .i_anchor_gen_page      ('0),
-      .o_anchor_gen_done      (),
-      .i_gen_valid            (1'b0),
-      .o_gen_ready            (),
-      .i_gen                  ('0),
-      .i_hold_end_valid       (1'b0),
-      .o_hold_end_ready       (),
+      .i_restart_valid        (rb_jrestart_valid),
+      .i_restart_oldest       (rb_jrestart_oldest),
+      .i_anchor_load_valid    (rb_anchor_load_valid),
+      .i_anchor_load          (rb_anchor_load),
+      .i_anchor_gen_valid     (rb_anchor_gen_valid),
+      .o_anchor_gen_ready     (rb_anchor_gen_ready),
+      .i_anchor_gen_generation(rb_anchor_gen_generation),
+      .i_anchor_gen_page      (rb_anchor_gen_page),
+      .o_anchor_gen_done      (rb_anchor_gen_done),
+      .i_gen_valid            (rb_gen_valid),
+      .o_gen_ready            (rb_gen_ready),
+      .i_gen                  (rb_gen),
+      .i_hold_end_valid       (rb_hold_end_valid),
+      .o_hold_end_ready       (rb_hold_end_ready),
       .o_sbt_req_valid        (snap_req_valid),
       .i_sbt_req_ready        (snap_req_ready),
       .o_sbt_req_sb           (snap_req_sb),
@@ -1283,12 +1283,6 @@ module mft_top
       .o_log                (log_entry[SRC_REBUILD])
   );
 
-  // The journal is not connected yet, so the rebuild's generation hand-over is never answered.
-  assign rb_anchor_gen_ready = 1'b0;
-  assign rb_anchor_gen_done = 1'b0;
-  assign rb_gen_ready = 1'b0;
-  assign rb_hold_end_ready = 1'b0;
-
   // memory ports of later units
   assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
   assign mem_rd_req[MC_PLACE]         = '0;
@@ -1357,16 +1351,6 @@ module mft_top
   logic unused_later;
   assign unused_later = ^{
     log_ready,
-    rb_jrestart_valid,
-    rb_jrestart_oldest,
-    rb_anchor_load_valid,
-    rb_anchor_load,
-    rb_anchor_gen_valid,
-    rb_anchor_gen_generation,
-    rb_anchor_gen_page,
-    rb_gen_valid,
-    rb_gen,
-    rb_hold_end_valid,
     mem_rd_req_ready[MC_PLACE],
     mem_rd_rsp_valid[MC_PLACE],
     mem_rd_rsp[MC_PLACE],
