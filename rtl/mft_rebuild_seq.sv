@@ -206,6 +206,12 @@ module mft_rebuild_seq
   logic event_ready;
   logic [63:0] event_word;
   seq_t event_base;
+  logic chain_event;
+  logic journal_load_take;
+  logic states_event_valid;
+  logic states_event_ready;
+  logic [63:0] states_event;
+  seq_t states_event_base;
 
   // superblock states
   logic states_start;
@@ -410,9 +416,22 @@ module mft_rebuild_seq
   assign step7_end = states_end && recount_done_r && hold_ended_r;
 
   // journal hand-over
-  assign o_anchor_load_valid = phase_r == PH_EMIT_JOURNAL && anchor_load_valid;
+  assign o_anchor_load_valid = journal_load_take;
   assign o_anchor_load = anchor_load;
-  assign anchor_load_ready = phase_r == PH_EMIT_JOURNAL || meta_load_ready;
+  assign anchor_load_ready = journal_load_take || phase_r != PH_EMIT_JOURNAL && meta_load_ready;
+
+  // A chain superblock whose open record lies before J would come back free, and it may hold
+  // programmed pages, so each one enters the superblock states as an open record of the
+  // metadata stream after the snapshot and before replay.
+  assign chain_event = phase_r == PH_EMIT_JOURNAL && anchor_load_valid
+      && anchor_load.kind == LOAD_CHAIN;
+  assign journal_load_take = phase_r == PH_EMIT_JOURNAL && anchor_load_valid
+      && (anchor_load.kind != LOAD_CHAIN || states_event_ready);
+  assign states_event_valid = chain_event || event_valid;
+  assign states_event = chain_event ? {JREC_ESCAPE, JREC_OPEN, anchor_load.sb, STREAM_META, 44'd0} :
+      event_word;
+  assign states_event_base = chain_event ? '0 : event_base;
+  assign event_ready = states_event_ready && !chain_event;
 
   assign o_anchor_gen_valid = phase_r == PH_ANCHOR_GEN;
   assign o_anchor_gen_generation = newest_gen_r + 1'b1;
@@ -754,10 +773,10 @@ module mft_rebuild_seq
       .o_snap_ready      (snap_ready),
       .i_snap_sb         (snap_sb),
       .i_snap            (snap),
-      .i_event_valid     (event_valid),
-      .o_event_ready     (event_ready),
-      .i_event           (event_word),
-      .i_event_base      (event_base),
+      .i_event_valid     (states_event_valid),
+      .o_event_ready     (states_event_ready),
+      .i_event           (states_event),
+      .i_event_base      (states_event_base),
       .o_mem_rd_req_valid(rd_valid[RD_STATES]),
       .i_mem_rd_req_ready(rd_ready[RD_STATES]),
       .o_mem_rd_req      (rd_req[RD_STATES]),

@@ -697,6 +697,12 @@ module rebuild_seq_tb;
       expected_restore[sb].sb = sb;
       expected_restore[sb].capacity = present_planes(sb) * (PAGES - 3) * 4;
     end
+    // the chain superblock enters as an open superblock of the metadata stream before replay
+    if (expected_loads.size() != 0) begin
+      known[META_SB] = 1;
+      expected_restore[META_SB].state = SBS_OPEN;
+      expected_restore[META_SB].stream = STREAM_META;
+    end
     foreach (journal[i]) begin
       logic [63:0] r;
       int sb;
