@@ -240,7 +240,12 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
      - The block manager's recount done and the hold end served
 
 ``mft_rebuild_states`` is started with the rebuild, so its clearing is over long before step 3
-offers snapshot entries, and it takes the superblock records of replay while step 4 runs.
+offers snapshot entries, and it takes the superblock records of replay while step 4 runs. While
+the anchor's lists go to the journal, after the snapshot entries and before replay, each
+superblock of the metadata chain is also given to it as an open record of the metadata stream. A
+chain superblock whose open record lies before J would otherwise come back free although it holds
+programmed pages, and this way it comes back closed without summary in the metadata stream, which
+keeps it out of the free pool and the collector's trees until truncation frees it.
 When step 2 finds no page (E equal to J), steps 4 to 6 are skipped: the recovered S_low and the
 sequence restart are 1 and the scan set is empty.
 
