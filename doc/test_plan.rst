@@ -36,6 +36,8 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
 
 Before FORMAT the harness writes the block remap, with a row for each spare block at its own
 block number that holds the block, or ``0xFFFF`` where the factory marked that spare bad. The
+Before FORMAT the harness writes the block remap and sets ``CKPT_INTERVAL`` to 2, so that
+checkpoint rounds complete and truncation frees metadata superblocks on the small drives. The
 garbage collection tests mark ten factory bad blocks on five planes (2 spares a plane): most are
 replaced by spares, one spare is bad itself, and two planes run out of spares, so each is absent
 from one superblock (11 and 13).
@@ -49,7 +51,7 @@ earlier versions commit. Older versions are not checked at an ERASE, because a c
 seen at the ports.
 
 .. list-table:: Top-level tests, each run on the four shipped builds (``top_default``,
-   ``top_nocache``, ``top_nohotcold``, ``top_nord``)
+   ``top_nocache``, ``top_nohotcold``, ``top_nord``), built with ``SCAN_ENTRIES`` 131,072
    :header-rows: 1
 
    * - Test
@@ -79,7 +81,7 @@ Garbage collection tests
 ------------------------
 
 These cases run on their own simulator runs (``<NAME>_REUSE``), so each is reported apart. The
-small drive has 2 channels of 2 dies, 12 pages per block and 16 or 24 superblocks of 576 slots,
+small drive has 2 channels of 2 dies, 12 pages per block and 16 or 28 superblocks of 576 slots,
 with the NAND times of the other top-level tests in the corner cases and NAND times of 50 (read),
 400 (program) and 300 (erase) cycles in the fill runs.
 
@@ -114,7 +116,7 @@ the fill. A write that waits more than 500,000 cycles for its final record ends 
      - What it does
    * - ``top_default_gc``, ``top_nocache_gc``, ``top_nohotcold_gc``, ``top_nord_gc``
      - ``gc_fill``
-     - Fill of 6,144 LBAs on 24 superblocks, then three passes of mixed traffic (writes, reads,
+     - Fill of 6,144 LBAs on 28 superblocks, then three passes of mixed traffic (writes, reads,
        deallocates, FUA and FLUSH) with backpressure and corrected reads, each pass ending with
        the quiet-point checks, then a read of every LBA
    * - ``top_default_wa``
@@ -447,7 +449,8 @@ Unit tests
        its stream with a new number and never beside a new write, a dropped write's handle
        released and never placed again, S_low never above an uncommitted unit, a FLUSH that waits on a failed write, one log
        entry and one grown bad mark per failure, grown bad planes left out from the second group
-       after the mark, dies without a good plane passed over, and failed metadata groups whose
+       after the mark, dies without a good plane passed over, no group but an anchor programmed
+       before its superblock is named, and (``place_meta_fail``) failed metadata groups whose
        anchor slots come back failed and whose journal slots come back from a second program
    * - ``blkmgr``
      - Block manager with its selection trees against a remap and superblock model: block lists
@@ -487,9 +490,9 @@ Unit tests
    * - ``sched``
      - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
    * - ``journal_ckpt``, ``journal_anchor``, ``place_anchor``, ``rebuild_anchor``,
-       ``rebuild_meta``, ``rebuild_records``
+       ``rebuild_meta``, ``rebuild_records``, ``rebuild_load``
      - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the
-       rebuild's anchor search, metadata chain read and record pass, each against a model of its own (see the checkpoint and anchor
+       rebuild's anchor search, metadata chain read, record pass and segment load, each against a model of its own (see the checkpoint and anchor
        sub-modules of the journal)
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
@@ -513,6 +516,18 @@ Unit tests
        generation, a second rebuild over the rebuilt table, a slot beyond the array, a page
        without the magic, an uncorrectable page read, an SLVERR on a scan array read, and an empty
        scan set with a single journal page
+   * - ``rebuild_seq``
+     - A whole rebuild at ``mft_rebuild``'s ports with the translation engine, against a model of
+       two anchor records, a metadata chain of journal pages across the index wrap, a scan set with
+       spares, absent planes and unreadable and CRC-failed slots: the anchor lists and the new
+       generation handed to the journal's anchor, the generation start only after the anchor holds
+       it and with the recovered S_low and scan set, the checkpoint restart with it, no UPDATE
+       before it, the sequence restart after every replay UPDATE and before the restores, every
+       restore in order against the model's superblock states and capacities, no UPDATE during
+       the restores, the hold end after the last UPDATE, the recount, one done pulse after all of
+       them, the table against the model, a reset in the chain read, backpressure on every port,
+       an SLVERR on a scan array read logged as a rebuild error, no page since J, and no anchor
+       record (failed state and LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
        erase and parked records among others, absent planes and superblocks without a plane, the

@@ -3,7 +3,8 @@ module mft_top
 #(
     parameter bit MAP_CACHE = 1'b1,
     parameter bit HOT_COLD = 1'b1,
-    parameter bit READ_DISTURB = 1'b1
+    parameter bit READ_DISTURB = 1'b1,
+    parameter int unsigned SCAN_ENTRIES = 16777216
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -115,6 +116,26 @@ module mft_top
   logic format_done;
   logic rebuild_start;
   logic rebuild_done;
+  logic rb_restore_valid;
+  logic rb_restore_ready;
+  sb_restore_t rb_restore;
+  logic rb_seq_set_valid;
+  seq_t rb_seq_set;
+  logic recount_done;
+  logic rb_jrestart_valid;
+  jpage_t rb_jrestart_oldest;
+  logic rb_anchor_load_valid;
+  mft_journal_ckpt_pkg::anchor_load_t rb_anchor_load;
+  logic rb_anchor_gen_valid;
+  logic rb_anchor_gen_ready;
+  logic [JGEN_W-1:0] rb_anchor_gen_generation;
+  jpage_t rb_anchor_gen_page;
+  logic rb_anchor_gen_done;
+  logic rb_gen_valid;
+  logic rb_gen_ready;
+  jgen_t rb_gen;
+  logic rb_hold_end_valid;
+  logic rb_hold_end_ready;
   logic fatal;
   logic recount_busy;
   sb_t sb_select;
@@ -639,8 +660,8 @@ module mft_top
       .o_mem_wr_req          (mem_wr_req[MC_PLACE]),
       .i_mem_wr_rsp_valid    (mem_wr_rsp_valid[MC_PLACE]),
       .i_mem_wr_rsp          (mem_wr_rsp[MC_PLACE]),
-      .i_seq_set_valid       (format_start),
-      .i_seq_set             (SEQ_W'(1)),
+      .i_seq_set_valid       (format_start || rb_seq_set_valid),
+      .i_seq_set             (format_start ? SEQ_W'(1) : rb_seq_set),
       .o_seq_head            (seq_head),
       .o_slow                (slow),
       .o_prog_fail_valid     (prog_fail_valid),
@@ -738,7 +759,6 @@ module mft_top
   );
 
   // block manager
-  // Nothing waits for the end of a recount, and rebuild restores no superblock state yet.
   mft_blkmgr u_blkmgr (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -814,7 +834,7 @@ module mft_top
       .o_recount_start_ready(recount_start_ready),
       .o_recount_wanted     (recount_wanted),
       .o_recount_busy       (recount_busy),
-      .o_recount_done       (),
+      .o_recount_done       (recount_done),
       .o_mem_rd_req_valid   (mem_rd_req_valid[MC_BLKMGR]),
       .i_mem_rd_req_ready   (mem_rd_req_ready[MC_BLKMGR]),
       .o_mem_rd_req         (mem_rd_req[MC_BLKMGR]),
@@ -833,9 +853,9 @@ module mft_top
       .i_free_push_valid    (pool_push_valid),
       .o_free_push_ready    (pool_push_ready),
       .i_free_push          (pool_push),
-      .i_restore_valid      (1'b0),
-      .o_restore_ready      (),
-      .i_restore            ('0),
+      .i_restore_valid      (rb_restore_valid),
+      .o_restore_ready      (rb_restore_ready),
+      .i_restore            (rb_restore),
       .i_result_valid       (bm_result_valid),
       .o_result_ready       (bm_result_ready),
       .i_result             (result),
@@ -1016,68 +1036,97 @@ module mft_top
     end
   end
 
-  // The journal is built and tested at its own ports but is not connected yet, because the
-  // collector's fill runs stop with it. The top answers naming requests and barriers at once,
-  // takes every record and event, gives S_low as the durable S_low and sends no metadata slot.
-  assign jn_result_ready = 1'b1;
-  assign jn_event_ready  = 1'b1;
-  assign jevent_ready    = 1'b1;
-  assign jforce_ready    = 1'b1;
-  assign durable_slow    = slow;
-  assign meta_slot_valid = 1'b0;
-  assign meta_slot       = '0;
-  assign meta_done_ready = 1'b1;
-  assign seal_meta       = 1'b0;
-  assign snap_req_valid  = 1'b0;
-  assign snap_req_sb     = '0;
-  assign trunc_push_valid = 1'b0;
-  assign trunc_push      = '0;
-  assign trunc_report_valid = 1'b0;
-  assign trunc_report    = '0;
-  assign xreq_valid[XC_JOURNAL] = 1'b0;
-  assign xreq[XC_JOURNAL]       = '0;
-  assign job_valid[SC_JOURNAL]  = 1'b0;
-  assign job[SC_JOURNAL]        = '0;
-  assign done_ready[SC_JOURNAL] = 1'b1;
-  assign mem_rd_req_valid[MC_JOURNAL] = 1'b0;
-  assign mem_rd_req[MC_JOURNAL]       = '0;
-  assign mem_wr_req_valid[MC_JOURNAL] = 1'b0;
-  assign mem_wr_req[MC_JOURNAL]       = '0;
-  assign log_valid[SRC_JOURNAL] = 1'b0;
-  assign log_entry[SRC_JOURNAL] = '0;
-
-  mft_fifo #(
-      .WIDTH(SB_W),
-      .DEPTH(2)
-  ) u_name_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(sb_name_req_valid),
-      .o_ready(sb_name_req_ready),
-      .i_data (sb_name_req),
-      .o_valid(sb_named_valid),
-      .i_ready(sb_named_ready),
-      .o_data (sb_named),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
-  );
-
-  mft_fifo #(
-      .WIDTH(1),
-      .DEPTH(2)
-  ) u_jbar_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(jbar_valid),
-      .o_ready(jbar_ready),
-      .i_data (1'b0),
-      .o_valid(jbar_done_valid),
-      .i_ready(jbar_done_ready),
-      .o_data (),
-      .o_count(),
-      .o_empty(),
-      .o_full ()
+  // journal
+  mft_journal u_journal (
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_cfg                  (cfg),
+      .i_result_valid         (jn_result_valid),
+      .o_result_ready         (jn_result_ready),
+      .i_result               (result),
+      .i_sb_event_valid       (jn_event_valid),
+      .o_sb_event_ready       (jn_event_ready),
+      .i_sb_event_close       (sb_event_close),
+      .i_sb_event_sb          (sb_event_sb),
+      .i_sb_event_stream      (sb_event_stream),
+      .i_sb_event_stamp       (sb_event_stamp),
+      .i_jevent_valid         (jevent_valid),
+      .o_jevent_ready         (jevent_ready),
+      .i_jevent               (jevent),
+      .i_name_req_valid       (sb_name_req_valid),
+      .o_name_req_ready       (sb_name_req_ready),
+      .i_name_req             (sb_name_req),
+      .o_named_valid          (sb_named_valid),
+      .i_named_ready          (sb_named_ready),
+      .o_named                (sb_named),
+      .i_jbar_valid           (jbar_valid),
+      .o_jbar_ready           (jbar_ready),
+      .o_jbar_done_valid      (jbar_done_valid),
+      .i_jbar_done_ready      (jbar_done_ready),
+      .i_jforce_valid         (jforce_valid),
+      .o_jforce_ready         (jforce_ready),
+      .i_jforce_seq           (jforce_seq),
+      .i_slow                 (slow),
+      .i_seq_head             (seq_head),
+      .o_durable_slow         (durable_slow),
+      .o_meta_slot_valid      (meta_slot_valid),
+      .i_meta_slot_ready      (meta_slot_ready),
+      .o_meta_slot            (meta_slot),
+      .i_meta_done_valid      (meta_done_valid),
+      .o_meta_done_ready      (meta_done_ready),
+      .i_meta_done            (stream_done),
+      .o_seal_meta            (seal_meta),
+      .i_format_done          (format_done),
+      .i_run                  (running),
+      .i_restart_valid        (rb_jrestart_valid),
+      .i_restart_oldest       (rb_jrestart_oldest),
+      .i_anchor_load_valid    (rb_anchor_load_valid),
+      .i_anchor_load          (rb_anchor_load),
+      .i_anchor_gen_valid     (rb_anchor_gen_valid),
+      .o_anchor_gen_ready     (rb_anchor_gen_ready),
+      .i_anchor_gen_generation(rb_anchor_gen_generation),
+      .i_anchor_gen_page      (rb_anchor_gen_page),
+      .o_anchor_gen_done      (rb_anchor_gen_done),
+      .i_gen_valid            (rb_gen_valid),
+      .o_gen_ready            (rb_gen_ready),
+      .i_gen                  (rb_gen),
+      .i_hold_end_valid       (rb_hold_end_valid),
+      .o_hold_end_ready       (rb_hold_end_ready),
+      .o_sbt_req_valid        (snap_req_valid),
+      .i_sbt_req_ready        (snap_req_ready),
+      .o_sbt_req_sb           (snap_req_sb),
+      .i_sbt_rsp_valid        (snap_rsp_valid),
+      .i_sbt_rsp              (snap_rsp),
+      .o_job_valid            (job_valid[SC_JOURNAL]),
+      .i_job_ready            (job_ready[SC_JOURNAL]),
+      .o_job                  (job[SC_JOURNAL]),
+      .i_done_valid           (done_valid[SC_JOURNAL]),
+      .o_done_ready           (done_ready[SC_JOURNAL]),
+      .i_done                 (done[SC_JOURNAL]),
+      .o_free_push_valid      (trunc_push_valid),
+      .i_free_push_ready      (trunc_push_ready),
+      .o_free_push            (trunc_push),
+      .o_trunc_report_valid   (trunc_report_valid),
+      .i_trunc_report_ready   (trunc_report_ready),
+      .o_trunc_report         (trunc_report),
+      .o_mem_rd_req_valid     (mem_rd_req_valid[MC_JOURNAL]),
+      .i_mem_rd_req_ready     (mem_rd_req_ready[MC_JOURNAL]),
+      .o_mem_rd_req           (mem_rd_req[MC_JOURNAL]),
+      .i_mem_rd_rsp_valid     (mem_rd_rsp_valid[MC_JOURNAL]),
+      .i_mem_rd_rsp           (mem_rd_rsp[MC_JOURNAL]),
+      .o_xreq_valid           (xreq_valid[XC_JOURNAL]),
+      .i_xreq_ready           (xreq_ready[XC_JOURNAL]),
+      .o_xreq                 (xreq[XC_JOURNAL]),
+      .i_xrsp_valid           (xrsp_valid[XC_JOURNAL]),
+      .i_xrsp                 (xrsp[XC_JOURNAL]),
+      .o_mem_wr_req_valid     (mem_wr_req_valid[MC_JOURNAL]),
+      .i_mem_wr_req_ready     (mem_wr_req_ready[MC_JOURNAL]),
+      .o_mem_wr_req           (mem_wr_req[MC_JOURNAL]),
+      .i_mem_wr_rsp_valid     (mem_wr_rsp_valid[MC_JOURNAL]),
+      .i_mem_wr_rsp           (mem_wr_rsp[MC_JOURNAL]),
+      .o_log_valid            (log_valid[SRC_JOURNAL]),
+      .i_log_ready            (log_ready[SRC_JOURNAL]),
+      .o_log                  (log_entry[SRC_JOURNAL])
   );
 
   // free pool pushes of FORMAT, of the error handler and of journal truncation, in that order
@@ -1208,7 +1257,8 @@ module mft_top
 
   // format and rebuild
   mft_rebuild #(
-      .SPARE_SLOTS(SPARE_SLOTS)
+      .SPARE_SLOTS (SPARE_SLOTS),
+      .SCAN_ENTRIES(SCAN_ENTRIES)
   ) u_rebuild (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -1252,11 +1302,31 @@ module mft_top
       .o_recount_start_valid(recount_start_valid),
       .i_recount_start_ready(recount_start_ready),
       .i_recount_wanted     (recount_wanted),
+      .i_recount_done       (recount_done),
       .o_xreq_valid         (xreq_valid[XC_REBUILD]),
       .i_xreq_ready         (xreq_ready[XC_REBUILD]),
       .o_xreq               (xreq[XC_REBUILD]),
       .i_xrsp_valid         (xrsp_valid[XC_REBUILD]),
       .i_xrsp               (xrsp[XC_REBUILD]),
+      .o_restore_valid      (rb_restore_valid),
+      .i_restore_ready      (rb_restore_ready),
+      .o_restore            (rb_restore),
+      .o_seq_set_valid      (rb_seq_set_valid),
+      .o_seq_set            (rb_seq_set),
+      .o_jrestart_valid     (rb_jrestart_valid),
+      .o_jrestart_oldest    (rb_jrestart_oldest),
+      .o_anchor_load_valid  (rb_anchor_load_valid),
+      .o_anchor_load        (rb_anchor_load),
+      .o_anchor_gen_valid   (rb_anchor_gen_valid),
+      .i_anchor_gen_ready   (rb_anchor_gen_ready),
+      .o_anchor_gen_generation(rb_anchor_gen_generation),
+      .o_anchor_gen_page    (rb_anchor_gen_page),
+      .i_anchor_gen_done    (rb_anchor_gen_done),
+      .o_gen_valid          (rb_gen_valid),
+      .i_gen_ready          (rb_gen_ready),
+      .o_gen                (rb_gen),
+      .o_hold_end_valid     (rb_hold_end_valid),
+      .i_hold_end_ready     (rb_hold_end_ready),
       .o_log_valid          (log_valid[SRC_REBUILD]),
       .i_log_ready          (log_ready[SRC_REBUILD]),
       .o_log                (log_entry[SRC_REBUILD])
@@ -1335,31 +1405,7 @@ module mft_top
     mem_rd_rsp[MC_PLACE],
     mem_wr_req_ready[MC_GC],
     mem_wr_rsp_valid[MC_GC],
-    mem_wr_rsp[MC_GC],
-    jevent_valid,
-    jevent,
-    meta_slot_ready,
-    snap_req_ready,
-    snap_rsp_valid,
-    snap_rsp,
-    trunc_push_ready,
-    trunc_report_ready,
-    meta_done_valid,
-    xreq_ready[XC_JOURNAL],
-    xrsp_valid[XC_JOURNAL],
-    xrsp[XC_JOURNAL],
-    job_ready[SC_JOURNAL],
-    done_valid[SC_JOURNAL],
-    done[SC_JOURNAL],
-    mem_rd_req_ready[MC_JOURNAL],
-    mem_rd_rsp_valid[MC_JOURNAL],
-    mem_rd_rsp[MC_JOURNAL],
-    mem_wr_req_ready[MC_JOURNAL],
-    mem_wr_rsp_valid[MC_JOURNAL],
-    mem_wr_rsp[MC_JOURNAL],
-    jforce_valid,
-    jforce_seq,
-    format_done
+    mem_wr_rsp[MC_GC]
   };
 
   // checks
