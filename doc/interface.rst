@@ -656,7 +656,7 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
      - 16-bit block number of each (superblock, plane) at byte ``2 (512 superblock + plane)``
    * - Garbage collection staging
      - ``GC_PAGE``
-     - 64 pages: the summaries of the victim die being checked, 32 pages for each of the two
+     - 64 pages: the summaries of the victim dies being checked, 32 pages for each of the two
        collector contexts
    * - Read counters
      - ``WEAR_PAGE``

@@ -33,12 +33,12 @@ in two cases:
 Slot checks
 ~~~~~~~~~~~
 
-For each die of the victim the collector gets the die's block list from the block manager, reads
-the summary slots of the die's last wordline into its staging pages (region page
-``GC_PAGE + 32 c + k`` for context c and summary slot k, through the handle
-``REGION_HANDLE_BASE + GC_PAGE + 32 c + k``) and fetches them over its memory read port. Summary
-slot k holds the LBAs of pages ``64 k`` to ``64 k + 63`` in the word layout of summary staging
-(interface specification, DRAM layout). A summary read that completes uncorrectable, or whose
+The collector reads the summary slots of every die's last wordline into its staging pages and
+fetches them over its memory read port. Summary slot k holds the LBAs of pages ``64 k`` to
+``64 k + 63`` in the word layout of summary staging (interface specification, DRAM layout). The
+staging pages of context c (region pages ``GC_PAGE + 32 c`` to ``GC_PAGE + 32 c + 31``) form a
+ring, and each summary read takes the next free ring page r and the handle
+``REGION_HANDLE_BASE + GC_PAGE + 32 c + r``. A summary read that completes uncorrectable, or whose
 OOB fails its CRC or is not of kind summary, is replaced by an ``READ_OOB`` of every slot it
 covers, and a slot whose OOB fails its CRC is treated as holding no LBA. Only slots of kind data
 with an LBA below ``MAX_LBA`` are checked. In a superblock closed without summary every data
@@ -59,10 +59,12 @@ A relocation read that completes uncorrectable, or whose OOB fails its CRC or na
 LBA, is logged as ``LOG_RELOC_UNCORRECTABLE`` with the LBA and the victim PPA, and the LBA is set
 to POISON by ``CAS(lba, expected = victim PPA, new = POISON)``. Its handle returns to the pool.
 
-Many slots are in flight at once: summary fetches, LOOKUPs, relocation reads and CASes overlap
-across dies, so the relocation stream is fed at one slot per cycle when the pacing asks for it.
-When a victim has no slot left to offer, the collector pulses ``o_seal_reloc`` so that placement
-seals and pads the open relocation group and the last copies resolve.
+Many slots are in flight at once. The victim is walked summary slot by summary slot, and within
+a slot over every die, so the summary reads of all dies are issued together and their beats are
+interleaved. LOOKUPs, relocation reads and CASes of every die overlap, and the relocation stream
+is fed at one slot per cycle when the pacing asks for it. When a victim has no slot left to
+offer, the collector pulses ``o_seal_reloc`` so that placement seals and pads the open
+relocation group and the last copies resolve.
 
 Handle pool
 ~~~~~~~~~~~
@@ -127,8 +129,9 @@ arbiter and the error log queue, and ``mft_gc_share`` the other channels that bo
      - Victim request, eligibility waits, erase conditions in order, superblock commands, erase
        count and result, one per context
    * - ``mft_gc_scan``
-     - Die by die: block list, summary reads, staging fetch, ``READ_OOB`` fallback, and in erase
-       mode one ERASE job per present block, one per context
+     - Walk over summary slots and dies: block lists, summary reads into the staging ring,
+       interleaved staging fetch, ``READ_OOB`` fallback, and in erase mode one ERASE job per
+       present block, one per context
    * - ``mft_gc_split``
      - Beat queue, splitting of staging beats into slots, ``READ_OOB`` result queue and the
        merge of both into the slots to check
@@ -146,16 +149,27 @@ arbiter and the error log queue, and ``mft_gc_share`` the other channels that bo
        channels with a queue of requesting contexts because their answers come in order, and
        the read epoch sequence
 
-A die walk requests the die's block list, issues every summary read of the die at once in
-summary slot order (the scheduler keeps at most four in flight on the die), and fetches the
-staging beats of each slot as soon as that slot's read is done and good. A slot that failed
-becomes one scan item, which a walker issues as one ``READ_OOB`` per cycle over its pages,
-good planes and slots. The next die starts once every beat of the die has returned and every
-scan item is issued, because the next die's summary reads overwrite the staging pages. The
-LOOKUPs, relocation reads and CASes of a die go on while the next die's summaries are read.
+The summary walk visits summary slot 0 of every die (channel first, then die), then slot 1 of
+every die, and so on up to the die's summary count ``(GEO_PAGES + 60) / 64``. For each die and
+slot it requests the die's block list and, once a ring page is free, issues the read of that
+slot. Slot k of a die with g good planes is the read of wordline page ``k / (4 g)``, good plane
+``(k / 4) mod g`` and slot ``k mod 4`` of the last wordline. A die without a good plane is passed
+over. A slot at or beyond the die's summary operations takes a ring page without a read and is
+treated as a failed read. Each ring page keeps its die, its block list, its summary slot and a
+beat cursor.
+
+The fetch pointer visits the ring pages from the oldest to the newest in turn and issues one
+beat from each page whose read is done and good, so the beats, and with them the slots to check,
+alternate between dies. A page whose read failed becomes one scan item, which a walker issues as
+one ``READ_OOB`` per cycle over its pages, good planes and slots. A ring page is freed, oldest
+first, once every beat it needs has been issued and returned. The summary reads of the next
+slots and dies therefore go out while earlier pages are still being fetched, and only the ring
+size (32 pages a context) bounds the summaries in flight. At the reduced geometries of the
+top-level tests every die has one summary slot, so the whole victim is read at once.
 
 A staging beat is eight words of one page and two planes. Beats return in any order, so each
-fetch takes the lowest free of 16 tags per context, which remembers the beat's page and half.
+fetch takes the lowest free of 16 tags per context, which remembers the beat's ring page, page
+and half.
 When a beat returns, each word with an LBA below ``MAX_LBA`` on a present plane is marked, and
 the beat is queued with its die, page and the two blocks. The splitter then passes one marked
 word per cycle as a slot to check.
@@ -216,6 +230,8 @@ index of its CAS.
      - RAM FIFO, 64 x 104
    * - Staging beats of each context
      - RAM FIFO, 16 x 296
+   * - Staging ring of each context (die, block list, summary slot, cursor, state)
+     - flops, 32 x 67
    * - LOOKUP responses, CAS responses, free check tags
      - FIFOs of 64
 
@@ -226,7 +242,7 @@ index of its CAS.
      - Content
    * - Job ``ctx``
      - bits 31:30 kind (0 summary, 1 ``READ_OOB``, 2 relocation read, 3 erase), bit 29 context,
-       bits 17:8 the victim of an erase, bits 7:0 summary slot or pool index
+       bits 17:8 the victim of an erase, bits 7:0 staging ring page or pool index
    * - Translation cookie
      - bit 15 CAS, bits 7:0 check tag (LOOKUP) or pool index (CAS)
    * - Memory read tag
