@@ -65,9 +65,11 @@ package mft_gc_pkg;
 
   // pages of one die to scan with READ_OOB
   typedef struct packed {
-    logic [PAGE_W-1:0]         first;
-    logic [PAGE_W-1:0]         last;
-    logic [PLANES_PER_DIE-1:0] mask;
+    logic [PAGE_W-1:0]                      first;
+    logic [PAGE_W-1:0]                      last;
+    logic [PLANES_PER_DIE-1:0]              mask;
+    die_id_t                                die_id;
+    logic [PLANES_PER_DIE-1:0][BLOCK_W-1:0] block;
   } gc_scan_item_t;
 
   // relocation after its read
