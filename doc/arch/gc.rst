@@ -169,10 +169,9 @@ top-level tests every die has one summary slot, so the whole victim is read at o
 
 A staging beat is eight words of one page and two planes. Beats return in any order, so each
 fetch takes the lowest free of 16 tags per context, which remembers the beat's ring page, page
-and half.
-When a beat returns, each word with an LBA below ``MAX_LBA`` on a present plane is marked, and
-the beat is queued with its die, page and the two blocks. The splitter then passes one marked
-word per cycle as a slot to check.
+and half. When a beat returns, each word with an LBA below ``MAX_LBA`` on a present plane is
+marked, and the beat is queued with its die, page and the two blocks. The splitter then passes
+one marked word per cycle as a slot to check.
 
 Every response on a valid-only channel has a place reserved before its request goes:
 

@@ -278,6 +278,34 @@ module gc_tb;
     return -1;
   endfunction
 
+  // summary slot k read at the given address: page, rank of the good plane, slot
+  function automatic int summary_slot(input int sb, input ppa_t p);
+    int d;
+    int rank;
+    int good;
+    d = {p.channel, p.die};
+    rank = -1;
+    good = 0;
+    for (int q = 0; q < 4; q++) begin
+      if (die_mask[die_key(sb, d)][q]) begin
+        if (q == int'(p.plane)) rank = good;
+        good++;
+      end
+    end
+    if (rank < 0 || int'(p.page) < DATA_PAGES) return 31;
+    return (int'(p.page) - DATA_PAGES) * good * 4 + rank * 4 + int'(p.slot);
+  endfunction
+
+  // dies of a victim with reads of one kind in flight
+  function automatic int dies_busy(input int sb, input int out[int]);
+    int n;
+    n = 0;
+    foreach (out[key]) begin
+      if (key / 256 == sb && out[key] > 0) n++;
+    end
+    return n;
+  endfunction
+
   function automatic int mapped_into(input int sb);
     int n;
     n = 0;
@@ -404,6 +432,12 @@ module gc_tb;
   int erase_seen[int];
   int erase_failed_ppa;
   int stage_src[int];  // staging page to (sb, die, k)
+  int summary_out[int];  // reads in flight by die key
+  int reloc_out[int];
+  int summary_dies[int];  // most dies with reads in flight at once, by victim
+  int reloc_dies[int];
+  bit stage_pending[int];  // staging page with its summary read not yet done
+  bit summary_seen[int];  // key (sb * 256 + die_id) * 32 + k
   bit handle_busy[handle_t];
   lba_t handle_lba[handle_t];
   ppa_t handle_ppa[handle_t];
@@ -421,6 +455,7 @@ module gc_tb;
   typedef struct {
     mem_rd_rsp_t rsp;
     longint due;
+    int page;
   } pending_mem_t;
   pending_mem_t mems[$];
 
@@ -447,6 +482,7 @@ module gc_tb;
   longint pace_valid;
   longint pace_capacity;
   bit pace_expect;
+  longint pace_room;
   int pace_stable;
   int hold_checks;
 
@@ -670,10 +706,11 @@ module gc_tb;
               int   k;
               int   n;
               int   planes[$];
+              int   ring;
               ppa_t want;
               summary_reads++;
               d = {job.ppa.channel, job.ppa.die};
-              k = int'(c.index);
+              k = summary_slot(sb, job.ppa);
               planes.delete();
               for (int p = 0; p < 4; p++) if (die_mask[die_key(sb, d)][p]) planes.push_back(p);
               n = planes.size() * 4;
@@ -689,14 +726,36 @@ module gc_tb;
               if (job.ppa != want)
                 fail($sformatf("summary slot %0d read at %h, not %h", k, job.ppa, want));
               if (k / n >= 3) fail("summary read beyond the last wordline");
-              if (job.handle != REGION_HANDLE_BASE + handle_t'(GC_PAGE + 32 * int'(c.ctx) + k))
-                fail($sformatf("summary read into handle %h", job.handle));
+              if (k >= SUM_COUNT) fail("summary slot beyond the count");
+              ring = int'(job.handle - REGION_HANDLE_BASE) - GC_PAGE - 32 * int'(c.ctx);
+              if (ring < 0 || ring >= 32 || int'(c.index) != ring)
+                fail($sformatf("summary read into handle %h with index %0d", job.handle, c.index));
+              else begin
+                int page;
+                page = GC_PAGE + 32 * int'(c.ctx) + ring;
+                if (stage_pending.exists(page))
+                  fail($sformatf("summary read into staging page %0d while one is pending", page));
+                foreach (mems[i]) begin
+                  if (mems[i].page == page)
+                    fail($sformatf("staging page %0d reused with beats in flight", page));
+                end
+                stage_pending[page] = 1'b1;
+              end
+              if (summary_seen.exists(die_key(sb, d) * 32 + k))
+                fail($sformatf("summary slot %0d of die %0d read twice", k, d));
+              summary_seen[die_key(sb, d)*32+k] = 1'b1;
+              summary_out[die_key(sb, d)]++;
+              if (dies_busy(sb, summary_out) > summary_dies[sb])
+                summary_dies[sb] = dies_busy(sb, summary_out);
               if (sb >= 0 && victim_stream[victim_of_sb[sb]] != STREAM_RELOC &&
                   durable_slow < seq_t'(victim_stamp[victim_of_sb[sb]]))
                 fail($sformatf("host victim %0d read before its stamp was durable", sb));
             end else if (c.kind == JOB_RELOC) begin
               relocations++;
               reloc_read[job.ppa] = 1'b1;
+              reloc_out[die_key(sb, {job.ppa.channel, job.ppa.die})]++;
+              if (dies_busy(sb, reloc_out) > reloc_dies[sb])
+                reloc_dies[sb] = dies_busy(sb, reloc_out);
               if (!slot_lba.exists(job.ppa))
                 fail($sformatf("relocation read of a slot without data %h", job.ppa));
               if (handle_busy.exists(job.handle) && handle_busy[job.handle])
@@ -760,14 +819,15 @@ module gc_tb;
               NOP_READ: begin
                 if (c.kind == JOB_SUMMARY) begin
                   int key;
-                  key   = die_key(sb, {j.ppa.channel, j.ppa.die}) * 32 + int'(c.index);
+                  key   = die_key(sb, {j.ppa.channel, j.ppa.die}) * 32 + summary_slot(sb, j.ppa);
                   d.oob = make_oob(32'hFFFF_FFFF, KIND_SUMMARY, victim_stream[victim_of_sb[sb]]);
                   if (sum_uncorrectable.exists(key)) d.status = CST_UNCORRECTABLE;
                   if (sum_bad_crc.exists(key)) d.oob.crc = ~d.oob.crc;
-                  if (int'(c.index) >= SUM_COUNT) fail("summary slot beyond the count");
-                  stage_src[int'(j.handle-REGION_HANDLE_BASE)] =
-                      die_key(sb, {j.ppa.channel, j.ppa.die}) * 32 + int'(c.index);
+                  stage_src[int'(j.handle-REGION_HANDLE_BASE)] = key;
+                  summary_out[die_key(sb, {j.ppa.channel, j.ppa.die})]--;
+                  stage_pending.delete(int'(j.handle - REGION_HANDLE_BASE));
                 end else begin
+                  reloc_out[die_key(sb, {j.ppa.channel, j.ppa.die})]--;
                   d.oob = make_oob(slot_lba[j.ppa], KIND_DATA, victim_stream[victim_of_sb[sb]]);
                   if (reloc_fault.exists(j.ppa)) begin
                     if (reloc_wrong[j.ppa])
@@ -814,7 +874,8 @@ module gc_tb;
         if (mem_req.addr[4:0] != '0) fail("unaligned staging read");
         if (page < GC_PAGE || page >= GC_PAGE + 64)
           fail($sformatf("read outside the staging area, page %0d", page));
-        if (!stage_src.exists(page)) fail("staging page read before its summary");
+        if (!stage_src.exists(page) || stage_pending.exists(page))
+          fail("staging page read before its summary");
         src = stage_src[page];
         sb  = src / 32 / 256;
         d   = (src / 32) % 256;
@@ -836,7 +897,7 @@ module gc_tb;
           r.data = {8{32'h0000_0005}};
           beat_slverr.delete(src * 128 + beat);
         end
-        mems.push_back('{rsp: r, due: cycle + 20 + $urandom_range(40)});
+        mems.push_back('{rsp: r, due: cycle + 20 + $urandom_range(40), page: page});
       end
       mem_req_ready <= $urandom_range(3) != 0;
       mem_rsp_valid <= 1'b0;
@@ -1046,8 +1107,11 @@ module gc_tb;
         room = (longint'(free_count) > RESERVE) ? longint'(free_count) - RESERVE : 0;
         want = policy_active_sb >= 0 &&
             pace_counter * (GC_START - RESERVE) > pace_valid * pace_capacity * room;
-        if (want != pace_expect) begin
+        // The free count reaches the hold two cycles before the counter does, so a change of
+        // room restarts the wait even where the window test keeps its value.
+        if (want != pace_expect || room != pace_room) begin
           pace_expect = want;
+          pace_room   = room;
           pace_stable = 0;
         end else if (pace_stable < 1000) begin
           pace_stable++;
@@ -1092,7 +1156,7 @@ module gc_tb;
       checked_ppa[u_dut.u_check.i_cand[u_dut.u_check.lookup_ctx].ppa] = 1'b1;
     if (rst_n && u_dut.g_ctx[1].u_scan.beat_push && $test$plusargs(
             "debug"
-        ) && u_dut.g_ctx[1].u_scan.die_id == 8)
+        ) && u_dut.g_ctx[1].u_scan.beat_in.die_id == 8)
       $display(
           "cycle %0d: ctx1 die 8 beat page %0d half %0d mask %b data %h",
           cycle,
@@ -1226,17 +1290,17 @@ module gc_tb;
         );
       if (cycle % 100000 == 0 && $test$plusargs("debug")) begin
         $display(
-            "  scan0 read %0d fetch %0d beat %0d done %b ok %b out %0d item %0d oob %0d credit %0d busy %0d",
-            u_dut.g_ctx[0].u_scan.read_slot_r, u_dut.g_ctx[0].u_scan.fetch_slot_r,
-            u_dut.g_ctx[0].u_scan.fetch_beat_r, u_dut.g_ctx[0].u_scan.sum_done_r,
-            u_dut.g_ctx[0].u_scan.sum_ok_r, u_dut.g_ctx[0].u_scan.beats_out_r,
+            "  scan0 read %0d fetch %0d used %b done %b ok %b out %0d item %0d oob %0d credit %0d busy %0d",
+            u_dut.g_ctx[0].u_scan.read_slot_r, u_dut.g_ctx[0].u_scan.fetch_ptr_r,
+            u_dut.g_ctx[0].u_scan.page_used_r, u_dut.g_ctx[0].u_scan.page_done_r,
+            u_dut.g_ctx[0].u_scan.page_ok_r, u_dut.g_ctx[0].u_scan.beats_out_r,
             u_dut.g_ctx[0].u_scan.item_valid, u_dut.g_ctx[0].u_scan.oob_active_r,
             u_dut.g_ctx[0].u_scan.oob_credit_r, u_dut.g_ctx[0].u_scan.o_busy);
         $display(
-            "  scan1 read %0d fetch %0d beat %0d done %b ok %b out %0d item %0d oob %0d credit %0d busy %0d",
-            u_dut.g_ctx[1].u_scan.read_slot_r, u_dut.g_ctx[1].u_scan.fetch_slot_r,
-            u_dut.g_ctx[1].u_scan.fetch_beat_r, u_dut.g_ctx[1].u_scan.sum_done_r,
-            u_dut.g_ctx[1].u_scan.sum_ok_r, u_dut.g_ctx[1].u_scan.beats_out_r,
+            "  scan1 read %0d fetch %0d used %b done %b ok %b out %0d item %0d oob %0d credit %0d busy %0d",
+            u_dut.g_ctx[1].u_scan.read_slot_r, u_dut.g_ctx[1].u_scan.fetch_ptr_r,
+            u_dut.g_ctx[1].u_scan.page_used_r, u_dut.g_ctx[1].u_scan.page_done_r,
+            u_dut.g_ctx[1].u_scan.page_ok_r, u_dut.g_ctx[1].u_scan.beats_out_r,
             u_dut.g_ctx[1].u_scan.item_valid, u_dut.g_ctx[1].u_scan.oob_active_r,
             u_dut.g_ctx[1].u_scan.oob_credit_r, u_dut.g_ctx[1].u_scan.o_busy);
         $display(
@@ -1273,6 +1337,24 @@ module gc_tb;
     if (hold_checks < 1000) fail("pacing hold hardly checked");
     if (seals == 0) fail("relocation group never sealed by the collector");
     if (oob_reads == 0 || logs_reloc == 0) fail("fallback or relocation faults not exercised");
+
+    // dies of a victim read side by side
+    begin
+      int most;
+      most = 0;
+      for (int v = 0; v < NUM_VICTIMS; v++) begin
+        int sb;
+        sb = victim_sb[v];
+        if (!summary_dies.exists(sb) || summary_dies[sb] < 2)
+          fail($sformatf("summary reads of sb %0d never on two dies at once", sb));
+        if (!victim_maint[v] && (!reloc_dies.exists(sb) || reloc_dies[sb] < 2))
+          fail($sformatf("relocation reads of sb %0d never on two dies at once", sb));
+        if (reloc_dies.exists(sb) && reloc_dies[sb] > most) most = reloc_dies[sb];
+        $display("gc_tb: sb %0d read on up to %0d dies (summary) and %0d dies (relocation)", sb,
+                 summary_dies[sb], reloc_dies[sb]);
+      end
+      if (most != CHANNELS * DIES) fail("relocation reads never on every die at once");
+    end
 
     $display(
         "gc_tb: %0d lookups, %0d relocations, %0d CAS, %0d oob reads, %0d summary reads, %0d host overwrites, %0d seals, %0d hold checks",
