@@ -309,8 +309,11 @@ erase failure (the victim must retire) and host overwrites during the checks. A 
 victim runs beside the policy victims. The test checks each job, request and command as it
 happens (summary slot addresses and handles, no fetch beyond the data pages, CAS arguments,
 erase only of a victim with no mapping, after a drained epoch and after a barrier that followed
-the last CAS) and, at the end, that every LBA live in a victim maps to its copy, to POISON where
-its read failed, or to the host's value. The pacing hold must equal the model's window test
+the last CAS, no summary read into a staging page whose summary or beats are still pending) and,
+at the end, that every LBA live in a victim maps to its copy, to POISON where its read failed, or
+to the host's value. Summary reads of every victim must have been in flight on at least two dies
+at once, relocation reads of every policy victim too, and relocation reads on all four dies at
+once at least once in the run. The pacing hold must equal the model's window test
 whenever that has held still for 20 cycles.
 
 Ports
