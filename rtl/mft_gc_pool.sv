@@ -26,7 +26,8 @@ module mft_gc_pool
     input  index_t  i_offer_index,
     output handle_t o_offer_handle,
 
-    // entry holding a handle
+    // entry holding a handle, found one cycle after the load
+    input  logic    i_find_load,
     input  handle_t i_find_handle,
     output logic    o_find_hit,
     output index_t  o_find_index
@@ -78,11 +79,17 @@ module mft_gc_pool
   assign o_offer_handle = handle_r[i_offer_index[$clog2(GC_HANDLES)-1:0]];
 
   // the handle of a programmed copy names its entry
+  // The compares are registered as the copy is taken and only the encoder follows, because a
+  // compare of every entry and its encoder in one stage miss the clock beyond 64 entries.
   logic [GC_HANDLES-1:0] handle_match;
 
-  always_comb begin
-    for (int i = 0; i < GC_HANDLES; i++) begin
-      handle_match[i] = FILL_W'(i) < fill_r && handle_r[i] == i_find_handle;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handle_match <= '0;
+    end else if (i_find_load) begin
+      for (int i = 0; i < GC_HANDLES; i++) begin
+        handle_match[i] <= FILL_W'(i) < fill_r && handle_r[i] == i_find_handle;
+      end
     end
   end
 

@@ -84,6 +84,7 @@ module mft_gc_reloc
   handle_t job_handle;
   index_t offer_index;
   handle_t offer_handle;
+  logic find_load;
   handle_t find_handle;
   logic find_hit;
   index_t find_index;
@@ -106,6 +107,7 @@ module mft_gc_reloc
       .o_job_handle  (job_handle),
       .i_offer_index (offer_index),
       .o_offer_handle(offer_handle),
+      .i_find_load   (find_load),
       .i_find_handle (find_handle),
       .o_find_hit    (find_hit),
       .o_find_index  (find_index)
@@ -348,7 +350,8 @@ module mft_gc_reloc
   logic cas_push;
   gc_cas_t cas_in;
 
-  assign find_handle = done_r.handle;
+  assign find_load = o_stream_done_ready && i_stream_done_valid;
+  assign find_handle = i_stream_done.handle;
   assign done_push = done_valid_r && !fail_pop;
   assign o_stream_done_ready = !done_valid_r || done_push;
 
@@ -490,6 +493,10 @@ module mft_gc_reloc
 
   logic unused_cfg;
   assign unused_cfg = ^i_cfg;
+
+  // the handle is matched as the copy is taken
+  logic unused_handle;
+  assign unused_handle = ^done_r.handle;
 
   // checks
   a_offer_room :

@@ -207,8 +207,9 @@ A live slot takes a pool entry, whose index names the relocation from then on: i
 carries the index in ``ctx``, its owner and generation are flops indexed by it, and its LBA is
 kept in a 64-entry RAM for the read check. A good read enters the offer queue of its context,
 a failed one the failure queue, which logs it and queues its poison CAS. The copy that placement
-returns carries the handle, and a match of the handle against the pool's 64 handles gives the
-index of its CAS.
+returns carries the handle, and a match of the handle against the pool's handles gives the
+index of its CAS. The compares are registered as the copy is taken, and the encoder of the match
+works in the next cycle.
 
 .. list-table:: Tables and queues
    :header-rows: 1
