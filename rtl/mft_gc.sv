@@ -3,7 +3,7 @@ module mft_gc
   import mft_place_pkg::*;
   import mft_gc_pkg::*;
 #(
-    parameter int unsigned GC_HANDLES = 64,
+    parameter int unsigned GC_HANDLES = 256,
     parameter int unsigned CHECK_TAGS = 64,
     parameter int unsigned BEAT_DEPTH = 16,
     parameter int unsigned OOB_DEPTH  = 8

@@ -462,7 +462,7 @@ class Host {
   double p_cpl_ready = 1.0, p_hfree_ready = 1.0, p_cmd_valid = 1.0;
   bool cpl_hold = false;
   bool hal_enable = true;
-  unsigned hal_pool = 64;
+  unsigned hal_pool = 256;
   unsigned hal_given = 0;  // handles given since the last reset of the block
   uint64_t submit(Command command);
   bool idle() const;

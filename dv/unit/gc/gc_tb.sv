@@ -15,7 +15,7 @@ module gc_tb;
   localparam int RESERVE = 2;
   localparam int MAINT_SHARE = 64;
   localparam int GC_PAGE = 64;
-  localparam int HANDLES = 64;
+  localparam int HANDLES = 256;
   localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h10_0000_0000;
   localparam handle_t REGION_HANDLE_BASE = 32'h8000_0000;
   localparam handle_t HAL_BASE = 32'h4000_0000;
