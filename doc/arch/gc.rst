@@ -70,7 +70,7 @@ Handle pool
 ~~~~~~~~~~~
 
 While the block is running the collector takes handles on the allocate port (``i_hal_*``) until
-its pool holds ``GC_HANDLES`` (default 64). The pool is private, so the collector never waits on
+its pool holds ``GC_HANDLES`` (default 256). The pool is private, so the collector never waits on
 host buffers. Handles leave the pool only for relocation reads and return once their copy is
 resolved. A reset empties the pool, and it fills again from the allocate port once the block runs, so
 the front end must offer handles again after every reset.
@@ -205,7 +205,7 @@ entry never holds back the CAS that would free one.
 
 A live slot takes a pool entry, whose index names the relocation from then on: its read job
 carries the index in ``ctx``, its owner and generation are flops indexed by it, and its LBA is
-kept in a 64-entry RAM for the read check. A good read enters the offer queue of its context,
+kept in a RAM of ``GC_HANDLES`` entries for the read check. A good read enters the offer queue of its context,
 a failed one the failure queue, which logs it and queues its poison CAS. The copy that placement
 returns carries the handle, and a match of the handle against the pool's handles gives the
 index of its CAS. The compares are registered as the copy is taken, and the encoder of the match
@@ -219,21 +219,21 @@ works in the next cycle.
    * - Check records, context, LBA and PPA by check tag
      - RAM, 64 x 65
    * - Handles of the pool, with the handle match
-     - flops, 64 x 32
+     - flops, 256 x 32
    * - Relocation LBAs by pool index
-     - RAM, 64 x 32
+     - RAM, 256 x 32
    * - Read jobs (index, PPA)
-     - RAM FIFO, 64 x 40
+     - RAM FIFO, 256 x 40
    * - Offer queues of both contexts, failure queue (index, LBA, PPA)
-     - three RAM FIFOs, 64 x 72
+     - three RAM FIFOs, 256 x 72
    * - CAS queue (index, LBA, expected, new)
-     - RAM FIFO, 64 x 104
+     - RAM FIFO, 256 x 104
    * - Staging beats of each context
      - RAM FIFO, 16 x 296
    * - Staging ring of each context (die, block list, summary slot, cursor, state)
      - flops, 32 x 67
    * - LOOKUP responses, CAS responses, free check tags
-     - FIFOs of 64
+     - FIFOs of 64, 256 and 64
 
 .. list-table:: Encodings
    :header-rows: 1
@@ -265,7 +265,9 @@ handles from the pool that the policy context needs.
 
 A relocation group seals only when it is full or when a victim has no slot left to offer, so
 ``GC_HANDLES`` must exceed the 48 slots of a group. Otherwise the open group could hold every
-handle while the victim's checks wait for one.
+handle while the victim's checks wait for one. A handle is held for the relocation read, the fill
+of its group and the group's program, so the default of 256 keeps about five groups in flight,
+which the reads on every die of a victim need to stay busy.
 
 The pacing products are split into 12-bit chunks, each multiplied by the low 6 and the high 5
 bits of the 11-bit factor apart, and summed in four stages, so a change of the free count shows
@@ -283,7 +285,7 @@ victim's products settle.
      - Default
      - Meaning
    * - ``GC_HANDLES``
-     - 64
+     - 256
      - Relocation pool, a power of two up to 256
    * - ``CHECK_TAGS``
      - 64
