@@ -116,9 +116,10 @@ context has slots waiting to be offered.
 Sub-modules
 ~~~~~~~~~~~
 
-Each context has a victim controller and a die walker. The slot checks, the relocations and the
-pacing are shared. ``mft_gc`` holds the job arbiter, the completion stage, the staging read
-arbiter and the error log queue, and ``mft_gc_share`` the other channels that both contexts use.
+Each context has a victim controller and a summary walker with its staging ring. The slot
+checks, the relocations and the pacing are shared. ``mft_gc`` holds the job arbiter, the
+completion stage, the staging read arbiter and the error log queue, and ``mft_gc_share`` the
+other channels that both contexts use.
 
 .. list-table::
    :header-rows: 1
