@@ -668,7 +668,7 @@ byte address ``REGION_BASE + 4096 p`` and is named to the sequencers by the hand
        with the rows of the spare blocks up to row 1,023 (256 pages) when ``GEO_SPARES`` is not 0
    * - Garbage collection staging
      - ``GC_PAGE``
-     - 64 pages: the summaries of the victim die being checked, 32 pages for each of the two
+     - 64 pages: the summaries of the victim dies being checked, 32 pages for each of the two
        collector contexts
    * - Read counters
      - ``WEAR_PAGE``

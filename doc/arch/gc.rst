@@ -33,12 +33,12 @@ in two cases:
 Slot checks
 ~~~~~~~~~~~
 
-For each die of the victim the collector gets the die's block list from the block manager, reads
-the summary slots of the die's last wordline into its staging pages (region page
-``GC_PAGE + 32 c + k`` for context c and summary slot k, through the handle
-``REGION_HANDLE_BASE + GC_PAGE + 32 c + k``) and fetches them over its memory read port. Summary
-slot k holds the LBAs of pages ``64 k`` to ``64 k + 63`` in the word layout of summary staging
-(interface specification, DRAM layout). A summary read that completes uncorrectable, or whose
+The collector reads the summary slots of every die's last wordline into its staging pages and
+fetches them over its memory read port. Summary slot k holds the LBAs of pages ``64 k`` to
+``64 k + 63`` in the word layout of summary staging (interface specification, DRAM layout). The
+staging pages of context c (region pages ``GC_PAGE + 32 c`` to ``GC_PAGE + 32 c + 31``) form a
+ring, and each summary read takes the next free ring page r and the handle
+``REGION_HANDLE_BASE + GC_PAGE + 32 c + r``. A summary read that completes uncorrectable, or whose
 OOB fails its CRC or is not of kind summary, is replaced by an ``READ_OOB`` of every slot it
 covers, and a slot whose OOB fails its CRC is treated as holding no LBA. Only slots of kind data
 with an LBA below ``MAX_LBA`` are checked. In a superblock closed without summary every data
@@ -59,16 +59,18 @@ A relocation read that completes uncorrectable, or whose OOB fails its CRC or na
 LBA, is logged as ``LOG_RELOC_UNCORRECTABLE`` with the LBA and the victim PPA, and the LBA is set
 to POISON by ``CAS(lba, expected = victim PPA, new = POISON)``. Its handle returns to the pool.
 
-Many slots are in flight at once: summary fetches, LOOKUPs, relocation reads and CASes overlap
-across dies, so the relocation stream is fed at one slot per cycle when the pacing asks for it.
-When a victim has no slot left to offer, the collector pulses ``o_seal_reloc`` so that placement
-seals and pads the open relocation group and the last copies resolve.
+Many slots are in flight at once. The victim is walked summary slot by summary slot, and within
+a slot over every die, so the summary reads of all dies are issued together and their beats are
+interleaved. LOOKUPs, relocation reads and CASes of every die overlap, and the relocation stream
+is fed at one slot per cycle when the pacing asks for it. When a victim has no slot left to
+offer, the collector pulses ``o_seal_reloc`` so that placement seals and pads the open
+relocation group and the last copies resolve.
 
 Handle pool
 ~~~~~~~~~~~
 
 While the block is running the collector takes handles on the allocate port (``i_hal_*``) until
-its pool holds ``GC_HANDLES`` (default 64). The pool is private, so the collector never waits on
+its pool holds ``GC_HANDLES`` (default 256). The pool is private, so the collector never waits on
 host buffers. Handles leave the pool only for relocation reads and return once their copy is
 resolved. A reset empties the pool, and it fills again from the allocate port once the block runs, so
 the front end must offer handles again after every reset.
@@ -114,9 +116,10 @@ context has slots waiting to be offered.
 Sub-modules
 ~~~~~~~~~~~
 
-Each context has a victim controller and a die walker. The slot checks, the relocations and the
-pacing are shared. ``mft_gc`` holds the job arbiter, the completion stage, the staging read
-arbiter and the error log queue, and ``mft_gc_share`` the other channels that both contexts use.
+Each context has a victim controller and a summary walker with its staging ring. The slot
+checks, the relocations and the pacing are shared. ``mft_gc`` holds the job arbiter, the
+completion stage, the staging read arbiter and the error log queue, and ``mft_gc_share`` the
+other channels that both contexts use.
 
 .. list-table::
    :header-rows: 1
@@ -127,8 +130,9 @@ arbiter and the error log queue, and ``mft_gc_share`` the other channels that bo
      - Victim request, eligibility waits, erase conditions in order, superblock commands, erase
        count and result, one per context
    * - ``mft_gc_scan``
-     - Die by die: block list, summary reads, staging fetch, ``READ_OOB`` fallback, and in erase
-       mode one ERASE job per present block, one per context
+     - Walk over summary slots and dies: block lists, summary reads into the staging ring,
+       interleaved staging fetch, ``READ_OOB`` fallback, and in erase mode one ERASE job per
+       present block, one per context
    * - ``mft_gc_split``
      - Beat queue, splitting of staging beats into slots, ``READ_OOB`` result queue and the
        merge of both into the slots to check
@@ -146,19 +150,29 @@ arbiter and the error log queue, and ``mft_gc_share`` the other channels that bo
        channels with a queue of requesting contexts because their answers come in order, and
        the read epoch sequence
 
-A die walk requests the die's block list, issues every summary read of the die at once in
-summary slot order (the scheduler keeps at most four in flight on the die), and fetches the
-staging beats of each slot as soon as that slot's read is done and good. A slot that failed
-becomes one scan item, which a walker issues as one ``READ_OOB`` per cycle over its pages,
-good planes and slots. The next die starts once every beat of the die has returned and every
-scan item is issued, because the next die's summary reads overwrite the staging pages. The
-LOOKUPs, relocation reads and CASes of a die go on while the next die's summaries are read.
+The summary walk visits summary slot 0 of every die (channel first, then die), then slot 1 of
+every die, and so on up to the die's summary count ``(GEO_PAGES + 60) / 64``. For each die and
+slot it requests the die's block list and, once a ring page is free, issues the read of that
+slot. Slot k of a die with g good planes is the read of wordline page ``k / (4 g)``, good plane
+``(k / 4) mod g`` and slot ``k mod 4`` of the last wordline. A die without a good plane is passed
+over. A slot at or beyond the die's summary operations takes a ring page without a read and is
+treated as a failed read. Each ring page keeps its die, its block list, its summary slot and a
+beat cursor.
+
+The fetch pointer visits the ring pages from the oldest to the newest in turn and issues one
+beat from each page whose read is done and good, so the beats, and with them the slots to check,
+alternate between dies. A page whose read failed becomes one scan item, which a walker issues as
+one ``READ_OOB`` per cycle over its pages, good planes and slots. A ring page is freed, oldest
+first, once every beat it needs has been issued and returned. The summary reads of the next
+slots and dies therefore go out while earlier pages are still being fetched, and only the ring
+size (32 pages a context) bounds the summaries in flight. At the reduced geometries of the
+top-level tests every die has one summary slot, so the whole victim is read at once.
 
 A staging beat is eight words of one page and two planes. Beats return in any order, so each
-fetch takes the lowest free of 16 tags per context, which remembers the beat's page and half.
-When a beat returns, each word with an LBA below ``MAX_LBA`` on a present plane is marked, and
-the beat is queued with its die, page and the two blocks. The splitter then passes one marked
-word per cycle as a slot to check.
+fetch takes the lowest free of 16 tags per context, which remembers the beat's ring page, page
+and half. When a beat returns, each word with an LBA below ``MAX_LBA`` on a present plane is
+marked, and the beat is queued with its die, page and the two blocks. The splitter then passes
+one marked word per cycle as a slot to check.
 
 Every response on a valid-only channel has a place reserved before its request goes:
 
@@ -192,10 +206,11 @@ entry never holds back the CAS that would free one.
 
 A live slot takes a pool entry, whose index names the relocation from then on: its read job
 carries the index in ``ctx``, its owner and generation are flops indexed by it, and its LBA is
-kept in a 64-entry RAM for the read check. A good read enters the offer queue of its context,
+kept in a RAM of ``GC_HANDLES`` entries for the read check. A good read enters the offer queue of its context,
 a failed one the failure queue, which logs it and queues its poison CAS. The copy that placement
-returns carries the handle, and a match of the handle against the pool's 64 handles gives the
-index of its CAS.
+returns carries the handle, and a match of the handle against the pool's handles gives the
+index of its CAS. The compares are registered as the copy is taken, and the encoder of the match
+works in the next cycle.
 
 .. list-table:: Tables and queues
    :header-rows: 1
@@ -205,19 +220,21 @@ index of its CAS.
    * - Check records, context, LBA and PPA by check tag
      - RAM, 64 x 65
    * - Handles of the pool, with the handle match
-     - flops, 64 x 32
+     - flops, 256 x 32
    * - Relocation LBAs by pool index
-     - RAM, 64 x 32
+     - RAM, 256 x 32
    * - Read jobs (index, PPA)
-     - RAM FIFO, 64 x 40
+     - RAM FIFO, 256 x 40
    * - Offer queues of both contexts, failure queue (index, LBA, PPA)
-     - three RAM FIFOs, 64 x 72
+     - three RAM FIFOs, 256 x 72
    * - CAS queue (index, LBA, expected, new)
-     - RAM FIFO, 64 x 104
+     - RAM FIFO, 256 x 104
    * - Staging beats of each context
      - RAM FIFO, 16 x 296
+   * - Staging ring of each context (die, block list, summary slot, cursor, state)
+     - flops, 32 x 67
    * - LOOKUP responses, CAS responses, free check tags
-     - FIFOs of 64
+     - FIFOs of 64, 256 and 64
 
 .. list-table:: Encodings
    :header-rows: 1
@@ -226,7 +243,7 @@ index of its CAS.
      - Content
    * - Job ``ctx``
      - bits 31:30 kind (0 summary, 1 ``READ_OOB``, 2 relocation read, 3 erase), bit 29 context,
-       bits 17:8 the victim of an erase, bits 7:0 summary slot or pool index
+       bits 17:8 the victim of an erase, bits 7:0 staging ring page or pool index
    * - Translation cookie
      - bit 15 CAS, bits 7:0 check tag (LOOKUP) or pool index (CAS)
    * - Memory read tag
@@ -249,7 +266,9 @@ handles from the pool that the policy context needs.
 
 A relocation group seals only when it is full or when a victim has no slot left to offer, so
 ``GC_HANDLES`` must exceed the 48 slots of a group. Otherwise the open group could hold every
-handle while the victim's checks wait for one.
+handle while the victim's checks wait for one. A handle is held for the relocation read, the fill
+of its group and the group's program, so the default of 256 keeps about five groups in flight,
+which the reads on every die of a victim need to stay busy.
 
 The pacing products are split into 12-bit chunks, each multiplied by the low 6 and the high 5
 bits of the 11-bit factor apart, and summed in four stages, so a change of the free count shows
@@ -267,7 +286,7 @@ victim's products settle.
      - Default
      - Meaning
    * - ``GC_HANDLES``
-     - 64
+     - 256
      - Relocation pool, a power of two up to 256
    * - ``CHECK_TAGS``
      - 64
@@ -294,8 +313,11 @@ erase failure (the victim must retire) and host overwrites during the checks. A 
 victim runs beside the policy victims. The test checks each job, request and command as it
 happens (summary slot addresses and handles, no fetch beyond the data pages, CAS arguments,
 erase only of a victim with no mapping, after a drained epoch and after a barrier that followed
-the last CAS) and, at the end, that every LBA live in a victim maps to its copy, to POISON where
-its read failed, or to the host's value. The pacing hold must equal the model's window test
+the last CAS, no summary read into a staging page whose summary or beats are still pending) and,
+at the end, that every LBA live in a victim maps to its copy, to POISON where its read failed, or
+to the host's value. Summary reads of every victim must have been in flight on at least two dies
+at once, relocation reads of every policy victim too, and relocation reads on all four dies at
+once at least once in the run. The pacing hold must equal the model's window test
 whenever that has held still for 20 cycles.
 
 Ports
