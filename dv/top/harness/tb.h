@@ -365,6 +365,7 @@ class Nand {
   // while hold_completion is true
   std::function<bool(const Job&)> hold_start, hold_completion;
   std::function<void(const Job&)> on_accept, on_complete, on_start;
+  std::function<void(const Job&, size_t op)> on_landed;  // a slot written whole, also by a torn program
   std::function<unsigned(const Job&)> fail_program;  // plane mask to fail, or 0
 
   // power cut: what a torn program leaves in the slot of each operation (0 erased, 1 written,

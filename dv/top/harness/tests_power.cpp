@@ -44,6 +44,7 @@ class Power {
     b.nand->on_accept = nullptr;
     b.nand->on_start = nullptr;
     b.nand->on_complete = nullptr;
+    b.nand->on_landed = nullptr;
     b.nand->fail_program = nullptr;
     b.nand->hold_start = nullptr;
     b.nand->tear_page = nullptr;
@@ -83,13 +84,25 @@ class Power {
   uint32_t newest_generation = 0;
   std::set<unsigned> erase_reported;
 
-  // host superblocks named by a programmed journal page, the highest host sequence number sent
-  // to each, and the header of the newest programmed page
+  // Journal pages of the newest generation that reached NAND, by page number. Rebuild replays
+  // from J to the first missing number, so a page counts, and its records are taken, only once
+  // every page below it has landed too (the replayed prefix).
   struct PageHeader {
     uint32_t generation, number;
     uint64_t slow;
     std::set<unsigned> scan;
   };
+  struct Page {
+    PageHeader header;
+    std::vector<uint64_t> records;
+    bool before_enable;
+  };
+  std::map<uint32_t, Page> landed_pages;
+  uint32_t replay_end = 0;
+  unsigned generation_starts = 0;
+
+  // host superblocks named by a replayed journal page, the highest host sequence number sent to
+  // each, and the header of the last replayed page
   std::map<unsigned, std::pair<uint32_t, uint32_t>> host_open;
   std::map<unsigned, uint64_t> host_max_seq;
   std::unique_ptr<PageHeader> last_page;
@@ -107,6 +120,13 @@ class Power {
     deallocate_records.clear();
   }
 
+  // phase bookkeeping of the directed cases, reported at the end
+  unsigned hits = 0, misses = 0;
+  void require_hits(const char* name, unsigned wanted, const char* phase) {
+    if (hits < wanted)
+      b.error("%s reached its phase (%s) in %u of %u rounds, %u cuts missed it", name, phase, hits, wanted, misses);
+  }
+
   // cut control
   uint64_t cut_at = 0, last_flush_final = 0;
   bool armed = false, in_rebuild = false;
@@ -120,6 +140,9 @@ class Power {
   // results
   uint64_t cuts = 0, rebuilds = 0, cuts_in_rebuild = 0, checked = 0, lost = 0, stale = 0, foreign = 0;
   uint64_t scan_misses = 0, running_since = 0;
+  unsigned above_slow = 0;
+  std::set<uint32_t> scan_skips;  // pages named by LOG_SCAN_SKIP entries  // host superblocks at the last cut with numbers at or above the page's S_low
+  uint64_t journal_slots_at_cut = 0, torn_at_cut = 0;
   uint64_t journal_slots = 0, checkpoint_slots = 0, checkpoint_records = 0, metadata_erases = 0;
   uint64_t max_rebuild_cycles = 0, loss_modes[4] = {0, 0, 0, 0};
 
@@ -160,6 +183,9 @@ class Power {
     host_open.clear();
     host_max_seq.clear();
     last_page.reset();
+    landed_pages.clear();
+    replay_end = 0;
+    generation_starts = 0;
     seq_floor = 0;
     newest_generation = 0;
     erase_reported.clear();
@@ -200,6 +226,7 @@ class Power {
       job_completed(job);
       if (complete_hook) complete_hook(job);
     };
+    b.nand->on_landed = [this](const Nand::Job& job, size_t op) { landed(job, op); };
     b.ddr->on_write = [this](uint64_t addr) {
       if (write_hook) write_hook(addr);
     };
@@ -238,6 +265,21 @@ class Power {
       }
   }
 
+  void committed_before(uint32_t lba, uint64_t index) {
+    Lba& l = lbas[lba];
+    for (size_t p = l.versions.size(); p-- > l.durable + 1;) {
+      const Version& v = l.versions[p];
+      if (v.index >= index || !v.token) continue;
+
+      // a write dropped after its program failed never commits, so the next older one counts
+      auto w = b.model->writes.find(v.token);
+      if (w == b.model->writes.end()) return;
+      if (!w->second.programmed) continue;
+      make_durable(lba, v.index);
+      return;
+    }
+  }
+
   void final(const Model::Cmd& c) {
     const Command& cmd = c.command;
     switch (cmd.opcode) {
@@ -264,7 +306,14 @@ class Power {
         break;
       }
       case OPC_READ:
-        if (sweep_ids.count(cmd.id)) check_sweep(cmd.id);
+        if (sweep_ids.count(cmd.id)) {
+          check_sweep(cmd.id);
+          break;
+        }
+
+        // The read waited for every earlier write and deallocate of its lba to commit, and a
+        // committed write survives a cut. A deallocate does not until its journal page lands.
+        for (uint32_t i = 0; i < cmd.count; ++i) committed_before(cmd.lba + i, c.accept_index);
         break;
     }
   }
@@ -301,81 +350,103 @@ class Power {
     }
   }
 
-  // journal pages and checkpoint records that reached nand
   void job_completed(const Nand::Job& job) {
     if (job.op != NOP_PROGRAM) return;
     auto copies = copy_sources.find(job.id);
-    if (copies != copy_sources.end()) {
-      size_t k = 0;
-      for (const ChOp& op : job.ops) {
-        if (op.pad || Oob::from(op.oob).stream != STREAM_RELOC || k >= copies->second.size()) continue;
-        auto copy = copies->second[k++];
-        bool failed = job.cpl.status == CST_PROGRAM_FAIL && ((job.cpl.plane_mask >> Ppa::from(op.ppa).plane) & 1);
-        if (copy.first && !failed && job.cpl.status != CST_UNCORRECTABLE) moved[copy] = op.ppa;
-      }
-      copy_sources.erase(copies);
+    if (copies == copy_sources.end()) return;
+    size_t k = 0;
+    for (const ChOp& op : job.ops) {
+      if (op.pad || Oob::from(op.oob).stream != STREAM_RELOC || k >= copies->second.size()) continue;
+      auto copy = copies->second[k++];
+      bool failed = job.cpl.status == CST_PROGRAM_FAIL && ((job.cpl.plane_mask >> Ppa::from(op.ppa).plane) & 1);
+      if (copy.first && !failed && job.cpl.status != CST_UNCORRECTABLE) moved[copy] = op.ppa;
     }
-    if (job.cpl.status != CST_CLEAN && job.cpl.status != CST_CORRECTED && job.cpl.status != CST_PROGRAM_FAIL) return;
-    for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
-      const ChOp& op = job.ops[i];
-      Ppa p = Ppa::from(op.ppa);
-      if (job.cpl.status == CST_PROGRAM_FAIL && ((job.cpl.plane_mask >> p.plane) & 1)) continue;
-      Oob o = Oob::from(op.oob);
-      if (o.kind == KIND_CHECKPOINT) ++checkpoint_slots;
-      if (o.kind != KIND_JOURNAL) continue;
-      ++journal_slots;
-      const auto& bytes = job.source[i].bytes;
-      if (!bytes || bytes->size() < 4096 || le64(*bytes, 0) != JOURNAL_MAGIC) {
-        b.error("journal slot %s programmed without the journal page magic", p.str().c_str());
-        continue;
-      }
-      uint32_t number = uint32_t(le64(*bytes, 8)), generation = uint32_t(le64(*bytes, 8) >> 32);
-      if (generation > newest_generation) {
-        // pages of older generations from this number on are dead for replay
-        newest_generation = generation;
-        for (auto& kv : meta_pages)
-          kv.second.erase(std::remove_if(kv.second.begin(), kv.second.end(),
-                                         [&](const std::pair<uint32_t, uint32_t>& page) {
-                                           return page.first < generation && page.second >= number;
-                                         }),
-                          kv.second.end());
-      }
-      meta_pages[b.model->superblock_of(p)].push_back({generation, number});
-      uint64_t count = std::min<uint64_t>(le64(*bytes, 40), RECORDS_PER_PAGE);
-      PageHeader header{generation, number, le64(*bytes, 24), {}};
-      for (unsigned place = 0; place < 8; ++place) {
-        unsigned entry = unsigned(le64(*bytes, 48 + 8 * (place / 4)) >> (16 * (place % 4))) & 0xFFFF;
-        if (entry & 0x8000) header.scan.insert(entry & 0x3FF);
-      }
-      if (!last_page || std::make_pair(generation, number) >= std::make_pair(last_page->generation, last_page->number))
-        last_page.reset(new PageHeader(header));
-      for (uint64_t r = 0; r < count; ++r) {
-        uint64_t record = le64(*bytes, 64 + 8 * r);
-        if ((record >> 60) != 15) continue;
-        unsigned type = unsigned(record >> 56) & 15;
-        if (type == 1 && ((record >> 44) & 3) <= STREAM_COLD)
-          host_open[unsigned(record >> 46) & 0x3FF] = {generation, number};
-        if (type != 0 || in_rebuild) continue;
-        uint32_t lba = uint32_t(record);
-        size_t k = deallocate_records[lba]++;
-        auto& accepted = deallocates[lba];
-        if (k < accepted.size())
-          make_durable(lba, accepted[k]);
-        else
-          b.error("journal page %u holds deallocate record %zu of lba %u, which had %zu deallocates since ENABLE",
-                  number, k + 1, lba, accepted.size());
-      }
-      for (uint64_t r = 0; r + 1 < count; ++r) {
-        uint64_t record = le64(*bytes, 64 + 8 * r);
-        if ((record >> 60) != 15 || ((record >> 56) & 15) != 7) continue;
-        uint64_t location = le64(*bytes, 64 + 8 * (r + 1));
+    copy_sources.erase(copies);
+  }
+
+  // a metadata slot written whole on NAND, by a completed or a torn program
+  void landed(const Nand::Job& job, size_t i) {
+    const ChOp& op = job.ops[i];
+    if (op.pad) return;
+    Ppa p = Ppa::from(op.ppa);
+    Oob o = Oob::from(op.oob);
+    if (o.kind == KIND_CHECKPOINT) ++checkpoint_slots;
+    if (o.kind != KIND_JOURNAL) return;
+    ++journal_slots;
+    const auto& bytes = i < job.source.size() ? job.source[i].bytes : nullptr;
+    if (!bytes || bytes->size() < 4096 || le64(*bytes, 0) != JOURNAL_MAGIC) {
+      b.error("journal slot %s programmed without the journal page magic", p.str().c_str());
+      return;
+    }
+    uint32_t number = uint32_t(le64(*bytes, 8)), generation = uint32_t(le64(*bytes, 8) >> 32);
+    if (generation < newest_generation) {
+      b.error("journal page %u of generation %u written at %s after generation %u started", number, generation,
+              p.str().c_str(), newest_generation);
+      return;
+    }
+    if (generation > newest_generation || (!generation_starts && landed_pages.empty() && !replay_end)) {
+      // A new generation starts at the first page number missing at rebuild. Pages of older
+      // generations from there on are dead for replay, and every page below was replayed.
+      if (generation > newest_generation && number != replay_end)
+        b.error("generation %u starts at journal page %u, but the pages on NAND run without a gap to page %u", generation,
+                number, replay_end ? replay_end - 1 : 0);
+      newest_generation = generation;
+      ++generation_starts;
+      for (auto& kv : meta_pages)
+        kv.second.erase(std::remove_if(kv.second.begin(), kv.second.end(),
+                                       [&](const std::pair<uint32_t, uint32_t>& page) {
+                                         return page.first < generation && page.second >= number;
+                                       }),
+                        kv.second.end());
+      landed_pages.clear();
+      replay_end = number;
+    }
+    meta_pages[b.model->superblock_of(p)].push_back({generation, number});
+
+    // a page placed again after a metadata program failure can land twice
+    if (number < replay_end || landed_pages.count(number)) return;
+    Page page{{generation, number, le64(*bytes, 24), {}}, {}, in_rebuild};
+    for (unsigned place = 0; place < 8; ++place) {
+      unsigned entry = unsigned(le64(*bytes, 48 + 8 * (place / 4)) >> (16 * (place % 4))) & 0xFFFF;
+      if (entry & 0x8000) page.header.scan.insert(entry & 0x3FF);
+    }
+    uint64_t count = std::min<uint64_t>(le64(*bytes, 40), RECORDS_PER_PAGE);
+    for (uint64_t r = 0; r < count; ++r) page.records.push_back(le64(*bytes, 64 + 8 * r));
+    landed_pages[number] = page;
+    while (landed_pages.count(replay_end)) {
+      replayed(landed_pages[replay_end]);
+      landed_pages.erase(replay_end++);
+    }
+  }
+
+  // records of a page that joins the replayed prefix
+  void replayed(const Page& page) {
+    last_page.reset(new PageHeader(page.header));
+    const auto& records = page.records;
+    for (size_t r = 0; r < records.size(); ++r) {
+      uint64_t record = records[r];
+      if ((record >> 60) != 15) continue;
+      unsigned type = unsigned(record >> 56) & 15;
+      if (type == 1 && ((record >> 44) & 3) <= STREAM_COLD)
+        host_open[unsigned(record >> 46) & 0x3FF] = {page.header.generation, page.header.number};
+      if (type == 7) {
+        uint64_t location = r + 1 < records.size() ? records[r + 1] : 0;
         if ((location >> 60) != 15 || ((location >> 56) & 15) != 8) {
-          b.error("checkpoint done record in journal page %u not followed by its location record", number);
+          b.error("checkpoint done record in journal page %u not followed by its location record", page.header.number);
           continue;
         }
         checkpoints[uint32_t(record >> 32) & 0xFFFF] = {uint32_t(record), uint32_t(location)};
         ++checkpoint_records;
       }
+      if (type != 0 || page.before_enable) continue;
+      uint32_t lba = uint32_t(record);
+      size_t k = deallocate_records[lba]++;
+      auto& accepted = deallocates[lba];
+      if (k < accepted.size())
+        make_durable(lba, accepted[k]);
+      else
+        b.error("journal page %u holds deallocate record %zu of lba %u, which had %zu deallocates since ENABLE",
+                page.header.number, k + 1, lba, accepted.size());
     }
   }
 
@@ -529,6 +600,32 @@ class Power {
     if (b.verbose) b.note("sweep %s took %llu cycles", where, (unsigned long long)(b.cycle - start));
   }
 
+  // lbas that may read more than one version
+  std::vector<uint32_t> ambiguous() {
+    std::vector<uint32_t> open;
+    for (auto& kv : lbas) {
+      unsigned allowed = 0;
+      for (size_t p = kv.second.durable; p < kv.second.versions.size(); ++p) {
+        const Version& v = kv.second.versions[p];
+        allowed += p == kv.second.durable || v.token == 0 || programmed.count(v.token);
+      }
+      if (allowed > 1) open.push_back(kv.first);
+    }
+    std::sort(open.begin(), open.end());
+    return open;
+  }
+
+  // reads judged like the sweep, without waiting for them
+  void read_lbas(const std::vector<uint32_t>& list) {
+    for (uint32_t lba : list) {
+      Command c;
+      c.opcode = OPC_READ;
+      c.lba = lba;
+      c.count = 1;
+      sweep_ids.insert(b.host->submit(c));
+    }
+  }
+
   // quiet-point checks: valid counts, states of superblocks with data, and the error log
   void quiet(const char* where, const std::set<unsigned>& allowed_log = {}) {
     armed = false;
@@ -558,6 +655,12 @@ class Power {
       uint32_t h0 = b.regs->read(reg::LOG_HEAD0), h1 = b.regs->read(reg::LOG_HEAD1), h2 = b.regs->read(reg::LOG_HEAD2);
       b.regs->write(reg::LOG_POP, 1);
       unsigned code = h0 & 0xFF;
+
+      // the rebuild scan logs every slot it skips, which torn programs leave behind
+      if (code == 0x09) {
+        scan_skips.insert(h2 & ~3u);
+        continue;
+      }
       if (!allowed_log.count(code))
         b.error("%s: error log entry code 0x%02x lba 0x%08x ppa 0x%08x", where, code, h1, h2);
     }
@@ -595,12 +698,15 @@ class Power {
   // DR-10: at a cut, the newest programmed journal page must list in its scan set every host
   // superblock named by then that was sent a sequence number at or above the page's S_low
   void check_scan_set() {
+    above_slow = 0;
     if (!last_page) return;
     const PageHeader& page = *last_page;
     for (auto& kv : host_open) {
       if (kv.second > std::make_pair(page.generation, page.number)) continue;
       auto top = host_max_seq.find(kv.first);
-      if (top == host_max_seq.end() || top->second < page.slow || page.scan.count(kv.first)) continue;
+      if (top == host_max_seq.end() || top->second < page.slow) continue;
+      ++above_slow;
+      if (page.scan.count(kv.first)) continue;
       ++scan_misses;
       b.error("journal page %u of generation %u, the newest on NAND at the cut, has S_low %llu and a scan set "
               "without host superblock %u, which was sent sequence number %llu",
@@ -611,7 +717,8 @@ class Power {
   // power cut and the firmware sequence after it
 
   void cut() {
-    check_scan_set();
+    journal_slots_at_cut = journal_slots;
+    torn_at_cut = b.nand->torn_programs;
     armed = false;
     cut_at = 0;
     ++cuts;
@@ -626,6 +733,7 @@ class Power {
     moved.clear();
     enabled();
     b.power_cut(unsigned(b.range(2, 12)));
+    check_scan_set();
     seq_floor = std::max(seq_floor, landed_host_seq());
     ++loss_modes[b.ddr->last_loss & 3];
   }
@@ -832,6 +940,7 @@ void test_power_cuts(Bench& b) {
   p.quiet("after the last cut");
   p.report("power_cuts");
   if (p.checkpoint_records == 0) b.error("no checkpoint record reached NAND in %llu cuts", (unsigned long long)p.cuts);
+  if (p.cuts_in_rebuild == 0) b.error("none of %llu cuts landed during a rebuild", (unsigned long long)p.cuts);
   if (b.nand->torn_programs == 0 || b.nand->torn_erases == 0)
     b.error("%llu cuts tore %llu programs and %llu erases, both must be torn", (unsigned long long)p.cuts,
             (unsigned long long)b.nand->torn_programs, (unsigned long long)b.nand->torn_erases);
@@ -843,17 +952,24 @@ void test_power_cuts(Bench& b) {
 
 enum class CkptPhase { START, WALK, PAGES, RECORD };
 
-void checkpoint_case(Bench& b, CkptPhase phase, const char* name) {
+void checkpoint_case(Bench& b, CkptPhase phase, const char* name, const char* what) {
   PowerGeometry g;
   Power p(b, g);
   p.bring_up();
   Mix mix;
   mix.flush = 0.1;
+  const unsigned rounds = 4;
   uint64_t journal_accepted = 0;
-  bool crossed = false;
-  for (unsigned round = 0; round < 4; ++round) {
-    crossed = false;
+  for (unsigned attempt = 0; p.hits < rounds && attempt < 3 * rounds; ++attempt) {
+    bool crossed = false, armed_here = false, copy_done = false;
+    uint64_t records = p.checkpoint_records, slots_at_arm = 0;
     p.armed = true;
+    auto arm = [&](uint64_t delay) {
+      if (p.cut_at || !p.armed) return;
+      p.arm_in(delay);
+      armed_here = true;
+      slots_at_arm = p.journal_slots;
+    };
     p.accept_hook = [&](const Nand::Job& job) {
       unsigned pages = slots_of_kind(job, KIND_JOURNAL);
       if (!pages) return;
@@ -862,75 +978,100 @@ void checkpoint_case(Bench& b, CkptPhase phase, const char* name) {
       if (before / g.ckpt_interval != journal_accepted / g.ckpt_interval) crossed = true;
     };
     p.complete_hook = [&](const Nand::Job& job) {
-      if (phase == CkptPhase::START && crossed && slots_of_kind(job, KIND_JOURNAL))
-        p.arm_in(b.range(0, g.t_program));
+      if (phase == CkptPhase::START && crossed && slots_of_kind(job, KIND_JOURNAL)) arm(b.range(0, g.t_program));
+      if (crossed && p.checkpoint_records > records) copy_done = true;
     };
     p.write_hook = [&](uint64_t addr) {
-      if (phase == CkptPhase::WALK && crossed && in_table(b, addr)) p.arm_in(b.range(0, 300));
+      if (phase == CkptPhase::WALK && crossed && in_table(b, addr)) arm(b.range(0, 300));
     };
     p.start_hook = [&](const Nand::Job& job) {
-      if (phase == CkptPhase::PAGES && table_pages(b, job)) p.arm_in(b.range(1, g.t_program - 1));
-      if (phase == CkptPhase::RECORD && holds_checkpoint_record(job)) p.arm_in(b.range(1, g.t_program - 1));
+      if (phase == CkptPhase::PAGES && table_pages(b, job)) arm(b.range(1, g.t_program - 1));
+      if (phase == CkptPhase::RECORD && holds_checkpoint_record(job)) arm(b.range(1, g.t_program - 1));
     };
-    bool cut = p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, name); });
-    if (!cut) break;
+    p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, what); });
     p.accept_hook = nullptr;
     p.complete_hook = nullptr;
     p.write_hook = nullptr;
     p.start_hook = nullptr;
+
+    // A cut before J is durable sees no journal page land after the arming program. A cut in
+    // the walk comes before the copy's records. A cut of a program tears it.
+    bool hit = armed_here;
+    if (phase == CkptPhase::START) hit &= p.journal_slots_at_cut == slots_at_arm;
+    if (phase == CkptPhase::WALK) hit &= !copy_done;
+    if (phase == CkptPhase::PAGES || phase == CkptPhase::RECORD) hit &= b.nand->torn_programs > p.torn_at_cut;
+    ++(hit ? p.hits : p.misses);
     p.recover(name);
     p.quiet(name);
   }
   p.report(name);
+  p.require_hits(name, rounds, what);
+  if (!p.checkpoint_records) b.error("%s: no checkpoint record reached NAND", name);
 }
 
-void test_power_ckpt_start(Bench& b) { checkpoint_case(b, CkptPhase::START, "power_ckpt_start"); }
-void test_power_ckpt_walk(Bench& b) { checkpoint_case(b, CkptPhase::WALK, "power_ckpt_walk"); }
-void test_power_ckpt_pages(Bench& b) { checkpoint_case(b, CkptPhase::PAGES, "power_ckpt_pages"); }
-void test_power_ckpt_record(Bench& b) { checkpoint_case(b, CkptPhase::RECORD, "power_ckpt_record"); }
+void test_power_ckpt_start(Bench& b) {
+  checkpoint_case(b, CkptPhase::START, "power_ckpt_start", "a cut after a checkpoint start, before J is durable");
+}
+void test_power_ckpt_walk(Bench& b) {
+  checkpoint_case(b, CkptPhase::WALK, "power_ckpt_walk", "a cut during a checkpoint's clean walk");
+}
+void test_power_ckpt_pages(Bench& b) {
+  checkpoint_case(b, CkptPhase::PAGES, "power_ckpt_pages", "a cut tearing a program of table pages");
+}
+void test_power_ckpt_record(Bench& b) {
+  checkpoint_case(b, CkptPhase::RECORD, "power_ckpt_record", "a cut tearing the program of a checkpoint record");
+}
 
-// SR-1: a cut while rebuild programs its first journal page, and a cut right after a FLUSH that
-// follows ENABLE
+// SR-1: a cut while rebuild's first journal program is in the array or just after it, a second
+// rebuild, then a FLUSH right after ENABLE and a cut within 50 cycles of its completion
 void test_power_second_cut(Bench& b) {
   PowerGeometry g;
   Power p(b, g);
   p.bring_up();
   Mix mix;
   mix.flush = 0.12;
-  unsigned during = 0;
-  for (unsigned round = 0; round < 4; ++round) {
+  const unsigned rounds = 4;
+  unsigned after_enable = 0;
+  for (unsigned round = 0; round < rounds; ++round) {
     p.armed = true;
     p.cut_at = b.cycle + b.range(20000, 60000);
     p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
 
-    // rebuild, cut at its first journal program
+    bool in_array = round % 2 == 0, seen = false;
     p.armed = true;
     p.start_hook = [&](const Nand::Job& job) {
-      if (p.in_rebuild && slots_of_kind(job, KIND_JOURNAL)) p.arm_in(b.range(1, g.t_program + 200));
+      if (!in_array || !p.in_rebuild || seen || !slots_of_kind(job, KIND_JOURNAL)) return;
+      seen = true;
+      p.arm_in(b.range(1, g.t_program - 1));
+    };
+    p.complete_hook = [&](const Nand::Job& job) {
+      if (in_array || !p.in_rebuild || seen || !slots_of_kind(job, KIND_JOURNAL)) return;
+      seen = true;
+      p.arm_in(b.range(1, 200));
     };
     bool cut = p.until_cut([&] { p.rebuild(); });
     p.start_hook = nullptr;
+    p.complete_hook = nullptr;
     p.armed = false;
     p.cut_at = 0;
-    if (cut) {
-      ++during;
-      p.recover("after a cut during rebuild");
-    } else {
-      p.verify("after a rebuild without a journal program");
-    }
+    ++(cut ? p.hits : p.misses);
+    if (cut) p.rebuild();
 
-    // a FLUSH right after ENABLE, then a cut
-    p.traffic(mix, nullptr, 3000, "traffic");
+    // reads of the lbas with more than one allowed version go with the FLUSH, and those that
+    // complete before the cut pin what this rebuild recovered
+    uint64_t submitted = b.cycle;
     p.submit(OPC_FLUSH, 0, 0);
-    b.run_until([&] { return b.host->idle(); }, 600000, "FLUSH after rebuild");
+    p.read_lbas(p.ambiguous());
+    b.run_until([&] { return p.last_flush_final > submitted; }, 600000, "FLUSH after ENABLE");
     p.armed = true;
     p.cut_at = b.cycle + b.range(1, 50);
-    p.until_cut([&] { b.run(100); });
+    after_enable += p.until_cut([&] { b.run(100); });
     p.recover("after a cut just after rebuild");
   }
   p.quiet("second cut");
   p.report("power_second_cut");
-  if (!during) b.error("no rebuild programmed a journal page, so no cut landed during one");
+  p.require_hits("power_second_cut", rounds, "a cut at rebuild's first journal program");
+  if (after_enable != rounds) b.error("power_second_cut: %u of %u cuts after the FLUSH landed", after_enable, rounds);
 }
 
 // SR-5: a metadata program torn so that a later journal page lands while an earlier one does not,
@@ -941,13 +1082,27 @@ void test_power_torn_meta(Bench& b) {
   p.bring_up();
   Mix mix;
   mix.flush = 0.15;
-  unsigned torn = 0;
-  for (unsigned round = 0; round < 4; ++round) {
+  const unsigned rounds = 4;
+  for (unsigned round = 0; round < rounds; ++round) {
     p.armed = true;
 
-    // every slot up to the first journal page is left uncorrectable and every later one written
+    // One journal program is held for a while, so that pages sealed meanwhile go out together
+    // in the next metadata group.
+    uint64_t release = 0;
+    b.nand->hold_start = [&](const Nand::Job& job) {
+      if (!slots_of_kind(job, KIND_JOURNAL)) return false;
+      if (!release) release = b.cycle + 8 * g.t_program;
+      return b.cycle < release;
+    };
+
+    // every slot of the torn program up to its first journal page is left uncorrectable and every
+    // later one written
+    uint64_t torn_job = ~0ull;
     size_t first_journal = 0;
-    b.nand->tear_page = [&](const Nand::Job&, size_t op) { return op <= first_journal ? 3u : 1u; };
+    b.nand->tear_page = [&](const Nand::Job& job, size_t op) {
+      if (job.id != torn_job) return unsigned(b.range(0, 3));
+      return op <= first_journal ? 3u : 1u;
+    };
     p.start_hook = [&](const Nand::Job& job) {
       if (slots_of_kind(job, KIND_JOURNAL) < 2 || p.cut_at) return;
       for (size_t i = 0; i < job.ops.size(); ++i)
@@ -955,18 +1110,20 @@ void test_power_torn_meta(Bench& b) {
           first_journal = i;
           break;
         }
+      torn_job = job.id;
       p.arm_in(b.range(1, g.t_program - 1));
-      ++torn;
     };
-    if (!p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, "a metadata program of two journal pages"); }))
-      break;
+    p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, "a metadata program of two journal pages"); });
     b.nand->tear_page = nullptr;
+    b.nand->hold_start = nullptr;
     p.start_hook = nullptr;
+    bool hole = !p.landed_pages.empty();
 
-    // rebuild, then cut once the first new journal page has been programmed
+    // rebuild, then cut once the first journal page of the new generation has landed
+    unsigned starts = p.generation_starts;
     p.armed = true;
     p.complete_hook = [&](const Nand::Job& job) {
-      if (slots_of_kind(job, KIND_JOURNAL)) p.arm_in(b.range(1, 200));
+      if (slots_of_kind(job, KIND_JOURNAL) && p.generation_starts > starts) p.arm_in(b.range(1, 200));
     };
     if (!p.until_cut([&] { p.rebuild(); })) {
       p.armed = true;
@@ -974,11 +1131,12 @@ void test_power_torn_meta(Bench& b) {
     }
     p.complete_hook = nullptr;
     p.armed = false;
+    ++(hole && p.generation_starts > starts ? p.hits : p.misses);
     p.recover("after a torn metadata group and a second cut");
   }
   p.quiet("torn metadata");
   p.report("power_torn_meta");
-  if (!torn) b.error("no metadata program held two journal pages, so no group was torn");
+  p.require_hits("power_torn_meta", rounds, "a journal page landed past a hole, then a new generation and a cut");
 }
 
 // DR-07: a metadata program fails, then traffic, a cut and rebuild
@@ -993,7 +1151,9 @@ void test_power_meta_fail(Bench& b) {
     b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
       if (failed || !slots_of_kind(job, KIND_JOURNAL)) return 0;
       ++failed;
-      return 1u << Ppa::from(job.ops[0].ppa).plane;
+      for (const ChOp& op : job.ops)
+        if (!op.pad && Oob::from(op.oob).kind == KIND_JOURNAL) return 1u << Ppa::from(op.ppa).plane;
+      return 0;
     };
     p.traffic(mix, [&] { return failed != 0; }, 1000000, "a metadata program");
     b.nand->fail_program = nullptr;
@@ -1034,27 +1194,53 @@ void test_power_unreadable(Bench& b) {
       throw TestAbort{"setup"};
     }
     uint32_t ppa = w->second.ppa;
+    Ppa page = Ppa::from(ppa);
+    page.slot = 0;
     auto above = b.model->writes.find(p.lbas[c].versions.back().token);
     if (above == b.model->writes.end() ||
         b.model->superblock_of(Ppa::from(above->second.ppa)) != b.model->superblock_of(Ppa::from(ppa)))
       b.error("the rewrites of lba %u and lba %u landed in different superblocks, so the case shows nothing", a, c);
+
+    // a flushed slot of the 48 must lie in the same block above the damaged page
+    bool below_flushed = false;
+    for (uint32_t lba = c; lba < c + 48; ++lba) {
+      auto x = b.model->writes.find(p.lbas[lba].versions.back().token);
+      if (x == b.model->writes.end() || !x->second.programmed) continue;
+      Ppa q = Ppa::from(x->second.ppa);
+      below_flushed |= q.channel == page.channel && q.die == page.die && q.plane == page.plane &&
+                       q.block == page.block && q.page > page.page;
+    }
+    ++(below_flushed ? p.hits : p.misses);
     p.armed = true;
     p.cut_at = b.cycle + b.range(1, 40);
     p.until_cut([&] { b.run(100); });
 
-    // the page holding the first rewritten slot reads uncorrectable from now on
-    Ppa page = Ppa::from(ppa);
-    page.slot = 0;
+    // The page holding the first rewritten slot reads uncorrectable from now on. Every lba with
+    // a slot in it may lose that copy.
+    std::vector<uint32_t> damaged;
+    for (uint32_t lba = a; lba < a + 8; ++lba) damaged.push_back(lba);
+    for (unsigned slot = 0; slot < SLOTS_PER_PAGE; ++slot) {
+      Ppa at = page;
+      at.slot = slot;
+      const Nand::Slot* held = b.nand->slot_at(at.pack());
+      Oob oob = held ? Oob::from(held->oob) : Oob{};
+      if (held && held->state == 1 && oob.crc_ok() && oob.kind == KIND_DATA && oob.lba < g.max_lba)
+        damaged.push_back(oob.lba);
+    }
     b.nand->damage_page(page.pack());
-    for (uint32_t lba = a; lba < a + 8; ++lba) p.excused.insert(lba);
+    for (uint32_t lba : damaged) p.excused.insert(lba);
     p.recover("after an unreadable page below flushed data");
 
     // the excused lbas are written again so the model knows them
-    p.submit(OPC_WRITE, a, 8, true);
+    for (uint32_t lba : damaged) p.submit(OPC_WRITE, lba, 1, true);
     b.run_until([&] { return b.host->idle(); }, 600000, "rewrite of the damaged lbas");
+    p.scan_skips.clear();
     p.quiet("unreadable page", {0x01, 0x06, 0x08});
+    if (!p.scan_skips.count(page.pack() & ~3u) && !b.regs->read(reg::LOG_LOST))
+      b.error("the rebuild scan made no LOG_SCAN_SKIP entry for the unreadable page %s", page.str().c_str());
   }
   p.report("power_unreadable");
+  p.require_hits("power_unreadable", 3, "an unreadable page below a flushed slot of its block");
 }
 
 // SR-2: a cut just after the first relocation group of a newly opened relocation superblock
@@ -1091,7 +1277,8 @@ void test_power_reloc_open(Bench& b) {
   p.accept_hook = nullptr;
   p.complete_hook = nullptr;
   p.report("power_reloc_open");
-  if (!hits) b.error("no relocation superblock was opened");
+  p.hits = hits;
+  p.require_hits("power_reloc_open", 3, "a cut after the first relocation group of a new superblock");
 }
 
 // DR-10: one die programs slowly, so host superblocks fill above S_low, then a cut
@@ -1106,6 +1293,7 @@ void test_power_slow_die(Bench& b) {
   mix.dealloc = 0.05;
   mix.hot = g.max_lba;
   mix.depth = 24;
+  unsigned most = 0;
   for (unsigned round = 0; round < 3; ++round) {
     b.nand->die_program_time[8 * 1 + 1] = 40 * g.t_program;
     std::set<unsigned> host_superblocks;
@@ -1118,10 +1306,17 @@ void test_power_slow_die(Bench& b) {
     p.cut_at = b.cycle + b.range(1, 20000);
     p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
     b.nand->die_program_time.clear();
+
+    // the scan set must have held at least three host superblocks above S_low at the cut
+    most = std::max(most, p.above_slow);
+    ++(p.above_slow >= 3 ? p.hits : p.misses);
     p.recover("after a slow die");
     p.quiet("slow die");
   }
   p.report("power_slow_die");
+  b.note("power_slow_die: at most %u host superblocks held numbers at or above the last journal page's S_low at a cut",
+         most);
+  p.require_hits("power_slow_die", 1, "three host superblocks above S_low at a cut");
 }
 
 // DR-03: deallocates empty a victim, and the cut lands between its erase and the next journal
@@ -1169,7 +1364,8 @@ void test_power_victim_erase(Bench& b) {
     p.quiet("victim erase");
   }
   p.report("power_victim_erase");
-  if (!hits) b.error("no victim emptied by deallocates was erased");
+  p.hits = hits;
+  p.require_hits("power_victim_erase", 3, "a cut after the erase of a victim emptied by deallocates");
 }
 
 // DR-04: checkpoints under rewrites of cached lines, and a cut after the journal is truncated
@@ -1287,7 +1483,9 @@ void test_power_drop_ring(Bench& b) {
       if (kv.second.use == HandleUse::HOST_WRITE && kv.second.token == p.lbas[lba].versions.back().token)
         second_handle = kv.first;
     b.run(60000);
-    if (!failed) b.note("the first write's program had completed before the failure could be injected");
+    auto second = b.model->writes.find(p.lbas[lba].versions.back().token);
+    bool held = second_handle && (second == b.model->writes.end() || !second->second.programmed);
+    ++(failed && held ? p.hits : p.misses);
     p.armed = true;
     p.cut_at = b.cycle + 1;
     p.until_cut([&] { b.run(10); });
@@ -1297,6 +1495,7 @@ void test_power_drop_ring(Bench& b) {
   }
   p.quiet("dropped write", {0x04});
   p.report("power_drop_ring");
+  p.require_hits("power_drop_ring", 3, "a failed first write under FLUSH with the second write still held");
 }
 
 // DR-09: queue-depth-one write, read and FLUSH after FORMAT, across superblock changes, and again
