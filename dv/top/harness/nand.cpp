@@ -488,7 +488,7 @@ void Nand::execute(Job& job) {
         s.state = 1;
         memcpy(s.oob, op.oob, sizeof s.oob);
         s.content = job.source[size_t(&op - job.ops.data())];
-        if (on_landed && !job.stale) on_landed(job, size_t(&op - job.ops.data()));
+        if (on_landed) on_landed(job, size_t(&op - job.ops.data()));
       }
       for (auto& kv : touched) {
         Block& b = *kv.second;
@@ -663,7 +663,7 @@ void Nand::tear_program(const Job& job) {
       s.state = 1;
       memcpy(s.oob, op.oob, sizeof s.oob);
       s.content = job.source[i];
-      if (on_landed && !job.stale) on_landed(job, i);
+      if (on_landed) on_landed(job, i);
     } else {
       s.state = what == 3 ? 3 : 2;
       for (auto& w : s.oob) w = uint32_t(bench_.rng());

@@ -98,7 +98,7 @@ class Power {
     bool before_enable;
   };
   std::map<uint32_t, Page> landed_pages;
-  uint32_t replay_end = 0;
+  uint32_t replay_end = 0, replay_end_at_rebuild = ~0u;
   unsigned generation_starts = 0;
 
   // host superblocks named by a replayed journal page, the highest host sequence number sent to
@@ -132,6 +132,7 @@ class Power {
   bool armed = false, in_rebuild = false;
   std::function<void(const Nand::Job&)> accept_hook, start_hook, complete_hook;
   std::function<void(uint64_t)> write_hook;
+  std::function<void()> on_rebuild_start;
 
   // highest sequence number of a host data slot that landed, which numbers after rebuild pass
   uint64_t seq_floor = 0;
@@ -185,6 +186,7 @@ class Power {
     last_page.reset();
     landed_pages.clear();
     replay_end = 0;
+    replay_end_at_rebuild = ~0u;
     generation_starts = 0;
     seq_floor = 0;
     newest_generation = 0;
@@ -387,9 +389,12 @@ class Power {
     if (generation > newest_generation || (!generation_starts && landed_pages.empty() && !replay_end)) {
       // A new generation starts at the first page number missing at rebuild. Pages of older
       // generations from there on are dead for replay, and every page below was replayed.
-      if (generation > newest_generation && number != replay_end)
-        b.error("generation %u starts at journal page %u, but the pages on NAND run without a gap to page %u", generation,
-                number, replay_end ? replay_end - 1 : 0);
+      // After a block reset, programs of the old epoch can still land while rebuild reads.
+      uint32_t lowest = std::min(replay_end, replay_end_at_rebuild);
+      if (generation > newest_generation && (number < lowest || number > replay_end))
+        b.error("generation %u starts at journal page %u, but the pages on NAND run without a gap from page %u to page %u",
+                generation, number, lowest, replay_end ? replay_end - 1 : 0);
+      replay_end_at_rebuild = ~0u;
       newest_generation = generation;
       ++generation_starts;
       for (auto& kv : meta_pages)
@@ -738,6 +743,24 @@ class Power {
     ++loss_modes[b.ddr->last_loss & 3];
   }
 
+  // a reset of the block alone, which rebuild treats as a power cut while NAND and DRAM go on
+  void reset_cut() {
+    armed = false;
+    cut_at = 0;
+    ++cuts;
+    in_rebuild = false;
+    b.host->queue.clear();
+    finished.clear();
+    flush_covers.clear();
+    sweep_ids.clear();
+    read_ppa.clear();
+    copy_sources.clear();
+    moved.clear();
+    enabled();
+    b.reset_block(6);
+    check_scan_set();
+  }
+
   template <typename F>
   bool until_cut(F f) {
     try {
@@ -757,9 +780,11 @@ class Power {
     b.state_hint = ST_REBUILDING;
     in_rebuild = true;
     ++rebuilds;
+    replay_end_at_rebuild = std::min(replay_end_at_rebuild, replay_end);
     uint64_t start = b.cycle;
     unsigned resp = b.regs->write(reg::CONTROL, 1u << 2);
     if (resp != 0) b.error("REBUILD start answered %u", resp);
+    if (on_rebuild_start) on_rebuild_start();
     uint32_t status = 0;
     b.run_until(
         [&] {
@@ -1535,6 +1560,35 @@ void test_power_qd1(Bench& b) {
   p.report("power_qd1");
 }
 
+// DR-08: a block reset with NAND jobs and DRAM reads in flight, whose completions and responses
+// arrive under the new epoch while rebuild runs
+void test_power_reset_stale(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  const unsigned rounds = 3;
+  for (unsigned round = 0; round < rounds; ++round) {
+    p.traffic(mix, nullptr, b.range(20000, 60000), "traffic");
+    b.run_until([&] { return b.nand->outstanding() > 0 && b.ddr->outstanding_reads() > 0; }, 200000,
+                "NAND jobs and DRAM reads in flight");
+    uint64_t stale_cpl = b.nand->stale_delivered, stale_axi = b.ddr->stale_delivered;
+    p.reset_cut();
+    p.on_rebuild_start = [&] {
+      p.seq_floor = std::max(p.seq_floor, p.landed_host_seq());
+      b.nand->hold_stale = false;
+      b.ddr->hold_stale = false;
+    };
+    p.recover("after a block reset with responses of the old epoch");
+    p.on_rebuild_start = nullptr;
+    bool delivered = b.nand->stale_delivered > stale_cpl && b.ddr->stale_delivered > stale_axi;
+    ++(delivered ? p.hits : p.misses);
+    p.quiet("responses of the old epoch");
+  }
+  p.report("power_reset_stale");
+  p.require_hits("power_reset_stale", rounds, "completions and responses of the old epoch delivered during rebuild");
+}
+
 }  // namespace
 
 void add_power_tests(std::map<std::string, TestFn>& table) {
@@ -1555,4 +1609,5 @@ void add_power_tests(std::map<std::string, TestFn>& table) {
   table["power_flush_edge"] = test_power_flush_edge;
   table["power_drop_ring"] = test_power_drop_ring;
   table["power_qd1"] = test_power_qd1;
+  table["power_reset_stale"] = test_power_reset_stale;
 }
