@@ -192,30 +192,41 @@ longer than 6,000,000 cycles, fails the test.
 The power-loss reference keeps, for every LBA, the newest version that a completion made
 durable and every version accepted after it. The final record of a FUA write makes its units
 durable. A FLUSH makes durable every WRITE and DEALLOCATE unit whose final record was sent before
-the FLUSH was accepted. A DEALLOCATE unit is also durable once a journal page holding its
-deallocate record has been programmed, and not before, since its final record only says that it
-committed. The harness counts the deallocate records of each LBA in the journal pages it decodes
-(below), and the k-th record since ENABLE marks the k-th deallocate of that LBA accepted since
-ENABLE. A record more than the deallocates accepted is an error. After each rebuild, every LBA is read and must return its durable
-version, a later deallocate, or a later write whose data went to the channel ports in a PROGRAM.
+the FLUSH was accepted. A READ waits for every earlier write and deallocate of its LBA to commit,
+so its final record makes durable the newest write of each unit's LBA accepted before it (a
+write dropped after a program failure never commits and is passed over). A DEALLOCATE unit is
+also durable once the journal page holding its deallocate record can be replayed, and not before,
+since its final record only says that it committed. A page can be replayed when it and every page
+below it, from the first page of its generation, are on NAND. The harness counts the deallocate
+records of each LBA in the pages as they become replayable (below), and the k-th record since
+ENABLE marks the k-th deallocate of that LBA accepted since ENABLE. A record more than the
+deallocates accepted is an error. After each rebuild, every LBA is read and must return its
+durable version, a later deallocate, or a later write whose data went to the channel ports in a
+PROGRAM.
 Data of another LBA or of no write is foreign, an older version is stale, and DEALLOCATED or
 MEDIA_ERROR where neither is allowed is a loss. Each is an error. The version read back becomes
 the durable baseline, since rebuild ends only when its own records are durable, and the
 reference model takes it over for the checks of later traffic. At quiet points the valid count
 of every superblock must equal the mapping entries that point into it (from the slots the sweep
 read), a superblock with mapped slots must be open or closed, and the error log must be empty
-except for the codes a case injects.
+except for the codes a case injects and the LOG_SCAN_SKIP entries of slots that torn programs left
+unreadable.
 
-Every test also checks the truncation of the journal. The harness decodes each journal page
-that reaches NAND (header and records, from the bytes of the region page it was programmed from)
-and keeps the newest checkpoint done and location records per segment. An ERASE of a
+Every test also checks the journal on NAND. The harness decodes each journal page written whole
+on NAND, by a completed or by a torn program (header and records, from the bytes of the region
+page it was programmed from), and takes its records once the page can be replayed. The first page
+of each new rebuild generation must carry the number of the first page missing on NAND at the
+cut, since rebuild indexes every page to the end of the chain (a block reset lets pages of the
+old epoch land while rebuild reads, which widens this to the numbers missing at the cut and at
+the start of rebuild). The harness keeps the newest replayable checkpoint done and location
+records per segment. An ERASE of a
 metadata superblock fails the test when that superblock holds a journal page at or above the
 smallest start page J of those records, or the newest copy of a segment. Pages of an older
 rebuild generation at or above the start of a newer one are dead and not counted. A segment
 whose copy has not been seen makes this bound looser than the block's own, never tighter.
 
-At every cut the harness also checks the scan set of the newest journal page on NAND (the
-highest generation, then the highest number, among pages whose program completed). Every host
+At every cut the harness also checks the scan set of the last replayable journal page, whose
+header rebuild takes, after the torn programs of the cut have landed. Every host
 superblock named by a superblock open record in that page or an earlier one, and not erased
 since, that was sent a host data slot with a sequence number at or above the page's S_low must
 be one of its eight places.
@@ -223,7 +234,9 @@ After each rebuild, every host data slot sent to the channel ports must carry a 
 above that of every host data slot with a good OOB on NAND at the cut.
 
 Every superblock opened needs a durable journal page that names it, so a case whose traffic has
-run 300,000 cycles after FORMAT without any journal page reaching NAND fails at once.
+run 300,000 cycles after FORMAT without any journal page reaching NAND fails at once. Each
+directed case counts the rounds in which its cut landed in the phase it names (the hit
+conditions below) and fails with a message that says so when fewer did than it asks for.
 
 The power-loss cases run on a drive of 2 channels of 2 dies, 12 pages per block (6 for the
 truncation cases), 20 superblocks (40), two factory bad blocks replaced by spares, ``MAX_LBA``
@@ -287,34 +300,42 @@ names.
    * - ``top_default_power_ckpt_start``
      - ``power_ckpt_start``
      - A cut within a program time after the journal program that crosses a multiple of
-       ``CKPT_INTERVAL`` completes, before the page J is durable. Four cuts.
+       ``CKPT_INTERVAL`` completes, before the page J is durable. A cut counts when no journal
+       page lands between that completion and the cut. Four such cuts in at most twelve.
    * - ``top_default_power_ckpt_walk``
      - ``power_ckpt_walk``
      - A cut within 300 cycles of the first mapping table write after that program, during the
-       clean walk. Four cuts.
+       clean walk. A cut counts when it comes before the copy's checkpoint record can be
+       replayed. Four such cuts in at most twelve.
    * - ``top_default_power_ckpt_pages``
      - ``power_ckpt_pages``
      - A cut while a program of checkpoint slots taken straight from the mapping table is in
-       the array, which tears it. Four cuts.
+       the array, which tears it. A cut counts when it tears a program. Four such cuts in at most
+       twelve.
    * - ``top_default_power_ckpt_record``
      - ``power_ckpt_record``
-     - A cut while the journal program holding a checkpoint done record is in the array. Four
-       cuts.
+     - A cut while the journal program holding a checkpoint done record is in the array, counted
+       as above.
    * - ``top_default_power_truncation``
      - ``power_truncation``
      - DR-04: rewrites of 128 hot LBAs (dirty cache lines), FLUSH and checkpoints until a metadata
        superblock is erased, then a cut within 5,000 cycles. Twice.
    * - ``top_default_power_second_cut``
      - ``power_second_cut``
-     - SR-1: a cut in traffic, then a cut while rebuild's first journal program is in the array,
-       a second rebuild and the sweep, then a FLUSH right after ENABLE and a cut within 50
-       cycles of its completion. Four rounds.
+     - SR-1: a cut in traffic, then a cut while rebuild's first journal program is in the array
+       (even rounds) or within 200 cycles after it completes (odd rounds), a second rebuild, then
+       a FLUSH right after ENABLE together with a read of every LBA that may read more than one
+       version, and a cut within 50 cycles of the FLUSH's completion. The reads that complete
+       before that cut fix what the second rebuild recovered. Four rounds, each of whose cuts
+       must land at the rebuild's first journal program.
    * - ``top_default_power_torn_meta``
      - ``power_torn_meta``
      - SR-5: a cut while a metadata program of two or more journal pages is in the array, every
        slot up to its first journal page left uncorrectable and every later slot written, so a
        later journal page lands past a hole, then a rebuild and a second cut after the first
-       journal program that follows. Four rounds.
+       journal page of the new generation has landed. The first journal program of each round is
+       held for eight program times, so that pages sealed meanwhile go out in one metadata group.
+       Four rounds, each of which must leave a page past a hole and a page of the new generation.
    * - ``top_default_power_meta_fail``
      - ``power_meta_fail``
      - DR-07: the program of a metadata group fails on one plane, traffic goes on, and a cut
@@ -323,23 +344,27 @@ names.
      - ``power_unreadable``
      - SR-4: eight LBAs and 48 more written and flushed, then rewritten in that order (one host
        stream, one superblock) and flushed, and a cut within 40 cycles. The page holding the first rewritten slot is then made
-       uncorrectable. The 48 LBAs must read their flushed data. The eight may read any of their
-       own versions or MEDIA_ERROR. Three rounds.
+       uncorrectable. The 48 LBAs must read their flushed data. The eight, and any other LBA with
+       a slot in that page, may read any of their own versions or MEDIA_ERROR. The error log must
+       hold a LOG_SCAN_SKIP entry for the page. Three rounds, each with one of the 48 in the same
+       block above that page.
    * - ``top_default_power_reloc_open``
      - ``power_reloc_open``
      - SR-2: uniform overwrites with ``GC_START`` 14, and a cut within 300 cycles of the first
        relocation program into each newly opened relocation superblock, then more traffic, in
-       which a program into that superblock without an erase fails the test. Three rounds.
+       which a program into that superblock without an erase fails the test. Three rounds, each
+       cut after such a program.
    * - ``top_default_power_slow_die``
      - ``power_slow_die``
      - DR-10: one die programs 40 times slower while writes with 30% FUA run at queue depth 24
        and without FLUSH, until host programs have reached nine superblocks, one more than the
-       places of a scan set, then a cut. Three rounds.
+       places of a scan set, then a cut. Three rounds, at least one of whose cuts must find three
+       host superblocks with numbers at or above the S_low of the last replayable page.
    * - ``top_default_power_victim_erase``
      - ``power_victim_erase``
      - DR-03: 576 LBAs written and flushed, then deallocated while the collector runs
        (``GC_START`` 14), and a cut between the first ERASE of a superblock that held them and the
-       next journal program. Three rounds.
+       next journal program. Three rounds, each with such an erase.
    * - ``top_default_power_anchor_chain``
      - ``power_anchor_chain``
      - DR-01: uniform traffic at queue depth 16 until three metadata superblocks have been
@@ -352,12 +377,18 @@ names.
      - ``power_drop_ring``
      - DR-06 and SR-3: a write of one LBA, a FLUSH, and a second write of the LBA whose program is
        held. The first write's program fails on its plane, and a cut follows 60,000 cycles
-       later. The FLUSH may complete only if the LBA then survives. Three rounds.
+       later. The FLUSH may complete only if the LBA then survives. Three rounds, each with the
+       first program failed and the second write still unprogrammed at the cut.
    * - ``top_default_power_qd1``
      - ``power_qd1``
      - DR-09: at queue depth one, a write, a read of it and a FLUSH, each under a watchdog of
        about 76,000 cycles, from FORMAT until host programs have reached four superblocks, then a
        cut, rebuild and thirty more.
+   * - ``top_default_power_reset_stale``
+     - ``power_reset_stale``
+     - DR-08: a reset of the block alone with NAND jobs and DRAM reads in flight, their
+       completions and responses held until REBUILD starts under a new epoch and delivered while
+       it runs, then the sweep. Three rounds.
 
 The five counterexamples of the protocol model (Protocol models, Counterexamples and fixes)
 are the cases ``power_second_cut`` (REBUILD_HOLDS_SLOW), ``power_reloc_open``
