@@ -133,6 +133,7 @@ class Power {
   std::function<void(const Nand::Job&)> accept_hook, start_hook, complete_hook;
   std::function<void(uint64_t)> write_hook;
   std::function<void()> on_rebuild_start;
+  std::set<uint64_t> rebuild_programs;  // journal programs sent during rebuild and not yet complete
 
   // highest sequence number of a host data slot that landed, which numbers after rebuild pass
   uint64_t seq_floor = 0;
@@ -322,6 +323,9 @@ class Power {
 
   void job_accepted(const Nand::Job& job) {
     Host& host = *b.host;
+    if (job.op == NOP_PROGRAM && in_rebuild)
+      for (const ChOp& op : job.ops)
+        if (!op.pad && Oob::from(op.oob).kind == KIND_JOURNAL) rebuild_programs.insert(job.id);
     if (job.op == NOP_PROGRAM) {
       for (const ChOp& op : job.ops) {
         if (op.pad) continue;
@@ -354,6 +358,7 @@ class Power {
 
   void job_completed(const Nand::Job& job) {
     if (job.op != NOP_PROGRAM) return;
+    rebuild_programs.erase(job.id);
     auto copies = copy_sources.find(job.id);
     if (copies == copy_sources.end()) return;
     size_t k = 0;
@@ -736,6 +741,7 @@ class Power {
     read_ppa.clear();
     copy_sources.clear();
     moved.clear();
+    rebuild_programs.clear();
     enabled();
     b.power_cut(unsigned(b.range(2, 12)));
     check_scan_set();
@@ -756,6 +762,7 @@ class Power {
     read_ppa.clear();
     copy_sources.clear();
     moved.clear();
+    rebuild_programs.clear();
     enabled();
     b.reset_block(6);
     check_scan_set();
@@ -781,6 +788,7 @@ class Power {
     in_rebuild = true;
     ++rebuilds;
     replay_end_at_rebuild = std::min(replay_end_at_rebuild, replay_end);
+    unsigned starts = generation_starts;
     uint64_t start = b.cycle;
     unsigned resp = b.regs->write(reg::CONTROL, 1u << 2);
     if (resp != 0) b.error("REBUILD start answered %u", resp);
@@ -803,6 +811,13 @@ class Power {
         6000000, "REBUILD");
     in_rebuild = false;
     max_rebuild_cycles = std::max(max_rebuild_cycles, b.cycle - start);
+
+    // every record of rebuild is durable before ENABLE can be given
+    if (!rebuild_programs.empty())
+      b.error("REBUILD reached the ready state with %zu of its journal programs outstanding", rebuild_programs.size());
+    if (generation_starts > starts && !landed_pages.empty())
+      b.error("REBUILD reached the ready state with journal page %u on NAND above the missing page %u",
+              landed_pages.begin()->first, replay_end);
     if (!(status & (1u << 4))) b.error("STATUS 0x%x after REBUILD without rebuild done", status);
     uint32_t irq = b.regs->read(reg::IRQ_STATUS);
     if (!(irq & 4)) b.error("IRQ_STATUS 0x%x after REBUILD, rebuild done bit not set", irq);
