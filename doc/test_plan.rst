@@ -187,7 +187,10 @@ After the cut the harness follows the firmware sequence of Modes and reset in th
 specification: a new ``EPOCH`` and the geometry and window registers, the factory block remap
 written again into DRAM, ``CKPT_INTERVAL``, then REBUILD, a wait for the ready state with
 ``rebuild done`` in ``STATUS`` and ``IRQ_STATUS``, and ENABLE. The failed state, or a rebuild
-longer than 6,000,000 cycles, fails the test.
+longer than 6,000,000 cycles, fails the test. So does a rebuild that reaches the ready state while
+a journal program it sent is outstanding, or, once its generation has started, while a journal
+page lies on NAND above a missing one, because ENABLE must wait until every record of rebuild is
+durable.
 
 The power-loss reference keeps, for every LBA, the newest version that a completion made
 durable and every version accepted after it. The final record of a FUA write makes its units
