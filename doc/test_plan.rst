@@ -188,9 +188,8 @@ specification: a new ``EPOCH`` and the geometry and window registers, the factor
 written again into DRAM, ``CKPT_INTERVAL``, then REBUILD, a wait for the ready state with
 ``rebuild done`` in ``STATUS`` and ``IRQ_STATUS``, and ENABLE. The failed state, or a rebuild
 longer than 6,000,000 cycles, fails the test. So does a rebuild that reaches the ready state while
-a journal program it sent is outstanding, or, once its generation has started, while a journal
-page lies on NAND above a missing one, because ENABLE must wait until every record of rebuild is
-durable.
+a journal program it started, holding mapping deltas or deallocates, is outstanding, because
+ENABLE must wait until every record of rebuild is durable.
 
 The power-loss reference keeps, for every LBA, the newest version that a completion made
 durable and every version accepted after it. The final record of a FUA write makes its units

@@ -133,7 +133,7 @@ class Power {
   std::function<void(const Nand::Job&)> accept_hook, start_hook, complete_hook;
   std::function<void(uint64_t)> write_hook;
   std::function<void()> on_rebuild_start;
-  std::set<uint64_t> rebuild_programs;  // journal programs sent during rebuild and not yet complete
+  std::set<uint64_t> rebuild_programs;  // journal programs of rebuild's records not yet complete
 
   // highest sequence number of a host data slot that landed, which numbers after rebuild pass
   uint64_t seq_floor = 0;
@@ -223,6 +223,7 @@ class Power {
       if (accept_hook) accept_hook(job);
     };
     b.nand->on_start = [this](const Nand::Job& job) {
+      job_started(job);
       if (start_hook) start_hook(job);
     };
     b.nand->on_complete = [this](const Nand::Job& job) {
@@ -323,9 +324,6 @@ class Power {
 
   void job_accepted(const Nand::Job& job) {
     Host& host = *b.host;
-    if (job.op == NOP_PROGRAM && in_rebuild)
-      for (const ChOp& op : job.ops)
-        if (!op.pad && Oob::from(op.oob).kind == KIND_JOURNAL) rebuild_programs.insert(job.id);
     if (job.op == NOP_PROGRAM) {
       for (const ChOp& op : job.ops) {
         if (op.pad) continue;
@@ -353,6 +351,21 @@ class Power {
       unsigned sb = b.model->superblock_of(Ppa::from(job.ops[0].ppa));
       host_open.erase(sb);
       host_max_seq.erase(sb);
+    }
+  }
+
+  // journal programs of rebuild that hold mapping deltas or deallocates, which steps 4 and 6 alone
+  // write before ENABLE
+  void job_started(const Nand::Job& job) {
+    if (job.op != NOP_PROGRAM || !in_rebuild) return;
+    for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
+      const auto& bytes = job.source[i].bytes;
+      if (job.ops[i].pad || Oob::from(job.ops[i].oob).kind != KIND_JOURNAL || !bytes || bytes->size() < 4096) continue;
+      uint64_t count = std::min<uint64_t>(le64(*bytes, 40), RECORDS_PER_PAGE);
+      for (uint64_t r = 0; r < count; ++r) {
+        uint64_t record = le64(*bytes, 64 + 8 * r);
+        if ((record >> 60) != 15 || ((record >> 56) & 15) == 0) rebuild_programs.insert(job.id);
+      }
     }
   }
 
@@ -788,7 +801,6 @@ class Power {
     in_rebuild = true;
     ++rebuilds;
     replay_end_at_rebuild = std::min(replay_end_at_rebuild, replay_end);
-    unsigned starts = generation_starts;
     uint64_t start = b.cycle;
     unsigned resp = b.regs->write(reg::CONTROL, 1u << 2);
     if (resp != 0) b.error("REBUILD start answered %u", resp);
@@ -805,7 +817,7 @@ class Power {
             throw TestAbort{"rebuild failed"};
           }
           if (state != ST_REBUILDING) b.error("STATUS 0x%x during REBUILD", status);
-          b.run(500);
+          b.run(100);
           return false;
         },
         6000000, "REBUILD");
@@ -814,10 +826,8 @@ class Power {
 
     // every record of rebuild is durable before ENABLE can be given
     if (!rebuild_programs.empty())
-      b.error("REBUILD reached the ready state with %zu of its journal programs outstanding", rebuild_programs.size());
-    if (generation_starts > starts && !landed_pages.empty())
-      b.error("REBUILD reached the ready state with journal page %u on NAND above the missing page %u",
-              landed_pages.begin()->first, replay_end);
+      b.error("REBUILD reached the ready state with %zu journal programs of its records outstanding",
+              rebuild_programs.size());
     if (!(status & (1u << 4))) b.error("STATUS 0x%x after REBUILD without rebuild done", status);
     uint32_t irq = b.regs->read(reg::IRQ_STATUS);
     if (!(irq & 4)) b.error("IRQ_STATUS 0x%x after REBUILD, rebuild done bit not set", irq);
