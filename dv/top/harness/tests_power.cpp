@@ -142,8 +142,8 @@ class Power {
   // results
   uint64_t cuts = 0, rebuilds = 0, cuts_in_rebuild = 0, checked = 0, lost = 0, stale = 0, foreign = 0;
   uint64_t scan_misses = 0, running_since = 0;
-  unsigned above_slow = 0;
-  std::set<uint32_t> scan_skips;  // pages named by LOG_SCAN_SKIP entries  // host superblocks at the last cut with numbers at or above the page's S_low
+  unsigned above_slow = 0;  // host superblocks at the last cut with numbers at or above the page's S_low
+  std::set<uint32_t> scan_skips;  // pages named by LOG_SCAN_SKIP entries
   uint64_t journal_slots_at_cut = 0, torn_at_cut = 0;
   uint64_t journal_slots = 0, checkpoint_slots = 0, checkpoint_records = 0, metadata_erases = 0;
   uint64_t max_rebuild_cycles = 0, loss_modes[4] = {0, 0, 0, 0};
