@@ -122,6 +122,10 @@ class Power {
 
   // phase bookkeeping of the directed cases, reported at the end
   unsigned hits = 0, misses = 0;
+  void phase(bool hit) {
+    ++(hit ? hits : misses);
+    b.note("cut %llu %s the phase of its case", (unsigned long long)cuts, hit ? "reached" : "missed");
+  }
   void require_hits(const char* name, unsigned wanted, const char* phase) {
     if (hits < wanted)
       b.error("%s reached its phase (%s) in %u of %u rounds, %u cuts missed it", name, phase, hits, wanted, misses);
@@ -1050,7 +1054,7 @@ void checkpoint_case(Bench& b, CkptPhase phase, const char* name, const char* wh
     if (phase == CkptPhase::START) hit &= p.journal_slots_at_cut == slots_at_arm;
     if (phase == CkptPhase::WALK) hit &= !copy_done;
     if (phase == CkptPhase::PAGES || phase == CkptPhase::RECORD) hit &= b.nand->torn_programs > p.torn_at_cut;
-    ++(hit ? p.hits : p.misses);
+    p.phase(hit);
     p.recover(name);
     p.quiet(name);
   }
@@ -1104,7 +1108,7 @@ void test_power_second_cut(Bench& b) {
     p.complete_hook = nullptr;
     p.armed = false;
     p.cut_at = 0;
-    ++(cut ? p.hits : p.misses);
+    p.phase(cut);
     if (cut) p.rebuild();
 
     // reads of the lbas with more than one allowed version go with the FLUSH, and those that
@@ -1181,7 +1185,7 @@ void test_power_torn_meta(Bench& b) {
     }
     p.complete_hook = nullptr;
     p.armed = false;
-    ++(hole && p.generation_starts > starts ? p.hits : p.misses);
+    p.phase(hole && p.generation_starts > starts);
     p.recover("after a torn metadata group and a second cut");
   }
   p.quiet("torn metadata");
@@ -1260,7 +1264,7 @@ void test_power_unreadable(Bench& b) {
       below_flushed |= q.channel == page.channel && q.die == page.die && q.plane == page.plane &&
                        q.block == page.block && q.page > page.page;
     }
-    ++(below_flushed ? p.hits : p.misses);
+    p.phase(below_flushed);
     p.armed = true;
     p.cut_at = b.cycle + b.range(1, 40);
     p.until_cut([&] { b.run(100); });
@@ -1359,7 +1363,7 @@ void test_power_slow_die(Bench& b) {
 
     // the scan set must have held at least three host superblocks above S_low at the cut
     most = std::max(most, p.above_slow);
-    ++(p.above_slow >= 3 ? p.hits : p.misses);
+    p.phase(p.above_slow >= 3);
     p.recover("after a slow die");
     p.quiet("slow die");
   }
@@ -1535,7 +1539,7 @@ void test_power_drop_ring(Bench& b) {
     b.run(60000);
     auto second = b.model->writes.find(p.lbas[lba].versions.back().token);
     bool held = second_handle && (second == b.model->writes.end() || !second->second.programmed);
-    ++(failed && held ? p.hits : p.misses);
+    p.phase(failed && held);
     p.armed = true;
     p.cut_at = b.cycle + 1;
     p.until_cut([&] { b.run(10); });
@@ -1607,7 +1611,7 @@ void test_power_reset_stale(Bench& b) {
     p.recover("after a block reset with responses of the old epoch");
     p.on_rebuild_start = nullptr;
     bool delivered = b.nand->stale_delivered > stale_cpl && b.ddr->stale_delivered > stale_axi;
-    ++(delivered ? p.hits : p.misses);
+    p.phase(delivered);
     p.quiet("responses of the old epoch");
   }
   p.report("power_reset_stale");
