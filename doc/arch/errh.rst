@@ -77,18 +77,18 @@ re-placement group.
 The re-placement reader sends the hazard entry of each failed host slot to the hazard table on the
 drop query port and holds the slot in a queue of ``DROP_DEPTH`` entries (8) until the answer, which
 comes back in order. Relocation and metadata slots pass through the same queue without a query, so
-slots leave in placement order. A dropped slot is not re-placed, and its handle is released on
-``o_hfree`` by the hazard table once the unit behind it has committed. The last re-placed slot of a group carries ``last`` even when slots after it are
-dropped, because the reader keeps each re-placed slot back until the next decision of its group.
-A group whose host slots are all dropped opens no re-placement group.
+slots leave in placement order. A dropped slot is not re-placed, and the hazard table hands its
+handle back through placement's ``o_hfree`` once the unit behind it has committed. The last
+re-placed slot of a group carries ``last`` even when slots after it are dropped, because the reader
+keeps each re-placed slot back until the next decision of its group. A group whose host slots are
+all dropped opens no re-placement group.
 
 In the hazard table a dropped unit passes its tokens as if committed, without an UPDATE, and keeps
 its record. The head token it passes names it as the successor's dropped predecessor. When the
 successor commits, it wakes that predecessor, which then releases its own S_low holder and its
-handle, sends the ``hz_done`` of a FUA write, leaves the chain and wakes its own dropped
-predecessor in turn. A run
-of dropped units therefore completes from the newest to the oldest, each after the unit that
-replaced them all has committed.
+handle, sends the ``hz_done`` of a FUA write, leaves the chain and wakes its own dropped predecessor
+in turn. A run of dropped units therefore completes from the newest to the oldest, each after the
+unit that replaced them all has committed.
 
 Grown bad planes
 ~~~~~~~~~~~~~~~~
