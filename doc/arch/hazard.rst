@@ -241,15 +241,15 @@ dropped on a later query), so that a write or deallocate that arrives behind it 
 its re-placement group. A read successor may already hold the token, since it cannot be
 translated before the unit commits.
 
-A dropped unit does not leave its chain when it passes its head token. The token message carries
-the unit's index, and the successor keeps it as its dropped predecessor. When the successor's
-UPDATE response arrives, it pushes a wake message for that predecessor. A woken unit releases its
-own holder, sends its handle to placement's handle free queue, sends ``hz_done`` OK if it is a
-FUA write, sends its release to the LBA table (a write
-with a successor, so the record returns at once), and wakes its own dropped predecessor. The wake
-queue holds four entries. An UPDATE response is admitted only while two entries are free and a
-wake message only while one is, which covers the push of the event already in the second stage. A dropped unit that is woken writes no state
-record, so its record keeps the generation that it wrote at the drop.
+A dropped unit does not leave its chain when it passes its head token. The token message carries the
+unit's index, and the successor keeps it as its dropped predecessor. When the successor's UPDATE
+response arrives, it pushes a wake message for that predecessor. A woken unit releases its own
+holder, sends its handle to placement's handle free queue, sends ``hz_done`` OK if it is a FUA
+write, sends its release to the LBA table (a write with a successor, so the record returns at once),
+and wakes its own dropped predecessor. The wake queue holds four entries. An UPDATE response is
+admitted only while two entries are free and a wake message only while one is, which covers the push
+of the event already in the second stage. A dropped unit that is woken writes no state record, so
+its record keeps the generation that it wrote at the drop.
 
 Read epochs
 ~~~~~~~~~~~
@@ -335,24 +335,24 @@ Ports
 Verification
 ~~~~~~~~~~~~
 
-The unit testbench (``dv/unit/hazard``) runs the table at 64 records, four buckets per bank and
-two overflow entries against a model of intake, placement (sequence and program reports in
-random order), the translation engine (random latency, in order per entry, with its own mapping
-table) and the scheduler. It checks per LBA that UPDATEs follow acceptance order, that no LOOKUP
-passes an uncommitted write or deallocate, that no unit reaches placement before every earlier
-unit has its sequence number or translation, that every read returns the entry of the last
-earlier write or deallocate, that every unit completes once and every holder is released once,
-and that the old epoch never reads as drained while a read from before the flip is outstanding.
-It drives hot-LBA rewrite bursts, random backpressure on every port, a reset in mid-traffic, and
-a bucket overflow with placement held, which must stall the unit channel and resume. One write in
-eight that would get its program report fails instead and is queried, and a re-placed write gets
-its program report 50 to 300 cycles after the answer, so later units of its LBA arrive meanwhile. The testbench checks that a
+The unit testbench (``dv/unit/hazard``) runs the table at 64 records, four buckets per bank and two
+overflow entries against a model of intake, placement (sequence and program reports in random
+order), the translation engine (random latency, in order per entry, with its own mapping table) and
+the scheduler. It checks per LBA that UPDATEs follow acceptance order, that no LOOKUP passes an
+uncommitted write or deallocate, that no unit reaches placement before every earlier unit has its
+sequence number or translation, that every read returns the entry of the last earlier write or
+deallocate, that every unit completes once and every holder is released once, and that the old epoch
+never reads as drained while a read from before the flip is outstanding. It drives hot-LBA rewrite
+bursts, random backpressure on every port, a reset in mid-traffic, and a bucket overflow with
+placement held, which must stall the unit channel and resume. One write in eight that would get its
+program report fails instead and is queried, and a re-placed write gets its program report 50 to 300
+cycles after the answer, so later units of its LBA arrive meanwhile. The testbench checks that a
 drop has a write or deallocate behind it, that a unit whose successor write or deallocate had
 reached placement before the answer is dropped, that a dropped unit is never updated, that its
 holder, handle and FUA completion come only after the unit behind it has committed, that a write or
 deallocate accepted after a re-place answer reaches placement only after the re-placed unit's
-program report, and that the run has both answers.
-The same testbench runs at default sizes as ``hazard_full``.
+program report, and that the run has both answers. The same testbench runs at default sizes as
+``hazard_full``.
 
 The fill test (``dv/unit/hazard_fill``) offers writes of distinct random LBAs at default sizes
 to a placement model that returns one sequence report per place unit and no program report. The
