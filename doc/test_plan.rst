@@ -382,7 +382,8 @@ Unit tests
        stalls and resumes, and full-size occupancy
    * - ``xlate``, ``xlate_nocache``
      - Miss merging, held-beat reads after writes, eviction and write-back, SLVERR and other
-       errors, back-to-back requests to one beat, reset, and the translation and commit rates
+       errors, back-to-back requests to one beat, walks sent in back-to-back pairs, reset, and
+       the translation and commit rates
    * - ``place``
      - Placement, block manager and error handler: stripe and page order, sequence numbers, OOB
        and CRC, acks, reports, handle release, FLUSH, summary staging, valid counts, the readout,

@@ -209,6 +209,7 @@ module mft_xlate
       .i_probe_beat    (probe_beat),
       .i_probe_last    (probe_last),
       .o_probe_take    (probe_take),
+      .i_walk_busy     (walk_busy),
       .i_slot_valid    (slot_valid),
       .i_slot_beat     (slot_beat),
       .i_ev_free       (ev_free),

@@ -25,6 +25,7 @@ module mft_xlate_front
     input  beat_t                  i_probe_beat,
     input  logic                   i_probe_last,
     output logic                   o_probe_take,
+    input  logic                   i_walk_busy,
 
     // slot table and its events in this cycle
     input logic  [     SLOTS-1:0] i_slot_valid,
@@ -109,6 +110,7 @@ module mft_xlate_front
   item_t  front_item;
   slot_t  front_slot;
   logic   front_take;
+  logic   walk_waits;
 
   always_comb begin
     front_valid  = 1'b0;
@@ -124,7 +126,7 @@ module mft_xlate_front
       front_valid  = 1'b1;
       front_kind   = F_PROBE;
       o_front_beat = i_probe_beat;
-    end else if (o_in_valid) begin
+    end else if (o_in_valid && !walk_waits) begin
       front_valid = 1'b1;
     end
   end
@@ -144,6 +146,11 @@ module mft_xlate_front
 
   assign o_q_load   = !q_valid_r || i_q_take;
   assign front_take = front_valid && o_q_load;
+
+  // A later walk stays in the input FIFO while a walk runs or sits in the decision stage,
+  // because the running walk's probes come through this stage and must find it free.
+  assign walk_waits = in_head.op == XOP_WALK &&
+      (i_walk_busy || (q_valid_r && q_kind_r == F_REQUEST && q_item_r.op == XOP_WALK));
 
   logic [SLOTS-1:0] front_match;
   logic [SLOTS-1:0] q_match_kept;
@@ -203,6 +210,10 @@ module mft_xlate_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(q_match_r));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_xreq_ready));
+  a_walk_behind_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      q_valid_r && q_kind_r == F_REQUEST && q_item_r.op == XOP_WALK && i_q_take |=>
+      !(q_valid_r && q_kind_r == F_REQUEST && q_item_r.op == XOP_WALK));
   a_front_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {in_pop, o_fill_pop, o_probe_take}

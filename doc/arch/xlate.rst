@@ -335,9 +335,13 @@ eviction write, counts in the current epoch and is discharged by the write respo
 it. The walk ends in the execute stage, where it flips the epoch, and it responds once the
 count of the old epoch is zero. Without the cache this is the whole walk. With the cache, the walk
 first sends one probe per cycle through the front stage for the 128 beats of its segment, and
-the last probe ends it. One walk runs at a time, and a later walk waits in the decision stage.
-So the response arrives when every table write issued before the walk ended, write-hold and
-write-back beats included, has its response.
+the last probe ends it. So the response arrives when every table write issued before the walk
+ended, write-hold and write-back beats included, has its response.
+
+One walk runs at a time. A later walk waits at the head of the input FIFO while a walk runs or
+sits in the decision stage, and the requests queued behind it wait with it. It must not wait in
+the decision stage, because the probes of the running walk enter through the front stage and
+would find it occupied.
 
 Throughput
 ~~~~~~~~~~

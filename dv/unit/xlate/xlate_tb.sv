@@ -313,10 +313,9 @@ module xlate_tb
   int drops_seen;
   int drops_expected = 0;
 
-  // walks
-  bit walk_out = 1'b0;
-  int unsigned walk_segment;
-  longint walk_accepted;
+  // walks, and a walk to send in the cycle after the one before it is taken
+  int walks_out = 0;
+  xlate_req_t walk_next[$];
 
   // statistics of the measured phases
   longint first_accept;
@@ -412,9 +411,7 @@ module xlate_tb
     q.has_rsp = 0;
     q.has_rec = 0;
     if (q.op == OP_WALK) begin
-      walk_out = 1'b1;
-      walk_segment = q.lba;
-      walk_accepted = cycle;
+      walks_out++;
     end
     // the table value before this phase touched the entry
     if (q.op != OP_WALK && !model.exists(int'(q.lba))) begin
@@ -458,7 +455,7 @@ module xlate_tb
     last_progress = cycle;
     if (reqs[seq].op == OP_WALK) begin
       check_walk(seq);
-      walk_out = 1'b0;
+      walks_out--;
     end
     if (reqs[seq].op == OP_LOOKUP) begin
       lookups_done++;
@@ -658,6 +655,10 @@ module xlate_tb
 
   // every change answered before the walk was accepted is in DRAM when the walk answers
   task automatic check_walk(int seq);
+    int unsigned walk_segment;
+    longint walk_accepted;
+    walk_segment = reqs[seq].lba;
+    walk_accepted = reqs[seq].accepted;
     foreach (reqs[i]) begin
       int unsigned l;
       logic [31:0] after;
@@ -894,7 +895,11 @@ module xlate_tb
       for (int c = 0; c < NUM_XC; c++) begin
         if (xreq_valid[c] && xreq_ready[c]) begin
           accept(c);
-          xreq_valid[c] <= 1'b0;
+          if (c == XC_JOURNAL && walk_next.size() > 0) begin
+            xreq[c] <= walk_next.pop_front();
+          end else begin
+            xreq_valid[c] <= 1'b0;
+          end
         end
         if (xrsp_valid[c]) begin
           response(c);
@@ -925,7 +930,7 @@ module xlate_tb
       for (int c = 0; c < NUM_XC; c++) begin
         if ((!xreq_valid[c] || xreq_ready[c]) && traffic_on && outstanding[c] < limit[c] && chance(
                 p_issue[c]
-            ) && (c != XC_JOURNAL || (walks_on && !walk_out))) begin
+            ) && (c != XC_JOURNAL || (walks_on && walks_out == 0))) begin
           new_request(c);
         end
       end
@@ -966,7 +971,8 @@ module xlate_tb
     for (int c = 0; c < NUM_XC; c++) begin
       outstanding[c] = 0;
     end
-    walk_out = 0;
+    walks_out = 0;
+    walk_next.delete();
   endtask
 
   // the DDR model keeps what it has accepted, and drops a write address still waiting for data
@@ -1004,19 +1010,26 @@ module xlate_tb
     end
   endtask
 
-  // walks over every segment that the dense pattern uses push dirty lines out
+  // Walks over every segment that the dense pattern uses push dirty lines out. They go in
+  // pairs, the second offered in the cycle after the first is taken, so that it reaches the
+  // decision stage while the first one's probes still run.
   task automatic walk_all();
-    for (int t = 0; t < 8; t++) begin
-      xlate_req_t r;
-      r = '0;
-      r.op = XOP_WALK;
-      r.lba = (t << 11) >> 7;
-      r.cookie = 16'(cookie_next[XC_JOURNAL]);
+    for (int t = 0; t < 8; t += 2) begin
+      xlate_req_t first;
+      xlate_req_t second;
+      first = '0;
+      first.op = XOP_WALK;
+      first.lba = (t << 11) >> 7;
+      first.cookie = 16'(cookie_next[XC_JOURNAL]);
+      second = first;
+      second.lba = ((t + 1) << 11) >> 7;
+      second.cookie = 16'(cookie_next[XC_JOURNAL] + 1);
       @(posedge clk);
-      xreq[XC_JOURNAL] <= r;
+      walk_next.push_back(second);
+      xreq[XC_JOURNAL] <= first;
       xreq_valid[XC_JOURNAL] <= 1'b1;
       wait_cycles(2);
-      while (walk_out || xreq_valid[XC_JOURNAL]) begin
+      while (walks_out != 0 || xreq_valid[XC_JOURNAL]) begin
         @(posedge clk);
       end
     end
