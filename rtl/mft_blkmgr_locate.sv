@@ -214,7 +214,7 @@ module mft_blkmgr_locate
 
   assign o_count_valid = res_advance;
   assign o_count_lba = res_lba_r;
-  assign o_count_walk = res_walk_r;
+  assign o_count_walk = res_valid_r && res_walk_r;
   assign o_count_poisoned = res_poisoned_r;
   assign o_count_old_mapped = res_old_r.mapped;
   assign o_count_old_sb = res_old_r.sb;

@@ -49,6 +49,7 @@ module mft_blkmgr_recount
   logic start;
   logic flip;
   logic walk_record;
+  logic bit_taken;
 
   // walked lbas: below the base, or marked in the window at their low bits
   assign walk_record = i_count_valid && i_count_walk;
@@ -136,8 +137,12 @@ module mft_blkmgr_recount
     end
   end
 
+  // A walk record can arrive while its window bit still marks the lba 64 below, which is walked
+  // but not yet passed by the base when the result stream was held. It waits until the base moves.
+  assign bit_taken = running_r && i_count_walk && window_r[i_count_lba[WINDOW_W-1:0]];
+
   // results wait while the sets drain for the swap
-  assign o_hold = swap_r;
+  assign o_hold = swap_r || bit_taken;
   assign o_live = live_r;
   assign o_clear = clear_r;
   assign o_clear_sb = clear_sb_r;

@@ -393,13 +393,16 @@ entries that point into its superblock. A walk record is no change, so it leaves
 as they were.
 
 The window is indexed by the low six bits of the LBA, and an LBA is walked when it is below the
-window base, or below the base plus 64 with its bit set. The base moves past up to four walked
-LBAs a cycle. Once the base reaches ``MAX_LBA``, the result stream waits until both sets have
-written their last record, the live choice flips, ``o_recount_done`` pulses, the new shadow (the
-old live set) is cleared in 1,024 cycles, and every superblock below ``GEO_SUPERBLOCKS`` gets a
-leaf refresh. The start is ready while no walk runs and the shadow is clear, so the shadow is
-cleared after each swap rather than at the start. A poisoned record taken during a walk marks a
-new recount as wanted, because the shadow may already have counted the hidden entry.
+window base, or below the base plus 64 with its bit set. The base moves past up to four walked LBAs
+a cycle. When the result stream was held, a walk record can arrive while its bit still marks the LBA
+64 below it, which is walked but not yet passed by the base. Such a record waits at the count stage
+until the base has moved past that LBA. Once the base reaches ``MAX_LBA``, the result stream waits
+until both sets have written their last record, the live choice flips, ``o_recount_done`` pulses,
+the new shadow (the old live set) is cleared in 1,024 cycles, and every superblock below
+``GEO_SUPERBLOCKS`` gets a leaf refresh. The start is ready while no walk runs and the shadow is
+clear, so the shadow is cleared after each swap rather than at the start. A poisoned record taken
+during a walk marks a new recount as wanted, because the shadow may already have counted the hidden
+entry.
 
 .. list-table:: Recount channel, rebuild to blkmgr
    :header-rows: 1
