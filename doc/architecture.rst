@@ -141,7 +141,8 @@ Channels between units
      - ``xlate_result_t``
      - valid/ready, taken once by each receiver, in application order, one record per
        applied change (a failed CAS has none). ``seq_low`` is the low 24 bits of an UPDATE's
-       ``expected`` field, 0 for other requests.
+       ``expected`` field, 0 for other requests. ``walk`` is set on the walk record of a
+       LOOKUP of ``XC_REBUILD`` and on no other record.
    * - place unit
      - hazard, place
      - ``place_unit_t``

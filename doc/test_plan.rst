@@ -397,7 +397,9 @@ Unit tests
      - Block manager with its selection trees against a remap and superblock model: block lists
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
        every kind, every command in legal and illegal states, the reserve, two recount walks with
-       interleaved changes, and requests from the first cycle after reset
+       interleaved changes, rebuild UPDATEs over an uncounted loaded table (replayed deltas,
+       deallocates of UNMAPPED LBAs and real changes) followed by their recount, and requests from
+       the first cycle after reset
    * - ``errh``
      - Error handler with the block manager against a model of the block remap in DRAM, whose
        writes become visible only at their response, of the spares of every plane and of the free

@@ -121,6 +121,7 @@ module mft_blkmgr_locate
   logic res_valid_r;
   lba_t res_lba_r;
   logic res_walk_r;
+  logic res_rebuild_r;
   logic res_poisoned_r;
   decode_t res_old_r;
   decode_t res_new_r;
@@ -190,12 +191,13 @@ module mft_blkmgr_locate
     end
   end
 
-  // a walk record names one entry twice and changes nothing
+  // The UPDATEs of a power-loss rebuild change no count. They meet counts that were never set
+  // for the loaded table, and the recount that ends the rebuild sets every count.
   always_ff @(posedge i_clk) begin
     if (i_result_valid && o_result_ready) begin
       res_lba_r <= i_result.lba;
-      res_walk_r <= i_result.client == 3'(XC_REBUILD) && i_result.old_entry == i_result.new_entry &&
-          !i_result.poisoned;
+      res_walk_r <= i_result.walk && !i_result.poisoned;
+      res_rebuild_r <= i_result.client == 3'(XC_REBUILD) && !i_result.walk;
       res_poisoned_r <= i_result.poisoned;
       res_old_r <= res_old_in;
       res_new_r <= res_new_in;
@@ -216,9 +218,9 @@ module mft_blkmgr_locate
   assign o_count_lba = res_lba_r;
   assign o_count_walk = res_valid_r && res_walk_r;
   assign o_count_poisoned = res_poisoned_r;
-  assign o_count_old_mapped = res_old_r.mapped;
+  assign o_count_old_mapped = res_old_r.mapped && !res_rebuild_r;
   assign o_count_old_sb = res_old_r.sb;
-  assign o_count_new_mapped = res_new_r.mapped;
+  assign o_count_new_mapped = res_new_r.mapped && !res_rebuild_r;
   assign o_count_new_sb = res_new_r.sb;
 
   always_ff @(posedge i_clk) begin
@@ -319,6 +321,10 @@ module mft_blkmgr_locate
       i_sbinfo_req_valid && !o_sbinfo_req_ready |=> i_sbinfo_req_valid && $stable(
       i_sbinfo_req
   ));
+  a_walk_is_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_valid && i_result.walk |-> i_result.client == 3'(XC_REBUILD) &&
+      i_result.old_entry == i_result.new_entry);
   a_one_lookup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(res_grant && info_grant));
 

@@ -697,7 +697,7 @@ module mft_journal_core
 
   logic unused_bits;
   assign unused_bits = ^{i_jforce_seq, i_result.client, i_result.poisoned, i_result.cookie,
-      sent_next};
+      i_result.walk, sent_next};
 
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

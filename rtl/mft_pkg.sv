@@ -284,6 +284,7 @@ package mft_pkg;
     logic                   poisoned;
     logic [XL_COOKIE_W-1:0] cookie;
     logic [SEQ_LOW_W-1:0]   seq_low;
+    logic                   walk;
   } xlate_result_t;
 
   // internal: memory clients of the axi manager, one beat each

@@ -604,8 +604,7 @@ module mft_xlate
   // a walk record answers a lookup, which responds when applied
   a_change_answered_at_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_result_valid && i_result_ready && !o_result.poisoned
-      && !(o_result.client == 3'(XC_REBUILD) && o_result.old_entry == o_result.new_entry) |->
+      o_result_valid && i_result_ready && !o_result.poisoned && !o_result.walk |->
       o_xrsp_valid[o_result.client] && o_xrsp[o_result.client].cookie == o_result.cookie &&
       o_xrsp[o_result.client].old_entry == o_result.old_entry);
 

@@ -70,6 +70,8 @@ module mft_xlate_result
     res_push_data.rec.poisoned  = i_x_poison_now;
     res_push_data.rec.cookie    = i_x_item.cookie;
     res_push_data.rec.seq_low   = i_x_item.op == XOP_UPDATE ? i_x_item.expected[SEQ_LOW_W-1:0] : '0;
+    res_push_data.rec.walk      = i_x_item.op == XOP_LOOKUP &&
+        i_x_item.client == CLIENT_W'(XC_REBUILD);
   end
 
   assign res_push = i_w_fire && i_x_record;

@@ -129,6 +129,14 @@ table operations take the same forwarding.
 There are two such sets. The live set holds the counts, and the shadow set is used by the
 recount. Both sets read every record and write it as the recount decides.
 
+A record of client ``XC_REBUILD`` with ``walk`` low is an UPDATE of power-loss rebuild (steps 4
+and 6) and changes no count. The counts are zero after reset and were never set for the loaded
+table, so an old entry of such a record may name a superblock whose count is already zero. These
+records come only between the REBUILD start and the recount that ends the rebuild, and that
+recount sets every count. The record's own client and ``walk`` bit mark this window, so the block
+manager needs no signal from rebuild. Records of every other client change the counts as
+described above.
+
 A simulation model of each set checks that no count falls below zero or rises above the capacity
 of a superblock with every plane present.
 
@@ -381,8 +389,9 @@ shows it as ``STATUS.RECOUNT``.
 The rebuild unit runs the recount as a walk: it sends a LOOKUP for every LBA below ``MAX_LBA``,
 in LBA order, on translation client ``XC_REBUILD``, and never sends LBA ``x`` while the lowest
 LBA whose LOOKUP has not responded is ``x - 64`` or lower. A LOOKUP of client ``XC_REBUILD``
-puts a walk record (LBA, old entry = new entry = the entry, client ``XC_REBUILD``, ``poisoned``
-low) on the result stream in application order. The block manager keeps a second set of counts,
+puts a walk record (LBA, old entry = new entry = the entry, client ``XC_REBUILD``, ``walk``
+set, ``poisoned`` low) on the result stream in application order. A record is a walk record only
+by its ``walk`` bit. The block manager keeps a second set of counts,
 the shadow, which is clear when the walk starts. A walk record adds one to the shadow count of
 its entry's superblock and marks its LBA walked in a 64-bit window above the lowest LBA not yet
 walked. Every other record updates the live counts as before, and the shadow counts only when

@@ -152,6 +152,9 @@ A LOOKUP of client ``XC_REBUILD`` belongs to the valid-count recount, which need
 every LBA it walks, so it leaves a walk record in every outcome. Old and new entry are both the
 entry it found, or POISON after any read error, and ``poisoned`` is set only when an SLVERR
 poisoned the entry, as for any LOOKUP. Apart from that poisoning, a walk record is no change.
+Every walk record has ``walk`` set. An UPDATE of ``XC_REBUILD`` whose new entry equals the old one
+(a replayed delta already in the loaded table, or a deallocate of an UNMAPPED LBA) also names one
+entry twice, but it is an ordinary record with ``walk`` low.
 After DECERR the record lets the recount end, and the entry that the read could not reach is
 left out of the counts.
 

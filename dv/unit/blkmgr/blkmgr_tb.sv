@@ -601,6 +601,7 @@ module blkmgr_tb;
     r.client = 3'(XC_COMMIT);
     r.poisoned = hide_old;
     r.cookie = 16'($urandom);
+    r.walk = 1'b0;
     old_sb = entry_sb(r.old_entry);
     new_sb = entry_sb(r.new_entry);
     if (old_sb >= 0) m_live[old_sb]--;
@@ -617,6 +618,20 @@ module blkmgr_tb;
     r.client = 3'(XC_REBUILD);
     r.poisoned = 1'b0;
     r.cookie = 16'($urandom);
+    r.walk = 1'b1;
+    res_q.push_back(r);
+  endtask
+
+  // an UPDATE of power-loss replay, which changes the table and leaves the live counts alone
+  task automatic rebuild_update(input int lba, input entry_t new_entry);
+    xlate_result_t r;
+    r = '0;
+    r.lba = lba_t'(lba);
+    r.old_entry = m_map[lba];
+    r.new_entry = new_entry;
+    r.client = 3'(XC_REBUILD);
+    r.cookie = 16'($urandom);
+    m_map[lba] = new_entry;
     res_q.push_back(r);
   endtask
 
@@ -1026,7 +1041,7 @@ module blkmgr_tb;
 
   // recount walk: lookups in lba order, at most 64 ahead of the lowest unanswered one, answered
   // out of order, with host changes interleaved in application order
-  task automatic walk(input int sbs[$], input bit poison_midway);
+  task automatic walk(input int sbs[$], input bit poison_midway, input bit host_changes = 1'b1);
     int next;
     int outstanding[$];
     next = 0;
@@ -1044,7 +1059,7 @@ module blkmgr_tb;
         walk_record(outstanding[k]);
         outstanding.delete(k);
       end
-      if (chance(20))
+      if (host_changes && chance(20))
         record($urandom % NLBA, chance(15) ? ENTRY_UNMAPPED : slot_entry(sbs[$urandom%sbs.size()]),
                0);
       // an lba not yet walked, so the shadow still counts it exactly
@@ -1494,6 +1509,47 @@ module blkmgr_tb;
         if (restored_rsp.found) fail($sformatf("parked superblock %0d claimed after its restore", parked_sb));
       end
       check_readout("restore claims", 0);
+    end
+
+    // Replay over a loaded table that was never counted: deltas already in the table, deallocates
+    // of unmapped lbas and real changes leave the counts as they are, and the recount sets them.
+    begin
+      int loaded[$];
+      int pulses_before;
+      loaded = '{1, 2, 3};
+      for (int l = 0; l < NLBA; l++)
+        if (chance(70)) m_map[l] = slot_entry(loaded[$urandom%loaded.size()]);
+      for (int i = 0; i < 300; i++) begin
+        int l;
+        l = $urandom % NLBA;
+        case ($urandom % 3)
+          0: rebuild_update(l, m_map[l]);
+          1: rebuild_update(l, ENTRY_UNMAPPED);
+          default: rebuild_update(l, slot_entry(loaded[$urandom%loaded.size()]));
+        endcase
+      end
+      drain_results();
+      repeat (QUIET) @(posedge clk);
+      check_readout("rebuild replay", 0);
+      if (recount_busy) fail("rebuild replay asked for a recount");
+      pulses_before = done_pulses;
+      @(negedge clk);
+      recount_start_valid <= 1'b1;
+      #1;
+      while (!(recount_start_ready)) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      @(negedge clk);
+      recount_start_valid <= 1'b0;
+      walk(loaded, 0, 0);
+      drain_results();
+      repeat (50) @(posedge clk);
+      if (done_pulses != pulses_before + 1) fail("no recount done pulse after rebuild");
+      for (int sb = 0; sb < SUPERBLOCKS; sb++) m_live[sb] = true_count(sb);
+      repeat (QUIET) @(posedge clk);
+      check_readout("recount after rebuild", 1);
     end
 
     $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results, %0d journal events",

@@ -802,7 +802,7 @@ module place_tb;
       if (map_entry[l] != ENTRY_UNMAPPED || new_entry != ENTRY_UNMAPPED) begin
         result_q.push_back('{lba: unit_tab[id].lba, old_entry: map_entry[l],
                            new_entry: new_entry, client: 3'(XC_COMMIT), poisoned: 1'b0,
-                           cookie: '0, seq_low: '0});
+                           cookie: '0, seq_low: '0, walk: 1'b0});
       end
       map_entry[l] = new_entry;
       map_seq[l]   = unit_tab[id].seq;
@@ -1708,7 +1708,7 @@ module place_tb;
 
   task automatic spare_result(input int lba, input entry_t old_entry, input entry_t new_entry);
     result_q.push_back('{lba: lba_t'(lba), old_entry: old_entry, new_entry: new_entry,
-                       client: 3'(XC_COMMIT), poisoned: 1'b0, cookie: '0, seq_low: '0});
+                       client: 3'(XC_COMMIT), poisoned: 1'b0, cookie: '0, seq_low: '0, walk: 1'b0});
   endtask
 
   // results on spare blocks, at lbas the host traffic never uses
