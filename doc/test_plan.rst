@@ -473,7 +473,8 @@ Unit tests
        of a dropped write only after the unit behind it has committed
    * - ``xlate``, ``xlate_nocache``
      - Miss merging, held-beat reads after writes, eviction and write-back, SLVERR and other
-       errors, back-to-back requests to one beat, reset, and the translation and commit rates
+       errors, back-to-back requests to one beat, walks sent in back-to-back pairs, reset, and
+       the translation and commit rates
    * - ``place``
      - Placement, block manager and error handler: stripe and page order, sequence numbers, OOB
        and CRC, acks, reports, handle release, FLUSH, summary staging, valid counts, the readout,
@@ -492,6 +493,9 @@ Unit tests
        interleaved changes, snapshot reads beside the readout, remap entry writes of every kind
        with the beat and strobe of each and a journal event for each write answered OKAY and none
        for one answered SLVERR, and requests from the first cycle after reset
+       interleaved changes, rebuild UPDATEs over an uncounted loaded table (replayed deltas,
+       deallocates of UNMAPPED LBAs and real changes) followed by their recount, and requests from
+       the first cycle after reset
    * - ``errh``
      - Error handler with the block manager against a model of the block remap in DRAM, whose
        writes become visible only at their response, of the spares of every plane and of the free

@@ -152,6 +152,9 @@ A LOOKUP of client ``XC_REBUILD`` belongs to the valid-count recount, which need
 every LBA it walks, so it leaves a walk record in every outcome. Old and new entry are both the
 entry it found, or POISON after any read error, and ``poisoned`` is set only when an SLVERR
 poisoned the entry, as for any LOOKUP. Apart from that poisoning, a walk record is no change.
+Every walk record has ``walk`` set. An UPDATE of ``XC_REBUILD`` whose new entry equals the old one
+(a replayed delta already in the loaded table, or a deallocate of an UNMAPPED LBA) also names one
+entry twice, but it is an ordinary record with ``walk`` low.
 After DECERR the record lets the recount end, and the entry that the read could not reach is
 left out of the counts.
 
@@ -335,9 +338,13 @@ eviction write, counts in the current epoch and is discharged by the write respo
 it. The walk ends in the execute stage, where it flips the epoch, and it responds once the
 count of the old epoch is zero. Without the cache this is the whole walk. With the cache, the walk
 first sends one probe per cycle through the front stage for the 128 beats of its segment, and
-the last probe ends it. One walk runs at a time, and a later walk waits in the decision stage.
-So the response arrives when every table write issued before the walk ended, write-hold and
-write-back beats included, has its response.
+the last probe ends it. So the response arrives when every table write issued before the walk
+ended, write-hold and write-back beats included, has its response.
+
+One walk runs at a time. A later walk waits at the head of the input FIFO while a walk runs or
+sits in the decision stage, and the requests queued behind it wait with it. It must not wait in
+the decision stage, because the probes of the running walk enter through the front stage and
+would find it occupied.
 
 Throughput
 ~~~~~~~~~~
