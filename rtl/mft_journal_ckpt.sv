@@ -263,7 +263,7 @@ module mft_journal_ckpt
     end else begin
       if (walk_go) begin
         walks_sent_r <= walks_sent_r + 1'b1;
-        walk_out_r <= 1'b1;
+        walk_out_r   <= 1'b1;
       end else if (i_xrsp_valid) begin
         walk_out_r <= 1'b0;
       end
