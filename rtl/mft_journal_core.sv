@@ -581,11 +581,16 @@ module mft_journal_core
   // Without records, a page is sealed anyway once S_low has passed the close stamp of a host
   // superblock since the last header, so the durable S_low that the collector waits on for that
   // superblock catches up. S_low alone is no reason, because every metadata group moves it.
+  // Pages sealed for being full are waited for too, because their group would otherwise stay
+  // open while the collector holds the host for that durable S_low.
   logic [$clog2(IDLE_CYCLES+1)-1:0] idle_r;
   logic released_r;
+  logic sealed_waiting;
   logic idle_want;
 
-  assign idle_want = idle_r == ($clog2(IDLE_CYCLES + 1))'(IDLE_CYCLES) && released_r;
+  assign sealed_waiting = !page_reached(durable_pages, page_open);
+  assign idle_want = idle_r == ($clog2(IDLE_CYCLES + 1))'(IDLE_CYCLES) &&
+      (released_r || sealed_waiting);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -611,7 +616,7 @@ module mft_journal_core
   jpage_t want_nxt;
   jpage_t idle_target;
 
-  assign idle_target = page_is_open ? next_page : next_page + 1'b1;
+  assign idle_target = page_is_open || !released_r ? next_page : next_page + 1'b1;
 
   always_comb begin
     want_nxt = seal_want_r;

@@ -146,6 +146,10 @@ A page is sealed on demand when one of these waits for it and it holds a record:
   freed) since the last header. This lets the durable S_low, which the collector waits on before
   it collects a host superblock, catch up when traffic stops. S_low alone is no reason, because
   every metadata group takes sequence numbers and moves it.
+* The idle timer too, when a page sealed for being full is not yet durable. The open page is
+  sealed with it, and the metadata group is sealed behind them. Such a page can hold the header
+  whose S_low passes a victim's close stamp, and while the collector waits for that the host is
+  held and adds no record that would fill the group.
 
 Metadata groups
 ~~~~~~~~~~~~~~~
