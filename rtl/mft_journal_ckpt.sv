@@ -233,8 +233,8 @@ module mft_journal_ckpt
 
   // clean walks, one per table page
   // The next walk is sent only once the previous one has answered. The translation engine runs
-  // one walk at a time, and a second walk waiting in its decision stage would hold back the cache
-  // probes of the first.
+  // one walk at a time and holds a second one at the head of its input, where it would stall the
+  // requests of every other client behind it.
   logic [COPY_PAGES_W-1:0] walks_sent_r;
   logic [SEGMENT_PAGES-1:0] walked_r;
   logic walk_out_r;

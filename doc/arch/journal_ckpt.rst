@@ -17,8 +17,8 @@ superblock-table snapshot, the block-remap snapshot.
 
 A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, with the page's
 place in the segment as cookie. The next walk goes only once the previous one has answered,
-because the translation engine runs one walk at a time and a second walk waiting in its decision
-stage would hold back the cache probes of the first. Each answer sets a bit in a 64-bit map.
+because the translation engine runs one walk at a time and holds a second one at the head of its
+input, where it would stall the requests of every other client. Each answer sets a bit in a 64-bit map.
 Table pages go out as checkpoint slots in tag order, one a cycle, each as soon as its own walk
 has answered, so the walks and the programs overlap. The
 slot handle is ``REGION_HANDLE_BASE + TABLE_PAGE + page`` and the tag goes in ``aux``. The last
