@@ -128,6 +128,8 @@ module mft_rebuild
   // remap and erase jobs
   logic remap_active;
   logic remap_read_error;
+  logic spares_start;
+  logic spares_mode_r;
   logic post_valid;
   logic post_ready;
   sb_t post_sb;
@@ -288,20 +290,20 @@ module mft_rebuild
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
-      .i_start           (i_format_start),
+      .i_start           (i_format_start || spares_start),
       .i_hold            (clearing_r || !i_init_done),
       .o_active          (remap_active),
       .o_read_error      (remap_read_error),
       .o_mem_rd_req_valid(fmt_rd_valid),
       .i_mem_rd_req_ready(i_mem_rd_req_ready),
       .o_mem_rd_req      (fmt_rd_req),
-      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && !rebuild_mode_r),
+      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && (!rebuild_mode_r || spares_mode_r)),
       .i_mem_rd_rsp      (i_mem_rd_rsp),
       .o_job_valid       (fmt_job_valid),
-      .i_job_ready       (i_job_ready),
+      .i_job_ready       (i_job_ready || spares_mode_r),
       .o_job             (fmt_job),
       .o_post_valid      (post_valid),
-      .i_post_ready      (post_ready),
+      .i_post_ready      (post_ready || spares_mode_r),
       .o_post_sb         (post_sb),
       .o_post_blocks     (post_blocks),
       .o_spare_wr_valid  (o_spare_wr_valid),
@@ -469,9 +471,9 @@ module mft_rebuild
       .o_done                 (seq_done),
       .o_fatal                (seq_fatal),
       .o_mem_rd_req_valid     (seq_rd_valid),
-      .i_mem_rd_req_ready     (i_mem_rd_req_ready),
+      .i_mem_rd_req_ready     (i_mem_rd_req_ready && !spares_mode_r),
       .o_mem_rd_req           (seq_rd_req),
-      .i_mem_rd_rsp_valid     (i_mem_rd_rsp_valid && rebuild_mode_r),
+      .i_mem_rd_rsp_valid     (i_mem_rd_rsp_valid && rebuild_mode_r && !spares_mode_r),
       .i_mem_rd_rsp           (i_mem_rd_rsp),
       .o_mem_wr_req_valid     (seq_wr_valid),
       .i_mem_wr_req_ready     (i_mem_wr_req_ready),
@@ -489,6 +491,8 @@ module mft_rebuild
       .i_xreq_ready           (i_xreq_ready),
       .o_xreq                 (seq_xreq),
       .i_xrsp_valid           (i_xrsp_valid),
+      .o_spares_start         (spares_start),
+      .i_spares_busy          (spares_mode_r),
       .o_recount_valid        (seq_recount_valid),
       .i_recount_taken        (walk_start),
       .i_recount_done         (i_recount_done),
@@ -524,11 +528,23 @@ module mft_rebuild
     end
   end
 
+  // After a power loss the block manager's reverse spare table and spare map are empty, so the
+  // remap walk runs again over the loaded block remap, with its erase jobs and posts dropped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spares_mode_r <= 1'b0;
+    end else if (spares_start) begin
+      spares_mode_r <= 1'b1;
+    end else if (!remap_active) begin
+      spares_mode_r <= 1'b0;
+    end
+  end
+
   assign o_rebuild_done = seq_done;
 
   // one of format and rebuild runs after each reset, so the shared ports follow the mode
-  assign o_mem_rd_req_valid = rebuild_mode_r ? seq_rd_valid : fmt_rd_valid;
-  assign o_mem_rd_req = rebuild_mode_r ? seq_rd_req : fmt_rd_req;
+  assign o_mem_rd_req_valid = rebuild_mode_r && !spares_mode_r ? seq_rd_valid : fmt_rd_valid;
+  assign o_mem_rd_req = rebuild_mode_r && !spares_mode_r ? seq_rd_req : fmt_rd_req;
   assign o_mem_wr_req_valid = rebuild_mode_r ? seq_wr_valid : fmt_wr_valid;
   assign o_mem_wr_req = rebuild_mode_r ? seq_wr_req : fmt_wr_req;
   assign o_job_valid = rebuild_mode_r ? seq_job_valid : fmt_job_valid;
@@ -596,6 +612,8 @@ module mft_rebuild
   a_one_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_format_start && rebuild_mode_r) && !(i_rebuild_start && running_r));
+  a_spares_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spares_mode_r |-> !seq_rd_valid);
   a_log_free_on_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (finish && end_error) |-> !log_valid_r || i_log_ready);

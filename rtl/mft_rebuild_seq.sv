@@ -42,6 +42,10 @@ module mft_rebuild_seq
     output xlate_req_t o_xreq,
     input  logic       i_xrsp_valid,
 
+    // reverse spare table from the loaded block remap
+    output logic o_spares_start,
+    input  logic i_spares_busy,
+
     // recount walk of step 7
     output logic o_recount_valid,
     input  logic i_recount_taken,
@@ -82,6 +86,7 @@ module mft_rebuild_seq
     PH_EMIT_META,
     PH_META,
     PH_SEGMENTS,
+    PH_SPARES,
     PH_EMIT_JOURNAL,
     PH_ANCHOR_GEN,
     PH_ANCHOR_WAIT,
@@ -145,6 +150,7 @@ module mft_rebuild_seq
   logic hold_ended_r;
   logic step7_end;
   logic emit_started_r;
+  logic spares_started_r;
 
   // anchor search
   logic anchor_start;
@@ -256,8 +262,10 @@ module mft_rebuild_seq
     if (!i_rst_n) begin
       phase_r <= PH_IDLE;
       emit_started_r <= 1'b0;
+      spares_started_r <= 1'b0;
     end else begin
-      emit_started_r <= 1'b0;
+      emit_started_r   <= 1'b0;
+      spares_started_r <= 1'b0;
       case (phase_r)
         PH_IDLE: begin
           if (i_start) begin
@@ -282,6 +290,12 @@ module mft_rebuild_seq
         end
         PH_SEGMENTS: begin
           if (records_done_r && load_done_r) begin
+            phase_r <= PH_SPARES;
+            spares_started_r <= 1'b1;
+          end
+        end
+        PH_SPARES: begin
+          if (!spares_started_r && !i_spares_busy) begin
             phase_r <= PH_EMIT_JOURNAL;
             emit_started_r <= 1'b1;
           end
@@ -328,6 +342,7 @@ module mft_rebuild_seq
   assign anchor_start = phase_r == PH_IDLE && i_start;
   assign states_start = anchor_start;
   assign anchor_emit = emit_started_r;
+  assign o_spares_start = spares_started_r;
   assign meta_start = phase_r == PH_EMIT_META && !emit_started_r && !anchor_emit_busy;
   assign records_start = phase_r == PH_META && meta_done;
   assign load_start = records_start;

@@ -222,6 +222,9 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
    * - Step 3
      - ``mft_rebuild_records`` and the segment load, side by side
      - The loaded table, the snapshots, and every checkpoint pair taken
+   * - Spare table
+     - ``mft_rebuild_remap`` over the loaded block remap, erase jobs and posts dropped
+     - The last reverse spare table write
    * - Anchor hand-over
      - ``mft_rebuild_anchor`` emits its lists again, with E as the first page of the new
        generation, into the journal's anchor
@@ -238,6 +241,12 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
    * - Step 7
      - The recount walk and the end of the journal's hold, side by side
      - The block manager's recount done and the hold end served
+
+The block manager's reset sweep empties its reverse spare table and spare map, and without them
+a slot on a spare block is counted in no superblock by the recount of step 7 and a used spare
+could be claimed again. Once step 3 has loaded the block remap, the remap reader and plane walk of
+FORMAT therefore run once more and write the reverse spare table. They hold the read port alone
+(tags as in FORMAT), and their erase jobs and posts are dropped.
 
 ``mft_rebuild_states`` is started with the rebuild, so its clearing is over long before step 3
 offers snapshot entries, and it takes the superblock records of replay while step 4 runs. While
