@@ -13,6 +13,7 @@ module mft_rebuild_anchor
     output logic   [31:0] o_number,
     output logic          o_block,
     output jpage_t        o_oldest,
+    output seq_t          o_seq_high,
 
     // the record's lists as load entries, state first, as often as asked
     input  logic         i_emit,
@@ -243,6 +244,22 @@ module mft_rebuild_anchor
       best_page_r   <= done_data_r.ppa.page;
     end
   end
+
+  // highest number of a trusted anchor group
+  seq_t seq_high_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_high_r <= '0;
+    end else if (state_r == AR_IDLE && i_start) begin
+      seq_high_r <= '0;
+    end else if (state_r == AR_SCAN && done_r && done_oob_r && oob_trusted &&
+                 done_data_r.oob.seq > seq_high_r) begin
+      seq_high_r <= done_data_r.oob.seq;
+    end
+  end
+
+  assign o_seq_high = seq_high_r;
 
   // jobs: the scan's READ_OOB, then one READ of the chosen record
   ppa_t scan_ppa;

@@ -17,6 +17,7 @@ module mft_rebuild_meta
     output logic   o_done,
     output logic   o_error,
     output jpage_t o_end_page,
+    output seq_t   o_seq_high,
 
     // trusted checkpoint slots, in completion order
     output logic        o_ckpt_valid,
@@ -547,6 +548,21 @@ module mft_rebuild_meta
   assign is_journal = done_r && done_oob && oob_trusted && done_data_r.oob.kind == KIND_JOURNAL;
   assign is_ckpt = done_r && done_oob && oob_trusted && done_data_r.oob.kind == KIND_CHECKPOINT;
   assign is_header = done_r && !done_oob && read_ok;
+
+  // highest number of a trusted metadata group
+  seq_t seq_high_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_high_r <= '0;
+    end else if (state_r == MS_IDLE && i_start) begin
+      seq_high_r <= '0;
+    end else if (done_r && done_oob && oob_trusted && done_data_r.oob.seq > seq_high_r) begin
+      seq_high_r <= done_data_r.oob.seq;
+    end
+  end
+
+  assign o_seq_high = seq_high_r;
 
   mft_fifo_ram #(
       .WIDTH($bits(ppa_t)),

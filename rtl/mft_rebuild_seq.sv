@@ -159,6 +159,7 @@ module mft_rebuild_seq
   logic [31:0] anchor_number;
   logic anchor_block;
   jpage_t anchor_oldest;
+  seq_t anchor_seq_high;
   logic anchor_emit;
   logic anchor_load_valid;
   logic anchor_load_ready;
@@ -171,6 +172,8 @@ module mft_rebuild_seq
   logic meta_done;
   logic meta_error;
   jpage_t meta_end_page;
+  seq_t meta_seq_high;
+  seq_t found_seq_high;
   logic meta_ckpt_valid;
   logic meta_ckpt_ready;
   ppa_t meta_ckpt_ppa;
@@ -464,7 +467,9 @@ module mft_rebuild_seq
   assign o_jrestart_oldest = oldest_r;
 
   assign o_seq_set_valid = states_finish;
-  assign o_seq_set = skip_power_r ? seq_t'(1) : power_seq_restart;
+  // with no page since J, numbers restart above every anchor and metadata group read back
+  assign found_seq_high = anchor_seq_high > meta_seq_high ? anchor_seq_high : meta_seq_high;
+  assign o_seq_set = skip_power_r ? found_seq_high + 1'b1 : power_seq_restart;
 
   assign o_hold_end_valid = phase_r == PH_STATES && !hold_ended_r;
   assign o_recount_valid = phase_r == PH_STATES && !recount_taken_r;
@@ -605,6 +610,7 @@ module mft_rebuild_seq
       .o_number          (anchor_number),
       .o_block           (anchor_block),
       .o_oldest          (anchor_oldest),
+      .o_seq_high        (anchor_seq_high),
       .i_emit            (anchor_emit),
       .i_emit_page       (phase_r == PH_EMIT_JOURNAL ? end_page_r : '0),
       .o_load_valid      (anchor_load_valid),
@@ -636,6 +642,7 @@ module mft_rebuild_seq
       .o_done            (meta_done),
       .o_error           (meta_error),
       .o_end_page        (meta_end_page),
+      .o_seq_high        (meta_seq_high),
       .o_ckpt_valid      (meta_ckpt_valid),
       .i_ckpt_ready      (meta_ckpt_ready),
       .o_ckpt_ppa        (meta_ckpt_ppa),

@@ -181,7 +181,8 @@ into the anchor staging page (READ, bit 12 clear) and its 32 beats are read from
 order, into a 32-beat buffer by the beat number in the tag (``0x80`` to ``0x9F``, ``0xC0`` for the
 remap beat). The buffer is then read in order through the CRC. A record that fails its read, its
 magic, its number, its CRC or its counts becomes the limit, and the scan runs again below it.
-``o_done`` rises with ``o_found`` low when no record is left.
+``o_done`` rises with ``o_found`` low when no record is left. ``o_seq_high`` gives the highest
+sequence number of every trusted anchor slot the scans have read.
 
 On ``i_emit`` the record's lists leave as ``anchor_load_t`` entries, one a cycle: the state (with
 ``i_emit_page`` as the first page of the new generation), every generation and every chain place,
@@ -215,6 +216,10 @@ every response, because DRAM holds nothing useful after a power cut.
      - out
      - 1, ``jpage_t``, 1
      - Done pulse with the first missing page number, error flag held until the next start
+   * - ``o_seq_high``
+     - out
+     - ``seq_t``
+     - Highest sequence number in a trusted OOB read since the start, 0 if none
    * - ``o_ckpt_valid``, ``i_ckpt_ready``, ``o_ckpt_ppa``, ``o_ckpt_tag``, ``o_ckpt_order``
      - out, in, out
      - 1, 1, ``ppa_t``, ``lba_t``, ``meta_order_t``

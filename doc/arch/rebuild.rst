@@ -255,11 +255,11 @@ superblock of the metadata chain is also given to it as an open record of the me
 chain superblock whose open record lies before J would otherwise come back free although it holds
 programmed pages, and this way it comes back closed without summary in the metadata stream, which
 keeps it out of the free pool and the collector's trees until truncation frees it.
-When step 2 finds no page (E equal to J), steps 4 to 6 are skipped: the recovered S_low and the
-sequence restart are 1 and the scan set is empty. No host group can be on NAND then, because a
-host superblock is named only after a durable page, but anchor groups and metadata groups of
-pages that never became durable can be, and the restart of 1 gives their numbers again. This is
-a known fault: the restart should be one above the highest number those groups can hold.
+When step 2 finds no page (E equal to J), steps 4 to 6 are skipped. The recovered S_low is 1 and
+the scan set is empty. No host group can be on NAND then, because a host superblock is named only
+after a durable page, but anchor groups and metadata groups of pages that never became durable
+can be. The sequence restart is therefore one above the highest number in a trusted OOB that the
+anchor search and the chain read of step 2 have read (1 when they read none).
 
 The steps share the unit's scheduler and memory ports. A request port is granted to one
 sub-module at a time, by fixed priority, and the grant is held while the request waits. Every

@@ -22,6 +22,7 @@ module rebuild_anchor_tb;
   logic [31:0] number;
   logic block;
   jpage_t oldest;
+  seq_t seq_high;
   logic emit;
   jpage_t emit_page;
   logic load_valid;
@@ -48,6 +49,7 @@ module rebuild_anchor_tb;
       .o_number          (number),
       .o_block           (block),
       .o_oldest          (oldest),
+      .o_seq_high        (seq_high),
       .i_emit            (emit),
       .i_emit_page       (emit_page),
       .o_load_valid      (load_valid),
@@ -368,6 +370,8 @@ module rebuild_anchor_tb;
            records[expected_index].plane
            ));
     end
+    if (longint'(seq_high) < 1000 + longint'(records[expected_index].number))
+      fail($sformatf("%s: highest anchor number %0d is below the found record's", name, seq_high));
     for (int pass = 0; pass < 2; pass++) begin
       jpage_t page;
       page = jpage_t'($urandom);

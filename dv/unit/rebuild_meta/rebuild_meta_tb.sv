@@ -27,6 +27,7 @@ module rebuild_meta_tb;
   logic done;
   logic error;
   jpage_t end_page;
+  seq_t seq_high;
   logic ckpt_valid;
   logic ckpt_ready;
   ppa_t ckpt_ppa;
@@ -60,6 +61,7 @@ module rebuild_meta_tb;
       .o_done            (done),
       .o_error           (error),
       .o_end_page        (end_page),
+      .o_seq_high        (seq_high),
       .o_ckpt_valid      (ckpt_valid),
       .i_ckpt_ready      (ckpt_ready),
       .o_ckpt_ppa        (ckpt_ppa),
@@ -586,6 +588,7 @@ module rebuild_meta_tb;
   task automatic run(input string name, input bit cut);
     longint t0;
     longint cut_at;
+    longint seq_expected;
     ckpt_seen.delete();
     visits.delete();
     handle_busy.delete();
@@ -619,6 +622,7 @@ module rebuild_meta_tb;
     end
 
     // every present slot of the chain read once, and nothing else
+    seq_expected = 0;
     foreach (chain[k]) begin
       for (int c = 0; c < channels_used; c++) begin
         for (int d = 0; d < dies_used; d++) begin
@@ -635,6 +639,9 @@ module rebuild_meta_tb;
                     page: pg,
                     slot: s
                 };
+                if (image.exists(32'(a)) && trusted(image[32'(a)]) &&
+                    longint'(image[32'(a)].oob.seq) > seq_expected)
+                  seq_expected = longint'(image[32'(a)].oob.seq);
                 if (!visits.exists(32'(a)) || visits[32'(a)] != 1) begin
                   fail($sformatf(
                        "%s: slot %08h read %0d times",
@@ -653,6 +660,8 @@ module rebuild_meta_tb;
       end
     end
     if (visits.size() != 0) fail($sformatf("%s: %0d reads outside the chain", name, visits.size()));
+    if (longint'(seq_high) != seq_expected)
+      fail($sformatf("%s: highest metadata number %0d, expected %0d", name, seq_high, seq_expected));
 
     foreach (image[a]) begin
       if (trusted(image[a]) && image[a].oob.kind == KIND_JOURNAL && !fetches.exists(a)) begin

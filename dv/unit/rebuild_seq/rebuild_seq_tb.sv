@@ -1003,7 +1003,17 @@ module rebuild_seq_tb;
         longint restart;
         seq_sets++;
         restart = (expected_found && expected_max + 1 > head_value) ? expected_max + 1 : head_value;
-        if (no_pages) restart = 1;
+        // with no page since J, one above every trusted metadata OOB on nand
+        if (no_pages) begin
+          longint high;
+          high = 0;
+          foreach (nand_oob[p]) begin
+            if (nand_oob[p].stream == STREAM_META && nand_oob[p].crc == oob_crc(nand_oob[p][95:0]) &&
+                nand_status.exists(p) && nand_status[p] == CST_CLEAN && longint'(nand_oob[p].seq) > high)
+              high = longint'(nand_oob[p].seq);
+          end
+          restart = high + 1;
+        end
         if (longint'(seq_set) != restart) fail($sformatf("sequence restart %0d, expected %0d", seq_set, restart));
         if (updates_answered != updates_taken) fail("sequence restart with UPDATEs outstanding");
         begin
@@ -1200,7 +1210,7 @@ module rebuild_seq_tb;
     finish_run("scan array read error", 32'h10, 0);
     if (slverr_pending) fail("no scan array read met the injected error");
 
-    // no page since J: steps 4 to 6 are skipped, S_low and the restart are 1
+    // no page since J: steps 4 to 6 are skipped, S_low is 1 and the restart is above the anchor groups
     do_reset();
     build_image(0, 0, 0);
     no_pages = 1;
