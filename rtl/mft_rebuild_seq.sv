@@ -42,6 +42,10 @@ module mft_rebuild_seq
     output xlate_req_t o_xreq,
     input  logic       i_xrsp_valid,
 
+    // reverse spare table from the loaded block remap
+    output logic o_spares_start,
+    input  logic i_spares_busy,
+
     // recount walk of step 7
     output logic o_recount_valid,
     input  logic i_recount_taken,
@@ -82,6 +86,7 @@ module mft_rebuild_seq
     PH_EMIT_META,
     PH_META,
     PH_SEGMENTS,
+    PH_SPARES,
     PH_EMIT_JOURNAL,
     PH_ANCHOR_GEN,
     PH_ANCHOR_WAIT,
@@ -145,6 +150,7 @@ module mft_rebuild_seq
   logic hold_ended_r;
   logic step7_end;
   logic emit_started_r;
+  logic spares_started_r;
 
   // anchor search
   logic anchor_start;
@@ -153,6 +159,7 @@ module mft_rebuild_seq
   logic [31:0] anchor_number;
   logic anchor_block;
   jpage_t anchor_oldest;
+  seq_t anchor_seq_high;
   logic anchor_emit;
   logic anchor_load_valid;
   logic anchor_load_ready;
@@ -165,6 +172,8 @@ module mft_rebuild_seq
   logic meta_done;
   logic meta_error;
   jpage_t meta_end_page;
+  seq_t meta_seq_high;
+  seq_t found_seq_high;
   logic meta_ckpt_valid;
   logic meta_ckpt_ready;
   ppa_t meta_ckpt_ppa;
@@ -256,8 +265,10 @@ module mft_rebuild_seq
     if (!i_rst_n) begin
       phase_r <= PH_IDLE;
       emit_started_r <= 1'b0;
+      spares_started_r <= 1'b0;
     end else begin
-      emit_started_r <= 1'b0;
+      emit_started_r   <= 1'b0;
+      spares_started_r <= 1'b0;
       case (phase_r)
         PH_IDLE: begin
           if (i_start) begin
@@ -282,6 +293,12 @@ module mft_rebuild_seq
         end
         PH_SEGMENTS: begin
           if (records_done_r && load_done_r) begin
+            phase_r <= PH_SPARES;
+            spares_started_r <= 1'b1;
+          end
+        end
+        PH_SPARES: begin
+          if (!spares_started_r && !i_spares_busy) begin
             phase_r <= PH_EMIT_JOURNAL;
             emit_started_r <= 1'b1;
           end
@@ -328,6 +345,7 @@ module mft_rebuild_seq
   assign anchor_start = phase_r == PH_IDLE && i_start;
   assign states_start = anchor_start;
   assign anchor_emit = emit_started_r;
+  assign o_spares_start = spares_started_r;
   assign meta_start = phase_r == PH_EMIT_META && !emit_started_r && !anchor_emit_busy;
   assign records_start = phase_r == PH_META && meta_done;
   assign load_start = records_start;
@@ -449,7 +467,9 @@ module mft_rebuild_seq
   assign o_jrestart_oldest = oldest_r;
 
   assign o_seq_set_valid = states_finish;
-  assign o_seq_set = skip_power_r ? seq_t'(1) : power_seq_restart;
+  // with no page since J, numbers restart above every anchor and metadata group read back
+  assign found_seq_high = anchor_seq_high > meta_seq_high ? anchor_seq_high : meta_seq_high;
+  assign o_seq_set = skip_power_r ? found_seq_high + 1'b1 : power_seq_restart;
 
   assign o_hold_end_valid = phase_r == PH_STATES && !hold_ended_r;
   assign o_recount_valid = phase_r == PH_STATES && !recount_taken_r;
@@ -590,6 +610,7 @@ module mft_rebuild_seq
       .o_number          (anchor_number),
       .o_block           (anchor_block),
       .o_oldest          (anchor_oldest),
+      .o_seq_high        (anchor_seq_high),
       .i_emit            (anchor_emit),
       .i_emit_page       (phase_r == PH_EMIT_JOURNAL ? end_page_r : '0),
       .o_load_valid      (anchor_load_valid),
@@ -621,6 +642,7 @@ module mft_rebuild_seq
       .o_done            (meta_done),
       .o_error           (meta_error),
       .o_end_page        (meta_end_page),
+      .o_seq_high        (meta_seq_high),
       .o_ckpt_valid      (meta_ckpt_valid),
       .i_ckpt_ready      (meta_ckpt_ready),
       .o_ckpt_ppa        (meta_ckpt_ppa),

@@ -250,6 +250,9 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
    * - Step 3
      - ``mft_rebuild_records`` and the segment load, side by side
      - The loaded table, the snapshots, and every checkpoint pair taken
+   * - Spare table
+     - ``mft_rebuild_remap`` over the loaded block remap, erase jobs and posts dropped
+     - The last reverse spare table write
    * - Anchor hand-over
      - ``mft_rebuild_anchor`` emits its lists again, with E as the first page of the new
        generation, into the journal's anchor
@@ -267,6 +270,12 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
      - The recount walk and the end of the journal's hold, side by side
      - The block manager's recount done and the hold end served
 
+The block manager's reset sweep empties its reverse spare table and spare map, and without them
+a slot on a spare block is counted in no superblock by the recount of step 7 and a used spare
+could be claimed again. Once step 3 has loaded the block remap, the remap reader and plane walk of
+FORMAT therefore run once more and write the reverse spare table. They hold the read port alone
+(tags as in FORMAT), and their erase jobs and posts are dropped.
+
 ``mft_rebuild_states`` is started with the rebuild, so its clearing is over long before step 3
 offers snapshot entries, and it takes the superblock records of replay while step 4 runs. While
 the anchor's lists go to the journal, after the snapshot entries and before replay, each
@@ -274,11 +283,11 @@ superblock of the metadata chain is also given to it as an open record of the me
 chain superblock whose open record lies before J would otherwise come back free although it holds
 programmed pages, and this way it comes back closed without summary in the metadata stream, which
 keeps it out of the free pool and the collector's trees until truncation frees it.
-When step 2 finds no page (E equal to J), steps 4 to 6 are skipped: the recovered S_low and the
-sequence restart are 1 and the scan set is empty. No host group can be on NAND then, because a
-host superblock is named only after a durable page, but anchor groups and metadata groups of
-pages that never became durable can be, and the restart of 1 gives their numbers again. This is
-a known fault: the restart should be one above the highest number those groups can hold.
+When step 2 finds no page (E equal to J), steps 4 to 6 are skipped. The recovered S_low is 1 and
+the scan set is empty. No host group can be on NAND then, because a host superblock is named only
+after a durable page, but anchor groups and metadata groups of pages that never became durable
+can be. The sequence restart is therefore one above the highest number in a trusted OOB that the
+anchor search and the chain read of step 2 have read (1 when they read none).
 
 The steps share the unit's scheduler and memory ports. A request port is granted to one
 sub-module at a time, by fixed priority, and the grant is held while the request waits. Every
