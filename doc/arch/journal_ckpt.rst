@@ -34,8 +34,11 @@ once.
 
 A completion names its copy by the first one that arrives, whose PPA goes into the location
 record. Once every page of the copy has completed, the done and location pair is offered to the
-journal core. When the pair of the block-remap snapshot is taken, the round ends and the oldest
-live J becomes the J of the round's first copy.
+journal core. When the pair of the block-remap snapshot is taken, the round ends. The oldest live
+J becomes the J of the round's first copy only once the journal page holding that pair is durable,
+because a power loss before then leaves the newest durable records naming the previous round.
+That page is the one open three cycles after the take, because the core places the pair two
+cycles after taking it and keeps its page open until the pair is complete.
 
 .. list-table:: Ports of ``mft_journal_ckpt``
    :header-rows: 1
@@ -53,6 +56,9 @@ live J becomes the J of the round's first copy.
    * - ``i_open_page``
      - in
      - The journal core's open page number (``page_open``)
+   * - ``i_durable_pages``
+     - in
+     - The journal core's durable page count (pages below it are durable)
    * - ``o_oldest_live``, ``o_busy``
      - out
      - Oldest live J, and a copy in progress
