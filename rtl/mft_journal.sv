@@ -145,6 +145,7 @@ module mft_journal
   logic page_durable_valid;
   jmeta_done_t page_durable;
   jpage_t page_open;
+  jpage_t durable_pages;
   jpage_t oldest_live;
   logic [JGEN_W-1:0] generation;
   logic sub_wr_valid;
@@ -235,7 +236,7 @@ module mft_journal
       .o_meta_tap          (),
       .o_page_sealed       (),
       .o_page_open         (page_open),
-      .o_durable_pages     (),
+      .o_durable_pages     (durable_pages),
       .o_generation        (generation),
       .i_sub_wr_valid      (sub_wr_valid),
       .o_sub_wr_ready      (sub_wr_ready),
@@ -261,6 +262,7 @@ module mft_journal
       .i_restart_oldest  (i_format_done ? '0 : i_restart_oldest),
       .i_run             (i_run),
       .i_open_page       (page_open),
+      .i_durable_pages   (durable_pages),
       .o_oldest_live     (oldest_live),
       .o_busy            (),
       .o_rec_valid       (ckpt_rec_valid),

@@ -13,6 +13,7 @@ module mft_journal_ckpt
     input  jpage_t i_restart_oldest,
     input  logic   i_run,
     input  jpage_t i_open_page,
+    input  jpage_t i_durable_pages,
     output jpage_t o_oldest_live,
     output logic   o_busy,
 
@@ -112,6 +113,13 @@ module mft_journal_ckpt
   logic snapshot_done;
   logic snap_error_r;
   logic record_taken;
+  logic round_end;
+  logic [2:0] settle_r;
+  logic durable_wait_r;
+  jpage_t durable_j_r;
+  jpage_t durable_need_r;
+  jpage_t durable_margin;
+  logic round_durable;
 
   assign start = state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 &&
       sealed_since_r >= jpage_t'(i_cfg.ckpt_interval);
@@ -198,12 +206,15 @@ module mft_journal_ckpt
                 round_kind_r <= COPY_TABLE;
                 round_segment_r <= '0;
                 round_first_r <= 1'b1;
-                oldest_live_r <= round_first_j_r;
               end
             endcase
           end
         end
       endcase
+
+      if (round_durable) begin
+        oldest_live_r <= durable_j_r;
+      end
 
       // a restart comes only between runs, when no copy is in progress
       if (i_restart_valid) begin
@@ -225,6 +236,37 @@ module mft_journal_ckpt
       copy_j_r <= i_open_page;
       copy_pages_r <= start_pages;
       copy_handle_r <= start_handle;
+    end
+  end
+
+  // oldest live J once the round's last pair is durable
+  // The core places a record in its page two cycles after taking it and keeps that page open
+  // until the pair is complete, so the page open three cycles after the take holds the pair.
+  // A later round end replaces a wait still in progress, and its page is never below the old one.
+  assign round_end = record_taken && copy_kind_r != COPY_TABLE && copy_kind_r != COPY_SB_TABLE;
+  assign durable_margin = i_durable_pages - durable_need_r;
+  assign round_durable = durable_wait_r && settle_r == '0 && !durable_margin[JPAGE_W-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart_valid) begin
+      settle_r <= '0;
+      durable_wait_r <= 1'b0;
+    end else begin
+      settle_r <= {settle_r[1:0], round_end};
+      if (settle_r[2]) begin
+        durable_wait_r <= 1'b1;
+      end else if (round_durable) begin
+        durable_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (round_end) begin
+      durable_j_r <= round_first_j_r;
+    end
+    if (settle_r[2]) begin
+      durable_need_r <= i_open_page + 1'b1;
     end
   end
 
