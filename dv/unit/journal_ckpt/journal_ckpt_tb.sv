@@ -20,6 +20,7 @@ module journal_ckpt_tb;
   logic run;
   logic page_sealed;
   jpage_t open_page;
+  jpage_t durable_pages;
   jpage_t oldest_live;
   logic busy;
   logic rec_valid;
@@ -54,6 +55,7 @@ module journal_ckpt_tb;
       .i_restart_oldest  (restart_oldest),
       .i_run             (run),
       .i_open_page       (open_page),
+      .i_durable_pages   (durable_pages),
       .o_oldest_live     (oldest_live),
       .o_busy            (busy),
       .o_rec_valid       (rec_valid),
@@ -104,6 +106,8 @@ module journal_ckpt_tb;
   int ready_pct;
   int delay_max;
   int error_writes;
+  int durable_pct;
+  bit durable_hold;
 
   // round model
   int segments;
@@ -116,6 +120,13 @@ module journal_ckpt_tb;
   bit round_first;
   longint model_oldest;
   longint prev_j;
+
+  // journal pages
+  int keep_open;
+  bit oldest_waiting;
+  longint waiting_j;
+  longint waiting_page;
+  int durable_cycles;
 
   // copy in progress
   bit copy_open;
@@ -201,6 +212,7 @@ module journal_ckpt_tb;
     round_segment = 0;
     round_first = 1'b1;
     model_oldest = oldest;
+    oldest_waiting = 1'b0;
     prev_j = -1;
     copy_open = 1'b0;
   endtask
@@ -338,8 +350,20 @@ module journal_ckpt_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
-      if (page_sealed) begin
+      // A page that takes a record pair stays open for three more edges, as in the journal core,
+      // so the pair lies in the page open at the take.
+      if (page_sealed && keep_open == 0 && !(rec_valid && rec_ready)) begin
         open_page <= open_page + 1'b1;
+      end
+      if (rec_valid && rec_ready) begin
+        keep_open <= 3;
+      end else if (keep_open != 0) begin
+        keep_open <= keep_open - 1;
+      end
+      // up to four pages at once, so that durability catches up after a hold
+      if (!durable_hold && durable_pages != open_page && chance(durable_pct)) begin
+        durable_pages <= open_page - durable_pages > 4 ? durable_pages + 3'($urandom_range(4, 1)) :
+            open_page;
       end
 
       if (xreq_valid && xreq_ready) begin
@@ -468,7 +492,10 @@ module journal_ckpt_tb;
             round_kind = COPY_TABLE;
             round_segment = 0;
             round_first = 1'b1;
-            model_oldest = round_first_j;
+            oldest_waiting = 1'b1;
+            waiting_j = round_first_j;
+            waiting_page = longint'(open_page);
+            durable_cycles = 0;
           end
         endcase
         copy_open = 1'b0;
@@ -477,9 +504,30 @@ module journal_ckpt_tb;
   end
 
   // oldest live J, checked a cycle after each edge's updates
+  // It moves to the round's first J once the page holding the round's last pair is durable, and
+  // may take a few cycles to follow.
   always @(negedge clk) begin
-    if (rst_n && !restarting && longint'(oldest_live) != model_oldest) begin
-      fail($sformatf("oldest live J %0d, expected %0d", oldest_live, model_oldest));
+    if (rst_n && !restarting) begin
+      if (oldest_waiting && longint'(durable_pages) > waiting_page) begin
+        durable_cycles++;
+        if (longint'(oldest_live) == waiting_j) begin
+          model_oldest   = waiting_j;
+          oldest_waiting = 1'b0;
+        end else if (durable_cycles > 6) begin
+          fail($sformatf(
+               "oldest live J %0d did not move to %0d once page %0d was durable",
+               oldest_live,
+               waiting_j,
+               waiting_page
+               ));
+          model_oldest   = waiting_j;
+          oldest_waiting = 1'b0;
+        end
+      end
+      if (longint'(oldest_live) != model_oldest && !(oldest_waiting && durable_cycles > 0 &&
+                                                     longint'(oldest_live) == waiting_j)) begin
+        fail($sformatf("oldest live J %0d, expected %0d", oldest_live, model_oldest));
+      end
     end
   end
 
@@ -493,6 +541,7 @@ module journal_ckpt_tb;
     @(negedge clk);
     restart_valid  = 1'b1;
     restart_oldest = jpage_t'(oldest);
+    durable_pages  = open_page;
     model_restart(oldest);
     @(negedge clk);
     restart_valid = 1'b0;
@@ -517,6 +566,10 @@ module journal_ckpt_tb;
     restart_valid = 1'b0;
     restart_oldest = '0;
     open_page = '0;
+    durable_pages = '0;
+    keep_open = 0;
+    durable_pct = 50;
+    durable_hold = 1'b0;
     ppa_next = 64'h1000;
     for (int i = 0; i < 1024; i++) sb_table[i] = {$urandom, $urandom, $urandom, $urandom};
     seal_pct = 30;
@@ -547,7 +600,16 @@ module journal_ckpt_tb;
     end
     #1 do_reset(12345);
     open_page = 12400;
+    durable_pages = open_page;
     run_rounds(1);
+
+    // the round's last pair taken while its page is not durable
+    durable_hold = 1'b1;
+    run_rounds(1);
+    if (!oldest_waiting || waiting_j == model_oldest) fail("no round waits on a durable page");
+    repeat (500) @(posedge clk);
+    durable_hold = 1'b0;
+    while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
 
     // checkpoints stopped, then a namespace with no table segment
     cfg.ckpt_interval = '0;
