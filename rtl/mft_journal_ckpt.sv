@@ -117,7 +117,7 @@ module mft_journal_ckpt
   logic [2:0] settle_r;
   logic durable_wait_r;
   jpage_t durable_j_r;
-  jpage_t durable_need_r;
+  jpage_t durable_page_r;
   jpage_t durable_margin;
   logic round_durable;
 
@@ -244,8 +244,9 @@ module mft_journal_ckpt
   // until the pair is complete, so the page open three cycles after the take holds the pair.
   // A later round end replaces a wait still in progress, and its page is never below the old one.
   assign round_end = record_taken && copy_kind_r != COPY_TABLE && copy_kind_r != COPY_SB_TABLE;
-  assign durable_margin = i_durable_pages - durable_need_r;
-  assign round_durable = durable_wait_r && settle_r == '0 && !durable_margin[JPAGE_W-1];
+  assign durable_margin = i_durable_pages - durable_page_r;
+  assign round_durable = durable_wait_r && settle_r == '0 && !durable_margin[JPAGE_W-1] &&
+      durable_margin != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart_valid) begin
@@ -266,7 +267,7 @@ module mft_journal_ckpt
       durable_j_r <= round_first_j_r;
     end
     if (settle_r[2]) begin
-      durable_need_r <= i_open_page + 1'b1;
+      durable_page_r <= i_open_page;
     end
   end
 
