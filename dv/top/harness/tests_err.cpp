@@ -263,12 +263,11 @@ void test_err_program_ack(Bench& b) {
   };
   b.nand->on_accept = [&](const Nand::Job& job) { watch.accept(b, job); };
 
+  // host groups wait for their superblock's naming, so programs may start after every write is
+  // acknowledged
   write_range(b, 0, 1200, 8);
   wait_idle(b);
-  if (armed) {
-    b.error("no host program job was issued to fail");
-    return;
-  }
+  b.run_until([&] { return !armed; }, 300000, "the program of a host group to fail");
   b.note("host group at %s with %zu data slots failed on plane 1 of ch%u die%u", Ppa::from(*failed_ppas.begin()).str().c_str(),
          lbas.size(), watch.channel, watch.die);
 
