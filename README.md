@@ -111,12 +111,12 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.130 / 0.132 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
-| Fill and three overwrite passes with collection, default build, invariants checked | reported | 16,902 slots relocated, 2,441 block erases | `make test` (test `top_default_gc`) |
+| Fill and three overwrite passes with collection, default build, invariants checked | reported | 16,640 slots relocated, 2,262 block erases | `make test` (test `top_default_gc`) |
 | Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | 31.031 against 31.118 (0.28%) in the window, but the run fails its steady-state check: the reference model gives 32.274 over the next four windows (3.58% apart, limit 1.5%); measured before the journal was connected at the top and not run since | `make wa` |
-| The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) | `make test` (test `top_default_wa`) |
+| The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it the run passes its time limit before the window ends | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
-| Largest host wait for placement in steady state | 50,000 cycles | above 500,000 cycles: host writes stall in the warm-up | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: the first rebuild fails assertions of the block manager (see Known issues) | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
+| Largest host wait for placement in steady state | 50,000 cycles | missed: host writes stall past the 2,000,000-cycle watchdog in the warm-up | `make test` (test `top_default_wait`) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: in the default build's run the first cut comes right after FORMAT, before any anchor record, and REBUILD fails (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_walk`, `_drop_ring`, `_meta_fail`, `_truncation`, `_unreadable` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -345.1 ps | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +19.8 ps | `make synth` |
 | Standard cells, macros | reported | 537,387, 2,534 | `make synth` |
@@ -130,8 +130,10 @@ superblocks and NAND times of 50, 400 and 300 cycles, the uniform write-amplific
 channels of one die, 48 pages per block and 144 superblocks, the skew runs 64 superblocks at 25%
 over-provisioning and the placement-wait run 48 superblocks, as the test plan states. The
 power-loss runs use 20 superblocks, MAX_LBA 1,024 and NAND times of 50, 600 and 600 cycles. The
-80/20 figures were taken after greedy changed to the most free slots; the synthesis figures below
-were taken before the error handler, the wear unit and that change. The proofs of `make formal`
+80/20 figures were taken after greedy changed to the most free slots and before the journal was
+connected; the synthesis figures below were taken before the error handler, the wear unit, that
+change, the journal and rebuild connection and the collector's staging ring, and have not been
+taken since. The proofs of `make formal`
 are bounded: the translation engine's to depth 15, the hazard table's to depth 28 (about 40
 minutes).
 
