@@ -120,8 +120,8 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -345.1 ps | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +19.8 ps | `make synth` |
 | Standard cells, macros | reported | 537,387, 2,534 | `make synth` |
-| Mutants in CI | 30 drawn, at most 2 waived | 43 killed, 2 waived (45 rows run, 14 rows of units not in the run) | `make mutants` |
-| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | 24.5 minutes | `.ci/run` |
+| Mutants in CI | 30 drawn, at most 2 waived | 46 killed, 2 waived (48 rows run, 16 rows of units not in the run) | `make mutants` |
+| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | 58 minutes | `.ci/run` |
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
