@@ -233,20 +233,14 @@ module mft_rebuild_seq
   logic [RD_SOURCES-1:0] rd_valid;
   logic [RD_SOURCES-1:0] rd_ready;
   logic [RD_SOURCES-1:0] rd_rsp_valid;
-  logic [RD_SOURCES-1:0] rd_grant;
-  logic [RD_SOURCES-1:0] rd_hold_r;
   mem_rd_req_t rd_req[RD_SOURCES];
   logic [JOB_SOURCES-1:0] job_valid;
   logic [JOB_SOURCES-1:0] job_ready;
   logic [JOB_SOURCES-1:0] job_done_valid;
-  logic [JOB_SOURCES-1:0] job_grant;
-  logic [JOB_SOURCES-1:0] job_hold_r;
   sched_job_t job_req[JOB_SOURCES];
   logic [WR_SOURCES-1:0] wr_valid;
   logic [WR_SOURCES-1:0] wr_ready;
   logic [WR_SOURCES-1:0] wr_rsp_valid;
-  logic [WR_SOURCES-1:0] wr_grant;
-  logic [WR_SOURCES-1:0] wr_hold_r;
   mem_wr_req_t wr_req[WR_SOURCES];
   logic [1:0] done_ctx;
   logic [7:0] rd_tag;
@@ -495,32 +489,20 @@ module mft_rebuild_seq
     end
   end
 
-  // shared read port, grant held while a request waits
-  assign rd_grant = rd_hold_r != '0 ? rd_hold_r : rd_valid & (~rd_valid + 1'b1);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_hold_r  <= '0;
-      wr_hold_r  <= '0;
-      job_hold_r <= '0;
-    end else begin
-      rd_hold_r  <= o_mem_rd_req_valid && !i_mem_rd_req_ready ? rd_grant : '0;
-      wr_hold_r  <= o_mem_wr_req_valid && !i_mem_wr_req_ready ? wr_grant : '0;
-      job_hold_r <= o_job_valid && !i_job_ready ? job_grant : '0;
-    end
-  end
-
-  always_comb begin
-    o_mem_rd_req = '0;
-    for (int i = 0; i < RD_SOURCES; i++) begin
-      if (rd_grant[i]) begin
-        o_mem_rd_req = rd_req[i];
-      end
-    end
-  end
-
-  assign o_mem_rd_req_valid = rd_valid != '0;
-  assign rd_ready = rd_grant & {RD_SOURCES{i_mem_rd_req_ready}};
+  // shared read port
+  mft_prio_mux #(
+      .N    (RD_SOURCES),
+      .WIDTH($bits(mem_rd_req_t))
+  ) u_rd_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rd_valid),
+      .o_ready(rd_ready),
+      .i_data (rd_req),
+      .o_valid(o_mem_rd_req_valid),
+      .i_ready(i_mem_rd_req_ready),
+      .o_data (o_mem_rd_req)
+  );
 
   // read responses by tag
   assign rd_tag = i_mem_rd_rsp.tag;
@@ -541,19 +523,20 @@ module mft_rebuild_seq
   end
 
   // shared write port
-  assign wr_grant = wr_hold_r != '0 ? wr_hold_r : wr_valid & (~wr_valid + 1'b1);
+  mft_prio_mux #(
+      .N    (WR_SOURCES),
+      .WIDTH($bits(mem_wr_req_t))
+  ) u_wr_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wr_valid),
+      .o_ready(wr_ready),
+      .i_data (wr_req),
+      .o_valid(o_mem_wr_req_valid),
+      .i_ready(i_mem_wr_req_ready),
+      .o_data (o_mem_wr_req)
+  );
 
-  always_comb begin
-    o_mem_wr_req = '0;
-    for (int i = 0; i < WR_SOURCES; i++) begin
-      if (wr_grant[i]) begin
-        o_mem_wr_req = wr_req[i];
-      end
-    end
-  end
-
-  assign o_mem_wr_req_valid = wr_valid != '0;
-  assign wr_ready = wr_grant & {WR_SOURCES{i_mem_wr_req_ready}};
   assign wr_tag = i_mem_wr_rsp.tag[MEM_TAG_W-1-:2];
 
   always_comb begin
@@ -570,19 +553,20 @@ module mft_rebuild_seq
   end
 
   // shared scheduler port, completions by context
-  assign job_grant = job_hold_r != '0 ? job_hold_r : job_valid & (~job_valid + 1'b1);
+  mft_prio_mux #(
+      .N    (JOB_SOURCES),
+      .WIDTH($bits(sched_job_t))
+  ) u_job_mux (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(job_valid),
+      .o_ready(job_ready),
+      .i_data (job_req),
+      .o_valid(o_job_valid),
+      .i_ready(i_job_ready),
+      .o_data (o_job)
+  );
 
-  always_comb begin
-    o_job = '0;
-    for (int i = 0; i < JOB_SOURCES; i++) begin
-      if (job_grant[i]) begin
-        o_job = job_req[i];
-      end
-    end
-  end
-
-  assign o_job_valid = job_valid != '0;
-  assign job_ready = job_grant & {JOB_SOURCES{i_job_ready}};
   assign done_ctx = i_done.ctx[SCHED_CTX_W-1-:2];
 
   always_comb begin
