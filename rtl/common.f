@@ -4,4 +4,5 @@ rtl/common/mft_fifo.sv
 rtl/common/mft_fifo_ram.sv
 rtl/common/mft_rr_arb.sv
 rtl/common/mft_prio_mux.sv
+rtl/common/mft_fork.sv
 rtl/common/mft_crc32c.sv

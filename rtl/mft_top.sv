@@ -338,16 +338,12 @@ module mft_top
   // journal
   logic bm_result_valid;
   logic bm_result_ready;
-  logic bm_result_done_r;
   logic jn_result_valid;
   logic jn_result_ready;
-  logic jn_result_done_r;
   logic bm_event_valid;
   logic bm_event_ready;
-  logic bm_event_done_r;
   logic jn_event_valid;
   logic jn_event_ready;
-  logic jn_event_done_r;
   logic jevent_valid;
   logic jevent_ready;
   jevent_t jevent;
@@ -1000,41 +996,31 @@ module mft_top
       .o_log              (log_entry[SRC_GC])
   );
 
-  // journal
+  // result and event forks
   // The translation results and the superblock events fork to the block manager and the
   // journal. Each receiver takes a record once, and the sender's transfer completes in the cycle
   // the later one takes it, so a commit never precedes its journal record.
-  assign bm_result_valid = result_valid && !bm_result_done_r;
-  assign jn_result_valid = result_valid && !jn_result_done_r;
-  assign result_ready = (bm_result_ready || bm_result_done_r) &&
-      (jn_result_ready || jn_result_done_r);
-  assign bm_event_valid = sb_event_valid && !bm_event_done_r;
-  assign jn_event_valid = sb_event_valid && !jn_event_done_r;
-  assign sb_event_ready = (bm_event_ready || bm_event_done_r) && (jn_event_ready || jn_event_done_r);
+  mft_fork #(
+      .N(2)
+  ) u_result_fork (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(result_valid),
+      .o_ready(result_ready),
+      .o_valid({jn_result_valid, bm_result_valid}),
+      .i_ready({jn_result_ready, bm_result_ready})
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bm_result_done_r <= 1'b0;
-      jn_result_done_r <= 1'b0;
-      bm_event_done_r  <= 1'b0;
-      jn_event_done_r  <= 1'b0;
-    end else begin
-      if (result_valid && result_ready) begin
-        bm_result_done_r <= 1'b0;
-        jn_result_done_r <= 1'b0;
-      end else begin
-        bm_result_done_r <= bm_result_done_r || (bm_result_valid && bm_result_ready);
-        jn_result_done_r <= jn_result_done_r || (jn_result_valid && jn_result_ready);
-      end
-      if (sb_event_valid && sb_event_ready) begin
-        bm_event_done_r <= 1'b0;
-        jn_event_done_r <= 1'b0;
-      end else begin
-        bm_event_done_r <= bm_event_done_r || (bm_event_valid && bm_event_ready);
-        jn_event_done_r <= jn_event_done_r || (jn_event_valid && jn_event_ready);
-      end
-    end
-  end
+  mft_fork #(
+      .N(2)
+  ) u_event_fork (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sb_event_valid),
+      .o_ready(sb_event_ready),
+      .o_valid({jn_event_valid, bm_event_valid}),
+      .i_ready({jn_event_ready, bm_event_ready})
+  );
 
   // journal
   mft_journal u_journal (
