@@ -52,9 +52,13 @@ module mft_gc_pool
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (hal_take) begin
-      handle_r[fill_r[$clog2(GC_HANDLES)-1:0]] <= i_hal_handle;
+  // The handles are compared all at once, so they stay in registers with an enable each rather
+  // than in a RAM.
+  for (genvar entry = 0; entry < GC_HANDLES; entry++) begin : g_handle
+    always_ff @(posedge i_clk) begin
+      if (hal_take && fill_r == FILL_W'(entry)) begin
+        handle_r[entry] <= i_hal_handle;
+      end
     end
   end
 
