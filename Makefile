@@ -201,7 +201,7 @@ synth: export SYN_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef \
   $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(addprefix $(ASAP7)/lef/,$(addsuffix .lef,$(SYN_MACROS)))
 synth: export SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 synth: export SYN_THREADS := 4
-synth: export SYN_UNITS := u_intake u_hazard u_xlate u_axi u_place u_blkmgr u_gc u_sched u_regs u_rebuild u_errh
+synth: export SYN_UNITS := u_intake u_hazard u_xlate u_axi u_place u_blkmgr u_gc u_sched u_regs u_rebuild u_errh u_journal u_wear
 synth:
 	@if [ -z "$(FLOW_HOME)" ]; then echo "synth: FLOW_HOME does not name the flow scripts"; exit 1; fi
 	@rm -rf $(BUILD)/syn && mkdir -p $(BUILD)/syn
