@@ -490,6 +490,10 @@ module mft_rebuild_seq
   end
 
   // shared read port
+  logic rd_mux_valid;
+  logic rd_mux_ready;
+  mem_rd_req_t rd_mux_req;
+
   mft_prio_mux #(
       .N    (RD_SOURCES),
       .WIDTH($bits(mem_rd_req_t))
@@ -499,9 +503,28 @@ module mft_rebuild_seq
       .i_valid(rd_valid),
       .o_ready(rd_ready),
       .i_data (rd_req),
+      .o_valid(rd_mux_valid),
+      .i_ready(rd_mux_ready),
+      .o_data (rd_mux_req)
+  );
+
+  // The read requests leave through a register stage, because the sources' address logic and the
+  // grant would otherwise run on into the AXI manager's address register.
+  mft_fifo #(
+      .WIDTH($bits(mem_rd_req_t)),
+      .DEPTH(2)
+  ) u_rd_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rd_mux_valid),
+      .o_ready(rd_mux_ready),
+      .i_data (rd_mux_req),
       .o_valid(o_mem_rd_req_valid),
       .i_ready(i_mem_rd_req_ready),
-      .o_data (o_mem_rd_req)
+      .o_data (o_mem_rd_req),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
   );
 
   // read responses by tag
