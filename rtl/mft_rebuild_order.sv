@@ -46,6 +46,7 @@ module mft_rebuild_order
   logic [BEATS_W-1:0] end_r;
   logic [BEATS_W-1:0] sent_r;
   logic [BEATS_W-1:0] head_r;
+  logic [RING_W:0] ahead_r;
   logic [AXI_ADDR_W-1:0] addr_r;
   logic [ORDER_DEPTH-1:0] filled_r;
   logic read_take;
@@ -83,8 +84,9 @@ module mft_rebuild_order
   logic finish;
 
   // array reads, at most ORDER_DEPTH ahead of the drain
-  assign o_mem_rd_req_valid = busy_r && (sent_r != end_r)
-      && (sent_r - head_r < BEATS_W'(ORDER_DEPTH));
+  // The distance to the drain is counted rather than subtracted, because the subtract and its
+  // compare ran on through the rebuild's read mux into the request register.
+  assign o_mem_rd_req_valid = busy_r && (sent_r != end_r) && !ahead_r[RING_W];
   assign o_mem_rd_req = '{addr: addr_r, tag: MEM_TAG_W'(sent_r[RING_W-1:0])};
   assign read_take = o_mem_rd_req_valid && i_mem_rd_req_ready;
   assign rsp_slot = i_mem_rd_rsp.tag[RING_W-1:0];
@@ -101,6 +103,7 @@ module mft_rebuild_order
       error_r <= 1'b0;
       sent_r <= '0;
       head_r <= '0;
+      ahead_r <= '0;
       filled_r <= '0;
       drain_pending_r <= 1'b0;
     end else if (i_start) begin
@@ -108,6 +111,7 @@ module mft_rebuild_order
       error_r <= 1'b0;
       sent_r <= '0;
       head_r <= '0;
+      ahead_r <= '0;
       filled_r <= '0;
       drain_pending_r <= 1'b0;
     end else begin
@@ -120,6 +124,11 @@ module mft_rebuild_order
       end
       if (drain) begin
         head_r <= head_r + 1'b1;
+      end
+      if (read_take && !drain) begin
+        ahead_r <= ahead_r + 1'b1;
+      end else if (drain && !read_take) begin
+        ahead_r <= ahead_r - 1'b1;
       end
       for (int i = 0; i < ORDER_DEPTH; i++) begin
         if (i_mem_rd_rsp_valid && rsp_slot == RING_W'(i)) begin
@@ -251,6 +260,11 @@ module mft_rebuild_order
   assign o_error = error_r;
 
   // checks
+  initial begin
+    assert (2 ** RING_W == ORDER_DEPTH)
+    else $error("mft_rebuild_order: ORDER_DEPTH must be a power of two");
+  end
+
   a_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_rd_req_valid && !i_mem_rd_req_ready |=> o_mem_rd_req_valid && $stable(
@@ -269,6 +283,8 @@ module mft_rebuild_order
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_pending_r |-> beat_ready);
   a_update_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xrsp_valid |-> pending_r != '0);
+  a_ahead_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) BEATS_W'(ahead_r) == sent_r - head_r);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
 
