@@ -10,6 +10,7 @@ module mft_axi
     input logic     i_clk,
     input logic     i_rst_n,
     input mft_cfg_t i_cfg,
+    input logic     i_active,
 
     // clients
     input  logic        [NUM_MC-1:0] i_mem_rd_req_valid,
@@ -54,7 +55,12 @@ module mft_axi
     input  logic [  AXI_ID_W-1:0] i_axi_bid,
     input  logic [           1:0] i_axi_bresp,
 
-    output logic o_ev_dropped_axi
+    output logic o_ev_dropped_axi,
+
+    // error log
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log
 );
 
   localparam int unsigned CLIENT_W = 3;
@@ -374,6 +380,68 @@ module mft_axi
     end
   end
 
+  // stray responses of the current epoch
+  // The R and B channels each hold one entry until the log takes it, R first. A second stray
+  // response of a channel whose entry still waits is counted but not logged.
+  logic r_stray;
+  logic b_stray;
+  logic r_stray_pending_r;
+  logic b_stray_pending_r;
+  logic [AXI_ID_W-1:0] r_stray_id_r;
+  logic [AXI_ID_W-1:0] b_stray_id_r;
+  logic [1:0] r_stray_resp_r;
+  logic [1:0] b_stray_resp_r;
+  logic r_stray_take;
+  logic b_stray_take;
+
+  assign r_stray = r_drop && (r_id_r[AXI_ID_W-1:AXI_SLOT_W] == i_cfg.epoch) && i_active;
+  assign b_stray = b_drop && (b_id_r[AXI_ID_W-1:AXI_SLOT_W] == i_cfg.epoch) && i_active;
+  assign r_stray_take = r_stray_pending_r;
+  assign b_stray_take = b_stray_pending_r && !r_stray_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_stray_pending_r <= 1'b0;
+      b_stray_pending_r <= 1'b0;
+    end else begin
+      r_stray_pending_r <= r_stray || (r_stray_pending_r && !r_stray_take);
+      b_stray_pending_r <= b_stray || (b_stray_pending_r && !b_stray_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_stray && (!r_stray_pending_r || r_stray_take)) begin
+      r_stray_id_r   <= r_id_r;
+      r_stray_resp_r <= r_resp_r;
+    end
+    if (b_stray && (!b_stray_pending_r || b_stray_take)) begin
+      b_stray_id_r   <= b_id_r;
+      b_stray_resp_r <= b_resp_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_log_valid <= 1'b0;
+    end else begin
+      o_log_valid <= r_stray_take || b_stray_take;
+    end
+  end
+
+  // bit 2 of the information marks a write, bits 1:0 hold the response
+  always_ff @(posedge i_clk) begin
+    o_log.code   <= LOG_STRAY_AXI;
+    o_log.source <= SRC_AXI;
+    o_log.lba    <= '0;
+    if (r_stray_take) begin
+      o_log.info <= {17'd0, 1'b0, r_stray_resp_r};
+      o_log.ppa  <= 32'(r_stray_id_r);
+    end else begin
+      o_log.info <= {17'd0, 1'b1, b_stray_resp_r};
+      o_log.ppa  <= 32'(b_stray_id_r);
+    end
+  end
+
   // rlast is implied by single-beat reads, and only the epoch of the configuration is used
   logic unused_inputs;
   assign unused_inputs = ^{i_axi_rlast, i_cfg};
@@ -414,6 +482,8 @@ module mft_axi
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mem_rd_rsp_valid));
   a_one_write_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_mem_wr_rsp_valid));
+  a_log_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_log_valid |-> i_log_ready);
   a_drop_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pending_r != '1);
 

@@ -61,6 +61,11 @@ module mft_hazard
     input  logic    i_drop_free_ready,
     output handle_t o_drop_free_handle,
 
+    // error log
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log,
+
     input logic i_read_retire_valid,
     input logic i_read_retire,
 
@@ -207,6 +212,9 @@ module mft_hazard
       .o_drop_free_valid     (o_drop_free_valid),
       .i_drop_free_ready     (i_drop_free_ready),
       .o_drop_free_handle    (o_drop_free_handle),
+      .o_log_valid           (o_log_valid),
+      .i_log_ready           (i_log_ready),
+      .o_log                 (o_log),
       .i_read_retire_valid   (i_read_retire_valid),
       .i_read_retire         (i_read_retire),
       .i_epoch_flip          (i_epoch_flip),
@@ -274,6 +282,7 @@ module mft_hazard
     o_drop_query_ready,
     o_drop_rsp_valid,
     o_drop_free_valid,
+    o_log_valid,
     o_xlook_valid,
     o_xcommit_valid,
     o_hz_done_valid,

@@ -86,6 +86,11 @@ module mft_hazard_chain
     input  logic    i_drop_free_ready,
     output handle_t o_drop_free_handle,
 
+    // reads of poisoned lbas
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log,
+
     // read epochs
     input  logic i_read_retire_valid,
     input  logic i_read_retire,
@@ -422,6 +427,8 @@ module mft_hazard_chain
   logic                    retire_resolved_epoch;
   logic                    drop_rsp_valid;
   logic                    drop_rsp_drop;
+  logic                    log_push;
+  lba_t                    log_lba;
 
   mft_hazard_chain_rule #(
       .UNITS (UNITS),
@@ -493,6 +500,8 @@ module mft_hazard_chain
       .o_holder_data          (holder_data),
       .o_free_push            (free_push),
       .o_free_handle          (free_handle),
+      .o_log_push             (log_push),
+      .o_log_lba              (log_lba),
       .o_retire_resolved      (retire_resolved),
       .o_retire_resolved_epoch(retire_resolved_epoch)
   );
@@ -600,6 +609,21 @@ module mft_hazard_chain
     o_drop_rsp_drop <= drop_rsp_drop;
   end
 
+  // error log
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_log_valid <= 1'b0;
+    end else begin
+      o_log_valid <= log_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (log_push) begin
+      o_log <= '{code: LOG_POISON_READ, source: SRC_HAZARD, info: '0, lba: log_lba, ppa: '0};
+    end
+  end
+
   // read epochs
   logic [EPOCH_CNT_W-1:0] epoch_count_r[2];
 
@@ -639,6 +663,8 @@ module mft_hazard_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_ready);
   a_release_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |-> i_release_ready);
+  a_log_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_log_valid |-> i_log_ready);
   a_epoch_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       epoch_count_r[0] != '1 && epoch_count_r[1] != '1);

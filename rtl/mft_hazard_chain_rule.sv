@@ -89,6 +89,8 @@ module mft_hazard_chain_rule
     output holder_t    o_holder_data,
     output logic       o_free_push,
     output handle_t    o_free_handle,
+    output logic       o_log_push,
+    output lba_t       o_log_lba,
 
     // reads resolved without NAND
     output logic o_retire_resolved,
@@ -184,6 +186,8 @@ module mft_hazard_chain_rule
     o_emit_punit = 1'b0;
     o_emit_look = 1'b0;
     o_emit_update = 1'b0;
+    o_log_push = 1'b0;
+    o_log_lba = st_rec.lba;
 
     case (i_kind)
       CE_NEW: begin
@@ -230,6 +234,7 @@ module mft_hazard_chain_rule
           o_done_push = 1'b1;
           o_done_data.status = i_unmapped ? HST_DEALLOCATED : HST_MEDIA_ERROR;
           o_retire_resolved = 1'b1;
+          o_log_push = !i_unmapped;
         end else begin
           o_job_push = 1'b1;
         end

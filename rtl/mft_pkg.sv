@@ -597,6 +597,9 @@ package mft_pkg;
     LOG_RELOC_UNCORRECTABLE = 8'h08,
     LOG_SCAN_SKIP          = 8'h09,
     LOG_REBUILD_ERROR      = 8'h0A,
+    LOG_POISON_READ        = 8'h0B,
+    LOG_STRAY_CPL          = 8'h0C,
+    LOG_STRAY_AXI          = 8'h0D,
     LOG_FATAL              = 8'h80
   } log_code_e;
 

@@ -9,6 +9,7 @@ module mft_sched
     input logic     i_clk,
     input logic     i_rst_n,
     input mft_cfg_t i_cfg,
+    input logic     i_active,
 
     // client jobs and completions, indexed by sched_client_e
     input  logic        [NUM_SC-1:0] i_job_valid,
@@ -35,7 +36,12 @@ module mft_sched
     input  ch_cpl_t [NUM_CHANNELS-1:0] i_ch_cpl,
 
     output logic o_ev_dropped_cpl,
-    output logic o_ev_erase
+    output logic o_ev_erase,
+
+    // error log
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log
 );
 
   logic [NUM_DIES-1:0][NUM_CLASSES-1:0] nonempty;
@@ -142,6 +148,7 @@ module mft_sched
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_epoch         (i_cfg.epoch),
+      .i_active        (i_active),
       .o_slot_free     (slot_free),
       .o_slot_gen      (slot_gen),
       .i_alloc_valid   (deq_valid && deq_ready),
@@ -161,7 +168,10 @@ module mft_sched
       .i_done_ready    (i_done_ready),
       .o_done          (o_done),
       .o_ev_dropped_cpl(o_ev_dropped_cpl),
-      .o_ev_erase      (o_ev_erase)
+      .o_ev_erase      (o_ev_erase),
+      .o_log_valid     (o_log_valid),
+      .i_log_ready     (i_log_ready),
+      .o_log           (o_log)
   );
 
   // checks

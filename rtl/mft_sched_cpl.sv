@@ -6,6 +6,7 @@ module mft_sched_cpl
     input logic               i_clk,
     input logic               i_rst_n,
     input logic [EPOCH_W-1:0] i_epoch,
+    input logic               i_active,
 
     // tag slots: 0 program or erase, 1 to 4 reads
     output logic    [   NUM_DIES-1:0][4:0] o_slot_free,
@@ -32,7 +33,11 @@ module mft_sched_cpl
     output sched_done_t [NUM_SC-1:0] o_done,
 
     output logic o_ev_dropped_cpl,
-    output logic o_ev_erase
+    output logic o_ev_erase,
+
+    output logic       o_log_valid,
+    input  logic       i_log_ready,
+    output log_entry_t o_log
 );
 
   localparam int TAG_SLOTS = 5;
@@ -184,6 +189,67 @@ module mft_sched_cpl
   end
 
   assign o_ev_dropped_cpl = drop_pending_r != '0;
+
+  // stray completions of the current epoch
+  // Each channel holds one entry until the log takes it, lowest channel first. A second stray
+  // completion of a channel whose entry still waits is counted but not logged.
+  logic [NUM_CHANNELS-1:0] stray;
+  logic [NUM_CHANNELS-1:0] stray_pending_r;
+  logic [NUM_CHANNELS-1:0][OP_TAG_W-1:0] stray_tag_r;
+  logic [NUM_CHANNELS-1:0] stray_take;
+  logic [CHANNEL_W-1:0] stray_channel;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      stray[c] = cpl_drop[c] && (cpl_r[c].tag.epoch == i_epoch) && i_active;
+    end
+  end
+
+  always_comb begin
+    stray_take = '0;
+    stray_channel = '0;
+    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
+      if (stray_pending_r[c]) begin
+        stray_take = '0;
+        stray_take[c] = 1'b1;
+        stray_channel = CHANNEL_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stray_pending_r <= '0;
+    end else begin
+      stray_pending_r <= (stray_pending_r & ~stray_take) | stray;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (stray[c] && (!stray_pending_r[c] || stray_take[c])) begin
+        stray_tag_r[c] <= cpl_r[c].tag;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_log_valid <= 1'b0;
+    end else begin
+      o_log_valid <= stray_pending_r != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_log <= '{
+        code: LOG_STRAY_CPL,
+        source: SRC_SCHED,
+        info: '0,
+        lba: '0,
+        ppa: 32'({stray_channel, stray_tag_r[stray_channel]})
+    };
+  end
 
   // client room
   // The room is registered, so the pick does not wait on its own choice of the cycle before. It
@@ -404,6 +470,10 @@ module mft_sched_cpl
       i_alloc_valid && deliver |-> {i_alloc_die, i_alloc_slot} != {deliver_die, deliver_slot});
   a_cpl_ready_out_of_reset :
   assert property (@(posedge i_clk) i_rst_n |-> &o_ch_cpl_ready);
+  a_log_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_log_valid |-> i_log_ready);
+  a_stray_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stray & ~cpl_drop) == '0);
   a_drops_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       drop_count != '0 |-> drop_pending_r <= {DROP_W{1'b1}} - DROP_W'(NUM_CHANNELS));

@@ -111,6 +111,8 @@ module mft_top
 
   // configuration and state
   mft_cfg_t cfg;
+  blk_state_e state;
+  logic active;
   logic running;
   logic format_start;
   logic format_done;
@@ -385,7 +387,7 @@ module mft_top
       .o_axil_rresp   (o_axil_rresp),
       .o_irq          (o_irq),
       .o_cfg          (cfg),
-      .o_state        (),
+      .o_state        (state),
       .o_running      (running),
       .o_format_start (format_start),
       .i_format_done  (format_done),
@@ -403,6 +405,9 @@ module mft_top
       .o_log_ready    (log_ready),
       .i_log          (log_entry)
   );
+
+  // every completion and response seen in the idle state is left over from before the reset
+  assign active = state != BLK_IDLE;
 
   always_comb begin
     events             = '0;
@@ -509,6 +514,9 @@ module mft_top
       .o_drop_free_valid     (drop_free_valid),
       .i_drop_free_ready     (drop_free_ready),
       .o_drop_free_handle    (drop_free_handle),
+      .o_log_valid           (log_valid[SRC_HAZARD]),
+      .i_log_ready           (log_ready[SRC_HAZARD]),
+      .o_log                 (log_entry[SRC_HAZARD]),
       .i_read_retire_valid   (read_retire_valid),
       .i_read_retire         (read_retire),
       .i_epoch_flip          (epoch_flip),
@@ -1219,6 +1227,7 @@ module mft_top
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg           (cfg),
+      .i_active        (active),
       .i_job_valid     (job_valid),
       .o_job_ready     (job_ready),
       .i_job           (job),
@@ -1238,7 +1247,10 @@ module mft_top
       .o_ch_cpl_ready  (o_ch_cpl_ready),
       .i_ch_cpl        (i_ch_cpl),
       .o_ev_dropped_cpl(ev_dropped_cpl),
-      .o_ev_erase      (ev_erase)
+      .o_ev_erase      (ev_erase),
+      .o_log_valid     (log_valid[SRC_SCHED]),
+      .i_log_ready     (log_ready[SRC_SCHED]),
+      .o_log           (log_entry[SRC_SCHED])
   );
 
   // format and rebuild
@@ -1331,6 +1343,7 @@ module mft_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg             (cfg),
+      .i_active          (active),
       .i_mem_rd_req_valid(mem_rd_req_valid),
       .o_mem_rd_req_ready(mem_rd_req_ready),
       .i_mem_rd_req      (mem_rd_req),
@@ -1370,22 +1383,15 @@ module mft_top
       .o_axi_bready      (o_axi_bready),
       .i_axi_bid         (i_axi_bid),
       .i_axi_bresp       (i_axi_bresp),
-      .o_ev_dropped_axi  (ev_dropped_axi)
+      .o_ev_dropped_axi  (ev_dropped_axi),
+      .o_log_valid       (log_valid[SRC_AXI]),
+      .i_log_ready       (log_ready[SRC_AXI]),
+      .o_log             (log_entry[SRC_AXI])
   );
 
-  // The hazard table, the scheduler and the AXI manager make no log entries: the scheduler counts
-  // its dropped completions, and each memory client logs its own AXI errors.
-  assign log_valid[SRC_HAZARD]  = 1'b0;
-  assign log_entry[SRC_HAZARD]  = '0;
-  assign log_valid[SRC_SCHED]   = 1'b0;
-  assign log_entry[SRC_SCHED]   = '0;
-  assign log_valid[SRC_AXI]     = 1'b0;
-  assign log_entry[SRC_AXI]     = '0;
-
-  // outputs towards units not built yet
-  logic unused_later;
-  assign unused_later = ^{
-    log_ready,
+  // ports that no unit uses
+  logic unused_ports;
+  assign unused_ports = ^{
     mem_rd_req_ready[MC_PLACE],
     mem_rd_rsp_valid[MC_PLACE],
     mem_rd_rsp[MC_PLACE],

@@ -76,6 +76,8 @@ module hazard_harness
   logic unused_drop_rsp_drop;
   logic unused_drop_free_valid;
   handle_t unused_drop_free_handle;
+  logic unused_log_valid;
+  log_entry_t unused_log;
 
   mft_hazard #(
       .UNITS      (UNITS),
@@ -124,6 +126,9 @@ module hazard_harness
       .o_drop_free_valid     (unused_drop_free_valid),
       .i_drop_free_ready     (1'b1),
       .o_drop_free_handle    (unused_drop_free_handle),
+      .o_log_valid           (unused_log_valid),
+      .i_log_ready           (1'b1),
+      .o_log                 (unused_log),
       .i_read_retire_valid   (1'b0),
       .i_read_retire         (1'b0),
       .i_epoch_flip          (1'b0),
@@ -427,6 +432,8 @@ module hazard_harness
     unused_drop_rsp_drop,
     unused_drop_free_valid,
     unused_drop_free_handle,
+    unused_log_valid,
+    unused_log,
     punit,
     xlook,
     xcommit

@@ -15,6 +15,8 @@ module hazard_tb #(
   localparam int RSP_DEPTH = 8;
   localparam int MAX_IDS = 1 << 16;
   localparam int NUM_LBAS = 4096;
+  localparam lba_t POISON_BASE = 32'h600;
+  localparam int POISON_LBAS = 8;
   localparam int WATCHDOG = 20000;
   localparam int HOT_SLACK = 24;
 
@@ -76,6 +78,8 @@ module hazard_tb #(
   logic epoch_drained;
   logic epoch;
   logic table_full;
+  logic log_valid;
+  log_entry_t log_entry;
 
   mft_hazard #(
       .UNITS      (UNITS),
@@ -124,6 +128,9 @@ module hazard_tb #(
       .o_drop_free_valid     (drop_free_valid),
       .i_drop_free_ready     (drop_free_ready),
       .o_drop_free_handle    (drop_free_handle),
+      .o_log_valid           (log_valid),
+      .i_log_ready           (rst_n),
+      .o_log                 (log_entry),
       .i_read_retire_valid   (retire_valid),
       .i_read_retire         (retire),
       .i_epoch_flip          (epoch_flip),
@@ -192,6 +199,10 @@ module hazard_tb #(
   int holders_due[1024];
   int drops;
   int replacements;
+
+  // poisoned reads done less their log entries, per lba
+  int poison_due[lba_t];
+  int poison_logs;
 
   int cycle;
   int errors;
@@ -343,6 +354,7 @@ module hazard_tb #(
       commit_due_lba[l] = 0;
       last_commit_cycle[l] = -1000;
     end
+    poison_due.delete();
     look_pending.delete();
     commit_pending.delete();
     placed.delete();
@@ -380,6 +392,10 @@ module hazard_tb #(
       1: begin
         lba = lba_t'(hot_lba);
         op  = chance(80) ? OP_WRITE : (chance(50) ? OP_READ : OP_DEALLOC);
+      end
+      3: begin
+        lba = POISON_BASE + lba_t'(rnd(POISON_LBAS));
+        op  = chance(85) ? OP_READ : (chance(50) ? OP_WRITE : OP_DEALLOC);
       end
       default: begin
         lba = lba_t'(overflow_base + gen_left);
@@ -610,8 +626,24 @@ module hazard_tb #(
         fail($sformatf("unit %0d done unexpectedly", id));
       end
     end
+    if (models[id].op == OP_READ && done.status == HST_MEDIA_ERROR) begin
+      poison_due[models[id].lba] = poison_due.exists(models[id].lba) ?
+          poison_due[models[id].lba] + 1 : 1;
+    end
     models[id].completed = 1'b1;
     completed_count++;
+  endtask
+
+  task automatic on_log();
+    checks++;
+    if (log_entry.code != LOG_POISON_READ || log_entry.source != SRC_HAZARD ||
+        log_entry.info != '0 || log_entry.ppa != '0) begin
+      fail($sformatf("log entry code %0h source %0d info %0h ppa %08h, expected a poisoned read",
+                     log_entry.code, log_entry.source, log_entry.info, log_entry.ppa));
+    end
+    poison_due[log_entry.lba] = poison_due.exists(log_entry.lba) ?
+        poison_due[log_entry.lba] - 1 : -1;
+    poison_logs++;
   endtask
 
   task automatic on_job();
@@ -966,6 +998,13 @@ module hazard_tb #(
       run_phase(0, 60, -1);
     end
     drain();
+
+    // reads of poisoned entries until a write or deallocate replaces them
+    for (int l = 0; l < POISON_LBAS; l++) begin
+      map[lba_index(POISON_BASE+lba_t'(l))] = ENTRY_POISON;
+    end
+    run_phase(3, 200, -1);
+    drain();
     overflow_base = 32'h800;
     place_stall   = 1'b1;
     run_phase(2, 48, -1);
@@ -1069,6 +1108,9 @@ module hazard_tb #(
         on_done();
         last_progress = cycle;
       end
+      if (log_valid) begin
+        on_log();
+      end
       if (job_valid && job_ready) begin
         on_job();
         last_progress = cycle;
@@ -1164,13 +1206,21 @@ module hazard_tb #(
         fail($sformatf("handle of dropped unit %0d never released", id));
       end
     end
+    foreach (poison_due[l]) begin
+      if (poison_due[l] != 0) begin
+        fail($sformatf("lba %0h: %0d poisoned reads without their log entry", l, poison_due[l]));
+      end
+    end
+    if (poison_logs == 0) begin
+      fail("no poisoned read logged");
+    end
     if (drops == 0 || replacements == 0) begin
       fail($sformatf("program failures gave %0d drops and %0d re-placements", drops,
                      replacements));
     end
     $display(
-        "hazard: %0d units, %0d completed, %0d checks, %0d epoch flips, %0d drops, %0d re-placements, overflow stall %0d cycles",
-        next_id, completed_count, checks, flips, drops, replacements, stall_cycles);
+        "hazard: %0d units, %0d completed, %0d checks, %0d epoch flips, %0d drops, %0d re-placements, %0d poisoned reads logged, overflow stall %0d cycles",
+        next_id, completed_count, checks, flips, drops, replacements, poison_logs, stall_cycles);
     if (errors != 0) begin
       $fatal(1, "hazard: FAILED with %0d errors", errors);
     end

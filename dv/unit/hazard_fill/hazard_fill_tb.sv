@@ -44,6 +44,8 @@ module hazard_fill_tb;
   logic epoch_drained;
   logic epoch;
   logic table_full;
+  logic log_valid;
+  log_entry_t log_entry;
 
   logic drop_query_ready;
   logic drop_rsp_valid;
@@ -93,6 +95,9 @@ module hazard_fill_tb;
       .o_drop_free_valid     (drop_free_valid),
       .i_drop_free_ready     (1'b1),
       .o_drop_free_handle    (drop_free_handle),
+      .o_log_valid           (log_valid),
+      .i_log_ready           (1'b1),
+      .o_log                 (log_entry),
       .i_read_retire_valid   (1'b0),
       .i_read_retire         (1'b0),
       .i_epoch_flip          (1'b0),
@@ -259,6 +264,10 @@ module hazard_fill_tb;
       end
       if (started && accepted < GROUP_SLOTS) fill_cycles++;
       if (table_full && full_at < 0) full_at = int'(accepted);
+      if (log_valid) begin
+        errors++;
+        $error("log entry code %0h in a run of writes only", log_entry.code);
+      end
 
       // placement side
       if (punit_valid && punit_ready) begin
@@ -358,6 +367,6 @@ module hazard_fill_tb;
   // outputs left unchecked
   wire unused = &{1'b0, prog_report_ready, drop_query_ready, drop_rsp_valid, drop_rsp_drop,
                   drop_free_valid, drop_free_handle, epoch_drained, epoch, punit.hot_hint, xlook, xcommit,
-                  hz_done.status, read_job};
+                  hz_done.status, read_job, log_entry};
 
 endmodule

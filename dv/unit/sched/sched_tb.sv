@@ -42,11 +42,14 @@ module sched_tb;
   ch_cpl_t [NUM_CHANNELS-1:0] ch_cpl;
   logic ev_dropped_cpl;
   logic ev_erase;
+  logic log_valid;
+  log_entry_t log_entry;
 
   mft_sched u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_cfg           (cfg),
+      .i_active        (1'b1),
       .i_job_valid     (job_valid),
       .o_job_ready     (job_ready),
       .i_job           (job),
@@ -66,7 +69,10 @@ module sched_tb;
       .o_ch_cpl_ready  (ch_cpl_ready),
       .i_ch_cpl        (ch_cpl),
       .o_ev_dropped_cpl(ev_dropped_cpl),
-      .o_ev_erase      (ev_erase)
+      .o_ev_erase      (ev_erase),
+      .o_log_valid     (log_valid),
+      .i_log_ready     (rst_n),
+      .o_log           (log_entry)
   );
 
   initial begin
@@ -150,6 +156,17 @@ module sched_tb;
   longint delivered;
   longint injected;
   longint recent_drops[$];
+
+  // Dropped completions of the current epoch, per channel, until their log entry comes. A channel
+  // holds one entry until the log takes it, so a stray that follows another on its channel within
+  // STRAY_CLOSE cycles may go unlogged.
+  localparam int STRAY_CLOSE = 20;
+  op_tag_t stray_q[NUM_CHANNELS][$];
+  longint last_stray_at[NUM_CHANNELS];
+  longint strays_expected;
+  longint strays_close;
+  longint strays_logged;
+  longint strays_logged_total;
   int share_accepted;
   int share_issued;
   bit share_count_on;
@@ -545,6 +562,14 @@ module sched_tb;
           end else begin
             expected_drops++;
             recent_drops.push_back(cycle);
+            if (item.cpl.tag.epoch == cfg.epoch) begin
+              strays_expected++;
+              if (stray_q[c].size() != 0 && cycle - last_stray_at[c] < longint'(STRAY_CLOSE)) begin
+                strays_close++;
+              end
+              stray_q[c].push_back(item.cpl.tag);
+              last_stray_at[c] = cycle;
+            end
           end
         end
       end
@@ -577,6 +602,7 @@ module sched_tb;
 
       if (ev_dropped_cpl) seen_drops++;
       if (ev_erase) seen_erases++;
+      if (log_valid) on_log();
 
       // sequencer: finish due jobs in any order, and make up bad completions
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -675,9 +701,37 @@ module sched_tb;
     end
   endtask
 
+  task automatic on_log();
+    int c;
+    int found;
+    c = int'(log_entry.ppa[19:16]);
+    found = -1;
+    if (log_entry.code != LOG_STRAY_CPL || log_entry.source != SRC_SCHED ||
+        log_entry.info != '0 || log_entry.lba != '0 || log_entry.ppa[31:20] != '0) begin
+      fail($sformatf("log entry code %0h source %0d info %0h lba %08h ppa %08h, expected a stray completion",
+                     log_entry.code, log_entry.source, log_entry.info, log_entry.lba, log_entry.ppa));
+      return;
+    end
+    foreach (stray_q[c][i]) begin
+      if (found < 0 && stray_q[c][i] == op_tag_t'(log_entry.ppa[15:0])) found = i;
+    end
+    if (found < 0) begin
+      fail($sformatf("channel %0d: stray completion with tag %04h logged, none dropped", c,
+                     log_entry.ppa[15:0]));
+    end else begin
+      stray_q[c].delete(found);
+      strays_logged++;
+      strays_logged_total++;
+    end
+  endtask
+
   // the drop and erase counts of one reset period, before its reset
   task automatic check_event_counts(input bit exact);
     if (exact) begin
+      if (strays_logged + strays_close < strays_expected) begin
+        fail($sformatf("%0d stray completions logged, %0d dropped with the current epoch, %0d close behind another",
+                       strays_logged, strays_expected, strays_close));
+      end
       if (seen_drops != expected_drops) begin
         fail($sformatf("%0d completions dropped, expected %0d", seen_drops, expected_drops));
       end
@@ -694,7 +748,8 @@ module sched_tb;
              ));
       end
     end
-    $display("cycle %0d: %0d drops, %0d erases counted", cycle, seen_drops, seen_erases);
+    $display("cycle %0d: %0d drops, %0d erases counted, %0d of %0d stray completions logged", cycle,
+             seen_drops, seen_erases, strays_logged, strays_expected);
   endtask
 
   task automatic do_reset(input logic [EPOCH_W-1:0] epoch, input int length);
@@ -706,6 +761,10 @@ module sched_tb;
     cfg.epoch = epoch;
     expected_drops = 0;
     seen_drops = 0;
+    strays_expected = 0;
+    strays_close = 0;
+    strays_logged = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) stray_q[c].delete();
     expected_erases = 0;
     seen_erases = 0;
     recent_drops.delete();
@@ -887,6 +946,7 @@ module sched_tb;
     $display("%0d jobs delivered, %0d priority decisions checked, %0d bad completions injected",
              delivered, prio_checks, injected);
     if (prio_checks < 30) fail("too few priority decisions checked");
+    if (strays_logged_total == 0) fail("no stray completion logged");
     if (errors != 0) begin
       $fatal(1, "sched: FAILED with %0d errors", errors);
     end

@@ -101,6 +101,8 @@ module xlate_tb
   logic [AXI_ID_W-1:0] axi_bid;
   logic [1:0] axi_bresp;
   logic ev_dropped_axi;
+  logic axi_log_valid;
+  log_entry_t axi_log;
 
   mft_xlate #(
       .MAP_CACHE(MAP_CACHE)
@@ -144,6 +146,7 @@ module xlate_tb
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
+      .i_active          (1'b1),
       .i_mem_rd_req_valid(mem_rd_req_valid),
       .o_mem_rd_req_ready(mem_rd_req_ready),
       .i_mem_rd_req      (mem_rd_req),
@@ -183,7 +186,10 @@ module xlate_tb
       .o_axi_bready      (axi_bready),
       .i_axi_bid         (axi_bid),
       .i_axi_bresp       (axi_bresp),
-      .o_ev_dropped_axi  (ev_dropped_axi)
+      .o_ev_dropped_axi  (ev_dropped_axi),
+      .o_log_valid       (axi_log_valid),
+      .i_log_ready       (rst_n),
+      .o_log             (axi_log)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -924,6 +930,10 @@ module xlate_tb
       end
       if (ev_dropped_axi) begin
         drops_seen++;
+      end
+      if (axi_log_valid) begin
+        fail($sformatf("AXI manager log entry code %0h source %0d ppa %08h, but every dropped response carried an old epoch",
+                       axi_log.code, axi_log.source, axi_log.ppa));
       end
 
       // next requests
