@@ -4,8 +4,8 @@ module mft_axi
     parameter int unsigned READ_SLOTS = AXI_MAX_READS,
     parameter int unsigned WRITE_SLOTS = AXI_MAX_WRITES,
     // per-client limits, client c in bits 8c+7:8c
-    parameter logic [NUM_MC-1:0][7:0] READ_QUOTA = {8'd8, 8'd8, 8'd16, 8'd8, 8'd32, 8'd8, 8'd48},
-    parameter logic [NUM_MC-1:0][7:0] WRITE_QUOTA = {8'd4, 8'd4, 8'd8, 8'd16, 8'd32, 8'd8, 8'd48}
+    parameter logic [NUM_MR-1:0][7:0] READ_QUOTA = {8'd8, 8'd8, 8'd16, 8'd8, 8'd32, 8'd48},
+    parameter logic [NUM_MW-1:0][7:0] WRITE_QUOTA = {8'd4, 8'd4, 8'd16, 8'd32, 8'd8, 8'd48}
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -13,16 +13,16 @@ module mft_axi
     input logic     i_active,
 
     // clients
-    input  logic        [NUM_MC-1:0] i_mem_rd_req_valid,
-    output logic        [NUM_MC-1:0] o_mem_rd_req_ready,
-    input  mem_rd_req_t [NUM_MC-1:0] i_mem_rd_req,
-    output logic        [NUM_MC-1:0] o_mem_rd_rsp_valid,
-    output mem_rd_rsp_t [NUM_MC-1:0] o_mem_rd_rsp,
-    input  logic        [NUM_MC-1:0] i_mem_wr_req_valid,
-    output logic        [NUM_MC-1:0] o_mem_wr_req_ready,
-    input  mem_wr_req_t [NUM_MC-1:0] i_mem_wr_req,
-    output logic        [NUM_MC-1:0] o_mem_wr_rsp_valid,
-    output mem_wr_rsp_t [NUM_MC-1:0] o_mem_wr_rsp,
+    input  logic        [NUM_MR-1:0] i_mem_rd_req_valid,
+    output logic        [NUM_MR-1:0] o_mem_rd_req_ready,
+    input  mem_rd_req_t [NUM_MR-1:0] i_mem_rd_req,
+    output logic        [NUM_MR-1:0] o_mem_rd_rsp_valid,
+    output mem_rd_rsp_t [NUM_MR-1:0] o_mem_rd_rsp,
+    input  logic        [NUM_MW-1:0] i_mem_wr_req_valid,
+    output logic        [NUM_MW-1:0] o_mem_wr_req_ready,
+    input  mem_wr_req_t [NUM_MW-1:0] i_mem_wr_req,
+    output logic        [NUM_MW-1:0] o_mem_wr_rsp_valid,
+    output mem_wr_rsp_t [NUM_MW-1:0] o_mem_wr_rsp,
 
     // axi4 manager
     output logic                  o_axi_arvalid,
@@ -77,7 +77,7 @@ module mft_axi
   logic [READ_SLOTS-1:0] rd_busy_nxt;
   client_t rd_client_r[READ_SLOTS];
   logic [MEM_TAG_W-1:0] rd_tag_r[READ_SLOTS];
-  logic [NUM_MC-1:0][QUOTA_W-1:0] rd_count_r;
+  logic [NUM_MR-1:0][QUOTA_W-1:0] rd_count_r;
   slot_t rd_free_slot_r;
   logic rd_free_any_r;
 
@@ -85,7 +85,7 @@ module mft_axi
   logic [WRITE_SLOTS-1:0] wr_busy_nxt;
   client_t wr_client_r[WRITE_SLOTS];
   logic [MEM_TAG_W-1:0] wr_tag_r[WRITE_SLOTS];
-  logic [NUM_MC-1:0][QUOTA_W-1:0] wr_count_r;
+  logic [NUM_MW-1:0][QUOTA_W-1:0] wr_count_r;
   slot_t wr_free_slot_r;
   logic wr_free_any_r;
 
@@ -112,21 +112,21 @@ module mft_axi
   logic [DROP_W-1:0] drop_pending_r;
 
   // read issue
-  logic [NUM_MC-1:0] rd_eligible;
-  logic [NUM_MC-1:0] rd_gnt;
+  logic [NUM_MR-1:0] rd_eligible;
+  logic [NUM_MR-1:0] rd_gnt;
   logic [CLIENT_W-1:0] rd_gnt_idx;
   logic ar_free;
   logic rd_take;
   mem_rd_req_t rd_sel;
 
   always_comb begin
-    for (int c = 0; c < NUM_MC; c++) begin
+    for (int c = 0; c < NUM_MR; c++) begin
       rd_eligible[c] = i_mem_rd_req_valid[c] && (rd_count_r[c] < READ_QUOTA[c]);
     end
   end
 
   mft_rr_arb #(
-      .N(NUM_MC)
+      .N(NUM_MR)
   ) u_rd_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -142,21 +142,21 @@ module mft_axi
   assign rd_sel = i_mem_rd_req[rd_gnt_idx];
 
   // write issue
-  logic [NUM_MC-1:0] wr_eligible;
-  logic [NUM_MC-1:0] wr_gnt;
+  logic [NUM_MW-1:0] wr_eligible;
+  logic [NUM_MW-1:0] wr_gnt;
   logic [CLIENT_W-1:0] wr_gnt_idx;
   logic wr_stage_free;
   logic wr_take;
   mem_wr_req_t wr_sel;
 
   always_comb begin
-    for (int c = 0; c < NUM_MC; c++) begin
+    for (int c = 0; c < NUM_MW; c++) begin
       wr_eligible[c] = i_mem_wr_req_valid[c] && (wr_count_r[c] < WRITE_QUOTA[c]);
     end
   end
 
   mft_rr_arb #(
-      .N(NUM_MC)
+      .N(NUM_MW)
   ) u_wr_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -195,11 +195,13 @@ module mft_axi
   assign b_drop = b_valid_r && !b_match;
 
   always_comb begin
-    for (int c = 0; c < NUM_MC; c++) begin
+    for (int c = 0; c < NUM_MR; c++) begin
       o_mem_rd_rsp_valid[c] = r_release && (rd_client_r[r_slot] == CLIENT_W'(c));
       o_mem_rd_rsp[c].data  = r_data_r;
       o_mem_rd_rsp[c].resp  = r_resp_r;
       o_mem_rd_rsp[c].tag   = rd_tag_r[r_slot];
+    end
+    for (int c = 0; c < NUM_MW; c++) begin
       o_mem_wr_rsp_valid[c] = b_release && (wr_client_r[b_slot] == CLIENT_W'(c));
       o_mem_wr_rsp[c].resp  = b_resp_r;
       o_mem_wr_rsp[c].tag   = wr_tag_r[b_slot];
@@ -259,9 +261,11 @@ module mft_axi
       wr_free_slot_r <= wr_first_free;
       rd_free_any_r  <= rd_busy_nxt != '1;
       wr_free_any_r  <= wr_busy_nxt != '1;
-      for (int c = 0; c < NUM_MC; c++) begin
+      for (int c = 0; c < NUM_MR; c++) begin
         rd_count_r[c] <= rd_count_r[c] + QUOTA_W'(rd_take && rd_gnt[c])
             - QUOTA_W'(r_release && (rd_client_r[r_slot] == CLIENT_W'(c)));
+      end
+      for (int c = 0; c < NUM_MW; c++) begin
         wr_count_r[c] <= wr_count_r[c] + QUOTA_W'(wr_take && wr_gnt[c])
             - QUOTA_W'(b_release && (wr_client_r[b_slot] == CLIENT_W'(c)));
       end
@@ -487,9 +491,12 @@ module mft_axi
   a_drop_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pending_r != '1);
 
-  for (genvar c = 0; c < NUM_MC; c++) begin : g_quota_checks
+  for (genvar c = 0; c < NUM_MR; c++) begin : g_read_quota_checks
     a_read_quota :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_count_r[c] <= READ_QUOTA[c]);
+  end
+
+  for (genvar c = 0; c < NUM_MW; c++) begin : g_write_quota_checks
     a_write_quota :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_count_r[c] <= WRITE_QUOTA[c]);
   end

@@ -21,7 +21,7 @@ module mft_journal_stage
     output jsealed_t o_sealed,
     output mark_t    o_written,
 
-    // memory writes, client MC_JOURNAL
+    // memory writes, client MW_JOURNAL
     output logic        o_mem_wr_req_valid,
     input  logic        i_mem_wr_req_ready,
     output mem_wr_req_t o_mem_wr_req,

@@ -287,18 +287,27 @@ package mft_pkg;
     logic                   walk;
   } xlate_result_t;
 
-  // internal: memory clients of the axi manager, one beat each
+  // internal: read and write ports of the axi manager, one beat each
   typedef enum logic [2:0] {
-    MC_XLATE   = 3'd0,
-    MC_PLACE   = 3'd1,
-    MC_REBUILD = 3'd2,
-    MC_JOURNAL = 3'd3,
-    MC_GC      = 3'd4,
-    MC_WEAR    = 3'd5,
-    MC_BLKMGR  = 3'd6
-  } mem_client_e;
+    MR_XLATE   = 3'd0,
+    MR_REBUILD = 3'd1,
+    MR_JOURNAL = 3'd2,
+    MR_GC      = 3'd3,
+    MR_WEAR    = 3'd4,
+    MR_BLKMGR  = 3'd5
+  } mem_rd_client_e;
 
-  localparam int unsigned NUM_MC = 7;
+  typedef enum logic [2:0] {
+    MW_XLATE   = 3'd0,
+    MW_PLACE   = 3'd1,
+    MW_REBUILD = 3'd2,
+    MW_JOURNAL = 3'd3,
+    MW_WEAR    = 3'd4,
+    MW_BLKMGR  = 3'd5
+  } mem_wr_client_e;
+
+  localparam int unsigned NUM_MR = 6;
+  localparam int unsigned NUM_MW = 6;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;

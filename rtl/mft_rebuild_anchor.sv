@@ -30,7 +30,7 @@ module mft_rebuild_anchor
     input  logic        i_done_valid,
     input  sched_done_t i_done,
 
-    // remap and anchor page reads on MC_REBUILD
+    // remap and anchor page reads on the rebuild ports
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,

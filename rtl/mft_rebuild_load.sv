@@ -38,14 +38,14 @@ module mft_rebuild_load
     input  logic        i_done_valid,
     input  sched_done_t i_done,
 
-    // table reads on MC_REBUILD
+    // table reads on the rebuild ports
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
     input  logic        i_mem_rd_rsp_valid,
     input  mem_rd_rsp_t i_mem_rd_rsp,
 
-    // table clearing, slot and pair writes, unmapped fill on MC_REBUILD
+    // table clearing, slot and pair writes, unmapped fill on the rebuild ports
     output logic        o_mem_wr_req_valid,
     input  logic        i_mem_wr_req_ready,
     output mem_wr_req_t o_mem_wr_req,

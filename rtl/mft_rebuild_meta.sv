@@ -33,14 +33,14 @@ module mft_rebuild_meta
     input  logic        i_done_valid,
     input  sched_done_t i_done,
 
-    // remap, header and index reads on MC_REBUILD
+    // remap, header and index reads on the rebuild ports
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,
     input  logic        i_mem_rd_rsp_valid,
     input  mem_rd_rsp_t i_mem_rd_rsp,
 
-    // index clearing and entries on MC_REBUILD
+    // index clearing and entries on the rebuild ports
     output logic        o_mem_wr_req_valid,
     input  logic        i_mem_wr_req_ready,
     output mem_wr_req_t o_mem_wr_req,

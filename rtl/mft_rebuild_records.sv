@@ -25,7 +25,7 @@ module mft_rebuild_records
     input  logic        i_done_valid,
     input  sched_done_t i_done,
 
-    // index and page beat reads on MC_REBUILD
+    // index and page beat reads on the rebuild ports
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,

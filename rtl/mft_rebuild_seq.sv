@@ -15,7 +15,7 @@ module mft_rebuild_seq
     output logic o_done,
     output logic o_fatal,
 
-    // shared memory ports of MC_REBUILD
+    // shared memory ports of the rebuild
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,

@@ -204,16 +204,16 @@ module mft_top
   xlate_result_t result;
 
   // memory clients
-  logic [NUM_MC-1:0] mem_rd_req_valid;
-  logic [NUM_MC-1:0] mem_rd_req_ready;
-  mem_rd_req_t [NUM_MC-1:0] mem_rd_req;
-  logic [NUM_MC-1:0] mem_rd_rsp_valid;
-  mem_rd_rsp_t [NUM_MC-1:0] mem_rd_rsp;
-  logic [NUM_MC-1:0] mem_wr_req_valid;
-  logic [NUM_MC-1:0] mem_wr_req_ready;
-  mem_wr_req_t [NUM_MC-1:0] mem_wr_req;
-  logic [NUM_MC-1:0] mem_wr_rsp_valid;
-  mem_wr_rsp_t [NUM_MC-1:0] mem_wr_rsp;
+  logic [NUM_MR-1:0] mem_rd_req_valid;
+  logic [NUM_MR-1:0] mem_rd_req_ready;
+  mem_rd_req_t [NUM_MR-1:0] mem_rd_req;
+  logic [NUM_MR-1:0] mem_rd_rsp_valid;
+  mem_rd_rsp_t [NUM_MR-1:0] mem_rd_rsp;
+  logic [NUM_MW-1:0] mem_wr_req_valid;
+  logic [NUM_MW-1:0] mem_wr_req_ready;
+  mem_wr_req_t [NUM_MW-1:0] mem_wr_req;
+  logic [NUM_MW-1:0] mem_wr_rsp_valid;
+  mem_wr_rsp_t [NUM_MW-1:0] mem_wr_rsp;
 
   // die scheduler clients
   logic [NUM_SC-1:0] job_valid;
@@ -540,16 +540,16 @@ module mft_top
       .o_result_valid    (result_valid),
       .i_result_ready    (result_ready),
       .o_result          (result),
-      .o_mem_rd_req_valid(mem_rd_req_valid[MC_XLATE]),
-      .i_mem_rd_req_ready(mem_rd_req_ready[MC_XLATE]),
-      .o_mem_rd_req      (mem_rd_req[MC_XLATE]),
-      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MC_XLATE]),
-      .i_mem_rd_rsp      (mem_rd_rsp[MC_XLATE]),
-      .o_mem_wr_req_valid(mem_wr_req_valid[MC_XLATE]),
-      .i_mem_wr_req_ready(mem_wr_req_ready[MC_XLATE]),
-      .o_mem_wr_req      (mem_wr_req[MC_XLATE]),
-      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_XLATE]),
-      .i_mem_wr_rsp      (mem_wr_rsp[MC_XLATE]),
+      .o_mem_rd_req_valid(mem_rd_req_valid[MR_XLATE]),
+      .i_mem_rd_req_ready(mem_rd_req_ready[MR_XLATE]),
+      .o_mem_rd_req      (mem_rd_req[MR_XLATE]),
+      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MR_XLATE]),
+      .i_mem_rd_rsp      (mem_rd_rsp[MR_XLATE]),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MW_XLATE]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MW_XLATE]),
+      .o_mem_wr_req      (mem_wr_req[MW_XLATE]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MW_XLATE]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MW_XLATE]),
       .o_log_valid       (log_valid[SRC_XLATE]),
       .i_log_ready       (log_ready[SRC_XLATE]),
       .o_log             (log_entry[SRC_XLATE]),
@@ -659,11 +659,11 @@ module mft_top
       .o_slot_valid          (slot_valid),
       .i_slot_ready          (slot_ready),
       .o_slot                (slot),
-      .o_mem_wr_req_valid    (mem_wr_req_valid[MC_PLACE]),
-      .i_mem_wr_req_ready    (mem_wr_req_ready[MC_PLACE]),
-      .o_mem_wr_req          (mem_wr_req[MC_PLACE]),
-      .i_mem_wr_rsp_valid    (mem_wr_rsp_valid[MC_PLACE]),
-      .i_mem_wr_rsp          (mem_wr_rsp[MC_PLACE]),
+      .o_mem_wr_req_valid    (mem_wr_req_valid[MW_PLACE]),
+      .i_mem_wr_req_ready    (mem_wr_req_ready[MW_PLACE]),
+      .o_mem_wr_req          (mem_wr_req[MW_PLACE]),
+      .i_mem_wr_rsp_valid    (mem_wr_rsp_valid[MW_PLACE]),
+      .i_mem_wr_rsp          (mem_wr_rsp[MW_PLACE]),
       .i_seq_set_valid       (format_start || rb_seq_set_valid),
       .i_seq_set             (format_start ? SEQ_W'(1) : rb_seq_set),
       .o_seq_head            (seq_head),
@@ -839,16 +839,16 @@ module mft_top
       .o_recount_wanted     (recount_wanted),
       .o_recount_busy       (recount_busy),
       .o_recount_done       (recount_done),
-      .o_mem_rd_req_valid   (mem_rd_req_valid[MC_BLKMGR]),
-      .i_mem_rd_req_ready   (mem_rd_req_ready[MC_BLKMGR]),
-      .o_mem_rd_req         (mem_rd_req[MC_BLKMGR]),
-      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MC_BLKMGR]),
-      .i_mem_rd_rsp         (mem_rd_rsp[MC_BLKMGR]),
-      .o_mem_wr_req_valid   (mem_wr_req_valid[MC_BLKMGR]),
-      .i_mem_wr_req_ready   (mem_wr_req_ready[MC_BLKMGR]),
-      .o_mem_wr_req         (mem_wr_req[MC_BLKMGR]),
-      .i_mem_wr_rsp_valid   (mem_wr_rsp_valid[MC_BLKMGR]),
-      .i_mem_wr_rsp         (mem_wr_rsp[MC_BLKMGR]),
+      .o_mem_rd_req_valid   (mem_rd_req_valid[MR_BLKMGR]),
+      .i_mem_rd_req_ready   (mem_rd_req_ready[MR_BLKMGR]),
+      .o_mem_rd_req         (mem_rd_req[MR_BLKMGR]),
+      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MR_BLKMGR]),
+      .i_mem_rd_rsp         (mem_rd_rsp[MR_BLKMGR]),
+      .o_mem_wr_req_valid   (mem_wr_req_valid[MW_BLKMGR]),
+      .i_mem_wr_req_ready   (mem_wr_req_ready[MW_BLKMGR]),
+      .o_mem_wr_req         (mem_wr_req[MW_BLKMGR]),
+      .i_mem_wr_rsp_valid   (mem_wr_rsp_valid[MW_BLKMGR]),
+      .i_mem_wr_rsp         (mem_wr_rsp[MW_BLKMGR]),
       .i_sbinfo_req_valid   (sbinfo_req_valid),
       .o_sbinfo_req_ready   (sbinfo_req_ready),
       .i_sbinfo_req         (sbinfo_req),
@@ -922,16 +922,16 @@ module mft_top
       .o_maint_valid     (maint_valid),
       .i_maint_ready     (maint_ready),
       .o_maint           (maint),
-      .o_mem_rd_req_valid(mem_rd_req_valid[MC_WEAR]),
-      .i_mem_rd_req_ready(mem_rd_req_ready[MC_WEAR]),
-      .o_mem_rd_req      (mem_rd_req[MC_WEAR]),
-      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MC_WEAR]),
-      .i_mem_rd_rsp      (mem_rd_rsp[MC_WEAR]),
-      .o_mem_wr_req_valid(mem_wr_req_valid[MC_WEAR]),
-      .i_mem_wr_req_ready(mem_wr_req_ready[MC_WEAR]),
-      .o_mem_wr_req      (mem_wr_req[MC_WEAR]),
-      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_WEAR]),
-      .i_mem_wr_rsp      (mem_wr_rsp[MC_WEAR]),
+      .o_mem_rd_req_valid(mem_rd_req_valid[MR_WEAR]),
+      .i_mem_rd_req_ready(mem_rd_req_ready[MR_WEAR]),
+      .o_mem_rd_req      (mem_rd_req[MR_WEAR]),
+      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MR_WEAR]),
+      .i_mem_rd_rsp      (mem_rd_rsp[MR_WEAR]),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MW_WEAR]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MW_WEAR]),
+      .o_mem_wr_req      (mem_wr_req[MW_WEAR]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MW_WEAR]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MW_WEAR]),
       .o_log_valid       (log_valid[SRC_WEAR]),
       .i_log_ready       (log_ready[SRC_WEAR]),
       .o_log             (log_entry[SRC_WEAR])
@@ -972,11 +972,11 @@ module mft_top
       .i_done_valid       (done_valid[SC_GC]),
       .o_done_ready       (done_ready[SC_GC]),
       .i_done             (done[SC_GC]),
-      .o_mem_rd_req_valid (mem_rd_req_valid[MC_GC]),
-      .i_mem_rd_req_ready (mem_rd_req_ready[MC_GC]),
-      .o_mem_rd_req       (mem_rd_req[MC_GC]),
-      .i_mem_rd_rsp_valid (mem_rd_rsp_valid[MC_GC]),
-      .i_mem_rd_rsp       (mem_rd_rsp[MC_GC]),
+      .o_mem_rd_req_valid (mem_rd_req_valid[MR_GC]),
+      .i_mem_rd_req_ready (mem_rd_req_ready[MR_GC]),
+      .o_mem_rd_req       (mem_rd_req[MR_GC]),
+      .i_mem_rd_rsp_valid (mem_rd_rsp_valid[MR_GC]),
+      .i_mem_rd_rsp       (mem_rd_rsp[MR_GC]),
       .o_stream_slot_valid(reloc_slot_valid),
       .i_stream_slot_ready(reloc_slot_ready),
       .o_stream_slot      (reloc_slot),
@@ -1103,21 +1103,21 @@ module mft_top
       .o_trunc_report_valid   (trunc_report_valid),
       .i_trunc_report_ready   (trunc_report_ready),
       .o_trunc_report         (trunc_report),
-      .o_mem_rd_req_valid     (mem_rd_req_valid[MC_JOURNAL]),
-      .i_mem_rd_req_ready     (mem_rd_req_ready[MC_JOURNAL]),
-      .o_mem_rd_req           (mem_rd_req[MC_JOURNAL]),
-      .i_mem_rd_rsp_valid     (mem_rd_rsp_valid[MC_JOURNAL]),
-      .i_mem_rd_rsp           (mem_rd_rsp[MC_JOURNAL]),
+      .o_mem_rd_req_valid     (mem_rd_req_valid[MR_JOURNAL]),
+      .i_mem_rd_req_ready     (mem_rd_req_ready[MR_JOURNAL]),
+      .o_mem_rd_req           (mem_rd_req[MR_JOURNAL]),
+      .i_mem_rd_rsp_valid     (mem_rd_rsp_valid[MR_JOURNAL]),
+      .i_mem_rd_rsp           (mem_rd_rsp[MR_JOURNAL]),
       .o_xreq_valid           (xreq_valid[XC_JOURNAL]),
       .i_xreq_ready           (xreq_ready[XC_JOURNAL]),
       .o_xreq                 (xreq[XC_JOURNAL]),
       .i_xrsp_valid           (xrsp_valid[XC_JOURNAL]),
       .i_xrsp                 (xrsp[XC_JOURNAL]),
-      .o_mem_wr_req_valid     (mem_wr_req_valid[MC_JOURNAL]),
-      .i_mem_wr_req_ready     (mem_wr_req_ready[MC_JOURNAL]),
-      .o_mem_wr_req           (mem_wr_req[MC_JOURNAL]),
-      .i_mem_wr_rsp_valid     (mem_wr_rsp_valid[MC_JOURNAL]),
-      .i_mem_wr_rsp           (mem_wr_rsp[MC_JOURNAL]),
+      .o_mem_wr_req_valid     (mem_wr_req_valid[MW_JOURNAL]),
+      .i_mem_wr_req_ready     (mem_wr_req_ready[MW_JOURNAL]),
+      .o_mem_wr_req           (mem_wr_req[MW_JOURNAL]),
+      .i_mem_wr_rsp_valid     (mem_wr_rsp_valid[MW_JOURNAL]),
+      .i_mem_wr_rsp           (mem_wr_rsp[MW_JOURNAL]),
       .o_log_valid            (log_valid[SRC_JOURNAL]),
       .i_log_ready            (log_ready[SRC_JOURNAL]),
       .o_log                  (log_entry[SRC_JOURNAL])
@@ -1267,16 +1267,16 @@ module mft_top
       .i_rebuild_start      (rebuild_start),
       .o_rebuild_done       (rebuild_done),
       .o_fatal              (fatal),
-      .o_mem_rd_req_valid   (mem_rd_req_valid[MC_REBUILD]),
-      .i_mem_rd_req_ready   (mem_rd_req_ready[MC_REBUILD]),
-      .o_mem_rd_req         (mem_rd_req[MC_REBUILD]),
-      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MC_REBUILD]),
-      .i_mem_rd_rsp         (mem_rd_rsp[MC_REBUILD]),
-      .o_mem_wr_req_valid   (mem_wr_req_valid[MC_REBUILD]),
-      .i_mem_wr_req_ready   (mem_wr_req_ready[MC_REBUILD]),
-      .o_mem_wr_req         (mem_wr_req[MC_REBUILD]),
-      .i_mem_wr_rsp_valid   (mem_wr_rsp_valid[MC_REBUILD]),
-      .i_mem_wr_rsp         (mem_wr_rsp[MC_REBUILD]),
+      .o_mem_rd_req_valid   (mem_rd_req_valid[MR_REBUILD]),
+      .i_mem_rd_req_ready   (mem_rd_req_ready[MR_REBUILD]),
+      .o_mem_rd_req         (mem_rd_req[MR_REBUILD]),
+      .i_mem_rd_rsp_valid   (mem_rd_rsp_valid[MR_REBUILD]),
+      .i_mem_rd_rsp         (mem_rd_rsp[MR_REBUILD]),
+      .o_mem_wr_req_valid   (mem_wr_req_valid[MW_REBUILD]),
+      .i_mem_wr_req_ready   (mem_wr_req_ready[MW_REBUILD]),
+      .o_mem_wr_req         (mem_wr_req[MW_REBUILD]),
+      .i_mem_wr_rsp_valid   (mem_wr_rsp_valid[MW_REBUILD]),
+      .i_mem_wr_rsp         (mem_wr_rsp[MW_REBUILD]),
       .o_job_valid          (job_valid[SC_REBUILD]),
       .i_job_ready          (job_ready[SC_REBUILD]),
       .o_job                (job[SC_REBUILD]),
@@ -1330,14 +1330,6 @@ module mft_top
       .o_log                (log_entry[SRC_REBUILD])
   );
 
-  // memory ports of later units
-  assign mem_rd_req_valid[MC_PLACE]   = 1'b0;
-  assign mem_rd_req[MC_PLACE]         = '0;
-
-  // the collector only reads its staging pages
-  assign mem_wr_req_valid[MC_GC] = 1'b0;
-  assign mem_wr_req[MC_GC]       = '0;
-
   // axi manager
   mft_axi u_axi (
       .i_clk           (i_clk),
@@ -1388,17 +1380,6 @@ module mft_top
       .i_log_ready       (log_ready[SRC_AXI]),
       .o_log             (log_entry[SRC_AXI])
   );
-
-  // ports that no unit uses
-  logic unused_ports;
-  assign unused_ports = ^{
-    mem_rd_req_ready[MC_PLACE],
-    mem_rd_rsp_valid[MC_PLACE],
-    mem_rd_rsp[MC_PLACE],
-    mem_wr_req_ready[MC_GC],
-    mem_wr_rsp_valid[MC_GC],
-    mem_wr_rsp[MC_GC]
-  };
 
   // checks
   a_quiet_in_reset :

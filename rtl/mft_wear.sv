@@ -33,7 +33,7 @@ module mft_wear
     input  logic       i_maint_ready,
     output maint_req_t o_maint,
 
-    // memory client MC_WEAR
+    // memory client MR_WEAR and MW_WEAR
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,

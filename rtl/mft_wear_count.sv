@@ -24,7 +24,7 @@ module mft_wear_count
     input  logic i_mark_ready,
     output sb_t  o_mark_sb,
 
-    // memory client MC_WEAR
+    // memory client MR_WEAR and MW_WEAR
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
     output mem_rd_req_t o_mem_rd_req,

@@ -61,16 +61,16 @@ module xlate_tb
   log_entry_t log_entry;
   logic xlate_idle;
 
-  logic [NUM_MC-1:0] mem_rd_req_valid;
-  logic [NUM_MC-1:0] mem_rd_req_ready;
-  mem_rd_req_t [NUM_MC-1:0] mem_rd_req;
-  logic [NUM_MC-1:0] mem_rd_rsp_valid;
-  mem_rd_rsp_t [NUM_MC-1:0] mem_rd_rsp;
-  logic [NUM_MC-1:0] mem_wr_req_valid;
-  logic [NUM_MC-1:0] mem_wr_req_ready;
-  mem_wr_req_t [NUM_MC-1:0] mem_wr_req;
-  logic [NUM_MC-1:0] mem_wr_rsp_valid;
-  mem_wr_rsp_t [NUM_MC-1:0] mem_wr_rsp;
+  logic [NUM_MR-1:0] mem_rd_req_valid;
+  logic [NUM_MR-1:0] mem_rd_req_ready;
+  mem_rd_req_t [NUM_MR-1:0] mem_rd_req;
+  logic [NUM_MR-1:0] mem_rd_rsp_valid;
+  mem_rd_rsp_t [NUM_MR-1:0] mem_rd_rsp;
+  logic [NUM_MW-1:0] mem_wr_req_valid;
+  logic [NUM_MW-1:0] mem_wr_req_ready;
+  mem_wr_req_t [NUM_MW-1:0] mem_wr_req;
+  logic [NUM_MW-1:0] mem_wr_rsp_valid;
+  mem_wr_rsp_t [NUM_MW-1:0] mem_wr_rsp;
 
   logic axi_arvalid;
   logic axi_arready;
@@ -118,16 +118,16 @@ module xlate_tb
       .o_result_valid    (result_valid),
       .i_result_ready    (result_ready),
       .o_result          (result),
-      .o_mem_rd_req_valid(mem_rd_req_valid[MC_XLATE]),
-      .i_mem_rd_req_ready(mem_rd_req_ready[MC_XLATE]),
-      .o_mem_rd_req      (mem_rd_req[MC_XLATE]),
-      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MC_XLATE]),
-      .i_mem_rd_rsp      (mem_rd_rsp[MC_XLATE]),
-      .o_mem_wr_req_valid(mem_wr_req_valid[MC_XLATE]),
-      .i_mem_wr_req_ready(mem_wr_req_ready[MC_XLATE]),
-      .o_mem_wr_req      (mem_wr_req[MC_XLATE]),
-      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_XLATE]),
-      .i_mem_wr_rsp      (mem_wr_rsp[MC_XLATE]),
+      .o_mem_rd_req_valid(mem_rd_req_valid[MR_XLATE]),
+      .i_mem_rd_req_ready(mem_rd_req_ready[MR_XLATE]),
+      .o_mem_rd_req      (mem_rd_req[MR_XLATE]),
+      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MR_XLATE]),
+      .i_mem_rd_rsp      (mem_rd_rsp[MR_XLATE]),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MW_XLATE]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MW_XLATE]),
+      .o_mem_wr_req      (mem_wr_req[MW_XLATE]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MW_XLATE]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MW_XLATE]),
       .o_log_valid       (log_valid),
       .i_log_ready       (log_ready),
       .o_log             (log_entry),
@@ -135,9 +135,12 @@ module xlate_tb
   );
 
   // the other memory clients stay idle
-  for (genvar m = 1; m < NUM_MC; m++) begin : g_idle_clients
+  for (genvar m = 1; m < NUM_MR; m++) begin : g_idle_readers
     assign mem_rd_req_valid[m] = 1'b0;
     assign mem_rd_req[m] = '0;
+  end
+
+  for (genvar m = 1; m < NUM_MW; m++) begin : g_idle_writers
     assign mem_wr_req_valid[m] = 1'b0;
     assign mem_wr_req[m] = '0;
   end
