@@ -533,7 +533,7 @@ Error handling seen at the ports
    * - READ of an unmapped LBA
      - Unit record DEALLOCATED
    * - READ of a poisoned LBA
-     - Unit record MEDIA_ERROR, final record MEDIA_ERROR
+     - Unit record MEDIA_ERROR, final record MEDIA_ERROR, error log entry
    * - READ completing UNCORRECTABLE, or with an OOB that fails its CRC or names another LBA
      - Unit record MEDIA_ERROR, final record MEDIA_ERROR, error log entry
    * - AXI SLVERR on the read of a mapping beat
@@ -554,9 +554,9 @@ Error handling seen at the ports
        its superblock when the plane has none left, in FORMAT, garbage collection and journal
        truncation alike, and the superblock returns to the free pool.
    * - Channel completion with an unknown, retired or other-epoch tag
-     - Dropped, ``DROPPED_CPL`` counted
+     - Dropped, ``DROPPED_CPL`` counted, error log entry when its epoch is current (Error log)
    * - AXI response with an other-epoch or unused ID
-     - Dropped, ``DROPPED_AXI`` counted
+     - Dropped, ``DROPPED_AXI`` counted, error log entry when its epoch is current (Error log)
 
 Ordering where requests meet
 ============================
@@ -1115,7 +1115,7 @@ reset value on reset.
      - WL_SPREAD
      - RW
      - 1000
-     - 15:0 erase-count spread that starts static wear leveling
+     - 15:0 static wear leveling runs while the erase-count spread exceeds this value
    * - 0x09C
      - REFRESH_BUCKET
      - RW
@@ -1225,6 +1225,13 @@ with a walk of the mapping table after such an event, and ``STATUS`` bit 6 is se
 recount has ended. Once it is clear, every valid count equals the number of mapping entries that
 point into its superblock. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + PAD_SLOTS) / HOST_SLOTS``.
 
+Error log
+---------
+
+The error log shows its oldest entry in ``LOG_HEAD0`` to ``LOG_HEAD2``. An entry that finds the
+log full is lost and counted in ``LOG_LOST``, and ``LOG_ENTRIES`` counts every entry made, kept or
+lost. Entries made in one cycle by several units are kept in the order of their source numbers.
+
 .. list-table:: Error log codes
    :header-rows: 1
 
@@ -1261,9 +1268,105 @@ point into its superblock. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + 
    * - 0x0A
      - Rebuild ended with errors (a step saw a failed read, a bad page or an AXI error)
      - Mask of the steps that saw one (bit n for step n), 0
+   * - 0x0B
+     - Host read unit answered MEDIA_ERROR because its mapping entry is POISON
+     - LBA, 0
+   * - 0x0C
+     - Stray channel completion: dropped although its epoch is current
+     - 0, channel in bits 19:16 and the completion's tag in bits 15:0
+   * - 0x0D
+     - Stray AXI response: dropped although its epoch is current
+     - 0, ID in bits 9:0
    * - 0x80
      - Fatal error
      - 0, 0
+
+The information field of ``LOG_HEAD0`` holds the values below and is 0 in every other entry.
+
+.. list-table:: Error log information field
+   :header-rows: 1
+
+   * - Code
+     - Source
+     - Bits 31:12 of ``LOG_HEAD0``
+   * - 0x01, 0x06
+     - Command intake
+     - 19:10 command tag, 9:0 bits 9:0 of the unit offset
+   * - 0x02
+     - Translation engine
+     - 2:0 translation client of the request that waited on the beat
+   * - 0x03
+     - Translation engine
+     - 2 set for a write, 1:0 the response
+   * - 0x03
+     - Journal and checkpoint
+     - 6:0 bits 6:0 of the journal staging page whose write failed
+   * - 0x04
+     - Error handler
+     - 7:0 placement group of the failed program
+   * - 0x05
+     - Error handler, journal and checkpoint
+     - 9:0 superblock of the block
+   * - 0x0D
+     - AXI manager
+     - 2 set for a B response, 1:0 the response
+
+The source field names the unit that made the entry:
+
+.. list-table:: Error log sources
+   :header-rows: 1
+
+   * - Source
+     - Unit
+     - Codes
+   * - 0
+     - Command intake
+     - 0x01, 0x06
+   * - 1
+     - Hazard table
+     - 0x0B
+   * - 2
+     - Translation engine
+     - 0x02, 0x03
+   * - 3
+     - Placement
+     - 0x03
+   * - 4
+     - Block manager
+     - 0x03
+   * - 5
+     - Garbage collection
+     - 0x05, 0x07, 0x08
+   * - 6
+     - Wear and refresh
+     - 0x03
+   * - 7
+     - Journal and checkpoint
+     - 0x03, 0x05, 0x80
+   * - 8
+     - Format and rebuild
+     - 0x05, 0x09, 0x0A, 0x80
+   * - 9
+     - Die scheduler
+     - 0x0C
+   * - 10
+     - Error handler
+     - 0x04, 0x05
+   * - 11
+     - AXI manager
+     - 0x0D
+
+A read of a poisoned LBA is logged at every read until the LBA is rewritten or deallocated, and
+the read whose mapping beat answered SLVERR gets this entry beside the 0x02 entry of the poison
+itself.
+
+Completions and responses that carry another epoch, and every one that arrives while the block is
+in the idle state, are left over from before a reset and are only counted. A stray completion or
+response of the current epoch outside the idle state points at a fault of the sequencer or the
+DRAM controller, so it is also logged. The scheduler holds one such entry per channel and the
+AXI manager one for R and one for B, each until the log takes it (one entry a cycle, lowest
+channel first, R before B). A second stray of a channel whose entry still waits is counted but not
+logged.
 
 Modes and reset
 ===============

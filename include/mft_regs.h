@@ -170,7 +170,20 @@
 #define MFT_LOG_BAD_OOB             0x06u
 #define MFT_LOG_PARKED              0x07u
 #define MFT_LOG_RELOC_UNCORRECTABLE 0x08u
+#define MFT_LOG_SCAN_SKIP           0x09u
+#define MFT_LOG_REBUILD_ERROR       0x0Au
+#define MFT_LOG_POISON_READ         0x0Bu
+#define MFT_LOG_STRAY_CPL           0x0Cu
+#define MFT_LOG_STRAY_AXI           0x0Du
 #define MFT_LOG_FATAL               0x80u
+
+/* LOG_HEAD2 of a stray channel completion, and the information of a stray AXI response */
+#define MFT_LOG_STRAY_CPL_CHANNEL_SHIFT 16
+#define MFT_LOG_STRAY_CPL_CHANNEL_MASK  0xFu
+#define MFT_LOG_STRAY_CPL_TAG_MASK      0xFFFFu
+#define MFT_LOG_STRAY_AXI_ID_MASK       0x3FFu
+#define MFT_LOG_INFO_WRITE              (1u << 2)
+#define MFT_LOG_INFO_RESP_MASK          0x3u
 
 /* error log source units */
 #define MFT_SRC_INTAKE          0u

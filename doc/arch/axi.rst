@@ -2,8 +2,10 @@ mft_axi
 -------
 
 The AXI4 manager carries single-beat reads and writes of the memory clients to the DRAM port.
-Each client has a read port and a write port indexed by ``mem_client_e``, and its responses come
-back on valid-only ports with the client's tag.
+The read ports are indexed by ``mem_rd_client_e`` and the write ports by ``mem_wr_client_e``, and
+responses come back on valid-only ports with the client's tag. Placement only writes (summary
+staging) and the collector only reads (its staging pages), so neither has a port of the other
+kind.
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -15,10 +17,10 @@ back on valid-only ports with the client's tag.
      - 64, 64
      - Outstanding reads and writes
    * - ``READ_QUOTA``
-     - xlate 48, place 8, rebuild 32, journal 8, gc 16, wear 8, blkmgr 8
+     - xlate 48, rebuild 32, journal 8, gc 16, wear 8, blkmgr 8
      - Outstanding reads per client
    * - ``WRITE_QUOTA``
-     - xlate 48, place 8, rebuild 32, journal 16, gc 8, wear 4, blkmgr 4
+     - xlate 48, place 8, rebuild 32, journal 16, wear 4, blkmgr 4
      - Outstanding writes per client
 
 A client is eligible while its count is below its quota, and a round-robin arbiter grants one
@@ -37,4 +39,9 @@ or whose slot is not outstanding, is dropped and pulses ``o_ev_dropped_axi``. A 
 dropped in the same cycle give two pulses in consecutive cycles. Otherwise the response goes to
 its client with the stored tag, and the slot and the client's count are released.
 
-The module does not log AXI errors. Each client logs the errors that affect it.
+The module does not log error responses, since each client logs the errors that affect it. It
+logs the responses it drops as strays when their epoch equals ``EPOCH`` and ``i_active`` shows
+that the block has left the idle state. The R and B channels each have one stray register,
+loaded in the cycle after the match, and a ``LOG_STRAY_AXI`` entry is registered from the R
+register first and from the B register when R holds none. A stray that finds its register still
+loaded and not taken in that cycle is counted but not logged.

@@ -209,7 +209,8 @@ decides whether a send goes out directly or is deferred. The event kinds and the
 type are shared through the package ``mft_hazard_pkg``.
 
 A LOOKUP response of UNMAPPED gives ``hz_done`` DEALLOCATED, POISON (or the poisoned flag) gives
-``hz_done`` MEDIA_ERROR, and any other entry gives a read job (class ``CLS_HOST_READ``,
+``hz_done`` MEDIA_ERROR and, a cycle later, a ``LOG_POISON_READ`` entry with the unit's LBA on
+``o_log``, and any other entry gives a read job (class ``CLS_HOST_READ``,
 ``NOP_READ``, the entry as PPA, the unit's handle, ``ctx`` a ``read_ctx_t``).
 
 Drop queries
@@ -312,6 +313,9 @@ Ports
    * - ``o_table_full``
      - out
      - Arrivals are held on a full LBA table
+   * - ``o_log_valid``, ``i_log_ready``, ``o_log``
+     - out
+     - Error log port (``log_entry_t``), at most one entry a cycle
 
 .. list-table:: Parameters
    :header-rows: 1

@@ -100,9 +100,9 @@ Block state
      - failed, ``fatal error`` set
 
 ``ENABLE`` is an ordinary bit and may be set before the ready state, which is then passed
-through in one cycle. The failed state is left only by reset. Until power-loss rebuild is
-built, ``mft_rebuild`` answers every REBUILD with a fatal pulse and a LOG_FATAL entry, so
-REBUILD is accepted and ends in the failed state.
+through in one cycle. The failed state is left only by reset. ``o_state`` also tells the
+scheduler and the AXI manager whether the block has left the idle state, since only then do they
+log a stray completion or response.
 
 Counters and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -127,7 +127,9 @@ consecutive places of a 32-entry circular buffer of ``log_entry_t``. Entries bey
 are dropped and counted in ``LOG_LOST``. ``LOG_HEAD0`` to ``LOG_HEAD2`` show the oldest entry and
 read 0 when the log is empty.
 
-The ports of ``SRC_HAZARD``, ``SRC_SCHED`` and ``SRC_AXI`` never carry an entry. The hazard table
-meets no error, the scheduler counts its dropped completions in ``DROPPED_CPL``, and every memory
-client logs its own AXI errors. The block manager logs a failed remap beat and the wear unit a
-failed read-counter beat, both as ``LOG_AXI_ERROR`` with the address.
+Every unit makes at most one entry a cycle on its own port. The hazard table logs each host read
+answered MEDIA_ERROR because of a POISON entry, the scheduler and the AXI manager log the stray
+completions and responses of the current epoch that they drop, and every memory client logs its
+own AXI errors. The block manager logs a failed remap beat and the wear unit a failed
+read-counter beat, both as ``LOG_AXI_ERROR`` with the address. The interface specification's
+Error log section gives the codes, sources and fields.

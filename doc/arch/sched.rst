@@ -18,6 +18,10 @@ and delivery).
      - in
      - ``mft_cfg_t``
      - ``epoch`` and ``age_limit`` are used
+   * - ``i_active``
+     - in
+     - 1
+     - The block has left the idle state
    * - ``i_job_valid``, ``o_job_ready``, ``i_job``
      - in, out, in
      - ``[NUM_SC]``, ``sched_job_t [NUM_SC]``
@@ -42,6 +46,10 @@ and delivery).
      - out
      - 1
      - Event pulses
+   * - ``o_log_valid``, ``i_log_ready``, ``o_log``
+     - out, in, out
+     - ``log_entry_t``
+     - Error log port
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -146,6 +154,12 @@ marks the slot done and writes status, bucket, plane mask and OOB into the chann
 (64 x 138). Any other completion is dropped. Drops of all channels are summed into a counter that
 pulses ``o_ev_dropped_cpl`` once a cycle until it is empty. A completion from before a reset finds
 every slot free and is dropped, whatever its epoch.
+
+A dropped completion whose epoch equals ``cfg.epoch`` while ``i_active`` is high is a stray. Each
+channel has one stray register (valid bit and tag), loaded in the cycle after the check. A
+priority pick takes the lowest channel with a loaded register each cycle and registers a
+``LOG_STRAY_CPL`` entry with the channel and tag on ``o_log``. A stray that finds its channel's
+register still loaded and not taken in that cycle is counted but not logged.
 
 Delivery picks one done slot a cycle, round-robin within each channel and then over channels,
 among slots whose client queue has room. Room is registered from the cycle before and counts a
