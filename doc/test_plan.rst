@@ -65,12 +65,15 @@ seen at the ports.
      - Unknown opcode, zero count, out-of-range LBA and tag in use, each completing with its error
        and changing nothing
    * - poison
-     - SLVERR on mapping reads poisons exactly the waiting LBAs until rewrite or deallocate, and
-       uncorrectable reads and bad OOB give media errors with error log entries
+     - SLVERR on mapping reads poisons exactly the waiting LBAs until rewrite or deallocate, every
+       read of a poisoned LBA is logged, and uncorrectable reads and bad OOB give media errors
+       with error log entries
    * - random
      - Random mixes of all commands with hot-LBA rewrite bursts and host backpressure
    * - drops
-     - Completions with unknown, retired and other-epoch tags, counted and dropped
+     - Completions with unknown, retired and other-epoch tags, counted and dropped, and the log
+       drained during the run: one stray entry for each injected completion and response, with
+       an epoch, channel and source of its own
    * - reset
      - Reset in mid-traffic, stale completions and AXI responses after it, every port used in the
        first cycle after reset, a new epoch, FORMAT and traffic again
@@ -325,6 +328,12 @@ names.
      - The same on plane 1 of channel 0, die 0, whose spare block 1,023 is factory bad and whose
        other spare replaced a factory bad block at FORMAT. The first failure must write ``0xFFFF``
        with no operation on the bad spare.
+   * - ``top_default_err_strays``
+     - ``err_strays``
+     - In a quiet state, an unknown completion, a retired tag, a completion on an unused channel,
+       two completions of two channels in one cycle, and an unknown read and write response.
+       Expects one entry each with the channel and tag or the ID taken from the ports. After a
+       reset, strays of the current epoch in the idle state are counted and not logged.
    * - ``top_default_err_log``
      - ``err_log_overflow``
      - Forty uncorrectable host reads at queue depth one with ``IRQ_ENABLE`` bit 0 set. Expects
@@ -470,11 +479,13 @@ Unit tests
      - Same-LBA mixes with random program-report order, hot-LBA rewrite bursts, a full bucket that
        stalls and resumes, full-size occupancy, and program failures of one write in eight whose
        drop answers are checked against the chain, with the holder, handle and completion
-       of a dropped write only after the unit behind it has committed
+       of a dropped write only after the unit behind it has committed, and reads of poisoned
+       entries, each with one log entry of its LBA
    * - ``xlate``, ``xlate_nocache``
      - Miss merging, held-beat reads after writes, eviction and write-back, SLVERR and other
        errors, back-to-back requests to one beat, walks sent in back-to-back pairs, reset, and
-       the translation and commit rates
+       the translation and commit rates, with no stray entry from the AXI manager for the
+       old-epoch responses after a reset
    * - ``place``
      - Placement, block manager and error handler: stripe and page order, sequence numbers, OOB
        and CRC, acks, reports, handle release, FLUSH, summary staging, valid counts, the readout,
@@ -525,7 +536,9 @@ Unit tests
        count so that the counter carries into and borrows from its high part, saturation at zero,
        free count changes and a reset in mid-traffic
    * - ``sched``
-     - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic
+     - Class priority, aging, per-die limits, tag checks, backpressure and reset in mid-traffic,
+       and a log entry with the channel and tag of every injected completion of the current
+       epoch, except one that follows another on its channel within 20 cycles
    * - ``journal_ckpt``, ``journal_anchor``, ``place_anchor``, ``rebuild_anchor``,
        ``rebuild_meta``, ``rebuild_records``, ``rebuild_load``
      - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the

@@ -278,9 +278,10 @@ void Model::check_read_final(Cmd& c, unsigned status, uint64_t cycle) {
                    u.record == HST_DEALLOCATED ? "returned DEALLOCATED" : "returned data");
     if (u.record == HST_MEDIA_ERROR && expect != HST_MEDIA_ERROR) {
       if (slverr) {
-        // the lookup waited on a beat that answered SLVERR
+        // the lookup waited on a beat that answered SLVERR, and the read of the poison is logged too
         expected_log.push_back(LogEntry{0x02, lba, 0});
-        ++log_total;
+        expected_log.push_back(LogEntry{0x0B, lba, 0});
+        log_total += 2;
         LbaState now = state(lba);
         if (now.kind == u.kind && now.token == u.token) lbas[lba] = LbaState{2, 0};
         poisoned_lbas.insert(lba);
@@ -292,6 +293,10 @@ void Model::check_read_final(Cmd& c, unsigned status, uint64_t cycle) {
         bench_.error("READ tag %u lba %u: MEDIA_ERROR, expected %s", cmd.tag, lba,
                      u.kind == 0 ? "DEALLOCATED" : "its data");
       }
+    } else if (u.record == HST_MEDIA_ERROR && expect == HST_MEDIA_ERROR) {
+      // every read of a poisoned lba is logged
+      expected_log.push_back(LogEntry{0x0B, lba, 0});
+      ++log_total;
     } else if (u.record != 0xFF && u.record != expect) {
       bench_.error("READ tag %u lba %u: unit record %u, expected %s", cmd.tag, lba, u.record,
                    expect == 0xFF ? "data" : expect == HST_DEALLOCATED ? "DEALLOCATED" : "MEDIA_ERROR");

@@ -67,6 +67,22 @@ static_assert(MFT_HST_OK == HST_OK && MFT_HST_DEALLOCATED == HST_DEALLOCATED &&
                   MFT_HST_TAG_IN_USE == HST_TAG_IN_USE && MFT_HST_INTERNAL_ERROR == HST_INTERNAL_ERROR,
               "completion status");
 
+// error log codes and sources, as the interface specification numbers them
+static_assert(MFT_LOG_UNCORRECTABLE_READ == 0x01 && MFT_LOG_POISON == 0x02 && MFT_LOG_AXI_ERROR == 0x03 &&
+                  MFT_LOG_PROGRAM_FAIL == 0x04 && MFT_LOG_ERASE_FAIL == 0x05 && MFT_LOG_BAD_OOB == 0x06 &&
+                  MFT_LOG_PARKED == 0x07 && MFT_LOG_RELOC_UNCORRECTABLE == 0x08 && MFT_LOG_SCAN_SKIP == 0x09 &&
+                  MFT_LOG_REBUILD_ERROR == 0x0A && MFT_LOG_POISON_READ == 0x0B && MFT_LOG_STRAY_CPL == 0x0C &&
+                  MFT_LOG_STRAY_AXI == 0x0D && MFT_LOG_FATAL == 0x80,
+              "error log codes");
+static_assert(MFT_SRC_INTAKE == 0 && MFT_SRC_HAZARD == 1 && MFT_SRC_XLATE == 2 && MFT_SRC_PLACE == 3 &&
+                  MFT_SRC_BLKMGR == 4 && MFT_SRC_GC == 5 && MFT_SRC_WEAR == 6 && MFT_SRC_JOURNAL == 7 &&
+                  MFT_SRC_REBUILD == 8 && MFT_SRC_SCHED == 9 && MFT_SRC_ERRH == 10 && MFT_SRC_AXI == 11,
+              "error log sources");
+static_assert(MFT_LOG_STRAY_CPL_CHANNEL_SHIFT == 16 && MFT_LOG_STRAY_CPL_CHANNEL_MASK == 0xF &&
+                  MFT_LOG_STRAY_CPL_TAG_MASK == 0xFFFF && MFT_LOG_STRAY_AXI_ID_MASK == 0x3FF &&
+                  MFT_LOG_INFO_WRITE == 4 && MFT_LOG_INFO_RESP_MASK == 3,
+              "error log fields");
+
 // Every register the header names is read after reset against the header's value, and every
 // writable field is written with all ones in the idle state, which must read back as the
 // header's mask, and then restored.

@@ -21,6 +21,40 @@ void wait_accepted(Bench& b) {
   b.run_until([&] { return b.host->queue.empty() && b.host->in_flight() > 0; }, 100000, "descriptor acceptance");
 }
 
+// Stray completions and responses of the current epoch each make a log entry. The log is drained
+// as the run goes, every entry checked for its fields, and the totals are compared with the
+// injected deliveries at the end.
+struct StrayLog {
+  uint64_t cpl = 0, axi = 0;
+};
+
+void drain_strays(Bench& b, StrayLog& seen) {
+  unsigned count = b.regs->read(reg::LOG_COUNT) & 63;
+  for (unsigned i = 0; i < count; ++i) {
+    uint32_t h0 = b.regs->read(reg::LOG_HEAD0), h1 = b.regs->read(reg::LOG_HEAD1), h2 = b.regs->read(reg::LOG_HEAD2);
+    b.regs->write(reg::LOG_POP, 1);
+    unsigned code = h0 & 0xFF, source = (h0 >> 8) & 15, info = h0 >> 12;
+    if (code == 0x0C) {
+      unsigned channel = (h2 >> 16) & 15, tag = h2 & 0xFFFF;
+      if (source != 9 || info || h1 || (h2 >> 20) || tag_epoch(uint16_t(tag)) != b.cfg.epoch ||
+          (channel >= b.cfg.channels && channel != 15))
+        b.error("stray completion entry 0x%08x 0x%08x 0x%08x has wrong fields", h0, h1, h2);
+      ++seen.cpl;
+    } else if (code == 0x0D) {
+      if (source != 11 || (info & ~4u) || h1 || (h2 >> 10) || ((h2 >> 6) & 15) != b.cfg.epoch)
+        b.error("stray response entry 0x%08x 0x%08x 0x%08x has wrong fields", h0, h1, h2);
+      ++seen.axi;
+    } else {
+      auto& expected = b.model->expected_log;
+      auto it = std::find_if(expected.begin(), expected.end(), [&](const Model::LogEntry& e) {
+        return e.code == code && e.lba == h1 && e.ppa == h2;
+      });
+      if (it == expected.end()) b.error("unexpected error log entry code 0x%02x lba 0x%08x ppa 0x%08x", code, h1, h2);
+      else expected.erase(it);
+    }
+  }
+}
+
 // random traffic with overlapping ranges and hot-lba rewrite bursts
 struct Traffic {
   unsigned commands = 300;
@@ -28,6 +62,7 @@ struct Traffic {
   uint32_t slot_budget = 3600;
   double p_write = 0.45, p_read = 0.35, p_dealloc = 0.12;
   bool inject_drops = false;
+  StrayLog* strays = nullptr;
 };
 
 void random_traffic(Bench& b, const Traffic& t) {
@@ -94,6 +129,7 @@ void random_traffic(Bench& b, const Traffic& t) {
       }
     }
     b.run(b.range(0, 40));
+    if (t.strays && n % 8 == 7) drain_strays(b, *t.strays);
   }
   wait_idle(b);
 }
@@ -446,14 +482,25 @@ void test_drops(Bench& b) {
   b.bring_up();
   backpressure(b);
   Traffic t;
+  StrayLog strays;
+  uint64_t cpl_base = b.nand->spurious_delivered, axi_base = b.ddr->spurious_delivered;
   t.commands = 250;
   t.inject_drops = true;
+  t.strays = &strays;
   random_traffic(b, t);
   b.settle();
   b.note("dropped: %llu channel completions and %llu AXI responses injected",
          (unsigned long long)b.dropped_cpl_expected(), (unsigned long long)b.dropped_axi_expected());
   if (b.dropped_cpl_expected() < 10 || b.dropped_axi_expected() < 10)
     b.error("too few injected completions to check the drop counters");
+  drain_strays(b, strays);
+  uint64_t cpl_injected = b.nand->spurious_delivered - cpl_base, axi_injected = b.ddr->spurious_delivered - axi_base;
+  if (strays.cpl != cpl_injected || strays.axi != axi_injected)
+    b.error("%llu stray completions and %llu stray responses logged, %llu and %llu injected",
+            (unsigned long long)strays.cpl, (unsigned long long)strays.axi, (unsigned long long)cpl_injected,
+            (unsigned long long)axi_injected);
+  if (b.regs->read64(reg::LOG_LOST) != 0) b.error("stray entries lost to a full log");
+  b.model->log_total += cpl_injected + axi_injected;
   b.check_quiescent("after injected completions");
   b.sweep_reads(0, b.cfg.max_lba, 64);
 }

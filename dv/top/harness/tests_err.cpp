@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "Vmft_top.h"
 #include "tb.h"
 
 namespace {
@@ -1076,6 +1077,90 @@ void test_err_random(Bench& b) {
   b.check_quiescent("after seeded NAND failures");
 }
 
+// Stray channel completions and AXI responses of the current epoch are logged with their channel
+// and tag or their ID, two strays of one cycle on different channels both, and none while the block
+// is idle after a reset. Each injection is delivered in a quiet state, and the harness takes the
+// expected tag or ID from what its own models put on the ports.
+void test_err_strays(Bench& b) {
+  b.bring_up();
+  write_range(b, 0, 64, 8);
+  wait_idle(b);
+  settle(b);
+
+  unsigned watch_channels = 0;
+  bool watch_r = false, watch_b = false;
+  uint64_t nand_spurious = b.nand->spurious_delivered, ddr_spurious = b.ddr->spurious_delivered;
+  std::vector<std::pair<unsigned, uint32_t>> delivered;  // code, log PPA word
+  b.each_cycle = [&] {
+    if (b.in_reset) return;
+    if (b.nand->spurious_delivered != nand_spurious) {
+      for (unsigned c = 0; c < NUM_CHANNELS; ++c)
+        if ((watch_channels >> c & 1) && (b.top->i_ch_cpl_valid >> c & 1)) {
+          uint32_t tag = uint32_t(get_bits(b.top->i_ch_cpl.data(), c * CPL_BITS + 138, 16));
+          delivered.push_back({0x0C, (c << 16) | tag});
+          watch_channels &= ~(1u << c);
+        }
+      nand_spurious = b.nand->spurious_delivered;
+    }
+    if (b.ddr->spurious_delivered != ddr_spurious) {
+      if (watch_r && b.top->i_axi_rvalid) {
+        delivered.push_back({0x0D, uint32_t(b.top->i_axi_rid)});
+        watch_r = false;
+      } else if (watch_b && b.top->i_axi_bvalid) {
+        delivered.push_back({0x0D, uint32_t(b.top->i_axi_bid)});
+        watch_b = false;
+      }
+      ddr_spurious = b.ddr->spurious_delivered;
+    }
+  };
+  auto deliver = [&](const char* what) {
+    b.run_until([&] { return watch_channels == 0 && !watch_r && !watch_b; }, 2000, what);
+    b.run(16);
+  };
+
+  if (!b.nand->inject_unknown(0)) b.error("no free tag for an unknown completion");
+  watch_channels = 1;
+  deliver("unknown completion");
+  if (!b.nand->inject_retired(1)) b.error("no retired tag to repeat");
+  watch_channels = 2;
+  deliver("retired completion");
+  if (!b.nand->inject_unknown(15)) b.error("no free tag for a completion on an unused channel");
+  watch_channels = 1u << 15;
+  deliver("completion on an unused channel");
+  b.nand->inject_unknown(0);
+  b.nand->inject_unknown(1);
+  watch_channels = 3;
+  deliver("two completions in one cycle");
+  b.ddr->inject_unknown_read_response();
+  watch_r = true;
+  deliver("unknown read response");
+  b.ddr->inject_unknown_write_response();
+  watch_b = true;
+  deliver("unknown write response");
+  b.each_cycle = nullptr;
+
+  if (delivered.size() != 7) b.error("%zu of 7 stray completions and responses seen at the ports", delivered.size());
+  for (auto& d : delivered) expect_log(b, d.first, 0, d.second);
+  b.check_quiescent("after stray completions and responses");
+
+  // in the idle state after a reset nothing is logged, whatever the epoch
+  b.reset_block(6);
+  b.cfg.epoch = 0;
+  b.nand->inject_unknown(0);
+  b.ddr->inject_unknown_read_response();
+  b.run(200);
+  uint64_t dropped_cpl = b.regs->read64(reg::DROPPED_CPL), dropped_axi = b.regs->read64(reg::DROPPED_AXI);
+  uint64_t made = b.regs->read64(reg::LOG_ENTRIES);
+  unsigned count = b.regs->read(reg::LOG_COUNT) & 63;
+  if (dropped_cpl != b.dropped_cpl_expected() || dropped_axi != b.dropped_axi_expected())
+    b.error("DROPPED_CPL %llu and DROPPED_AXI %llu in the idle state, expected %llu and %llu",
+            (unsigned long long)dropped_cpl, (unsigned long long)dropped_axi,
+            (unsigned long long)b.dropped_cpl_expected(), (unsigned long long)b.dropped_axi_expected());
+  if (made != 0 || count != 0)
+    b.error("LOG_ENTRIES %llu, LOG_COUNT %u after strays of the current epoch in the idle state, expected none",
+            (unsigned long long)made, count);
+}
+
 }  // namespace
 
 void add_err_tests(std::map<std::string, TestFn>& table) {
@@ -1094,4 +1179,5 @@ void add_err_tests(std::map<std::string, TestFn>& table) {
   table["err_log_overflow"] = test_err_log_overflow;
   table["wear_read_disturb"] = test_wear_read_disturb;
   table["err_random"] = test_err_random;
+  table["err_strays"] = test_err_strays;
 }
