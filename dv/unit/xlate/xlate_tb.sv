@@ -61,16 +61,16 @@ module xlate_tb
   log_entry_t log_entry;
   logic xlate_idle;
 
-  logic [NUM_MC-1:0] mem_rd_req_valid;
-  logic [NUM_MC-1:0] mem_rd_req_ready;
-  mem_rd_req_t [NUM_MC-1:0] mem_rd_req;
-  logic [NUM_MC-1:0] mem_rd_rsp_valid;
-  mem_rd_rsp_t [NUM_MC-1:0] mem_rd_rsp;
-  logic [NUM_MC-1:0] mem_wr_req_valid;
-  logic [NUM_MC-1:0] mem_wr_req_ready;
-  mem_wr_req_t [NUM_MC-1:0] mem_wr_req;
-  logic [NUM_MC-1:0] mem_wr_rsp_valid;
-  mem_wr_rsp_t [NUM_MC-1:0] mem_wr_rsp;
+  logic [NUM_MR-1:0] mem_rd_req_valid;
+  logic [NUM_MR-1:0] mem_rd_req_ready;
+  mem_rd_req_t [NUM_MR-1:0] mem_rd_req;
+  logic [NUM_MR-1:0] mem_rd_rsp_valid;
+  mem_rd_rsp_t [NUM_MR-1:0] mem_rd_rsp;
+  logic [NUM_MW-1:0] mem_wr_req_valid;
+  logic [NUM_MW-1:0] mem_wr_req_ready;
+  mem_wr_req_t [NUM_MW-1:0] mem_wr_req;
+  logic [NUM_MW-1:0] mem_wr_rsp_valid;
+  mem_wr_rsp_t [NUM_MW-1:0] mem_wr_rsp;
 
   logic axi_arvalid;
   logic axi_arready;
@@ -101,6 +101,8 @@ module xlate_tb
   logic [AXI_ID_W-1:0] axi_bid;
   logic [1:0] axi_bresp;
   logic ev_dropped_axi;
+  logic axi_log_valid;
+  log_entry_t axi_log;
 
   mft_xlate #(
       .MAP_CACHE(MAP_CACHE)
@@ -116,16 +118,16 @@ module xlate_tb
       .o_result_valid    (result_valid),
       .i_result_ready    (result_ready),
       .o_result          (result),
-      .o_mem_rd_req_valid(mem_rd_req_valid[MC_XLATE]),
-      .i_mem_rd_req_ready(mem_rd_req_ready[MC_XLATE]),
-      .o_mem_rd_req      (mem_rd_req[MC_XLATE]),
-      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MC_XLATE]),
-      .i_mem_rd_rsp      (mem_rd_rsp[MC_XLATE]),
-      .o_mem_wr_req_valid(mem_wr_req_valid[MC_XLATE]),
-      .i_mem_wr_req_ready(mem_wr_req_ready[MC_XLATE]),
-      .o_mem_wr_req      (mem_wr_req[MC_XLATE]),
-      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MC_XLATE]),
-      .i_mem_wr_rsp      (mem_wr_rsp[MC_XLATE]),
+      .o_mem_rd_req_valid(mem_rd_req_valid[MR_XLATE]),
+      .i_mem_rd_req_ready(mem_rd_req_ready[MR_XLATE]),
+      .o_mem_rd_req      (mem_rd_req[MR_XLATE]),
+      .i_mem_rd_rsp_valid(mem_rd_rsp_valid[MR_XLATE]),
+      .i_mem_rd_rsp      (mem_rd_rsp[MR_XLATE]),
+      .o_mem_wr_req_valid(mem_wr_req_valid[MW_XLATE]),
+      .i_mem_wr_req_ready(mem_wr_req_ready[MW_XLATE]),
+      .o_mem_wr_req      (mem_wr_req[MW_XLATE]),
+      .i_mem_wr_rsp_valid(mem_wr_rsp_valid[MW_XLATE]),
+      .i_mem_wr_rsp      (mem_wr_rsp[MW_XLATE]),
       .o_log_valid       (log_valid),
       .i_log_ready       (log_ready),
       .o_log             (log_entry),
@@ -133,9 +135,12 @@ module xlate_tb
   );
 
   // the other memory clients stay idle
-  for (genvar m = 1; m < NUM_MC; m++) begin : g_idle_clients
+  for (genvar m = 1; m < NUM_MR; m++) begin : g_idle_readers
     assign mem_rd_req_valid[m] = 1'b0;
     assign mem_rd_req[m] = '0;
+  end
+
+  for (genvar m = 1; m < NUM_MW; m++) begin : g_idle_writers
     assign mem_wr_req_valid[m] = 1'b0;
     assign mem_wr_req[m] = '0;
   end
@@ -144,6 +149,7 @@ module xlate_tb
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
+      .i_active          (1'b1),
       .i_mem_rd_req_valid(mem_rd_req_valid),
       .o_mem_rd_req_ready(mem_rd_req_ready),
       .i_mem_rd_req      (mem_rd_req),
@@ -183,7 +189,10 @@ module xlate_tb
       .o_axi_bready      (axi_bready),
       .i_axi_bid         (axi_bid),
       .i_axi_bresp       (axi_bresp),
-      .o_ev_dropped_axi  (ev_dropped_axi)
+      .o_ev_dropped_axi  (ev_dropped_axi),
+      .o_log_valid       (axi_log_valid),
+      .i_log_ready       (rst_n),
+      .o_log             (axi_log)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -924,6 +933,10 @@ module xlate_tb
       end
       if (ev_dropped_axi) begin
         drops_seen++;
+      end
+      if (axi_log_valid) begin
+        fail($sformatf("AXI manager log entry code %0h source %0d ppa %08h, but every dropped response carried an old epoch",
+                       axi_log.code, axi_log.source, axi_log.ppa));
       end
 
       // next requests
