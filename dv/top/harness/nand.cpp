@@ -561,7 +561,7 @@ void Nand::execute(Job& job) {
     }
     case NOP_ERASE: {
       Block& b = block_of(p.channel, p.die, p.plane, p.block);
-      if (!job.stale && bench_.chance(p_erase_fail)) {
+      if (!job.stale && ((fail_erase && fail_erase(job)) || bench_.chance(p_erase_fail))) {
         cpl.status = CST_ERASE_FAIL;
         cpl.plane_mask = 1u << p.plane;
         b.erased = false;

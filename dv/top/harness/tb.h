@@ -371,6 +371,7 @@ class Nand {
   std::function<void(const Job&)> on_accept, on_complete, on_start;
   std::function<void(const Job&, size_t op)> on_landed;  // a slot written whole, also by a torn program
   std::function<unsigned(const Job&)> fail_program;  // plane mask to fail, or 0
+  std::function<bool(const Job&)> fail_erase;        // the erase fails
 
   // power cut: what a torn program leaves in the slot of each operation (0 erased, 1 written,
   // 2 bad OOB, 3 uncorrectable), seeded when not set
