@@ -447,6 +447,16 @@ names.
      - DR-08: a reset of the block alone with NAND jobs and DRAM reads in flight, their
        completions and responses held until REBUILD starts under a new epoch and delivered while
        it runs, then the sweep. Three rounds.
+   * - ``top_default_power_grown_bad``
+     - ``power_grown_bad``
+     - Once a block-remap snapshot can be replayed, ``CKPT_INTERVAL`` is set to 0, and the first
+       ERASE outside superblock 0 fails (first round) or the first host program fails on its
+       first plane (second round). When the journal page holding the block retired or grown bad
+       block record can be replayed, a cut follows within 2,000 cycles, then a rebuild and
+       traffic until the superblock that held the block is programmed again on its die. No
+       PROGRAM may reach the block after the cut, nor an ERASE after an erase failure (a grown bad
+       block is still erased with its superblock). A round counts when no block-remap snapshot
+       page was sent after the failure. Two rounds.
 
 The five counterexamples of the protocol model (Protocol models, Counterexamples and fixes)
 are the cases ``power_second_cut`` (REBUILD_HOLDS_SLOW), ``power_reloc_open``

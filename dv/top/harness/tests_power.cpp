@@ -46,6 +46,7 @@ class Power {
     b.nand->on_complete = nullptr;
     b.nand->on_landed = nullptr;
     b.nand->fail_program = nullptr;
+    b.nand->fail_erase = nullptr;
     b.nand->hold_start = nullptr;
     b.nand->tear_page = nullptr;
     b.ddr->on_write = nullptr;
@@ -81,6 +82,8 @@ class Power {
   // metadata seen on nand
   std::map<unsigned, std::vector<std::pair<uint32_t, uint32_t>>> meta_pages;  // superblock: (generation, page)
   std::map<uint32_t, std::pair<uint32_t, uint32_t>> checkpoints;               // segment: (J, location)
+  uint64_t remap_snapshots = 0;                                                // replayed block-remap snapshot pairs
+  std::vector<uint64_t> remap_records;                                         // replayed grown bad and retired records
   uint32_t newest_generation = 0;
   std::set<unsigned> erase_reported;
 
@@ -464,7 +467,9 @@ class Power {
         }
         checkpoints[uint32_t(record >> 32) & 0xFFFF] = {uint32_t(record), uint32_t(location)};
         ++checkpoint_records;
+        remap_snapshots += ((record >> 32) & 0xFFFF) == 0xFFFE;
       }
+      if (type == 4 || type == 5) remap_records.push_back(record);
       if (type != 0 || page.before_enable) continue;
       uint32_t lba = uint32_t(record);
       size_t k = deallocate_records[lba]++;
@@ -1618,6 +1623,107 @@ void test_power_reset_stale(Bench& b) {
   p.require_hits("power_reset_stale", rounds, "completions and responses of the old epoch delivered during rebuild");
 }
 
+// A block grows bad after the last completed checkpoint round, by an erase failure (first round)
+// or a program failure (second round), and the journal page holding its record can be replayed at
+// the cut. After the rebuild the superblock that held the block is used again. No PROGRAM may reach
+// the block then, nor an ERASE once a spare has replaced it.
+void test_power_grown_bad(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.hot = g.max_lba;
+  mix.read = 0.1;
+  mix.dealloc = 0.02;
+  const unsigned rounds = 2;
+  for (unsigned round = 0; round < rounds; ++round) {
+    bool erase = round == 0, armed = false, cut = false, reused = false;
+    uint64_t last_copy = 0, failed_at = 0;
+    Ppa bad;
+    unsigned sb = 0xFFFF, shown = 0;
+
+    p.accept_hook = [&](const Nand::Job& job) {
+      if (job.op != NOP_PROGRAM && job.op != NOP_ERASE) return;
+      for (const ChOp& op : job.ops) {
+        Oob oob = Oob::from(op.oob);
+        if (job.op == NOP_PROGRAM && !op.pad && oob.kind == KIND_CHECKPOINT && (oob.lba >> 28) == 2) last_copy = b.cycle;
+      }
+      if (!cut) return;
+      Ppa first = Ppa::from(job.ops[0].ppa);
+      if (first.channel != bad.channel || first.die != bad.die) return;
+      for (const ChOp& op : job.ops) {
+        Ppa q = Ppa::from(op.ppa);
+        if (q.plane != bad.plane || q.block != bad.block) continue;
+        if ((job.op == NOP_PROGRAM || erase) && shown++ < 4)
+          b.error("%s of %s after the cut, but block %u of that plane grew bad by a%s failure before it",
+                  job.op == NOP_PROGRAM ? "PROGRAM" : "ERASE", q.str().c_str(), bad.block, erase ? "n erase" : " program");
+        break;
+      }
+      if (job.op == NOP_PROGRAM && !p.in_rebuild && b.model->superblock_of(first) == sb) reused = true;
+    };
+
+    // the failing job, taken once armed
+    b.nand->fail_erase = [&](const Nand::Job& job) {
+      if (!armed || failed_at || !erase) return false;
+      Ppa q = Ppa::from(job.ops[0].ppa);
+      unsigned owner = b.model->superblock_of(q);
+      if (owner == 0 || owner == 0xFFFF) return false;
+      bad = q;
+      sb = owner;
+      failed_at = b.cycle;
+      return true;
+    };
+    b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+      if (!armed || failed_at || erase || !host_program(job)) return 0u;
+      bad = Ppa::from(job.ops[0].ppa);
+      sb = b.model->superblock_of(bad);
+      failed_at = b.cycle;
+      return 1u << bad.plane;
+    };
+
+    // a completed round, then no further copy, so that the last block-remap snapshot comes first
+    p.write_settings();
+    uint64_t snapshots = p.remap_snapshots;
+    p.traffic(mix, [&] { return p.remap_snapshots > snapshots; }, 2000000, "a replayable block-remap snapshot");
+    b.regs->write(reg::CKPT_INTERVAL, 0);
+    p.traffic(mix, nullptr, 30000, "traffic");
+    size_t from = p.remap_records.size();
+    armed = true;
+    p.traffic(mix, [&] { return failed_at != 0; }, 2000000, erase ? "an ERASE outside superblock 0" : "a host program");
+    armed = false;
+    b.note("%s failure of %s in superblock %u at cycle %llu", erase ? "erase" : "program", bad.str().c_str(), sb,
+           (unsigned long long)failed_at);
+
+    // the grown bad block or block retired record of the failure in a replayable page
+    unsigned plane = 4 * (bad.channel * 8 + bad.die) + bad.plane;
+    auto recorded = [&] {
+      for (size_t i = from; i < p.remap_records.size(); ++i) {
+        uint64_t record = p.remap_records[i];
+        unsigned type = unsigned(record >> 56) & 15;
+        bool names = ((record >> 20) & 0x3FF) == sb && ((record >> 10) & 0x1FF) == plane;
+        if (names && (erase ? type == 5 : type == 4 && (record & 0x3FF) == bad.block)) return true;
+      }
+      return false;
+    };
+    p.traffic(mix, recorded, 1000000, "a replayable journal page with the record of the grown bad block");
+    bool before = last_copy < failed_at;
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(1, 2000);
+    p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    cut = true;
+    b.nand->fail_erase = nullptr;
+    b.nand->fail_program = nullptr;
+
+    p.recover("after a grown bad block");
+    p.traffic(mix, [&] { return reused; }, 3000000, "a program of the superblock that held the grown bad block");
+    p.phase(before);
+    p.quiet("grown bad block", {0x04, 0x05});
+    p.accept_hook = nullptr;
+  }
+  p.report("power_grown_bad");
+  p.require_hits("power_grown_bad", rounds, "a grown bad block recorded after the last block-remap snapshot");
+}
+
 }  // namespace
 
 void add_power_tests(std::map<std::string, TestFn>& table) {
@@ -1639,4 +1745,5 @@ void add_power_tests(std::map<std::string, TestFn>& table) {
   table["power_drop_ring"] = test_power_drop_ring;
   table["power_qd1"] = test_power_qd1;
   table["power_reset_stale"] = test_power_reset_stale;
+  table["power_grown_bad"] = test_power_grown_bad;
 }
