@@ -595,52 +595,6 @@ the expected value, updates of one entry keep arrival order, one write per beat 
 read of a beat being written). Each job states its depth. ``make model`` runs the two Murphi
 models described in Protocol models.
 
-Tests still to write
-====================
-
-The tests below wait for units that are not built yet. Each names the case it must show.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Test
-   * - DR-01
-     - Long write run with garbage collection and checkpoint rounds, power cut and rebuild, with an
-       assertion that no superblock of the anchor chain is erased
-   * - DR-03
-     - Power cut between a victim's erase and the next journal program, with deallocates
-       emptying the victim
-   * - DR-04
-     - Checkpoint under writes with the cache built in, power cut after truncation
-   * - DR-05
-     - Power cuts at random cycles around FLUSH completion under random writes
-   * - DR-06, SR-3
-     - The cases of ``err_program_flush`` followed by a power cut before the re-placed program
-   * - DR-07
-     - Metadata program failure, power cut and rebuild
-   * - DR-10
-     - One die held slow so that many host superblocks fill above S_low, then a power cut
-   * - DR-12
-     - Placement-wait measurement with a wear-leveling victim forced in steady state
-   * - DR-14
-     - 80/20 write-amplification comparison between the default build and the build without the
-       split
-   * - DR-13
-     - Selection tree unit test against a reference ranking over time
-   * - SR-1
-     - Power cut during rebuild and again just after it
-   * - SR-2
-     - Power cut after the first relocation groups of a new relocation superblock
-   * - SR-4
-     - An uncorrectable page below flushed data in an open superblock, power cut
-   * - SR-5
-     - Torn metadata group, rebuild, and a second power cut
-   * - Targets
-     - 200 power cuts at seeded cycles
-   * - Corner cases
-     - Power cut during a checkpoint
-
 Cover points
 ============
 
