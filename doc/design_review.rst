@@ -25,7 +25,7 @@ not pass yet says so, and its reason stands in the known-issues list.
        only by journal truncation.
      - Top-level test ``top_default_power_anchor_chain`` (case ``power_anchor_chain``), with the
        check of every metadata superblock erase against the durable checkpoint records that all
-       power-loss tests run. Does not pass yet.
+       power-loss tests run.
    * - DR-02
      - A read translated to a victim waits on a busy die while a deallocate empties the victim,
        and the erase overtakes the read.
@@ -48,7 +48,7 @@ not pass yet says so, and its reason stands in the known-issues list.
      - Data loss after power loss
      - The copy waits for responses to every table write issued before the walk ended.
      - Top-level test ``top_default_power_truncation`` (case ``power_truncation``): checkpoints
-       under hot rewrites with the cache, power cut after truncation. Does not pass yet.
+       under hot rewrites with the cache, power cut after truncation.
    * - DR-05
      - A unit counted as committed before its delta reaches staging lets a page header's S_low
        pass a record that lands in a later page.
@@ -66,8 +66,7 @@ not pass yet says so, and its reason stands in the known-issues list.
        re-placed slots go into a group sealed at once.
      - Unit test ``place``: program failures on random planes under FLUSH, with S_low checked
        against every uncommitted unit, which passes. Top-level test ``top_default_power_drop_ring``
-       (case ``power_drop_ring``): program failure under an outstanding FLUSH, then power cut. It
-       does not pass yet.
+       (case ``power_drop_ring``): program failure under an outstanding FLUSH, then power cut.
    * - DR-07
      - A metadata program failure leaves a hole in the journal pages, and rebuild stops at the
        first unwritten page of the failed plane.
@@ -75,7 +74,7 @@ not pass yet says so, and its reason stands in the known-issues list.
      - Rebuild reads each metadata superblock to its written end and indexes pages by number.
      - Top-level test ``top_default_power_meta_fail`` (case ``power_meta_fail``): metadata
        program failure, power cut, rebuild, with the check that the first journal page of the new
-       generation is the first page missing on NAND. Does not pass yet.
+       generation is the first page missing on NAND.
    * - DR-08
      - A completion or AXI response from before a reset matches a new request with the same tag
        or ID.
@@ -95,9 +94,9 @@ not pass yet says so, and its reason stands in the known-issues list.
      - Any wait on a durable page forces it, and the next host superblock is taken a stripe early.
      - Case ``basic`` of the top-level tests: write, then read and FLUSH right after FORMAT,
        under the cycle watchdog. Top-level test ``top_default_power_qd1`` (case ``power_qd1``):
-       the same at queue depth one across four host superblocks and after a rebuild, which does
-       not pass yet. Unit test ``journal``: every naming, barrier and forced page is answered
-       under sparse traffic only because the page it waits for is sealed on demand.
+       the same at queue depth one across four host superblocks and after a rebuild. Unit test
+       ``journal``: every naming, barrier and forced page is answered under sparse traffic only
+       because the page it waits for is sealed on demand.
    * - DR-10
      - A slow last group of one superblock while two more fill above S_low needs more scan-set
        places than the plan allowed.
@@ -107,8 +106,7 @@ not pass yet says so, and its reason stands in the known-issues list.
        are taken, and no page drops a superblock before S_low passes its close stamp. Top-level
        test ``top_default_power_slow_die`` (case ``power_slow_die``): one die held slow, nine host
        superblocks programmed past it, power cut, with the check of the last replayable journal
-       page's scan set that every power-loss test makes at a cut. The unit test passes. The
-       top-level test does not pass yet.
+       page's scan set that every power-loss test makes at a cut.
    * - DR-11
      - A rewrite of a hot LBA waits for the earlier write's program and commit.
      - Placement wait target missed
@@ -163,7 +161,7 @@ not pass yet says so, and its reason stands in the known-issues list.
      - Flushed write lost
      - A dropped slot keeps its ring place until the unit that replaces it has committed.
      - Top-level test ``top_default_power_drop_ring`` (case ``power_drop_ring``): program failure
-       of a superseded write under FLUSH, then power cut. Does not pass yet.
+       of a superseded write under FLUSH, then power cut.
    * - SR-4
      - The recovery scan stops at the first unreadable page and misses later flushed writes.
      - Flushed write lost
@@ -171,8 +169,7 @@ not pass yet says so, and its reason stands in the known-issues list.
      - Unit test ``rebuild_power`` (unreadable slots below later writes of the scan set, every slot
        read to the end of its block), which passes. Top-level test
        ``top_default_power_unreadable`` (case ``power_unreadable``): uncorrectable page below
-       flushed data in its block, power cut, and a LOG_SCAN_SKIP entry for that page. It does not
-       pass yet.
+       flushed data in its block, power cut, and a LOG_SCAN_SKIP entry for that page.
    * - SR-5
      - A torn metadata group leaves readable pages past a hole, and a restarted numbering mixes
        old and new pages at the next rebuild.
