@@ -455,8 +455,10 @@ names.
        block record can be replayed, a cut follows within 2,000 cycles, then a rebuild and
        traffic until the superblock that held the block is programmed again on its die. No
        PROGRAM may reach the block after the cut, nor an ERASE after an erase failure (a grown bad
-       block is still erased with its superblock). A round counts when no block-remap snapshot
-       page was sent after the failure. Two rounds.
+       block is still erased with its superblock). After the erase failure a second ERASE on the
+       same plane then fails, and its block retired record must name a spare that no superblock
+       held at the cut, or none when no such spare is left. A round counts when no block-remap
+       snapshot page was sent after the failure. Two rounds.
 
 The five counterexamples of the protocol model (Protocol models, Counterexamples and fixes)
 are the cases ``power_second_cut`` (REBUILD_HOLDS_SLOW), ``power_reloc_open``

@@ -1696,17 +1696,26 @@ void test_power_grown_bad(Bench& b) {
 
     // the grown bad block or block retired record of the failure in a replayable page
     unsigned plane = 4 * (bad.channel * 8 + bad.die) + bad.plane;
-    auto recorded = [&] {
-      for (size_t i = from; i < p.remap_records.size(); ++i) {
+    auto recorded = [&](size_t since, unsigned owner) {
+      for (size_t i = since; i < p.remap_records.size(); ++i) {
         uint64_t record = p.remap_records[i];
         unsigned type = unsigned(record >> 56) & 15;
-        bool names = ((record >> 20) & 0x3FF) == sb && ((record >> 10) & 0x1FF) == plane;
+        bool names = ((record >> 20) & 0x3FF) == owner && ((record >> 10) & 0x1FF) == plane;
         if (names && (erase ? type == 5 : type == 4 && (record & 0x3FF) == bad.block)) return true;
       }
       return false;
     };
-    p.traffic(mix, recorded, 1000000, "a replayable journal page with the record of the grown bad block");
+    p.traffic(mix, [&] { return recorded(from, sb); }, 1000000,
+              "a replayable journal page with the record of the grown bad block");
     bool before = last_copy < failed_at;
+    auto remap_entry = [&](unsigned n) {
+      uint16_t value = 0xFFFF;
+      b.ddr->read_bytes(b.cfg.region_base + 4096ull * b.cfg.remap_page + 2ull * (512ull * n + plane),
+                        reinterpret_cast<uint8_t*>(&value), 2);
+      return value;
+    };
+    std::vector<uint16_t> at_cut;
+    for (unsigned n = 0; n < g.superblocks; ++n) at_cut.push_back(remap_entry(n));
     p.armed = true;
     p.cut_at = b.cycle + b.range(1, 2000);
     p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
@@ -1715,6 +1724,41 @@ void test_power_grown_bad(Bench& b) {
     b.nand->fail_program = nullptr;
 
     p.recover("after a grown bad block");
+    b.note("superblock %u reads SB_STATE 0x%x after the rebuild", sb, sb_state(b, sb));
+
+    // A second erase failure on the plane must take a spare that no superblock held at the cut, or
+    // none when every spare is taken, so the spare map must follow the replayed records too. It comes
+    // before the wait for reuse, which the second failure does not need.
+    if (erase) {
+      std::set<unsigned> spares;
+      for (unsigned k = 0; k < b.cfg.spares; ++k)
+        if (!b.cfg.factory_bad.count({plane, 1023 - k}) && 1023 - k != bad.block) spares.insert(1023 - k);
+      for (uint16_t entry : at_cut)
+        if (entry != 0xFFFF) spares.erase(entry & 0x3FF);
+      unsigned second = 0xFFFF;
+      b.nand->fail_erase = [&](const Nand::Job& job) {
+        Ppa q = Ppa::from(job.ops[0].ppa);
+        if (second != 0xFFFF || q.channel != bad.channel || q.die != bad.die || q.plane != bad.plane) return false;
+        unsigned owner = b.model->superblock_of(q);
+        if (owner == 0 || owner == sb || owner == 0xFFFF) return false;
+        second = owner;
+        return true;
+      };
+      size_t since = p.remap_records.size();
+      p.traffic(mix, [&] { return second != 0xFFFF; }, 2000000, "a second ERASE on the plane of the failed block");
+      b.nand->fail_erase = nullptr;
+      p.traffic(mix, [&] { return recorded(since, second); }, 1000000,
+                "a replayable journal page with the record of the second erase failure");
+      uint16_t entry = remap_entry(second);
+      std::string free_list;
+      for (unsigned block : spares) free_list += " " + std::to_string(block);
+      if (spares.empty() ? entry != 0xFFFF : !spares.count(entry))
+        b.error("after the rebuild an erase failure in superblock %u on the plane of %s left remap entry 0x%04x, "
+                "while the free spares of the plane at the cut were:%s",
+                second, bad.str().c_str(), entry, spares.empty() ? " none" : free_list.c_str());
+    }
+
+    // a superblock retired after an erase failure is back in the free pool once its spare is written
     p.traffic(mix, [&] { return reused; }, 3000000, "a program of the superblock that held the grown bad block");
     p.phase(before);
     p.quiet("grown bad block", {0x04, 0x05});
