@@ -229,8 +229,8 @@ Channels between units
    * - metadata slots, stream done
      - journal, place / place, journal
      - ``stream_slot_t`` / ``stream_done_t``
-     - valid/ready both ways. Stream metadata, kind journal or checkpoint, merged with the
-       relocation slots at the top. One metadata group in flight at a time.
+     - valid/ready both ways. Stream metadata, kind journal, checkpoint or anchor, on a port of
+       placement apart from the relocation slots. One metadata group in flight at a time.
    * - metadata seal
      - journal, place
      - pulse

@@ -17,10 +17,15 @@ module mft_place_core
     input  logic        i_host_hold,
     output logic        o_host_placed,
 
-    // relocation and metadata slots
-    input  logic         i_stream_valid,
-    output logic         o_stream_ready,
-    input  stream_slot_t i_stream,
+    // relocation slots
+    input  logic         i_reloc_valid,
+    output logic         o_reloc_ready,
+    input  stream_slot_t i_reloc,
+
+    // metadata and anchor slots
+    input  logic         i_meta_valid,
+    output logic         o_meta_ready,
+    input  stream_slot_t i_meta,
 
     // re-placed slots of failed groups
     input  logic          i_replace_valid,
@@ -168,13 +173,17 @@ module mft_place_core
   logic host_dealloc;
   logic [STREAM_W-1:0] host_stream;
   logic host_go;
-  logic stream_go;
+  logic reloc_go;
+  logic meta_go;
   logic [STREAM_W-1:0] replace_s;
   logic replace_go;
   logic replace_en;
   logic prefer_stream_r;
   logic host_en;
+  logic reloc_en;
+  logic meta_en;
   logic stream_en;
+  stream_slot_t stream_slot;
   logic dealloc_en;
   logic slot_en;
   logic [STREAM_W-1:0] slot_s;
@@ -188,10 +197,10 @@ module mft_place_core
   ppa_t anchor_ppa;
   die_blocks_t anchor_blocks;
 
-  assign stream_anchor = i_stream.kind == KIND_ANCHOR;
+  assign stream_anchor = i_meta.kind == KIND_ANCHOR;
   assign anchor_ok = pool_ok[STREAM_META] && i_stage_ready && i_anchor_ready;
-  assign anchor_en = stream_en && stream_anchor;
-  assign anchor_ppa = ppa_t'(i_stream.aux);
+  assign anchor_en = meta_en && stream_anchor;
+  assign anchor_ppa = ppa_t'(i_meta.aux);
 
   always_comb begin
     anchor_blocks = '0;
@@ -233,29 +242,38 @@ module mft_place_core
   assign host_stream = i_host.cold ? STREAM_W'(STREAM_COLD) : STREAM_W'(STREAM_HOT);
   assign host_go = i_host_valid && !init_r && (host_dealloc ? (i_hold_ready && i_report_ready) :
       (!i_host_hold && new_ok[host_stream] && (i_host.unit.fua || ack_ready)));
-  assign stream_go = i_stream_valid && !init_r &&
-      (stream_anchor ? anchor_ok : new_ok[i_stream.stream]);
+  assign reloc_go = i_reloc_valid && !init_r && new_ok[STREAM_RELOC];
+  assign meta_go = i_meta_valid && !init_r && (stream_anchor ? anchor_ok : new_ok[STREAM_META]);
   assign replace_s = i_replace.stream;
   assign replace_go = i_replace_valid && !init_r && replace_ok[replace_s];
   assign replace_en = !maint_en && replace_go;
-  assign host_en = !maint_en && !replace_go && host_go && (!stream_go || !prefer_stream_r);
-  assign stream_en = !maint_en && !replace_go && stream_go && !host_en;
+
+  // Metadata slots go ahead of host and relocation slots, because a relocation superblock is
+  // named only once a journal page is durable, and the journal sends at most one group at a time.
+  assign meta_en = !maint_en && !replace_go && meta_go;
+  assign host_en = !maint_en && !replace_go && !meta_go && host_go && (!reloc_go || !prefer_stream_r);
+  assign reloc_en = !maint_en && !replace_go && !meta_go && reloc_go && !host_en;
+  assign stream_en = reloc_en || meta_en;
+  assign stream_slot = meta_en ? i_meta : i_reloc;
   assign dealloc_en = host_en && host_dealloc;
-  assign slot_en = (host_en && !host_dealloc) || (stream_en && !stream_anchor) || replace_en;
-  assign slot_s = replace_en ? replace_s : stream_en ? i_stream.stream : host_stream;
+  assign slot_en = (host_en && !host_dealloc) || reloc_en || (meta_en && !stream_anchor) ||
+      replace_en;
+  assign slot_s = replace_en ? replace_s : reloc_en ? STREAM_W'(STREAM_RELOC) :
+      meta_en ? STREAM_W'(STREAM_META) : host_stream;
   assign o_host_ready = host_en;
   assign o_host_placed = host_en && !host_dealloc;
-  assign o_stream_ready = stream_en;
+  assign o_reloc_ready = reloc_en;
+  assign o_meta_ready = meta_en;
   assign o_replace_ready = replace_en;
 
   always_comb begin
     if (replace_en) begin
       slot_data = i_replace.slot;
     end else if (stream_en) begin
-      slot_data.kind = i_stream.kind;
-      slot_data.lba = i_stream.lba;
-      slot_data.handle = i_stream.handle;
-      slot_data.aux = i_stream.aux;
+      slot_data.kind = stream_slot.kind;
+      slot_data.lba = stream_slot.lba;
+      slot_data.handle = stream_slot.handle;
+      slot_data.aux = stream_slot.aux;
     end else begin
       slot_data.kind = KIND_DATA;
       slot_data.lba = i_host.unit.lba;
@@ -267,7 +285,7 @@ module mft_place_core
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prefer_stream_r <= 1'b0;
-    end else if (host_en || stream_en) begin
+    end else if (host_en || reloc_en) begin
       prefer_stream_r <= host_en;
     end
   end
@@ -440,8 +458,11 @@ module mft_place_core
     if (i_host_valid && !host_dealloc) begin
       demand[host_stream] = 1'b1;
     end
-    if (i_stream_valid && !stream_anchor) begin
-      demand[i_stream.stream] = 1'b1;
+    if (i_reloc_valid) begin
+      demand[STREAM_RELOC] = 1'b1;
+    end
+    if (i_meta_valid && !stream_anchor) begin
+      demand[STREAM_META] = 1'b1;
     end
     if (i_replace_valid) begin
       demand[replace_s] = 1'b1;
@@ -620,12 +641,12 @@ module mft_place_core
   assign o_seal_pending = seal_req_r[1:0];
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, anchor_ppa.slot};
+  assign unused_inputs = ^{i_cfg, anchor_ppa.slot, stream_slot.stream};
 
   // checks
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {maint_en, host_en, stream_en, replace_en}
+      {maint_en, host_en, reloc_en, meta_en, replace_en}
   ));
   a_replace_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -641,10 +662,12 @@ module mft_place_core
   a_holder_on_seal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hold_valid |-> i_hold_ready && i_report_ready);
-  a_stream_port_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stream_valid |-> !is_host(
-      i_stream.stream
-  ));
+  a_reloc_port_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reloc_valid |-> i_reloc.stream == STREAM_RELOC);
+  a_meta_port_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_meta_valid |-> i_meta.stream == STREAM_META);
   a_fill_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_en |-> slot_fill < fill_t'(SLOTS_PER_GROUP));
   a_host_held :
@@ -652,10 +675,15 @@ module mft_place_core
       i_host_valid && !o_host_ready |=> i_host_valid && $stable(
       i_host
   ));
-  a_stream_held :
+  a_reloc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_stream_valid && !o_stream_ready |=> i_stream_valid && $stable(
-      i_stream
+      i_reloc_valid && !o_reloc_ready |=> i_reloc_valid && $stable(
+      i_reloc
+  ));
+  a_meta_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_meta_valid && !o_meta_ready |=> i_meta_valid && $stable(
+      i_meta
   ));
   a_seal_reset_value :
   assert property (@(posedge i_clk) !i_rst_n |=> o_seal_pending == '0);

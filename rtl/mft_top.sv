@@ -276,9 +276,6 @@ module mft_top
   seq_t durable_slow;
 
   // garbage collection
-  logic stream_slot_valid;
-  logic stream_slot_ready;
-  mft_place_pkg::stream_slot_t stream_slot;
   logic stream_done_valid;
   logic stream_done_ready;
   mft_place_pkg::stream_done_t stream_done;
@@ -565,9 +562,12 @@ module mft_top
       .i_punit               (punit),
       .i_host_hold           (host_hold),
       .o_host_placed         (host_placed),
-      .i_stream_slot_valid   (stream_slot_valid),
-      .o_stream_slot_ready   (stream_slot_ready),
-      .i_stream_slot         (stream_slot),
+      .i_reloc_slot_valid    (reloc_slot_valid),
+      .o_reloc_slot_ready    (reloc_slot_ready),
+      .i_reloc_slot          (reloc_slot),
+      .i_meta_slot_valid     (meta_slot_valid),
+      .o_meta_slot_ready     (meta_slot_ready),
+      .i_meta_slot           (meta_slot),
       .o_stream_done_valid   (stream_done_valid),
       .i_stream_done_ready   (stream_done_ready),
       .o_stream_done         (stream_done),
@@ -1170,43 +1170,6 @@ module mft_top
   assign format_push_ready = push_pick == PUSH_FORMAT && pool_push_ready;
   assign errh_push_ready = push_pick == PUSH_ERRH && pool_push_ready;
   assign trunc_push_ready = push_pick == PUSH_TRUNC && pool_push_ready;
-
-  // stream slots of the collector and the journal
-  // Whole slots alternate between the two sources, and the grant is held while the chosen slot
-  // waits so that placement sees a stable payload.
-  logic slot_pick_meta;
-  logic slot_last_meta_r;
-  logic slot_hold_r;
-  logic slot_hold_meta_r;
-
-  always_comb begin
-    if (slot_hold_r) begin
-      slot_pick_meta = slot_hold_meta_r;
-    end else if (reloc_slot_valid && meta_slot_valid) begin
-      slot_pick_meta = !slot_last_meta_r;
-    end else begin
-      slot_pick_meta = meta_slot_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_last_meta_r <= 1'b0;
-      slot_hold_r <= 1'b0;
-      slot_hold_meta_r <= 1'b0;
-    end else begin
-      slot_hold_r <= stream_slot_valid && !stream_slot_ready;
-      slot_hold_meta_r <= slot_pick_meta;
-      if (stream_slot_valid && stream_slot_ready) begin
-        slot_last_meta_r <= slot_pick_meta;
-      end
-    end
-  end
-
-  assign stream_slot_valid = slot_pick_meta ? meta_slot_valid : reloc_slot_valid;
-  assign stream_slot = slot_pick_meta ? meta_slot : reloc_slot;
-  assign meta_slot_ready = slot_pick_meta && stream_slot_ready;
-  assign reloc_slot_ready = !slot_pick_meta && stream_slot_ready;
 
   // completions go back by stream
   assign meta_done_valid = stream_done_valid && stream_done.stream == STREAM_META;

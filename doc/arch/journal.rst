@@ -364,8 +364,8 @@ Besides the channels of the unit list, ``mft_journal`` has these ports.
      - out
      - Error log, source ``SRC_JOURNAL``
 
-At the top the metadata slots are merged with the collector's relocation slots into placement's
-stream slot port, whole slots by round robin, with the grant held while the chosen slot waits.
+The metadata slots go to a port of placement of their own, apart from the collector's relocation
+slots, so a relocation slot waiting for its superblock never holds back a journal page.
 Placement's stream done port is routed by the stream of each completion: metadata to the journal,
 relocation to the collector.
 

@@ -153,7 +153,7 @@ The next superblock is taken only once the queue is empty.
      - Completions of journal pages and checkpoint pages (``jmeta_done_t``), valid only
    * - ``o_slot_*``, ``i_slot_done_*``
      - out, in
-     - Anchor slot (``stream_slot_t``) to placement's stream slot port, and its completion
+     - Anchor slot (``stream_slot_t``) to placement's metadata slot port, and its completion
    * - ``o_job_*``, ``i_done_*``
      - out, in
      - Erase jobs on ``SC_JOURNAL``, anchor erases with ``ctx`` bit 31 set

@@ -100,8 +100,15 @@ Every cycle the core runs one event, picked in this order:
 1. A stream event, lowest stream first: a requested seal of its open group, the next summary
    group of its summary stripe, a die passed over, or the change to its next superblock.
 2. A re-placed slot of a failed group (see ``mft_errh``).
-3. A host unit from the classifier or a slot from the relocation and metadata port, alternating
-   when both can go.
+3. A slot from the metadata port.
+4. A host unit from the classifier or a slot from the relocation port, alternating when both can
+   go.
+
+The relocation and metadata slots have ports of their own, and each goes whenever its own
+stream can take it. A relocation slot that waits for its stream's first superblock therefore
+never holds back a metadata slot, which matters because the relocation superblock is named only
+once a journal page is durable. Metadata slots go first because the journal keeps at most one
+metadata group in flight, so they cannot starve the other sources.
 
 A slot either fills the open group of its stream or opens a group at the cursor (taking a
 buffer and the prefetched block list in the same cycle) and then advances the cursor. A slot
@@ -269,9 +276,13 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - Port
      - Dir
      - Meaning
-   * - ``i_stream_slot_*``
+   * - ``i_reloc_slot_*``
      - in
-     - Relocation and metadata slots (``stream_slot_t``: stream, kind, LBA, handle, aux), valid/ready
+     - Relocation slots of the collector (``stream_slot_t``: stream, kind, LBA, handle, aux),
+       valid/ready
+   * - ``i_meta_slot_*``
+     - in
+     - Metadata and anchor slots of the journal (``stream_slot_t``), valid/ready
    * - ``o_stream_done_*``
      - out
      - Their completions with the programmed PPA (``stream_done_t``), valid/ready. ``failed`` is set
