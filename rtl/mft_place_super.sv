@@ -115,11 +115,14 @@ module mft_place_super
   logic [1:0] pend_stream;
   logic meta_named;
 
+  // A request is made only when blkmgr can answer it and its name request has room, so that an
+  // allocation never holds the single request slot while the metadata stream needs a superblock.
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       want_sb[s] = ((!cur_valid_r[s] && i_demand[s]) ||
           (cur_valid_r[s] && !next_valid_r[s] && near_end[s])) &&
-          (!is_host(STREAM_W'(s)) || i_free_count > i_cfg.reserve);
+          (is_host(STREAM_W'(s)) ? i_free_count > i_cfg.reserve : i_free_count != '0) &&
+          (STREAM_W'(s) == STREAM_W'(STREAM_META) || (name_ready && pend_ready));
     end
     alloc_pick = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -132,8 +135,8 @@ module mft_place_super
   assign alloc_load = !alloc_busy_r && want_sb != '0 && !i_init;
   assign o_sb_alloc_req_valid = alloc_req_r;
   assign o_sb_alloc_req = stream_e'(alloc_stream_r);
-  assign o_sb_alloc_rsp_ready = alloc_busy_r && !alloc_req_r && event_ready && name_ready &&
-      pend_ready && !i_switch_valid;
+  assign o_sb_alloc_rsp_ready = alloc_busy_r && !alloc_req_r && event_ready &&
+      (alloc_stream_r == STREAM_W'(STREAM_META) || (name_ready && pend_ready)) && !i_switch_valid;
   assign alloc_take = i_sb_alloc_rsp_valid && o_sb_alloc_rsp_ready;
 
   always_ff @(posedge i_clk) begin

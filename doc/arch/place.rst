@@ -134,9 +134,13 @@ the last one it changes to the next superblock and sends the close event (stamp:
 head). A stream asks blkmgr for its next superblock when the cursor enters the last data stripe,
 so the data stream does not wait at the change. The first superblock of a stream is taken when
 its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
-and blkmgr refuses it otherwise, so host placement stops at the reserve. On every allocation
-the core sends the open event (stamp: the sequence head) and, for a host or relocation stream,
-a naming request to the journal.
+and blkmgr refuses it otherwise, so host placement stops at the reserve. The relocation and
+metadata streams ask only while the pool is not empty. One allocation is in progress at a time,
+so a request is made only when blkmgr can answer it and, for a host or relocation stream, when
+the naming queue has room for its request. An allocation waiting on the journal for naming room
+would otherwise keep the metadata stream from the superblock that the journal needs. On every
+allocation the core sends the open event (stamp: the sequence head) and, for a host or
+relocation stream, a naming request to the journal.
 
 The sequence counter starts at 1 after reset and is loaded by ``i_seq_set`` (format or rebuild).
 
