@@ -245,6 +245,11 @@ Channels between units
      - ``jgen_t`` / none
      - valid/ready. The start is taken only before the first record. The hold end is answered
        once the page holding the last record before it is durable.
+   * - format anchor
+     - rebuild, journal / journal, rebuild
+     - pulse / pulse
+     - Start of the first anchor record once FORMAT's erases and repairs have ended. FORMAT ends
+       at the anchor's generation done pulse of that record, or fails at its failure pulse.
    * - journal barrier
      - gc, journal / journal, gc
      - none

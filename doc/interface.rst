@@ -868,15 +868,21 @@ remap must name both. An anchor record is one metadata group of one plane: wordl
 block (pages ``3w`` to ``3w + 2``), with the record in slot 0 of page ``3w`` and pads in the other
 11 slots. Its OOB has stream metadata, kind anchor and the anchor number in ``lba``.
 
-Records go to the wordlines of one block in order. The first record after FORMAT erases block A
-and goes to its wordline 0. When the block in use is full (``GEO_PAGES / 3`` records), and for the
-first record after a rebuild, the other block is erased and written from wordline 0, so the
-newest record of the old block stands until the new block holds one. Each record takes the next
-anchor number, starting at 1 after FORMAT and at one above the newest record after a rebuild.
+Records go to the wordlines of one block in order. The first record after FORMAT is written by
+FORMAT itself, after its last erase and replacement. It erases block A, goes to its wordline 0,
+and lists generation 0 with first page 0, oldest live J 0 and an empty chain. When the block in
+use is full (``GEO_PAGES / 3`` records), and for the first record after a rebuild, the other block
+is erased and written from wordline 0, so the newest record of the old block stands until the new
+block holds one. Each record takes the next anchor number, starting at 1 after FORMAT and at one
+above the newest record after a rebuild.
 
 Rebuild finds the newest record by reading slot 0 of page ``3w`` of every wordline of both blocks:
 the newest is the trusted anchor slot with the highest anchor number whose page has the magic and
-a good CRC. A torn or failed record is skipped, and the next lower one stands.
+a good CRC. A torn or failed record is skipped, and the next lower one stands. A rebuild from the
+record of FORMAT finds no journal page, so afterwards every LBA reads as deallocated and every
+superblock other than superblock 0 that has a block is free. A REBUILD that finds no record at
+all ends in the failed state, because the drive was never formatted or power was cut before
+FORMAT ended.
 
 .. list-table:: Anchor page (little-endian 64-bit words)
    :header-rows: 1
@@ -1280,8 +1286,10 @@ only in the idle state, so exactly one of them runs after each reset. FORMAT wri
 UNMAPPED to every table entry below ``MAX_LBA``, erases every block that the block remap names
 for superblocks 1 to ``GEO_SUPERBLOCKS`` - 1, replaces every block whose erase failed as the
 error handler does (Error handler), fills the free pool with the superblocks that have at least
-one block, and ends in the ready state with ``format done`` set once every replacement is
-written.
+one block, and then writes the first anchor record (Anchor). It ends in the ready state with
+``format done`` set once every replacement is written and that record has been programmed, so a
+REBUILD after a power cut at any later point finds the record. FORMAT ends in the failed state
+with a LOG_FATAL entry when the block remap does not name both anchor blocks.
 
 REBUILD reads the block remap to find the blocks of the anchor, the metadata chain and the scan
 set, and DRAM holds nothing useful after a power cut. Before REBUILD, firmware must therefore

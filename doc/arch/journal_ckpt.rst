@@ -132,12 +132,17 @@ The next superblock is taken only once the queue is empty.
      - Meaning
    * - ``i_format_valid``, ``i_format_generation``
      - in
-     - Pulse after FORMAT. The lists become one generation at page 0 and an empty chain, and the
-       first record erases block A.
+     - Pulse once FORMAT's erases and repairs have ended. The lists become one generation at page
+       0 and an empty chain, and the first record erases block A. Its completion pulses
+       ``o_gen_done``, which ends FORMAT.
    * - ``i_load_valid``, ``i_load``
      - in
      - Rebuild's load of the newest record (``anchor_load_t``): the state first (anchor number,
        block, first page of the new generation), then generations and chain entries oldest first
+   * - ``o_fail``
+     - out
+     - Pulse when the remap read of the anchor blocks is answered other than OKAY or does not name
+       both blocks. The unit logs LOG_FATAL and writes no record until the next FORMAT or load.
    * - ``i_gen_*``, ``o_gen_done``
      - in, out
      - A new generation (number, first page), valid/ready, and a pulse once a record holds it
@@ -502,7 +507,9 @@ Verification
        truncation only of superblocks whose pages are all below the oldest live J and never of
        one the newest record lists, erases of exactly the remap's present blocks, failed erases
        each reported in completion order and their superblock retired after its last failure
-       instead of pushed, a reset and a load from rebuild
+       instead of pushed, a reset and a load from rebuild, the first record after FORMAT (one
+       generation at page 0, an empty chain) and its generation done pulse, and a remap that names
+       no anchor block (failure pulse and LOG_FATAL, no erase and no record)
    * - ``place_anchor``
      - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
        OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is

@@ -81,6 +81,11 @@ new generation to the journal.
      - out
      - 1, ``seq_t``
      - Sequence restart of placement, valid only
+   * - ``o_anchor_format_valid``, ``i_anchor_fail``
+     - out, in
+     - 1
+     - Start of the first anchor record after FORMAT, and the anchor's pulse that the remap names
+       no anchor block
    * - ``o_jrestart_valid``, ``o_jrestart_oldest``
      - out
      - 1, ``jpage_t``
@@ -92,7 +97,8 @@ new generation to the journal.
    * - ``o_anchor_gen_*``, ``i_anchor_gen_ready``, ``i_anchor_gen_done``
      - out, in, in
      -
-     - New generation (number, first page) for the anchor, and the pulse once a record holds it
+     - New generation (number, first page) for the anchor, and the pulse once a record holds it.
+       During FORMAT the pulse confirms the first record.
    * - ``o_gen_valid``, ``i_gen_ready``, ``o_gen``
      - out, in, out
      - 1, 1, ``jgen_t``
@@ -213,9 +219,15 @@ the failures of its superblock. The error handler replaces each failed block and
 retired superblock into the free pool (see ``mft_errh``). ``o_spare_busy`` is high from the start
 of a format while the count RAM is cleared or the remap reader and plane walk are active, and for
 four cycles after, so that the last reverse spare table write has reached the spare map before
-the error handler queries it. ``o_format_done`` pulses when every
-table write has its response, every superblock is finished, the FIFO and the report register are
-empty and ``i_repair_busy`` is low.
+the error handler queries it.
+
+FORMAT ends with the first anchor record. When every table write has its response, every
+superblock is finished, the FIFO and the report register are empty and ``i_repair_busy`` is low,
+``o_anchor_format_valid`` pulses and the journal's anchor writes its record (generation 0 at page
+0, empty chain). ``o_format_done`` pulses in the cycle after ``i_anchor_gen_done``. Because the
+record is started only after the last erase and repair, an anchor on NAND always follows a
+finished format. An ``i_anchor_fail`` pulse instead gives a fatal pulse, and the anchor makes the
+LOG_FATAL entry. While FORMAT runs, ``i_anchor_gen_done`` is not passed to ``mft_rebuild_seq``.
 
 Valid-count recount
 ~~~~~~~~~~~~~~~~~~~
@@ -585,5 +597,6 @@ Errors
 An erase completion with any status other than clean or corrected is logged as LOG_ERASE_FAIL
 with the block's PPA and repaired by the error handler as described under Format. A write
 response other than OKAY, or a remap read answered other than OKAY, lets the format run to its
-end and then replaces the done pulse with a fatal pulse and a LOG_FATAL entry. The beat of a
-failed remap read is taken as all planes absent, so no block it names is erased.
+end and then replaces the anchor record and the done pulse with a fatal pulse and a LOG_FATAL
+entry. The beat of a failed remap read is taken as all planes absent, so no block it names is
+erased.
