@@ -541,7 +541,10 @@ Unit tests
        pool, erase failures each reported in completion order with its superblock retired after
        its last failure and never pushed, no done while the error handler is busy, remap read
        and table write errors, the wait for the block manager's
-       clearing sweep, and the erase rate at full width. The recount walk: LBA order, every LBA
+       clearing sweep, and the erase rate at full width. The anchor record of FORMAT: started once,
+       only after every table write, erase and repair has ended, never after a remap read or table
+       write error, a generation done pulse before the start ignored, done only after the
+       anchor's pulse, and the anchor's failure pulse ending FORMAT in a fatal error. The recount walk: LBA order, every LBA
        once, the 64-LBA window with answers held back, the start handshake and reset in a walk.
    * - ``rebuild_power``
      - Rebuild steps 4 to 6 with the translation engine, against a model of the NAND image, the

@@ -56,6 +56,8 @@ module mft_journal
 
     // format and rebuild
     input  logic                      i_format_done,
+    input  logic                      i_anchor_format_valid,
+    output logic                      o_anchor_fail,
     input  logic                      i_run,
     input  logic                      i_restart_valid,
     input  jpage_t                    i_restart_oldest,
@@ -295,10 +297,11 @@ module mft_journal
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_cfg               (i_cfg),
-      .i_format_valid      (i_format_done),
+      .i_format_valid      (i_anchor_format_valid),
       .i_format_generation (generation),
       .i_load_valid        (i_anchor_load_valid),
       .i_load              (i_anchor_load),
+      .o_fail              (o_anchor_fail),
       .i_gen_valid         (i_anchor_gen_valid),
       .o_gen_ready         (o_anchor_gen_ready),
       .i_gen_generation    (i_anchor_gen_generation),

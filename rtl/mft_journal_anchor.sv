@@ -10,10 +10,11 @@ module mft_journal_anchor
     input mft_cfg_t i_cfg,
 
     // starts after FORMAT and rebuild
-    input logic                      i_format_valid,
-    input logic         [JGEN_W-1:0] i_format_generation,
-    input logic                      i_load_valid,
-    input anchor_load_t              i_load,
+    input  logic                      i_format_valid,
+    input  logic         [JGEN_W-1:0] i_format_generation,
+    input  logic                      i_load_valid,
+    input  anchor_load_t              i_load,
+    output logic                      o_fail,
 
     // rebuild generations
     input  logic                i_gen_valid,
@@ -315,7 +316,8 @@ module mft_journal_anchor
         end
       end
 
-      // FORMAT empties both lists, the first record goes to block A after its erase
+      // FORMAT empties both lists. The first record goes to block A after its erase, and its
+      // generation done pulse ends FORMAT.
       if (i_format_valid) begin
         state_r <= AN_BLOCKS;
         gen_generation_r[0] <= i_format_generation;
@@ -330,7 +332,7 @@ module mft_journal_anchor
         need_erase_r <= 1'b1;
         number_r <= '0;
         dirty_r <= 1'b1;
-        gen_pending_r <= 1'b0;
+        gen_pending_r <= 1'b1;
         trunc_pending_r <= 1'b0;
         handoff_r <= 1'b0;
         named_ptr_r <= '0;
@@ -435,6 +437,7 @@ module mft_journal_anchor
   assign blocks_done = state_r == AN_BLOCKS && anchor_rd_rsp;
   assign blocks_ok = i_mem_rd_rsp.resp == AXI_RESP_OKAY && entry_a[ENTRY_BITS-1:BLOCK_W] == '0 &&
       entry_b[ENTRY_BITS-1:BLOCK_W] == '0;
+  assign o_fail = blocks_done && !blocks_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -80,6 +80,8 @@ module mft_rebuild
     output seq_t        o_seq_set,
 
     // journal hand-over
+    output logic                      o_anchor_format_valid,
+    input  logic                      i_anchor_fail,
     output logic                      o_jrestart_valid,
     output jpage_t                    o_jrestart_oldest,
     output logic                      o_anchor_load_valid,
@@ -124,6 +126,8 @@ module mft_rebuild
   logic zero_geometry_r;
   logic finish;
   logic end_error;
+  logic anchor_wait_r;
+  logic format_gen_done;
 
   // table writer
   logic [BEAT_W-1:0] beats_total_r;
@@ -489,13 +493,28 @@ module mft_rebuild
       && erases_done && free_empty && !fail_valid_r && !i_repair_busy;
   assign end_error = write_error_r || remap_read_error;
 
+  // The first anchor record is written only once every erase and repair has ended, so an anchor
+  // on NAND shows a finished format. FORMAT is done when that record has been programmed.
+  assign o_anchor_format_valid = finish && !end_error;
+  assign format_gen_done = anchor_wait_r && i_anchor_gen_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      anchor_wait_r <= 1'b0;
+    end else if (o_anchor_format_valid) begin
+      anchor_wait_r <= 1'b1;
+    end else if (format_gen_done || i_anchor_fail) begin
+      anchor_wait_r <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_format_done <= 1'b0;
       fatal_r <= 1'b0;
     end else begin
-      o_format_done <= finish && !end_error;
-      fatal_r <= (finish && end_error) || seq_fatal;
+      o_format_done <= format_gen_done;
+      fatal_r <= (finish && end_error) || (anchor_wait_r && i_anchor_fail) || seq_fatal;
     end
   end
 
@@ -580,7 +599,7 @@ module mft_rebuild
       .i_anchor_gen_ready     (i_anchor_gen_ready),
       .o_anchor_gen_generation(o_anchor_gen_generation),
       .o_anchor_gen_page      (o_anchor_gen_page),
-      .i_anchor_gen_done      (i_anchor_gen_done),
+      .i_anchor_gen_done      (i_anchor_gen_done && rebuild_mode_r),
       .o_gen_valid            (o_gen_valid),
       .i_gen_ready            (i_gen_ready),
       .o_gen                  (o_gen),
@@ -684,12 +703,16 @@ module mft_rebuild
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       m_valid_r && !m_post_r && count_old.posted |-> count_old.left > 0);
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_format_start |-> !running_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_format_start |-> !running_r && !anchor_wait_r);
   a_one_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_format_start && rebuild_mode_r) && !(i_rebuild_start && running_r));
   a_spares_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spares_mode_r |-> !seq_rd_valid);
+  a_anchor_wait_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) anchor_wait_r |-> !running_r &&
+      !rebuild_mode_r);
   a_log_free_on_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (finish && end_error) |-> !log_valid_r || i_log_ready);

@@ -114,6 +114,8 @@ module mft_top
   logic running;
   logic format_start;
   logic format_done;
+  logic anchor_format_valid;
+  logic anchor_fail;
   logic rebuild_start;
   logic rebuild_done;
   logic rb_restore_valid;
@@ -1063,6 +1065,8 @@ module mft_top
       .i_meta_done            (stream_done),
       .o_seal_meta            (seal_meta),
       .i_format_done          (format_done),
+      .i_anchor_format_valid  (anchor_format_valid),
+      .o_anchor_fail          (anchor_fail),
       .i_run                  (running),
       .i_restart_valid        (rb_jrestart_valid),
       .i_restart_oldest       (rb_jrestart_oldest),
@@ -1299,6 +1303,8 @@ module mft_top
       .o_restore            (rb_restore),
       .o_seq_set_valid      (rb_seq_set_valid),
       .o_seq_set            (rb_seq_set),
+      .o_anchor_format_valid(anchor_format_valid),
+      .i_anchor_fail        (anchor_fail),
       .o_jrestart_valid     (rb_jrestart_valid),
       .o_jrestart_oldest    (rb_jrestart_oldest),
       .o_anchor_load_valid  (rb_anchor_load_valid),

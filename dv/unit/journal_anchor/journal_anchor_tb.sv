@@ -70,6 +70,7 @@ module journal_anchor_tb;
   logic log_ready;
   log_entry_t log_entry;
   logic busy;
+  logic anchor_fail;
 
   mft_journal_anchor u_dut (
       .i_clk               (clk),
@@ -79,6 +80,7 @@ module journal_anchor_tb;
       .i_format_generation (format_generation),
       .i_load_valid        (load_valid),
       .i_load              (load),
+      .o_fail              (anchor_fail),
       .i_gen_valid         (gen_valid),
       .o_gen_ready         (gen_ready),
       .i_gen_generation    (gen_generation),
@@ -180,6 +182,10 @@ module journal_anchor_tb;
   longint gen_hist_page[$];
   int gens_done;
   bit pending_gen;
+  int fails;
+  int fatal_logs;
+  int erase_logs;
+  int slots_sent;
 
   // newest completed record, decoded
   bit have_record;
@@ -587,9 +593,18 @@ module journal_anchor_tb;
             record_gen_pages[$] != gen_hist_page[$]) begin
           fail("generation done before an anchor records it");
         end
+        if (!pending_gen) fail("generation done without a generation waiting");
         gens_done++;
         pending_gen = 1'b0;
       end
+
+      if (anchor_fail) fails++;
+      if (log_valid && log_ready) begin
+        if (log_entry.code == LOG_FATAL && log_entry.source == SRC_JOURNAL) fatal_logs++;
+        else if (log_entry.code == LOG_ERASE_FAIL && log_entry.source == SRC_JOURNAL) erase_logs++;
+        else fail("unexpected log entry");
+      end
+      if (slot_valid && slot_ready) slots_sent++;
 
       if (push_valid && push_ready) begin
         int sb;
@@ -673,9 +688,19 @@ module journal_anchor_tb;
     oldest_live = '0;
     waiting_name = 1'b0;
     format_generation = JGEN_W'(generation);
+    pending_gen = 1'b1;
     format_valid = 1'b1;
     @(negedge clk);
     format_valid = 1'b0;
+  endtask
+
+  // FORMAT ends with the generation done pulse of its first record, which lists the format's
+  // generation at page 0 and no superblock
+  task automatic wait_format_record();
+    while (pending_gen && cycle < CYCLE_LIMIT) @(posedge clk);
+    if (records == 0 || record_chain.size() != 0 || record_gens.size() != 1 ||
+        record_gen_pages[0] != 0)
+      fail("the first record after FORMAT is not an empty chain with one generation at page 0");
   endtask
 
   task automatic wait_cycles(input int n);
@@ -744,10 +769,15 @@ module journal_anchor_tb;
     failures = 0;
     retirements = 0;
     gens_done = 0;
+    fails = 0;
+    fatal_logs = 0;
+    erase_logs = 0;
+    slots_sent = 0;
     do_reset();
 
     // after FORMAT: chain growth, names, truncation and block switches
     start_format(5);
+    wait_format_record();
     first_superblock();
     wait_cycles(60000);
 
@@ -818,13 +848,31 @@ module journal_anchor_tb;
 
     stream_on = 1'b0;
     wait_cycles(2000);
+
+    // a remap that names no anchor block on plane 0 fails FORMAT's record before any erase
+    do_reset();
+    remap[0] = 16'hFFFF;
+    begin
+      int slots_before;
+      int records_before;
+      slots_before = slots_sent;
+      records_before = records;
+      start_format(9);
+      wait_cycles(3000);
+      if (fails != 1 || fatal_logs != 1) fail("missing anchor block not reported");
+      if (slots_sent != slots_before || records != records_before || job_q.size() != 0)
+        fail("anchor written without its blocks");
+      if (gens_done != 4) fail("generation done without an anchor record");
+    end
+    remap[0] = 16'(BLOCK_A);
+
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached");
     if (truncations < 3) fail("too few truncations");
     if (failures == 0) fail("no truncation erase failed");
     if (retirements == 0) fail("no superblock was retired after a failed erase");
     if (write_errors == 0) fail("no anchor write failed");
     if (names < 5) fail("too few names");
-    if (gens_done != 3) fail("a generation start was not recorded");
+    if (gens_done != 4) fail("a generation start was not recorded");
     if (named_upto != opened.size()) fail("an opened superblock was never named");
     $display("records %0d, names %0d, truncations %0d, failed %0d, retired %0d, generations %0d",
              records, names, truncations, failures, retirements, gens_done);

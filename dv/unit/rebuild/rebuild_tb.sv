@@ -66,6 +66,9 @@ module rebuild_tb;
   erase_report_t report;
   logic repair_busy;
   logic spare_busy;
+  logic anchor_format_valid;
+  logic anchor_gen_done;
+  logic anchor_fail;
 
   mft_rebuild #(
       .SPARE_SLOTS(SPARE_SLOTS)
@@ -123,6 +126,8 @@ module rebuild_tb;
       .o_restore            (),
       .o_seq_set_valid      (),
       .o_seq_set            (),
+      .o_anchor_format_valid(anchor_format_valid),
+      .i_anchor_fail        (anchor_fail),
       .o_jrestart_valid     (),
       .o_jrestart_oldest    (),
       .o_anchor_load_valid  (),
@@ -131,7 +136,7 @@ module rebuild_tb;
       .i_anchor_gen_ready   (1'b0),
       .o_anchor_gen_generation(),
       .o_anchor_gen_page    (),
-      .i_anchor_gen_done    (1'b0),
+      .i_anchor_gen_done    (anchor_gen_done),
       .o_gen_valid          (),
       .i_gen_ready          (1'b0),
       .o_gen                (),
@@ -161,6 +166,9 @@ module rebuild_tb;
   int read_delay;
   int xrsp_delay;
   int xrsp_slow_pct;
+  int anchor_delay;
+  bit anchor_refuse;
+  longint stray_anchor_cycle;
 
   // block remap in the DRAM model, 16 bits per (superblock, plane)
   logic [15:0] remap[int];
@@ -198,6 +206,11 @@ module rebuild_tb;
   longint rd_rsp_due[$];
   mem_rd_req_t rd_rsp_req[$];
   bit init_seen_low;
+
+  // the journal's anchor: the first record after FORMAT, answered after a delay
+  int anchor_starts;
+  longint anchor_due;
+  bit anchor_answered;
 
   // walk books
   longint walk_issued;
@@ -440,6 +453,25 @@ module rebuild_tb;
         end
       end
 
+      // The anchor record starts only when every table write is answered, every erase has
+      // completed and been reported, and the error handler is idle. Done follows its answer.
+      if (format_done && !anchor_answered) fail("format done before the anchor record completed");
+      if (fatal && anchor_starts != 0 && !anchor_answered)
+        fail("fatal end before the anchor answered");
+      if (anchor_format_valid) begin
+        anchor_starts++;
+        if (anchor_starts > 1) fail("anchor record started twice in one format");
+        if (rsp_due.size() != 0) fail("anchor record started with table writes unanswered");
+        if (job_order.size() != 0 || job_q.size() != 0 || done_q.size() != 0)
+          fail("anchor record started with erases outstanding");
+        if (failure_q.size() != 0 || repair_busy)
+          fail("anchor record started while failures were being repaired");
+        anchor_due = cycle + 1 + delay(anchor_delay);
+      end
+      if ((anchor_gen_done || anchor_fail) && cycle != stray_anchor_cycle) begin
+        anchor_answered = 1'b1;
+      end
+
       if (log_valid && log_ready) begin
         if (log_entry.code == LOG_ERASE_FAIL && log_entry.source == SRC_REBUILD) fail_logs++;
         else if (log_entry.code == LOG_FATAL && log_entry.source == SRC_REBUILD) fatal_logs++;
@@ -517,6 +549,15 @@ module rebuild_tb;
     report_ready = ($urandom % 3) != 0;
     repair_busy = repair_left > 0;
     log_ready = ($urandom % 2) != 0;
+    anchor_gen_done = 1'b0;
+    anchor_fail = 1'b0;
+    if (anchor_due >= 0 && anchor_due <= cycle) begin
+      anchor_gen_done = !anchor_refuse;
+      anchor_fail = anchor_refuse;
+      anchor_due = -1;
+    end else if (cycle == stray_anchor_cycle) begin
+      anchor_gen_done = 1'b1;
+    end
     rd_ready = (reads_out < READ_QUOTA) && (($urandom % 4) != 0);
     xreq_ready = ($urandom % 5) != 0;
     rsp_valid = 1'b0;
@@ -592,6 +633,9 @@ module rebuild_tb;
     first_job_cycle = -1;
     last_job_cycle = -1;
     init_seen_low = 1'b0;
+    anchor_starts = 0;
+    anchor_due = -1;
+    anchor_answered = 1'b0;
   endtask
 
   // the plane walk of the specification: superblock, then plane, then die, channel fastest
@@ -743,6 +787,7 @@ module rebuild_tb;
     reads_out = 0;
     walk_lba_q.delete();
     walk_due_q.delete();
+    anchor_due = -1;
     rst_n = 1'b1;
   endtask
 
@@ -792,6 +837,9 @@ module rebuild_tb;
     read_delay = 150;
     xrsp_delay = 30;
     xrsp_slow_pct = 0;
+    anchor_delay = 400;
+    anchor_refuse = 1'b0;
+    stray_anchor_cycle = -10;
     reads_out = 0;
     walk_issued = -1;
     walk_low = 0;
@@ -805,10 +853,13 @@ module rebuild_tb;
     // every block good, no spare rows
     geo_spares = 0;
     bad_spare_pct = 0;
+    // with a generation done pulse of the anchor before FORMAT has asked for its record
     make_remap(9, 0, 0, 0);
+    stray_anchor_cycle = cycle + 60;
     run_format(2, 3, 9, 1001, 0);
     check_format(2, 3, 9, 1001);
     if (dones != 1 || fatals != 0 || fail_logs != 0) fail("clean format did not end with one done");
+    if (anchor_starts != 1) fail("clean format did not start the anchor record");
 
     // spares, absent planes, stray entries and a superblock with no block, while the block
     // manager still clears its tables, and the rows of six spares of which a quarter are bad
@@ -819,6 +870,7 @@ module rebuild_tb;
     check_format(3, 6, 12, 64);
     if (!init_seen_low) fail("the block manager's sweep was not modelled");
     if (dones != 1 || fatals != 0) fail("format with a remap did not end with one done");
+    if (anchor_starts != 1) fail("format with a remap did not start the anchor record");
 
     // erase failures are logged, reported one by one and retire their superblock
     fail_rate = 5;
@@ -827,6 +879,7 @@ module rebuild_tb;
     check_format(3, 2, 12, 64);
     if (dones != 1 || fatals != 0) fail("format with erase failures did not end with one done");
     if (fail_logs == 0 || fail_logs != failed_erases) fail("erase failures not logged one by one");
+    if (anchor_starts != 1) fail("format with erase failures did not start the anchor record");
     fail_rate = 0;
 
     // full width: one erase a cycle once the first superblock is read
@@ -846,6 +899,7 @@ module rebuild_tb;
     check_format(4, 5, 5, 40);
     if (dones != 0 || fatals != 1 || fatal_logs != 1)
       fail("remap read error did not end in a fatal error");
+    if (anchor_starts != 0) fail("anchor record started after a remap read error");
     bad_beat.delete();
 
     // a failed table write ends the format with a fatal error
@@ -854,7 +908,17 @@ module rebuild_tb;
     run_format(1, 1, 3, 40, 0);
     if (dones != 0 || fatals != 1 || fatal_logs != 1)
       fail("table write error did not end in a fatal error");
+    if (anchor_starts != 0) fail("anchor record started after a table write error");
     inject_write_error = 1'b0;
+
+    // the remap names no anchor block: the anchor logs the fatal entry, FORMAT ends failed
+    anchor_refuse = 1'b1;
+    make_remap(4, 0, 0, 0);
+    run_format(2, 2, 4, 80, 0);
+    check_format(2, 2, 4, 80);
+    if (dones != 0 || fatals != 1 || fatal_logs != 0 || anchor_starts != 1)
+      fail("an anchor that can not be written did not end FORMAT in a fatal error");
+    anchor_refuse = 1'b0;
 
     // reset in the middle of a format, then a full one
     clear_books();
