@@ -566,8 +566,9 @@ Unit tests
        restore in order against the model's superblock states and capacities, no UPDATE during
        the restores, the hold end after the last UPDATE, the recount, one done pulse after all of
        them, the table against the model, a reset in the chain read, backpressure on every port,
-       an SLVERR on a scan array read logged as a rebuild error, no page since J, and no anchor
-       record (failed state and LOG_FATAL)
+       an SLVERR on a scan array read logged as a rebuild error of steps 4 to 6, an SLVERR on a
+       remap read of the reverse spare table rewrite logged as a rebuild error of step 3, no page
+       since J, and no anchor record (failed state and LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
        erase and parked records among others, absent planes and superblocks without a plane, the

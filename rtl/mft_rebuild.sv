@@ -583,6 +583,7 @@ module mft_rebuild
       .i_xrsp_valid           (i_xrsp_valid),
       .o_spares_start         (spares_start),
       .i_spares_busy          (spares_mode_r),
+      .i_spares_error         (remap_read_error),
       .o_recount_valid        (seq_recount_valid),
       .i_recount_taken        (walk_start),
       .i_recount_done         (i_recount_done),

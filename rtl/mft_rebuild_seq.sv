@@ -45,6 +45,7 @@ module mft_rebuild_seq
     // reverse spare table from the loaded block remap
     output logic o_spares_start,
     input  logic i_spares_busy,
+    input  logic i_spares_error,
 
     // recount walk of step 7
     output logic o_recount_valid,
@@ -390,6 +391,10 @@ module mft_rebuild_seq
         errors_r[ERR_META] <= 1'b1;
       end
       if (records_done && records_error || load_done && load_error) begin
+        errors_r[ERR_SEGMENTS] <= 1'b1;
+      end
+      // the spare table rewrite reads the block remap that step 3 loaded, so it reports as step 3
+      if (phase_r == PH_SPARES && !spares_started_r && !i_spares_busy && i_spares_error) begin
         errors_r[ERR_SEGMENTS] <= 1'b1;
       end
       if (power_done && power_error) begin

@@ -370,9 +370,26 @@ End and errors
 
 ``o_rebuild_done`` pulses when step 7 has ended and the rebuild's log entry, if any, has been
 taken, so ``ENABLE`` can be set only after every record of step 6 is durable. An error flag of
-any step (the chain read, the record pass, the segment load, steps 4 to 6 or the superblock
-states) does not stop the rebuild. The steps run to their end, and one ``LOG_REBUILD_ERROR``
-entry gives the steps that reported an error as a mask in its LBA field (bit n for step n). Only
+any step (the chain read, the record pass, the segment load, the reverse spare table rewrite,
+steps 4 to 6 or the superblock states) does not stop the rebuild. The steps run to their end, and
+one ``LOG_REBUILD_ERROR`` entry gives the steps that reported an error as a mask in its LBA field
+(bit n for step n).
+
+.. list-table:: Mask bits of ``LOG_REBUILD_ERROR``
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+   * - 2
+     - The chain read of step 2
+   * - 3
+     - The record pass and the segment load of step 3, and a remap read of the reverse spare table
+       rewrite answered other than OKAY, since that rewrite reads the block remap that step 3
+       loaded. The planes of such a beat get no reverse spare table write.
+   * - 4
+     - Steps 4 to 6 (``o_error`` of ``mft_rebuild_power``)
+   * - 7
+     - The superblock states Only
 an anchor search that finds no record ends the rebuild in the failed state, with ``o_fatal`` and
 a ``LOG_FATAL`` entry instead of the done pulse.
 

@@ -19,7 +19,7 @@ module rebuild_seq_tb;
   localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h01_2340_0000;
   localparam int HANDLE_BASE = 32'h0001_0000;
   localparam int TABLE_PAGE = 0;
-  localparam int REMAP_PAGE = 16;
+  localparam int REMAP_PAGE = 400;
   localparam int REBUILD_PAGE = 32;
   localparam int JOURNAL_PAGE = 20000;
   localparam int ARRAY_PAGE = REBUILD_PAGE + 72;
@@ -168,6 +168,8 @@ module rebuild_seq_tb;
       .o_restore              (restore),
       .o_seq_set_valid        (seq_set_valid),
       .o_seq_set              (seq_set),
+      .o_anchor_format_valid  (),
+      .i_anchor_fail          (1'b0),
       .o_jrestart_valid       (jrestart_valid),
       .o_jrestart_oldest      (jrestart_oldest),
       .o_anchor_load_valid    (anchor_load_valid),
@@ -264,6 +266,7 @@ module rebuild_seq_tb;
   anchor_load_t expected_loads[$];
   bit no_pages;
   bit slverr_pending;
+  bit spare_slverr_pending;
 
   // expected results
   longint best_seq[int];
@@ -411,7 +414,10 @@ module rebuild_seq_tb;
 
     // one superblock with no plane present
     for (int p = 0; p < planes_n * 128; p++) remap[(SUPERBLOCKS-1)*NUM_PLANES+p] = 16'hFFFF;
-    for (int sb = 0; sb < superblocks_n; sb++) begin
+
+    // the rows of the spare blocks, each naming its own block, as firmware writes them
+    for (int sb = 0; sb < BLOCKS_PER_PLANE; sb++) begin
+      if (sb >= superblocks_n && sb < FIRST_SPARE) continue;
       for (int b = 0; b < beats_n / 4; b++) begin
         logic [AXI_DATA_W-1:0] d;
         for (int i = 0; i < slots_n * 4; i++) d[16*i+:16] = remap_entry(sb, 16 * b + i);
@@ -419,6 +425,10 @@ module rebuild_seq_tb;
       end
     end
   endtask
+
+  function automatic bit spare_row(input longint a);
+    return a >= remap_base() + 1024 * FIRST_SPARE && a < remap_base() + 1024 * BLOCKS_PER_PLANE;
+  endfunction
 
   // host slots of the scan set, deallocates among them, around S_low
   task automatic build_scan(input int places);
@@ -789,7 +799,7 @@ module rebuild_seq_tb;
   endtask
 
   function automatic bit read_allowed(input longint a);
-    return (a >= remap_base() && a < remap_base() + 1024 * SUPERBLOCKS)
+    return (a >= remap_base() && a < remap_base() + 1024 * SUPERBLOCKS) || spare_row(a)
         || (a >= page_base(REBUILD_PAGE) && a < page_base(ARRAY_PAGE) + 8 * SCAN_ENTRIES)
         || (a >= page_base(JOURNAL_PAGE + ANCHOR_PAGE) && a < page_base(JOURNAL_PAGE + ANCHOR_PAGE + 1));
   endfunction
@@ -831,6 +841,10 @@ module rebuild_seq_tb;
               && a < page_base(ARRAY_PAGE) + 8 * SCAN_ENTRIES && rd_req[k].tag < 8'h40) begin
             p.rsp.resp = AXI_RESP_SLVERR;
             slverr_pending = 0;
+          end
+          if (k == 0 && spare_slverr_pending && spare_row(a)) begin
+            p.rsp.resp = AXI_RESP_SLVERR;
+            spare_slverr_pending = 0;
           end
           rd_q[k].push_back(p);
         end
@@ -1167,6 +1181,7 @@ module rebuild_seq_tb;
     beats_n = 128;
     max_lba_n = MAX_LBA;
     slverr_pending = 0;
+    spare_slverr_pending = 0;
     no_pages = 0;
     ready_pct = 80;
     cfg = '0;
@@ -1214,6 +1229,14 @@ module rebuild_seq_tb;
     start_run();
     finish_run("scan array read error", 32'h10, 0);
     if (slverr_pending) fail("no scan array read met the injected error");
+
+    // an SLVERR on a remap read of the spare table rewrite is logged as an error of step 3
+    do_reset();
+    build_image(0, 4, 1500);
+    spare_slverr_pending = 1;
+    start_run();
+    finish_run("spare table rewrite read error", 32'h08, 1);
+    if (spare_slverr_pending) fail("no spare table rewrite read met the injected error");
 
     // no page since J: steps 4 to 6 are skipped, S_low is 1 and the restart is above the anchor groups
     do_reset();
