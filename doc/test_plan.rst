@@ -566,7 +566,10 @@ Unit tests
        pool, erase failures each reported in completion order with its superblock retired after
        its last failure and never pushed, no done while the error handler is busy, remap read
        and table write errors, the wait for the block manager's
-       clearing sweep, and the erase rate at full width. The recount walk: LBA order, every LBA
+       clearing sweep, and the erase rate at full width. The anchor record of FORMAT: started once,
+       only after every table write, erase and repair has ended, never after a remap read or table
+       write error, a generation done pulse before the start ignored, done only after the
+       anchor's pulse, and the anchor's failure pulse ending FORMAT in a fatal error. The recount walk: LBA order, every LBA
        once, the 64-LBA window with answers held back, the start handshake and reset in a walk.
    * - ``rebuild_power``
      - Rebuild steps 4 to 6 with the translation engine, against a model of the NAND image, the
@@ -588,8 +591,9 @@ Unit tests
        restore in order against the model's superblock states and capacities, no UPDATE during
        the restores, the hold end after the last UPDATE, the recount, one done pulse after all of
        them, the table against the model, a reset in the chain read, backpressure on every port,
-       an SLVERR on a scan array read logged as a rebuild error, no page since J, and no anchor
-       record (failed state and LOG_FATAL)
+       an SLVERR on a scan array read logged as a rebuild error of steps 4 to 6, an SLVERR on a
+       remap read of the reverse spare table rewrite logged as a rebuild error of step 3, no page
+       since J, and no anchor record (failed state and LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
        erase and parked records among others, absent planes and superblocks without a plane, the
