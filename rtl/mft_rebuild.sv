@@ -230,6 +230,19 @@ module mft_rebuild
   logic seq_log_valid;
   log_entry_t seq_log;
 
+  // reverse spare table writes of the spare walk and of replay
+  logic remap_spare_valid;
+  logic [DIE_ID_W+PLANE_W-1:0] remap_spare_plane;
+  logic [SPARE_W-1:0] remap_spare_index;
+  logic remap_spare_used;
+  sb_t remap_spare_sb;
+  logic seq_spare_valid;
+  logic [DIE_ID_W+PLANE_W-1:0] seq_spare_plane;
+  logic [SPARE_W-1:0] seq_spare_index;
+  logic seq_spare_used;
+  sb_t seq_spare_sb;
+  logic seq_spare_hold;
+
   assign table_base = i_cfg.region_base + {i_cfg.table_page[AXI_ADDR_W-13:0], 12'd0};
 
   // start, finish
@@ -325,12 +338,19 @@ module mft_rebuild
       .i_post_ready      (post_ready || spares_mode_r),
       .o_post_sb         (post_sb),
       .o_post_blocks     (post_blocks),
-      .o_spare_wr_valid  (o_spare_wr_valid),
-      .o_spare_wr_plane  (o_spare_wr_plane),
-      .o_spare_wr_index  (o_spare_wr_index),
-      .o_spare_wr_used   (o_spare_wr_used),
-      .o_spare_wr_sb     (o_spare_wr_sb)
+      .o_spare_wr_valid  (remap_spare_valid),
+      .o_spare_wr_plane  (remap_spare_plane),
+      .o_spare_wr_index  (remap_spare_index),
+      .o_spare_wr_used   (remap_spare_used),
+      .o_spare_wr_sb     (remap_spare_sb)
   );
+
+  // the spare walk has ended before replay writes spares of its own
+  assign o_spare_wr_valid = remap_spare_valid || seq_spare_valid;
+  assign o_spare_wr_plane = seq_spare_valid ? seq_spare_plane : remap_spare_plane;
+  assign o_spare_wr_index = seq_spare_valid ? seq_spare_index : remap_spare_index;
+  assign o_spare_wr_used = seq_spare_valid ? seq_spare_used : remap_spare_used;
+  assign o_spare_wr_sb = seq_spare_valid ? seq_spare_sb : remap_spare_sb;
 
   // erase completions and posts share one read-modify-write of the count RAM, posts first
   assign update_room = running_r && !clearing_r && (free_count <= FREE_COUNT_W'(FREE_DEPTH - 2));
@@ -466,7 +486,7 @@ module mft_rebuild
   logic [SPARE_DELAY-1:0] spare_busy_r;
   logic spare_walk;
 
-  assign spare_walk = running_r && (clearing_r || remap_active);
+  assign spare_walk = running_r && (clearing_r || remap_active) || seq_spare_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -533,7 +553,8 @@ module mft_rebuild
   mft_rebuild_seq #(
       .SCAN_ENTRIES(SCAN_ENTRIES),
       .SCAN_DEPTH  (SCAN_DEPTH),
-      .ORDER_DEPTH (ORDER_DEPTH)
+      .ORDER_DEPTH (ORDER_DEPTH),
+      .SPARE_SLOTS (SPARE_SLOTS)
   ) u_seq (
       .i_clk                  (i_clk),
       .i_rst_n                (i_rst_n),
@@ -564,6 +585,12 @@ module mft_rebuild
       .i_xrsp_valid           (i_xrsp_valid),
       .o_spares_start         (spares_start),
       .i_spares_busy          (spares_mode_r),
+      .o_spare_wr_valid       (seq_spare_valid),
+      .o_spare_wr_plane       (seq_spare_plane),
+      .o_spare_wr_index       (seq_spare_index),
+      .o_spare_wr_used        (seq_spare_used),
+      .o_spare_wr_sb          (seq_spare_sb),
+      .o_spare_hold           (seq_spare_hold),
       .o_recount_valid        (seq_recount_valid),
       .i_recount_taken        (walk_start),
       .i_recount_done         (i_recount_done),
@@ -693,5 +720,7 @@ module mft_rebuild
   a_log_free_on_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (finish && end_error) |-> !log_valid_r || i_log_ready);
+  a_one_spare_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(remap_spare_valid && seq_spare_valid));
 
 endmodule

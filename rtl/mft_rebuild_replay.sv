@@ -476,6 +476,7 @@ module mft_rebuild_replay
   assign record_dealloc = record[63:60] == JREC_ESCAPE && record[59:56] == 4'(JREC_DEALLOC);
   assign record_event = record[63:60] == JREC_ESCAPE && (record[59:56] == 4'(JREC_OPEN)
       || record[59:56] == 4'(JREC_CLOSE) || record[59:56] == 4'(JREC_ERASE)
+      || record[59:56] == 4'(JREC_GROWN_BAD) || record[59:56] == 4'(JREC_RETIRED)
       || record[59:56] == 4'(JREC_PARKED));
   assign o_event_valid = (mask_r != '0) && record_event;
   assign o_event = record;

@@ -304,7 +304,8 @@ module mft_rebuild_scan
     v2_block_r <= remap_rd_data[{v1_entry_r, 4'd0}+:16];
   end
 
-  assign v2_push = v2_valid_r && v2_block_r[15:BLOCK_W] == '0;
+  // A grown bad block (bit 15 set) is read too, since its pages before the failure hold data.
+  assign v2_push = v2_valid_r && v2_block_r[14:BLOCK_W] == '0;
 
   always_comb begin
     v2_job = '0;
@@ -468,7 +469,7 @@ module mft_rebuild_scan
   assign o_max_seq = max_seq_r;
 
   assign unused_inputs = ^{i_done.bucket, i_done.plane_mask, i_done.ctx, i_mem_rd_rsp.tag[MEM_TAG_W-1:BEAT_INDEX_W],
-                           c1_oob_r.reserved, i_cfg.epoch, i_cfg.superblocks,
+                           c1_oob_r.reserved, v2_block_r[15], i_cfg.epoch, i_cfg.superblocks,
                            i_cfg.spares, i_cfg.region_handle_base, i_cfg.table_page,
                            i_cfg.summary_page, i_cfg.journal_page, i_cfg.rebuild_page,
                            i_cfg.gc_page, i_cfg.gc_policy, i_cfg.gc_start, i_cfg.reserve,

@@ -3,8 +3,10 @@ module mft_rebuild_seq
   import mft_journal_ckpt_pkg::*;
 #(
     parameter int unsigned SCAN_ENTRIES = 16777216,
-    parameter int unsigned SCAN_DEPTH   = 1024,
-    parameter int unsigned ORDER_DEPTH  = 32
+    parameter int unsigned SCAN_DEPTH = 1024,
+    parameter int unsigned ORDER_DEPTH = 32,
+    parameter int unsigned SPARE_SLOTS = 32,
+    localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS)
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -42,9 +44,15 @@ module mft_rebuild_seq
     output xlate_req_t o_xreq,
     input  logic       i_xrsp_valid,
 
-    // reverse spare table from the loaded block remap
-    output logic o_spares_start,
-    input  logic i_spares_busy,
+    // reverse spare table from the loaded block remap, then from the replayed records
+    output logic                        o_spares_start,
+    input  logic                        i_spares_busy,
+    output logic                        o_spare_wr_valid,
+    output logic [DIE_ID_W+PLANE_W-1:0] o_spare_wr_plane,
+    output logic [         SPARE_W-1:0] o_spare_wr_index,
+    output logic                        o_spare_wr_used,
+    output sb_t                         o_spare_wr_sb,
+    output logic                        o_spare_hold,
 
     // recount walk of step 7
     output logic o_recount_valid,
@@ -115,7 +123,8 @@ module mft_rebuild_seq
   localparam int unsigned WR_META = 0;
   localparam int unsigned WR_LOAD = 1;
   localparam int unsigned WR_POWER = 2;
-  localparam int unsigned WR_SOURCES = 3;
+  localparam int unsigned WR_REMAP = 3;
+  localparam int unsigned WR_SOURCES = 4;
 
   localparam logic [1:0] CTX_POWER = 2'b00;
   localparam logic [1:0] CTX_LOAD = 2'b01;
@@ -221,6 +230,12 @@ module mft_rebuild_seq
   logic states_event_ready;
   logic [63:0] states_event;
   seq_t states_event_base;
+
+  // remap records of replay
+  logic event_remap;
+  logic remap_record_ready;
+  logic remap_busy;
+  logic remap_error;
 
   // superblock states
   logic states_start;
@@ -392,7 +407,7 @@ module mft_rebuild_seq
       if (records_done && records_error || load_done && load_error) begin
         errors_r[ERR_SEGMENTS] <= 1'b1;
       end
-      if (power_done && power_error) begin
+      if (power_done && (power_error || remap_error)) begin
         errors_r[ERR_POWER] <= 1'b1;
       end
       if (states_end && states_error) begin
@@ -439,11 +454,15 @@ module mft_rebuild_seq
       && anchor_load.kind == LOAD_CHAIN;
   assign journal_load_take = phase_r == PH_EMIT_JOURNAL && anchor_load_valid
       && (anchor_load.kind != LOAD_CHAIN || states_event_ready);
-  assign states_event_valid = chain_event || event_valid;
+  assign states_event_valid = chain_event || event_valid && !event_remap;
   assign states_event = chain_event ? {JREC_ESCAPE, JREC_OPEN, anchor_load.sb, STREAM_META, 44'd0} :
       event_word;
   assign states_event_base = chain_event ? '0 : event_base;
-  assign event_ready = states_event_ready && !chain_event;
+  assign event_ready = event_remap ? remap_record_ready : states_event_ready && !chain_event;
+
+  // block records go to the remap, and a whole-superblock retirement to the superblock states
+  assign event_remap = event_word[59:56] == 4'(JREC_GROWN_BAD)
+      || event_word[59:56] == 4'(JREC_RETIRED) && event_word[18:10] != '1;
 
   assign o_anchor_gen_valid = phase_r == PH_ANCHOR_GEN;
   assign o_anchor_gen_generation = newest_gen_r + 1'b1;
@@ -542,7 +561,9 @@ module mft_rebuild_seq
   always_comb begin
     wr_rsp_valid = '0;
     if (i_mem_wr_rsp_valid) begin
-      if (wr_tag[1]) begin
+      if (wr_tag == 2'b11) begin
+        wr_rsp_valid[WR_REMAP] = 1'b1;
+      end else if (wr_tag[1]) begin
         wr_rsp_valid[WR_LOAD] = 1'b1;
       end else if (wr_tag[0]) begin
         wr_rsp_valid[WR_META] = 1'b1;
@@ -765,6 +786,35 @@ module mft_rebuild_seq
 
   assign o_xlate_owned = phase_r == PH_POWER;
 
+  // step 4, remap records
+  mft_rebuild_remap_replay #(
+      .SPARE_SLOTS(SPARE_SLOTS)
+  ) u_remap_replay (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_start           (anchor_start),
+      .o_busy            (remap_busy),
+      .o_error           (remap_error),
+      .i_record_valid    (event_valid && event_remap),
+      .o_record_ready    (remap_record_ready),
+      .i_record          (event_word),
+      .o_mem_wr_req_valid(wr_valid[WR_REMAP]),
+      .i_mem_wr_req_ready(wr_ready[WR_REMAP]),
+      .o_mem_wr_req      (wr_req[WR_REMAP]),
+      .i_mem_wr_rsp_valid(wr_rsp_valid[WR_REMAP]),
+      .i_mem_wr_rsp      (i_mem_wr_rsp),
+      .o_spare_wr_valid  (o_spare_wr_valid),
+      .o_spare_wr_plane  (o_spare_wr_plane),
+      .o_spare_wr_index  (o_spare_wr_index),
+      .o_spare_wr_used   (o_spare_wr_used),
+      .o_spare_wr_sb     (o_spare_wr_sb)
+  );
+
+  // The spare map is empty after reset and is filled from the loaded remap and then from the
+  // replayed records, so the error handler takes no spare until replay has ended.
+  assign o_spare_hold = phase_r != PH_IDLE && phase_r != PH_FATAL && !finish_given_r;
+
   // step 7, superblock states
   mft_rebuild_states u_states (
       .i_clk             (i_clk),
@@ -833,6 +883,8 @@ module mft_rebuild_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) event_valid |-> !finish_given_r);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == PH_IDLE);
+  a_remap_before_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) remap_busy |-> !finish_given_r);
   a_anchor_gen_after_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_anchor_gen_done |-> phase_r == PH_ANCHOR_WAIT);

@@ -40,6 +40,7 @@ module mft_rebuild_states
   localparam int unsigned REMAP_BEATS = 32;
   localparam int unsigned BEAT_INDEX_W = $clog2(REMAP_BEATS);
   localparam int unsigned PLANE_COUNT_W = 10;
+  localparam logic [8:0] RETIRE_WHOLE = 9'h1FF;
 
   typedef struct packed {
     logic                known;
@@ -178,7 +179,7 @@ module mft_rebuild_states
     event_sb = event_r[SB_W-1:0];
     case (event_r[59:56])
       JREC_OPEN: event_sb = event_r[55:46];
-      JREC_ERASE: event_sb = event_r[29:20];
+      JREC_ERASE, JREC_GROWN_BAD, JREC_RETIRED: event_sb = event_r[29:20];
       default: ;
     endcase
   end
@@ -201,6 +202,13 @@ module mft_rebuild_states
         event_entry.erases = event_r[ERASES_W-1:0];
       end
       JREC_PARKED: event_entry.state = SBS_PARKED;
+      JREC_RETIRED: begin
+        if (event_r[18:10] == RETIRE_WHOLE) begin
+          event_entry.state = SBS_RESERVED;
+        end else begin
+          event_entry = rd_data;
+        end
+      end
       default: event_entry = rd_data;
     endcase
   end
@@ -212,7 +220,7 @@ module mft_rebuild_states
       rd_en = 1'b1;
       case (event_type)
         JREC_OPEN: rd_addr = i_event[55:46];
-        JREC_ERASE: rd_addr = i_event[29:20];
+        JREC_ERASE, JREC_GROWN_BAD, JREC_RETIRED: rd_addr = i_event[29:20];
         default: rd_addr = i_event[SB_W-1:0];
       endcase
     end else if (state_r == STATES_SWEEP) begin

@@ -2,6 +2,7 @@ rtl/mft_rebuild_remap.sv
 rtl/mft_rebuild_walk.sv
 rtl/mft_rebuild_states.sv
 rtl/mft_rebuild_replay.sv
+rtl/mft_rebuild_remap_replay.sv
 rtl/mft_rebuild_scan.sv
 rtl/mft_rebuild_order.sv
 rtl/mft_rebuild_power.sv

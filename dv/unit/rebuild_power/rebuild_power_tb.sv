@@ -279,8 +279,16 @@ module rebuild_power_tb;
     return remap.exists(sb * NUM_PLANES + p) ? remap[sb*NUM_PLANES+p] : 16'(sb);
   endfunction
 
+  // a grown bad block (0x8000 plus the block) is still read
   function automatic bit present(input logic [15:0] e);
-    return e[15:10] == 0;
+    return e[14:10] == 0;
+  endfunction
+
+  // superblock and block records, which leave on the event port
+  function automatic bit is_event(input logic [63:0] r);
+    return r[63:60] == 4'hF && (r[59:56] == 4'(JREC_OPEN) || r[59:56] == 4'(JREC_CLOSE)
+        || r[59:56] == 4'(JREC_ERASE) || r[59:56] == 4'(JREC_GROWN_BAD)
+        || r[59:56] == 4'(JREC_RETIRED) || r[59:56] == 4'(JREC_PARKED));
   endfunction
 
   function automatic int unsigned ppa_of(input int channel, input int die, input int plane,
@@ -358,6 +366,7 @@ module rebuild_power_tb;
         end else if (r < 6) remap[sb*NUM_PLANES+p] = 16'hFFFF;
         else if (r < 9) remap[sb*NUM_PLANES+p] = 16'hFFFF;
         else if (r < 10) remap[sb*NUM_PLANES+p] = 16'h0400 | 16'(sb);
+        else if (r < 13) remap[sb*NUM_PLANES+p] = 16'h8000 | 16'(sb);
       end
     end
 
@@ -786,9 +795,7 @@ module rebuild_power_tb;
         k = -1;
         n = 0;
         foreach (journal[i]) begin
-          if (journal[i][63:60] == 4'hF && (journal[i][59:56] == 4'(JREC_OPEN)
-              || journal[i][59:56] == 4'(JREC_CLOSE) || journal[i][59:56] == 4'(JREC_ERASE)
-              || journal[i][59:56] == 4'(JREC_PARKED))) begin
+          if (is_event(journal[i])) begin
             if (n == events_seen) k = i;
             n++;
           end
@@ -869,9 +876,7 @@ module rebuild_power_tb;
       int n;
       n = 0;
       foreach (journal[i])
-        if (journal[i][63:60] == 4'hF && (journal[i][59:56] == 4'(JREC_OPEN)
-            || journal[i][59:56] == 4'(JREC_CLOSE) || journal[i][59:56] == 4'(JREC_ERASE)
-            || journal[i][59:56] == 4'(JREC_PARKED))) n++;
+        if (is_event(journal[i])) n++;
       if (events_seen != n) fail($sformatf("%s: %0d superblock records, expected %0d", name, events_seen, n));
     end
     mismatches = 0;

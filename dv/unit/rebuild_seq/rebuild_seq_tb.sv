@@ -105,6 +105,14 @@ module rebuild_seq_tb;
   logic hold_end_valid;
   logic hold_end_ready;
 
+  // reverse spare table
+  logic spare_wr_valid;
+  logic [8:0] spare_wr_plane;
+  logic [4:0] spare_wr_index;
+  logic spare_wr_used;
+  sb_t spare_wr_sb;
+  logic spare_busy;
+
   // log
   logic log_valid;
   logic log_ready;
@@ -144,16 +152,16 @@ module rebuild_seq_tb;
       .o_free_push_valid      (),
       .i_free_push_ready      (1'b1),
       .o_free_push            (),
-      .o_spare_wr_valid       (),
-      .o_spare_wr_plane       (),
-      .o_spare_wr_index       (),
-      .o_spare_wr_used        (),
-      .o_spare_wr_sb          (),
+      .o_spare_wr_valid       (spare_wr_valid),
+      .o_spare_wr_plane       (spare_wr_plane),
+      .o_spare_wr_index       (spare_wr_index),
+      .o_spare_wr_used        (spare_wr_used),
+      .o_spare_wr_sb          (spare_wr_sb),
       .o_report_valid         (),
       .i_report_ready         (1'b1),
       .o_report               (),
       .i_repair_busy          (1'b0),
-      .o_spare_busy           (),
+      .o_spare_busy           (spare_busy),
       .o_recount_start_valid  (recount_valid),
       .i_recount_start_ready  (recount_ready),
       .i_recount_wanted       (1'b0),
@@ -244,7 +252,11 @@ module rebuild_seq_tb;
 
   // image
   logic [15:0] remap[int];
+  logic [15:0] final_remap[int];
   bit spare_used[int];
+  int replay_spare[int];
+  int spare_written[int];
+  int replay_spare_writes;
   oob_t nand_oob[int unsigned];
   logic [2:0] nand_status[int unsigned];
   logic [AXI_DATA_W-1:0] nand_beat[longint];
@@ -354,6 +366,21 @@ module rebuild_seq_tb;
     return e[15:10] == 0;
   endfunction
 
+  // the scan also reads a grown bad block (0x8000 plus the block)
+  function automatic bit readable(input logic [15:0] e);
+    return e[14:10] == 0;
+  endfunction
+
+  // the remap as replay leaves it
+  function automatic logic [15:0] final_entry(input int sb, input int p);
+    return final_remap.exists(sb * NUM_PLANES + p) ? final_remap[sb*NUM_PLANES+p] : remap_entry(sb, p);
+  endfunction
+
+  function automatic bit in_scan_set(input int sb);
+    foreach (set_valid[i]) if (set_valid[i] && set_sb[i] == sb) return 1;
+    return 0;
+  endfunction
+
   function automatic int unsigned ppa_of(input int channel, input int die, input int plane,
                                          input int block, input int page, input int slot);
     ppa_t p;
@@ -387,7 +414,7 @@ module rebuild_seq_tb;
     for (int c = 0; c < channels_n; c++)
     for (int d = 0; d < dies_n; d++)
     for (int pl = 0; pl < planes_n; pl++)
-      if (present(remap_entry(sb, plane_index(c, d, pl)))) n++;
+      if (present(final_entry(sb, plane_index(c, d, pl)))) n++;
     return n;
   endfunction
 
@@ -460,7 +487,7 @@ module rebuild_seq_tb;
         for (int pl = 0; pl < planes_n; pl++) begin
           logic [15:0] e;
           e = remap_entry(sb, plane_index(c, d, pl));
-          if (!present(e)) continue;
+          if (!readable(e)) continue;
           for (int s = 0; s < slots_n; s++) begin
             oob_t oob;
             int unsigned key;
@@ -508,7 +535,7 @@ module rebuild_seq_tb;
       for (int pl = 0; pl < planes_n; pl++) begin
         logic [15:0] e;
         e = remap_entry(set_sb[i], plane_index(c, d, pl));
-        if (!present(e)) continue;
+        if (!readable(e)) continue;
         for (int pg = 0; pg < pages_n; pg++)
         for (int s = 0; s < slots_n; s++) begin
           int unsigned key;
@@ -550,6 +577,8 @@ module rebuild_seq_tb;
     int slot_index;
     int unsigned meta_slots[$];
     journal.delete();
+    final_remap.delete();
+    replay_spare.delete();
     page_records.delete();
     nand_page.delete();
     nand_beat.delete();
@@ -567,13 +596,41 @@ module rebuild_seq_tb;
         journal.push_back({lba, $urandom & 32'hFFFF_E7FF});
       end else begin
         int sb;
+        int p;
+        logic [15:0] e;
         sb = $urandom_range(1, SUPERBLOCKS - 1);
-        case ($urandom_range(0, 5))
+        p = plane_index($urandom_range(0, channels_n - 1), $urandom_range(0, dies_n - 1),
+                        $urandom_range(0, planes_n - 1));
+        e = final_entry(sb, p);
+        case ($urandom_range(0, 7))
           0: journal.push_back({4'hF, 4'(JREC_OPEN), 10'(sb), 2'($urandom_range(0, 3)), 20'd0, 24'($urandom_range(0, 900))});
           1: journal.push_back({4'hF, 4'(JREC_CLOSE), 46'd0, 10'(sb)});
           2: journal.push_back({4'hF, 4'(JREC_ERASE), 26'd0, 10'(sb), 20'($urandom_range(1, 3000))});
           3: journal.push_back({4'hF, 4'(JREC_PARKED), 46'd0, 10'(sb)});
-          4: journal.push_back({4'hF, 4'(JREC_GROWN_BAD), 37'd0, 9'($urandom), 10'($urandom)});
+          // a program failure marks the block it names grown bad
+          4: begin
+            if (readable(e)) begin
+              journal.push_back({4'hF, 4'(JREC_GROWN_BAD), 26'd0, 10'(sb), 1'b0, 9'(p), e[9:0]});
+              final_remap[sb*NUM_PLANES+p] = 16'h8000 | 16'(e[9:0]);
+            end
+          end
+          // an erase failure before the superblock was opened, so none of the scan set
+          5: begin
+            int spare;
+            spare = FIRST_SPARE + $urandom_range(0, 23);
+            if (sb == META_SB || in_scan_set(sb)) begin
+            end else if ($urandom_range(0, 3) == 0 || spare_used.exists(p * BLOCKS_PER_PLANE + spare)) begin
+              journal.push_back({4'hF, 4'(JREC_RETIRED), 26'd0, 10'(sb), 1'b1, 9'(p), 10'd0});
+              final_remap[sb*NUM_PLANES+p] = 16'hFFFF;
+            end else begin
+              spare_used[p*BLOCKS_PER_PLANE+spare] = 1;
+              journal.push_back({4'hF, 4'(JREC_RETIRED), 26'd0, 10'(sb), 1'b0, 9'(p), 10'(spare)});
+              final_remap[sb*NUM_PLANES+p] = 16'(spare);
+              replay_spare[p*32+(1023-spare)] = sb;
+            end
+          end
+          6: if (sb != META_SB && !in_scan_set(sb))
+            journal.push_back({4'hF, 4'(JREC_RETIRED), 26'd0, 10'(sb), 1'b0, 9'h1FF, 10'(sb)});
           default: journal.push_back({4'hF, 4'(JREC_FORMAT), 24'd0, 32'($urandom)});
         endcase
       end
@@ -744,6 +801,13 @@ module rebuild_seq_tb;
           known[sb] = 1;
           expected_restore[sb].state = SBS_PARKED;
         end
+        4'(JREC_RETIRED): begin
+          if (r[18:10] == 9'h1FF) begin
+            sb = r[29:20];
+            known[sb] = 1;
+            expected_restore[sb].state = SBS_RESERVED;
+          end
+        end
         default: ;
       endcase
     end
@@ -796,6 +860,7 @@ module rebuild_seq_tb;
 
   function automatic bit write_allowed(input longint a);
     return (a >= page_base(REBUILD_PAGE) && a < page_base(ARRAY_PAGE) + 8 * SCAN_ENTRIES)
+        || (a >= remap_base() && a < remap_base() + 1024 * SUPERBLOCKS)
         || (a >= page_base(TABLE_PAGE) && a < page_base(TABLE_PAGE + (MAX_LBA + 1023) / 1024));
   endfunction
 
@@ -923,6 +988,21 @@ module rebuild_seq_tb;
         else fail($sformatf("log entry %p", log_entry));
       end
       log_ready <= $urandom_range(0, 99) < ready_pct;
+
+      // the error handler must be held while any reverse spare table write can still come
+      if (spare_wr_valid) begin
+        int key;
+        key = 32 * int'(spare_wr_plane) + int'(spare_wr_index);
+        if (!spare_busy) fail($sformatf("spare write of plane %0d index %0d without the spare hold", spare_wr_plane, spare_wr_index));
+        if (!spare_wr_used) fail("spare write that frees a spare");
+        if (replay_spare.exists(key)) begin
+          replay_spare_writes++;
+          if (int'(spare_wr_sb) != replay_spare[key])
+            fail($sformatf("spare of plane %0d index %0d written for superblock %0d, expected %0d",
+                           spare_wr_plane, spare_wr_index, spare_wr_sb, replay_spare[key]));
+        end
+        spare_written[key] = int'(spare_wr_sb);
+      end
       result_ready <= $urandom_range(0, 99) < 80;
       if (xlog_valid) fail($sformatf("translation engine logged %p", xlog));
     end
@@ -1110,6 +1190,8 @@ module rebuild_seq_tb;
     recount_delay = $urandom_range(0, 500);
     done_count = 0;
     fatal_count = 0;
+    replay_spare_writes = 0;
+    spare_written.delete();
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
@@ -1150,6 +1232,26 @@ module rebuild_seq_tb;
       end
     end
     if (mismatches != 0) fail($sformatf("%s: %0d lbas differ", name, mismatches));
+
+    // every grown bad and block retired record replayed into the remap and the spare table
+    mismatches = 0;
+    for (int sb = 0; sb < superblocks_n; sb++)
+    for (int p = 0; p < NUM_PLANES; p++) begin
+      logic [AXI_DATA_W-1:0] d;
+      longint a;
+      a = remap_base() + 2 * (NUM_PLANES * sb + p);
+      d = dram.exists(a / 32) ? dram[a/32] : '0;
+      if (d[8*(a%32)+:16] != final_entry(sb, p)) begin
+        mismatches++;
+        if (mismatches < 8) fail($sformatf("%s: remap entry of superblock %0d plane %0d is %h, expected %h",
+                                           name, sb, p, d[8*(a%32)+:16], final_entry(sb, p)));
+      end
+    end
+    if (mismatches != 0) fail($sformatf("%s: %0d remap entries differ", name, mismatches));
+    foreach (replay_spare[k])
+      if (!spare_written.exists(k) || spare_written[k] != replay_spare[k])
+        fail($sformatf("%s: replayed spare of plane %0d index %0d not written for superblock %0d",
+                       name, k / 32, k % 32, replay_spare[k]));
     $display("%s: %0d pages, %0d updates, %0d log entries, %0d restores, %0d cycles", name,
              page_records.size(), updates_taken, logs_seen, restores_seen, waited);
   endtask

@@ -220,6 +220,8 @@ module rebuild_states_tb;
       for (int p = 0; p < NUM_PLANES; p++) begin
         remap[sb*NUM_PLANES+p] = ($urandom_range(0, 99) < absent_pct) ?
             (($urandom_range(0, 1) == 1) ? 16'hFFFF : 16'h0800) : 16'(sb);
+        // a grown bad block is left out of the capacity
+        if ($urandom_range(0, 99) < 3) remap[sb*NUM_PLANES+p] = 16'h8000 | 16'(sb);
       end
       for (int b = 0; b < 32; b++) begin
         logic [AXI_DATA_W-1:0] d;
@@ -244,7 +246,13 @@ module rebuild_states_tb;
     int kind;
     int sb;
     kind = r[59:56];
-    sb = (kind == JREC_OPEN) ? r[55:46] : (kind == JREC_ERASE) ? r[29:20] : r[9:0];
+    sb = (kind == JREC_OPEN) ? r[55:46] : (kind == JREC_ERASE || kind == JREC_GROWN_BAD
+        || kind == JREC_RETIRED) ? r[29:20] : r[9:0];
+    // a retirement of the whole superblock (plane 0x1FF) keeps it out of the pool
+    if (kind == JREC_RETIRED && r[18:10] == 9'h1FF) begin
+      m_known[sb] = 1;
+      m_state[sb] = SBS_RESERVED;
+    end
     if (kind == JREC_OPEN || kind == JREC_CLOSE || kind == JREC_ERASE || kind == JREC_PARKED) begin
       m_known[sb] = 1;
       case (kind)
@@ -281,7 +289,14 @@ module rebuild_states_tb;
     r = {4'hF, 4'(kind), 56'({$urandom, $urandom})};
     case (kind)
       JREC_OPEN: r[55:46] = 10'(sb);
-      JREC_ERASE: r[29:20] = 10'(sb);
+      JREC_ERASE, JREC_GROWN_BAD: r[29:20] = 10'(sb);
+      JREC_RETIRED: begin
+        r[29:20] = 10'(sb);
+        if ($urandom_range(0, 1) == 1) begin
+          r[18:10] = 9'h1FF;
+          r[9:0] = 10'(sb);
+        end
+      end
       default: r[9:0] = 10'(sb);
     endcase
     event_q.push_back(r);
@@ -342,6 +357,8 @@ module rebuild_states_tb;
     run("events only", 0, 60);
     build_remap();
     run("snapshot and events", 50, 80);
+    build_remap();
+    run("retirements among snapshot entries and events", 40, 160);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
