@@ -546,8 +546,9 @@ Unit tests
    * - ``rebuild_power``
      - Rebuild steps 4 to 6 with the translation engine, against a model of the NAND image, the
        journal pages, the page index and the table: journal pages across the index wrap with
-       deltas, deallocates and other records, a scan set with a relocation superblock, spares,
-       absent planes, pads, summaries, unreadable and CRC-failed slots, out-of-range LBAs, DRAM
+       deltas, deallocates and other records, superblock, grown bad block and block retired
+       records on the event port in journal order, a scan set with a relocation superblock, spares,
+       grown bad blocks read by the scan, absent planes, pads, summaries, unreadable and CRC-failed slots, out-of-range LBAs, DRAM
        garbage in the scan array, out-of-order completions and responses with backpressure,
        resets during replay and during the scan, UPDATEs held until the journal takes the new
        generation, a second rebuild over the rebuilt table, a slot beyond the array, a page
@@ -562,12 +563,17 @@ Unit tests
        before it, the sequence restart after every replay UPDATE and before the restores, every
        restore in order against the model's superblock states and capacities, no UPDATE during
        the restores, the hold end after the last UPDATE, the recount, one done pulse after all of
-       them, the table against the model, a reset in the chain read, backpressure on every port,
+       them, the table against the model, grown bad block and block retired records replayed into
+       the whole block remap in DRAM, the reverse spare table write of each replayed spare while
+       the error handler is held, a whole-superblock retirement restored as retired, grown bad
+       blocks of the scan set read by the scan, a reset in the chain read, backpressure on every port,
        an SLVERR on a scan array read logged as a rebuild error, no page since J, and no anchor
        record (failed state and LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
-       erase and parked records among others, absent planes and superblocks without a plane, the
+       erase and parked records among others, block retired records of one plane and of the whole
+       superblock, absent planes, grown bad planes left out of the capacity and superblocks without
+       a plane, the
        erase count of FORMAT on every superblock found in neither, the restore of every superblock
        in order with backpressure, and a reset between runs
    * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``

@@ -55,7 +55,7 @@ new generation to the journal.
    * - ``o_spare_wr_valid``, ``_plane``, ``_index``, ``_used``, ``_sb``
      - out
      -
-     - Reverse spare table writes, valid only
+     - Reverse spare table writes of FORMAT and rebuild, valid only
    * - ``o_report_valid``, ``i_report_ready``, ``o_report``
      - out, in, out
      - ``erase_report_t``
@@ -140,6 +140,9 @@ The unit is ``mft_rebuild`` with these sub-modules.
    * - ``mft_rebuild_replay``
      - Step 4: page index reads, page reads into the replay buffers, headers, UPDATE requests and
        deallocates of the records
+   * - ``mft_rebuild_remap_replay``
+     - Step 4: remap entry and reverse spare table writes of the grown bad block and block retired
+       records
    * - ``mft_rebuild_scan``
      - Step 5: remap loads of the scan set, READ_OOB jobs, OOB checks, scan array writes
    * - ``mft_rebuild_order``
@@ -274,7 +277,10 @@ The block manager's reset sweep empties its reverse spare table and spare map, a
 a slot on a spare block is counted in no superblock by the recount of step 7 and a used spare
 could be claimed again. Once step 3 has loaded the block remap, the remap reader and plane walk of
 FORMAT therefore run once more and write the reverse spare table. They hold the read port alone
-(tags as in FORMAT), and their erase jobs and posts are dropped.
+(tags as in FORMAT), and their erase jobs and posts are dropped. Replay adds the spares of the
+block retired records after the snapshot (Block remap after a rebuild). ``o_spare_busy`` is high
+from the rebuild start until the superblock states start their restores, so the error handler
+takes no spare before the spare map holds every spare that the remap names.
 
 ``mft_rebuild_states`` is started with the rebuild, so its clearing is over long before step 3
 offers snapshot entries, and it takes the superblock records of replay while step 4 runs. While
@@ -324,12 +330,99 @@ their ready. They are routed by range:
    * - Read tags ``0xA0`` to ``0xBF``
      - Segment load
      -
-   * - Write tags ``0x00``, ``0x40`` and ``0x80`` to ``0x9F``
+   * - Write tags ``0x00``, ``0x40``, ``0x80`` to ``0x9F`` and ``0xC0``
      - Chain read (``0x40``), segment load (``0x80`` to ``0x9F``)
-     - ``mft_rebuild_power`` (``0x00``)
+     - ``mft_rebuild_power`` (``0x00``), ``mft_rebuild_remap_replay`` (``0xC0``)
 
 The translation client ``XC_REBUILD`` carries the UPDATEs of steps 4 and 6 and then the lookups
 of the recount walk, which is the walk the block runs while it is running.
+
+Block remap after a rebuild
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Firmware writes the factory remap before REBUILD, and the block remap that the block leaves is
+rebuilt in two parts. Step 3 loads the block-remap snapshot of the newest checkpoint round whose
+snapshot pair is durable and writes it over the remap area (Segment load of rebuild in the
+checkpoint section). Without such a round the remap stays as firmware wrote it. Replay in step 4
+then applies every grown bad block and block retired record from J on, in journal order, which
+gives the remap as it stood at the last durable page. Every remap change after the snapshot's
+J is such a record, and a change that the snapshot already holds is written again with the same
+value.
+
+.. list-table:: Records applied by replay
+   :header-rows: 1
+
+   * - Record
+     - Remap entry (superblock, plane)
+     - Reverse spare table
+     - Superblock states
+   * - Grown bad block
+     - ``0x8000`` plus the block
+     - none
+     - none
+   * - Block retired, a spare block
+     - the spare block
+     - (plane, 1,023 - spare, used, superblock) when the spare is one of the top ``SPARE_SLOTS``
+       blocks
+     - none
+   * - Block retired, no spare left
+     - ``0xFFFF``
+     - none
+     - none
+   * - Block retired, plane ``0x1FF``
+     - none
+     - none
+     - state retired
+
+``mft_rebuild_remap_replay`` takes one record at a time from replay's event port. It writes the
+entry as one beat with a two-byte strobe at byte ``2 (512 superblock + plane)`` of the remap
+(write tag ``0xC0``) and takes the record only when the write has been answered, so replay, and
+with it the scan, ends only once DRAM holds every entry. A write answered other than OKAY sets the
+error bit of step 4. The spare of a block retired record is written to the reverse spare table
+whatever the answer, because it was claimed before the cut. Records are rare, so the round trip
+of each is not hidden.
+
+A whole-superblock retirement keeps the superblock out of the free pool after the rebuild unless
+a later record opens or erases it. The error handler returns a retired superblock to the pool
+once its failed blocks are replaced, and that push is not journaled, so a retirement after the
+last durable page may keep a superblock out that had already been returned. This costs one
+superblock of capacity until the next FORMAT. It is never returned without its replacements,
+which could leave a block that failed its erase in the pool.
+
+The steps read NAND through the remap as it stands when they run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reader
+     - Remap used
+   * - Anchor search (superblock 0)
+     - Firmware's remap
+   * - Chain read of step 2
+     - Firmware's remap
+   * - Segment load of step 3
+     - Firmware's remap (the copy pages are read by the PPA of their slots)
+   * - Scan of step 5
+     - Snapshot and replayed records
+   * - Superblock states (capacity), block manager and every later erase or program
+     - Snapshot and replayed records
+
+The scan reads a grown bad block as well (bits 14:10 zero, bit 15 set), because the pages it
+holds from before the program failure are still valid. The capacity leaves it out, as the block
+manager does.
+
+The snapshot cannot be loaded before the chain read, because its place on NAND is known only from
+a durable pair of the record pass, which reads the journal pages that the chain read has found.
+The chain read therefore reads a chain superblock through the factory entry of each plane. A
+grown bad block is read correctly this way, since its entry names the same block. A block of a
+chain superblock that FORMAT, the collector or truncation replaced by a spare before the
+superblock was opened is not read: the old block is read in its place, and what it holds is stale
+or unreadable. The journal pages and checkpoint slots on that plane are then not
+found. A missing journal page ends the index at the first missing page, so its records and every
+later page are not replayed, the scan runs with the scan set of the page before it, and the
+rebuild can lose writes that were durable. A missing checkpoint slot makes its segment load from
+another copy or report an error. Nothing of this is reported as an error of the rebuild. It is
+listed as a limit.
 
 Journal hand-over
 ~~~~~~~~~~~~~~~~~
@@ -479,8 +572,9 @@ S_low and the scan set, which start the array clearing. The records of the later
 record count, leave one a cycle. A mapping delta becomes an UPDATE of its LBA to its entry, and a
 deallocate an UPDATE to UNMAPPED with the low 24 bits of its number (sequence base plus offset) in
 ``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. A superblock
-open, close, erase or parked record leaves on ``o_event_*`` with the page's sequence base, for
-the superblock states. Other records are passed over. Replay ends when every page has been
+open, close, erase or parked record, a grown bad block and a block retired record leave on
+``o_event_*`` with the page's sequence base, for the superblock states and the remap. Other
+records are passed over. Replay ends when every page has been
 parsed, every UPDATE has its response and every deallocate has been taken.
 
 Entry i of the scan array is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
@@ -494,8 +588,8 @@ scan starts once replay has ended.
 Step 5 visits the places of the scan set in order and skips invalid places. For each superblock
 it reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM,
 and then sends a READ_OOB job (class metadata, ``ctx`` 0) for every slot of every present block
-up to the last page of the block. Present means bits 15:10 of the remap entry are zero, as in the
-block manager. The visit order is page outermost, then plane, then slot, then die, then channel
+up to the last page of the block. Present means bits 14:10 of the remap entry are zero, which takes
+in a grown bad block (Block remap after a rebuild). The visit order is page outermost, then plane, then slot, then die, then channel
 fastest, so consecutive jobs go to different dies and each die keeps its four reads in flight.
 Each visit reads the remap RAM, selects the entry in the next cycle and pushes the job in the
 cycle after into a four-entry FIFO. A visit starts only when the FIFO has room for it and for the
@@ -551,6 +645,8 @@ change the entry they name:
      - state free, the record's erase count
    * - Superblock parked
      - state parked
+   * - Block retired with plane ``0x1FF``
+     - state retired
 
 Other records change nothing. The close record holds no stamp, so the page's sequence base stands
 in for it, which is at or below the real stamp and makes the superblock look older to the
