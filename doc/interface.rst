@@ -1287,8 +1287,14 @@ REBUILD reads the block remap to find the blocks of the anchor, the metadata cha
 set, and DRAM holds nothing useful after a power cut. Before REBUILD, firmware must therefore
 write the factory block remap again, as before FORMAT, and then the geometry and region
 registers as before, a new ``EPOCH`` and ``CKPT_INTERVAL``. Blocks replaced since FORMAT are known
-only to the block: rebuild writes the block-remap snapshot of the last completed checkpoint round
-over the remap area before it reads any superblock other than superblock 0. REBUILD ends in the
+only to the block. Rebuild reads the anchor blocks, the metadata superblocks of the anchor's chain
+and the checkpoint copies in them through the remap that firmware wrote. It then writes the
+block-remap snapshot of the newest checkpoint round whose records are durable over the remap area,
+and applies every grown bad block and block retired record of the journal from the oldest live J
+on, so that the remap holds every entry the block had written up to the last durable journal page.
+The scan of the open superblocks, the capacities and everything after REBUILD use this remap. A
+block of a metadata superblock that was replaced by a spare since FORMAT is not read, and its
+journal pages and checkpoint slots are missed. REBUILD ends in the
 ready state with ``rebuild done`` set and ``IRQ_STATUS`` bit 2 raised, or in the failed state with
 a LOG_FATAL entry.
 

@@ -555,15 +555,15 @@ Unit tests
        once, the 64-LBA window with answers held back, the start handshake and reset in a walk.
    * - ``rebuild_power``
      - Rebuild steps 4 to 6 with the translation engine, against a model of the NAND image, the
-       journal pages, the page index and the table: journal pages across the index wrap with
-       deltas, deallocates and other records, superblock, grown bad block and block retired
-       records on the event port in journal order, a scan set with a relocation superblock, spares,
-       grown bad blocks read by the scan, absent planes, pads, summaries, unreadable and CRC-failed slots, out-of-range LBAs, DRAM
-       garbage in the scan array, out-of-order completions and responses with backpressure,
-       resets during replay and during the scan, UPDATEs held until the journal takes the new
-       generation, a second rebuild over the rebuilt table, a slot beyond the array, a page
-       without the magic, an uncorrectable page read, an SLVERR on a scan array read, and an empty
-       scan set with a single journal page
+       journal pages, the page index and the table: journal pages across the index wrap with deltas,
+       deallocates and other records, superblock, grown bad block and block retired records on the
+       event port in journal order, a scan set with a relocation superblock, spares, grown bad
+       blocks read by the scan, absent planes, pads, summaries, unreadable and CRC-failed slots,
+       out-of-range LBAs, DRAM garbage in the scan array, out-of-order completions and responses
+       with backpressure, resets during replay and during the scan, UPDATEs held until the journal
+       takes the new generation, a second rebuild over the rebuilt table, a slot beyond the array, a
+       page without the magic, an uncorrectable page read, an SLVERR on a scan array read, and an
+       empty scan set with a single journal page
    * - ``rebuild_seq``
      - A whole rebuild at ``mft_rebuild``'s ports with the translation engine, against a model of
        two anchor records, a metadata chain of journal pages across the index wrap, a scan set with
@@ -571,14 +571,14 @@ Unit tests
        generation handed to the journal's anchor, the generation start only after the anchor holds
        it and with the recovered S_low and scan set, the checkpoint restart with it, no UPDATE
        before it, the sequence restart after every replay UPDATE and before the restores, every
-       restore in order against the model's superblock states and capacities, no UPDATE during
-       the restores, the hold end after the last UPDATE, the recount, one done pulse after all of
-       them, the table against the model, grown bad block and block retired records replayed into
-       the whole block remap in DRAM, the reverse spare table write of each replayed spare while
-       the error handler is held, a whole-superblock retirement restored as retired, grown bad
-       blocks of the scan set read by the scan, a reset in the chain read, backpressure on every port,
-       an SLVERR on a scan array read logged as a rebuild error, no page since J, and no anchor
-       record (failed state and LOG_FATAL)
+       restore in order against the model's superblock states and capacities, no UPDATE during the
+       restores, the hold end after the last UPDATE, the recount, one done pulse after all of them,
+       the table against the model, grown bad block and block retired records replayed into the
+       whole block remap in DRAM, the reverse spare table write of each replayed spare while the
+       error handler is held, a whole-superblock retirement restored as retired, grown bad blocks of
+       the scan set read by the scan, a reset in the chain read, backpressure on every port, an
+       SLVERR on a scan array read logged as a rebuild error, no page since J, and no anchor record
+       (failed state and LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
        erase and parked records among others, block retired records of one plane and of the whole

@@ -585,16 +585,16 @@ cycle from entry 0 up, and the unit waits for every write response before it tak
 deallocate. A deallocate at or above S_low becomes the entry (LBA, UNMAPPED) at its index. The
 scan starts once replay has ended.
 
-Step 5 visits the places of the scan set in order and skips invalid places. For each superblock
-it reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM,
-and then sends a READ_OOB job (class metadata, ``ctx`` 0) for every slot of every present block
-up to the last page of the block. Present means bits 14:10 of the remap entry are zero, which takes
-in a grown bad block (Block remap after a rebuild). The visit order is page outermost, then plane, then slot, then die, then channel
-fastest, so consecutive jobs go to different dies and each die keeps its four reads in flight.
-Each visit reads the remap RAM, selects the entry in the next cycle and pushes the job in the
-cycle after into a four-entry FIFO. A visit starts only when the FIFO has room for it and for the
-two visits behind it, and while fewer than ``SCAN_DEPTH`` jobs are outstanding. The remap of the
-next superblock is loaded after the last visit of the previous one.
+Step 5 visits the places of the scan set in order and skips invalid places. For each superblock it
+reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM, and
+then sends a READ_OOB job (class metadata, ``ctx`` 0) for every slot of every present block up to
+the last page of the block. Present means bits 14:10 of the remap entry are zero, which takes in a
+grown bad block (Block remap after a rebuild). The visit order is page outermost, then plane, then
+slot, then die, then channel fastest, so consecutive jobs go to different dies and each die keeps
+its four reads in flight. Each visit reads the remap RAM, selects the entry in the next cycle and
+pushes the job in the cycle after into a four-entry FIFO. A visit starts only when the FIFO has room
+for it and for the two visits behind it, and while fewer than ``SCAN_DEPTH`` jobs are outstanding.
+The remap of the next superblock is loaded after the last visit of the previous one.
 
 Completions are taken in any order, one a cycle, and pass three stages: take, check and write.
 The check computes the OOB CRC and the index (sequence number minus S_low) side by side. A slot is
