@@ -276,6 +276,7 @@ module rebuild_seq_tb;
   anchor_load_t expected_loads[$];
   bit no_pages;
   bit slverr_pending;
+  bit write_slverr_pending;
 
   // expected results
   longint best_seq[int];
@@ -913,6 +914,10 @@ module rebuild_seq_tb;
           p.due = cycle + 2 + $urandom_range(0, 100);
           p.rsp.tag = wr_req[k].tag;
           p.rsp.resp = AXI_RESP_OKAY;
+          if (k == 0 && write_slverr_pending && a >= remap_base() && a < remap_base() + 1024 * SUPERBLOCKS) begin
+            p.rsp.resp = AXI_RESP_SLVERR;
+            write_slverr_pending = 0;
+          end
           wr_q[k].push_back(p);
         end
 
@@ -1269,6 +1274,7 @@ module rebuild_seq_tb;
     beats_n = 128;
     max_lba_n = MAX_LBA;
     slverr_pending = 0;
+    write_slverr_pending = 0;
     no_pages = 0;
     ready_pct = 80;
     cfg = '0;
@@ -1316,6 +1322,16 @@ module rebuild_seq_tb;
     start_run();
     finish_run("scan array read error", 32'h10, 0);
     if (slverr_pending) fail("no scan array read met the injected error");
+
+    // an SLVERR on a remap entry write of replay is an error of step 4
+    do_reset();
+    do begin
+      build_image(0, 4, 1500);
+    end while (final_remap.num() == 0);
+    write_slverr_pending = 1;
+    start_run();
+    finish_run("remap write error", 32'h10, 1);
+    if (write_slverr_pending) fail("no remap write met the injected error");
 
     // no page since J: steps 4 to 6 are skipped, S_low is 1 and the restart is above the anchor groups
     do_reset();
