@@ -90,7 +90,8 @@ the durable S_low out).
   barriers and forced pages, checkpoint rounds behind clean walks, snapshots, the anchor and
   truncation of metadata superblocks.
 - Power-loss rebuild in seven steps, run in order by one sequencer that hands the new generation
-  to the journal.
+  to the journal. Replay applies the grown bad block and block retired records over the
+  block-remap snapshot, so replaced blocks stay out of use after a rebuild.
 
 Build options of `mft_top`: `MAP_CACHE`, `HOT_COLD` and `READ_DISTURB`, each 1 by default, and
 `SCAN_ENTRIES`, the rebuild's scan array (16,777,216 entries, 131,072 in the top-level tests). The four
