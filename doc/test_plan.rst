@@ -577,8 +577,9 @@ Unit tests
        whole block remap in DRAM, the reverse spare table write of each replayed spare while the
        error handler is held, a whole-superblock retirement restored as retired, grown bad blocks of
        the scan set read by the scan, a reset in the chain read, backpressure on every port, an
-       SLVERR on a scan array read logged as a rebuild error, no page since J, and no anchor record
-       (failed state and LOG_FATAL)
+       SLVERR on a scan array read logged as a rebuild error, an SLVERR on a replayed remap entry
+       write logged as an error of step 4, no page since J, and no anchor record (failed state and
+       LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
        erase and parked records among others, block retired records of one plane and of the whole
