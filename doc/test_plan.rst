@@ -567,8 +567,9 @@ Unit tests
        record (failed state and LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
-       erase and parked records among others, absent planes and superblocks without a plane, the
-       erase count of FORMAT on every superblock found in neither, the restore of every superblock
+       erase and parked records among others, chain records followed by erase and other records
+       of their superblocks, absent planes and superblocks without a plane, the erase count of
+       FORMAT on every superblock found in neither, the restore of every superblock
        in order with backpressure, and a reset between runs
    * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
      - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute

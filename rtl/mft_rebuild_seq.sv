@@ -434,7 +434,7 @@ module mft_rebuild_seq
 
   // A chain superblock whose open record lies before J would come back free, and it may hold
   // programmed pages, so each one enters the superblock states as an open record of the
-  // metadata stream after the snapshot and before replay.
+  // metadata stream after the snapshot and before replay, marked so that replay cannot free it.
   assign chain_event = phase_r == PH_EMIT_JOURNAL && anchor_load_valid
       && anchor_load.kind == LOAD_CHAIN;
   assign journal_load_take = phase_r == PH_EMIT_JOURNAL && anchor_load_valid
@@ -783,6 +783,7 @@ module mft_rebuild_seq
       .o_event_ready     (states_event_ready),
       .i_event           (states_event),
       .i_event_base      (states_event_base),
+      .i_event_chain     (chain_event),
       .o_mem_rd_req_valid(rd_valid[RD_STATES]),
       .i_mem_rd_req_ready(rd_ready[RD_STATES]),
       .o_mem_rd_req      (rd_req[RD_STATES]),

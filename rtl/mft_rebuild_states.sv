@@ -23,6 +23,7 @@ module mft_rebuild_states
     output logic        o_event_ready,
     input  logic [63:0] i_event,
     input  seq_t        i_event_base,
+    input  logic        i_event_chain,
 
     // block remap reads
     output logic        o_mem_rd_req_valid,
@@ -43,6 +44,7 @@ module mft_rebuild_states
 
   typedef struct packed {
     logic                known;
+    logic                chain;
     logic [2:0]          state;
     logic [1:0]          stream;
     logic                no_summary;
@@ -76,6 +78,7 @@ module mft_rebuild_states
   logic event_w_r;
   logic [63:0] event_r;
   seq_t event_base_r;
+  logic event_chain_r;
   sb_t event_sb;
   logic [3:0] event_type;
   state_entry_t event_entry;
@@ -171,6 +174,7 @@ module mft_rebuild_states
     if (event_take) begin
       event_r <= i_event;
       event_base_r <= i_event_base;
+      event_chain_r <= i_event_chain;
     end
   end
 
@@ -186,6 +190,7 @@ module mft_rebuild_states
   always_comb begin
     event_entry = rd_data;
     event_entry.known = 1'b1;
+    event_entry.chain = rd_data.chain || event_chain_r;
     case (event_r[59:56])
       JREC_OPEN: begin
         event_entry.state = SBS_OPEN;
@@ -235,6 +240,7 @@ module mft_rebuild_states
       wr_addr = i_snap_sb;
       wr_data = '{
           known: 1'b1,
+          chain: 1'b0,
           state: i_snap[2:0],
           stream: i_snap[4:3],
           no_summary: i_snap[5],
@@ -314,7 +320,9 @@ module mft_rebuild_states
   // An open or erasing superblock comes back closed without summary and a victim closed as it
   // was, so the collector takes it again. An unknown superblock is one that FORMAT left free and
   // nothing touched since, so it comes back free with the one erase of FORMAT, or retired with
-  // none when it has no plane.
+  // none when it has no plane. A chain superblock stays metadata over any later record, because
+  // replay can hold the erase of its previous life while the open record of its current one was
+  // never durable.
   always_ff @(posedge i_clk) begin
     if (state_r == STATES_COUNT && arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
       restore_r.sb <= index_r;
@@ -329,6 +337,10 @@ module mft_rebuild_states
         restore_r.erases <= (planes_r == '0) ? '0 : ERASES_W'(1);
         restore_r.stream <= '0;
         restore_r.no_summary <= 1'b0;
+      end else if (entry_r.chain) begin
+        restore_r.state <= SBS_CLOSED_NO_SUM;
+        restore_r.stream <= STREAM_META;
+        restore_r.no_summary <= 1'b1;
       end else begin
         case (entry_r.state)
           SBS_OPEN, SBS_ERASING: begin
@@ -378,6 +390,9 @@ module mft_rebuild_states
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_rd_rsp_valid |-> state_r == STATES_COUNT && arrived_r != sent_r);
+  a_chain_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_valid && i_event_chain |-> i_event[59:56] == JREC_OPEN && i_event[45:44] == STREAM_META);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == STATES_IDLE);
 

@@ -282,7 +282,11 @@ the anchor's lists go to the journal, after the snapshot entries and before repl
 superblock of the metadata chain is also given to it as an open record of the metadata stream. A
 chain superblock whose open record lies before J would otherwise come back free although it holds
 programmed pages, and this way it comes back closed without summary in the metadata stream, which
-keeps it out of the free pool and the collector's trees until truncation frees it.
+keeps it out of the free pool and the collector's trees until truncation frees it. These open
+records are marked as chain records, and no later record of replay changes the state in which a
+chain superblock is restored. Replay can hold the erase of a chain superblock's previous life
+while the open record of its current life never became durable (a torn metadata group), and the
+newest anchor record lists the superblock only if truncation has not erased it since.
 When step 2 finds no page (E equal to J), steps 4 to 6 are skipped. The recovered S_low is 1 and
 the scan set is empty. No host group can be on NAND then, because a host superblock is named only
 after a durable page, but anchor groups and metadata groups of pages that never became durable
@@ -566,6 +570,8 @@ with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below
 
    * - Entry
      - Restored state
+   * - Named by a chain record
+     - closed without summary, metadata stream
    * - Open or erasing
      - closed without summary
    * - Victim

@@ -31,6 +31,7 @@ module rebuild_states_tb;
   logic event_ready;
   logic [63:0] event_rec;
   seq_t event_base;
+  logic event_chain;
   logic rd_valid;
   logic rd_ready;
   mem_rd_req_t rd_req;
@@ -57,6 +58,7 @@ module rebuild_states_tb;
       .o_event_ready     (event_ready),
       .i_event           (event_rec),
       .i_event_base      (event_base),
+      .i_event_chain     (event_chain),
       .o_mem_rd_req_valid(rd_valid),
       .i_mem_rd_req_ready(rd_ready),
       .o_mem_rd_req      (rd_req),
@@ -84,6 +86,7 @@ module rebuild_states_tb;
   bit m_nosum[SUPERBLOCKS];
   int m_erases[SUPERBLOCKS];
   seq_t m_close[SUPERBLOCKS];
+  bit m_chain[SUPERBLOCKS];
   int next_sb;
   int restored;
 
@@ -96,6 +99,7 @@ module rebuild_states_tb;
   logic [127:0] snap_q[$];
   logic [63:0] event_q[$];
   seq_t base_q[$];
+  bit chain_q[$];
 
   task automatic fail(input string msg);
     errors++;
@@ -166,6 +170,10 @@ module rebuild_states_tb;
           want_erases = (capacity(sb) == 0) ? 0 : 1;
           want_stream = 0;
           want_nosum = 0;
+        end else if (m_chain[sb]) begin
+          want_state = SBS_CLOSED_NO_SUM;
+          want_stream = STREAM_META;
+          want_nosum = 1;
         end else if (m_state[sb] == SBS_OPEN || m_state[sb] == SBS_ERASING) begin
           want_state = SBS_CLOSED_NO_SUM;
           want_nosum = 1;
@@ -191,9 +199,10 @@ module rebuild_states_tb;
         void'(snap_q.pop_front());
       end
       if (event_valid && event_ready) begin
-        apply_event(event_q[0], base_q[0]);
+        apply_event(event_q[0], base_q[0], chain_q[0]);
         void'(event_q.pop_front());
         void'(base_q.pop_front());
+        void'(chain_q.pop_front());
       end
       if (snap_q.size() != 0) begin
         snap_valid <= 1'b1;
@@ -206,6 +215,7 @@ module rebuild_states_tb;
         event_valid <= 1'b1;
         event_rec <= event_q[0];
         event_base <= base_q[0];
+        event_chain <= chain_q[0];
       end else begin
         event_valid <= 1'b0;
       end
@@ -240,13 +250,14 @@ module rebuild_states_tb;
     m_close[sb] = e[127:80];
   endfunction
 
-  function automatic void apply_event(input logic [63:0] r, input seq_t base);
+  function automatic void apply_event(input logic [63:0] r, input seq_t base, input bit chain);
     int kind;
     int sb;
     kind = r[59:56];
     sb = (kind == JREC_OPEN) ? r[55:46] : (kind == JREC_ERASE) ? r[29:20] : r[9:0];
     if (kind == JREC_OPEN || kind == JREC_CLOSE || kind == JREC_ERASE || kind == JREC_PARKED) begin
       m_known[sb] = 1;
+      if (chain) m_chain[sb] = 1;
       case (kind)
         JREC_OPEN: begin
           m_state[sb] = SBS_OPEN;
@@ -275,9 +286,18 @@ module rebuild_states_tb;
   endtask
 
   task automatic queue_event(input int kind);
+    queue_record(kind, $urandom_range(1, SUPERBLOCKS - 1));
+  endtask
+
+  // a chain superblock enters as an open record of the metadata stream
+  task automatic queue_chain(input int sb);
+    event_q.push_back({4'hF, 4'(JREC_OPEN), 10'(sb), 2'(STREAM_META), 44'd0});
+    base_q.push_back('0);
+    chain_q.push_back(1'b1);
+  endtask
+
+  task automatic queue_record(input int kind, input int sb);
     logic [63:0] r;
-    int sb;
-    sb = $urandom_range(1, SUPERBLOCKS - 1);
     r = {4'hF, 4'(kind), 56'({$urandom, $urandom})};
     case (kind)
       JREC_OPEN: r[55:46] = 10'(sb);
@@ -286,9 +306,11 @@ module rebuild_states_tb;
     endcase
     event_q.push_back(r);
     base_q.push_back({$urandom, $urandom});
+    chain_q.push_back(1'b0);
   endtask
 
-  task automatic run(input string name, input int snaps, input int events);
+  task automatic run(input string name, input int snaps, input int chains, input int events);
+    int chain_sb[$];
     for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
       m_known[sb] = 0;
       m_state[sb] = 0;
@@ -296,6 +318,7 @@ module rebuild_states_tb;
       m_nosum[sb] = 0;
       m_erases[sb] = 0;
       m_close[sb] = 0;
+      m_chain[sb] = 0;
     end
     next_sb = 1;
     restored = 0;
@@ -305,7 +328,19 @@ module rebuild_states_tb;
     @(posedge clk);
     while (!cleared) @(posedge clk);
     for (int i = 0; i < snaps; i++) queue_snap($urandom_range(1, SUPERBLOCKS - 1));
-    for (int i = 0; i < events; i++) queue_event($urandom_range(1, 9));
+    for (int i = 0; i < chains; i++) begin
+      chain_sb.push_back($urandom_range(1, SUPERBLOCKS - 1));
+      queue_chain(chain_sb[i]);
+    end
+    // replay can hold the erase of a chain superblock's previous life and any other record of it
+    for (int i = 0; i < events; i++) begin
+      if (chains != 0 && $urandom_range(0, 3) == 0) begin
+        queue_record($urandom_range(0, 1) ? JREC_ERASE : $urandom_range(1, 9),
+                     chain_sb[$urandom_range(0, chains - 1)]);
+      end else begin
+        queue_event($urandom_range(1, 9));
+      end
+    end
     while (snap_q.size() != 0 || event_q.size() != 0) @(posedge clk);
     repeat (2) @(posedge clk);
     finish <= 1'b1;
@@ -339,15 +374,17 @@ module rebuild_states_tb;
     @(posedge clk);
 
     build_remap();
-    run("events only", 0, 60);
+    run("events only", 0, 0, 60);
     build_remap();
-    run("snapshot and events", 50, 80);
+    run("snapshot and events", 50, 0, 80);
+    build_remap();
+    run("snapshot, chain and events", 50, 8, 80);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     build_remap();
-    run("after reset, snapshot only", 60, 0);
+    run("after reset, snapshot only", 60, 0, 0);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
