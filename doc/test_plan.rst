@@ -610,6 +610,9 @@ Unit tests
        superblock, absent planes, grown bad planes left out of the capacity and superblocks without
        a plane, the
        erase count of FORMAT on every superblock found in neither, the restore of every superblock
+       erase and parked records among others, chain records followed by erase and other records
+       of their superblocks, absent planes and superblocks without a plane, the erase count of
+       FORMAT on every superblock found in neither, the restore of every superblock
        in order with backpressure, and a reset between runs
    * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
      - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
