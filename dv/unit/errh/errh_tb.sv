@@ -442,6 +442,9 @@ module errh_tb;
       $display("%0d errh write sb %0d plane %0d", cycle, remap_wr.sb, remap_wr.plane);
     if ($test$plusargs("trace") && rst_n && free_push_valid && free_push_ready)
       $display("%0d free push %0d", cycle, free_push);
+    if ($test$plusargs("trace") && rst_n && job_valid && job_ready)
+      $display("%0d spare erase plane %0d block %0d", cycle, {job.ppa.channel, job.ppa.die,
+                                                           job.ppa.plane}, job.ppa.block);
     if ($test$plusargs("trace") && rst_n && rd_req_valid && rd_req_ready)
       $display("%0d remap read %h", cycle, rd_req.addr);
     if ($test$plusargs("trace") && rst_n && erase_done_valid)
@@ -593,8 +596,9 @@ module errh_tb;
   int retired;
   int retired_by_report;
 
-  // one victim: erase completions for every present block, some of them failed
-  task automatic erase_victim(input sb_t sb);
+  // one victim: erase completions for every present block, some of them failed, and always the one
+  // on fail_plane when that plane is present
+  task automatic erase_victim(input sb_t sb, input int fail_plane);
     sched_done_t done_drive;
     bit any_failed;
     int order[$];
@@ -638,7 +642,7 @@ module errh_tb;
       int p;
       bit bad;
       p   = order[k];
-      bad = chance(12);
+      bad = chance(12) || p == fail_plane;
       repeat ($urandom % 3) @(posedge clk);
       done_drive = '0;
       done_drive.status = bad ? 3'(CST_ERASE_FAIL) : 3'(CST_CLEAN);
@@ -751,6 +755,7 @@ module errh_tb;
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
         dram[s][p]  = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
+        if (p == 0) dram[s][p] = 16'(s);
         model[s][p] = dram[s][p];
       end
     end
@@ -758,11 +763,13 @@ module errh_tb;
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
 
-    // FORMAT's reverse spare table writes, two of them back to back on one plane
+    // FORMAT's reverse spare table writes, each slot once and the first two back to back on one
+    // plane, since a later write of the same slot would repair a row lost in between
     for (int k = 0; k < 6; k++) begin
       int plane;
       int index;
       plane = (k == 1) ? 0 : PLANES_PER_DIE * ((k % CHANNELS) * 8 + (k / CHANNELS) % DIES) + k % 4;
+      if (k == 4) plane = 1;
       index = (k == 1) ? 1 : 0;
       format_spare_valid <= 1'b1;
       format_spare_plane <= 9'(plane);
@@ -819,7 +826,9 @@ module errh_tb;
           pool.push_back(int'(sb));
         end
       end else begin
-        erase_victim(sb);
+        // The first victim fails on plane 0, whose spare row FORMAT wrote in two back-to-back
+        // cycles, so its spare query needs both writes.
+        erase_victim(sb, r == 0 ? 0 : -1);
       end
     end
 
