@@ -442,9 +442,6 @@ module errh_tb;
       $display("%0d errh write sb %0d plane %0d", cycle, remap_wr.sb, remap_wr.plane);
     if ($test$plusargs("trace") && rst_n && free_push_valid && free_push_ready)
       $display("%0d free push %0d", cycle, free_push);
-    if ($test$plusargs("trace") && rst_n && job_valid && job_ready)
-      $display("%0d spare erase plane %0d block %0d", cycle, {job.ppa.channel, job.ppa.die,
-                                                           job.ppa.plane}, job.ppa.block);
     if ($test$plusargs("trace") && rst_n && rd_req_valid && rd_req_ready)
       $display("%0d remap read %h", cycle, rd_req.addr);
     if ($test$plusargs("trace") && rst_n && erase_done_valid)
@@ -464,6 +461,8 @@ module errh_tb;
       plane = int'({job.ppa.channel, job.ppa.die, job.ppa.plane});
       sb = int'(job.ctx);
       index = 0;
+      if ($test$plusargs("trace"))
+        $display("%0d spare erase plane %0d block %0d", cycle, plane, job.ppa.block);
       while (index < SPARES && spare_used[plane][index]) index++;
       if (job.op != NOP_ERASE || job.cls != CLS_ERASE || job.ppa.page != '0 || job.ppa.slot != '0)
         fail("error handler job is not an erase of a block");
@@ -754,7 +753,7 @@ module errh_tb;
     retired_by_report = 0;
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
-        dram[s][p]  = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
+        dram[s][p] = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
         if (p == 0) dram[s][p] = 16'(s);
         model[s][p] = dram[s][p];
       end
