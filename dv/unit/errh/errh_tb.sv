@@ -461,6 +461,8 @@ module errh_tb;
       plane = int'({job.ppa.channel, job.ppa.die, job.ppa.plane});
       sb = int'(job.ctx);
       index = 0;
+      if ($test$plusargs("trace"))
+        $display("%0d spare erase plane %0d block %0d", cycle, plane, job.ppa.block);
       while (index < SPARES && spare_used[plane][index]) index++;
       if (job.op != NOP_ERASE || job.cls != CLS_ERASE || job.ppa.page != '0 || job.ppa.slot != '0)
         fail("error handler job is not an erase of a block");
@@ -593,8 +595,9 @@ module errh_tb;
   int retired;
   int retired_by_report;
 
-  // one victim: erase completions for every present block, some of them failed
-  task automatic erase_victim(input sb_t sb);
+  // one victim: erase completions for every present block, some of them failed, and always the one
+  // on fail_plane when that plane is present
+  task automatic erase_victim(input sb_t sb, input int fail_plane);
     sched_done_t done_drive;
     bit any_failed;
     int order[$];
@@ -638,7 +641,7 @@ module errh_tb;
       int p;
       bit bad;
       p   = order[k];
-      bad = chance(12);
+      bad = chance(12) || p == fail_plane;
       repeat ($urandom % 3) @(posedge clk);
       done_drive = '0;
       done_drive.status = bad ? 3'(CST_ERASE_FAIL) : 3'(CST_CLEAN);
@@ -750,7 +753,8 @@ module errh_tb;
     retired_by_report = 0;
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
-        dram[s][p]  = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
+        dram[s][p] = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
+        if (p == 0) dram[s][p] = 16'(s);
         model[s][p] = dram[s][p];
       end
     end
@@ -758,11 +762,13 @@ module errh_tb;
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
 
-    // FORMAT's reverse spare table writes, two of them back to back on one plane
+    // FORMAT's reverse spare table writes, each slot once and the first two back to back on one
+    // plane, since a later write of the same slot would repair a row lost in between
     for (int k = 0; k < 6; k++) begin
       int plane;
       int index;
       plane = (k == 1) ? 0 : PLANES_PER_DIE * ((k % CHANNELS) * 8 + (k / CHANNELS) % DIES) + k % 4;
+      if (k == 4) plane = 1;
       index = (k == 1) ? 1 : 0;
       format_spare_valid <= 1'b1;
       format_spare_plane <= 9'(plane);
@@ -819,7 +825,9 @@ module errh_tb;
           pool.push_back(int'(sb));
         end
       end else begin
-        erase_victim(sb);
+        // The first victim fails on plane 0, whose spare row FORMAT wrote in two back-to-back
+        // cycles, so its spare query needs both writes.
+        erase_victim(sb, r == 0 ? 0 : -1);
       end
     end
 
