@@ -83,8 +83,8 @@ the durable S_low out).
   replaced by an erased spare of its plane, or made absent when none is left, and its superblock
   returns to the free pool. Every remap entry the block writes is sent as a journal event.
 - FORMAT: table initialisation, a read of the block remap, erase of every present block,
-  reverse spare table fill and free-pool fill. The rebuild unit also runs the valid-count
-  recount walk.
+  reverse spare table fill, free-pool fill and the first anchor record, whose program ends
+  FORMAT. The rebuild unit also runs the valid-count recount walk.
 - Journal with records in application order in 4 KiB staging pages, page headers with S_low and
   the host scan set, metadata groups one at a time, superblock naming after a durable page,
   barriers and forced pages, checkpoint rounds behind clean walks, snapshots, the anchor and
@@ -116,7 +116,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it the run passes its time limit before the window ends | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: host writes stall past the 2,000,000-cycle watchdog in the warm-up | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: in the default build's run the first cut comes right after FORMAT, before any anchor record, and REBUILD fails (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_walk`, `_drop_ring`, `_meta_fail`, `_truncation`, `_unreadable` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: the default build's run passes its first four cuts, and the harness's scan set check then counts the numbers of a torn program (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_walk`, `_drop_ring`, `_meta_fail`, `_truncation`, `_unreadable` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -345.1 ps | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +19.8 ps | `make synth` |
 | Standard cells, macros | reported | 537,387, 2,534 | `make synth` |
