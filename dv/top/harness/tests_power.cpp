@@ -755,7 +755,6 @@ class Power {
     cut_at = 0;
     ++cuts;
     cuts_in_rebuild += in_rebuild;
-    in_rebuild = false;
     b.host->queue.clear();
     finished.clear();
     flush_covers.clear();
@@ -764,8 +763,12 @@ class Power {
     copy_sources.clear();
     moved.clear();
     rebuild_programs.clear();
-    enabled();
+
+    // Journal pages that the cut tears whole still hold records of this run, of host deallocates
+    // since ENABLE or of the rebuild that was cut, so both are cleared only once they have landed.
     b.power_cut(unsigned(b.range(2, 12)));
+    in_rebuild = false;
+    enabled();
     check_scan_set();
     seq_floor = std::max(seq_floor, landed_host_seq());
     ++loss_modes[b.ddr->last_loss & 3];
@@ -785,7 +788,8 @@ class Power {
     copy_sources.clear();
     moved.clear();
     rebuild_programs.clear();
-    enabled();
+
+    // programs of the old epoch land after the reset too, so the deallocates stay until ENABLE
     b.reset_block(6);
     check_scan_set();
   }
