@@ -238,8 +238,9 @@ whose copy has not been seen makes this bound looser than the block's own, never
 At every cut the harness also checks the scan set of the last replayable journal page, whose
 header rebuild takes, after the torn programs of the cut have landed. Every host
 superblock named by a superblock open record in that page or an earlier one, and not erased
-since, that was sent a host data slot with a sequence number at or above the page's S_low must
-be one of its eight places.
+since, that holds a host data slot with a trusted OOB from before the previous cut, or was sent
+one since that cut, with a sequence number at or above the page's S_low must be one of its eight
+places. Numbers that a cut left in no trusted slot are given again after the rebuild.
 After each rebuild, every host data slot sent to the channel ports must carry a sequence number
 above that of every host data slot with a good OOB on NAND at the cut.
 

@@ -700,9 +700,10 @@ class Power {
     b.model->prune();
   }
 
-  uint64_t landed_host_seq() const {
+  // highest sequence number of a host data slot with a trusted OOB on NAND, by superblock
+  std::map<unsigned, uint64_t> landed_host_seqs() const {
     const Config& cfg = b.cfg;
-    uint64_t top = 0;
+    std::map<unsigned, uint64_t> tops;
     for (unsigned sb = 1; sb < cfg.superblocks; ++sb)
       for (unsigned channel = 0; channel < cfg.channels; ++channel)
         for (unsigned die = 0; die < cfg.dies; ++die)
@@ -721,9 +722,16 @@ class Power {
                 const Nand::Slot* s = b.nand->slot_at(at.pack());
                 if (!s || s->state != 1) continue;
                 Oob oob = Oob::from(s->oob);
-                if (oob.crc_ok() && oob.kind == KIND_DATA && oob.stream <= STREAM_COLD) top = std::max(top, oob.seq);
+                if (oob.crc_ok() && oob.kind == KIND_DATA && oob.stream <= STREAM_COLD)
+                  tops[sb] = std::max(tops[sb], oob.seq);
               }
           }
+    return tops;
+  }
+
+  uint64_t landed_host_seq() const {
+    uint64_t top = 0;
+    for (auto& kv : landed_host_seqs()) top = std::max(top, kv.second);
     return top;
   }
 
@@ -770,6 +778,10 @@ class Power {
     in_rebuild = false;
     enabled();
     check_scan_set();
+
+    // Numbers that the cut left in no trusted slot are given again after the rebuild, so from here
+    // on a superblock counts with the host slots it holds on NAND and those sent after the cut.
+    host_max_seq = landed_host_seqs();
     seq_floor = std::max(seq_floor, landed_host_seq());
     ++loss_modes[b.ddr->last_loss & 3];
   }
