@@ -447,7 +447,8 @@ names.
      - ``power_reset_stale``
      - DR-08: a reset of the block alone with NAND jobs and DRAM reads in flight, their
        completions and responses held until REBUILD starts under a new epoch and delivered while
-       it runs, then the sweep. Three rounds.
+       it runs, then the sweep. A program queued on a die at the reset still programs the data
+       that its buffers held then. Three rounds.
    * - ``top_default_power_grown_bad``
      - ``power_grown_bad``
      - Once a block-remap snapshot can be replayed, ``CKPT_INTERVAL`` is set to 0, and the first

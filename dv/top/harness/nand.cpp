@@ -188,29 +188,32 @@ void Nand::start(unsigned channel, unsigned d) {
 
   // the sequencer moves the source buffers to the die when the program starts
   Job& job = *die.busy;
-  if (job.op == NOP_PROGRAM) {
-    Host& host = *bench_.host;
-    for (const ChOp& op : job.ops) {
-      Content c;
-      if (op.pad) {
-        c.token = TOKEN_PAD;
-      } else if (op.handle >= cfg.region_handle_base && op.handle - cfg.region_handle_base < cfg.region_pages) {
-        auto bytes = std::make_shared<std::vector<uint8_t>>(4096);
-        bench_.ddr->read_bytes(cfg.region_base + 4096ull * (op.handle - cfg.region_handle_base), bytes->data(), 4096);
-        c.bytes = bytes;
-        c.token = digest(*bytes);
-        if (!job.stale && Oob::from(op.oob).kind == KIND_SUMMARY) check_summary(job, op, *bytes);
-      } else if (HandleInfo* info = host.handle(op.handle)) {
-        c.token = info->token;
-      } else if (const Buffer* b = buffer(op.handle)) {
-        c = b->content;
-      } else {
-        c.token = TOKEN_TORN;
-      }
-      job.source.push_back(c);
-    }
-  }
+  if (job.op == NOP_PROGRAM && job.source.empty()) take_sources(job);
   if (on_start && !job.stale) on_start(job);
+}
+
+void Nand::take_sources(Job& job) {
+  const Config& cfg = bench_.cfg;
+  Host& host = *bench_.host;
+  for (const ChOp& op : job.ops) {
+    Content c;
+    if (op.pad) {
+      c.token = TOKEN_PAD;
+    } else if (op.handle >= cfg.region_handle_base && op.handle - cfg.region_handle_base < cfg.region_pages) {
+      auto bytes = std::make_shared<std::vector<uint8_t>>(4096);
+      bench_.ddr->read_bytes(cfg.region_base + 4096ull * (op.handle - cfg.region_handle_base), bytes->data(), 4096);
+      c.bytes = bytes;
+      c.token = digest(*bytes);
+      if (!job.stale && Oob::from(op.oob).kind == KIND_SUMMARY) check_summary(job, op, *bytes);
+    } else if (HandleInfo* info = host.handle(op.handle)) {
+      c.token = info->token;
+    } else if (const Buffer* b = buffer(op.handle)) {
+      c = b->content;
+    } else {
+      c.token = TOKEN_TORN;
+    }
+    job.source.push_back(c);
+  }
 }
 
 // Summary staging names the lba of every earlier slot of the die's block.
@@ -577,12 +580,17 @@ void Nand::execute(Job& job) {
 }
 
 void Nand::block_reset() {
-  // A program job cut short never reached the array. Started work runs on with its old tag.
+  // A program job cut short never reached the array. Started work runs on with its old tag, and a
+  // queued program keeps the data its buffers held at the reset, before the front end takes the
+  // buffers of the block back.
   for (auto& ch : channels_) {
     ch.assembling.clear();
     for (auto& die : ch.dies) {
       if (die.busy) die.busy->stale = true;
-      for (auto& j : die.queue) j->stale = true;
+      for (auto& j : die.queue) {
+        j->stale = true;
+        if (j->op == NOP_PROGRAM && j->source.empty()) take_sources(*j);
+      }
     }
     for (auto it = ch.cpls.begin(); it != ch.cpls.end();) {
       if (!it->job && !it->stale) {

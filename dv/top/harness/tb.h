@@ -439,6 +439,7 @@ class Nand {
   void tear_erase(const Job& job);
   void check_summary(const Job& job, const ChOp& op, const std::vector<uint8_t>& bytes);
   void start(unsigned channel, unsigned die);
+  void take_sources(Job& job);
   void execute(Job& job);
   bool job_tag_free(uint16_t tag) const;
 };
