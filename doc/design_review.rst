@@ -86,7 +86,6 @@ not pass yet says so, and its reason stands in the known-issues list.
        responses after a reset, then FORMAT), which pass. Top-level test
        ``top_default_power_reset_stale`` (case ``power_reset_stale``): a block reset with NAND
        jobs and DRAM reads in flight, whose responses arrive under the new epoch during rebuild.
-       It does not pass yet.
    * - DR-09
      - The first group of a new host superblock waits for a durable page naming it, while that
        page seals only when full.
