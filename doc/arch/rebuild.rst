@@ -386,8 +386,8 @@ A whole-superblock retirement keeps the superblock out of the free pool after th
 a later record opens or erases it. The error handler returns a retired superblock to the pool
 once its failed blocks are replaced, and that push is not journaled, so a retirement after the
 last durable page may keep a superblock out that had already been returned. This costs one
-superblock of capacity until the next FORMAT. It is never returned without its replacements,
-which could leave a block that failed its erase in the pool.
+superblock of capacity until the next FORMAT. Returning it instead could put a block that failed
+its erase and was not yet replaced into the pool.
 
 The steps read NAND through the remap as it stands when they run:
 
@@ -411,18 +411,17 @@ The scan reads a grown bad block as well (bits 14:10 zero, bit 15 set), because 
 holds from before the program failure are still valid. The capacity leaves it out, as the block
 manager does.
 
-The snapshot cannot be loaded before the chain read, because its place on NAND is known only from
-a durable pair of the record pass, which reads the journal pages that the chain read has found.
-The chain read therefore reads a chain superblock through the factory entry of each plane. A
-grown bad block is read correctly this way, since its entry names the same block. A block of a
-chain superblock that FORMAT, the collector or truncation replaced by a spare before the
-superblock was opened is not read: the old block is read in its place, and what it holds is stale
-or unreadable. The journal pages and checkpoint slots on that plane are then not
-found. A missing journal page ends the index at the first missing page, so its records and every
-later page are not replayed, the scan runs with the scan set of the page before it, and the
-rebuild can lose writes that were durable. A missing checkpoint slot makes its segment load from
-another copy or report an error. Nothing of this is reported as an error of the rebuild. It is
-listed as a limit.
+The snapshot cannot be loaded before the chain read, because its place on NAND is known only from a
+durable pair of the record pass, which reads the journal pages that the chain read has found. The
+chain read therefore reads a chain superblock through the factory entry of each plane. A grown bad
+block is read correctly this way, since its entry names the same block. A block of a chain
+superblock that FORMAT, the collector or truncation replaced by a spare before the superblock was
+opened is not read: the old block is read in its place, and what it holds is stale or unreadable.
+The journal pages and checkpoint slots on that plane are then not found. A missing journal page ends
+the index at the first missing page, so its records and every later page are not replayed, the scan
+runs with the scan set of the page before it, and the rebuild can lose writes that were durable. A
+missing checkpoint slot makes its segment load from another copy or report an error. None of this is
+reported as an error of the rebuild.
 
 Journal hand-over
 ~~~~~~~~~~~~~~~~~
