@@ -320,9 +320,11 @@ module mft_rebuild_states
   end
 
   // An open or erasing superblock comes back closed without summary and a victim closed as it
-  // was, so the collector takes it again. An unknown superblock is one that FORMAT left free and
-  // nothing touched since, so it comes back free with the one erase of FORMAT, or retired with
-  // none when it has no plane.
+  // was, so the collector takes it again. A retired superblock with a plane comes back closed
+  // without summary too, because its failed blocks may not have been replaced before the cut, and
+  // the collector's erase either finds them replaced or retires it once more. An unknown
+  // superblock is one that FORMAT left free and nothing touched since, so it comes back free with
+  // the one erase of FORMAT, or retired with none when it has no plane.
   always_ff @(posedge i_clk) begin
     if (state_r == STATES_COUNT && arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
       restore_r.sb <= index_r;
@@ -345,6 +347,12 @@ module mft_rebuild_states
           end
           SBS_VICTIM: begin
             restore_r.state <= entry_r.no_summary ? SBS_CLOSED_NO_SUM : SBS_CLOSED;
+          end
+          SBS_RESERVED: begin
+            if (planes_r != '0) begin
+              restore_r.state <= SBS_CLOSED_NO_SUM;
+              restore_r.no_summary <= 1'b1;
+            end
           end
           default: ;
         endcase

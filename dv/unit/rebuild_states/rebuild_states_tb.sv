@@ -171,6 +171,10 @@ module rebuild_states_tb;
           want_nosum = 1;
         end else if (m_state[sb] == SBS_VICTIM) begin
           want_state = m_nosum[sb] ? SBS_CLOSED_NO_SUM : SBS_CLOSED;
+        end else if (m_state[sb] == SBS_RESERVED && capacity(sb) != 0) begin
+          // a retired superblock goes back to the collector, which erases it again
+          want_state = SBS_CLOSED_NO_SUM;
+          want_nosum = 1;
         end
         if (int'(restore.state) != want_state || int'(restore.capacity) != capacity(sb)
             || int'(restore.erases) != want_erases
