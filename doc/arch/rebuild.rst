@@ -382,12 +382,13 @@ error bit of step 4. The spare of a block retired record is written to the rever
 whatever the answer, because it was claimed before the cut. Records are rare, so the round trip
 of each is not hidden.
 
-A whole-superblock retirement keeps the superblock out of the free pool after the rebuild unless
-a later record opens or erases it. The error handler returns a retired superblock to the pool
-once its failed blocks are replaced, and that push is not journaled, so a retirement after the
-last durable page may keep a superblock out that had already been returned. This costs one
-superblock of capacity until the next FORMAT. Returning it instead could put a block that failed
-its erase and was not yet replaced into the pool.
+The error handler returns a retired superblock to the free pool once its failed blocks are
+replaced, and that push is not journaled, so after a whole-superblock retirement rebuild cannot
+tell whether every replacement was made before the cut. Unless a later record opens or erases
+it, such a superblock comes back closed without summary. It holds no valid slot, so the collector
+takes it, finds nothing to relocate and erases it again, which either finds its blocks replaced
+and pushes it, or fails and retires it once more. A retired superblock without a present plane
+stays retired.
 
 The steps read NAND through the remap as it stands when they run:
 
@@ -665,6 +666,8 @@ with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below
      - closed without summary
    * - Victim
      - closed, or closed without summary when its flag is set
+   * - Retired, with at least one present plane
+     - closed without summary
    * - Unknown (neither in the snapshot nor in a record)
      - free, or retired when no plane is present
    * - Any other
