@@ -833,6 +833,7 @@ module mft_rebuild_seq
       .o_event_ready     (states_event_ready),
       .i_event           (states_event),
       .i_event_base      (states_event_base),
+      .i_event_chain     (chain_event),
       .o_mem_rd_req_valid(rd_valid[RD_STATES]),
       .i_mem_rd_req_ready(rd_ready[RD_STATES]),
       .o_mem_rd_req      (rd_req[RD_STATES]),

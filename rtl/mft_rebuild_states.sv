@@ -23,6 +23,7 @@ module mft_rebuild_states
     output logic        o_event_ready,
     input  logic [63:0] i_event,
     input  seq_t        i_event_base,
+    input  logic        i_event_chain,
 
     // block remap reads
     output logic        o_mem_rd_req_valid,
@@ -44,6 +45,7 @@ module mft_rebuild_states
 
   typedef struct packed {
     logic                known;
+    logic                chain;
     logic [2:0]          state;
     logic [1:0]          stream;
     logic                no_summary;
@@ -77,6 +79,7 @@ module mft_rebuild_states
   logic event_w_r;
   logic [63:0] event_r;
   seq_t event_base_r;
+  logic event_chain_r;
   sb_t event_sb;
   logic [3:0] event_type;
   state_entry_t event_entry;
@@ -172,6 +175,7 @@ module mft_rebuild_states
     if (event_take) begin
       event_r <= i_event;
       event_base_r <= i_event_base;
+      event_chain_r <= i_event_chain;
     end
   end
 
@@ -211,6 +215,14 @@ module mft_rebuild_states
       end
       default: event_entry = rd_data;
     endcase
+
+    // A superblock of the anchor's chain holds live metadata, so it stays open whatever replay
+    // says of it, such as the erase before it was opened for the metadata stream.
+    if (event_chain_r) begin
+      event_entry.chain = 1'b1;
+    end else if (rd_data.chain) begin
+      event_entry = rd_data;
+    end
   end
 
   always_comb begin
@@ -243,6 +255,7 @@ module mft_rebuild_states
       wr_addr = i_snap_sb;
       wr_data = '{
           known: 1'b1,
+          chain: 1'b0,
           state: i_snap[2:0],
           stream: i_snap[4:3],
           no_summary: i_snap[5],
@@ -396,5 +409,8 @@ module mft_rebuild_states
       i_mem_rd_rsp_valid |-> state_r == STATES_COUNT && arrived_r != sent_r);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == STATES_IDLE);
+  a_chain_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATES_COUNT && entry_r.chain |-> entry_r.state == SBS_OPEN);
 
 endmodule

@@ -774,6 +774,10 @@ module rebuild_seq_tb;
         replayed[int'(r[63:32])] = r[31:0];
         continue;
       end
+      // the chain superblock stays open whatever replay says of it
+      sb = (r[59:56] == 4'(JREC_OPEN)) ? int'(r[55:46]) : (r[59:56] == 4'(JREC_ERASE)
+          || r[59:56] == 4'(JREC_RETIRED)) ? int'(r[29:20]) : int'(r[9:0]);
+      if (expected_loads.size() != 0 && sb == META_SB && r[59:56] != 4'(JREC_DEALLOC)) continue;
       case (r[59:56])
         4'(JREC_DEALLOC): replayed[int'(r[31:0])] = ENTRY_UNMAPPED;
         4'(JREC_OPEN): begin

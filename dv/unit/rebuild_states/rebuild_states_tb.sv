@@ -31,6 +31,7 @@ module rebuild_states_tb;
   logic event_ready;
   logic [63:0] event_rec;
   seq_t event_base;
+  logic event_chain;
   logic rd_valid;
   logic rd_ready;
   mem_rd_req_t rd_req;
@@ -57,6 +58,7 @@ module rebuild_states_tb;
       .o_event_ready     (event_ready),
       .i_event           (event_rec),
       .i_event_base      (event_base),
+      .i_event_chain     (event_chain),
       .o_mem_rd_req_valid(rd_valid),
       .i_mem_rd_req_ready(rd_ready),
       .o_mem_rd_req      (rd_req),
@@ -96,6 +98,8 @@ module rebuild_states_tb;
   logic [127:0] snap_q[$];
   logic [63:0] event_q[$];
   seq_t base_q[$];
+  bit chain_q[$];
+  bit m_chain[int];
 
   task automatic fail(input string msg);
     errors++;
@@ -195,9 +199,10 @@ module rebuild_states_tb;
         void'(snap_q.pop_front());
       end
       if (event_valid && event_ready) begin
-        apply_event(event_q[0], base_q[0]);
+        apply_event(event_q[0], base_q[0], chain_q[0]);
         void'(event_q.pop_front());
         void'(base_q.pop_front());
+        void'(chain_q.pop_front());
       end
       if (snap_q.size() != 0) begin
         snap_valid <= 1'b1;
@@ -210,6 +215,7 @@ module rebuild_states_tb;
         event_valid <= 1'b1;
         event_rec <= event_q[0];
         event_base <= base_q[0];
+        event_chain <= chain_q[0];
       end else begin
         event_valid <= 1'b0;
       end
@@ -246,12 +252,22 @@ module rebuild_states_tb;
     m_close[sb] = e[127:80];
   endfunction
 
-  function automatic void apply_event(input logic [63:0] r, input seq_t base);
+  function automatic void apply_event(input logic [63:0] r, input seq_t base, input bit chain);
     int kind;
     int sb;
     kind = r[59:56];
     sb = (kind == JREC_OPEN) ? r[55:46] : (kind == JREC_ERASE || kind == JREC_GROWN_BAD
         || kind == JREC_RETIRED) ? r[29:20] : r[9:0];
+    // a superblock of the anchor's chain enters open and no later record changes it
+    if (chain) begin
+      m_chain[sb] = 1;
+      m_known[sb] = 1;
+      m_state[sb] = SBS_OPEN;
+      m_stream[sb] = r[45:44];
+      m_nosum[sb] = 0;
+      return;
+    end
+    if (m_chain[sb]) return;
     // a retirement of the whole superblock (plane 0x1FF) keeps it out of the pool
     if (kind == JREC_RETIRED && r[18:10] == 9'h1FF) begin
       m_known[sb] = 1;
@@ -310,6 +326,7 @@ module rebuild_states_tb;
   task automatic run(input string name, input int snaps, input int events);
     for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
       m_known[sb] = 0;
+      m_chain[sb] = 0;
       m_state[sb] = 0;
       m_stream[sb] = 0;
       m_nosum[sb] = 0;
@@ -324,7 +341,18 @@ module rebuild_states_tb;
     @(posedge clk);
     while (!cleared) @(posedge clk);
     for (int i = 0; i < snaps; i++) queue_snap($urandom_range(1, SUPERBLOCKS - 1));
-    for (int i = 0; i < events; i++) queue_event($urandom_range(1, 9));
+    for (int i = 0; i < events; i++) begin
+      queue_event($urandom_range(1, 9));
+      chain_q.push_back(0);
+      // now and then a chain superblock, as rebuild gives them between snapshot and replay
+      if (i == events / 3 || i == events / 2) begin
+        logic [63:0] r;
+        r = {4'hF, 4'(JREC_OPEN), 10'($urandom_range(1, SUPERBLOCKS - 1)), 2'(STREAM_META), 44'd0};
+        event_q.push_back(r);
+        base_q.push_back('0);
+        chain_q.push_back(1);
+      end
+    end
     while (snap_q.size() != 0 || event_q.size() != 0) @(posedge clk);
     repeat (2) @(posedge clk);
     finish <= 1'b1;
