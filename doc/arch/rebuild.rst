@@ -288,7 +288,10 @@ the anchor's lists go to the journal, after the snapshot entries and before repl
 superblock of the metadata chain is also given to it as an open record of the metadata stream. A
 chain superblock whose open record lies before J would otherwise come back free although it holds
 programmed pages, and this way it comes back closed without summary in the metadata stream, which
-keeps it out of the free pool and the collector's trees until truncation frees it.
+keeps it out of the free pool and the collector's trees until truncation frees it. Replay's
+records leave such an entry as it is, because a superblock that was erased after J and then
+opened for the metadata stream has an erase record after J and no open record, and would
+otherwise come back free while it holds live journal pages.
 When step 2 finds no page (E equal to J), steps 4 to 6 are skipped. The recovered S_low is 1 and
 the scan set is empty. No host group can be on NAND then, because a host superblock is named only
 after a durable page, but anchor groups and metadata groups of pages that never became durable
@@ -648,9 +651,10 @@ change the entry they name:
    * - Block retired with plane ``0x1FF``
      - state retired
 
-Other records change nothing. The close record holds no stamp, so the page's sequence base stands
-in for it, which is at or below the real stamp and makes the superblock look older to the
-cost-benefit policy.
+An entry marked as a chain superblock (``i_event_chain`` with its open record) keeps its state
+against every later record. Other records change nothing. The close record holds no stamp, so the
+page's sequence base stands in for it, which is at or below the real stamp and makes the superblock
+look older to the cost-benefit policy.
 
 After ``i_finish`` the unit visits superblocks 1 to ``GEO_SUPERBLOCKS`` - 1 in order. For each it
 reads the 32 remap beats of the superblock with up to 32 outstanding, counts the present planes
