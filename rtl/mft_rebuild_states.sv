@@ -191,7 +191,6 @@ module mft_rebuild_states
   always_comb begin
     event_entry = rd_data;
     event_entry.known = 1'b1;
-    event_entry.chain = rd_data.chain || event_chain_r;
     case (event_r[59:56])
       JREC_OPEN: begin
         event_entry.state = SBS_OPEN;
@@ -216,6 +215,7 @@ module mft_rebuild_states
       end
       default: event_entry = rd_data;
     endcase
+    event_entry.chain = rd_data.chain || event_chain_r;
   end
 
   always_comb begin
@@ -326,11 +326,13 @@ module mft_rebuild_states
   end
 
   // An open or erasing superblock comes back closed without summary and a victim closed as it
-  // was, so the collector takes it again. An unknown superblock is one that FORMAT left free and
-  // nothing touched since, so it comes back free with the one erase of FORMAT, or retired with
-  // none when it has no plane. A chain superblock stays metadata over any later record, because
-  // replay can hold the erase of its previous life while the open record of its current one was
-  // never durable.
+  // was, so the collector takes it again. A retired superblock with a plane comes back closed
+  // without summary too, because its failed blocks may not have been replaced before the cut, and
+  // the collector's erase either finds them replaced or retires it once more. An unknown
+  // superblock is one that FORMAT left free and nothing touched since, so it comes back free with
+  // the one erase of FORMAT, or retired with none when it has no plane. A chain superblock stays
+  // metadata over any later record, because replay can hold the erase of its previous life while
+  // the open record of its current one was never durable.
   always_ff @(posedge i_clk) begin
     if (state_r == STATES_COUNT && arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
       restore_r.sb <= index_r;
@@ -357,6 +359,12 @@ module mft_rebuild_states
           end
           SBS_VICTIM: begin
             restore_r.state <= entry_r.no_summary ? SBS_CLOSED_NO_SUM : SBS_CLOSED;
+          end
+          SBS_RESERVED: begin
+            if (planes_r != '0) begin
+              restore_r.state <= SBS_CLOSED_NO_SUM;
+              restore_r.no_summary <= 1'b1;
+            end
           end
           default: ;
         endcase
@@ -398,10 +406,11 @@ module mft_rebuild_states
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_rd_rsp_valid |-> state_r == STATES_COUNT && arrived_r != sent_r);
-  a_chain_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_event_valid && i_event_chain |-> i_event[59:56] == JREC_OPEN && i_event[45:44] == STREAM_META);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == STATES_IDLE);
+  a_chain_event_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_valid && i_event_chain |-> i_event[59:56] == JREC_OPEN && i_event[45:44] == STREAM_META);
+
 
 endmodule

@@ -784,6 +784,10 @@ module rebuild_seq_tb;
         replayed[int'(r[63:32])] = r[31:0];
         continue;
       end
+      // the chain superblock stays open whatever replay says of it
+      sb = (r[59:56] == 4'(JREC_OPEN)) ? int'(r[55:46]) : (r[59:56] == 4'(JREC_ERASE)
+          || r[59:56] == 4'(JREC_RETIRED)) ? int'(r[29:20]) : int'(r[9:0]);
+      if (expected_loads.size() != 0 && sb == META_SB && r[59:56] != 4'(JREC_DEALLOC)) continue;
       case (r[59:56])
         4'(JREC_DEALLOC): replayed[int'(r[31:0])] = ENTRY_UNMAPPED;
         4'(JREC_OPEN): begin
@@ -824,7 +828,8 @@ module rebuild_seq_tb;
     end
     for (int sb = 1; sb < superblocks_n; sb++) begin
       if (!known[sb]) expected_restore[sb].state = (present_planes(sb) == 0) ? SBS_RESERVED : SBS_FREE;
-      else if (expected_restore[sb].state == SBS_OPEN) begin
+      else if (expected_restore[sb].state == SBS_OPEN
+               || expected_restore[sb].state == SBS_RESERVED && present_planes(sb) != 0) begin
         expected_restore[sb].state = SBS_CLOSED_NO_SUM;
         expected_restore[sb].no_summary = 1;
       end
