@@ -626,8 +626,8 @@ A group is one die's one-shot TLC wordline over that die's good planes: three co
 filled stripe by stripe (wordline ``w`` of every die before wordline ``w + 1``), and within a
 stripe die by die with the channel changing fastest, so every block is programmed in page order.
 The last wordline of each die's blocks holds that die's summary, the LBA of every earlier slot
-(``0xFFFF_FFFF`` for pad and metadata slots), programmed from DRAM summary staging with slot kind
-summary.
+(``0xFFFF_FFFF`` for pad slots), programmed from DRAM summary staging with slot kind summary. In a
+metadata superblock the last wordline is never programmed.
 
 Sequence numbers come from one 48-bit counter shared by all streams, starting at 1 after FORMAT.
 A group's slots take consecutive numbers when it is sealed, in the order of their operations. A

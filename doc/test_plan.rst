@@ -484,7 +484,8 @@ Unit tests
        released and never placed again, S_low never above an uncommitted unit, a FLUSH that waits on a failed write, one log
        entry and one grown bad mark per failure, grown bad planes left out from the second group
        after the mark, dies without a good plane passed over, no group but an anchor programmed
-       before its superblock is named, and (``place_meta_fail``) failed metadata groups whose
+       before its superblock is named, a metadata superblock filled one slot a group and closed
+       with no summary group, and (``place_meta_fail``) failed metadata groups whose
        anchor slots come back failed and whose journal slots come back from a second program
    * - ``blkmgr``
      - Block manager with its selection trees against a remap and superblock model: block lists

@@ -199,6 +199,16 @@ module mft_place_core
     anchor_blocks.block[anchor_ppa.plane] = anchor_ppa.block;
   end
 
+  // The metadata stream passes over its summary stripe. No unit reads a metadata summary, and
+  // its program could still wait behind other streams' summaries after the journal has truncated
+  // and erased the superblock.
+  logic [NUM_STREAMS-1:0] meta_in_summary;
+
+  always_comb begin
+    meta_in_summary = '0;
+    meta_in_summary[STREAM_META] = in_summary[STREAM_META];
+  end
+
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       open_ok[s] = pf_ready[s] && pool_ok[s] && pf_blocks[s].plane_mask != '0;
@@ -211,10 +221,10 @@ module mft_place_core
       replace_ok[s] = slot_ok[s] && !(grp_valid_r[s] && !grp_replace_r[s]);
       m_seal[s] = seal_req_r[s] && grp_valid_r[s] && seal_ok[s];
       m_summary[s] = cur_valid[s] && in_summary[s] && !grp_valid_r[s] && open_ok[s] &&
-          i_stage_ready;
+          i_stage_ready && !meta_in_summary[s];
       m_switch[s] = cur_valid[s] && past_end[s] && next_valid[s] && event_ready;
       m_skip[s] = cur_valid[s] && (in_data[s] || in_summary[s]) && !grp_valid_r[s] && pf_ready[s] &&
-          pf_blocks[s].plane_mask == '0;
+          (pf_blocks[s].plane_mask == '0 || meta_in_summary[s]);
     end
   end
 
@@ -657,6 +667,8 @@ module mft_place_core
       i_stream_valid && !o_stream_ready |=> i_stream_valid && $stable(
       i_stream
   ));
+  a_meta_no_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seal_summary |-> seal_s != STREAM_META);
   a_seal_reset_value :
   assert property (@(posedge i_clk) !i_rst_n |=> o_seal_pending == '0);
 

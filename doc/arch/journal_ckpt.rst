@@ -542,8 +542,7 @@ Limits
 The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
 pages are kept for up to two rounds where one would do. An anchor group whose program fails is not
 yet handed back by the error handler, so the anchor waits for it. A new generation while all 64
-generation places are live fails an assertion and is not otherwise refused. Metadata summaries hold
-the checkpoint tags of their slots, because the staging writer copies each slot's LBA field.
+generation places are live fails an assertion and is not otherwise refused.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back
 whole) leave whichever was written last in the index. The segment load keeps only the four newest

@@ -124,7 +124,10 @@ cursor moves on without opening a group, in the summary stripe too.
 When the cursor reaches the summary stripe and the stream has no open group, the core makes one
 summary group per die, one per cycle, each opened and sealed at once with no data slots. After
 the last one it changes to the next superblock and sends the close event (stamp: the sequence
-head). A stream asks blkmgr for its next superblock when the cursor enters the last data stripe,
+head). The metadata stream passes over every die of its summary stripe instead, so a metadata
+superblock is closed without summary. No unit reads a metadata summary, and its program would
+wait behind the summary groups of the other streams, where journal truncation could erase the
+superblock first. A stream asks blkmgr for its next superblock when the cursor enters the last data stripe,
 so the data stream does not wait at the change. The first superblock of a stream is taken when
 its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
 and blkmgr refuses it otherwise, so host placement stops at the reserve. On every allocation

@@ -104,6 +104,7 @@ module place_tb;
   int meta_programs[handle_t];
   ppa_t meta_ppa[handle_t];
   stream_done_t meta_done_q[$];
+  int meta_closes;
   seq_t seq_set;
   logic [DIE_ID_W+PLANE_W-1:0] spare_wr_plane;
   logic spare_wr_valid;
@@ -901,6 +902,7 @@ module place_tb;
     stream = int'(g[0].oob.stream);
     base = g[0].oob.seq;
     summary = page_base == PAGES - 3;
+    if (summary && stream == STREAM_META) fail("summary group in a metadata superblock");
     kpages = (PAGES - 3 + 63) / 64;
     if (g[0].ppa != j.ppa) fail("job ppa is not the first slot address");
     if (j.cls != ((stream == STREAM_RELOC) ? CLS_RELOC : (stream == STREAM_META) ? CLS_META : CLS_HOST_PROG))
@@ -1478,6 +1480,7 @@ module place_tb;
       end
       if (event_valid && event_ready) begin
         if (event_close) begin
+          if (sb_model_stream[int'(event_sb)] == STREAM_META) meta_closes++;
           sb_model_state[int'(event_sb)] = SBS_CLOSED;
         end else begin
           sb_model_state[int'(event_sb)]  = SBS_OPEN;
@@ -1814,6 +1817,45 @@ module place_tb;
     spare_q.push_back('{plane: plane, index: index, used: used, sb: sb_t'(sb)});
   endtask
 
+  // The metadata stream takes one slot a group, as the journal sends them, until it has closed a
+  // superblock, which it leaves without a summary stripe.
+  task automatic meta_superblock();
+    handle_t handles[$];
+    int pages[longint];
+    meta_fail_next = 0;
+    meta_done_q.delete();
+    meta_closes = 0;
+    for (int i = 0; i < CHANNELS * DIES * (PAGES / 3 - 1) + 2; i++) begin
+      handle_t h;
+      h = 32'h7100_0000 + 32'(i);
+      handles.push_back(h);
+      meta_kind[h] = 32'(KIND_JOURNAL);
+      @(negedge clk);
+      meta_slot_valid = 1'b1;
+      meta_slot = '{stream: STREAM_META, kind: KIND_JOURNAL, lba: LBA_NONE, handle: h, aux: 32'(i)};
+      do @(posedge clk); while (!stream_slot_ready);
+      @(negedge clk);
+      meta_slot_valid = 1'b0;
+      meta_seal = 1'b1;
+      @(negedge clk);
+      meta_seal = 1'b0;
+      while (meta_done_q.size() < handles.size() && errors == 0) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    if (meta_closes == 0) fail("the metadata stream never closed its superblock");
+    foreach (meta_done_q[k]) begin
+      stream_done_t d;
+      longint key;
+      d   = meta_done_q[k];
+      key = longint'({d.ppa.channel, d.ppa.die, d.ppa.block, d.ppa.page});
+      if (d.handle != handles[k] || d.failed || meta_programs[d.handle] != 1)
+        fail($sformatf("metadata completion of handle %h, expected %h", d.handle, handles[k]));
+      if (pages.exists(key)) fail($sformatf("two metadata groups on page %h", d.ppa));
+      pages[key] = 1;
+    end
+    $display("metadata superblock: %0d slots, %0d closes", handles.size(), meta_closes);
+  endtask
+
   task automatic meta_case(input logic [2:0] kind);
     handle_t handles[$];
     meta_fail_next = 1;
@@ -2013,6 +2055,7 @@ module place_tb;
       meta_case(KIND_ANCHOR);
       meta_case(KIND_JOURNAL);
     end
+    meta_superblock();
 
     spare_phase();
 
