@@ -1095,7 +1095,10 @@ reset value on reset.
      - RESERVE
      - RW
      - 4
-     - 10:0 free superblocks kept for relocation and metadata
+     - 10:0 free superblocks kept for relocation and metadata. A host stream opens a superblock
+       only while the free count is above it. The relocation and metadata streams open one
+       whenever the pool is not empty, so at ``RESERVE`` they share the reserve, and metadata
+       superblocks return to the pool only by truncation.
    * - 0x08C
      - PAD_IDLE
      - RW
