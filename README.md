@@ -111,7 +111,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.130 / 0.132 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
-| Fill and three overwrite passes with collection, default build, invariants checked | reported | 16,640 slots relocated, 2,262 block erases | `make test` (test `top_default_gc`) |
+| Fill and three overwrite passes with collection, default build, invariants checked | reported | 17,428 slots relocated, 2,326 block erases | `make test` (test `top_default_gc`) |
 | Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | 31.031 against 31.118 (0.28%) in the window, but the run fails its steady-state check: the reference model gives 32.274 over the next four windows (3.58% apart, limit 1.5%); measured before the journal was connected at the top and not run since | `make wa` |
 | The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it the run passes its time limit before the window ends | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
