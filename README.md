@@ -113,7 +113,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
 | Fill and three overwrite passes with collection, default build, invariants checked | reported | 17,428 slots relocated, 2,326 block erases | `make test` (test `top_default_gc`) |
 | Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | 31.031 against 31.118 (0.28%) in the window, but the run fails its steady-state check: the reference model gives 32.274 over the next four windows (3.58% apart, limit 1.5%); measured before the journal was connected at the top and not run since | `make wa` |
-| The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it the run passes its time limit before the window ends | `make test` (test `top_default_wa`) |
+| The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it a host write waits past the 500,000-cycle watchdog in the window | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: host writes stall past the 2,000,000-cycle watchdog in the warm-up | `make test` (test `top_default_wait`) |
 | Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: in the default build's run the first cut comes right after FORMAT, before any anchor record, and REBUILD fails (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_walk`, `_drop_ring`, `_meta_fail`, `_truncation`, `_unreadable` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
