@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [ID...]
 # Runs every row of the mutant table whose unit is listed in units.txt, or only the rows named.
+# A row that survives its test and has a proof in proofs/ is then proved equivalent by prove.sh.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -50,6 +51,12 @@ run_row() {
     *) echo "no build" ;;
   esac > "$dir/verdict"
   rm -rf "$dir/build/test/$test/obj"
+  if [ "$(cat "$dir/verdict")" = survived ] && compgen -G "dv/mutants/proofs/$id.*" > /dev/null; then
+    if dv/mutants/prove.sh "$id" "$dir"; then
+      echo proved > "$dir/verdict"
+      rm -rf "$dir/proof"
+    fi
+  fi
 }
 
 mkdir -p "$out"
@@ -81,14 +88,14 @@ for id in "${ran[@]}"; do
   if [ "$verdict" = survived ] && [ -n "$reason" ]; then
     verdict=waived
     echo "waived   $id: $reason"
-  elif [ "$verdict" != killed ]; then
+  elif [ "$verdict" != killed ] && [ "$verdict" != proved ]; then
     bad=1
     echo "$(printf '%-8s' "$verdict") $id, logs in $out/$id"
   fi
   count[$verdict]=$(( ${count[$verdict]:-0} + 1 ))
 done
-echo "mutants: ${#ran[@]} run, ${count[killed]:-0} killed, ${count[survived]:-0} survived," \
-  "${count[waived]:-0} waived, ${count[no build]:-0} no build, ${count[timeout]:-0} timeout," \
-  "$(( ${#ran[@]} - ${count[killed]:-0} - ${count[survived]:-0} - ${count[waived]:-0} - ${count[no build]:-0} - ${count[timeout]:-0} )) other;" \
+echo "mutants: ${#ran[@]} run, ${count[killed]:-0} killed, ${count[proved]:-0} proved," \
+  "${count[survived]:-0} survived, ${count[waived]:-0} waived, ${count[no build]:-0} no build," \
+  "${count[timeout]:-0} timeout, $(( ${#ran[@]} - ${count[killed]:-0} - ${count[proved]:-0} - ${count[survived]:-0} - ${count[waived]:-0} - ${count[no build]:-0} - ${count[timeout]:-0} )) other;" \
   "$skipped rows of units not in $units"
 exit $bad
