@@ -3,6 +3,7 @@ SHELL := bash
 BUILD := build
 VERILATOR ?= verilator
 SLANG ?= slang
+EQY ?= eqy
 VERILATOR_JOBS ?= 2
 WAIVERS := rtl/lint_waivers.vlt
 KNOWN_ISSUES := dv/known_issues.txt
@@ -212,7 +213,7 @@ synth:
 	  exit $$rc
 
 check-tools:
-	@for tool in $(VERILATOR) $(SLANG) $(TOOL_COMMANDS); do \
+	@for tool in $(VERILATOR) $(SLANG) $(EQY) $(TOOL_COMMANDS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
 	done
 
