@@ -747,6 +747,12 @@ module rebuild_seq_tb;
         default: ;
       endcase
     end
+    // no record of replay changes the chain superblock
+    if (expected_loads.size() != 0) begin
+      expected_restore[META_SB].state = SBS_CLOSED_NO_SUM;
+      expected_restore[META_SB].stream = STREAM_META;
+      expected_restore[META_SB].no_summary = 1;
+    end
     for (int sb = 1; sb < superblocks_n; sb++) begin
       if (!known[sb]) expected_restore[sb].state = (present_planes(sb) == 0) ? SBS_RESERVED : SBS_FREE;
       else if (expected_restore[sb].state == SBS_OPEN) begin
