@@ -47,7 +47,10 @@ item_title = $(if $(filter .module,$(suffix $(1))),module $(basename $(1)) of $(
 # tests
 TEST_GLOB ?= dv/unit/*/test.mk dv/top/*/test.mk
 TEST_MKS := $(sort $(wildcard $(TEST_GLOB)))
-TESTS := $(notdir $(patsubst %/test.mk,%,$(TEST_MKS)))
+ALL_TESTS := $(notdir $(patsubst %/test.mk,%,$(TEST_MKS)))
+# the power-cut runs of the four builds are the longest, so they start first
+LONG_TESTS := top_default_power top_nocache_power top_nohotcold_power top_nord_power
+TESTS := $(filter $(LONG_TESTS),$(ALL_TESTS)) $(filter-out $(LONG_TESTS),$(ALL_TESTS))
 include $(TEST_MKS)
 
 # measurements too long for make test, run by their own targets
