@@ -112,17 +112,17 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.130 / 0.132 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
-| Fill and three overwrite passes with collection, default build, invariants checked | reported | 17,428 slots relocated, 2,326 block erases | `make test` (test `top_default_gc`) |
+| Fill and three overwrite passes with collection, default build, invariants checked | reported | 16,002 slots relocated, 2,200 block erases | `make test` (test `top_default_gc`) |
 | Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | 31.031 against 31.118 (0.28%) in the window, but the run fails its steady-state check: the reference model gives 32.274 over the next four windows (3.58% apart, limit 1.5%); measured before the journal was connected at the top and not run since | `make wa` |
-| The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it a host write waits past the 500,000-cycle watchdog in the window | `make test` (test `top_default_wa`) |
+| The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it the run passes its time limit after the warm-up with no slot relocated | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
-| Largest host wait for placement in steady state | 50,000 cycles | missed: host writes stall past the 2,000,000-cycle watchdog in the warm-up | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not measured: the default build's run passes its first four cuts, and the harness's scan set check then counts the numbers of a torn program (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_walk`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_meta_fail`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
-| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -345.1 ps | `make synth` |
-| The same, synthesis estimate with clock tree and placement | 0 ps or more | +19.8 ps | `make synth` |
-| Standard cells, macros | reported | 537,387, 2,534 | `make synth` |
-| Mutants in CI | 30 drawn, at most 2 waived | 46 killed, 2 waived (48 rows run, 16 rows of units not in the run) | `make mutants` |
-| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | 58 minutes | `.ci/run` |
+| Largest host wait for placement in steady state | 50,000 cycles | missed: host writes waited over 500,000 cycles early in the warm-up; the block now stops with no NAND job outstanding before the 4,000,000-cycle watchdog | `make test` (test `top_default_wait`) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: no 200-cut run ends; the build without read-disturb counters loses flushed LBAs after a rebuild, and the others passed seven or eight rounds on their own before a rebuild hung (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_meta_fail`, `_slow_die`, `_torn_meta`, `_truncation`, `_unreadable` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
+| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -407.2 ps (three runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
+| The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
+| Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
+| Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
+| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | not timed to its end: the last run's test stage passed 72 minutes before it was stopped, with the power-cut runs, which now run to their 3,600-second limits, started late; they now start first | `.ci/run` |
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
@@ -132,9 +132,10 @@ channels of one die, 48 pages per block and 144 superblocks, the skew runs 64 su
 over-provisioning and the placement-wait run 48 superblocks, as the test plan states. The
 power-loss runs use 20 superblocks, MAX_LBA 1,024 and NAND times of 50, 600 and 600 cycles. The
 80/20 figures were taken after greedy changed to the most free slots and before the journal was
-connected; the synthesis figures below were taken before the error handler, the wear unit, that
-change, the journal and rebuild connection and the collector's staging ring, and have not been
-taken since. The proofs of `make formal`
+connected. The synthesis figures are those of the whole design as it stands, but the tool's
+result moves from run to run: between two runs whose RTL differed only in the collector's handle
+pool and the rebuild's read stage, the worst paths into the journal and the scheduler moved by
+155 ps and 112 ps. The proofs of `make formal`
 are bounded: the translation engine's to depth 15, the hazard table's to depth 28 (about 40
 minutes).
 
@@ -142,16 +143,19 @@ Worst path into each unit from `make synth` (ideal clock, slack in ps):
 
 | Unit | Slack | Path |
 |---|---|---|
-| `mft_sched` | -345.1 | completion client room to the delivery client |
-| `mft_place` | -222.0 | pool's held count to the sequence head |
-| `mft_xlate` | -116.7 | retire candidate to the slot candidate |
-| `mft_blkmgr` | +87.2 | recount window end to the window base |
-| `mft_regs` | +90.8 | counter to counter |
-| `mft_hazard` | +140.0 | block manager operation to the lookup response queue |
-| `mft_gc` | +235.5 | host write pulse to the pacing carry |
-| `mft_intake` | +238.3 | completion event to the completion records |
-| `mft_axi` | +349.8 | W ready to the free write slot |
-| `mft_rebuild` | +670.4 | register write to the remap beat address |
+| `mft_blkmgr` | -407.2 | recount window end to the window base |
+| `mft_journal` | -314.7 | next page number to the seal request |
+| `mft_rebuild` | -110.1 | record pass read position to the read request stage |
+| `mft_place` | -85.2 | rebuild's sequence restart to the sequence head |
+| `mft_gc` | -67.6 | pool handle compare to the CAS queue |
+| `mft_xlate` | -46.1 | retire candidate to the slot candidate |
+| `mft_wear` | -28.3 | counter line valid to the write-back request |
+| `mft_sched` | -14.8 | issue candidate die to the program commit |
+| `mft_regs` | +108.7 | counter to counter |
+| `mft_hazard` | +290.7 | state record read to the epoch count |
+| `mft_intake` | +308.9 | completion event to the completion records |
+| `mft_axi` | +317.2 | W ready to the free write slot |
+| `mft_errh` | +1131.8 | collector done flag to the event count |
 
 Large RAMs map to the ASAP7 register-file macros through the RAM wrappers, and the macro
 libraries exist only at the typical corner, so macro timing is not at the slow corner.
