@@ -712,7 +712,7 @@ module mft_blkmgr_table
         SBC_RETIRE: begin
           jevent_push = 1'b1;
           jevent_data.rec_type = 4'(JREC_RETIRED);
-          jevent_data.plane = '1;
+          jevent_data.plane = JREC_PLANE_WHOLE;
         end
         default: ;
       endcase

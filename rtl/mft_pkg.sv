@@ -674,6 +674,9 @@ package mft_pkg;
 
   localparam logic [3:0] JREC_ESCAPE = 4'hF;
 
+  // plane field of a block retired record that retires the whole superblock
+  localparam logic [DIE_ID_W+PLANE_W-1:0] JREC_PLANE_WHOLE = '1;
+
   typedef struct packed {
     logic       valid;
     logic [4:0] reserved;

@@ -155,7 +155,7 @@ module mft_rebuild_remap_replay
   a_remap_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_record_valid |-> i_record[63:60] == JREC_ESCAPE && (record_grown
-      || i_record[59:56] == 4'(JREC_RETIRED) && record_plane != '1));
+      || i_record[59:56] == 4'(JREC_RETIRED) && record_plane != JREC_PLANE_WHOLE));
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_wr_rsp_valid |-> state_r == APPLY_WAIT);

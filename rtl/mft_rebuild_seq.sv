@@ -467,7 +467,7 @@ module mft_rebuild_seq
 
   // block records go to the remap, and a whole-superblock retirement to the superblock states
   assign event_remap = event_word[59:56] == 4'(JREC_GROWN_BAD)
-      || event_word[59:56] == 4'(JREC_RETIRED) && event_word[18:10] != '1;
+      || event_word[59:56] == 4'(JREC_RETIRED) && event_word[18:10] != JREC_PLANE_WHOLE;
 
   assign o_anchor_gen_valid = phase_r == PH_ANCHOR_GEN;
   assign o_anchor_gen_generation = newest_gen_r + 1'b1;

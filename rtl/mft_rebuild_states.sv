@@ -41,7 +41,6 @@ module mft_rebuild_states
   localparam int unsigned REMAP_BEATS = 32;
   localparam int unsigned BEAT_INDEX_W = $clog2(REMAP_BEATS);
   localparam int unsigned PLANE_COUNT_W = 10;
-  localparam logic [8:0] RETIRE_WHOLE = 9'h1FF;
 
   typedef struct packed {
     logic                known;
@@ -207,7 +206,7 @@ module mft_rebuild_states
       end
       JREC_PARKED: event_entry.state = SBS_PARKED;
       JREC_RETIRED: begin
-        if (event_r[18:10] == RETIRE_WHOLE) begin
+        if (event_r[18:10] == JREC_PLANE_WHOLE) begin
           event_entry.state = SBS_RESERVED;
         end else begin
           event_entry = rd_data;
