@@ -839,3 +839,4 @@ uint32_t location(Bench& b, uint32_t lba);
 void churn(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, uint64_t limit, const char* what,
            size_t depth = 8);
 void add_power_tests(std::map<std::string, TestFn>& table);
+void add_weak_tests(std::map<std::string, TestFn>& table);

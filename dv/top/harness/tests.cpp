@@ -631,6 +631,7 @@ const std::map<std::string, TestFn>& test_table() {
     add_gc_tests(t);
     add_err_tests(t);
     add_power_tests(t);
+    add_weak_tests(t);
     return t;
   }();
   return table;

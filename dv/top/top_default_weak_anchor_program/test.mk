@@ -1,0 +1,6 @@
+TOP_DEFAULT_WEAK_ANCHOR_PROGRAM_REUSE   := top_default
+TOP_DEFAULT_WEAK_ANCHOR_PROGRAM_TOP     := mft_top
+TOP_DEFAULT_WEAK_ANCHOR_PROGRAM_FILES   := -f rtl/mft.f $(wildcard dv/top/harness/*.cpp)
+TOP_DEFAULT_WEAK_ANCHOR_PROGRAM_MODE    := cpp
+TOP_DEFAULT_WEAK_ANCHOR_PROGRAM_ARGS    := +test=weak_anchor_program +seed=1 +map_cache=1 +hot_cold=1 +read_disturb=1
+TOP_DEFAULT_WEAK_ANCHOR_PROGRAM_TIMEOUT := 300

@@ -1,0 +1,6 @@
+TOP_DEFAULT_WEAK_META_SPARE_REUSE   := top_default
+TOP_DEFAULT_WEAK_META_SPARE_TOP     := mft_top
+TOP_DEFAULT_WEAK_META_SPARE_FILES   := -f rtl/mft.f $(wildcard dv/top/harness/*.cpp)
+TOP_DEFAULT_WEAK_META_SPARE_MODE    := cpp
+TOP_DEFAULT_WEAK_META_SPARE_ARGS    := +test=weak_meta_spare +seed=1 +map_cache=1 +hot_cold=1 +read_disturb=1
+TOP_DEFAULT_WEAK_META_SPARE_TIMEOUT := 300
