@@ -6,7 +6,8 @@
 
 namespace {
 
-constexpr unsigned LOG_PROGRAM_FAIL = 0x04, LOG_ERASE_FAIL = 0x05, LOG_REBUILD_ERRORS = 0x0A, LOG_FATAL = 0x80;
+constexpr unsigned LOG_PROGRAM_FAIL = 0x04, LOG_ERASE_FAIL = 0x05, LOG_REBUILD_ERRORS = 0x0A, LOG_SB_LOST = 0x0E;
+constexpr unsigned LOG_FATAL = 0x80;
 constexpr unsigned RECORDS_PER_PAGE = 504;
 constexpr unsigned ANCHOR_LIMIT = 64;
 
@@ -206,6 +207,14 @@ class Recovery {
   void check(Bench& b, const char* where) {
     std::set<uint64_t> ids;
     unsigned before = lost + wrong + media, shown = 0;
+
+    // the slot each sweep read came from, where the model takes the data to be
+    std::unordered_map<uint32_t, uint32_t> read_at;
+    auto outer = b.nand->on_accept;
+    b.nand->on_accept = [&](const Nand::Job& job) {
+      if (outer) outer(job);
+      if (job.op == NOP_READ) read_at[job.ops[0].handle] = job.ops[0].ppa;
+    };
     b.model->on_final = [&](const Model::Cmd& done) {
       if (!ids.count(done.command.id)) return;
       auto it = b.model->cmds.find(done.command.id);
@@ -241,6 +250,8 @@ class Recovery {
         auto unit = units.find(token);
         if (kind == 1 && unit != units.end()) {
           Model::WriteUnit w = unit->second;
+          auto at = read_at.find(uint32_t(c.command.handle) + i);
+          if (at != read_at.end()) w.ppa = at->second;
           w.programmed = w.freed = w.durable = true;
           b.model->writes[token] = w;
           b.model->block_tokens[Model::block_key(Ppa::from(w.ppa))].insert(token);
@@ -250,6 +261,7 @@ class Recovery {
     for (uint32_t lba = 0; lba < b.cfg.max_lba; lba += 32) ids.insert(submit(b, OPC_READ, lba, std::min<uint32_t>(32, b.cfg.max_lba - lba)));
     b.run_until([&] { return b.host->idle(); }, 2000000, "read sweep after rebuild");
     b.model->on_final = nullptr;
+    b.nand->on_accept = outer;
     unsigned bad = lost + wrong + media - before;
     b.note("%s: %u of %u lbas read other than their flushed version (%u lost, %u other data, %u media errors in all)",
            where, bad, b.cfg.max_lba, lost, wrong, media);
@@ -489,6 +501,9 @@ void test_weak_erase_no_spare(Bench& b) {
   unsigned named = 0;
   for (const LogLine& line : log) named += line.code == LOG_ERASE_FAIL && Ppa::from(line.ppa).block == target;
   if (named < failed) b.error("%u erase failure entries name superblock %u, %u erases failed", named, target, failed);
+  unsigned lost = 0;
+  for (const LogLine& line : log) lost += line.code == LOG_SB_LOST && (line.info & 0x3FF) == target;
+  if (lost != 1) b.error("%u LOG_SB_LOST entries name superblock %u, expected one", lost, target);
 }
 
 // Host reads at a high random rate over more beats of read counts than the counters cache. After
@@ -497,8 +512,8 @@ void test_weak_erase_no_spare(Bench& b) {
 // in the counter cache of 16 lines.
 void test_weak_read_count(Bench& b) {
   Drive d;
-  d.superblocks = 44;
-  d.max_lba = 24000;
+  d.superblocks = 48;
+  d.max_lba = 18000;
   d.gc_start = 3;
   d.reserve = 2;
   d.t_read = 20;
@@ -507,6 +522,7 @@ void test_weak_read_count(Bench& b) {
   b.bring_up();
   write_range(b, 0, d.max_lba, 32);
   b.settle();
+  b.note("fill done");
 
   std::vector<uint32_t> burst;
   std::map<std::pair<unsigned, unsigned>, uint32_t> eviction;  // (plane, beat): an lba there
@@ -738,7 +754,7 @@ void test_weak_ckpt_copies(Bench& b) {
   uint64_t floor = 0;
   uint32_t floor_at = 0;
   unsigned reused = 0;
-  b.nand->on_accept = [&](const Nand::Job& job) {
+  std::function<void(const Nand::Job&)> sequence_check = [&](const Nand::Job& job) {
     if (job.op != NOP_PROGRAM) return;
     for (const ChOp& op : job.ops) {
       Oob oob = Oob::from(op.oob);
@@ -748,6 +764,7 @@ void test_weak_ckpt_copies(Bench& b) {
                 Ppa::from(op.ppa).str().c_str(), oob.kind, (unsigned long long)oob.seq, (unsigned long long)floor);
     }
   };
+  b.nand->on_accept = sequence_check;
 
   // flushed traffic one command at a time, so that the version of every lba is known at the cut
   uint32_t pending_lba = 0, pending_count = 0;
@@ -771,43 +788,65 @@ void test_weak_ckpt_copies(Bench& b) {
   }
   for (unsigned i = 0; i < 8; ++i) step();
 
+  // Cuts stay armed through rebuild, the sweep and the FLUSH after it, so that no copy of
+  // segment 0 completes its record between two cuts.
   const unsigned rounds = 6;
   unsigned torn = 0;
-  for (unsigned round = 0; round < rounds; ++round) {
-    armed = true;
-    bool cut = false;
-    try {
-      for (unsigned n = 0; n < 400; ++n) step();
-    } catch (const Cut&) {
-      cut = true;
-    }
-    armed = false;
-    if (!cut) {
-      b.error("round %u: no copy of segment 0 reached its done record within 400 flushed writes", round);
-      break;
-    }
+  uint64_t records_at_arm = durable_records;
+  armed = true;
+  auto after_cut = [&] {
+    b.model->on_final = nullptr;
+    b.nand->on_accept = sequence_check;
     for (uint32_t i = 0; i < pending_count; ++i) {
       Model::LbaState st = b.model->state(pending_lba + i);
       recovery.allow(b, pending_lba + i, st.kind == 1 ? st.token : 0);
     }
+    pending_count = 0;
     b.power_cut(8);
     ++torn;
     floor = readable_sequence(b, floor_at);
     const Nand::Slot* top = b.nand->slot_at(floor_at);
-    b.note("round %u: cut in the program of a segment 0 record, highest readable sequence number %llu at %s (kind %u)",
-           round, (unsigned long long)floor, Ppa::from(floor_at).str().c_str(), top ? Oob::from(top->oob).kind : 0u);
-    unsigned state = rebuild(b);
-    std::vector<LogLine> log = drain_log(b);
-    for (const LogLine& line : log)
-      if (line.code != 0x09) b.note("round %u: log code 0x%02x info 0x%05x lba 0x%08x", round, line.code, line.info, line.lba);
-    if (state != ST_READY) {
-      b.error("round %u: REBUILD ended in state %u, expected ready", round, state);
+    b.note("cut %u in the program of a segment 0 record, highest readable sequence number %llu at %s (kind %u)", torn,
+           (unsigned long long)floor, Ppa::from(floor_at).str().c_str(), top ? Oob::from(top->oob).kind : 0u);
+  };
+  bool failed = false;
+  while (torn < rounds && !failed) {
+    try {
+      for (unsigned n = 0; n < 400; ++n) step();
+      b.error("no copy of segment 0 reached its done record within 400 flushed writes");
       break;
+    } catch (const Cut&) {
+      after_cut();
     }
-    recovery.check(b, "after a cut at a checkpoint record");
-    b.settle();
-    recovery.take(b);
+    for (bool again = true; again && !failed;) {
+      again = false;
+      try {
+        unsigned state = rebuild(b);
+        std::vector<LogLine> log = drain_log(b);
+        // Torn programs after the last durable page may only cost LOG_SCAN_SKIP entries.
+        for (const LogLine& line : log)
+          if (line.code == LOG_REBUILD_ERRORS)
+            b.error("cut %u: REBUILD logged errors of steps 0x%x with no fault but the torn record", torn, line.lba);
+          else if (line.code != 0x09)
+            b.note("cut %u: log code 0x%02x info 0x%05x lba 0x%08x", torn, line.code, line.info, line.lba);
+        if (state != ST_READY) {
+          b.error("cut %u: REBUILD ended in state %u, expected ready", torn, state);
+          failed = true;
+          break;
+        }
+        recovery.check(b, "after a cut at a checkpoint record");
+        b.settle();
+        recovery.take(b);
+      } catch (const Cut&) {
+        after_cut();
+        again = true;
+      }
+    }
   }
+  armed = false;
+  if (durable_records != records_at_arm)
+    b.error("%llu records of segment 0 completed between the cuts, so the table page gained fewer newer copies",
+            (unsigned long long)(durable_records - records_at_arm));
   b.each_cycle = nullptr;
   b.nand->on_start = nullptr;
   b.nand->on_complete = nullptr;
@@ -845,9 +884,13 @@ bool newest_anchor(Bench& b, unsigned& generations, unsigned& chain, uint32_t& n
 // must still recover the flushed data.
 void test_weak_anchor_limit(Bench& b) {
   Drive d;
-  d.superblocks = 48;
+  d.dies = 1;
+  d.superblocks = 40;
   d.max_lba = 256;
   d.ckpt_interval = 0;
+  d.t_read = 10;
+  d.t_program = 200;
+  d.t_erase = 200;
   configure(b, d);
   b.bring_up();
   Recovery recovery;
