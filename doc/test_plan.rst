@@ -357,6 +357,26 @@ names.
        without the bad spare. Every failure's log entry is expected, and the quiet-point checks
        run after each round. Relocation and ``READ_OOB`` reads are not failed, because the
        reference model does not follow the poison of a failed relocation.
+   * - ``top_default_weak_erase_no_spare``
+     - ``weak_erase_no_spare``
+     - 16 superblocks and ``GEO_SPARES`` 0. Random overwrites until the first erase outside
+       superblock 0, after which every erase of that superblock's blocks fails, then 400,000 cycles
+       more. No PROGRAM may reach its blocks after its first erase, ``SB_STATE`` must read retired
+       (7) once the block is quiet, every failed erase needs a ``LOG_ERASE_FAIL`` entry naming its
+       block, and the superblock exactly one entry of code 0x0E.
+   * - ``top_default_weak_read_count``
+     - ``weak_read_count``
+     - 48 superblocks, ``MAX_LBA`` 18,000 written once, read time 20 cycles. 12,000 single-LBA reads
+       at queue depth 64 of LBAs in blocks below 16 (32 beats of read counts), which must run above
+       eight completions per 150 cycles, then two passes at queue depth one over one LBA in each
+       beat of blocks 16 to 31, so that 64 misses pass through the 16 cache lines. Once the block is
+       quiet, the DRAM count of every block below 16 must equal the host reads that completed on
+       it, and no count may exceed them.
+   * - ``top_default_weak_read_spare``
+     - ``weak_read_spare``
+     - Factory bad blocks in superblocks 6, 7 and 10, replaced by spares. After a fill of 8,192
+       LBAs, ``RD_LIMIT`` 200 and 200 reads of an LBA on the spare of the first closed one. That
+       superblock must be erased within 600,000 cycles.
    * - ``top_default_power``, ``top_nocache_power``, ``top_nohotcold_power``, ``top_nord_power``
      - ``power_cuts``
      - 200 power cuts, each at a seeded random cycle 200 to 15,000 cycles into mixed traffic
@@ -470,6 +490,50 @@ names.
        same plane then fails, and its block retired record must name a spare that no superblock
        held at the cut, or none when no such spare is left. A round counts when no block-remap
        snapshot page was sent after the failure. Two rounds.
+   * - ``top_default_weak_meta_spare``
+     - ``weak_meta_spare``
+     - FORMAT erases fail on plane 0 of every die in superblocks 1 and 2 and on one other plane in
+       each later superblock, so the metadata superblocks hold spares. A write of every LBA, six
+       rounds of 64 overwrites with a FLUSH every 16 commands, a quiet point, a cut and REBUILD.
+       At least one journal page must have gone to a spare block.
+   * - ``top_default_weak_anchor_program``
+     - ``weak_anchor_program``
+     - The first anchor program fails on its plane. FORMAT must end ready with
+       ``LOG_PROGRAM_FAIL`` and an anchor record readable on NAND, a cut right after it must
+       rebuild to an empty namespace, and a later cut after writes must rebuild them.
+   * - ``top_default_weak_anchor_erase``
+     - ``weak_anchor_erase``
+     - The same with every erase of anchor block A failing, and ``LOG_ERASE_FAIL`` expected.
+   * - ``top_default_weak_anchor_both``
+     - ``weak_anchor_both``
+     - Every erase of both anchor blocks fails. FORMAT must end in the failed state with a
+       LOG_FATAL entry.
+   * - ``top_default_weak_remap_slverr``
+     - ``weak_remap_slverr``
+     - Superblock 15 holds a spare for a factory bad block on plane 1 of channel 1, die 0. Every
+       read of that remap beat answers SLVERR during REBUILD. REBUILD may end failed with a log
+       entry. If it ends ready, every LBA must read its flushed version, and the first later erase
+       failure on that plane must take the other spare.
+   * - ``top_default_weak_ckpt_copies``
+     - ``weak_ckpt_copies``
+     - Writes at queue depth one, each followed by a FLUSH, until a copy of segment 0 has a durable
+       done record. Then five rounds, each cut while the program holding the next done record of
+       segment 0 is in the array, with that slot left erased and every other slot of the program
+       written, so table page 0 gains a copy newer than the durable record names every round.
+       Every rebuild must end ready with every LBA read back and no rebuild error entry, and the
+       programs after each cut, rebuild's own included, must carry sequence numbers above every
+       readable slot on NAND other than pads and anchor records.
+   * - ``top_default_weak_anchor_limit``
+     - ``weak_anchor_limit``
+     - One die a channel, 40 superblocks, ``MAX_LBA`` 256, NAND times of 10, 200 and 200 cycles and
+       ``CKPT_INTERVAL`` 0, so the oldest live J never moves. 66 rounds of four writes, a quiet
+       point, a cut and REBUILD. The newest anchor record on NAND may never list more than 64
+       generations or chain places, and it must reach 64. REBUILD may refuse with LOG_FATAL once
+       the anchor is full.
+
+In the cases named ``weak_``, power is cut only at a quiet point after a FLUSH, or at queue
+depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its
+flushed version, or the version of the one write in flight at the cut.
 
 The five counterexamples of the protocol model (Protocol models, Counterexamples and fixes)
 are the cases ``power_second_cut`` (REBUILD_HOLDS_SLOW), ``power_reloc_open``
