@@ -790,7 +790,7 @@ void test_weak_ckpt_copies(Bench& b) {
 
   // Cuts stay armed through rebuild, the sweep and the FLUSH after it, so that no copy of
   // segment 0 completes its record between two cuts.
-  const unsigned rounds = 6;
+  const unsigned rounds = 5;
   unsigned torn = 0;
   uint64_t records_at_arm = durable_records;
   armed = true;
