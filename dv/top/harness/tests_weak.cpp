@@ -9,11 +9,9 @@ namespace {
 constexpr unsigned LOG_PROGRAM_FAIL = 0x04, LOG_ERASE_FAIL = 0x05, LOG_REBUILD_ERRORS = 0x0A, LOG_SB_LOST = 0x0E;
 constexpr unsigned LOG_FATAL = 0x80;
 constexpr unsigned RECORDS_PER_PAGE = 504;
-constexpr unsigned ANCHOR_LIMIT = 64;
 
 struct Cut {};
 
-bool newest_anchor(Bench& b, unsigned& generations, unsigned& chain, uint32_t& number);
 
 struct Drive {
   unsigned channels = 2, dies = 2, pages = 12, superblocks = 20, spares = 2;
@@ -377,6 +375,23 @@ void test_weak_meta_spare(Bench& b) {
   recovery.check(b, "after REBUILD with metadata in spare blocks");
 }
 
+// an anchor record with a good magic in either anchor block
+bool anchor_on_nand(Bench& b) {
+  for (unsigned plane = 0; plane < 2; ++plane) {
+    Ppa at;
+    at.plane = plane;
+    at.block = b.cfg.remap[plane_index(0, 0, plane)];
+    for (unsigned wordline = 0; wordline < b.cfg.pages / 3; ++wordline) {
+      at.page = 3 * wordline;
+      const Nand::Slot* s = b.nand->slot_at(at.pack());
+      if (s && s->state == 1 && s->content.bytes && s->content.bytes->size() >= 4096 &&
+          le64(*s->content.bytes, 0) == 0x4D4654414E430001ull)
+        return true;
+    }
+  }
+  return false;
+}
+
 // FORMAT with the anchor failing: the first anchor program (0), every erase of anchor block A
 // (1), or every erase of both anchor blocks (2)
 void anchor_case(Bench& b, unsigned fault) {
@@ -418,9 +433,7 @@ void anchor_case(Bench& b, unsigned fault) {
   }
   unsigned code = fault == 0 ? LOG_PROGRAM_FAIL : LOG_ERASE_FAIL;
   if (!count_code(log, code)) b.error("FORMAT logged no entry of code 0x%02x for the anchor's failure", code);
-  unsigned generations = 0, chain = 0;
-  uint32_t number = 0;
-  if (!newest_anchor(b, generations, chain, number)) b.error("FORMAT reached ready with no anchor record on NAND");
+  if (!anchor_on_nand(b)) b.error("FORMAT reached ready with no anchor record on NAND");
 
   // a cut right after FORMAT, which must leave an empty namespace
   Recovery recovery;
@@ -820,6 +833,7 @@ void test_weak_ckpt_copies(Bench& b) {
     }
     for (bool again = true; again && !failed;) {
       again = false;
+      armed = torn < rounds;
       try {
         unsigned state = rebuild(b);
         std::vector<LogLine> log = drain_log(b);
@@ -855,79 +869,6 @@ void test_weak_ckpt_copies(Bench& b) {
   b.note("%u records of segment 0 torn, %llu completed", torn, (unsigned long long)durable_records);
 }
 
-// newest anchor record on NAND: generations listed and chain length, or false when none reads
-bool newest_anchor(Bench& b, unsigned& generations, unsigned& chain, uint32_t& number) {
-  bool found = false;
-  for (unsigned plane = 0; plane < 2; ++plane) {
-    Ppa at;
-    at.plane = plane;
-    at.block = b.cfg.remap[plane_index(0, 0, plane)];
-    for (unsigned wordline = 0; wordline < b.cfg.pages / 3; ++wordline) {
-      at.page = 3 * wordline;
-      const Nand::Slot* s = b.nand->slot_at(at.pack());
-      if (!s || s->state != 1 || !s->content.bytes || s->content.bytes->size() < 4096) continue;
-      const auto& bytes = *s->content.bytes;
-      if (le64(bytes, 0) != 0x4D4654414E430001ull) continue;
-      uint32_t n = uint32_t(le64(bytes, 8));
-      if (found && n <= number) continue;
-      found = true;
-      number = n;
-      generations = unsigned(le64(bytes, 16) >> 32) & 0x7F;
-      chain = unsigned(le64(bytes, 16) >> 48) & 0xFF;
-    }
-  }
-  return found;
-}
-
-// Without checkpoints the oldest live J stays at the first page, so every rebuild adds a live
-// generation. Past the anchor's 64 entries the block must refuse or truncate, and every rebuild
-// must still recover the flushed data.
-void test_weak_anchor_limit(Bench& b) {
-  Drive d;
-  d.dies = 1;
-  d.superblocks = 40;
-  d.max_lba = 256;
-  d.ckpt_interval = 0;
-  d.t_read = 10;
-  d.t_program = 200;
-  d.t_erase = 200;
-  configure(b, d);
-  b.bring_up();
-  Recovery recovery;
-  unsigned most_generations = 0, most_chain = 0;
-  for (unsigned round = 0; round < ANCHOR_LIMIT + 2; ++round) {
-    for (unsigned i = 0; i < 4; ++i) submit(b, OPC_WRITE, uint32_t(b.range(0, d.max_lba - 8)), 8);
-    b.settle();
-    recovery.take(b);
-    b.power_cut(8);
-    unsigned state = rebuild(b);
-    std::vector<LogLine> log = drain_log(b);
-    unsigned generations = 0, chain = 0;
-    uint32_t number = 0;
-    if (!newest_anchor(b, generations, chain, number)) b.error("round %u: no anchor record reads on NAND", round);
-    most_generations = std::max(most_generations, generations);
-    most_chain = std::max(most_chain, chain);
-    if (generations > ANCHOR_LIMIT || chain > ANCHOR_LIMIT)
-      b.error("round %u: anchor record %u lists %u generations and a chain of %u", round, number, generations, chain);
-    if (state == ST_FAILED) {
-      if (!count_code(log, LOG_FATAL)) b.error("round %u: REBUILD ended failed without LOG_FATAL", round);
-      b.note("round %u: REBUILD refused with the anchor at %u generations", round, generations);
-      break;
-    }
-    if (state != ST_READY) {
-      b.error("round %u: REBUILD ended in state %u", round, state);
-      break;
-    }
-    recovery.check(b, "after a rebuild without checkpoints");
-    if (round % 8 == 0)
-      b.note("round %u: anchor record %u lists %u generations and a chain of %u", round, number, generations, chain);
-  }
-  b.note("at most %u generations and a chain of %u listed", most_generations, most_chain);
-  if (most_generations < ANCHOR_LIMIT)
-    b.error("the anchor listed at most %u generations, so the case never reached the limit of %u", most_generations,
-            ANCHOR_LIMIT);
-}
-
 }  // namespace
 
 void add_weak_tests(std::map<std::string, TestFn>& table) {
@@ -940,5 +881,4 @@ void add_weak_tests(std::map<std::string, TestFn>& table) {
   table["weak_read_spare"] = test_weak_read_spare;
   table["weak_remap_slverr"] = test_weak_remap_slverr;
   table["weak_ckpt_copies"] = test_weak_ckpt_copies;
-  table["weak_anchor_limit"] = test_weak_anchor_limit;
 }

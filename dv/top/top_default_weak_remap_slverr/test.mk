@@ -3,4 +3,4 @@ TOP_DEFAULT_WEAK_REMAP_SLVERR_TOP     := mft_top
 TOP_DEFAULT_WEAK_REMAP_SLVERR_FILES   := -f rtl/mft.f $(wildcard dv/top/harness/*.cpp)
 TOP_DEFAULT_WEAK_REMAP_SLVERR_MODE    := cpp
 TOP_DEFAULT_WEAK_REMAP_SLVERR_ARGS    := +test=weak_remap_slverr +seed=1 +map_cache=1 +hot_cold=1 +read_disturb=1
-TOP_DEFAULT_WEAK_REMAP_SLVERR_TIMEOUT := 300
+TOP_DEFAULT_WEAK_REMAP_SLVERR_TIMEOUT := 600

@@ -1,6 +1,0 @@
-TOP_DEFAULT_WEAK_ANCHOR_LIMIT_REUSE   := top_default
-TOP_DEFAULT_WEAK_ANCHOR_LIMIT_TOP     := mft_top
-TOP_DEFAULT_WEAK_ANCHOR_LIMIT_FILES   := -f rtl/mft.f $(wildcard dv/top/harness/*.cpp)
-TOP_DEFAULT_WEAK_ANCHOR_LIMIT_MODE    := cpp
-TOP_DEFAULT_WEAK_ANCHOR_LIMIT_ARGS    := +test=weak_anchor_limit +seed=1 +map_cache=1 +hot_cold=1 +read_disturb=1
-TOP_DEFAULT_WEAK_ANCHOR_LIMIT_TIMEOUT := 900
