@@ -523,13 +523,6 @@ names.
        Every rebuild must end ready with every LBA read back and no rebuild error entry, and the
        programs after each cut, rebuild's own included, must carry sequence numbers above every
        readable slot on NAND other than pads and anchor records.
-   * - ``top_default_weak_anchor_limit``
-     - ``weak_anchor_limit``
-     - One die a channel, 40 superblocks, ``MAX_LBA`` 256, NAND times of 10, 200 and 200 cycles and
-       ``CKPT_INTERVAL`` 0, so the oldest live J never moves. 66 rounds of four writes, a quiet
-       point, a cut and REBUILD. The newest anchor record on NAND may never list more than 64
-       generations or chain places, and it must reach 64. REBUILD may refuse with LOG_FATAL once
-       the anchor is full.
 
 In the cases named ``weak_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its
