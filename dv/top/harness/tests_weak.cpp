@@ -805,9 +805,10 @@ void test_weak_ckpt_copies(Bench& b) {
   // segment 0 completes its record between two cuts.
   const unsigned rounds = 5;
   unsigned torn = 0;
-  uint64_t records_at_arm = durable_records;
+  uint64_t records_at_arm = durable_records, records_at_cut = durable_records;
   armed = true;
   auto after_cut = [&] {
+    records_at_cut = durable_records;
     b.model->on_final = nullptr;
     b.nand->on_accept = sequence_check;
     for (uint32_t i = 0; i < pending_count; ++i) {
@@ -858,9 +859,9 @@ void test_weak_ckpt_copies(Bench& b) {
     }
   }
   armed = false;
-  if (durable_records != records_at_arm)
+  if (records_at_cut != records_at_arm)
     b.error("%llu records of segment 0 completed between the cuts, so the table page gained fewer newer copies",
-            (unsigned long long)(durable_records - records_at_arm));
+            (unsigned long long)(records_at_cut - records_at_arm));
   b.each_cycle = nullptr;
   b.nand->on_start = nullptr;
   b.nand->on_complete = nullptr;
