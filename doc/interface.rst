@@ -632,7 +632,10 @@ metadata superblock the last wordline is never programmed.
 Sequence numbers come from one 48-bit counter shared by all streams, starting at 1 after FORMAT.
 A group's slots take consecutive numbers when it is sealed, in the order of their operations. A
 deallocate takes the next number when it becomes eligible. Per LBA, sequence numbers follow
-acceptance order.
+acceptance order. After a REBUILD the counter restarts above every sequence number in a trusted
+OOB that the rebuild read on NAND (anchor slots, every slot of the metadata chain, including the
+groups of torn journal pages after the last durable page, and the scanned slots), and at or above
+the sequence head of the last durable journal page.
 
 DRAM layout
 ===========
@@ -1410,7 +1413,9 @@ The scan of the open superblocks, the capacities and everything after REBUILD us
 block of a metadata superblock that was replaced by a spare since FORMAT is not read, and its
 journal pages and checkpoint slots are missed. REBUILD ends in the
 ready state with ``rebuild done`` set and ``IRQ_STATUS`` bit 2 raised, or in the failed state with
-a LOG_FATAL entry.
+a LOG_FATAL entry. It ends in the failed state when no anchor record is found, and when a read of
+the loaded block remap is answered other than OKAY while the reverse spare table is written from
+it, because a spare named in that beat would have no reverse entry and could be claimed twice.
 
 Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,

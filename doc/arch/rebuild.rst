@@ -289,7 +289,8 @@ The block manager's reset sweep empties its reverse spare table and spare map, a
 a slot on a spare block is counted in no superblock by the recount of step 7 and a used spare
 could be claimed again. Once step 3 has loaded the block remap, the remap reader and plane walk of
 FORMAT therefore run once more and write the reverse spare table. They hold the read port alone
-(tags as in FORMAT), and their erase jobs and posts are dropped. Replay adds the spares of the
+(tags as in FORMAT), and their erase jobs and posts are dropped. A read of this rewrite answered
+other than OKAY ends the rebuild in the failed state (End and errors). Replay adds the spares of the
 block retired records after the snapshot (Block remap after a rebuild). ``o_spare_busy`` is high
 from the rebuild start until the superblock states start their restores, so the error handler
 takes no spare before the spare map holds every spare that the remap names.
@@ -307,9 +308,14 @@ while the open record of its current life never became durable (a torn metadata 
 newest anchor record lists the superblock only if truncation has not erased it since.
 When step 2 finds no page (E equal to J), steps 4 to 6 are skipped. The recovered S_low is 1 and
 the scan set is empty. No host group can be on NAND then, because a host superblock is named only
-after a durable page, but anchor groups and metadata groups of pages that never became durable
-can be. The sequence restart is therefore one above the highest number in a trusted OOB that the
-anchor search and the chain read of step 2 have read (1 when they read none).
+after a durable page.
+
+Anchor groups and the metadata groups of journal pages that never became durable can lie on NAND
+with numbers above everything that steps 4 to 6 see, because the chain read takes such a page's
+slot but not its records. The sequence restart is therefore the larger of the restart of
+``mft_rebuild_power`` and one above the highest number in a trusted OOB that the anchor search and
+the chain read of step 2 have read (0 when they read none). When steps 4 to 6 are skipped, it is
+the latter alone. The latter is registered while step 3 runs, so the choice costs one compare.
 
 The steps share the unit's scheduler and memory ports. A request port is granted to one
 sub-module at a time, by fixed priority, and the grant is held while the request waits. Every
@@ -480,15 +486,17 @@ one ``LOG_REBUILD_ERROR`` entry gives the steps that reported an error as a mask
    * - 2
      - The chain read of step 2
    * - 3
-     - The record pass and the segment load of step 3, and a remap read of the reverse spare table
-       rewrite answered other than OKAY, since that rewrite reads the block remap that step 3
-       loaded. The planes of such a beat get no reverse spare table write.
+     - The record pass and the segment load of step 3
    * - 4
      - Steps 4 to 6 (``o_error`` of ``mft_rebuild_power``)
    * - 7
-     - The superblock states Only
-an anchor search that finds no record ends the rebuild in the failed state, with ``o_fatal`` and
-a ``LOG_FATAL`` entry instead of the done pulse.
+     - The superblock states
+
+Two faults end the rebuild in the failed state instead, with ``o_fatal`` and a ``LOG_FATAL`` entry
+in place of the done pulse: an anchor search that finds no record, and a remap read of the reverse
+spare table rewrite answered other than OKAY. Such a beat gives its planes no reverse spare table
+entry, so a spare it names could be claimed a second time. The rewrite runs to its end, and the
+rebuild stops before the anchor hand-over, so nothing of the new generation reaches NAND.
 
 Every UPDATE of step 4 becomes a journal record too, and the journal's pages can reach NAND only
 once the restores have returned free superblocks to the pool for the metadata stream. Step 4
