@@ -184,6 +184,7 @@ module mft_rebuild_seq
   jpage_t meta_end_page;
   seq_t meta_seq_high;
   seq_t found_seq_high;
+  seq_t seq_floor_r;
   logic meta_ckpt_valid;
   logic meta_ckpt_ready;
   ppa_t meta_ckpt_ppa;
@@ -307,10 +308,12 @@ module mft_rebuild_seq
             spares_started_r <= 1'b1;
           end
         end
+        // A remap read that failed leaves spares without a reverse entry, which could then be
+        // claimed twice, so the rebuild ends in the failed state.
         PH_SPARES: begin
           if (!spares_started_r && !i_spares_busy) begin
-            phase_r <= PH_EMIT_JOURNAL;
-            emit_started_r <= 1'b1;
+            phase_r <= i_spares_error ? PH_FATAL : PH_EMIT_JOURNAL;
+            emit_started_r <= !i_spares_error;
           end
         end
         PH_EMIT_JOURNAL: begin
@@ -408,10 +411,6 @@ module mft_rebuild_seq
       if (records_done && records_error || load_done && load_error) begin
         errors_r[ERR_SEGMENTS] <= 1'b1;
       end
-      // the spare table rewrite reads the block remap that step 3 loaded, so it reports as step 3
-      if (phase_r == PH_SPARES && !spares_started_r && !i_spares_busy && i_spares_error) begin
-        errors_r[ERR_SEGMENTS] <= 1'b1;
-      end
       if (power_done && (power_error || remap_error)) begin
         errors_r[ERR_POWER] <= 1'b1;
       end
@@ -485,9 +484,17 @@ module mft_rebuild_seq
   assign o_jrestart_oldest = oldest_r;
 
   assign o_seq_set_valid = states_finish;
-  // with no page since J, numbers restart above every anchor and metadata group read back
+  // numbers restart above every anchor and metadata group read back, torn pages included
   assign found_seq_high = anchor_seq_high > meta_seq_high ? anchor_seq_high : meta_seq_high;
-  assign o_seq_set = skip_power_r ? found_seq_high + 1'b1 : power_seq_restart;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PH_SEGMENTS) begin
+      seq_floor_r <= found_seq_high + 1'b1;
+    end
+  end
+
+  assign o_seq_set = skip_power_r || seq_floor_r > power_seq_restart ? seq_floor_r :
+      power_seq_restart;
 
   assign o_hold_end_valid = phase_r == PH_STATES && !hold_ended_r;
   assign o_recount_valid = phase_r == PH_STATES && !recount_taken_r;

@@ -277,6 +277,7 @@ module rebuild_seq_tb;
   int anchor_number;
   anchor_load_t expected_loads[$];
   bit no_pages;
+  bit torn_tail;
   bit slverr_pending;
   bit spare_slverr_pending;
   bit write_slverr_pending;
@@ -691,6 +692,27 @@ module rebuild_seq_tb;
       oob = '0;
       oob.lba = '1;
       oob.seq = seq_t'(S_LOW - 800 + pg);
+      oob.stream = STREAM_META;
+      oob.kind = KIND_JOURNAL;
+      oob.crc = oob_crc(oob[95:0]);
+      nand_oob[ppa] = oob;
+      nand_status[ppa] = CST_CLEAN;
+    end
+
+    // a torn page after the last durable one: its slot reads with a trusted OOB numbered above
+    // everything else on nand, but its page holds no journal header
+    if (torn_tail) begin
+      int unsigned ppa;
+      oob_t oob;
+      longint high;
+      if (slot_index >= meta_slots.size()) $fatal(1, "no metadata slot left for the torn page");
+      high = (expected_found && expected_max > head_value) ? expected_max : head_value;
+      ppa = meta_slots[slot_index];
+      nand_page[ppa] = 1;
+      for (int b = 0; b < beats_n; b++) nand_beat[128*longint'(ppa)+b] = garbage();
+      oob = '0;
+      oob.lba = '1;
+      oob.seq = seq_t'(high + $urandom_range(1, 5000));
       oob.stream = STREAM_META;
       oob.kind = KIND_JOURNAL;
       oob.crc = oob_crc(oob[95:0]);
@@ -1118,8 +1140,9 @@ module rebuild_seq_tb;
         longint restart;
         seq_sets++;
         restart = (expected_found && expected_max + 1 > head_value) ? expected_max + 1 : head_value;
-        // with no page since J, one above every trusted metadata OOB on nand
-        if (no_pages) begin
+        if (no_pages) restart = 0;
+        // never at or below a trusted metadata OOB on nand, torn pages included
+        begin
           longint high;
           high = 0;
           foreach (nand_oob[p]) begin
@@ -1127,7 +1150,7 @@ module rebuild_seq_tb;
                 nand_status.exists(p) && nand_status[p] == CST_CLEAN && longint'(nand_oob[p].seq) > high)
               high = longint'(nand_oob[p].seq);
           end
-          restart = high + 1;
+          if (high + 1 > restart) restart = high + 1;
         end
         if (longint'(seq_set) != restart) fail($sformatf("sequence restart %0d, expected %0d", seq_set, restart));
         if (updates_answered != updates_taken) fail("sequence restart with UPDATEs outstanding");
@@ -1302,6 +1325,7 @@ module rebuild_seq_tb;
     spare_slverr_pending = 0;
     write_slverr_pending = 0;
     no_pages = 0;
+    torn_tail = 0;
     ready_pct = 80;
     cfg = '0;
     cfg.channels = CHANNELS;
@@ -1349,13 +1373,34 @@ module rebuild_seq_tb;
     finish_run("scan array read error", 32'h10, 0);
     if (slverr_pending) fail("no scan array read met the injected error");
 
-    // an SLVERR on a remap read of the spare table rewrite is logged as an error of step 3
+    // an SLVERR on a remap read of the spare table rewrite ends the rebuild in the failed state,
+    // before the journal hand-over
     do_reset();
     build_image(0, 4, 1500);
     spare_slverr_pending = 1;
     start_run();
-    finish_run("spare table rewrite read error", 32'h08, 1);
+    begin
+      longint waited;
+      waited = 0;
+      while (!fatal && !rebuild_done && waited < 2000000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (50) @(posedge clk);
+      if (fatal_count != 1 || fatal_logs != 1 || done_count != 0 || anchor_gens != 0 || seq_sets != 0)
+        fail($sformatf("spare table rewrite read error: %0d fatal pulses, %0d fatal entries, %0d done pulses, %0d anchor generations, %0d sequence restarts",
+                       fatal_count, fatal_logs, done_count, anchor_gens, seq_sets));
+      $display("spare table rewrite read error: fatal after %0d cycles", waited);
+    end
     if (spare_slverr_pending) fail("no spare table rewrite read met the injected error");
+
+    // a torn metadata page after the last durable page carries the highest number on nand
+    do_reset();
+    torn_tail = 1;
+    build_image(0, 4, 1500);
+    torn_tail = 0;
+    start_run();
+    finish_run("torn metadata page", 0, 1);
     // an SLVERR on a remap entry write of replay is an error of step 4
     do_reset();
     do begin
