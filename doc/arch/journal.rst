@@ -44,7 +44,9 @@ block manager and the journal. Each receiver takes a record once, possibly in di
 and the sender's transfer completes in the cycle the later of the two takes it. The translation
 engine answers an UPDATE in that cycle, so a unit never commits before its record has entered the
 record pipeline. A translation result whose new entry equals its old entry (a walk record) carries no
-change and is dropped there. Every other result becomes one record:
+change and is dropped there, and so is a result of client ``XC_REBUILD`` with cookie
+``XL_COOKIE_REPLAY``, an UPDATE of rebuild's replay whose record is already in a live page.
+Every other result becomes one record:
 
 .. list-table::
    :header-rows: 1

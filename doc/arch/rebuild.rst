@@ -498,12 +498,14 @@ spare table rewrite answered other than OKAY. Such a beat gives its planes no re
 entry, so a spare it names could be claimed a second time. The rewrite runs to its end, and the
 rebuild stops before the anchor hand-over, so nothing of the new generation reaches NAND.
 
-Every UPDATE of step 4 becomes a journal record too, and the journal's pages can reach NAND only
-once the restores have returned free superblocks to the pool for the metadata stream. Step 4
-must therefore give fewer records than the journal staging ring can hold before its first page is
-durable (about 254 pages of 504 records, 128,016 records), or the journal stops taking results
-and the rebuild does not end. This is not yet enforced. Replay's own records repeat pages that
-stay live from J on, so they could be kept out of the journal.
+The UPDATEs of step 4 carry cookie ``XL_COOKIE_REPLAY``, and the journal takes no record of
+them. The pages they come from stay live, because the oldest live J stays at the J that rebuild
+replayed from until a checkpoint round has ended after the rebuild, and that round's copies hold
+every change of step 4. Were they journaled again, every rebuild would append all records from J
+to the new generation, including those that earlier rebuilds had appended, so a run of cuts that
+each came before the first round after a rebuild had ended would grow the live journal with every
+rebuild until the metadata superblocks took the whole free pool. The UPDATEs of step 6 are journaled, because the slots they come from are in no
+journal page.
 
 Steps 4 to 6
 ~~~~~~~~~~~~
@@ -611,7 +613,7 @@ Beat 0 of a page must hold the journal magic and the expected page number, and g
 sequence base. Beat 1 gives the record count, and, for the last page, the sequence head at seal,
 S_low and the scan set, which start the array clearing. The records of the later beats, up to the
 record count, leave one a cycle. A mapping delta becomes an UPDATE of its LBA to its entry, and a
-deallocate an UPDATE to UNMAPPED with the low 24 bits of its number (sequence base plus offset) in
+deallocate an UPDATE to UNMAPPED (both with cookie ``XL_COOKIE_REPLAY``) with the low 24 bits of its number (sequence base plus offset) in
 ``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. A superblock
 open, close, erase or parked record, a grown bad block and a block retired record leave on
 ``o_event_*`` with the page's sequence base, for the superblock states and the remap. Other
