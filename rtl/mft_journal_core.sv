@@ -267,7 +267,9 @@ module mft_journal_core
   assign o_jevent_ready = jevent_ready;
   assign ckpt_rec_ready = take_ckpt;
   assign o_result_ready = result_ready;
-  assign result_change = i_result.new_entry != i_result.old_entry;
+  // a replayed UPDATE of rebuild is already in a live page
+  assign result_change = i_result.new_entry != i_result.old_entry &&
+      !(i_result.client == 3'(XC_REBUILD) && i_result.cookie == XL_COOKIE_REPLAY);
 
   always_comb begin
     sel_item = '0;

@@ -42,6 +42,7 @@ package mft_pkg;
   localparam int unsigned XL_MISSES = 48;
   localparam int unsigned XL_HOLD_BEATS = 64;
   localparam int unsigned XL_COOKIE_W = 16;
+  localparam logic [XL_COOKIE_W-1:0] XL_COOKIE_REPLAY = 16'h0001;
   localparam int unsigned SCHED_DESCRIPTORS = 4096;
   localparam int unsigned SCHED_CTX_W = 32;
   localparam int unsigned OP_TAG_W = 16;

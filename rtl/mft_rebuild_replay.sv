@@ -492,7 +492,7 @@ module mft_rebuild_replay
           lba: record_delta ? record[63:32] : record[31:0],
           new_entry: record_delta ? record[31:0] : ENTRY_UNMAPPED,
           expected: record_delta ? '0 : ENTRY_W'(dealloc_seq_low),
-          cookie: '0
+          cookie: XL_COOKIE_REPLAY
       };
   assign update_take = o_xreq_valid && i_xreq_ready;
   assign record_take = (mask_r != '0)

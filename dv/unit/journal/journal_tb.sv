@@ -545,7 +545,8 @@ module journal_tb;
       if (result_valid && result_ready) begin
         rec_t r;
         r.taken = cycle;
-        if (result.new_entry != result.old_entry) begin
+        if (result.new_entry != result.old_entry &&
+            !(result.client == 3'(XC_REBUILD) && result.cookie == XL_COOKIE_REPLAY)) begin
           if (result.new_entry == ENTRY_UNMAPPED) begin
             r.word   = escape(0, {24'h0, result.lba});
             r.check  = REC_DEALLOC;
@@ -822,6 +823,9 @@ module journal_tb;
             dealloc_offered = 1;
           end else if (chance(3)) begin
             r.new_entry = ENTRY_POISON;
+          end else if (chance(4)) begin
+            r.client = 3'(XC_REBUILD);
+            r.cookie = XL_COOKIE_REPLAY;
           end
           result_valid <= 1'b1;
           result <= r;
