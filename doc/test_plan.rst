@@ -383,7 +383,8 @@ names.
    * - ``top_default_power_ckpt_record``
      - ``power_ckpt_record``
      - A cut while the journal program holding a checkpoint done record is in the array, counted
-       as above.
+       as above. When the cuts have torn every such program, the case ends with traffic without
+       cuts until a checkpoint record is durable (at most 1,000,000 cycles).
    * - ``top_default_power_truncation``
      - ``power_truncation``
      - DR-04: rewrites of 128 hot LBAs (dirty cache lines), FLUSH and checkpoints until a metadata
