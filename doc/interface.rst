@@ -552,7 +552,9 @@ Error handling seen at the ports
    * - Erase failure
      - Error log entry. The block is retired and replaced from the plane's spares, or left out of
        its superblock when the plane has none left, in FORMAT, garbage collection and journal
-       truncation alike, and the superblock returns to the free pool.
+       truncation alike, and the superblock returns to the free pool. A superblock left with no
+       block stays out of the free pool until the next FORMAT, with one error log entry (code
+       0x0E), and a rebuild restores it retired.
    * - Channel completion with an unknown, retired or other-epoch tag
      - Dropped, ``DROPPED_CPL`` counted, error log entry when its epoch is current (Error log)
    * - AXI response with an other-epoch or unused ID
@@ -1286,6 +1288,9 @@ lost. Entries made in one cycle by several units are kept in the order of their 
    * - 0x0D
      - Stray AXI response: dropped although its epoch is current
      - 0, ID in bits 9:0
+   * - 0x0E
+     - Superblock left with no block by its erase failures, kept out of the free pool
+     - 0, 0
    * - 0x80
      - Fatal error
      - 0, 0
@@ -1316,6 +1321,9 @@ The information field of ``LOG_HEAD0`` holds the values below and is 0 in every 
    * - 0x05
      - Error handler, journal and checkpoint
      - 9:0 superblock of the block
+   * - 0x0E
+     - Error handler
+     - 9:0 superblock
    * - 0x0D
      - AXI manager
      - 2 set for a B response, 1:0 the response
@@ -1360,7 +1368,7 @@ The source field names the unit that made the entry:
      - 0x0C
    * - 10
      - Error handler
-     - 0x04, 0x05
+     - 0x04, 0x05, 0x0E
    * - 11
      - AXI manager
      - 0x0D

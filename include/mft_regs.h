@@ -175,6 +175,7 @@
 #define MFT_LOG_POISON_READ         0x0Bu
 #define MFT_LOG_STRAY_CPL           0x0Cu
 #define MFT_LOG_STRAY_AXI           0x0Du
+#define MFT_LOG_SB_LOST             0x0Eu
 #define MFT_LOG_FATAL               0x80u
 
 /* LOG_HEAD2 of a stray channel completion, and the information of a stray AXI response */

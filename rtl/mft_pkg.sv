@@ -609,6 +609,7 @@ package mft_pkg;
     LOG_POISON_READ        = 8'h0B,
     LOG_STRAY_CPL          = 8'h0C,
     LOG_STRAY_AXI          = 8'h0D,
+    LOG_SB_LOST            = 8'h0E,
     LOG_FATAL              = 8'h80
   } log_code_e;
 

@@ -111,8 +111,8 @@ relocated.
 Erase failure
 ~~~~~~~~~~~~~
 
-The error handler sees every completion that the scheduler delivers to the collector and every
-superblock command the block manager takes from it. An erase completion with status erase fail
+The error handler sees every erase completion that the scheduler delivers to the collector and
+the ``SBC_ERASING`` and ``SBC_RETIRE`` commands that the block manager takes from it. An erase completion with status erase fail
 names its superblock in bits 17:8 of its context and its plane in its PPA. The collector logs the
 failure, finishes the other erases of the victim and retires it with ``SBC_RETIRE``, so every
 failure of a victim is seen before its retirement.
@@ -134,7 +134,8 @@ entries. Each entry is handled in turn:
   (superblock, plane), or ``0xFFFF`` when no spare is left, so every later list of that
   superblock names the spare or leaves the plane out.
 * A retirement pushes the superblock into the free pool, where the push counts as its erase
-  (state free, erase count plus one).
+  (state free, erase count plus one), unless the superblock was left without a block (see
+  Superblocks without a block).
 
 A failure goes through these steps, one failure at a time:
 
@@ -167,6 +168,39 @@ A failure at the head of the queue starts its spare query only while ``i_spare_h
 FORMAT raises it while its plane walk can still write a reverse spare table entry, because until
 then the spare map does not show every spare that the remap names, and a query could return one
 of them.
+
+Superblocks without a block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A superblock whose erase round left no present block is never pushed into the free pool, because
+placement would open it and find no plane to program. This happens when no erase of the round
+completed clean or corrected and every failure of the round found no spare. The error handler
+instead logs ``LOG_SB_LOST`` (code 0x0E) with source ``SRC_ERRH``, the superblock in the
+information field and 0 in the LBA and PPA words, and drops the retirement. The superblock stays
+out of the pool until the next FORMAT. A superblock that the collector retired keeps the retired
+state (7) that ``SBC_RETIRE`` set, and one that FORMAT retired keeps the free state of the reset
+sweep without being in the pool. Each such superblock gives exactly one entry, which is counted
+in ``LOG_ENTRIES`` like any other, and no counter of its own.
+
+The error handler keeps a kept bit per superblock (``NUM_SUPERBLOCKS`` bits, cleared at reset)
+for the collector's rounds and for repairs:
+
+* ``SBC_ERASING`` taken by the block manager clears the bit, because it starts a round of the
+  collector.
+* An erase completion of the collector that is clean or corrected sets it.
+* A failure repaired with a spare sets it, once the spare is written into the remap.
+* A retirement reads the bit and clears it.
+
+FORMAT and journal truncation see every erase of their own rounds, so their retirement reports
+carry the ``erased`` flag, which is set when any erase of the superblock completed clean or
+corrected. A retirement keeps its superblock when either the flag or the bit is set. Failures of
+a superblock are always ahead of its retirement in the queue, so the bit is complete when the
+retirement reaches the head.
+
+A rebuild brings no such superblock back. The collector's retirement is journaled, and replay of
+its block retired records leaves every plane at ``0xFFFF``. FORMAT's retirement is not journaled,
+and the superblock is unknown to the superblock-table snapshot. Rebuild gives a superblock without
+a present plane in the remap the retired state in either case (``mft_rebuild``, Superblock states).
 
 ``o_busy`` is high while the queue holds an entry, a failure is being repaired, a retirement
 waits or a grown bad entry is still to be queued. FORMAT ends only once it is low, so the remap
@@ -209,11 +243,15 @@ Ports
    * - ``i_erase_done_valid``, ``i_erase_done``
      - in
      - ``sched_done_t``
-     - Completion taken by the collector, valid only
+     - Erase completion taken by the collector, valid only
    * - ``i_retire_valid``, ``i_retire_sb``
      - in
      - ``sb_t``
      - ``SBC_RETIRE`` command taken by the block manager, valid only
+   * - ``i_erasing_valid``, ``i_erasing_sb``
+     - in
+     - ``sb_t``
+     - ``SBC_ERASING`` command taken by the block manager, valid only
    * - ``i_format_report_valid``, ``o_format_report_ready``, ``i_format_report``
      - in, out, in
      - ``erase_report_t``
@@ -268,4 +306,5 @@ Ports
    * - ``remap_wr_t``
      - superblock, plane (``4 {channel, die} + plane``), entry
    * - ``erase_report_t``
-     - retirement flag, superblock, plane (of a failure)
+     - retirement flag, superblock, plane (of a failure), ``erased`` (of a retirement: an erase
+       of the superblock completed clean or corrected)

@@ -697,6 +697,8 @@ with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below
      - Restored state
    * - Named by a chain record
      - closed without summary, metadata stream
+   * - Any other known entry with no plane present
+     - retired, so that the collector never takes it and no erase returns it to the free pool
    * - Open or erasing
      - closed without summary
    * - Victim

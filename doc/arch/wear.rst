@@ -66,12 +66,19 @@ Pipeline
 ~~~~~~~~
 
 The bucket test is made on the tap itself, and each port has a queue of four marks, so a high
-bucket never waits behind the counters. The two mark queues and the counters share the mark
-channel round-robin.
+bucket does not wait behind the counters. The two mark queues and the counters take turns,
+round-robin and one mark a cycle, into the pending set of marks.
+
+The pending set has a bit per superblock (``NUM_SUPERBLOCKS`` bits, cleared at reset) and a queue
+of ``NUM_SUPERBLOCKS`` entries. A mark whose bit is clear sets it and enters the queue, and a mark
+whose bit is set is dropped, since the queued mark of that superblock has not been sent yet. The
+head of the queue goes to the block manager on the mark channel and clears its bit when it leaves
+the queue. A superblock is queued at most once, so the queue is never full and takes a mark in
+every cycle. The block manager's mark ready therefore holds back only the pending set, never a
+mark queue, the counters or the tap.
 
 For counting, completions enter two tap queues of ``TAP_DEPTH`` entries, one per scheduler port,
-because the scheduler can deliver on both ports in one cycle and the tap has no ready. A queue
-that is full drops the completion, which then goes uncounted. Each entry carries an order number,
+because the scheduler can deliver on both ports in one cycle. Each entry carries an order number,
 and the older head is served first, one completion a cycle, so that a read is never counted after
 the erase that followed it. The pipeline stops only for a returned fill, a miss that finds no line
 or memory port free, and a full mark queue. The taps are registered on
@@ -93,11 +100,28 @@ entry, because they come from the ready logic of the scheduler's clients.
 
 Every miss reads DRAM, so the counters keep up with at most ``FILL_SLOTS`` misses per DRAM round
 trip (8 per 150 cycles with the test conditions of the interface specification), and the read
-quota of ``MC_WEAR`` in the AXI manager (8) allows as many. Completions beyond that rate fill the
-tap queues and go uncounted, which leaves marks from high buckets unaffected.
+quota of ``MC_WEAR`` in the AXI manager (8) allows as many.
 
-Marks of the counters wait in a queue of four, whose registered ready holds the pipeline, so the
-block manager's ready never reaches the count stage. The count stage is the only writer of the
+Tap flow control
+~~~~~~~~~~~~~~~~
+
+Every completion is counted, so the tap has a ready per port (``o_tap_ready``). At the top level a
+completion of the host or collector port is handed to its client, and taken from the scheduler,
+only in a cycle where both the client and the tap of that port are ready. A completion that the
+wear unit cannot take therefore waits in the scheduler's done queue, which holds its tag slot
+until the client takes it (Die scheduler, Completions). The ready of a port is high while its tap
+queue holds fewer than ``TAP_DEPTH`` - 1 entries and its bucket mark queue fewer than three, less
+one more for a completion still in the input register, so the entry taken in one cycle always
+finds room in the next. Without ``READ_DISTURB`` only the bucket mark queues hold the tap.
+
+When misses come faster than the counters take them, host reads and collector jobs complete at the
+rate of the counters. The wait ends without help from the completion path, because the counters
+stall only for DRAM, which always answers, and for their mark queue, which the pending set
+drains at least every third cycle. Neither a tap queue nor a bucket mark queue drops an entry,
+and ``a_tap_room`` checks that no completion is pushed into a full tap queue.
+
+Marks of the counters wait in a queue of four, whose registered ready holds the pipeline. The
+count stage is the only writer of the
 line data, so no forwarding is needed. The match stage
 never chooses the line that the count stage writes in the same cycle, and a returned fill takes
 the count stage for one cycle while the match stage waits.
@@ -139,9 +163,10 @@ Parameters and ports
    * - ``i_cfg``, ``i_running``
      - in
      - Configuration, block running
-   * - ``i_tap_valid``, ``i_tap``
-     - in
-     - ``[2]``, ``wear_tap_t [2]``: completions of the host and collector ports, valid only
+   * - ``i_tap_valid``, ``o_tap_ready``, ``i_tap``
+     - in, out, in
+     - ``[2]``, ``[2]``, ``wear_tap_t [2]``: completions of the host and collector ports,
+       valid/ready
    * - ``i_erase_max``
      - in
      - Highest erase count of the block manager
