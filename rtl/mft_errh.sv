@@ -21,6 +21,8 @@ module mft_errh
     input sched_done_t i_erase_done,
     input logic        i_retire_valid,
     input sb_t         i_retire_sb,
+    input logic        i_round_valid,
+    input sb_t         i_round_sb,
 
     // erase failures and retirements of FORMAT and of journal truncation
     input  logic          i_format_report_valid,
@@ -77,7 +79,11 @@ module mft_errh
   log_entry_t log_in;
   grown_bad_t grown_in;
 
-  assign take = i_prog_fail_valid && log_room && grown_room && mark_mask_r == '0 && !spare_log;
+  logic lost_log;
+  log_entry_t lost_log_entry;
+
+  assign take = i_prog_fail_valid && log_room && grown_room && mark_mask_r == '0 && !spare_log &&
+      !lost_log;
   assign o_prog_fail_ready = take;
   assign grown_push = take && i_prog_fail.plane_mask != '0;
 
@@ -101,9 +107,9 @@ module mft_errh
   ) u_log (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(take || spare_log),
+      .i_valid(take || spare_log || lost_log),
       .o_ready(log_room),
-      .i_data (spare_log ? spare_log_entry : log_in),
+      .i_data (spare_log ? spare_log_entry : lost_log ? lost_log_entry : log_in),
       .o_valid(o_log_valid),
       .i_ready(i_log_ready),
       .o_data (o_log),
@@ -139,6 +145,7 @@ module mft_errh
     sb_t                         sb;
     logic [DIE_ID_W+PLANE_W-1:0] plane;
     logic [15:0]                 entry;
+    logic                        erased;
   } erase_event_t;
 
   localparam int unsigned ERASE_SB_LSB = 8;
@@ -164,7 +171,8 @@ module mft_errh
           fail: 1'b1,
           sb: i_erase_done.ctx[ERASE_SB_LSB+:SB_W],
           plane: {i_erase_done.ppa.channel, i_erase_done.ppa.die, i_erase_done.ppa.plane},
-          entry: 16'hFFFF
+          entry: 16'hFFFF,
+          erased: 1'b0
       };
 
   // The remap entry of each failed plane of a program is marked grown bad, one plane a cycle in
@@ -205,14 +213,16 @@ module mft_errh
           fail: !report.retire,
           sb: report.sb,
           plane: report.plane,
-          entry: 16'hFFFF
+          entry: 16'hFFFF,
+          erased: report.retire && report.erased
       };
   assign mark_event = '{
           retire: 1'b0,
           fail: 1'b0,
           sb: mark_sb_r,
           plane: {mark_die_r, mark_plane},
-          entry: REMAP_GROWN | 16'(mark_blocks_r.block[mark_plane])
+          entry: REMAP_GROWN | 16'(mark_blocks_r.block[mark_plane]),
+          erased: 1'b0
       };
 
   always_ff @(posedge i_clk) begin
@@ -260,7 +270,8 @@ module mft_errh
           fail: 1'b0,
           sb: retire_sb,
           plane: '0,
-          entry: '0
+          entry: '0,
+          erased: 1'b0
       };
 
   mft_fifo_ram #(
@@ -302,6 +313,7 @@ module mft_errh
   logic [DIE_W-1:0] head_die;
   logic [PLANE_W-1:0] head_plane;
   logic [15:0] map_entry;
+  logic head_lost;
 
   assign {head_channel, head_die, head_plane} = event_head.plane;
   assign spare_ppa = '{
@@ -382,10 +394,50 @@ module mft_errh
           plane: event_head.plane,
           entry: state_r == E_MAP ? map_entry : event_head.entry
       };
-  assign o_free_push_valid = event_valid && state_r == E_IDLE && event_head.retire;
+  assign o_free_push_valid = event_valid && state_r == E_IDLE && event_head.retire && !head_lost;
   assign o_free_push = event_head.sb;
   assign event_pop = (o_remap_wr_valid && i_remap_wr_ready) ||
-      (o_free_push_valid && i_free_push_ready);
+      (o_free_push_valid && i_free_push_ready) || lost_log;
+
+  // A retired superblock with no block left never goes back to the pool, since placement could
+  // open it and find no plane. The kept bits follow the collector's rounds and the repairs.
+  logic [NUM_SUPERBLOCKS-1:0] kept_r;
+  sb_t erase_sb;
+  logic erase_good;
+  logic spare_mapped;
+
+  assign erase_sb = i_erase_done.ctx[ERASE_SB_LSB+:SB_W];
+  assign erase_good = i_erase_done_valid &&
+      (i_erase_done.status == CST_CLEAN || i_erase_done.status == CST_CORRECTED);
+  assign spare_mapped = state_r == E_MAP && event_valid && i_remap_wr_ready && spare_found_r;
+  assign head_lost = event_head.retire && !event_head.erased && !kept_r[event_head.sb];
+  assign lost_log = event_valid && state_r == E_IDLE && head_lost && log_room;
+  assign lost_log_entry = '{
+          code: LOG_SB_LOST,
+          source: SRC_ERRH,
+          info: 20'(event_head.sb),
+          lba: '0,
+          ppa: '0
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_r <= '0;
+    end else begin
+      if (i_round_valid) begin
+        kept_r[i_round_sb] <= 1'b0;
+      end
+      if (event_valid && state_r == E_IDLE && event_head.retire && event_pop) begin
+        kept_r[event_head.sb] <= 1'b0;
+      end
+      if (erase_good) begin
+        kept_r[erase_sb] <= 1'b1;
+      end
+      if (spare_mapped) begin
+        kept_r[event_head.sb] <= 1'b1;
+      end
+    end
+  end
 
   assign o_busy = !events_empty || state_r != E_IDLE || retire_valid || mark_mask_r != '0;
 
@@ -423,6 +475,12 @@ module mft_errh
       i_trunc_report_valid && !o_trunc_report_ready |=> i_trunc_report_valid && $stable(
       i_trunc_report
   ));
+  a_lost_not_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_push_valid |-> event_head.erased || kept_r[event_head.sb]);
+  a_round_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_round_valid && i_erase_done_valid && i_round_sb == erase_sb));
   a_grown_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_grown_valid && !i_grown_ready |=> o_grown_valid && $stable(

@@ -73,6 +73,7 @@ module mft_journal_anchor_trunc
   logic read_failed_r;
   logic erase_failed_r;
   logic erase_failed;
+  logic erased_r;
   logic report_push;
   logic report_room;
   logic reports_empty;
@@ -212,6 +213,7 @@ module mft_journal_anchor_trunc
       jobs_done_r <= '0;
       read_failed_r <= 1'b0;
       erase_failed_r <= 1'b0;
+      erased_r <= 1'b0;
     end else begin
       if (walk_go) begin
         entry_r <= entry_r + 1'b1;
@@ -232,9 +234,13 @@ module mft_journal_anchor_trunc
       if (i_sb_valid && o_sb_ready) begin
         read_failed_r <= 1'b0;
         erase_failed_r <= 1'b0;
+        erased_r <= 1'b0;
         jobs_sent_r <= '0;
         jobs_done_r <= '0;
       end else begin
+        if (i_done_valid && !erase_failed) begin
+          erased_r <= 1'b1;
+        end
         if (beat_pop && beat.failed) begin
           read_failed_r <= 1'b1;
         end
@@ -308,7 +314,8 @@ module mft_journal_anchor_trunc
   assign o_report = '{
           retire: report_head.retire,
           sb: sb_r,
-          plane: {report_head.ppa.channel, report_head.ppa.die, report_head.ppa.plane}
+          plane: {report_head.ppa.channel, report_head.ppa.die, report_head.ppa.plane},
+          erased: report_head.retire && erased_r
       };
   assign report_pop = o_report_valid && i_report_ready;
   assign log_push = report_pop && !report_head.retire;

@@ -547,6 +547,7 @@ package mft_pkg;
     logic                        retire;
     sb_t                         sb;
     logic [DIE_ID_W+PLANE_W-1:0] plane;
+    logic                        erased;
   } erase_report_t;
 
   // configuration from the register file

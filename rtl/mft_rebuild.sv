@@ -114,6 +114,7 @@ module mft_rebuild
   // so the count can go below zero for a while.
   typedef struct packed {
     logic                     failed;
+    logic                     erased;
     logic                     posted;
     logic signed [BLOCKS_W:0] left;
   } sb_count_t;
@@ -161,6 +162,7 @@ module mft_rebuild
   logic [SB_W-1:0] m_sb_r;
   logic [BLOCKS_W-1:0] m_blocks_r;
   logic m_failed_r;
+  logic m_erased_r;
   sb_count_t count_rd;
   sb_count_t count_old;
   sb_count_t count_new;
@@ -179,6 +181,7 @@ module mft_rebuild
   // free pool pushes and retirements
   typedef struct packed {
     logic retire;
+    logic erased;
     sb_t  sb;
   } finished_t;
 
@@ -387,6 +390,7 @@ module mft_rebuild
   always_comb begin
     count_new = count_old;
     count_new.failed = count_old.failed || m_failed_r;
+    count_new.erased = count_old.erased || m_erased_r;
     count_new.posted = count_old.posted || m_post_r;
     count_new.left = m_post_r ? count_old.left + $signed({1'b0, m_blocks_r}) :
         count_old.left - ((BLOCKS_W + 1)'(1));
@@ -426,6 +430,7 @@ module mft_rebuild
     m_sb_r <= count_rd_addr;
     m_blocks_r <= post_blocks;
     m_failed_r <= done_take && done_failed;
+    m_erased_r <= done_take && !done_failed;
     fwd_sb_r <= m_sb_r;
     fwd_count_r <= count_new;
   end
@@ -440,7 +445,7 @@ module mft_rebuild
     end
   end
 
-  assign finished_in = '{retire: count_new.failed, sb: m_sb_r};
+  assign finished_in = '{retire: count_new.failed, erased: count_new.erased, sb: m_sb_r};
 
   mft_fifo #(
       .WIDTH($bits(finished_t)),
@@ -479,7 +484,8 @@ module mft_rebuild
       fail_r <= '{
           retire: 1'b0,
           sb: done_sb,
-          plane: {done_ppa.channel, done_ppa.die, done_ppa.plane}
+          plane: {done_ppa.channel, done_ppa.die, done_ppa.plane},
+          erased: 1'b0
       };
     end
   end
@@ -503,7 +509,12 @@ module mft_rebuild
   assign o_spare_busy = spare_walk || spare_busy_r != '0;
 
   assign o_report_valid = fail_valid_r || (finished_valid && finished_head.retire);
-  assign o_report = fail_valid_r ? fail_r : '{retire: 1'b1, sb: finished_head.sb, plane: '0};
+  assign o_report = fail_valid_r ? fail_r : '{
+          retire: 1'b1,
+          sb: finished_head.sb,
+          plane: '0,
+          erased: finished_head.erased
+      };
   assign finished_pop = finished_valid && (finished_head.retire ?
       (!fail_valid_r && i_report_ready) : i_free_push_ready);
 

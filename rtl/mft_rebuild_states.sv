@@ -331,7 +331,8 @@ module mft_rebuild_states
   // superblock is one that FORMAT left free and nothing touched since, so it comes back free with
   // the one erase of FORMAT, or retired with none when it has no plane. A chain superblock stays
   // metadata over any later record, because replay can hold the erase of its previous life while
-  // the open record of its current one was never durable.
+  // the open record of its current one was never durable. Any other superblock without a plane
+  // comes back retired, so that no erase of the collector returns it to the pool.
   always_ff @(posedge i_clk) begin
     if (state_r == STATES_COUNT && arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
       restore_r.sb <= index_r;
@@ -350,6 +351,8 @@ module mft_rebuild_states
         restore_r.state <= SBS_CLOSED_NO_SUM;
         restore_r.stream <= STREAM_META;
         restore_r.no_summary <= 1'b1;
+      end else if (planes_r == '0) begin
+        restore_r.state <= SBS_RESERVED;
       end else begin
         case (entry_r.state)
           SBS_OPEN, SBS_ERASING: begin

@@ -724,10 +724,14 @@ module mft_top
       .o_grown_valid          (grown_valid),
       .i_grown_ready          (grown_ready),
       .o_grown                (grown),
-      .i_erase_done_valid     (done_valid[SC_GC] && done_ready[SC_GC]),
+      .i_erase_done_valid     (done_valid[SC_GC] && done_ready[SC_GC] &&
+                               done[SC_GC].ctx[SCHED_CTX_W-1-:2] == mft_gc_pkg::JOB_ERASE),
       .i_erase_done           (done[SC_GC]),
       .i_retire_valid         (sb_cmd_valid && sb_cmd_ready && sb_cmd.op == SBC_RETIRE),
       .i_retire_sb            (sb_cmd.sb),
+      .i_round_valid          (sb_cmd_valid && sb_cmd_ready &&
+                               (sb_cmd.op == SBC_ERASING || sb_cmd.op == SBC_ERASED)),
+      .i_round_sb             (sb_cmd.sb),
       .i_format_report_valid  (format_report_valid),
       .o_format_report_ready  (format_report_ready),
       .i_format_report        (format_report),

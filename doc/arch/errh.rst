@@ -112,7 +112,8 @@ Erase failure
 ~~~~~~~~~~~~~
 
 The error handler sees every erase completion that the scheduler delivers to the collector and
-the ``SBC_ERASING`` and ``SBC_RETIRE`` commands that the block manager takes from it. An erase completion with status erase fail
+the ``SBC_ERASING``, ``SBC_ERASED`` and ``SBC_RETIRE`` commands that the block manager takes from
+it. An erase completion with status erase fail
 names its superblock in bits 17:8 of its context and its plane in its PPA. The collector logs the
 failure, finishes the other erases of the victim and retires it with ``SBC_RETIRE``, so every
 failure of a victim is seen before its retirement.
@@ -185,8 +186,8 @@ in ``LOG_ENTRIES`` like any other, and no counter of its own.
 The error handler keeps a kept bit per superblock (``NUM_SUPERBLOCKS`` bits, cleared at reset)
 for the collector's rounds and for repairs:
 
-* ``SBC_ERASING`` taken by the block manager clears the bit, because it starts a round of the
-  collector.
+* ``SBC_ERASING`` and ``SBC_ERASED`` taken by the block manager clear the bit, because they start
+  and end a round of the collector.
 * An erase completion of the collector that is clean or corrected sets it.
 * A failure repaired with a spare sets it, once the spare is written into the remap.
 * A retirement reads the bit and clears it.
@@ -248,10 +249,10 @@ Ports
      - in
      - ``sb_t``
      - ``SBC_RETIRE`` command taken by the block manager, valid only
-   * - ``i_erasing_valid``, ``i_erasing_sb``
+   * - ``i_round_valid``, ``i_round_sb``
      - in
      - ``sb_t``
-     - ``SBC_ERASING`` command taken by the block manager, valid only
+     - ``SBC_ERASING`` or ``SBC_ERASED`` command taken by the block manager, valid only
    * - ``i_format_report_valid``, ``o_format_report_ready``, ``i_format_report``
      - in, out, in
      - ``erase_report_t``

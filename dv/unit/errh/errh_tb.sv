@@ -184,6 +184,9 @@ module errh_tb;
       .i_erase_done           (erase_done),
       .i_retire_valid         (retire_valid),
       .i_retire_sb            (cmd.sb),
+      .i_round_valid          (cmd_valid && cmd_ready &&
+                               (cmd.op == SBC_ERASING || cmd.op == SBC_ERASED)),
+      .i_round_sb             (cmd.sb),
       .i_format_report_valid  (format_report_valid),
       .o_format_report_ready  (format_report_ready),
       .i_format_report        (format_report),
@@ -440,14 +443,24 @@ module errh_tb;
     end
     if ($test$plusargs("trace") && rst_n && remap_wr_valid && remap_wr_ready)
       $display("%0d errh write sb %0d plane %0d", cycle, remap_wr.sb, remap_wr.plane);
+    if ($test$plusargs("trace") && rst_n && log_valid)
+      $display("%0d log %h", cycle, log_entry);
+    if ($test$plusargs("trace") && rst_n && retire_valid)
+      $display("%0d retire %0d", cycle, cmd.sb);
+    if ($test$plusargs("trace") && rst_n && cmd_valid && cmd_ready)
+      $display("%0d command %0d sb %0d", cycle, cmd.op, cmd.sb);
     if ($test$plusargs("trace") && rst_n && free_push_valid && free_push_ready)
       $display("%0d free push %0d", cycle, free_push);
     if ($test$plusargs("trace") && rst_n && rd_req_valid && rd_req_ready)
       $display("%0d remap read %h", cycle, rd_req.addr);
     if ($test$plusargs("trace") && rst_n && erase_done_valid)
       $display("%0d erase done %h status %0d", cycle, erase_done.ppa, erase_done.status);
-    if (rst_n && log_valid) begin
-      if (log_q.size() == 0) fail("error handler log entry without a failed spare erase");
+    if (rst_n && log_valid && log_entry.code == LOG_SB_LOST) begin
+      if (log_entry.source != SRC_ERRH || log_entry.lba != '0 || log_entry.ppa != '0)
+        fail($sformatf("lost superblock entry %h", log_entry));
+      lost_seen.push_back(int'(log_entry.info));
+    end else if (rst_n && log_valid) begin
+      if (log_q.size() == 0) fail($sformatf("error handler log entry %h without a failed spare erase", log_entry));
       else begin
         if (log_entry != log_q[0])
           fail($sformatf("log entry %h, expected %h", log_entry, log_q[0]));
@@ -594,12 +607,14 @@ module errh_tb;
   int failed_blocks;
   int retired;
   int retired_by_report;
+  int lost_sbs;
 
   // one victim: erase completions for every present block, some of them failed, and always the one
   // on fail_plane when that plane is present
-  task automatic erase_victim(input sb_t sb, input int fail_plane);
+  task automatic erase_victim(input sb_t sb, input int fail_plane, input bit fail_all = 0);
     sched_done_t done_drive;
     bit any_failed;
+    bit any_good;
     int order[$];
     victim_req_valid <= 1'b1;
     victim_req <= '{kind: 2'(VR_NAMED), sb: sb};
@@ -637,11 +652,12 @@ module errh_tb;
         order.push_back(p);
     order.shuffle();
     any_failed = 0;
+    any_good = 0;
     foreach (order[k]) begin
       int p;
       bit bad;
       p   = order[k];
-      bad = chance(12) || p == fail_plane;
+      bad = chance(12) || p == fail_plane || fail_all;
       repeat ($urandom % 3) @(posedge clk);
       done_drive = '0;
       done_drive.status = bad ? 3'(CST_ERASE_FAIL) : 3'(CST_CLEAN);
@@ -664,16 +680,44 @@ module errh_tb;
         model[sb][p] = 16'hFFFF;
         any_failed   = 1;
         failed_blocks++;
+      end else begin
+        any_good = 1;
       end
     end
     repeat (2) @(posedge clk);
     if (any_failed) begin
       send_cmd(SBC_RETIRE, sb);
       retired++;
+      @(posedge clk);
+      while (errh_busy) @(posedge clk);
+      settle_retired(sb, any_good);
     end else begin
       send_cmd(SBC_ERASED, sb);
+      pool.push_back(int'(sb));
     end
-    pool.push_back(int'(sb));
+  endtask
+
+  // Once its repairs are done, a retired superblock with a plane left goes back to the pool, and
+  // one with none stays out with a single log entry.
+  int lost_seen[$];
+
+  task automatic settle_retired(input sb_t sb, input bit any_good);
+    int kept;
+    kept = int'(any_good);
+    for (int p = 0; p < NUM_PLANES; p++)
+      if ((p / PLANES_PER_DIE) % 8 < DIES && p / (PLANES_PER_DIE * 8) < CHANNELS)
+        kept += model[sb][p][15:10] == '0;
+    repeat (4) @(posedge clk);
+    if (kept != 0) begin
+      pool.push_back(int'(sb));
+      foreach (lost_seen[k])
+      if (lost_seen[k] == int'(sb)) fail($sformatf("superblock %0d with a block logged lost", sb));
+    end else begin
+      lost_sbs++;
+      if (lost_seen.size() != 1 || lost_seen[0] != int'(sb))
+        fail($sformatf("superblock %0d left with no block, lost entries %p", sb, lost_seen));
+    end
+    lost_seen.delete();
   endtask
 
   // Erase failures of FORMAT or truncation on their report channel: each failed plane, then the
@@ -710,11 +754,11 @@ module errh_tb;
     // FORMAT's spare table writes may still be on their way while its first reports arrive
     if (!trunc) spare_hold = 1'b1;
     for (int k = 0; k < count && k < order.size(); k++) begin
-      send_report(trunc, '{retire: 1'b0, sb: sb, plane: 9'(order[k])});
+      send_report(trunc, '{retire: 1'b0, sb: sb, plane: 9'(order[k]), erased: 1'b0});
       model[sb][order[k]] = 16'hFFFF;
       failed_blocks++;
     end
-    send_report(trunc, '{retire: 1'b1, sb: sb, plane: '0});
+    send_report(trunc, '{retire: 1'b1, sb: sb, plane: '0, erased: count < order.size()});
     retired++;
     retired_by_report++;
     repeat (50) @(posedge clk);
@@ -724,7 +768,7 @@ module errh_tb;
     spare_hold = 1'b0;
     @(posedge clk);
     while (errh_busy) @(posedge clk);
-    pool.push_back(int'(sb));
+    settle_retired(sb, count < order.size());
   endtask
 
   initial begin
@@ -751,6 +795,7 @@ module errh_tb;
     failed_blocks = 0;
     retired = 0;
     retired_by_report = 0;
+    lost_sbs = 0;
     for (int s = 0; s < SUPERBLOCKS; s++) begin
       for (int p = 0; p < NUM_PLANES; p++) begin
         dram[s][p] = chance(5) ? 16'hFFFF : chance(5) ? 16'h8000 | 16'(s) : 16'(s);
@@ -792,7 +837,7 @@ module errh_tb;
 
     // allocate, close, claim and erase with failures, and see each returning superblock without
     // its failed blocks
-    for (int r = 0; r < ROUNDS; r++) begin
+    for (int r = 0; r < ROUNDS && pool.size() != 0; r++) begin
       // in the second half one superblock cycles alone, so its next load follows its remap writes
       // at once
       if (r == ROUNDS / 2) begin
@@ -831,6 +876,22 @@ module errh_tb;
       end
     end
 
+    // The lone superblock fails every erase until no plane has a spare left. It must then stay
+    // out of the pool with one log entry, and no later allocation may give it.
+    for (int r = 0; r < 4 * SPARES + 4 && pool.size() != 0; r++) begin
+      handshake_alloc(sb);
+      if (pool.size() == 0 || int'(sb) != pool[0])
+        fail($sformatf(
+             "allocation gave superblock %0d, expected %0d", sb, pool.size() > 0 ? pool[0] : -1));
+      void'(pool.pop_front());
+      send_event(1'b0, sb);
+      send_event(1'b1, sb);
+      erase_victim(sb, -1, 1'b1);
+    end
+    if (pool.size() != 0) fail("the superblock failing every erase never ran out of spares");
+    repeat (200) @(posedge clk);
+    if (free_count != '0) fail($sformatf("free count %0d after the last superblock was lost", free_count));
+
     // every failed block is absent in DRAM, and nothing else changed
     repeat (3000) @(posedge clk);
     present = 0;
@@ -863,8 +924,8 @@ module errh_tb;
       fail($sformatf("free count %0d, expected %0d", free_count, pool.size()));
     if (failed_blocks == 0 || retired == 0) fail("no erase failure injected");
     $display(
-        "errh_tb: %0d rounds, %0d failed blocks, %0d spare erases, %0d retired superblocks, %0d blocks present",
-        ROUNDS, failed_blocks, spare_erases, retired, present);
+        "errh_tb: %0d rounds, %0d failed blocks, %0d spare erases, %0d retired superblocks, %0d lost, %0d blocks present",
+        ROUNDS, failed_blocks, spare_erases, retired, lost_sbs, present);
     if (errors == 0) $display("errh_tb: PASS");
     else $fatal(1, "errh_tb: FAIL with %0d errors", errors);
     $finish;

@@ -415,7 +415,8 @@ module journal_anchor_tb;
           end
           failure_q.push_back(
               '{retire: 1'b0, sb: sb_t'(job_q[pick].ctx),
-              plane: {job_q[pick].ppa.channel, job_q[pick].ppa.die, job_q[pick].ppa.plane}});
+              plane: {job_q[pick].ppa.channel, job_q[pick].ppa.die, job_q[pick].ppa.plane},
+              erased: 1'b0});
           failures++;
         end
         job_q.delete(pick);

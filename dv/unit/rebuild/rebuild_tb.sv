@@ -371,7 +371,8 @@ module rebuild_tb;
             failure_q.push_back('{
                 retire: 1'b0,
                 sb: sb_t'(sb),
-                plane: {ppa.channel, ppa.die, ppa.plane}
+                plane: {ppa.channel, ppa.die, ppa.plane},
+                erased: 1'b0
             });
           end
         end

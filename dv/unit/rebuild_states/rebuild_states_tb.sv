@@ -174,6 +174,9 @@ module rebuild_states_tb;
           want_state = SBS_CLOSED_NO_SUM;
           want_stream = STREAM_META;
           want_nosum = 1;
+        end else if (capacity(sb) == 0) begin
+          // no block left, so nothing may return it to the pool
+          want_state = SBS_RESERVED;
         end else if (m_state[sb] == SBS_OPEN || m_state[sb] == SBS_ERASING) begin
           want_state = SBS_CLOSED_NO_SUM;
           want_nosum = 1;
