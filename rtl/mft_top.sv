@@ -334,7 +334,10 @@ module mft_top
   logic refresh_valid;
   sb_t refresh_sb;
   logic [1:0] tap_valid;
+  logic [1:0] tap_ready;
   wear_tap_t [1:0] tap;
+  logic host_done_ready;
+  logic gc_done_ready;
 
   // journal
   logic bm_result_valid;
@@ -447,8 +450,8 @@ module mft_top
       .i_hz_done_valid    (hz_done_valid),
       .o_hz_done_ready    (hz_done_ready),
       .i_hz_done          (hz_done),
-      .i_read_done_valid  (done_valid[SC_HOST]),
-      .o_read_done_ready  (done_ready[SC_HOST]),
+      .i_read_done_valid  (done_valid[SC_HOST] && tap_ready[0]),
+      .o_read_done_ready  (host_done_ready),
       .i_read_done        (done[SC_HOST]),
       .o_read_retire_valid(read_retire_valid),
       .o_read_retire      (read_retire),
@@ -888,8 +891,12 @@ module mft_top
       .o_snap_rsp           (snap_rsp)
   );
 
-  // completions of host reads and of the collector's jobs, tapped for the wear unit
+  // Completions of host reads and of the collector's jobs are tapped for the wear unit, and wait
+  // in the scheduler while its tap has no room.
   logic [1:0] gc_done_kind;
+
+  assign done_ready[SC_HOST] = host_done_ready && tap_ready[0];
+  assign done_ready[SC_GC] = gc_done_ready && tap_ready[1];
 
   assign gc_done_kind = done[SC_GC].ctx[SCHED_CTX_W-1-:2];
 
@@ -915,6 +922,7 @@ module mft_top
       .i_cfg             (cfg),
       .i_running         (running),
       .i_tap_valid       (tap_valid),
+      .o_tap_ready       (tap_ready),
       .i_tap             (tap),
       .i_wear_valid      (wear_valid),
       .i_wear_sb         (wear_sb),
@@ -975,8 +983,8 @@ module mft_top
       .o_job_valid        (job_valid[SC_GC]),
       .i_job_ready        (job_ready[SC_GC]),
       .o_job              (job[SC_GC]),
-      .i_done_valid       (done_valid[SC_GC]),
-      .o_done_ready       (done_ready[SC_GC]),
+      .i_done_valid       (done_valid[SC_GC] && tap_ready[1]),
+      .o_done_ready       (gc_done_ready),
       .i_done             (done[SC_GC]),
       .o_mem_rd_req_valid (mem_rd_req_valid[MR_GC]),
       .i_mem_rd_req_ready (mem_rd_req_ready[MR_GC]),

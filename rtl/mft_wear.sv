@@ -14,8 +14,9 @@ module mft_wear
     input logic     i_running,
 
     // completions of the host and collector done ports
-    input logic      [1:0] i_tap_valid,
-    input wear_tap_t [1:0] i_tap,
+    input  logic      [1:0] i_tap_valid,
+    output logic      [1:0] o_tap_ready,
+    input  wear_tap_t [1:0] i_tap,
 
     // block manager
     input  logic                i_wear_valid,
@@ -64,7 +65,7 @@ module mft_wear
     if (!i_rst_n) begin
       tap_valid_r <= '0;
     end else begin
-      tap_valid_r <= i_tap_valid;
+      tap_valid_r <= i_tap_valid & o_tap_ready;
     end
   end
 
@@ -78,6 +79,8 @@ module mft_wear
   sb_t [MARK_SOURCES-1:0] mark_head;
 
   logic [1:0] bucket_room;
+  logic [1:0][2:0] bucket_count;
+  logic [1:0] count_room;
 
   for (genvar k = 0; k < 2; k++) begin : g_bucket
     logic high;
@@ -97,10 +100,14 @@ module mft_wear
         .o_valid(mark_req[k]),
         .i_ready(mark_pop[k]),
         .o_data (mark_head[k]),
-        .o_count(),
+        .o_count(bucket_count[k]),
         .o_empty(),
         .o_full ()
     );
+
+    // Room is counted with the completion still in the input register, so a tap taken now always
+    // finds room a cycle later, and none is dropped.
+    assign o_tap_ready[k] = 32'(bucket_count[k]) + 32'(tap_valid_r[k]) < 4 && count_room[k];
   end
 
   // read counters
@@ -116,6 +123,7 @@ module mft_wear
     logic [1:0] tap_ready;
     logic [1:0] tap_valid;
     logic [1:0] tap_pop;
+    logic [1:0][$clog2(TAP_DEPTH+1)-1:0] tap_count;
     queued_tap_t [1:0] tap_in;
     queued_tap_t [1:0] tap_head;
     logic [ORDER_W-1:0] order_r;
@@ -153,10 +161,12 @@ module mft_wear
           .o_valid(tap_valid[k]),
           .i_ready(tap_pop[k]),
           .o_data (tap_head[k]),
-          .o_count(),
+          .o_count(tap_count[k]),
           .o_empty(),
           .o_full ()
       );
+
+      assign count_room[k] = 32'(tap_count[k]) + 32'(tap_valid_r[k]) < TAP_DEPTH;
     end
 
     assign tap_in[0].order = order_r;
@@ -231,7 +241,11 @@ module mft_wear
 
     logic unused_taps;
     assign unused_taps = ^{tap_pick.status, tap_pick.bucket, tap_pick.ppa.page, tap_pick.ppa.slot};
+
+    a_tap_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (tap_valid_r & ~tap_ready) == '0);
   end else begin : g_no_counters
+    assign count_room = '1;
     assign mark_req[MARK_COUNT] = 1'b0;
     assign mark_head[MARK_COUNT] = '0;
     assign o_mem_rd_req_valid = 1'b0;
@@ -247,14 +261,14 @@ module mft_wear
                                mark_pop[MARK_COUNT]};
   end
 
-  // marks to the block manager
+  // marks into the pending set, one a cycle
   logic [MARK_SOURCES-1:0] mark_gnt;
   logic [$clog2(MARK_SOURCES)-1:0] mark_idx;
   logic mark_load;
-  logic mark_valid_r;
-  sb_t mark_sb_r;
+  logic pick_valid_r;
+  sb_t pick_sb_r;
 
-  assign mark_load = (!mark_valid_r || i_mark_ready) && mark_req != '0;
+  assign mark_load = mark_req != '0;
   assign mark_pop  = mark_load ? mark_gnt : '0;
 
   mft_rr_arb #(
@@ -270,20 +284,57 @@ module mft_wear
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mark_valid_r <= 1'b0;
-    end else if (!mark_valid_r || i_mark_ready) begin
-      mark_valid_r <= mark_load;
+      pick_valid_r <= 1'b0;
+    end else begin
+      pick_valid_r <= mark_load;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (mark_load) begin
-      mark_sb_r <= mark_head[mark_idx];
+      pick_sb_r <= mark_head[mark_idx];
     end
   end
 
-  assign o_mark_valid = mark_valid_r;
-  assign o_mark_sb = mark_sb_r;
+  // A superblock already waiting in the set is not queued again, so the queue never fills and
+  // the block manager's ready never holds a mark queue, the counters or the tap.
+  logic [NUM_SUPERBLOCKS-1:0] pending_r;
+  logic set_push;
+  logic set_room;
+  logic mark_sent;
+
+  assign set_push = pick_valid_r && !pending_r[pick_sb_r];
+  assign mark_sent = o_mark_valid && i_mark_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      if (mark_sent) begin
+        pending_r[o_mark_sb] <= 1'b0;
+      end
+      if (set_push) begin
+        pending_r[pick_sb_r] <= 1'b1;
+      end
+    end
+  end
+
+  mft_fifo_ram #(
+      .WIDTH(SB_W),
+      .DEPTH(NUM_SUPERBLOCKS)
+  ) u_mark_set (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(set_push),
+      .o_ready(set_room),
+      .i_data (pick_sb_r),
+      .o_valid(o_mark_valid),
+      .i_ready(i_mark_ready),
+      .o_data (o_mark_sb),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
 
   // refresh candidates
   logic refresh_ready;
@@ -388,6 +439,10 @@ module mft_wear
       o_mark_valid && !i_mark_ready |=> o_mark_valid && $stable(
       o_mark_sb
   ));
+  a_set_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) set_push |-> set_room);
+  a_bucket_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tap_valid_r & ~bucket_room) == '0);
   a_refresh_before_wear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_wear |-> !refresh_valid);
 

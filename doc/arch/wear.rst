@@ -109,10 +109,11 @@ Every completion is counted, so the tap has a ready per port (``o_tap_ready``). 
 completion of the host or collector port is handed to its client, and taken from the scheduler,
 only in a cycle where both the client and the tap of that port are ready. A completion that the
 wear unit cannot take therefore waits in the scheduler's done queue, which holds its tag slot
-until the client takes it (Die scheduler, Completions). The ready of a port is high while its tap
-queue holds fewer than ``TAP_DEPTH`` - 1 entries and its bucket mark queue fewer than three, less
-one more for a completion still in the input register, so the entry taken in one cycle always
-finds room in the next. Without ``READ_DISTURB`` only the bucket mark queues hold the tap.
+until the client takes it (``mft_sched``, Completions). The ready of a port is high while its tap
+queue holds fewer than ``TAP_DEPTH`` entries and its bucket mark queue fewer than four, where a
+completion still in the input register counts as an entry of both. The completion taken in one
+cycle therefore always finds room in the next. Without ``READ_DISTURB`` only the bucket mark
+queues hold the tap.
 
 When misses come faster than the counters take them, host reads and collector jobs complete at the
 rate of the counters. The wait ends without help from the completion path, because the counters

@@ -49,6 +49,7 @@ module wear_tb;
 
   // design under test
   logic [1:0] tap_valid;
+  logic [1:0] tap_ready;
   wear_tap_t [1:0] tap;
   logic wear_valid;
   sb_t wear_sb;
@@ -85,6 +86,7 @@ module wear_tb;
       .i_cfg             (cfg),
       .i_running         (running),
       .i_tap_valid       (tap_valid),
+      .o_tap_ready       (tap_ready),
       .i_tap             (tap),
       .i_wear_valid      (wear_valid),
       .i_wear_sb         (wear_sb),
@@ -120,11 +122,10 @@ module wear_tb;
 
   int count[int];
   bit beat_unchecked[int];
-  int bucket_marks_due[int];
+  longint bucket_owed[int];
   bit bucket_seen[int];
   bit limit_seen[int];
   int marks_seen[int];
-  int taps_lost;
   int tap_rate;
   int erase_rate;
   bit taps_on;
@@ -149,35 +150,34 @@ module wear_tb;
   endfunction
 
   bit thrash;
+  bit spread;
 
   function automatic int pick_key();
     int r;
     // a few more beats than lines, so that hits and evictions alternate
     if (thrash) return key_of($urandom_range(3), 8 * $urandom_range(4) + $urandom_range(7));
+    if (spread) return key_of($urandom_range(255), $urandom_range(1023));
     r = $urandom_range(99);
     if (r < 60) return hot_blocks[$urandom_range(hot_blocks.size()-1)];
     if (r < 70) return key_of($urandom_range(7), 1016 + $urandom_range(7));
     return key_of($urandom_range(7), $urandom_range(SUPERBLOCKS - 1));
   endfunction
 
-  // a completion that the unit takes changes the model
-  task automatic model_tap(input wear_tap_t t, input bit counted, input bit bucket_room);
+  // a completion that the unit takes changes the model, and every one is counted
+  task automatic model_tap(input wear_tap_t t);
     int k;
     k = key_of(int'({t.ppa.channel, t.ppa.die, t.ppa.plane}), int'(t.ppa.block));
-    if (!counted) begin
-      taps_lost++;
-    end else if (t.erase) begin
+    if (t.erase) begin
       if (t.status != CST_ERASE_FAIL) count[k] = 0;
     end else begin
       if (!count.exists(k)) count[k] = 0;
       count[k]++;
       if (count[k] >= RD_LIMIT && t.ppa.block < SUPERBLOCKS) limit_seen[int'(t.ppa.block)] = 1;
     end
+    // a mark of the superblock must follow, though one mark may answer several reads
     if (!t.erase && t.status == CST_CORRECTED && t.bucket >= BUCKET && t.ppa.block < SUPERBLOCKS)
     begin
-      if (!bucket_room) fail("high-bucket mark lost");
-      if (!bucket_marks_due.exists(int'(t.ppa.block))) bucket_marks_due[int'(t.ppa.block)] = 0;
-      bucket_marks_due[int'(t.ppa.block)]++;
+      bucket_owed[int'(t.ppa.block)] = cycle;
       bucket_seen[int'(t.ppa.block)] = 1;
     end
   endtask
@@ -203,33 +203,37 @@ module wear_tb;
 
   wear_tap_t forced_tap[$];
 
-  // The unit registers its taps and decides on them a cycle later with registered readies, which
-  // are sampled at the falling edge before that decision.
-  logic [1:0] tap_valid_d;
-  wear_tap_t [1:0] tap_d;
+  // A tap is taken at the rising edge where valid and ready are both high. Both are stable from
+  // the falling edge before it, where the model takes the completion, and a tap not taken is held.
+  logic [1:0] taken;
+  int taps_taken;
+  int tap_waits;
 
   always @(negedge clk) begin
-    if (rst_n) begin
-      for (int p = 0; p < 2; p++) begin
-        if (tap_valid_d[p])
-          model_tap(tap_d[p], u_dut.g_counters.tap_ready[p], u_dut.bucket_room[p]);
+    taken = rst_n ? (tap_valid & tap_ready) : '0;
+    for (int p = 0; p < 2; p++) begin
+      if (taken[p]) begin
+        model_tap(tap[p]);
+        taps_taken++;
+      end else if (rst_n && tap_valid[p]) begin
+        tap_waits++;
       end
     end
   end
 
   always @(posedge clk) begin
-    tap_valid_d <= rst_n ? tap_valid : '0;
-    tap_d <= tap;
     if (!rst_n) begin
       tap_valid <= '0;
     end else begin
-      tap_valid <= '0;
+      for (int p = 0; p < 2; p++) if (taken[p]) tap_valid[p] <= 1'b0;
       if (forced_tap.size() > 0) begin
-        tap_valid[0] <= 1'b1;
-        tap[0] <= forced_tap.pop_front();
+        if (!tap_valid[0] || taken[0]) begin
+          tap_valid[0] <= 1'b1;
+          tap[0] <= forced_tap.pop_front();
+        end
       end else if (taps_on) begin
         for (int p = 0; p < 2; p++) begin
-          if ($urandom_range(99) < tap_rate) begin
+          if ((!tap_valid[p] || taken[p]) && $urandom_range(99) < tap_rate) begin
             tap_valid[p] <= 1'b1;
             tap[p] <= make_tap(pick_key(), p == 1 && $urandom_range(99) < erase_rate);
           end
@@ -441,6 +445,7 @@ module wear_tb;
                  ));
           if (!marks_seen.exists(s)) marks_seen[s] = 0;
           marks_seen[s]++;
+          if (bucket_owed.exists(s) && cycle > bucket_owed[s] + 1) bucket_owed.delete(s);
           if (sb_state[s] != SB_FREE) begin
             was = sb_state[s] == SB_CLOSED && flag[s];
             flag[s] = 1;
@@ -589,7 +594,7 @@ module wear_tb;
     rd_pending.delete();
     foreach (count[k]) count[k] = dram_count(k);
     beat_unchecked.delete();
-    foreach (bucket_marks_due[b]) bucket_marks_due[b] = marks_seen.exists(b) ? marks_seen[b] : 0;
+    bucket_owed.delete();
     pending.delete();
     report_queue.delete();
     rst_n <= 1'b1;
@@ -640,6 +645,7 @@ module wear_tb;
     cfg.wl_spread = 16'd1000;
     taps_on = 0;
     thrash = 0;
+    spread = 0;
     fast_dram = 0;
     tap_rate = 20;
     erase_rate = 10;
@@ -702,6 +708,18 @@ module wear_tb;
     fast_dram = 0;
     tap_rate = 20;
 
+    // misses on both taps in every cycle, far above what eight fills per round trip can count, so
+    // the taps must wait and still count every read
+    $display("wear_tb: miss storm phase");
+    spread = 1;
+    tap_rate = 100;
+    erase_rate = 2;
+    wait_cycles(6000);
+    spread = 0;
+    tap_rate = 20;
+    erase_rate = 10;
+    if (tap_waits == 0) fail("no tap waited in the miss storm");
+
     // limit probes: a block past the limit marks once its line is resident
     $display("wear_tb: limit probes");
     taps_on = 0;
@@ -731,17 +749,7 @@ module wear_tb;
 
     // every bucket read marked, every candidate offered
     wait_cycles(2000);
-    foreach (bucket_marks_due[s]) begin
-      if (!marks_seen.exists(s) || marks_seen[s] < bucket_marks_due[s])
-        fail($sformatf(
-             "superblock %0d had %0d high-bucket reads and %0d marks",
-             s,
-             bucket_marks_due[s],
-             marks_seen.exists(
-                 s
-             ) ? marks_seen[s] : 0
-             ));
-    end
+    foreach (bucket_owed[s]) fail($sformatf("superblock %0d had a high-bucket read and no mark after it", s));
     if (has_pending()) fail("refresh candidate never offered");
 
     // evict every line, then compare DRAM with the model
@@ -749,8 +757,8 @@ module wear_tb;
     check_dram(key_of(256, 0));
     foreach (log_due[a]) if (log_due[a] != 0) fail($sformatf("no log entry for address %h", a));
 
-    $display("wear_tb: %0d refresh offers, %0d wear offers, %0d reads, %0d writes, %0d taps lost",
-             refresh_offers, wear_offers, reads_issued, writes_issued, taps_lost);
+    $display("wear_tb: %0d refresh offers, %0d wear offers, %0d reads, %0d writes, %0d taps taken, %0d tap waits",
+             refresh_offers, wear_offers, reads_issued, writes_issued, taps_taken, tap_waits);
     if (errors != 0) $fatal(1, "wear_tb: %0d errors", errors);
     $display("wear_tb: PASS");
     $finish;
