@@ -30,7 +30,9 @@ Every completion delivered on the scheduler's host and collector ports is tapped
 ``wear_tap_t``: the job's PPA, status, bucket and whether it was an erase. A read that completes
 corrected with a bucket at or above ``REFRESH_BUCKET`` asks the block manager to set the refresh
 flag of the superblock that holds it. The block of the PPA names the superblock when it is below
-``GEO_SUPERBLOCKS``. A spare block is not resolved, so its reads set no flag.
+``GEO_SUPERBLOCKS``. A spare block (``1,023 - block`` below ``SPARE_SLOTS``) that replaced a bad
+one is resolved through the reverse spare table of the block manager, whose entry names the
+superblock. A spare whose entry is not in use flags nothing, and neither does any other block.
 
 The block manager keeps the flag in the superblock table. A mark operation sets it, and an
 erase (``SBC_ERASED`` or a free push) clears it. Whenever a table write leaves a superblock in the
@@ -68,6 +70,13 @@ Pipeline
 The bucket test is made on the tap itself, and each port has a queue of four marks, so a high
 bucket does not wait behind the counters. The two mark queues and the counters take turns,
 round-robin and one mark a cycle, into the pending set of marks.
+
+A mark of a spare block first waits in a queue of four for its lookup on the block manager's
+superblock lookup port (``o_info_req``), one lookup at a time. The answer goes into the pending
+set in the cycle after it arrives, ahead of a mark picked in that cycle, which waits. At the top
+level placement and the wear unit share the lookup port. Placement goes first, a request offered
+and not taken keeps the port, and a queue of four records whose answer is next, since the port
+answers in order.
 
 The pending set has a bit per superblock (``NUM_SUPERBLOCKS`` bits, cleared at reset) and a queue
 of ``NUM_SUPERBLOCKS`` entries. A mark whose bit is clear sets it and enters the queue, and a mark
@@ -154,6 +163,9 @@ Parameters and ports
    * - ``ROOT_HOLD``
      - 32
      - Cycles without a wear offer after one was taken
+   * - ``SPARE_SLOTS``
+     - 32
+     - Spare slots per plane, as in the block manager
 
 .. list-table::
    :header-rows: 1
@@ -180,6 +192,11 @@ Parameters and ports
    * - ``i_refresh_valid``, ``i_refresh_sb``
      - in
      - Refresh candidate from the block manager, valid only
+   * - ``o_info_req_valid``, ``i_info_req_ready``, ``o_info_req``, ``i_info_rsp_valid``,
+       ``i_info_rsp``
+     - out, in, out, in, in
+     - Superblock of a spare block (``ppa_t`` with page 0, ``sb_info_t``), valid/ready request and
+       valid-only answer in order
    * - ``o_maint_valid``, ``i_maint_ready``, ``o_maint``
      - out, in, out
      - Maintenance victim (``maint_req_t``), valid/ready
