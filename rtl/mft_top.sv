@@ -255,6 +255,12 @@ module mft_top
   ppa_t sbinfo_req;
   logic sbinfo_rsp_valid;
   sb_info_t sbinfo_rsp;
+  logic place_info_valid;
+  logic place_info_ready;
+  ppa_t place_info;
+  logic wear_info_valid;
+  logic wear_info_ready;
+  ppa_t wear_info;
   logic [SB_W:0] free_count;
   logic trunc_push_valid;
   logic trunc_push_ready;
@@ -640,10 +646,10 @@ module mft_top
       .o_blk_req_die         (blk_req_die),
       .i_blk_rsp_valid       (blk_rsp_valid),
       .i_blk_rsp             (blk_rsp),
-      .o_sbinfo_req_valid    (sbinfo_req_valid),
-      .i_sbinfo_req_ready    (sbinfo_req_ready),
-      .o_sbinfo_req          (sbinfo_req),
-      .i_sbinfo_rsp_valid    (sbinfo_rsp_valid),
+      .o_sbinfo_req_valid    (place_info_valid),
+      .i_sbinfo_req_ready    (place_info_ready),
+      .o_sbinfo_req          (place_info),
+      .i_sbinfo_rsp_valid    (sbinfo_rsp_valid && !info_owner_wear),
       .i_sbinfo_rsp          (sbinfo_rsp),
       .i_free_count          (free_count),
       .o_sb_name_req_valid   (sb_name_req_valid),
@@ -772,6 +778,48 @@ module mft_top
   );
 
   // block manager
+  // Superblock lookups of placement and of the wear unit share the block manager's port, which
+  // answers in order. Placement goes first, and a request offered but not taken is held.
+  logic info_hold_r;
+  logic info_hold_wear_r;
+  logic info_pick_wear;
+  logic info_owner_wear;
+  logic info_owner_room;
+  logic info_owner_valid;
+
+  assign info_pick_wear = info_hold_r ? info_hold_wear_r : !place_info_valid;
+  assign sbinfo_req_valid = info_owner_room && (info_pick_wear ? wear_info_valid : place_info_valid);
+  assign sbinfo_req = info_pick_wear ? wear_info : place_info;
+  assign place_info_ready = info_owner_room && !info_pick_wear && sbinfo_req_ready;
+  assign wear_info_ready = info_owner_room && info_pick_wear && sbinfo_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      info_hold_r <= 1'b0;
+      info_hold_wear_r <= 1'b0;
+    end else begin
+      info_hold_r <= sbinfo_req_valid && !sbinfo_req_ready;
+      info_hold_wear_r <= info_pick_wear;
+    end
+  end
+
+  mft_fifo #(
+      .WIDTH(1),
+      .DEPTH(4)
+  ) u_info_owner (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sbinfo_req_valid && sbinfo_req_ready),
+      .o_ready(info_owner_room),
+      .i_data (info_pick_wear),
+      .o_valid(info_owner_valid),
+      .i_ready(sbinfo_rsp_valid),
+      .o_data (info_owner_wear),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
   mft_blkmgr u_blkmgr (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -915,7 +963,8 @@ module mft_top
 
   // wear leveling, refresh and read counters
   mft_wear #(
-      .READ_DISTURB(READ_DISTURB)
+      .READ_DISTURB(READ_DISTURB),
+      .SPARE_SLOTS (SPARE_SLOTS)
   ) u_wear (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -933,6 +982,11 @@ module mft_top
       .o_mark_sb         (mark_sb),
       .i_refresh_valid   (refresh_valid),
       .i_refresh_sb      (refresh_sb),
+      .o_info_req_valid  (wear_info_valid),
+      .i_info_req_ready  (wear_info_ready),
+      .o_info_req        (wear_info),
+      .i_info_rsp_valid  (sbinfo_rsp_valid && info_owner_wear),
+      .i_info_rsp        (sbinfo_rsp),
       .o_maint_valid     (maint_valid),
       .i_maint_ready     (maint_ready),
       .o_maint           (maint),
@@ -1392,6 +1446,8 @@ module mft_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> running);
   a_hal_only_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hal_ready |-> running);
+  a_info_owner_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sbinfo_rsp_valid |-> info_owner_valid);
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel_checks
     a_ch_op_stable :

@@ -6,7 +6,8 @@ module mft_wear
     parameter int unsigned WB_SLOTS     = 4,
     parameter int unsigned FILL_SLOTS   = 8,
     parameter int unsigned TAP_DEPTH    = 16,
-    parameter int unsigned ROOT_HOLD    = 32
+    parameter int unsigned ROOT_HOLD    = 32,
+    parameter int unsigned SPARE_SLOTS  = 32
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -28,6 +29,11 @@ module mft_wear
     output sb_t                 o_mark_sb,
     input  logic                i_refresh_valid,
     input  sb_t                 i_refresh_sb,
+    output logic                o_info_req_valid,
+    input  logic                i_info_req_ready,
+    output ppa_t                o_info_req,
+    input  logic                i_info_rsp_valid,
+    input  sb_info_t            i_info_rsp,
 
     // maintenance victims
     output logic       o_maint_valid,
@@ -57,6 +63,33 @@ module mft_wear
   localparam int unsigned MARK_SOURCES = 3;
   localparam int unsigned MARK_COUNT = 2;
 
+  // A mark names a superblock, or the plane and block of a spare, whose superblock the block
+  // manager's reverse spare table gives.
+  typedef struct packed {
+    logic                  spare;
+    logic [PLANE_ID_W-1:0] plane;
+    logic [BLOCK_W-1:0]    block;
+  } mark_key_t;
+
+  localparam int unsigned MARK_W = $bits(mark_key_t);
+
+  function automatic mark_key_t key_of(input logic [PLANE_ID_W-1:0] plane,
+                                       input logic [BLOCK_W-1:0] block,
+                                       input logic [SB_W:0] superblocks);
+    mark_key_t key;
+    key.spare = {1'b0, block} >= superblocks;
+    key.plane = key.spare ? plane : '0;
+    key.block = block;
+    return key;
+  endfunction
+
+  function automatic logic key_ok(input logic [BLOCK_W-1:0] block,
+                                  input logic [SB_W:0] superblocks);
+    logic [BLOCK_W-1:0] spare_index;
+    spare_index = BLOCK_W'(BLOCKS_PER_PLANE - 1) - block;
+    return {1'b0, block} < superblocks || 32'(spare_index) < SPARE_SLOTS;
+  endfunction
+
   // taps are registered first, because they come from the ready logic of other units
   logic [1:0] tap_valid_r;
   wear_tap_t [1:0] tap_r;
@@ -76,7 +109,7 @@ module mft_wear
   // High buckets are tested as the completions arrive, so a mark never waits behind the counters.
   logic [MARK_SOURCES-1:0] mark_req;
   logic [MARK_SOURCES-1:0] mark_pop;
-  sb_t [MARK_SOURCES-1:0] mark_head;
+  mark_key_t [MARK_SOURCES-1:0] mark_head;
 
   logic [1:0] bucket_room;
   logic [1:0][2:0] bucket_count;
@@ -86,17 +119,21 @@ module mft_wear
     logic high;
 
     assign high = tap_valid_r[k] && !tap_r[k].erase && tap_r[k].status == CST_CORRECTED &&
-        tap_r[k].bucket >= i_cfg.refresh_bucket && {1'b0, tap_r[k].ppa.block} < i_cfg.superblocks;
+        tap_r[k].bucket >= i_cfg.refresh_bucket && key_ok(tap_r[k].ppa.block, i_cfg.superblocks);
 
     mft_fifo #(
-        .WIDTH(SB_W),
+        .WIDTH(MARK_W),
         .DEPTH(4)
     ) u_marks (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(high),
         .o_ready(bucket_room[k]),
-        .i_data (sb_t'(tap_r[k].ppa.block)),
+        .i_data (key_of(
+            {tap_r[k].ppa.channel, tap_r[k].ppa.die, tap_r[k].ppa.plane},
+            tap_r[k].ppa.block,
+            i_cfg.superblocks
+        )),
         .o_valid(mark_req[k]),
         .i_ready(mark_pop[k]),
         .o_data (mark_head[k]),
@@ -134,7 +171,7 @@ module mft_wear
     logic t_valid_r;
     logic t_erase_r;
     logic t_sb_ok_r;
-    sb_t t_sb_r;
+    mark_key_t t_sb_r;
     logic [PLANE_ID_W-1:0] t_plane_r;
     logic [BLOCK_W-1:0] t_block_r;
     logic t_take;
@@ -199,8 +236,12 @@ module mft_wear
     always_ff @(posedge i_clk) begin
       if (t_take) begin
         t_erase_r <= tap_pick.erase;
-        t_sb_ok_r <= {1'b0, tap_pick.ppa.block} < i_cfg.superblocks;
-        t_sb_r    <= sb_t'(tap_pick.ppa.block);
+        t_sb_ok_r <= key_ok(tap_pick.ppa.block, i_cfg.superblocks);
+        t_sb_r    <= key_of(
+            {tap_pick.ppa.channel, tap_pick.ppa.die, tap_pick.ppa.plane},
+            tap_pick.ppa.block,
+            i_cfg.superblocks
+        );
         t_plane_r <= {tap_pick.ppa.channel, tap_pick.ppa.die, tap_pick.ppa.plane};
         t_block_r <= tap_pick.ppa.block;
       end
@@ -209,7 +250,8 @@ module mft_wear
     mft_wear_count #(
         .RD_LINES  (RD_LINES),
         .WB_SLOTS  (WB_SLOTS),
-        .FILL_SLOTS(FILL_SLOTS)
+        .FILL_SLOTS(FILL_SLOTS),
+        .MARK_W    (MARK_W)
     ) u_count (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
@@ -266,9 +308,16 @@ module mft_wear
   logic [$clog2(MARK_SOURCES)-1:0] mark_idx;
   logic mark_load;
   logic pick_valid_r;
-  sb_t pick_sb_r;
+  mark_key_t pick_r;
+  logic pick_take;
+  logic spare_room;
+  logic answer_valid_r;
+  logic answer_mapped_r;
+  sb_t answer_sb_r;
 
-  assign mark_load = mark_req != '0;
+  // a direct pick waits while a spare's answer takes the pending set
+  assign pick_take = pick_valid_r && (pick_r.spare ? spare_room : !answer_valid_r);
+  assign mark_load = mark_req != '0 && (!pick_valid_r || pick_take);
   assign mark_pop  = mark_load ? mark_gnt : '0;
 
   mft_rr_arb #(
@@ -285,25 +334,81 @@ module mft_wear
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
-    end else begin
+    end else if (!pick_valid_r || pick_take) begin
       pick_valid_r <= mark_load;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (mark_load) begin
-      pick_sb_r <= mark_head[mark_idx];
+      pick_r <= mark_head[mark_idx];
     end
+  end
+
+  // spares wait for their superblock from the reverse spare table, one lookup at a time
+  logic spare_valid;
+  logic spare_pop;
+  mark_key_t spare_head;
+  logic lookup_busy_r;
+
+  mft_fifo #(
+      .WIDTH(MARK_W),
+      .DEPTH(4)
+  ) u_spares (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pick_valid_r && pick_r.spare),
+      .o_ready(spare_room),
+      .i_data (pick_r),
+      .o_valid(spare_valid),
+      .i_ready(spare_pop),
+      .o_data (spare_head),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_info_req_valid = spare_valid && !lookup_busy_r;
+  assign o_info_req = '{
+          channel: spare_head.plane[PLANE_ID_W-1-:CHANNEL_W],
+          die: spare_head.plane[PLANE_W+:DIE_W],
+          plane: spare_head.plane[PLANE_W-1:0],
+          block: spare_head.block,
+          page: '0,
+          slot: '0
+      };
+  assign spare_pop = o_info_req_valid && i_info_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_busy_r  <= 1'b0;
+      answer_valid_r <= 1'b0;
+    end else begin
+      if (spare_pop) begin
+        lookup_busy_r <= 1'b1;
+      end else if (i_info_rsp_valid) begin
+        lookup_busy_r <= 1'b0;
+      end
+      answer_valid_r <= i_info_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    answer_sb_r     <= i_info_rsp.sb;
+    answer_mapped_r <= i_info_rsp.mapped;
   end
 
   // A superblock already waiting in the set is not queued again, so the queue never fills and
   // the block manager's ready never holds a mark queue, the counters or the tap.
   logic [NUM_SUPERBLOCKS-1:0] pending_r;
+  sb_t set_sb;
   logic set_push;
   logic set_room;
   logic mark_sent;
 
-  assign set_push = pick_valid_r && !pending_r[pick_sb_r];
+  assign set_sb = answer_valid_r ? answer_sb_r : sb_t'(pick_r.block);
+  assign set_push = (answer_valid_r ? answer_mapped_r : pick_valid_r && !pick_r.spare) &&
+      !pending_r[set_sb];
   assign mark_sent = o_mark_valid && i_mark_ready;
 
   always_ff @(posedge i_clk) begin
@@ -314,7 +419,7 @@ module mft_wear
         pending_r[o_mark_sb] <= 1'b0;
       end
       if (set_push) begin
-        pending_r[pick_sb_r] <= 1'b1;
+        pending_r[set_sb] <= 1'b1;
       end
     end
   end
@@ -327,7 +432,7 @@ module mft_wear
       .i_rst_n(i_rst_n),
       .i_valid(set_push),
       .o_ready(set_room),
-      .i_data (pick_sb_r),
+      .i_data (set_sb),
       .o_valid(o_mark_valid),
       .i_ready(i_mark_ready),
       .o_data (o_mark_sb),
@@ -425,8 +530,9 @@ module mft_wear
   assign o_maint = maint_r;
 
   logic unused_wear;
-  assign unused_wear = ^{i_cfg, refresh_ready, bucket_room, tap_r[0].ppa.page, tap_r[0].ppa.slot,
-                         tap_r[1].ppa.page, tap_r[1].ppa.slot};
+  assign unused_wear = ^{i_cfg, refresh_ready, bucket_room, i_info_rsp.open_stamp,
+                         spare_head.spare, tap_r[0].ppa.page, tap_r[0].ppa.slot, tap_r[1].ppa.page,
+                         tap_r[1].ppa.slot};
 
   // checks
   a_maint_held :
@@ -443,6 +549,13 @@ module mft_wear
   assert property (@(posedge i_clk) disable iff (!i_rst_n) set_push |-> set_room);
   a_bucket_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (tap_valid_r & ~bucket_room) == '0);
+  a_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_info_rsp_valid |-> lookup_busy_r);
+  a_info_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_info_req_valid && !i_info_req_ready |=> o_info_req_valid && $stable(
+      o_info_req
+  ));
   a_refresh_before_wear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_wear |-> !refresh_valid);
 

@@ -4,6 +4,7 @@ module mft_wear_count
     parameter  int unsigned RD_LINES   = 16,
     parameter  int unsigned WB_SLOTS   = 4,
     parameter  int unsigned FILL_SLOTS = 8,
+    parameter  int unsigned MARK_W     = SB_W,
     localparam int unsigned PLANE_ID_W = DIE_ID_W + PLANE_W
 ) (
     input logic     i_clk,
@@ -17,12 +18,12 @@ module mft_wear_count
     input  logic [PLANE_ID_W-1:0] i_event_plane,
     input  logic [   BLOCK_W-1:0] i_event_block,
     input  logic                  i_event_sb_ok,
-    input  sb_t                   i_event_sb,
+    input  logic [    MARK_W-1:0] i_event_sb,
 
     // superblocks past the read limit
-    output logic o_mark_valid,
-    input  logic i_mark_ready,
-    output sb_t  o_mark_sb,
+    output logic              o_mark_valid,
+    input  logic              i_mark_ready,
+    output logic [MARK_W-1:0] o_mark_sb,
 
     // memory client MR_WEAR and MW_WEAR
     output logic        o_mem_rd_req_valid,
@@ -92,7 +93,7 @@ module mft_wear_count
   beat_t m_beat_r;
   logic [WORD_W-1:0] m_word_r;
   logic m_sb_ok_r;
-  sb_t m_sb_r;
+  logic [MARK_W-1:0] m_sb_r;
   logic [RD_LINES-1:0] m_hit;
   logic [LINE_W-1:0] m_hit_line;
   logic [WB_SLOTS-1:0] m_wb_match;
@@ -115,7 +116,7 @@ module mft_wear_count
   logic [LINE_W-1:0] c_line_r;
   logic [WORD_W-1:0] c_word_r;
   logic c_sb_ok_r;
-  sb_t c_sb_r;
+  logic [MARK_W-1:0] c_sb_r;
   logic [1:0] c_resp_r;
   line_data_t c_fill_r;
   logic [31:0] c_old;
@@ -125,7 +126,7 @@ module mft_wear_count
   // limit stage
   logic l_valid_r;
   logic [31:0] l_count_r;
-  sb_t l_sb_r;
+  logic [MARK_W-1:0] l_sb_r;
   logic mark_push;
   logic mark_room;
 
@@ -329,7 +330,7 @@ module mft_wear_count
   // ready never reaches the count stage.
   assign mark_push = advance && l_valid_r && l_count_r >= i_cfg.rd_limit;
   mft_fifo #(
-      .WIDTH(SB_W),
+      .WIDTH(MARK_W),
       .DEPTH(4)
   ) u_marks (
       .i_clk  (i_clk),

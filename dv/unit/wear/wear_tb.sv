@@ -60,6 +60,11 @@ module wear_tb;
   sb_t mark_sb;
   logic refresh_valid;
   sb_t refresh_sb;
+  logic info_req_valid;
+  logic info_req_ready;
+  ppa_t info_req;
+  logic info_rsp_valid;
+  sb_info_t info_rsp;
   logic maint_valid;
   logic maint_ready;
   maint_req_t maint;
@@ -97,6 +102,11 @@ module wear_tb;
       .o_mark_sb         (mark_sb),
       .i_refresh_valid   (refresh_valid),
       .i_refresh_sb      (refresh_sb),
+      .o_info_req_valid  (info_req_valid),
+      .i_info_req_ready  (info_req_ready),
+      .o_info_req        (info_req),
+      .i_info_rsp_valid  (info_rsp_valid),
+      .i_info_rsp        (info_rsp),
       .o_maint_valid     (maint_valid),
       .i_maint_ready     (maint_ready),
       .o_maint           (maint),
@@ -163,22 +173,33 @@ module wear_tb;
     return key_of($urandom_range(7), $urandom_range(SUPERBLOCKS - 1));
   endfunction
 
+  // Spare blocks 1016 to 1021 of every plane replace a block of a superblock, and the reverse spare
+  // table names it. Spares 1022 and 1023 are free, so their reads flag nothing.
+  int spare_owner[int];
+
+  function automatic int owner_of(input int k);
+    if (k % 1024 < SUPERBLOCKS) return k % 1024;
+    if (spare_owner.exists(k)) return spare_owner[k];
+    return -1;
+  endfunction
+
   // a completion that the unit takes changes the model, and every one is counted
   task automatic model_tap(input wear_tap_t t);
     int k;
+    int owner;
     k = key_of(int'({t.ppa.channel, t.ppa.die, t.ppa.plane}), int'(t.ppa.block));
+    owner = owner_of(k);
     if (t.erase) begin
       if (t.status != CST_ERASE_FAIL) count[k] = 0;
     end else begin
       if (!count.exists(k)) count[k] = 0;
       count[k]++;
-      if (count[k] >= RD_LIMIT && t.ppa.block < SUPERBLOCKS) limit_seen[int'(t.ppa.block)] = 1;
+      if (count[k] >= RD_LIMIT && owner >= 0) limit_seen[owner] = 1;
     end
     // a mark of the superblock must follow, though one mark may answer several reads
-    if (!t.erase && t.status == CST_CORRECTED && t.bucket >= BUCKET && t.ppa.block < SUPERBLOCKS)
-    begin
-      bucket_owed[int'(t.ppa.block)] = cycle;
-      bucket_seen[int'(t.ppa.block)] = 1;
+    if (!t.erase && t.status == CST_CORRECTED && t.bucket >= BUCKET && owner >= 0) begin
+      bucket_owed[owner] = cycle;
+      bucket_seen[owner] = 1;
     end
   endtask
 
@@ -360,6 +381,47 @@ module wear_tb;
       if (!log_due.exists(log_entry.ppa) || log_due[log_entry.ppa] == 0)
         fail($sformatf("log entry for address %h without an error", log_entry.ppa));
       else log_due[log_entry.ppa]--;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // block manager: superblock of a block, from the reverse spare table for spares
+
+  typedef struct {
+    sb_info_t rsp;
+    longint due;
+  } info_answer_t;
+
+  info_answer_t info_q[$];
+  int lookups;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      info_req_ready <= 1'b0;
+      info_rsp_valid <= 1'b0;
+    end else begin
+      info_rsp_valid <= 1'b0;
+      if (info_q.size() > 0 && info_q[0].due <= cycle) begin
+        info_rsp_valid <= 1'b1;
+        info_rsp <= info_q[0].rsp;
+        void'(info_q.pop_front());
+      end
+      if (info_req_valid && info_req_ready) begin
+        info_answer_t a;
+        int k;
+        int owner;
+        lookups++;
+        k = key_of(int'({info_req.channel, info_req.die, info_req.plane}), int'(info_req.block));
+        if (info_req.block < SUPERBLOCKS) fail("lookup of a block that names its superblock");
+        owner = owner_of(k);
+        a.rsp = '0;
+        a.rsp.mapped = owner >= 0;
+        a.rsp.sb = owner >= 0 ? sb_t'(owner) : sb_t'($urandom_range(SUPERBLOCKS - 1));
+        a.rsp.open_stamp = seq_t'($urandom());
+        a.due = cycle + 1 + $urandom_range(4);
+        info_q.push_back(a);
+      end
+      info_req_ready <= $urandom_range(1) == 0;
     end
   end
 
@@ -597,6 +659,7 @@ module wear_tb;
     bucket_owed.delete();
     pending.delete();
     report_queue.delete();
+    info_q.delete();
     rst_n <= 1'b1;
   endtask
 
@@ -660,6 +723,9 @@ module wear_tb;
     end
     for (int i = 0; i < 6; i++)
     hot_blocks.push_back(key_of($urandom_range(7), $urandom_range(SUPERBLOCKS - 1)));
+    for (int p = 0; p < 512; p++)
+      for (int b = 1016; b < 1022; b++) spare_owner[key_of(p, b)] = $urandom_range(1, SUPERBLOCKS - 1);
+    lookups = 0;
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(5);
@@ -747,6 +813,31 @@ module wear_tb;
              ));
     end
 
+    // a spare past the limit marks the superblock that the reverse spare table names
+    begin
+      int k;
+      int owner;
+      int marks_before;
+      wear_tap_t t;
+      k = key_of(3, 1017);
+      owner = owner_of(k);
+      if (!marks_seen.exists(owner)) marks_seen[owner] = 0;
+      t = '0;
+      t.ppa = ppa_of(k);
+      for (int n = 0; n < RD_LIMIT + 2; n++) begin
+        forced_tap.push_back(t);
+        wait_cycles(3);
+      end
+      wait_cycles(600);
+      marks_before = marks_seen[owner];
+      forced_tap.push_back(t);
+      wait_cycles(100);
+      if (marks_seen[owner] == marks_before)
+        fail($sformatf("spare block %0d of plane 3 at %0d reads did not mark superblock %0d", 1017,
+                       count[k], owner));
+    end
+    if (lookups == 0) fail("no reverse spare table lookup");
+
     // every bucket read marked, every candidate offered
     wait_cycles(2000);
     foreach (bucket_owed[s]) fail($sformatf("superblock %0d had a high-bucket read and no mark after it", s));
@@ -757,8 +848,8 @@ module wear_tb;
     check_dram(key_of(256, 0));
     foreach (log_due[a]) if (log_due[a] != 0) fail($sformatf("no log entry for address %h", a));
 
-    $display("wear_tb: %0d refresh offers, %0d wear offers, %0d reads, %0d writes, %0d taps taken, %0d tap waits",
-             refresh_offers, wear_offers, reads_issued, writes_issued, taps_taken, tap_waits);
+    $display("wear_tb: %0d refresh offers, %0d wear offers, %0d reads, %0d writes, %0d taps taken, %0d tap waits, %0d spare lookups",
+             refresh_offers, wear_offers, reads_issued, writes_issued, taps_taken, tap_waits, lookups);
     if (errors != 0) $fatal(1, "wear_tb: %0d errors", errors);
     $display("wear_tb: PASS");
     $finish;
