@@ -126,8 +126,9 @@ queues hold the tap.
 
 When misses come faster than the counters take them, host reads and collector jobs complete at the
 rate of the counters. The wait ends without help from the completion path, because the counters
-stall only for DRAM, which always answers, and for their mark queue, which the pending set
-drains at least every third cycle. Neither a tap queue nor a bucket mark queue drops an entry,
+stall only for DRAM, which always answers, and for their mark queue. The pending set takes from
+that queue at least every third cycle, except while the spare lookups fill their queue, and the
+block manager answers a lookup without waiting on either completion port. Neither a tap queue nor a bucket mark queue drops an entry,
 and ``a_tap_room`` checks that no completion is pushed into a full tap queue.
 
 Marks of the counters wait in a queue of four, whose registered ready holds the pipeline. The
