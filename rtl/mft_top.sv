@@ -261,6 +261,12 @@ module mft_top
   logic wear_info_valid;
   logic wear_info_ready;
   ppa_t wear_info;
+  logic info_hold_r;
+  logic info_hold_wear_r;
+  logic info_pick_wear;
+  logic info_owner_wear;
+  logic info_owner_room;
+  logic info_owner_valid;
   logic [SB_W:0] free_count;
   logic trunc_push_valid;
   logic trunc_push_ready;
@@ -780,13 +786,6 @@ module mft_top
   // block manager
   // Superblock lookups of placement and of the wear unit share the block manager's port, which
   // answers in order. Placement goes first, and a request offered but not taken is held.
-  logic info_hold_r;
-  logic info_hold_wear_r;
-  logic info_pick_wear;
-  logic info_owner_wear;
-  logic info_owner_room;
-  logic info_owner_valid;
-
   assign info_pick_wear = info_hold_r ? info_hold_wear_r : !place_info_valid;
   assign sbinfo_req_valid = info_owner_room && (info_pick_wear ? wear_info_valid : place_info_valid);
   assign sbinfo_req = info_pick_wear ? wear_info : place_info;
