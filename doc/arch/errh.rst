@@ -198,10 +198,11 @@ corrected. A retirement keeps its superblock when either the flag or the bit is 
 a superblock are always ahead of its retirement in the queue, so the bit is complete when the
 retirement reaches the head.
 
-A rebuild brings no such superblock back. The collector's retirement is journaled, and replay of
-its block retired records leaves every plane at ``0xFFFF``. FORMAT's retirement is not journaled,
-and the superblock is unknown to the superblock-table snapshot. Rebuild gives a superblock without
-a present plane in the remap the retired state in either case (``mft_rebuild``, Superblock states).
+A rebuild brings no such superblock back once its remap entries are restored. Rebuild gives every
+superblock outside the live metadata chain whose remap names no present plane the retired state,
+whatever state the superblock-table snapshot and the replayed records give it
+(``mft_rebuild``, Superblock states). This covers the collector's retirements, which are
+journaled, and those of FORMAT and truncation, which are not.
 
 ``o_busy`` is high while the queue holds an entry, a failure is being repaired, a retirement
 waits or a grown bad entry is still to be queued. FORMAT ends only once it is low, so the remap
