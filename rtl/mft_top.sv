@@ -255,6 +255,18 @@ module mft_top
   ppa_t sbinfo_req;
   logic sbinfo_rsp_valid;
   sb_info_t sbinfo_rsp;
+  logic place_info_valid;
+  logic place_info_ready;
+  ppa_t place_info;
+  logic wear_info_valid;
+  logic wear_info_ready;
+  ppa_t wear_info;
+  logic info_hold_r;
+  logic info_hold_wear_r;
+  logic info_pick_wear;
+  logic info_owner_wear;
+  logic info_owner_room;
+  logic info_owner_valid;
   logic [SB_W:0] free_count;
   logic trunc_push_valid;
   logic trunc_push_ready;
@@ -334,7 +346,10 @@ module mft_top
   logic refresh_valid;
   sb_t refresh_sb;
   logic [1:0] tap_valid;
+  logic [1:0] tap_ready;
   wear_tap_t [1:0] tap;
+  logic host_done_ready;
+  logic gc_done_ready;
 
   // journal
   logic bm_result_valid;
@@ -447,8 +462,8 @@ module mft_top
       .i_hz_done_valid    (hz_done_valid),
       .o_hz_done_ready    (hz_done_ready),
       .i_hz_done          (hz_done),
-      .i_read_done_valid  (done_valid[SC_HOST]),
-      .o_read_done_ready  (done_ready[SC_HOST]),
+      .i_read_done_valid  (done_valid[SC_HOST] && tap_ready[0]),
+      .o_read_done_ready  (host_done_ready),
       .i_read_done        (done[SC_HOST]),
       .o_read_retire_valid(read_retire_valid),
       .o_read_retire      (read_retire),
@@ -637,10 +652,10 @@ module mft_top
       .o_blk_req_die         (blk_req_die),
       .i_blk_rsp_valid       (blk_rsp_valid),
       .i_blk_rsp             (blk_rsp),
-      .o_sbinfo_req_valid    (sbinfo_req_valid),
-      .i_sbinfo_req_ready    (sbinfo_req_ready),
-      .o_sbinfo_req          (sbinfo_req),
-      .i_sbinfo_rsp_valid    (sbinfo_rsp_valid),
+      .o_sbinfo_req_valid    (place_info_valid),
+      .i_sbinfo_req_ready    (place_info_ready),
+      .o_sbinfo_req          (place_info),
+      .i_sbinfo_rsp_valid    (sbinfo_rsp_valid && !info_owner_wear),
       .i_sbinfo_rsp          (sbinfo_rsp),
       .i_free_count          (free_count),
       .o_sb_name_req_valid   (sb_name_req_valid),
@@ -724,10 +739,14 @@ module mft_top
       .o_grown_valid          (grown_valid),
       .i_grown_ready          (grown_ready),
       .o_grown                (grown),
-      .i_erase_done_valid     (done_valid[SC_GC] && done_ready[SC_GC]),
+      .i_erase_done_valid     (done_valid[SC_GC] && done_ready[SC_GC] &&
+                               done[SC_GC].ctx[SCHED_CTX_W-1-:2] == mft_gc_pkg::JOB_ERASE),
       .i_erase_done           (done[SC_GC]),
       .i_retire_valid         (sb_cmd_valid && sb_cmd_ready && sb_cmd.op == SBC_RETIRE),
       .i_retire_sb            (sb_cmd.sb),
+      .i_round_valid          (sb_cmd_valid && sb_cmd_ready &&
+                               (sb_cmd.op == SBC_ERASING || sb_cmd.op == SBC_ERASED)),
+      .i_round_sb             (sb_cmd.sb),
       .i_format_report_valid  (format_report_valid),
       .o_format_report_ready  (format_report_ready),
       .i_format_report        (format_report),
@@ -765,6 +784,41 @@ module mft_top
   );
 
   // block manager
+  // Superblock lookups of placement and of the wear unit share the block manager's port, which
+  // answers in order. Placement goes first, and a request offered but not taken is held.
+  assign info_pick_wear = info_hold_r ? info_hold_wear_r : !place_info_valid;
+  assign sbinfo_req_valid = info_owner_room && (info_pick_wear ? wear_info_valid : place_info_valid);
+  assign sbinfo_req = info_pick_wear ? wear_info : place_info;
+  assign place_info_ready = info_owner_room && !info_pick_wear && sbinfo_req_ready;
+  assign wear_info_ready = info_owner_room && info_pick_wear && sbinfo_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      info_hold_r <= 1'b0;
+      info_hold_wear_r <= 1'b0;
+    end else begin
+      info_hold_r <= sbinfo_req_valid && !sbinfo_req_ready;
+      info_hold_wear_r <= info_pick_wear;
+    end
+  end
+
+  mft_fifo #(
+      .WIDTH(1),
+      .DEPTH(4)
+  ) u_info_owner (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(sbinfo_req_valid && sbinfo_req_ready),
+      .o_ready(info_owner_room),
+      .i_data (info_pick_wear),
+      .o_valid(info_owner_valid),
+      .i_ready(sbinfo_rsp_valid),
+      .o_data (info_owner_wear),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
   mft_blkmgr u_blkmgr (
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
@@ -884,8 +938,12 @@ module mft_top
       .o_snap_rsp           (snap_rsp)
   );
 
-  // completions of host reads and of the collector's jobs, tapped for the wear unit
+  // Completions of host reads and of the collector's jobs are tapped for the wear unit, and wait
+  // in the scheduler while its tap has no room.
   logic [1:0] gc_done_kind;
+
+  assign done_ready[SC_HOST] = host_done_ready && tap_ready[0];
+  assign done_ready[SC_GC] = gc_done_ready && tap_ready[1];
 
   assign gc_done_kind = done[SC_GC].ctx[SCHED_CTX_W-1-:2];
 
@@ -904,13 +962,15 @@ module mft_top
 
   // wear leveling, refresh and read counters
   mft_wear #(
-      .READ_DISTURB(READ_DISTURB)
+      .READ_DISTURB(READ_DISTURB),
+      .SPARE_SLOTS (SPARE_SLOTS)
   ) u_wear (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cfg             (cfg),
       .i_running         (running),
       .i_tap_valid       (tap_valid),
+      .o_tap_ready       (tap_ready),
       .i_tap             (tap),
       .i_wear_valid      (wear_valid),
       .i_wear_sb         (wear_sb),
@@ -921,6 +981,11 @@ module mft_top
       .o_mark_sb         (mark_sb),
       .i_refresh_valid   (refresh_valid),
       .i_refresh_sb      (refresh_sb),
+      .o_info_req_valid  (wear_info_valid),
+      .i_info_req_ready  (wear_info_ready),
+      .o_info_req        (wear_info),
+      .i_info_rsp_valid  (sbinfo_rsp_valid && info_owner_wear),
+      .i_info_rsp        (sbinfo_rsp),
       .o_maint_valid     (maint_valid),
       .i_maint_ready     (maint_ready),
       .o_maint           (maint),
@@ -971,8 +1036,8 @@ module mft_top
       .o_job_valid        (job_valid[SC_GC]),
       .i_job_ready        (job_ready[SC_GC]),
       .o_job              (job[SC_GC]),
-      .i_done_valid       (done_valid[SC_GC]),
-      .o_done_ready       (done_ready[SC_GC]),
+      .i_done_valid       (done_valid[SC_GC] && tap_ready[1]),
+      .o_done_ready       (gc_done_ready),
       .i_done             (done[SC_GC]),
       .o_mem_rd_req_valid (mem_rd_req_valid[MR_GC]),
       .i_mem_rd_req_ready (mem_rd_req_ready[MR_GC]),
@@ -1380,6 +1445,8 @@ module mft_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_ready |-> running);
   a_hal_only_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hal_ready |-> running);
+  a_info_owner_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sbinfo_rsp_valid |-> info_owner_valid);
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel_checks
     a_ch_op_stable :

@@ -49,6 +49,7 @@ module wear_tb;
 
   // design under test
   logic [1:0] tap_valid;
+  logic [1:0] tap_ready;
   wear_tap_t [1:0] tap;
   logic wear_valid;
   sb_t wear_sb;
@@ -59,6 +60,11 @@ module wear_tb;
   sb_t mark_sb;
   logic refresh_valid;
   sb_t refresh_sb;
+  logic info_req_valid;
+  logic info_req_ready;
+  ppa_t info_req;
+  logic info_rsp_valid;
+  sb_info_t info_rsp;
   logic maint_valid;
   logic maint_ready;
   maint_req_t maint;
@@ -85,6 +91,7 @@ module wear_tb;
       .i_cfg             (cfg),
       .i_running         (running),
       .i_tap_valid       (tap_valid),
+      .o_tap_ready       (tap_ready),
       .i_tap             (tap),
       .i_wear_valid      (wear_valid),
       .i_wear_sb         (wear_sb),
@@ -95,6 +102,11 @@ module wear_tb;
       .o_mark_sb         (mark_sb),
       .i_refresh_valid   (refresh_valid),
       .i_refresh_sb      (refresh_sb),
+      .o_info_req_valid  (info_req_valid),
+      .i_info_req_ready  (info_req_ready),
+      .o_info_req        (info_req),
+      .i_info_rsp_valid  (info_rsp_valid),
+      .i_info_rsp        (info_rsp),
       .o_maint_valid     (maint_valid),
       .i_maint_ready     (maint_ready),
       .o_maint           (maint),
@@ -120,11 +132,10 @@ module wear_tb;
 
   int count[int];
   bit beat_unchecked[int];
-  int bucket_marks_due[int];
+  longint bucket_owed[int];
   bit bucket_seen[int];
   bit limit_seen[int];
   int marks_seen[int];
-  int taps_lost;
   int tap_rate;
   int erase_rate;
   bit taps_on;
@@ -149,36 +160,46 @@ module wear_tb;
   endfunction
 
   bit thrash;
+  bit spread;
 
   function automatic int pick_key();
     int r;
     // a few more beats than lines, so that hits and evictions alternate
     if (thrash) return key_of($urandom_range(3), 8 * $urandom_range(4) + $urandom_range(7));
+    if (spread) return key_of($urandom_range(255), $urandom_range(1023));
     r = $urandom_range(99);
     if (r < 60) return hot_blocks[$urandom_range(hot_blocks.size()-1)];
     if (r < 70) return key_of($urandom_range(7), 1016 + $urandom_range(7));
     return key_of($urandom_range(7), $urandom_range(SUPERBLOCKS - 1));
   endfunction
 
-  // a completion that the unit takes changes the model
-  task automatic model_tap(input wear_tap_t t, input bit counted, input bit bucket_room);
+  // Spare blocks 1016 to 1021 of every plane replace a block of a superblock, and the reverse spare
+  // table names it. Spares 1022 and 1023 are free, so their reads flag nothing.
+  int spare_owner[int];
+
+  function automatic int owner_of(input int k);
+    if (k % 1024 < SUPERBLOCKS) return k % 1024;
+    if (spare_owner.exists(k)) return spare_owner[k];
+    return -1;
+  endfunction
+
+  // a completion that the unit takes changes the model, and every one is counted
+  task automatic model_tap(input wear_tap_t t);
     int k;
+    int owner;
     k = key_of(int'({t.ppa.channel, t.ppa.die, t.ppa.plane}), int'(t.ppa.block));
-    if (!counted) begin
-      taps_lost++;
-    end else if (t.erase) begin
+    owner = owner_of(k);
+    if (t.erase) begin
       if (t.status != CST_ERASE_FAIL) count[k] = 0;
     end else begin
       if (!count.exists(k)) count[k] = 0;
       count[k]++;
-      if (count[k] >= RD_LIMIT && t.ppa.block < SUPERBLOCKS) limit_seen[int'(t.ppa.block)] = 1;
+      if (count[k] >= RD_LIMIT && owner >= 0) limit_seen[owner] = 1;
     end
-    if (!t.erase && t.status == CST_CORRECTED && t.bucket >= BUCKET && t.ppa.block < SUPERBLOCKS)
-    begin
-      if (!bucket_room) fail("high-bucket mark lost");
-      if (!bucket_marks_due.exists(int'(t.ppa.block))) bucket_marks_due[int'(t.ppa.block)] = 0;
-      bucket_marks_due[int'(t.ppa.block)]++;
-      bucket_seen[int'(t.ppa.block)] = 1;
+    // a mark of the superblock must follow, though one mark may answer several reads
+    if (!t.erase && t.status == CST_CORRECTED && t.bucket >= BUCKET && owner >= 0) begin
+      bucket_owed[owner] = cycle;
+      bucket_seen[owner] = 1;
     end
   endtask
 
@@ -203,33 +224,37 @@ module wear_tb;
 
   wear_tap_t forced_tap[$];
 
-  // The unit registers its taps and decides on them a cycle later with registered readies, which
-  // are sampled at the falling edge before that decision.
-  logic [1:0] tap_valid_d;
-  wear_tap_t [1:0] tap_d;
+  // A tap is taken at the rising edge where valid and ready are both high. Both are stable from
+  // the falling edge before it, where the model takes the completion, and a tap not taken is held.
+  logic [1:0] taken;
+  int taps_taken;
+  int tap_waits;
 
   always @(negedge clk) begin
-    if (rst_n) begin
-      for (int p = 0; p < 2; p++) begin
-        if (tap_valid_d[p])
-          model_tap(tap_d[p], u_dut.g_counters.tap_ready[p], u_dut.bucket_room[p]);
+    taken = rst_n ? (tap_valid & tap_ready) : '0;
+    for (int p = 0; p < 2; p++) begin
+      if (taken[p]) begin
+        model_tap(tap[p]);
+        taps_taken++;
+      end else if (rst_n && tap_valid[p]) begin
+        tap_waits++;
       end
     end
   end
 
   always @(posedge clk) begin
-    tap_valid_d <= rst_n ? tap_valid : '0;
-    tap_d <= tap;
     if (!rst_n) begin
       tap_valid <= '0;
     end else begin
-      tap_valid <= '0;
+      for (int p = 0; p < 2; p++) if (taken[p]) tap_valid[p] <= 1'b0;
       if (forced_tap.size() > 0) begin
-        tap_valid[0] <= 1'b1;
-        tap[0] <= forced_tap.pop_front();
+        if (!tap_valid[0] || taken[0]) begin
+          tap_valid[0] <= 1'b1;
+          tap[0] <= forced_tap.pop_front();
+        end
       end else if (taps_on) begin
         for (int p = 0; p < 2; p++) begin
-          if ($urandom_range(99) < tap_rate) begin
+          if ((!tap_valid[p] || taken[p]) && $urandom_range(99) < tap_rate) begin
             tap_valid[p] <= 1'b1;
             tap[p] <= make_tap(pick_key(), p == 1 && $urandom_range(99) < erase_rate);
           end
@@ -360,6 +385,47 @@ module wear_tb;
   end
 
   // ------------------------------------------------------------------------------------------
+  // block manager: superblock of a block, from the reverse spare table for spares
+
+  typedef struct {
+    sb_info_t rsp;
+    longint due;
+  } info_answer_t;
+
+  info_answer_t info_q[$];
+  int lookups;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      info_req_ready <= 1'b0;
+      info_rsp_valid <= 1'b0;
+    end else begin
+      info_rsp_valid <= 1'b0;
+      if (info_q.size() > 0 && info_q[0].due <= cycle) begin
+        info_rsp_valid <= 1'b1;
+        info_rsp <= info_q[0].rsp;
+        void'(info_q.pop_front());
+      end
+      if (info_req_valid && info_req_ready) begin
+        info_answer_t a;
+        int k;
+        int owner;
+        lookups++;
+        k = key_of(int'({info_req.channel, info_req.die, info_req.plane}), int'(info_req.block));
+        if (info_req.block < SUPERBLOCKS) fail("lookup of a block that names its superblock");
+        owner = owner_of(k);
+        a.rsp = '0;
+        a.rsp.mapped = owner >= 0;
+        a.rsp.sb = owner >= 0 ? sb_t'(owner) : sb_t'($urandom_range(SUPERBLOCKS - 1));
+        a.rsp.open_stamp = seq_t'($urandom());
+        a.due = cycle + 1 + $urandom_range(4);
+        info_q.push_back(a);
+      end
+      info_req_ready <= $urandom_range(1) == 0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // block manager: erase counts, states, refresh flags, wear root with its lag
 
   typedef enum int {
@@ -441,6 +507,7 @@ module wear_tb;
                  ));
           if (!marks_seen.exists(s)) marks_seen[s] = 0;
           marks_seen[s]++;
+          if (bucket_owed.exists(s) && cycle > bucket_owed[s] + 1) bucket_owed.delete(s);
           if (sb_state[s] != SB_FREE) begin
             was = sb_state[s] == SB_CLOSED && flag[s];
             flag[s] = 1;
@@ -589,9 +656,10 @@ module wear_tb;
     rd_pending.delete();
     foreach (count[k]) count[k] = dram_count(k);
     beat_unchecked.delete();
-    foreach (bucket_marks_due[b]) bucket_marks_due[b] = marks_seen.exists(b) ? marks_seen[b] : 0;
+    bucket_owed.delete();
     pending.delete();
     report_queue.delete();
+    info_q.delete();
     rst_n <= 1'b1;
   endtask
 
@@ -640,6 +708,7 @@ module wear_tb;
     cfg.wl_spread = 16'd1000;
     taps_on = 0;
     thrash = 0;
+    spread = 0;
     fast_dram = 0;
     tap_rate = 20;
     erase_rate = 10;
@@ -654,6 +723,9 @@ module wear_tb;
     end
     for (int i = 0; i < 6; i++)
     hot_blocks.push_back(key_of($urandom_range(7), $urandom_range(SUPERBLOCKS - 1)));
+    for (int p = 0; p < 512; p++)
+      for (int b = 1016; b < 1022; b++) spare_owner[key_of(p, b)] = $urandom_range(1, SUPERBLOCKS - 1);
+    lookups = 0;
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(5);
@@ -702,6 +774,18 @@ module wear_tb;
     fast_dram = 0;
     tap_rate = 20;
 
+    // misses on both taps in every cycle, far above what eight fills per round trip can count, so
+    // the taps must wait and still count every read
+    $display("wear_tb: miss storm phase");
+    spread = 1;
+    tap_rate = 100;
+    erase_rate = 2;
+    wait_cycles(6000);
+    spread = 0;
+    tap_rate = 20;
+    erase_rate = 10;
+    if (tap_waits == 0) fail("no tap waited in the miss storm");
+
     // limit probes: a block past the limit marks once its line is resident
     $display("wear_tb: limit probes");
     taps_on = 0;
@@ -729,19 +813,34 @@ module wear_tb;
              ));
     end
 
+    // a spare past the limit marks the superblock that the reverse spare table names
+    begin
+      int k;
+      int owner;
+      int marks_before;
+      wear_tap_t t;
+      k = key_of(3, 1017);
+      owner = owner_of(k);
+      if (!marks_seen.exists(owner)) marks_seen[owner] = 0;
+      t = '0;
+      t.ppa = ppa_of(k);
+      for (int n = 0; n < RD_LIMIT + 2; n++) begin
+        forced_tap.push_back(t);
+        wait_cycles(3);
+      end
+      wait_cycles(600);
+      marks_before = marks_seen[owner];
+      forced_tap.push_back(t);
+      wait_cycles(100);
+      if (marks_seen[owner] == marks_before)
+        fail($sformatf("spare block %0d of plane 3 at %0d reads did not mark superblock %0d", 1017,
+                       count[k], owner));
+    end
+    if (lookups == 0) fail("no reverse spare table lookup");
+
     // every bucket read marked, every candidate offered
     wait_cycles(2000);
-    foreach (bucket_marks_due[s]) begin
-      if (!marks_seen.exists(s) || marks_seen[s] < bucket_marks_due[s])
-        fail($sformatf(
-             "superblock %0d had %0d high-bucket reads and %0d marks",
-             s,
-             bucket_marks_due[s],
-             marks_seen.exists(
-                 s
-             ) ? marks_seen[s] : 0
-             ));
-    end
+    foreach (bucket_owed[s]) fail($sformatf("superblock %0d had a high-bucket read and no mark after it", s));
     if (has_pending()) fail("refresh candidate never offered");
 
     // evict every line, then compare DRAM with the model
@@ -749,8 +848,8 @@ module wear_tb;
     check_dram(key_of(256, 0));
     foreach (log_due[a]) if (log_due[a] != 0) fail($sformatf("no log entry for address %h", a));
 
-    $display("wear_tb: %0d refresh offers, %0d wear offers, %0d reads, %0d writes, %0d taps lost",
-             refresh_offers, wear_offers, reads_issued, writes_issued, taps_lost);
+    $display("wear_tb: %0d refresh offers, %0d wear offers, %0d reads, %0d writes, %0d taps taken, %0d tap waits, %0d spare lookups",
+             refresh_offers, wear_offers, reads_issued, writes_issued, taps_taken, tap_waits, lookups);
     if (errors != 0) $fatal(1, "wear_tb: %0d errors", errors);
     $display("wear_tb: PASS");
     $finish;
