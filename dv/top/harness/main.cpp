@@ -27,6 +27,7 @@ int main(int argc, char** argv) {
   config.hot_cold = plusarg(context.get(), "hot_cold", "1") != "0";
   config.read_disturb = plusarg(context.get(), "read_disturb", "1") != "0";
   config.compare_log = plusarg(context.get(), "compare", "");
+  config.cuts = unsigned(std::strtoul(plusarg(context.get(), "cuts", "0").c_str(), nullptr, 0));
   bool verbose = plusarg(context.get(), "verbose", "0") != "0";
   unsigned scale = unsigned(std::strtoul(plusarg(context.get(), "scale", "1").c_str(), nullptr, 0));
 

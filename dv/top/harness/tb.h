@@ -170,6 +170,9 @@ struct Config {
 
   // run log of another build whose figure a case compares with
   std::string compare_log;
+
+  // power cuts of a random run, 0 for the case's own count
+  unsigned cuts = 0;
 };
 
 // handles and buffers

@@ -629,7 +629,8 @@ class Power {
     sweep_ids.clear();
     read_ppa.clear();
     excused.clear();
-    if (b.verbose) b.note("sweep %s took %llu cycles", where, (unsigned long long)(b.cycle - start));
+    b.note("cut %llu: read sweep %s took %llu cycles", (unsigned long long)cuts, where,
+           (unsigned long long)(b.cycle - start));
   }
 
   // lbas that may read more than one version
@@ -985,7 +986,8 @@ bool in_table(Bench& b, uint64_t addr) {
 // targets
 
 // 200 power cuts at seeded random cycles under mixed traffic with the collector and checkpoints
-// running. One cut in eight lands inside the rebuild that follows the previous one.
+// running. One cut in eight lands inside the rebuild that follows the previous one. A run can be
+// split into parts of fewer cuts (+cuts), each with its own seed.
 void test_power_cuts(Bench& b) {
   PowerGeometry g;
   g.max_lba = 1024;
@@ -997,7 +999,7 @@ void test_power_cuts(Bench& b) {
   b.ddr->p_wready = 0.9;
   b.nand->p_op_ready = 0.8;
   Mix mix;
-  const unsigned total = 200;
+  const unsigned total = b.cfg.cuts ? b.cfg.cuts : 200;
   unsigned sweeps = 0;
   while (p.cuts < total) {
     p.armed = true;
