@@ -48,9 +48,15 @@ item_title = $(if $(filter .module,$(suffix $(1))),module $(basename $(1)) of $(
 TEST_GLOB ?= dv/unit/*/test.mk dv/top/*/test.mk
 TEST_MKS := $(sort $(wildcard $(TEST_GLOB)))
 ALL_TESTS := $(notdir $(patsubst %/test.mk,%,$(TEST_MKS)))
-# the power-cut runs of the four builds are the longest, so they start first
-LONG_TESTS := top_default_power top_nocache_power top_nohotcold_power top_nord_power
-TESTS := $(filter $(LONG_TESTS),$(ALL_TESTS)) $(filter-out $(LONG_TESTS),$(ALL_TESTS))
+# the longest runs start first, longest first, so that make -j ends on short tests
+# Each build's 200 power cuts run as four parts of 50 cuts with seeds 1 to 4.
+POWER_PARTS := $(foreach part,power power_2 power_3 power_4,$(foreach build,$(BUILDS),top_$(build)_$(part)))
+LONG_TESTS := $(POWER_PARTS) top_default_power_flush_edge top_default_power_reloc_open \
+  top_default_power_victim_erase top_default_wait top_default_power_reset_stale top_default_wa \
+  $(foreach build,$(BUILDS),top_$(build)_err_random) top_nohotcold_skew top_default_skew \
+  $(foreach build,$(BUILDS),top_$(build)_gc) top_default_corner top_default_grown_bad \
+  top_default_power_anchor_chain top_default_power_truncation
+TESTS := $(filter $(ALL_TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(ALL_TESTS))
 include $(TEST_MKS)
 
 # measurements too long for make test, run by their own targets

@@ -357,14 +357,18 @@ names.
        without the bad spare. Every failure's log entry is expected, and the quiet-point checks
        run after each round. Relocation and ``READ_OOB`` reads are not failed, because the
        reference model does not follow the poison of a failed relocation.
-   * - ``top_default_power``, ``top_nocache_power``, ``top_nohotcold_power``, ``top_nord_power``
+   * - ``top_default_power``, ``top_nocache_power``, ``top_nohotcold_power``, ``top_nord_power``,
+       each with its parts ``_2``, ``_3`` and ``_4``
      - ``power_cuts``
-     - 200 power cuts, each at a seeded random cycle 200 to 15,000 cycles into mixed traffic
-       (writes with 15% FUA, deallocates, reads, FLUSH) with the collector and checkpoints
-       running, and with completion, DRAM and channel backpressure. One rebuild in eight is cut again at a random cycle. Every rebuild is followed by
-       a read of every LBA, and every 25th by the quiet-point checks. The run prints the cuts, the
-       torn programs, pages and erases, the DRAM loss patterns, the LBA reads checked and the
-       losses.
+     - 200 power cuts a build, run as four parts of 50 cuts with seeds 1 to 4 (part one has no
+       suffix), each from its own FORMAT. A cut lands at a seeded random cycle 200 to 15,000
+       cycles into mixed traffic (writes with 15% FUA, deallocates, reads, FLUSH) with the
+       collector and checkpoints running, and with completion, DRAM and channel backpressure. One
+       rebuild in eight is cut again at a random cycle. Every rebuild is followed by a read of
+       every LBA, and every 25th by the quiet-point checks. Each part must see a checkpoint
+       record on NAND, a cut during a rebuild, a torn program, a torn erase and every DRAM loss
+       pattern. Each part prints its cuts, the torn programs, pages and erases, the DRAM loss
+       patterns, the LBA reads checked and the losses.
    * - ``top_default_power_ckpt_start``
      - ``power_ckpt_start``
      - A cut within a program time after the journal program that crosses a multiple of

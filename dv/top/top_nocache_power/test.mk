@@ -2,5 +2,5 @@ TOP_NOCACHE_POWER_REUSE   := top_nocache
 TOP_NOCACHE_POWER_TOP     := mft_top
 TOP_NOCACHE_POWER_FILES   := -f rtl/mft.f $(wildcard dv/top/harness/*.cpp)
 TOP_NOCACHE_POWER_MODE    := cpp
-TOP_NOCACHE_POWER_ARGS    := +test=power_cuts +seed=1 +map_cache=0 +hot_cold=1 +read_disturb=1
+TOP_NOCACHE_POWER_ARGS    := +test=power_cuts +cuts=50 +seed=1 +map_cache=0 +hot_cold=1 +read_disturb=1
 TOP_NOCACHE_POWER_TIMEOUT := 1500

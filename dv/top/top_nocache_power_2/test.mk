@@ -1,0 +1,6 @@
+TOP_NOCACHE_POWER_2_REUSE   := top_nocache
+TOP_NOCACHE_POWER_2_TOP     := mft_top
+TOP_NOCACHE_POWER_2_FILES   := -f rtl/mft.f $(wildcard dv/top/harness/*.cpp)
+TOP_NOCACHE_POWER_2_MODE    := cpp
+TOP_NOCACHE_POWER_2_ARGS    := +test=power_cuts +cuts=50 +seed=2 +map_cache=0 +hot_cold=1 +read_disturb=1
+TOP_NOCACHE_POWER_2_TIMEOUT := 1500
