@@ -325,10 +325,14 @@ module mft_xlate_result
         in_flight_r[b] <= 0;
       end
     end else begin
+      // only the buckets that change are written, which keeps the simulator's update queue short
       for (int b = 0; b < BUCKETS; b++) begin
-        in_flight_r[b] <= in_flight_r[b] + ((bucket_accept && accept_bucket == b) ? 1 : 0)
-            - ((bucket_done && done_bucket == b) ? 1 : 0)
-            - ((bucket_left && left_bucket == b) ? 1 : 0);
+        if ((bucket_accept && accept_bucket == b) || (bucket_done && done_bucket == b)
+            || (bucket_left && left_bucket == b)) begin
+          in_flight_r[b] <= in_flight_r[b] + ((bucket_accept && accept_bucket == b) ? 1 : 0)
+              - ((bucket_done && done_bucket == b) ? 1 : 0)
+              - ((bucket_left && left_bucket == b) ? 1 : 0);
+        end
       end
       if (track_accept) begin
         track_valid_r <= 1'b1;
