@@ -131,6 +131,7 @@ void Host::update() {
     presenting_ = false;
     ++accepted;
     ++tag_busy[unsigned(current_.tag)];
+    ++busy_;
     bench_.model->accept(current_, bench_.cycle);
     if (on_accept) on_accept(current_);
   }
@@ -139,7 +140,10 @@ void Host::update() {
     bool final_record = cpl_ >> 31;
     bench_.model->record(cpl_, bench_.cycle);
     if (final_record) {
-      if (tag_busy[tag]) --tag_busy[tag];
+      if (tag_busy[tag]) {
+        --tag_busy[tag];
+        --busy_;
+      }
       tag_freed_cycle[tag] = bench_.cycle;
       ++finals;
       last_final_cycle = bench_.cycle;
@@ -158,13 +162,10 @@ void Host::block_reset() {
   // a reset empties the block's relocation pool, which then fills again
   hal_given = 0;
   for (auto& n : tag_busy) n = 0;
+  busy_ = 0;
   for (auto& kv : handles) kv.second = HandleInfo{};
 }
 
 bool Host::idle() const { return queue.empty() && !presenting_ && in_flight() == 0; }
 
-size_t Host::in_flight() const {
-  size_t n = 0;
-  for (auto b : tag_busy) n += b;
-  return n;
-}
+size_t Host::in_flight() const { return busy_; }

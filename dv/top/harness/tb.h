@@ -508,6 +508,7 @@ class Host {
   bool cpl_ready_ = false, hfree_ready_ = false;
   uint32_t hal_next_ = 0x08000000u;
   uint32_t cursor_ = 0x01000000u;
+  size_t busy_ = 0;  // sum of tag_busy
   bool prepare();
 };
 
