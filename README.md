@@ -117,12 +117,22 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it the run passes its time limit after the warm-up with no slot relocated | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: host writes waited over 500,000 cycles early in the warm-up; the block now stops with no NAND job outstanding before the 4,000,000-cycle watchdog | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: no 200-cut run ends; the build without read-disturb counters loses flushed LBAs after a rebuild, and the others passed seven or eight rounds on their own before a rebuild hung (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_meta_fail`, `_slow_die`, `_torn_meta`, `_truncation`, `_unreadable` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power`) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: no 200-cut run ends; the build without read-disturb counters loses flushed LBAs after a rebuild, and the others passed seven or eight rounds on their own before a rebuild hung (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_meta_fail`, `_slow_die`, `_torn_meta`, `_truncation`, `_unreadable` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -407.2 ps (three runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
-| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | not timed to its end: the last run's test stage passed 72 minutes before it was stopped, with the power-cut runs, which ran to their limits of then 3,600 seconds, started late; they now start first, with limits of 1,500 seconds | `.ci/run` |
+| Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | power drive (`power_qd1`, 307,029 cycles): 9,970 before this round of changes at a machine load of about 8 on 8 cores; at a load of about 20, 6,960 before and 6,310 after, equal within the noise of the load; collector fill (`gc_fill`, 946,524 cycles): 10,620 before at a load of about 8, 7,330 after at a load of about 20 | `make test` (tests `top_default_power_qd1`, `top_default_gc`) |
+| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | not timed to its end: the last run's test stage passed 72 minutes before it was stopped, with the power-cut runs, which ran to their limits of then 3,600 seconds, started late; each build's 200 cuts now run as four parts of 50 cuts, each with a limit of 1,500 seconds, and the longest tests start first, which has not been timed | `.ci/run` |
+
+In a profile of the power-cut drive about 92% of the simulator's time goes to the design's own
+evaluation and about 7% to the testbench, with no single hot spot in either. The design is
+simulated at its full size (16 channels, 128 dies, 640 scheduler tag slots) whatever geometry a
+test programs, and its concurrent assertions are evaluated every cycle. Two simulator threads and
+`-O2` for the generated code were tried and gave no gain on the loaded 8-core machine, so the
+build keeps one thread and `-O1`. At about 10,000 cycles per second of CPU time, a part of 50 cuts
+(about 6.5 million cycles) needs about 11 minutes of one core, and the four builds' 800 cuts
+about 170 core-minutes.
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
@@ -168,6 +178,9 @@ The test command is `make ci`, which runs, in order:
   reasons in `rtl/lint_waivers.vlt`.
 - `make test`: every unit and top-level test, on fixed seeds. It ends with a line
   `N passed, N failed`. Tests in the known-issues list run and are reported without failing.
+  The longest runs start first, and each build's 200 power cuts run as four tests of 50 cuts
+  with seeds 1 to 4 (`top_<build>_power`, `_power_2`, `_power_3` and `_power_4`), so that
+  `make -j` spreads them over the cores.
 - `make elab`: the synthesis tool's lint of the whole design on each shipped build, refusing
   latches, combinational loops and undriven or multiply driven nets.
 - `make mutants`: one-line RTL faults from `dv/mutants/mutants.tsv`, each planted in a copy of
