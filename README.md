@@ -122,7 +122,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
-| Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | power drive (`power_qd1`, 307,029 cycles): 9,970 before this round of changes at a machine load of about 8 on 8 cores; at a load of about 20, 6,960 before and 6,310 after, equal within the noise of the load; collector fill (`gc_fill`, 946,524 cycles): 10,620 before at a load of about 8, 7,330 after at a load of about 20 | `make test` (tests `top_default_power_qd1`, `top_default_gc`) |
+| Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | power drive (`power_qd1`, 307,029 cycles): 9,970 before this round of changes at a machine load of about 8 on 8 cores; at a load of about 20, 6,960 before and 6,310 after, equal within the noise of the load; collector fill (`gc_fill`, 946,524 cycles): 10,620 before at a load of about 8, 7,330 after at a load of about 20; the eight cases of `top_default` (2,664,499 cycles): 7,180 after at a load of about 20 | `make test` (tests `top_default_power_qd1`, `top_default_gc`, `top_default`) |
 | Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | not timed to its end: the last run's test stage passed 72 minutes before it was stopped, with the power-cut runs, which ran to their limits of then 3,600 seconds, started late; each build's 200 cuts now run as four parts of 50 cuts, each with a limit of 1,500 seconds, and the longest tests start first, which has not been timed | `.ci/run` |
 
 In a profile of the power-cut drive about 92% of the simulator's time goes to the design's own
