@@ -109,6 +109,7 @@ module mft_journal_core
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned RING_MARGIN = 6;
   localparam int unsigned IDLE_CYCLES = 1024;
+  localparam int unsigned OPENS = 8;
 
   typedef enum logic [1:0] {
     W_IDLE,
@@ -215,6 +216,7 @@ module mft_journal_core
   logic [STAGE_COUNT_W-1:0] beat_count;
   logic [STAGE_COUNT_W-1:0] header_count;
   logic [3:0] open_count;
+  logic [3:0] opens_held;
   logic [2:0] barrier_count;
   wait_state_e force_state_r;
   wait_state_e hold_state_r;
@@ -250,8 +252,13 @@ module mft_journal_core
       force_state_r == W_IDLE;
   assign take_hold = room && !pair_second_r && !take_barrier && !take_force &&
       i_hold_end_valid && hold_state_r == W_IDLE;
+  // The list counts an open record only from its assign stage, so the two stages before it are
+  // added. Placement's event queue is shared by every stream, so a held host open would also
+  // hold the metadata close behind it.
+  assign opens_held = open_count + 4'(s1_item_r.open && s1_item_r.named) +
+      4'(s2_item_r.open && s2_item_r.named);
   assign event_ready = room && !pair_second_r && !take_barrier && !take_force && !take_hold &&
-      (open_count <= 4'd4 || i_sb_event_close);
+      (opens_held < 4'(OPENS) || i_sb_event_close || i_sb_event_stream == STREAM_META);
   assign take_event = event_ready && i_sb_event_valid;
   assign jevent_ready = room && !pair_second_r && !take_barrier && !take_force && !take_hold &&
       !take_event;
@@ -553,7 +560,9 @@ module mft_journal_core
   logic   name_want_valid;
   jpage_t name_want;
 
-  mft_journal_name u_name (
+  mft_journal_name #(
+      .OPENS(OPENS)
+  ) u_name (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_req_valid         (i_name_req_valid),

@@ -195,7 +195,11 @@ in request order:
 An open event of a host or relocation superblock is taken only while the list has room for it
 and for the open records still in the pipeline. A close or a metadata open event is never held,
 and a held open event holds back no other source, because the records behind it are what lets
-S_low pass the close stamps that free places.
+S_low pass the close stamps that free places. Placement keeps at most eight host and relocation
+superblocks waiting for their names, so it never offers an open event that the list cannot take.
+This matters because placement's event queue carries the events of every stream in order, and a
+held host open would hold the close that lets the metadata stream change superblock, and with it
+the journal page that the naming at the head waits for.
 
 A place holds a host superblock from naming until the effective S_low reaches its close stamp.
 A close record that finds its superblock still in the list of open records marks it there, and

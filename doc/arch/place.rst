@@ -140,7 +140,8 @@ its first slot arrives. A host stream asks only while the free count is above ``
 and blkmgr refuses it otherwise, so host placement stops at the reserve. The relocation and
 metadata streams ask only while the pool is not empty. One allocation is in progress at a time,
 so a request is made only when blkmgr can answer it and, for a host or relocation stream, when
-the naming queue has room for its request. An allocation waiting on the journal for naming room
+the naming queue has room for its request. The naming queue has eight places, the length of the
+journal's list of open records, so no open event in the event queue waits for the journal. An allocation waiting on the journal for naming room
 would otherwise keep the metadata stream from the superblock that the journal needs. On every
 allocation the core sends the open event (stamp: the sequence head) and, for a host or
 relocation stream, a naming request to the journal.
