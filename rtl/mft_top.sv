@@ -4,7 +4,8 @@ module mft_top
     parameter bit MAP_CACHE = 1'b1,
     parameter bit HOT_COLD = 1'b1,
     parameter bit READ_DISTURB = 1'b1,
-    parameter int unsigned SCAN_ENTRIES = 16777216
+    parameter int unsigned SCAN_ENTRIES = 16777216,
+    parameter int unsigned STALL_CYCLES = 2000000
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
@@ -1390,5 +1391,122 @@ module mft_top
     a_ch_cpl_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ch_cpl_ready[c]);
   end
+
+`ifndef SYNTHESIS
+  // stalled channels
+  // A channel of the host write or collection path that stays valid without ready for
+  // STALL_CYCLES names the unit that does not take it, because a wait on itself leaves the block
+  // with no NAND job and no other sign of where it stopped.
+  localparam int unsigned STALL_UNITS = 17;
+  localparam int unsigned STALL_ALL = STALL_UNITS + 2 + 2 * NUM_SC + NUM_XC + NUM_MR + NUM_MW;
+
+  logic [STALL_ALL-1:0] stall_valid;
+  logic [STALL_ALL-1:0] stall_ready;
+
+  assign stall_valid = {
+    mem_wr_req_valid,
+    mem_rd_req_valid,
+    xreq_valid,
+    done_valid,
+    job_valid,
+    slot_valid,
+    grp_req_valid,
+    blk_req_valid,
+    gc_blk_req_valid,
+    jevent_valid,
+    jbar_valid,
+    sb_cmd_valid,
+    victim_req_valid,
+    bm_result_valid,
+    jn_result_valid,
+    stream_done_valid,
+    reloc_slot_valid,
+    meta_slot_valid,
+    sb_name_req_valid,
+    bm_event_valid,
+    jn_event_valid,
+    sb_alloc_rsp_valid,
+    sb_alloc_req_valid,
+    punit_valid
+  };
+  assign stall_ready = {
+    mem_wr_req_ready,
+    mem_rd_req_ready,
+    xreq_ready,
+    done_ready,
+    job_ready,
+    slot_ready,
+    grp_req_ready,
+    blk_req_ready,
+    gc_blk_req_ready,
+    jevent_ready,
+    jbar_ready,
+    sb_cmd_ready,
+    victim_req_ready,
+    bm_result_ready,
+    jn_result_ready,
+    stream_done_ready,
+    reloc_slot_ready,
+    meta_slot_ready,
+    sb_name_req_ready,
+    bm_event_ready,
+    jn_event_ready,
+    sb_alloc_rsp_ready,
+    sb_alloc_req_ready,
+    punit_ready
+  };
+
+  function automatic string stall_name(int unsigned k);
+    string names[STALL_UNITS] = '{
+        "host unit (hazard table to placement)",
+        "superblock allocation request (placement to block manager)",
+        "superblock allocation answer (block manager to placement)",
+        "superblock event (placement to journal)",
+        "superblock event (placement to block manager)",
+        "naming request (placement to journal)",
+        "metadata slot (journal to placement)",
+        "relocation slot (collector to placement)",
+        "stream completion (placement to collector or journal)",
+        "translation result (translation engine to journal)",
+        "translation result (translation engine to block manager)",
+        "victim request (collector to block manager)",
+        "superblock command (collector to block manager)",
+        "journal barrier (collector to journal)",
+        "journal event (block manager to journal)",
+        "block list request (collector to block manager)",
+        "block list request (placement to block manager)"
+    };
+    if (k < STALL_UNITS) return names[k];
+    if (k == STALL_UNITS) return "group request (scheduler to placement)";
+    if (k == STALL_UNITS + 1) return "slot operation (placement to scheduler)";
+    if (k < STALL_UNITS + 2 + NUM_SC) return $sformatf("job of scheduler client %0d", k - STALL_UNITS - 2);
+    if (k < STALL_UNITS + 2 + 2 * NUM_SC) begin
+      return $sformatf("job completion to scheduler client %0d", k - STALL_UNITS - 2 - NUM_SC);
+    end
+    if (k < STALL_UNITS + 2 + 2 * NUM_SC + NUM_XC) begin
+      return $sformatf("request of translation client %0d", k - STALL_UNITS - 2 - 2 * NUM_SC);
+    end
+    if (k < STALL_ALL - NUM_MW) begin
+      return $sformatf("memory read of client %0d", k - STALL_UNITS - 2 - 2 * NUM_SC - NUM_XC);
+    end
+    return $sformatf("memory write of client %0d", k - (STALL_ALL - NUM_MW));
+  endfunction
+
+  for (genvar k = 0; k < STALL_ALL; k++) begin : g_stall_checks
+    int unsigned held_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !stall_valid[k] || stall_ready[k]) begin
+        held_r <= 0;
+      end else begin
+        held_r <= held_r + 1;
+      end
+    end
+
+    a_channel_moves :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r < STALL_CYCLES)
+    else $error("%s held valid without ready for %0d cycles", stall_name(k), STALL_CYCLES);
+  end
+`endif
 
 endmodule
