@@ -1096,7 +1096,8 @@ reset value on reset.
      - GC_START
      - RW
      - 8
-     - 10:0 free superblocks below which garbage collection runs
+     - 10:0 free superblocks below which garbage collection runs. Above ``RESERVE`` a victim
+       that frees fewer than 48 slots is not collected.
    * - 0x088
      - RESERVE
      - RW

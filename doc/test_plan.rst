@@ -31,8 +31,9 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
   order and decides what every read may return, and follows each relocated copy whose source
   still held the LBA's data;
 * a transaction-level FTL with the block's geometry, block remap, streams, hot/cold rule, groups,
-  summary wordlines, pads, free pool, ``GC_START``, ``RESERVE`` and victim policy, fed with every
-  accepted unit, which gives the reference write amplification of the trace.
+  summary wordlines, pads, free pool, ``GC_START``, ``RESERVE``, victim policy and the smallest
+  gain of a victim above ``RESERVE``, fed with every accepted unit, which gives the reference
+  write amplification of the trace.
 
 Before FORMAT the harness writes the block remap, with a row for each spare block at its own
 block number that holds the block, or ``0xFFFF`` where the factory marked that spare bad. The

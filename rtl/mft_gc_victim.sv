@@ -94,7 +94,9 @@ module mft_gc_victim
     V_ERASE_START,
     V_ERASE,
     V_FINISH,
-    V_FINISH_WAIT
+    V_FINISH_WAIT,
+    V_RELEASE,
+    V_RELEASE_WAIT
   } victim_state_e;
 
   victim_state_e state_r;
@@ -105,9 +107,15 @@ module mft_gc_victim
   logic failed_r;
   logic [ERASE_W-1:0] erases_r;
   logic host_victim;
+  logic small_gain;
   logic want;
 
   assign host_victim = victim_r.stream == STREAM_HOT || victim_r.stream == STREAM_COLD;
+
+  // Above the reserve a policy victim must free a group, since the pad that seals its last
+  // relocation group can take as many slots as it frees.
+  assign small_gain = CONTEXT == 1'(CTX_POLICY) && i_free_count > i_cfg.reserve &&
+      {1'b0, victim_r.valid} + ($bits(slots_t) + 1)'(SLOTS_PER_GROUP) > {1'b0, victim_r.capacity};
 
   // the policy context starts below GC_START, the maintenance context on a request
   if (CONTEXT == 1'(CTX_POLICY)) begin : g_policy
@@ -151,7 +159,9 @@ module mft_gc_victim
           end
         end
         V_ELIGIBLE: begin
-          if (host_victim) begin
+          if (small_gain) begin
+            state_r <= V_RELEASE;
+          end else if (host_victim) begin
             if (victim_r.close_stamp <= i_durable_slow) begin
               state_r <= V_SCAN_START;
             end
@@ -256,6 +266,17 @@ module mft_gc_victim
             state_r <= V_IDLE;
           end
         end
+        V_RELEASE: begin
+          if (i_cmd_ready) begin
+            state_r <= V_RELEASE_WAIT;
+          end
+        end
+        V_RELEASE_WAIT: begin
+          if (i_cmd_rsp_valid) begin
+            state_r <= V_IDLE;
+            retry_r <= RETRY_W'(RETRY - 1);
+          end
+        end
         default: state_r <= V_IDLE;
       endcase
 
@@ -307,6 +328,10 @@ module mft_gc_victim
         o_cmd_valid = 1'b1;
         o_cmd.op = failed_r ? SBC_RETIRE : SBC_ERASED;
       end
+      V_RELEASE: begin
+        o_cmd_valid = 1'b1;
+        o_cmd.op = SBC_RELEASE;
+      end
       default: ;
     endcase
   end
@@ -333,7 +358,7 @@ module mft_gc_victim
   a_cmd_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> state_r == V_COUNT_WAIT || state_r == V_PARK_WAIT ||
-      state_r == V_ERASING_WAIT || state_r == V_FINISH_WAIT);
+      state_r == V_ERASING_WAIT || state_r == V_FINISH_WAIT || state_r == V_RELEASE_WAIT);
   a_cmd_rsp_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> i_cmd_rsp.sb == victim_r.sb);

@@ -14,7 +14,16 @@ Victims
 The policy context starts a victim while the block is running, the free count is below
 ``GC_START`` and it has no victim in progress. It asks the block manager for ``VR_POLICY``. A
 response with ``found`` 0 means no closed data superblock exists, and the context asks again
-after 256 cycles. The maintenance context takes one request from ``i_maint`` at a time and asks
+after 256 cycles.
+
+While the free count is above ``RESERVE``, a policy victim must free at least one group of
+slots (``capacity - valid`` of 48 or more). A victim that frees fewer is given back with
+``SBC_RELEASE`` and the context asks again after 256 cycles. Its relocation would end with a
+padded relocation group that can take as many slots as it frees, so once every closed
+superblock is that full the collector pauses below ``GC_START`` instead of moving the same data
+round without end. This happens when ``GC_START`` is more than the free pool can reach, for
+example because metadata superblocks of the journal are live. At or below ``RESERVE`` every
+victim is collected, since the host can only place into a superblock that collection frees. The maintenance context takes one request from ``i_maint`` at a time and asks
 for ``VR_NAMED`` with its superblock. A request for a superblock that is not closed is answered
 with ``found`` 0 and the maintenance request is dropped.
 

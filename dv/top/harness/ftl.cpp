@@ -213,6 +213,8 @@ bool FtlModel::claim() {
   int sb = pick_victim();
   if (sb < 0) return false;
   Superblock& v = sbs_[unsigned(sb)];
+  // above the reserve a victim must free at least one relocation group
+  if (free_.size() > set_.reserve && uint64_t(v.valid) + 4 * 3 * SLOTS_PER_PAGE > v.capacity) return false;
   v.state = SbState::VICTIM;
   victim_ = Victim{};
   victim_.sb = sb;
