@@ -890,25 +890,40 @@ FORMAT ended.
    * - Word
      - Content
    * - 0
-     - Magic ``0x4D46_5441_4E43_0001`` ("MFTANC", version 1)
+     - Magic ``0x4D46_5441_4E43_0002`` ("MFTANC", version 2)
    * - 1
      - 31:0 anchor number
    * - 2
      - 31:0 current rebuild generation, 38:32 generations listed (1 to 64), 55:48 chain length
        (0 to 64)
    * - 3
-     - 31:0 oldest live J
+     - 31:0 oldest live J, 41:32 replaced planes listed (0 to 848)
    * - 4 to 67
      - Generation list, oldest first: 63:32 generation, 31:0 first page number. Unused entries 0.
    * - 68 to 83
      - Chain, oldest first, four 16-bit places a word (place k in bits ``16 (k mod 4) + 15 :
        16 (k mod 4)`` of word ``68 + k / 4``): bit 15 valid, bits 9:0 superblock
-   * - 84 to 123
+   * - 84 to 507
+     - Replaced-plane list, two 32-bit entries a word (entry k in bits ``32 (k mod 2) + 31 :
+       32 (k mod 2)`` of word ``84 + k / 2``). Unused entries 0.
+   * - 508
+     - 31:0 CRC-32C of bytes 0 to 4063, 63:32 zero
+   * - 509 to 511
      - 0
-   * - 124
-     - 31:0 CRC-32C of bytes 0 to 991, 63:32 zero
-   * - 125 to 511
-     - 0, not checked
+
+.. list-table:: Replaced-plane entry (32 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31
+     - Valid, 1
+   * - 30:25
+     - Chain place (0 is the oldest superblock of the chain)
+   * - 24:16
+     - Plane (``4 {channel, die} + plane``, as in the block remap)
+   * - 15:0
+     - Block, or ``0xFFFF`` when the plane has no block
 
 The generation list holds every generation whose pages can still be replayed: the newest
 generation whose first page is at or below the oldest live J, and every later one. A page of
@@ -920,6 +935,21 @@ A record is programmed whenever the chain or the generation list changes: before
 to a newly opened metadata superblock, before a truncated superblock is erased, and before the
 first page of a new rebuild generation. Each of these waits until the record's program has
 completed. A record whose program fails is written again at the next wordline.
+
+The replaced-plane list lets rebuild find every block of the chain without the block remap that
+the block wrote since FORMAT. For every superblock of the chain, oldest first and in plane order,
+it holds one entry for each plane of a channel and die in use whose remap entry does not name the
+superblock's own block. A grown bad entry (``0x8000`` plus the block) counts as its block and is
+listed as the block alone, and ``0xFFFF`` is always listed. The entries of a superblock are taken
+from the block remap when the superblock is added to the chain. They stay true while it is in the
+chain, because a spare replaces a block only after a failed erase, and a chain superblock is
+erased only once truncation has removed it. A program failure keeps the block number.
+
+A metadata superblock opened by placement is added to the chain only while the chain holds fewer
+than 64 superblocks and the list holds at most 848 - ``4 GEO_CHANNELS GEO_DIES`` entries, so its
+entries always fit. Until then it is not named, and placement programs no page into it. Note that
+truncation needs two superblocks in the chain, so at 512 planes in use a chain superblock with
+more than 336 listed planes holds the next open until truncation can never free it.
 
 Truncation
 ----------
@@ -1401,16 +1431,16 @@ REBUILD reads the block remap to find the blocks of the anchor, the metadata cha
 set, and DRAM holds nothing useful after a power cut. Before REBUILD, firmware must therefore
 write the factory block remap again, as before FORMAT, and then the geometry and region
 registers as before, a new ``EPOCH`` and ``CKPT_INTERVAL``. Blocks replaced since FORMAT are known
-only to the block. Rebuild reads the anchor blocks, the metadata superblocks of the anchor's chain
-and the checkpoint copies in them through the remap that firmware wrote. It then writes the
-block-remap snapshot of the newest checkpoint round whose records are durable over the remap area,
-and applies every grown bad block and block retired record of the journal from the oldest live J
-on, so that the remap holds every entry the block had written up to the last durable journal page.
-The scan of the open superblocks, the capacities and everything after REBUILD use this remap. A
-block of a metadata superblock that was replaced by a spare since FORMAT is not read, and its
-journal pages and checkpoint slots are missed. REBUILD ends in the
-ready state with ``rebuild done`` set and ``IRQ_STATUS`` bit 2 raised, or in the failed state with
-a LOG_FATAL entry.
+only to the block. Rebuild reads the anchor blocks through the remap that firmware wrote. It then
+writes the replaced-plane entries of the newest anchor record over the rows of the chain
+superblocks (Anchor), and reads the chain superblocks and the checkpoint copies in them through
+that remap, so each chain superblock is read at the blocks it had when it was opened. It then
+writes the block-remap snapshot of the newest checkpoint round whose records are durable over the
+remap area, and applies every grown bad block and block retired record of the journal from the
+oldest live J on, so that the remap holds every entry the block had written up to the last
+durable journal page. The scan of the open superblocks, the capacities and everything after
+REBUILD use this remap. REBUILD ends in the ready state with ``rebuild done`` set and
+``IRQ_STATUS`` bit 2 raised, or in the failed state with a LOG_FATAL entry.
 
 Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,

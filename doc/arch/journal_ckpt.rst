@@ -89,10 +89,20 @@ placement (from a four-entry queue), or the truncation of the oldest chain entry
 that no longer covers the oldest live J is dropped from the head in idle cycles, without a record
 of its own. Once no change is left, a record starts.
 
+The replaced-plane list is a circular list of 1,024 entries in a RAM (``mft_ram_1r1w``), in chain
+order, with the count of each chain place in flip-flops. An open is taken only when the list has
+room for a whole row of the planes in use (the limit is registered from the geometry). The unit
+then reads the remap beats of the new superblock one at a time (tag ``0xC2``), for the channels
+and dies in use, and appends the listed lanes of each beat one a cycle, lowest lane first. The
+record starts only after the last beat. A truncation drops the head place's count from the head
+of the list. Rebuild's load gives the entries of the newest record as load entries of their own
+after the chain.
+
 A record first erases its block when it is the first after FORMAT or a rebuild, or when the
 previous block is full. It then builds the anchor page a beat a cycle into a four-entry write
 queue, all 128 beats, with the CRC-32C carried from beat to beat by a 256-bit step
-(``mft_journal_anchor_crc``) and placed in beat 31. Once every write has its response, the record
+(``mft_journal_anchor_crc``) and placed in beat 127. A beat of the replaced-plane list first
+gathers its eight entries from the list RAM, one a cycle. Once every write has its response, the record
 goes to placement as a stream slot of kind anchor with the PPA in ``aux``. Its completion confirms
 every change the record holds: each metadata superblock it added is announced on ``o_named_*``,
 a new generation on ``o_gen_done``, and a removed superblock is handed to the truncation engine.
@@ -138,7 +148,8 @@ The next superblock is taken only once the queue is empty.
    * - ``i_load_valid``, ``i_load``
      - in
      - Rebuild's load of the newest record (``anchor_load_t``): the state first (anchor number,
-       block, first page of the new generation), then generations and chain entries oldest first
+       block, first page of the new generation), then generations and chain entries oldest first,
+       then the replaced-plane entries (the page's 32-bit entry in ``number``)
    * - ``o_fail``
      - out
      - Pulse when the remap read of the anchor blocks is answered other than OKAY or does not name
@@ -164,7 +175,8 @@ The next superblock is taken only once the queue is empty.
      - Erase jobs on ``SC_JOURNAL``, anchor erases with ``ctx`` bit 31 set
    * - ``o_mem_rd_req_*``, ``i_mem_rd_rsp_*``
      - out, in
-     - Remap reads: tag ``0xC1`` for the anchor blocks, ``0x80`` to ``0xBE`` for truncation
+     - Remap reads: tag ``0xC1`` for the anchor blocks, ``0xC2`` for the rows of superblocks
+       added to the chain, ``0x80`` to ``0xBE`` for truncation
    * - ``o_mem_wr_req_*``, ``i_mem_wr_rsp_*``
      - out, in
      - Anchor page beats, tag ``0x81``
@@ -200,15 +212,16 @@ every wordline of block A and then block B on ``SC_REBUILD`` (class metadata, ``
 them. Each completion is registered before its OOB CRC is checked, and the best candidate is the
 trusted anchor slot with the highest number below the current limit. The chosen record is read
 into the anchor staging page (READ, bit 12 clear) and its 32 beats are read from DRAM, in any
-order, into a 32-beat buffer by the beat number in the tag (``0x80`` to ``0x9F``, ``0xC0`` for the
-remap beat). The buffer is then read in order through the CRC. A record that fails its read, its
+order, into a 128-beat buffer. The beats are read in four rounds of 32, each round waiting for
+its last response, so the beat number within the round fits the tag (``0x80`` to ``0x9F``, ``0xC0``
+for the remap beat). The buffer is then read in order through the CRC. A record that fails its read, its
 magic, its number, its CRC or its counts becomes the limit, and the scan runs again below it.
 ``o_done`` rises with ``o_found`` low when no record is left. ``o_seq_high`` gives the highest
 sequence number of every trusted anchor slot the scans have read.
 
 On ``i_emit`` the record's lists leave as ``anchor_load_t`` entries, one a cycle: the state (with
-``i_emit_page`` as the first page of the new generation), every generation and every chain place,
-oldest first. Rebuild can ask twice, once for its own lists and once for the anchor sub-module.
+``i_emit_page`` as the first page of the new generation), every generation, every chain place and
+every replaced-plane entry, oldest first. Rebuild can ask twice, once for its own lists and once for the anchor sub-module.
 
 Metadata chain read of rebuild
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -217,7 +230,11 @@ Metadata chain read of rebuild
 ``anchor_load_t`` entries of the anchor search (a state entry empties both lists), and on
 ``i_start`` it indexes every journal page from J (``i_oldest``) up. It first writes all ones to
 the journal page index (pages 0 to 63 of ``REBUILD_PAGE``, 8,192 beats, one a cycle) and waits for
-every response, because DRAM holds nothing useful after a power cut.
+every response, because DRAM holds nothing useful after a power cut. It then writes each
+replaced-plane entry over the block remap, one beat with a two-byte strobe at byte
+``2 (512 superblock + plane)``, with the superblock of its chain place, and again waits for every
+response before the first remap read. The entries are kept in a 1,024-entry FIFO as they are
+loaded.
 
 .. list-table:: Ports of ``mft_rebuild_meta``
    :header-rows: 1
@@ -229,7 +246,7 @@ every response, because DRAM holds nothing useful after a power cut.
    * - ``i_load_valid``, ``o_load_ready``, ``i_load``
      - in, out, in
      - 1, 1, ``anchor_load_t``
-     - Lists of the newest anchor record, taken only while idle
+     - Lists and replaced-plane entries of the newest anchor record, taken only while idle
    * - ``i_start``, ``i_oldest``
      - in
      - 1, ``jpage_t``
@@ -292,7 +309,7 @@ have no ready, always find room and up to 512 READ_OOB jobs are in flight.
    * - Read tags ``0x60`` to ``0x7F``
      - Remap beat of the superblock being visited
    * - Write tag ``0x40``
-     - Index clearing and entries
+     - Index clearing, replaced-plane entries and index entries
 
 A journal page whose READ completes clean or corrected has beat 0 of its buffer read, which must
 hold the journal magic and gives the page number p and generation g. The page is indexed only if
@@ -303,8 +320,9 @@ A page that fails its READ returns its buffer at once.
 Once every job has completed and every buffer is back, the index is read from the beat of J up,
 up to 16 beats outstanding, and the beats are taken in order through a map of their empty lanes.
 The first empty entry at or above J gives the first missing page on ``o_end_page`` with the
-``o_done`` pulse. ``o_error`` reports a remap, index or write answer other than OKAY, or an index
-with no empty entry in 65,536 pages.
+``o_done`` pulse. ``o_error`` reports a remap, index or write answer other than OKAY, a
+replaced-plane entry with a chain place beyond the chain, or an index with no empty entry in
+65,536 pages.
 
 Record pass of rebuild
 ~~~~~~~~~~~~~~~~~~~~~~

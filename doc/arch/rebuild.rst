@@ -415,9 +415,9 @@ The steps read NAND through the remap as it stands when they run:
    * - Anchor search (superblock 0)
      - Firmware's remap
    * - Chain read of step 2
-     - Firmware's remap
+     - Firmware's remap with the anchor's replaced-plane entries written over it
    * - Segment load of step 3
-     - Firmware's remap (the copy pages are read by the PPA of their slots)
+     - The same (the copy pages are read by the PPA of their slots)
    * - Scan of step 5
      - Snapshot and replayed records
    * - Superblock states (capacity), block manager and every later erase or program
@@ -429,16 +429,12 @@ manager does.
 
 The snapshot cannot be loaded before the chain read, because its place on NAND is known only from
 a durable pair of the record pass, which reads the journal pages that the chain read has found.
-The chain read therefore reads a chain superblock through the factory entry of each plane. A
-grown bad block is read correctly this way, since its entry names the same block. A block of a
-chain superblock that FORMAT, the collector or truncation replaced by a spare before the
-superblock was opened is not read: the old block is read in its place, and what it holds is stale
-or unreadable. The journal pages and checkpoint slots on that plane are then not
-found. A missing journal page ends the index at the first missing page, so its records and every
-later page are not replayed, the scan runs with the scan set of the page before it, and the
-rebuild can lose writes that were durable. A missing checkpoint slot makes its segment load from
-another copy or report an error. Nothing of this is reported as an error of the rebuild. It is
-listed as a limit.
+The chain read therefore takes the blocks of the chain superblocks from the newest anchor record.
+Before its first remap read it writes every replaced-plane entry of the record over the remap,
+so each plane of a chain superblock names the block it had when the superblock joined the chain:
+its own block where the record lists nothing, or the listed block. A grown bad block is listed as
+its block, so the pages it holds from before the program failure are read. The snapshot load of
+step 3 and the replay of step 4 then write over these entries as they write over firmware's.
 
 Journal hand-over
 ~~~~~~~~~~~~~~~~~
