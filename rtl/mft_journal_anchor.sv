@@ -91,6 +91,12 @@ module mft_journal_anchor
   localparam logic [SCHED_CTX_W-1:0] ANCHOR_CTX = {1'b1, {(SCHED_CTX_W - 1) {1'b0}}};
   localparam logic [MEM_TAG_W-1:0] ANCHOR_WR_TAG = 8'h81;
   localparam logic [MEM_TAG_W-1:0] BLOCKS_RD_TAG = 8'hC1;
+  localparam logic [MEM_TAG_W-1:0] ROW_RD_TAG = 8'hC2;
+  localparam int unsigned LIST_W = $clog2(ANCHOR_LIST_DEPTH);
+  localparam int unsigned ROW_BEATS = 32;
+  localparam int unsigned ROW_BEAT_W = $clog2(ROW_BEATS);
+  localparam int unsigned LANES = AXI_DATA_W / ENTRY_BITS;
+  localparam int unsigned GATHER = AXI_DATA_W / 32;
 
   typedef logic [PLACE_W-1:0] place_t;
   typedef logic [PLACE_COUNT_W-1:0] count_t;
@@ -189,17 +195,20 @@ module mft_journal_anchor
   logic   anchor_rd_go;
   logic   anchor_job_go;
 
+  logic row_busy_r;
+  logic list_room;
+
   assign o_gen_ready = state_r == AN_IDLE && !gen_pending_r;
   assign gen_take = i_gen_valid && o_gen_ready;
-  assign open_take = state_r == AN_IDLE && open_valid && !gen_take &&
+  assign open_take = state_r == AN_IDLE && open_valid && !gen_take && !row_busy_r && list_room &&
       chain_count_r != count_t'(ANCHOR_PLACES);
-  assign trunc_ok = state_r == AN_IDLE && !gen_take && !open_take && !trunc_pending_r &&
+  assign trunc_ok = state_r == AN_IDLE && !row_busy_r && !gen_take && !open_take && !trunc_pending_r &&
       !handoff_r && trunc_engine_ready && chain_count_r >= count_t'(2) && fill_r != chain_head_r &&
       chain_stamp_r[chain_head_r] <= i_oldest_live;
   assign prune = state_r == AN_IDLE && gen_count_r >= count_t'(2) &&
       gen_page_r[gen_second] <= i_oldest_live && !gen_take && !(trunc_ok || open_take);
-  assign record_start = state_r == AN_IDLE && dirty_r && !gen_take && !open_take && !trunc_ok &&
-      !prune;
+  assign record_start = state_r == AN_IDLE && dirty_r && !row_busy_r && !gen_take && !open_take &&
+      !trunc_ok && !prune;
   assign wl_last = 12'(page_r) + 12'd6 > 12'(i_cfg.pages);
 
   always_ff @(posedge i_clk) begin
@@ -365,12 +374,14 @@ module mft_journal_anchor
             gen_page_r[gen_tail] <= i_load.page;
             gen_count_r <= gen_count_r + 1'b1;
           end
-          default: begin
+          LOAD_CHAIN: begin
             chain_sb_r[chain_tail] <= i_load.sb;
             chain_count_r <= chain_count_r + 1'b1;
             fill_r <= chain_tail;
             named_ptr_r <= chain_tail + 1'b1;
             named_end_r <= chain_tail + 1'b1;
+          end
+          default: begin
           end
         endcase
       end
@@ -418,6 +429,190 @@ module mft_journal_anchor
     end
   end
 
+  // replaced-plane list, in chain order, with the count of each chain place
+  typedef logic [LIST_W-1:0] list_ptr_t;
+  typedef logic [ANCHOR_REPLACED_W-1:0] list_count_t;
+
+  list_ptr_t list_head_r;
+  list_count_t list_count_r;
+  list_count_t place_count_r[ANCHOR_PLACES];
+  logic [10:0] planes_r;
+  logic list_wr_en;
+  anchor_replaced_t list_wr_data;
+  logic list_rd_en;
+  list_ptr_t list_rd_addr;
+  anchor_replaced_t list_rd_data;
+
+  always_ff @(posedge i_clk) begin
+    planes_r <= 11'(i_cfg.channels) * 11'(i_cfg.dies) * 11'(PLANES_PER_DIE);
+  end
+
+  assign list_room = 11'(list_count_r) + planes_r <= 11'(ANCHOR_REPLACED);
+
+  mft_ram_1r1w #(
+      .WIDTH($bits(anchor_replaced_t)),
+      .DEPTH(ANCHOR_LIST_DEPTH)
+  ) u_list (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (list_rd_en),
+      .i_rd_addr(list_rd_addr),
+      .o_rd_data(list_rd_data),
+      .i_wr_en  (list_wr_en),
+      .i_wr_addr(list_head_r + list_ptr_t'(list_count_r)),
+      .i_wr_data(list_wr_data)
+  );
+
+  // remap row of a superblock joining the chain, one beat at a time
+  typedef enum logic [1:0] {
+    ROW_SEND,
+    ROW_WAIT,
+    ROW_MASK,
+    ROW_DRAIN
+  } row_state_e;
+
+  row_state_e row_state_r;
+  sb_t row_sb_r;
+  place_t row_place_r;
+  logic [ROW_BEAT_W-1:0] row_beat_r;
+  logic [AXI_DATA_W-1:0] row_data_r;
+  logic [LANES-1:0] row_mask_r;
+  logic [LANES-1:0] row_listed;
+  logic [LANES-1:0][ENTRY_BITS-1:0] row_named;
+  logic [$clog2(LANES)-1:0] row_lane;
+  logic row_beat_used;
+  logic row_beat_last;
+  logic row_rd_valid;
+  logic [AXI_ADDR_W-1:0] remap_base_r;
+  logic [AXI_ADDR_W-1:0] row_addr;
+  logic row_append;
+  logic load_append;
+
+  assign row_beat_used = {1'b0, row_beat_r[ROW_BEAT_W-1:1]} < i_cfg.channels &&
+      (!row_beat_r[0] || i_cfg.dies > 4'd4);
+  assign row_beat_last = row_beat_r == ROW_BEAT_W'(ROW_BEATS - 1);
+  assign row_rd_valid = row_busy_r && row_state_r == ROW_SEND && row_beat_used;
+  assign row_addr = remap_base_r + AXI_ADDR_W'({row_sb_r, row_beat_r, 5'h00});
+
+  // A grown bad entry still names its block, so it is compared and listed without its mark.
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      row_named[i] = row_data_r[ENTRY_BITS*i+14+:2] == 2'b10 ?
+          ENTRY_BITS'(row_data_r[ENTRY_BITS*i+:BLOCK_W]) : row_data_r[ENTRY_BITS*i+:ENTRY_BITS];
+      row_listed[i] = row_named[i] != ENTRY_BITS'(row_sb_r) &&
+          4'({row_beat_r[0], 2'(i / PLANES_PER_DIE)}) < i_cfg.dies;
+    end
+  end
+
+  always_comb begin
+    row_lane = '0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (row_mask_r[i]) begin
+        row_lane = 4'(i);
+      end
+    end
+  end
+
+  assign row_append = row_busy_r && row_state_r == ROW_DRAIN && row_mask_r != '0;
+  assign load_append = i_load_valid && i_load.kind == LOAD_REPLACED;
+  assign list_wr_en = row_append || load_append;
+  assign list_wr_data = load_append ? anchor_replaced_t'(i_load.number) :
+      '{
+          valid: 1'b1,
+          place: 6'(row_place_r),
+          plane: {row_beat_r, row_lane},
+          block: row_named[row_lane]
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_busy_r <= 1'b0;
+      row_state_r <= ROW_SEND;
+      list_head_r <= '0;
+      list_count_r <= '0;
+    end else if (i_format_valid || i_load_valid && i_load.kind == LOAD_STATE) begin
+      row_busy_r <= 1'b0;
+      row_state_r <= ROW_SEND;
+      list_head_r <= '0;
+      list_count_r <= '0;
+    end else begin
+      if (open_take) begin
+        row_busy_r <= 1'b1;
+        row_state_r <= ROW_SEND;
+        row_beat_r <= '0;
+      end else if (row_busy_r) begin
+        case (row_state_r)
+          ROW_SEND: begin
+            if (!row_beat_used) begin
+              row_beat_r <= row_beat_r + 1'b1;
+              row_busy_r <= !row_beat_last;
+            end else if (anchor_rd_go && !anchor_rd_valid && i_mem_rd_req_ready) begin
+              row_state_r <= ROW_WAIT;
+            end
+          end
+          ROW_WAIT: begin
+            // a failed read is sent again, because the record must list every replaced plane
+            if (row_rd_rsp) begin
+              row_state_r <= i_mem_rd_rsp.resp == AXI_RESP_OKAY ? ROW_MASK : ROW_SEND;
+            end
+          end
+          ROW_MASK: begin
+            row_state_r <= ROW_DRAIN;
+          end
+          default: begin
+            if (row_mask_r == '0) begin
+              row_state_r <= ROW_SEND;
+              row_beat_r <= row_beat_r + 1'b1;
+              row_busy_r <= !row_beat_last;
+            end
+          end
+        endcase
+      end
+
+      if (trunc_ok) begin
+        list_head_r  <= list_head_r + list_ptr_t'(place_count_r[chain_head_r]);
+        list_count_r <= list_count_r - place_count_r[chain_head_r];
+      end else if (list_wr_en) begin
+        list_count_r <= list_count_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (open_take) begin
+      row_sb_r <= open_sb;
+      row_place_r <= chain_tail;
+      place_count_r[chain_tail] <= '0;
+    end
+    if (row_append) begin
+      place_count_r[row_place_r] <= place_count_r[row_place_r] + 1'b1;
+    end
+    if (load_append) begin
+      place_count_r[i_load.number[30:25]] <= place_count_r[i_load.number[30:25]] + 1'b1;
+    end
+    if (i_load_valid && i_load.kind == LOAD_CHAIN) begin
+      place_count_r[chain_tail] <= '0;
+    end
+    remap_base_r <= i_cfg.region_base + {i_cfg.remap_page[AXI_ADDR_W-13:0], 12'h000};
+    if (row_rd_rsp && row_state_r == ROW_WAIT) begin
+      row_data_r <= i_mem_rd_rsp.data;
+    end
+    if (row_state_r == ROW_MASK) begin
+      row_mask_r <= row_listed;
+    end else if (row_append) begin
+      row_mask_r[row_lane] <= 1'b0;
+    end
+  end
+
+  // list beats of the page gather their eight entries first, one a cycle
+  logic [GATHER-1:0][31:0] gather_r;
+  logic gather_done_r;
+  logic list_beat;
+  logic [3:0] gather_lane_r;
+  logic gather_valid_r;
+  logic gather_used_r;
+  logic [2:0] gather_slot_r;
+
   assign o_named_valid = state_r == AN_NOTIFY && named_ptr_r != named_end_r;
   assign o_named_sb = chain_sb_r[named_ptr_r];
   assign o_gen_done = record_done && gen_in_record_r;
@@ -429,12 +624,14 @@ module mft_journal_anchor
   logic [ENTRY_BITS-1:0] entry_b;
   logic anchor_rd_valid;
   logic anchor_rd_rsp;
+  logic row_rd_rsp;
 
   assign anchor_rd_valid = state_r == AN_BLOCKS && !blocks_sent_r;
   assign anchor_rd_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag == BLOCKS_RD_TAG;
   assign entry_a = i_mem_rd_rsp.data[ENTRY_BITS-1:0];
   assign entry_b = i_mem_rd_rsp.data[2*ENTRY_BITS-1:ENTRY_BITS];
   assign blocks_done = state_r == AN_BLOCKS && anchor_rd_rsp;
+  assign row_rd_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag == ROW_RD_TAG;
   assign blocks_ok = i_mem_rd_rsp.resp == AXI_RESP_OKAY && entry_a[ENTRY_BITS-1:BLOCK_W] == '0 &&
       entry_b[ENTRY_BITS-1:BLOCK_W] == '0;
   assign o_fail = blocks_done && !blocks_ok;
@@ -546,7 +743,7 @@ module mft_journal_anchor
       words[2] = {
         8'h00, 8'(chain_count_r), 8'h00, 1'b0, 7'(gen_count_r), gen_generation_r[gen_tail-1'b1]
       };
-      words[3] = 64'(oldest_r);
+      words[3] = {22'd0, list_count_r, 32'(oldest_r)};
     end else if (build_beat <= BEAT_W'(16)) begin
       for (int i = 0; i < 4; i++) begin
         if ({1'b0, gen_row, 2'(i)} < gen_count_r) begin
@@ -561,14 +758,61 @@ module mft_journal_anchor
           words[i/4][16*(i%4)+:16] = {1'b1, 5'h00, chain_sb_r[chain_head_r+{chain_row, 4'(i)}]};
         end
       end
+    end else if (list_beat) begin
+      words = gather_r;
     end
   end
 
   assign beat_data = words;
 
+  logic [9:0] gather_base;
+  logic gather_go;
+
+  assign gather_base = {build_beat - BEAT_W'(ANCHOR_LIST_BEAT), 3'b000};
+  assign list_beat = build_beat >= BEAT_W'(ANCHOR_LIST_BEAT) &&
+      build_beat < BEAT_W'(ANCHOR_CRC_BEAT) && gather_base < list_count_r;
+  assign gather_go = state_r == AN_WRITE && build_r != (BEAT_W + 1)'(ANCHOR_BEATS) && list_beat &&
+      gather_lane_r != 4'(GATHER);
+  assign list_rd_en = gather_go;
+  assign list_rd_addr = list_head_r + list_ptr_t'(gather_base) + list_ptr_t'(gather_lane_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gather_lane_r  <= '0;
+      gather_valid_r <= 1'b0;
+      gather_done_r  <= 1'b0;
+    end else begin
+      gather_valid_r <= gather_go;
+      if (state_r != AN_WRITE || stage_load) begin
+        gather_lane_r <= '0;
+        gather_done_r <= 1'b0;
+      end else begin
+        if (gather_go) begin
+          gather_lane_r <= gather_lane_r + 1'b1;
+        end
+        if (gather_valid_r && gather_slot_r == 3'(GATHER - 1)) begin
+          gather_done_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // the list keeps the chain place of an entry as it was taken, and the page counts from the head
+  always_ff @(posedge i_clk) begin
+    if (gather_go) begin
+      gather_slot_r <= gather_lane_r[2:0];
+      gather_used_r <= 10'(gather_base) + 10'(gather_lane_r) < list_count_r;
+    end
+    if (gather_valid_r) begin
+      gather_r[gather_slot_r] <= gather_used_r ?
+          {list_rd_data.valid, list_rd_data.place - 6'(chain_head_r), list_rd_data.plane,
+           list_rd_data.block} : 32'd0;
+    end
+  end
+
   assign stage_push = stage_valid_r && beat_room;
   assign stage_load = state_r == AN_WRITE && build_r != (BEAT_W + 1)'(ANCHOR_BEATS) &&
-      (!stage_valid_r || stage_push);
+      (!stage_valid_r || stage_push) && (!list_beat || gather_done_r);
 
   mft_journal_anchor_crc u_crc (
       .i_crc (crc_r),
@@ -696,7 +940,8 @@ module mft_journal_anchor
       .o_mem_rd_req_valid(trunc_rd_valid),
       .i_mem_rd_req_ready(trunc_rd_ready),
       .o_mem_rd_req      (trunc_rd),
-      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && i_mem_rd_rsp.tag != BLOCKS_RD_TAG),
+      .i_mem_rd_rsp_valid(i_mem_rd_rsp_valid && i_mem_rd_rsp.tag != BLOCKS_RD_TAG &&
+                          i_mem_rd_rsp.tag != ROW_RD_TAG),
       .i_mem_rd_rsp      (i_mem_rd_rsp),
       .o_job_valid       (trunc_job_valid),
       .i_job_ready       (trunc_job_ready),
@@ -718,7 +963,7 @@ module mft_journal_anchor
   logic trunc_rd_shown_r;
   logic trunc_job_shown_r;
 
-  assign anchor_rd_go  = anchor_rd_valid && !trunc_rd_shown_r;
+  assign anchor_rd_go  = (anchor_rd_valid || row_rd_valid) && !trunc_rd_shown_r;
   assign anchor_job_go = anchor_job_valid && !trunc_job_shown_r;
 
   always_ff @(posedge i_clk) begin
@@ -732,12 +977,12 @@ module mft_journal_anchor
   end
 
   assign o_mem_rd_req_valid = anchor_rd_go || trunc_rd_valid;
-  assign o_mem_rd_req = anchor_rd_go ?
+  assign o_mem_rd_req = !anchor_rd_go ? trunc_rd : anchor_rd_valid ?
       '{
           addr: i_cfg.region_base + {i_cfg.remap_page[AXI_ADDR_W-13:0], 12'h000},
           tag: BLOCKS_RD_TAG
       }
-      : trunc_rd;
+      : '{addr: row_addr, tag: ROW_RD_TAG};
   assign trunc_rd_ready = i_mem_rd_req_ready && !anchor_rd_go;
   assign o_job_valid = anchor_job_go || trunc_job_valid;
   assign o_job = anchor_job_go ? anchor_job : trunc_job;
@@ -813,5 +1058,12 @@ module mft_journal_anchor
   a_anchor_erase_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       anchor_done |-> state_r == AN_ERASE && erase_sent_r);
+  a_list_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      list_count_r <= list_count_t'(ANCHOR_REPLACED));
+  a_list_one_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trunc_ok && list_wr_en));
+  a_row_before_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_busy_r |-> state_r == AN_IDLE);
 
 endmodule

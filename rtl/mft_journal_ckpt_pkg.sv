@@ -26,16 +26,31 @@ package mft_journal_ckpt_pkg;
   // anchor
   localparam int unsigned ANCHOR_PLACES = 64;
   localparam int unsigned ANCHOR_BEATS = 128;
-  localparam int unsigned ANCHOR_CRC_BEAT = 31;
-  localparam logic [63:0] ANCHOR_MAGIC = 64'h4D46_5441_4E43_0001;
+  localparam int unsigned ANCHOR_CRC_BEAT = 127;
+  localparam logic [63:0] ANCHOR_MAGIC = 64'h4D46_5441_4E43_0002;
+
+  // replaced-plane list, eight entries a beat from beat 21
+  localparam int unsigned ANCHOR_LIST_BEAT = 21;
+  localparam int unsigned ANCHOR_REPLACED = 848;
+  localparam int unsigned ANCHOR_REPLACED_W = 10;
+  localparam int unsigned ANCHOR_LIST_DEPTH = 1024;
+
+  typedef struct packed {
+    logic       valid;
+    logic [5:0] place;
+    logic [8:0] plane;
+    logic [15:0] block;
+  } anchor_replaced_t;
 
   typedef enum logic [1:0] {
     LOAD_STATE      = 2'd0,
     LOAD_GENERATION = 2'd1,
-    LOAD_CHAIN      = 2'd2
+    LOAD_CHAIN      = 2'd2,
+    LOAD_REPLACED   = 2'd3
   } anchor_load_e;
 
-  // state found by rebuild in the newest anchor record, loaded before the new generation starts
+  // state found by rebuild in the newest anchor record, loaded before the new generation starts;
+  // a replaced-plane entry travels in number as an anchor_replaced_t
   typedef struct packed {
     logic [1:0]        kind;
     logic [JGEN_W-1:0] generation;

@@ -38,8 +38,10 @@ module mft_rebuild_anchor
     input  mem_rd_rsp_t i_mem_rd_rsp
 );
 
-  localparam int unsigned RECORD_BEATS = 32;
+  localparam int unsigned RECORD_BEATS = ANCHOR_BEATS;
   localparam int unsigned BEAT_W = $clog2(RECORD_BEATS);
+  localparam int unsigned ROUND_BEATS = 32;
+  localparam int unsigned ROUND_W = $clog2(ROUND_BEATS);
   localparam int unsigned WORDLINE_W = PAGE_W;
   localparam int unsigned PLACE_W = $clog2(ANCHOR_PLACES);
   localparam int unsigned ENTRY_BITS = 16;
@@ -341,13 +343,19 @@ module mft_rebuild_anchor
     end
   end
 
+  // The tag holds only the beat within a round of 32, so a round is sent only once the one before
+  // it has every response.
+  logic round_open;
+
+  assign round_open = beats_sent_r[BEAT_W:ROUND_W] == beats_back_r[BEAT_W:ROUND_W] ||
+      beats_sent_r[ROUND_W-1:0] != '0;
   assign o_mem_rd_req_valid = (state_r == AR_BLOCKS && !blocks_sent_r) ||
-      (state_r == AR_BEATS && beats_sent_r != (BEAT_W + 1)'(RECORD_BEATS));
+      (state_r == AR_BEATS && beats_sent_r != (BEAT_W + 1)'(RECORD_BEATS) && round_open);
   assign o_mem_rd_req = state_r == AR_BLOCKS ?
       '{addr: remap_addr_r, tag: REMAP_TAG} :
       '{
           addr: page_addr_r + AXI_ADDR_W'({beats_sent_r[BEAT_W-1:0], 5'h00}),
-          tag: {3'b100, beats_sent_r[BEAT_W-1:0]}
+          tag: {3'b100, beats_sent_r[ROUND_W-1:0]}
       };
 
   always_ff @(posedge i_clk) begin
@@ -387,7 +395,7 @@ module mft_rebuild_anchor
       .i_rd_addr(buf_rd_addr),
       .o_rd_data(buf_rd_data),
       .i_wr_en  (beat_back),
-      .i_wr_addr(i_mem_rd_rsp.tag[BEAT_W-1:0]),
+      .i_wr_addr({beats_back_r[BEAT_W-1:ROUND_W], i_mem_rd_rsp.tag[ROUND_W-1:0]}),
       .i_wr_data(i_mem_rd_rsp.data)
   );
 
@@ -402,6 +410,7 @@ module mft_rebuild_anchor
   logic [31:0] generation_r;
   logic [6:0] gen_count_r;
   logic [7:0] chain_len_r;
+  logic [ANCHOR_REPLACED_W-1:0] list_len_r;
   jpage_t oldest_r;
   logic [31:0] crc_word_r;
   logic check_rd;
@@ -411,7 +420,7 @@ module mft_rebuild_anchor
       !check_valid_r;
   assign check_ok = !beats_error_r && magic_ok_r && number_r == best_number_r &&
       crc_word_r == ~crc_r && gen_count_r != '0 && gen_count_r <= 7'(ANCHOR_PLACES) &&
-      chain_len_r <= 8'(ANCHOR_PLACES);
+      chain_len_r <= 8'(ANCHOR_PLACES) && list_len_r <= ANCHOR_REPLACED_W'(ANCHOR_REPLACED);
 
   mft_journal_anchor_crc u_crc (
       .i_crc (crc_r),
@@ -449,6 +458,7 @@ module mft_rebuild_anchor
       gen_count_r <= buf_rd_data[166:160];
       chain_len_r <= buf_rd_data[183:176];
       oldest_r <= buf_rd_data[223:192];
+      list_len_r <= buf_rd_data[192+32+:ANCHOR_REPLACED_W];
     end
     if (check_valid_r && check_beat_r == BEAT_W'(ANCHOR_CRC_BEAT)) begin
       crc_word_r <= buf_rd_data[31:0];
@@ -462,27 +472,39 @@ module mft_rebuild_anchor
   assign o_oldest = oldest_r;
 
   // load entries: the state, then each generation, then each chain place, one a cycle
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     EM_IDLE,
     EM_STATE,
     EM_GEN,
-    EM_CHAIN
+    EM_CHAIN,
+    EM_LIST
   } emit_state_e;
 
   emit_state_e emit_r;
   jpage_t emit_page_r;
-  logic [PLACE_W:0] emit_k_r;
+  logic [ANCHOR_REPLACED_W-1:0] emit_k_r;
+  logic [ANCHOR_REPLACED_W-1:0] emit_end;
   logic emit_rd;
   logic emit_valid_r;
   logic emit_chain_r;
   logic [3:0] emit_lane_r;
+  logic emit_list_r;
   logic load_push;
   logic load_room;
   logic [$clog2(LOAD_DEPTH+1)-1:0] load_count;
   anchor_load_t load_in;
 
-  assign emit_rd = (emit_r == EM_GEN && emit_k_r != gen_count_r ||
-      emit_r == EM_CHAIN && emit_k_r != (PLACE_W + 1)'(chain_len_r)) &&
+  always_comb begin
+    case (emit_r)
+      EM_GEN:   emit_end = ANCHOR_REPLACED_W'(gen_count_r);
+      EM_CHAIN: emit_end = ANCHOR_REPLACED_W'(chain_len_r);
+      EM_LIST:  emit_end = list_len_r;
+      default:  emit_end = '0;
+    endcase
+  end
+
+  assign emit_rd = (emit_r == EM_GEN || emit_r == EM_CHAIN || emit_r == EM_LIST) &&
+      emit_k_r != emit_end &&
       32'(load_count) + 32'(emit_valid_r) + 32'(emit_r == EM_STATE) < LOAD_DEPTH - 1;
 
   always_ff @(posedge i_clk) begin
@@ -507,15 +529,23 @@ module mft_rebuild_anchor
         EM_GEN: begin
           if (emit_rd) begin
             emit_k_r <= emit_k_r + 1'b1;
-          end else if (emit_k_r == gen_count_r) begin
+          end else if (emit_k_r == emit_end) begin
             emit_r   <= EM_CHAIN;
+            emit_k_r <= '0;
+          end
+        end
+        EM_CHAIN: begin
+          if (emit_rd) begin
+            emit_k_r <= emit_k_r + 1'b1;
+          end else if (emit_k_r == emit_end) begin
+            emit_r   <= EM_LIST;
             emit_k_r <= '0;
           end
         end
         default: begin
           if (emit_rd) begin
             emit_k_r <= emit_k_r + 1'b1;
-          end else if (emit_k_r == (PLACE_W + 1)'(chain_len_r) && !emit_valid_r) begin
+          end else if (emit_k_r == emit_end && !emit_valid_r) begin
             emit_r <= EM_IDLE;
           end
         end
@@ -529,14 +559,27 @@ module mft_rebuild_anchor
     end
     if (emit_rd) begin
       emit_chain_r <= emit_r == EM_CHAIN;
-      emit_lane_r  <= emit_r == EM_CHAIN ? emit_k_r[3:0] : {2'b00, emit_k_r[1:0]};
+      emit_list_r  <= emit_r == EM_LIST;
+      case (emit_r)
+        EM_CHAIN: emit_lane_r <= emit_k_r[3:0];
+        EM_LIST:  emit_lane_r <= {1'b0, emit_k_r[2:0]};
+        default:  emit_lane_r <= {2'b00, emit_k_r[1:0]};
+      endcase
     end
   end
 
   assign buf_rd_en = check_rd || emit_rd;
-  assign buf_rd_addr = check_rd ? check_rd_r[BEAT_W-1:0] :
-      (emit_r == EM_CHAIN ? BEAT_W'(17) + BEAT_W'(emit_k_r[PLACE_W-1:4]) :
-                            BEAT_W'(1) + BEAT_W'(emit_k_r[PLACE_W-1:2]));
+  always_comb begin
+    if (check_rd) begin
+      buf_rd_addr = check_rd_r[BEAT_W-1:0];
+    end else if (emit_r == EM_LIST) begin
+      buf_rd_addr = BEAT_W'(ANCHOR_LIST_BEAT) + BEAT_W'(emit_k_r[ANCHOR_REPLACED_W-1:3]);
+    end else if (emit_r == EM_CHAIN) begin
+      buf_rd_addr = BEAT_W'(17) + BEAT_W'(emit_k_r[PLACE_W-1:4]);
+    end else begin
+      buf_rd_addr = BEAT_W'(1) + BEAT_W'(emit_k_r[PLACE_W-1:2]);
+    end
+  end
 
   always_comb begin
     load_in = '0;
@@ -545,6 +588,9 @@ module mft_rebuild_anchor
       load_in.page   = emit_page_r;
       load_in.number = number_r;
       load_in.block  = best_block_r;
+    end else if (emit_list_r) begin
+      load_in.kind   = LOAD_REPLACED;
+      load_in.number = buf_rd_data[32*emit_lane_r[2:0]+:32];
     end else if (emit_chain_r) begin
       load_in.kind = LOAD_CHAIN;
       load_in.sb   = buf_rd_data[ENTRY_BITS*emit_lane_r+:SB_W];

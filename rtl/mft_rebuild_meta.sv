@@ -74,6 +74,7 @@ module mft_rebuild_meta
   typedef enum logic [2:0] {
     MS_IDLE,
     MS_CLEAR,
+    MS_PATCH,
     MS_REMAP,
     MS_VISIT,
     MS_DRAIN,
@@ -124,8 +125,45 @@ module mft_rebuild_meta
   logic [PLACE_W:0] chain_len_r;
   logic load_take;
 
-  assign o_load_ready = state_r == MS_IDLE;
+  assign o_load_ready = state_r == MS_IDLE && list_room;
   assign load_take = i_load_valid && o_load_ready;
+
+  // replaced-plane entries wait here for the start; a state entry drops those of an older load
+  localparam int unsigned LIST_COUNT_W = $clog2(ANCHOR_LIST_DEPTH + 1);
+
+  logic list_room;
+  logic list_valid;
+  logic list_pop;
+  anchor_replaced_t list_head;
+  logic [LIST_COUNT_W-1:0] list_count;
+  logic [LIST_COUNT_W-1:0] stale_r;
+
+  mft_fifo_ram #(
+      .WIDTH($bits(anchor_replaced_t)),
+      .DEPTH(ANCHOR_LIST_DEPTH)
+  ) u_list (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(load_take && i_load.kind == LOAD_REPLACED),
+      .o_ready(list_room),
+      .i_data (anchor_replaced_t'(i_load.number)),
+      .o_valid(list_valid),
+      .i_ready(list_pop),
+      .o_data (list_head),
+      .o_count(list_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stale_r <= '0;
+    end else if (load_take && i_load.kind == LOAD_STATE) begin
+      stale_r <= list_count - LIST_COUNT_W'(list_pop);
+    end else if (list_pop && stale_r != '0) begin
+      stale_r <= stale_r - 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -145,6 +183,8 @@ module mft_rebuild_meta
             chain_len_r <= chain_len_r + 1'b1;
           end
         end
+        LOAD_REPLACED: begin
+        end
         default: begin
           gen_valid_r <= '0;
           gen_count_r <= '0;
@@ -161,6 +201,37 @@ module mft_rebuild_meta
     end
     if (load_take && i_load.kind == LOAD_CHAIN && !chain_len_r[PLACE_W]) begin
       chain_r[chain_len_r[PLACE_W-1:0]] <= i_load.sb;
+    end
+  end
+
+  // each entry picks the superblock of its chain place in a register stage before its write
+  logic patch_valid_r;
+  sb_t patch_sb_r;
+  logic [8:0] patch_plane_r;
+  logic [ENTRY_BITS-1:0] patch_block_r;
+  logic patch_take;
+  logic patch_good;
+
+  assign patch_good = list_head.valid && {1'b0, list_head.place} < chain_len_r;
+  assign patch_take = state_r == MS_PATCH && list_valid &&
+      (!patch_valid_r || i_mem_wr_req_ready);
+  assign list_pop = patch_take || state_r == MS_IDLE && list_valid && stale_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      patch_valid_r <= 1'b0;
+    end else if (patch_take) begin
+      patch_valid_r <= patch_good;
+    end else if (i_mem_wr_req_ready) begin
+      patch_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (patch_take) begin
+      patch_sb_r <= chain_r[list_head.place];
+      patch_plane_r <= list_head.plane;
+      patch_block_r <= list_head.block;
     end
   end
 
@@ -218,9 +289,14 @@ module mft_rebuild_meta
             clear_sent_r <= clear_sent_r + 1'b1;
           end
           if (clear_sent_r == (INDEX_BEAT_W + 1)'(INDEX_BEATS) && wr_pending_r == '0) begin
-            state_r <= chain_len_r == '0 ? MS_DRAIN : MS_REMAP;
+            state_r <= chain_len_r == '0 ? MS_DRAIN : MS_PATCH;
             remap_sent_r <= '0;
             remap_back_r <= '0;
+          end
+        end
+        MS_PATCH: begin
+          if (!list_valid && !patch_valid_r && wr_pending_r == '0) begin
+            state_r <= MS_REMAP;
           end
         end
         MS_REMAP: begin
@@ -258,6 +334,9 @@ module mft_rebuild_meta
       endcase
 
       if (remap_back && i_mem_rd_rsp.resp != AXI_RESP_OKAY) begin
+        error_r <= 1'b1;
+      end
+      if (patch_take && !patch_good) begin
         error_r <= 1'b1;
       end
       if (i_mem_wr_rsp_valid && i_mem_wr_rsp.resp != AXI_RESP_OKAY) begin
@@ -807,13 +886,20 @@ module mft_rebuild_meta
       .o_full ()
   );
 
-  // writes: the index clear, then one entry per accepted page
+  // writes: the index clear, the replaced planes over the remap, then one entry per accepted page
   assign o_mem_wr_req_valid = (state_r == MS_CLEAR &&
-      clear_sent_r != (INDEX_BEAT_W + 1)'(INDEX_BEATS)) || index_valid;
-  assign index_pop = index_valid && state_r != MS_CLEAR && i_mem_wr_req_ready;
+      clear_sent_r != (INDEX_BEAT_W + 1)'(INDEX_BEATS)) || patch_valid_r || index_valid;
+  assign index_pop = index_valid && state_r != MS_CLEAR && !patch_valid_r && i_mem_wr_req_ready;
 
   always_comb begin
-    if (state_r == MS_CLEAR) begin
+    if (patch_valid_r) begin
+      o_mem_wr_req = '{
+          addr: remap_base_r + AXI_ADDR_W'({patch_sb_r, patch_plane_r[8:4], 5'h00}),
+          data: {(AXI_DATA_W / ENTRY_BITS) {patch_block_r}},
+          strb: AXI_STRB_W'(2'b11) << {patch_plane_r[3:0], 1'b0},
+          tag: WRITE_TAG
+      };
+    end else if (state_r == MS_CLEAR) begin
       o_mem_wr_req = '{
           addr: index_base_r + AXI_ADDR_W'({clear_sent_r[INDEX_BEAT_W-1:0], 5'h00}),
           data: '1,
@@ -982,5 +1068,11 @@ module mft_rebuild_meta
   a_read_tag_ours :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_rd_rsp_valid |-> i_mem_rd_rsp.tag[MEM_TAG_W-1-:2] == TAG_META);
+
+  a_patch_in_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) patch_valid_r |-> state_r == MS_PATCH);
+  a_list_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_take && i_load.kind == LOAD_REPLACED |-> list_room);
 
 endmodule

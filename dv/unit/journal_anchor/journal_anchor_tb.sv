@@ -6,7 +6,7 @@ module journal_anchor_tb;
   import mft_place_pkg::*;
   import mft_journal_ckpt_pkg::*;
 
-  localparam int CYCLE_LIMIT = 400000;
+  localparam int CYCLE_LIMIT = 900000;
   localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h22_0000_0000;
   localparam int HANDLE_BASE = 32'h4000_0000;
   localparam int JOURNAL_PAGE = 64;
@@ -238,8 +238,12 @@ module journal_anchor_tb;
   int next_sb_number;
   longint next_page;
   bit waiting_name;
+  bit oldest_frozen;
   int records;
   int names;
+  int max_listed;
+  longint last_name_cycle;
+  int chain_limit;
 
   function automatic int present_planes(input int sb);
     int n;
@@ -258,20 +262,20 @@ module journal_anchor_tb;
 
   task automatic decode_record(input stream_slot_t s);
     logic [7:0] bytes[$];
-    logic [63:0] w[128];
+    logic [63:0] w[512];
     int gens;
     int chain_len;
     ppa_t p;
-    for (int b = 0; b < 32; b++) begin
+    for (int b = 0; b < 128; b++) begin
       if (!dram.exists(anchor_addr(b))) begin
         fail($sformatf("anchor beat %0d not written", b));
         return;
       end
       for (int i = 0; i < 4; i++) w[4*b+i] = dram[anchor_addr(b)][64*i+:64];
     end
-    for (int n = 0; n < 992; n++) bytes.push_back(w[n/8][8*(n%8)+:8]);
-    if (w[124][31:0] != crc32c(bytes) || w[124][63:32] != 0) fail("anchor page CRC");
-    if (w[0] != 64'h4D46_5441_4E43_0001) fail("anchor magic");
+    for (int n = 0; n < 4064; n++) bytes.push_back(w[n/8][8*(n%8)+:8]);
+    if (w[508][31:0] != crc32c(bytes) || w[508][63:32] != 0) fail("anchor page CRC");
+    if (w[0] != 64'h4D46_5441_4E43_0002) fail("anchor magic");
     in_flight_number = w[1][31:0];
     if (longint'(s.lba) != in_flight_number) fail("anchor slot lba is not the anchor number");
     if (have_record && in_flight_number != record_number + 1) fail("anchor number not consecutive");
@@ -295,9 +299,42 @@ module journal_anchor_tb;
     end
     for (int k = gens; k < 64; k++) if (w[4+k] != 0) fail("unused generation entry not 0");
     for (int k = chain_len; k < 64; k++) if (w[68+k/4][16*(k%4)+:16] != 0) fail("unused place");
-    for (int n = 84; n < 124; n++) if (w[n] != 0) fail("reserved word not 0");
-    for (int b = 32; b < 128; b++) begin
-      if (!dram.exists(anchor_addr(b)) || dram[anchor_addr(b)] != 0) fail("page tail not 0");
+    if (w[3][63:42] != 0) fail("reserved bits of word 3 not 0");
+    for (int n = 509; n < 512; n++) if (w[n] != 0) fail("page tail not 0");
+
+    // every plane in use of every chain place whose remap entry names another block, in chain
+    // and plane order; a grown bad mark counts as its block
+    begin
+      logic [31:0] want[$];
+      int listed;
+      listed = w[3][41:32];
+      foreach (in_flight_chain[k]) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          for (int d = 0; d < DIES; d++) begin
+            for (int pl = 0; pl < 4; pl++) begin
+              logic [15:0] e;
+              e = remap_entry(in_flight_chain[k], c * 32 + d * 4 + pl);
+              if (e[15:14] == 2'b10) e = {6'd0, e[9:0]};
+              if (e != 16'(in_flight_chain[k])) begin
+                want.push_back({1'b1, 6'(k), 9'(c * 32 + d * 4 + pl), e});
+              end
+            end
+          end
+        end
+      end
+      if (listed != want.size()) begin
+        fail($sformatf("%0d replaced planes listed, %0d expected", listed, want.size()));
+      end
+      for (int k = 0; k < 848; k++) begin
+        logic [31:0] got;
+        got = w[84+k/2][32*(k%2)+:32];
+        if (k < want.size() ? got != want[k] : got != 0) begin
+          fail($sformatf("replaced-plane entry %0d is %08x, expected %08x", k, got,
+                         k < want.size() ? want[k] : 32'd0));
+          break;
+        end
+      end
+      if (listed > max_listed) max_listed = listed;
     end
 
     // the chain is the history of opens from the first live one, in order, less at most the
@@ -471,7 +508,7 @@ module journal_anchor_tb;
             ckpt_done  <= '{aux: 32'h0, ppa: p};
             stamp_of[current_sb] = longint'(open_page) + 1;
           end
-        end else if (chance(1) && opened.size() - first_live < 20) begin
+        end else if (chance(1) && opened.size() - first_live < chain_limit) begin
           open_valid <= 1'b1;
           open_sb <= sb_t'(next_sb_number);
           opened.push_back(next_sb_number);
@@ -481,7 +518,7 @@ module journal_anchor_tb;
           waiting_name = 1'b1;
         end
       end
-      if (stream_on && chance(10) && longint'(oldest_live) + 30 < next_page) begin
+      if (stream_on && !oldest_frozen && chance(10) && longint'(oldest_live) + 30 < next_page) begin
         oldest_live <= oldest_live + 1'b1;
       end
     end
@@ -585,6 +622,7 @@ module journal_anchor_tb;
           fail("names out of order");
         named_upto++;
         names++;
+        last_name_cycle = cycle;
         if (waiting_name && named_sb == current_sb) waiting_name = 1'b0;
       end
 
@@ -707,6 +745,13 @@ module journal_anchor_tb;
     repeat (n) @(posedge clk);
   endtask
 
+  // an open is held once no name has come for 20,000 cycles while one is awaited
+  task automatic wait_hold();
+    while (!(waiting_name && cycle - last_name_cycle > 20000) && cycle < CYCLE_LIMIT) begin
+      @(posedge clk);
+    end
+  endtask
+
   task automatic first_superblock();
     open_request = 1'b1;
     @(negedge clk);
@@ -765,6 +810,10 @@ module journal_anchor_tb;
     stream_on = 1'b0;
     records = 0;
     names = 0;
+    max_listed = 0;
+    chain_limit = 20;
+    oldest_frozen = 1'b0;
+    last_name_cycle = 0;
     truncations = 0;
     failures = 0;
     retirements = 0;
@@ -832,6 +881,23 @@ module journal_anchor_tb;
         stamp_of[keep[k]] = next_page;
         @(negedge clk);
       end
+      foreach (keep[k]) begin
+        for (int plane = 0; plane < 64; plane++) begin
+          logic [15:0] e;
+          e = remap_entry(keep[k], plane);
+          if (plane % 32 < 4 * DIES && e != 16'(keep[k])) begin
+            load = '{
+                kind: LOAD_REPLACED,
+                generation: '0,
+                page: '0,
+                number: {1'b1, 6'(k), 9'(plane), e},
+                block: 1'b0,
+                sb: '0
+            };
+            @(negedge clk);
+          end
+        end
+      end
       load_valid = 1'b0;
       opened.delete();
       failed_trunc.delete();
@@ -849,6 +915,57 @@ module journal_anchor_tb;
     stream_on = 1'b0;
     wait_cycles(2000);
 
+    // limits: a superblock joins the chain only while the replaced-plane list has room for a
+    // whole row and the chain has a free place, and waits unnamed until truncation makes room
+    do_reset();
+    for (int sb = 300; sb < 900; sb++) begin
+      for (int plane = 0; plane < 64; plane++) begin
+        if (sb < 500 && plane % 32 < 4 * DIES) begin
+          remap[sb*512+plane] = plane % 3 == 0 ? 16'hFFFF : 16'(1000 + plane % 24);
+        end else if (remap.exists(sb * 512 + plane)) begin
+          remap.delete(sb * 512 + plane);
+        end
+      end
+    end
+    start_format(10);
+    wait_format_record();
+    next_sb_number = 300;
+    chain_limit = 80;
+    oldest_frozen = 1'b1;
+    first_superblock();
+    wait_hold();
+    if (opened.size() - named_upto != 1 || max_listed + 4 * CHANNELS * DIES <= 848)
+      fail($sformatf("open not held at the list limit (%0d listed, %0d unnamed)", max_listed,
+                     opened.size() - named_upto));
+    $display("held at %0d replaced planes listed, chain of %0d", max_listed,
+             opened.size() - first_live - 1);
+    oldest_frozen = 1'b0;
+    begin
+      longint deadline;
+      deadline = cycle + 150000;
+      while (named_upto != opened.size() && cycle < deadline) @(posedge clk);
+    end
+    if (named_upto != opened.size()) fail("held open not named after truncation");
+
+    oldest_frozen = 1'b1;
+    while (waiting_name && cycle < CYCLE_LIMIT) @(posedge clk);
+    next_sb_number = 500;
+    wait_hold();
+    if (opened.size() - named_upto != 1 || opened.size() - first_live != 65)
+      fail($sformatf("open not held at the chain limit (chain %0d, %0d unnamed)",
+                     opened.size() - first_live, opened.size() - named_upto));
+    $display("held at a chain of %0d", opened.size() - first_live - 1);
+    oldest_frozen = 1'b0;
+    begin
+      longint deadline;
+      deadline = cycle + 150000;
+      while (named_upto != opened.size() && cycle < deadline) @(posedge clk);
+    end
+    if (named_upto != opened.size()) fail("held open not named after truncation");
+    stream_on = 1'b0;
+    chain_limit = 20;
+    wait_cycles(2000);
+
     // a remap that names no anchor block on plane 0 fails FORMAT's record before any erase
     do_reset();
     remap[0] = 16'hFFFF;
@@ -862,7 +979,7 @@ module journal_anchor_tb;
       if (fails != 1 || fatal_logs != 1) fail("missing anchor block not reported");
       if (slots_sent != slots_before || records != records_before || job_q.size() != 0)
         fail("anchor written without its blocks");
-      if (gens_done != 4) fail("generation done without an anchor record");
+      if (gens_done != 5) fail("generation done without an anchor record");
     end
     remap[0] = 16'(BLOCK_A);
 
@@ -872,7 +989,7 @@ module journal_anchor_tb;
     if (retirements == 0) fail("no superblock was retired after a failed erase");
     if (write_errors == 0) fail("no anchor write failed");
     if (names < 5) fail("too few names");
-    if (gens_done != 4) fail("a generation start was not recorded");
+    if (gens_done != 5) fail("a generation start was not recorded");
     if (named_upto != opened.size()) fail("an opened superblock was never named");
     $display("records %0d, names %0d, truncations %0d, failed %0d, retired %0d, generations %0d",
              records, names, truncations, failures, retirements, gens_done);

@@ -5,7 +5,7 @@ module rebuild_anchor_tb;
   import mft_pkg::*;
   import mft_journal_ckpt_pkg::*;
 
-  localparam int CYCLE_LIMIT = 400000;
+  localparam int CYCLE_LIMIT = 1000000;
   localparam logic [AXI_ADDR_W-1:0] REGION_BASE = 40'h05_0000_0000;
   localparam int HANDLE_BASE = 32'h0010_0000;
   localparam int JOURNAL_PAGE = 70;
@@ -103,7 +103,8 @@ module rebuild_anchor_tb;
     bit data_unreadable;
     int gens;
     int chain;
-    logic [63:0] words[128];
+    int listed;
+    logic [63:0] words[512];
   } record_t;
 
   record_t records[$];
@@ -140,18 +141,22 @@ module rebuild_anchor_tb;
     r.data_unreadable = 1'b0;
     r.gens = 1 + $urandom % 64;
     r.chain = $urandom % 65;
+    r.listed = r.chain == 0 ? 0 : chance(20) ? ANCHOR_REPLACED : $urandom % 40;
     foreach (r.words[w]) r.words[w] = '0;
-    r.words[0] = 64'h4D46_5441_4E43_0001;
+    r.words[0] = 64'h4D46_5441_4E43_0002;
     r.words[1] = 64'(n);
     r.words[2] = {8'h00, 8'(r.chain), 8'h00, 1'b0, 7'(r.gens), 32'(7 * n + r.gens - 1)};
-    r.words[3] = 64'(100 * n);
+    r.words[3] = {22'd0, 10'(r.listed), 32'(100 * n)};
+    for (int k = 0; k < r.listed; k++) begin
+      r.words[84+k/2][32*(k%2)+:32] = {1'b1, 6'(k * r.chain / r.listed), 9'($urandom), 16'($urandom)};
+    end
     for (int k = 0; k < r.gens; k++) r.words[4+k] = {32'(7 * n + k), 32'(100 * n + 3 * k)};
     for (int k = 0; k < r.chain; k++) begin
       r.words[68+k/4][16*(k%4)+:16] = {1'b1, 5'h00, 10'((n * 13 + k * 7) % 1000)};
     end
     crc = 32'hFFFF_FFFF;
-    for (int b = 0; b < 992; b++) crc = crc_bits(crc, r.words[b/8][8*(b%8)+:8]);
-    r.words[124] = 64'(~crc);
+    for (int b = 0; b < 4064; b++) crc = crc_bits(crc, r.words[b/8][8*(b%8)+:8]);
+    r.words[508] = 64'(~crc);
   endtask
 
   // the expected result: the highest good number whose page also reads good
@@ -295,6 +300,7 @@ module rebuild_anchor_tb;
         job_due_q.push_back(cycle + 2 + $urandom % 30);
       end
       if (rd_valid && rd_ready) begin
+        foreach (rd_q[i]) if (rd_q[i].tag == rd_req.tag) fail("read tag already outstanding");
         rd_q.push_back(rd_req);
         rd_due_q.push_back(cycle + 2 + $urandom % 40);
       end
@@ -316,8 +322,9 @@ module rebuild_anchor_tb;
     record_t r;
     int k;
     r = records[expected_index];
-    if (loads.size() != 1 + r.gens + r.chain) begin
-      fail($sformatf("%0d load entries, expected %0d", loads.size(), 1 + r.gens + r.chain));
+    if (loads.size() != 1 + r.gens + r.chain + r.listed) begin
+      fail($sformatf("%0d load entries, expected %0d", loads.size(),
+                     1 + r.gens + r.chain + r.listed));
       return;
     end
     if (loads[0].kind != LOAD_STATE || loads[0].number != 32'(r.number) ||
@@ -334,6 +341,12 @@ module rebuild_anchor_tb;
       if (loads[1+r.gens+k].kind != LOAD_CHAIN ||
           loads[1+r.gens+k].sb != r.words[68+k/4][16*(k%4)+:SB_W]) begin
         fail($sformatf("chain entry %0d", k));
+      end
+    end
+    for (k = 0; k < r.listed; k++) begin
+      if (loads[1+r.gens+r.chain+k].kind != LOAD_REPLACED ||
+          loads[1+r.gens+r.chain+k].number != r.words[84+k/2][32*(k%2)+:32]) begin
+        fail($sformatf("replaced-plane entry %0d", k));
       end
     end
   endtask
@@ -381,7 +394,7 @@ module rebuild_anchor_tb;
       emit_page = page;
       @(negedge clk);
       emit = 1'b0;
-      repeat (400) @(negedge clk);
+      repeat (3000) @(negedge clk);
       check_loads(page);
     end
     $display("%s: record %0d of %0d, %0d fetches", name, records[expected_index].number,

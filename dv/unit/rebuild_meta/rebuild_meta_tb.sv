@@ -134,6 +134,12 @@ module rebuild_meta_tb;
 
   slot_t image[int unsigned];
   logic [15:0] remap[int];
+  // the remap in DRAM: firmware's, which names the superblock's own block on some planes of the
+  // chain that a spare or nothing replaced since, until the anchor's entries are written over it
+  logic [15:0] dram_remap[int];
+  int remap_writes;
+  int remap_writes_out;
+  int listed;
   int channels_used;
   int dies_used;
   int pages_used;
@@ -256,6 +262,20 @@ module rebuild_meta_tb;
       sb = 1 + $urandom % (SUPERBLOCKS - 1);
       if (!(sb inside {chain})) chain.push_back(sb);
     end
+    dram_remap = remap;
+    foreach (chain[k]) begin
+      for (int c = 0; c < channels_used; c++) begin
+        for (int d = 0; d < dies_used; d++) begin
+          for (int p = 0; p < 4; p++) begin
+            logic [15:0] e;
+            e = remap[place(chain[k], c, d, p)];
+            if (e[15:14] != 2'b10 && e != 16'(chain[k]) && chance(60)) begin
+              dram_remap[place(chain[k], c, d, p)] = 16'(chain[k]);
+            end
+          end
+        end
+      end
+    end
     collect_slots();
     for (int b = 0; b < 8192; b++) dram[index_beat(b)] = {8{$urandom}};
 
@@ -355,6 +375,7 @@ module rebuild_meta_tb;
   mem_rd_req_t rd_q[$];
   longint rd_due_q[$];
   logic [MEM_TAG_W-1:0] wr_tag_q[$];
+  bit wr_remap_q[$];
   longint wr_due_q[$];
   int visits[int unsigned];
   bit handle_busy[int];
@@ -442,7 +463,7 @@ module rebuild_meta_tb;
           h  = ((a - remap_base) % 64) / 32;
           for (int e = 0; e < 16; e++) begin
             data[16*e+:16] = (c < channels_used && 4 * h + e / 4 < dies_used) ?
-                remap[place(sb, c, 4*h+e/4, e%4)] : 16'hFFFF;
+                dram_remap[place(sb, c, 4*h+e/4, e%4)] : 16'hFFFF;
           end
         end else begin
           data = dram.exists(a) ? dram[a] : {8{32'hDEAD_BEEF}};
@@ -468,8 +489,10 @@ module rebuild_meta_tb;
           wr_rsp.resp <= AXI_RESP_SLVERR;
           fault_write = 1'b0;
         end
+        if (wr_remap_q[pick]) remap_writes_out--;
         wr_tag_q.delete(pick);
         wr_due_q.delete(pick);
+        wr_remap_q.delete(pick);
       end
     end
   end
@@ -518,13 +541,47 @@ module rebuild_meta_tb;
         job_due_q.push_back(cycle + 2 + $urandom % job_latency);
       end
       if (rd_valid && rd_ready) begin
+        longint remap_base;
+        remap_base = longint'(REGION_BASE) + 4096 * longint'(REMAP_PAGE);
+        if (longint'(rd_req.addr) >= remap_base &&
+            longint'(rd_req.addr) < remap_base + 1024 * SUPERBLOCKS) begin
+          if (remap_writes_out != 0) fail("remap read before the replaced planes are written");
+          if (remap_writes != listed) begin
+            fail($sformatf("remap read after %0d of %0d replaced planes", remap_writes, listed));
+          end
+        end
         rd_q.push_back(rd_req);
         rd_due_q.push_back(cycle + 2 + $urandom % 50);
       end
       if (wr_valid && wr_ready) begin
         longint a;
+        longint remap_base;
         a = longint'(wr_req.addr);
-        if (a < index_beat(0) || a >= index_beat(8192) || a % 32 != 0) begin
+        remap_base = longint'(REGION_BASE) + 4096 * longint'(REMAP_PAGE);
+        wr_remap_q.push_back(a >= remap_base && a < remap_base + 1024 * SUPERBLOCKS);
+        if (wr_remap_q[$]) begin
+          int sb;
+          int c;
+          int h;
+          int lane;
+          sb = (a - remap_base) / 1024;
+          c = ((a - remap_base) % 1024) / 64;
+          h = ((a - remap_base) % 64) / 32;
+          lane = -1;
+          for (int e = 0; e < 16; e++) if (wr_req.strb[2*e+:2] == 2'b11) lane = e;
+          if (a % 32 != 0 || lane < 0 || wr_req.strb != AXI_STRB_W'(2'b11) << (2 * lane)) begin
+            fail("remap write is not one entry");
+          end else begin
+            logic [15:0] want;
+            want = remap[place(sb, c, 4 * h + lane / 4, lane % 4)];
+            if (!(sb inside {chain})) fail($sformatf("remap write to superblock %0d", sb));
+            if (want[15:14] == 2'b10) want = {6'd0, want[9:0]};
+            if (wr_req.data[16*lane+:16] != want) fail("remap write of another entry");
+            dram_remap[place(sb, c, 4*h+lane/4, lane%4)] = wr_req.data[16*lane+:16];
+          end
+          remap_writes++;
+          remap_writes_out++;
+        end else if (a < index_beat(0) || a >= index_beat(8192) || a % 32 != 0) begin
           fail($sformatf("write outside the page index at %0h", a));
         end else begin
           logic [AXI_DATA_W-1:0] beat;
@@ -571,6 +628,27 @@ module rebuild_meta_tb;
       e.kind = LOAD_CHAIN;
       e.sb = sb_t'(chain[k]);
       entries.push_back(e);
+    end
+    listed = 0;
+    remap_writes = 0;
+    remap_writes_out = 0;
+    foreach (chain[k]) begin
+      for (int c = 0; c < channels_used; c++) begin
+        for (int d = 0; d < dies_used; d++) begin
+          for (int p = 0; p < 4; p++) begin
+            logic [15:0] v;
+            v = remap[place(chain[k], c, d, p)];
+            if (v[15:14] == 2'b10) v = {6'd0, v[9:0]};
+            if (v != 16'(chain[k])) begin
+              e = '0;
+              e.kind = LOAD_REPLACED;
+              e.number = {1'b1, 6'(k), 9'(c * 32 + d * 4 + p), v};
+              entries.push_back(e);
+              listed++;
+            end
+          end
+        end
+      end
     end
     foreach (entries[i]) begin
       while (chance(30)) @(negedge clk);
@@ -758,6 +836,7 @@ module rebuild_meta_tb;
         rd_due_q.delete();
         wr_tag_q.delete();
         wr_due_q.delete();
+        wr_remap_q.delete();
         rst_n = 1'b1;
       end
     end

@@ -273,7 +273,8 @@ module rebuild_seq_tb;
   int page_records[$];
   longint first_number;
   longint end_number;
-  logic [63:0] anchor_words[128];
+  logic [63:0] anchor_words[512];
+  logic [31:0] anchor_listed[$];
   int anchor_number;
   anchor_load_t expected_loads[$];
   bit no_pages;
@@ -711,19 +712,38 @@ module rebuild_seq_tb;
       int unsigned ppa;
       oob_t oob;
       foreach (anchor_words[w]) anchor_words[w] = '0;
-      anchor_words[0] = 64'h4D46_5441_4E43_0001;
+      anchor_words[0] = 64'h4D46_5441_4E43_0002;
       anchor_words[1] = 64'(anchor_number - 1 + n);
       anchor_words[2] = {8'h00, 8'd1, 8'h00, 1'b0, 7'(gens), 32'(NEWEST_GEN)};
       anchor_words[3] = 64'(first_number);
       anchor_words[4] = {32'(NEWEST_GEN - 2), 32'(first_number - 30)};
       anchor_words[5] = {32'(NEWEST_GEN), 32'(first_number - 2)};
       anchor_words[68] = {48'd0, 1'b1, 5'd0, 10'(META_SB)};
+      // planes of the chain superblock that do not hold its own block, grown bad as its block
+      begin
+        int listed;
+        listed = 0;
+        anchor_listed.delete();
+        for (int p = 0; p < NUM_PLANES; p++) begin
+          logic [15:0] e;
+          e = remap_entry(META_SB, p);
+          if (e[15:14] == 2'b10) e = {6'd0, e[9:0]};
+          if (p / 32 < channels_n && (p % 32) / 4 < dies_n && e != 16'(META_SB)) begin
+            anchor_words[84+listed/2][32*(listed%2)+:32] = {1'b1, 6'd0, 9'(p), e};
+            anchor_listed.push_back({1'b1, 6'd0, 9'(p), e});
+            listed++;
+          end
+        end
+        anchor_words[3][41:32] = 10'(listed);
+      end
       crc = 32'hFFFF_FFFF;
       for (int b = 0; b < bytes_n; b++) crc = crc_byte(crc, anchor_words[b/8][8*(b%8)+:8]);
-      anchor_words[124] = 64'(~crc);
+      anchor_words[508] = 64'(~crc);
       ppa = ppa_of(0, 0, 0, int'(remap_entry(0, 0)), 3 * n, 0);
-      for (int b = 0; b < beats_n; b++) nand_beat[128*longint'(ppa)+b] = (b < beats_n / 4) ?
-          {anchor_words[4*b+3], anchor_words[4*b+2], anchor_words[4*b+1], anchor_words[4*b]} : '0;
+      for (int b = 0; b < beats_n; b++) begin
+        nand_beat[128*longint'(ppa)+b] =
+            {anchor_words[4*b+3], anchor_words[4*b+2], anchor_words[4*b+1], anchor_words[4*b]};
+      end
       nand_page[ppa] = 1;
       oob = '0;
       oob.lba = 32'(anchor_number - 1 + n);
@@ -754,6 +774,12 @@ module rebuild_seq_tb;
       a.kind = LOAD_CHAIN;
       a.sb = META_SB;
       expected_loads.push_back(a);
+      foreach (anchor_listed[k]) begin
+        a = '0;
+        a.kind = LOAD_REPLACED;
+        a.number = anchor_listed[k];
+        expected_loads.push_back(a);
+      end
     end
   endtask
 
@@ -939,7 +965,8 @@ module rebuild_seq_tb;
           p.due = cycle + 2 + $urandom_range(0, 100);
           p.rsp.tag = wr_req[k].tag;
           p.rsp.resp = AXI_RESP_OKAY;
-          if (k == 0 && write_slverr_pending && a >= remap_base() && a < remap_base() + 1024 * SUPERBLOCKS) begin
+          if (k == 0 && write_slverr_pending && wr_req[k].tag == 8'hC0 &&
+              a >= remap_base() && a < remap_base() + 1024 * SUPERBLOCKS) begin
             p.rsp.resp = AXI_RESP_SLVERR;
             write_slverr_pending = 0;
           end
@@ -1059,7 +1086,8 @@ module rebuild_seq_tb;
           if (anchor_load.kind != e.kind
               || e.kind == LOAD_STATE && (anchor_load.page != e.page || anchor_load.number != e.number || anchor_load.block != e.block)
               || e.kind == LOAD_GENERATION && (anchor_load.generation != e.generation || anchor_load.page != e.page)
-              || e.kind == LOAD_CHAIN && anchor_load.sb != e.sb)
+              || e.kind == LOAD_CHAIN && anchor_load.sb != e.sb
+              || e.kind == LOAD_REPLACED && anchor_load.number != e.number)
             fail($sformatf("anchor load %0d is %p, expected %p", loads_seen, anchor_load, e));
         end
         if (anchor_gens != 0) fail("anchor load after the new generation");
@@ -1295,7 +1323,7 @@ module rebuild_seq_tb;
     planes_n = PLANES_PER_DIE;
     slots_n = SLOTS_PER_PAGE;
     superblocks_n = SUPERBLOCKS;
-    bytes_n = 992;
+    bytes_n = 4064;
     beats_n = 128;
     max_lba_n = MAX_LBA;
     slverr_pending = 0;
