@@ -483,6 +483,7 @@ module mft_journal_anchor
   logic row_beat_used;
   logic row_beat_last;
   logic row_rd_valid;
+  logic row_rd_rsp;
   logic [AXI_ADDR_W-1:0] remap_base_r;
   logic [AXI_ADDR_W-1:0] row_addr;
   logic row_append;
@@ -546,7 +547,7 @@ module mft_journal_anchor
             if (!row_beat_used) begin
               row_beat_r <= row_beat_r + 1'b1;
               row_busy_r <= !row_beat_last;
-            end else if (anchor_rd_go && !anchor_rd_valid && i_mem_rd_req_ready) begin
+            end else if (row_rd_valid && anchor_rd_go && i_mem_rd_req_ready) begin
               row_state_r <= ROW_WAIT;
             end
           end
@@ -624,7 +625,6 @@ module mft_journal_anchor
   logic [ENTRY_BITS-1:0] entry_b;
   logic anchor_rd_valid;
   logic anchor_rd_rsp;
-  logic row_rd_rsp;
 
   assign anchor_rd_valid = state_r == AN_BLOCKS && !blocks_sent_r;
   assign anchor_rd_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag == BLOCKS_RD_TAG;
@@ -801,7 +801,7 @@ module mft_journal_anchor
   always_ff @(posedge i_clk) begin
     if (gather_go) begin
       gather_slot_r <= gather_lane_r[2:0];
-      gather_used_r <= 10'(gather_base) + 10'(gather_lane_r) < list_count_r;
+      gather_used_r <= gather_base + 10'(gather_lane_r) < list_count_r;
     end
     if (gather_valid_r) begin
       gather_r[gather_slot_r] <= gather_used_r ?

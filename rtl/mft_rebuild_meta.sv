@@ -70,6 +70,7 @@ module mft_rebuild_meta
   localparam logic [1:0] CTX_META = 2'b11;
   localparam logic [1:0] TAG_META = 2'b01;
   localparam logic [MEM_TAG_W-1:0] WRITE_TAG = 8'h40;
+  localparam int unsigned LIST_COUNT_W = $clog2(ANCHOR_LIST_DEPTH + 1);
 
   typedef enum logic [2:0] {
     MS_IDLE,
@@ -125,13 +126,11 @@ module mft_rebuild_meta
   logic [PLACE_W:0] chain_len_r;
   logic load_take;
 
+  // replaced-plane entries wait here for the start; a state entry drops those of an older load
+  logic list_room;
+
   assign o_load_ready = state_r == MS_IDLE && list_room;
   assign load_take = i_load_valid && o_load_ready;
-
-  // replaced-plane entries wait here for the start; a state entry drops those of an older load
-  localparam int unsigned LIST_COUNT_W = $clog2(ANCHOR_LIST_DEPTH + 1);
-
-  logic list_room;
   logic list_valid;
   logic list_pop;
   anchor_replaced_t list_head;
