@@ -931,6 +931,13 @@ generation g with number p is replayed only if g is the newest listed generation
 is at or below p. The chain lists every metadata superblock that may hold a page at or above the
 oldest live J, in the order they were opened.
 
+A new rebuild generation whose first page equals that of the newest listed generation takes that
+generation's place, because the older one then covers no page and its pages from that number on
+are not replayed either way. Otherwise a new generation while all 64 places hold live generations
+is refused: no record is written, and the rebuild ends in the failed state with a LOG_FATAL entry.
+This takes 64 rebuilds in a row, each after at least one durable journal page of its own, with no
+checkpoint round completed in between.
+
 A record is programmed whenever the chain or the generation list changes: before any page goes
 to a newly opened metadata superblock, before a truncated superblock is erased, and before the
 first page of a new rebuild generation. Each of these waits until the record's program has

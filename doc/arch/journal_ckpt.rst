@@ -87,7 +87,9 @@ flip-flops, with the place, block and anchor number of the next record. Changes 
 unit is idle, and then one is applied a cycle: a new generation, a metadata superblock opened by
 placement (from a four-entry queue), or the truncation of the oldest chain entry. A generation
 that no longer covers the oldest live J is dropped from the head in idle cycles, without a record
-of its own. Once no change is left, a record starts.
+of its own. Once no change is left, a record starts. A new generation with the first page of the
+newest one overwrites it, and one that finds all 64 places taken is dropped with an ``o_fail``
+pulse and a LOG_FATAL entry.
 
 The replaced-plane list is a circular list of 1,024 entries in a RAM (``mft_ram_1r1w``), in chain
 order, with the count of each chain place in flip-flops. An open is taken only when the list has
@@ -153,7 +155,8 @@ The next superblock is taken only once the queue is empty.
    * - ``o_fail``
      - out
      - Pulse when the remap read of the anchor blocks is answered other than OKAY or does not name
-       both blocks. The unit logs LOG_FATAL and writes no record until the next FORMAT or load.
+       both blocks, or when a new generation finds the generation list full. The unit logs
+       LOG_FATAL and writes no record until the next FORMAT or load.
    * - ``i_gen_*``, ``o_gen_done``
      - in, out
      - A new generation (number, first page), valid/ready, and a pulse once a record holds it
@@ -566,8 +569,7 @@ Limits
 
 The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
 pages are kept for up to two rounds where one would do. An anchor group whose program fails is not
-yet handed back by the error handler, so the anchor waits for it. A new generation while all 64
-generation places are live fails an assertion and is not otherwise refused.
+yet handed back by the error handler, so the anchor waits for it.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back
 whole) leave whichever was written last in the index. The segment load keeps only the four newest

@@ -85,7 +85,7 @@ new generation to the journal.
      - out, in
      - 1
      - Start of the first anchor record after FORMAT, and the anchor's pulse that the remap names
-       no anchor block
+       no anchor block or that the generation list has no room for the new generation
    * - ``o_jrestart_valid``, ``o_jrestart_oldest``
      - out
      - 1, ``jpage_t``
@@ -443,7 +443,9 @@ The new generation is one above the newest generation that the anchor record lis
 first page is E. Once step 3 has ended, the anchor's lists go to the journal's anchor on
 ``o_anchor_load_*``, the state entry first, and the new generation follows on ``o_anchor_gen_*``.
 ``mft_rebuild_power`` is started when ``i_anchor_gen_done`` pulses, so no journal page of the new
-generation can be written before an anchor record lists it. When ``mft_rebuild_power`` raises
+generation can be written before an anchor record lists it. An ``i_anchor_fail`` pulse instead
+(the generation list is full) gives ``o_fatal``, and the anchor makes the LOG_FATAL entry. When
+``mft_rebuild_power`` raises
 ``o_recovered``, the generation start ``o_gen`` (the new generation, first page E, the recovered
 S_low and scan set, hold set) is offered. In the cycle it is taken, ``o_jrestart_valid`` pulses
 with J, and the records of steps 4 and 6 are let through from the next cycle on.
