@@ -198,8 +198,15 @@ module mft_journal_anchor
   logic row_busy_r;
   logic list_room;
 
+  // A generation with the newest one's first page replaces it, since the newest then covers no
+  // page. Any other generation needs a free place, or the rebuild is refused.
+  logic gen_merge;
+  logic gen_refused;
+
   assign o_gen_ready = state_r == AN_IDLE && !gen_pending_r;
   assign gen_take = i_gen_valid && o_gen_ready;
+  assign gen_merge = gen_count_r != '0 && gen_page_r[gen_tail-1'b1] == i_gen_page;
+  assign gen_refused = gen_take && !gen_merge && gen_count_r == count_t'(ANCHOR_PLACES);
   assign open_take = state_r == AN_IDLE && open_valid && !gen_take && !row_busy_r && list_room &&
       chain_count_r != count_t'(ANCHOR_PLACES);
   assign trunc_ok = state_r == AN_IDLE && !row_busy_r && !gen_take && !open_take && !trunc_pending_r &&
@@ -239,7 +246,13 @@ module mft_journal_anchor
           end
         end
         AN_IDLE: begin
-          if (gen_take) begin
+          if (gen_take && gen_merge) begin
+            gen_generation_r[gen_tail-1'b1] <= i_gen_generation;
+            gen_pending_r <= 1'b1;
+            dirty_r <= 1'b1;
+          end else if (gen_refused) begin
+            state_r <= AN_OFF;
+          end else if (gen_take) begin
             gen_generation_r[gen_tail] <= i_gen_generation;
             gen_page_r[gen_tail] <= i_gen_page;
             gen_count_r <= gen_count_r + 1'b1;
@@ -634,7 +647,7 @@ module mft_journal_anchor
   assign row_rd_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag == ROW_RD_TAG;
   assign blocks_ok = i_mem_rd_rsp.resp == AXI_RESP_OKAY && entry_a[ENTRY_BITS-1:BLOCK_W] == '0 &&
       entry_b[ENTRY_BITS-1:BLOCK_W] == '0;
-  assign o_fail = blocks_done && !blocks_ok;
+  assign o_fail = blocks_done && !blocks_ok || gen_refused;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -993,13 +1006,13 @@ module mft_journal_anchor
   logic anchor_log_valid;
   log_entry_t anchor_log;
 
-  assign anchor_log_valid = erase_done && erase_failed || blocks_done && !blocks_ok;
+  assign anchor_log_valid = erase_done && erase_failed || blocks_done && !blocks_ok || gen_refused;
   assign anchor_log = '{
-          code: blocks_done ? LOG_FATAL : LOG_ERASE_FAIL,
+          code: blocks_done || gen_refused ? LOG_FATAL : LOG_ERASE_FAIL,
           source: SRC_JOURNAL,
           info: '0,
           lba: '0,
-          ppa: blocks_done ? '0 : i_done.ppa
+          ppa: blocks_done || gen_refused ? '0 : i_done.ppa
       };
 
   logic log_merge_valid;
@@ -1036,9 +1049,8 @@ module mft_journal_anchor
   // checks
   a_open_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meta_open_valid |-> open_room);
-  a_gen_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      gen_take |-> gen_count_r != count_t'(ANCHOR_PLACES));
+  a_gen_refused_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_refused && blocks_done));
   a_record_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_slot_done_valid |-> state_r == AN_PROGRAM && i_slot_done.aux == AUX_W'(record_ppa) &&

@@ -760,14 +760,22 @@ module journal_anchor_tb;
   endtask
 
   task automatic new_generation(input int generation);
+    new_generation_at(generation, next_page);
+  endtask
+
+  task automatic new_generation_at(input int generation, input longint page);
     @(negedge clk);
     pending_gen = 1'b1;
     gen_valid = 1'b1;
     gen_generation = JGEN_W'(generation);
-    gen_page = jpage_t'(next_page);
+    gen_page = jpage_t'(page);
     while (!gen_ready) @(negedge clk);
-    gen_hist_gen.push_back(generation);
-    gen_hist_page.push_back(longint'(gen_page));
+    if (gen_hist_page.size() > 0 && gen_hist_page[$] == longint'(gen_page)) begin
+      gen_hist_gen[$] = generation;
+    end else begin
+      gen_hist_gen.push_back(generation);
+      gen_hist_page.push_back(longint'(gen_page));
+    end
     @(negedge clk);
     gen_valid = 1'b0;
     while (pending_gen && cycle < CYCLE_LIMIT) @(posedge clk);
@@ -966,6 +974,36 @@ module journal_anchor_tb;
     chain_limit = 20;
     wait_cycles(2000);
 
+    // generations: one with the newest one's first page takes its place, and a 65th live one is
+    // refused with a failure pulse and LOG_FATAL, without an assertion or a record
+    oldest_frozen = 1'b1;
+    stream_on = 1'b1;
+    for (int g = 0; g < 63; g++) begin
+      wait_cycles(300);
+      new_generation(100 + g);
+    end
+    begin
+      int records_before;
+      new_generation_at(200, gen_hist_page[$]);
+      if (record_gens.size() != 64 || record_gens[63] != 200) fail("generation not replaced");
+      wait_cycles(300);
+      stream_on = 1'b0;
+      wait_cycles(3000);
+      records_before = records;
+      @(negedge clk);
+      gen_valid = 1'b1;
+      gen_generation = JGEN_W'(201);
+      gen_page = jpage_t'(next_page);
+      while (!gen_ready) @(negedge clk);
+      @(negedge clk);
+      gen_valid = 1'b0;
+      wait_cycles(3000);
+      if (fails != 1 || fatal_logs != 1) fail("65th generation not refused");
+      if (records != records_before || pending_gen) fail("65th generation recorded");
+      $display("generation list full at %0d, 65th refused", record_gens.size());
+    end
+    oldest_frozen = 1'b0;
+
     // a remap that names no anchor block on plane 0 fails FORMAT's record before any erase
     do_reset();
     remap[0] = 16'hFFFF;
@@ -976,10 +1014,10 @@ module journal_anchor_tb;
       records_before = records;
       start_format(9);
       wait_cycles(3000);
-      if (fails != 1 || fatal_logs != 1) fail("missing anchor block not reported");
+      if (fails != 2 || fatal_logs != 2) fail("missing anchor block not reported");
       if (slots_sent != slots_before || records != records_before || job_q.size() != 0)
         fail("anchor written without its blocks");
-      if (gens_done != 5) fail("generation done without an anchor record");
+      if (gens_done != 69) fail("generation done without an anchor record");
     end
     remap[0] = 16'(BLOCK_A);
 
@@ -989,7 +1027,7 @@ module journal_anchor_tb;
     if (retirements == 0) fail("no superblock was retired after a failed erase");
     if (write_errors == 0) fail("no anchor write failed");
     if (names < 5) fail("too few names");
-    if (gens_done != 5) fail("a generation start was not recorded");
+    if (gens_done != 69) fail("a generation start was not recorded");
     if (named_upto != opened.size()) fail("an opened superblock was never named");
     $display("records %0d, names %0d, truncations %0d, failed %0d, retired %0d, generations %0d",
              records, names, truncations, failures, retirements, gens_done);
