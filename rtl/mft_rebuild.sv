@@ -514,7 +514,8 @@ module mft_rebuild
   assign end_error = write_error_r || remap_read_error;
 
   // The first anchor record is written only once every erase and repair has ended, so an anchor
-  // on NAND shows a finished format. FORMAT is done when that record has been programmed.
+  // on NAND shows a finished format. FORMAT is done when that record has been programmed. In a
+  // rebuild the anchor fails only when its generation list is full, which is fatal too.
   assign o_anchor_format_valid = finish && !end_error;
   assign format_gen_done = anchor_wait_r && i_anchor_gen_done;
 
@@ -534,7 +535,7 @@ module mft_rebuild
       fatal_r <= 1'b0;
     end else begin
       o_format_done <= format_gen_done;
-      fatal_r <= (finish && end_error) || (anchor_wait_r && i_anchor_fail) || seq_fatal;
+      fatal_r <= (finish && end_error) || i_anchor_fail || seq_fatal;
     end
   end
 
