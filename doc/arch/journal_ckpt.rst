@@ -529,8 +529,11 @@ Verification
        one the newest record lists, erases of exactly the remap's present blocks, failed erases
        each reported in completion order and their superblock retired after its last failure
        instead of pushed, a reset and a load from rebuild, the first record after FORMAT (one
-       generation at page 0, an empty chain) and its generation done pulse, and a remap that names
-       no anchor block (failure pulse and LOG_FATAL, no erase and no record)
+       generation at page 0, an empty chain) and its generation done pulse, a remap that names
+       no anchor block (failure pulse and LOG_FATAL, no erase and no record), the replaced-plane
+       list against the remap rows of the chain (also after a load), an open held at the list
+       limit and at 64 chain places until truncation makes room, a generation that replaces the
+       newest, and a 65th live generation refused
    * - ``place_anchor``
      - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
        OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is
@@ -540,14 +543,17 @@ Verification
    * - ``rebuild_anchor``
      - Anchor blocks written by an encoder of the testbench, with torn pages, bad OOB and
        unreadable slots and pages: the newest whole record, its block and oldest J, every load
-       entry twice, no read outside the anchor blocks, and a reset in a search
+       entry twice (replaced-plane lists up to 848 entries), no read outside the anchor blocks,
+       no read tag outstanding twice, and a reset in a search
    * - ``rebuild_meta``
      - A chain written by the testbench with live, stale, torn, unreadable and untrusted journal
        pages of three generations, pages below J and past a hole, checkpoint slots and slots of
        other kinds, and copies whose page does not read: the whole index against the testbench's
        list, the first missing page, every present slot read by READ_OOB once and none else, a
        READ of each trusted journal slot and of nothing else, buffer ownership, every trusted
-       checkpoint slot with its tag and order, an empty chain, back-pressure and a reset in a read
+       checkpoint slot with its tag and order, an empty chain, back-pressure and a reset in a read,
+       with a firmware remap that names the own block on replaced planes of the chain: every
+       replaced-plane entry written over it before the first remap read
    * - ``rebuild_records``
      - Journal pages from an encoder of the testbench with mapping deltas, other escapes, pairs
        anywhere in a page and across beats, done records not followed by a location, locations
