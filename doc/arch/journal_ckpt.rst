@@ -585,6 +585,4 @@ loaded from a newer copy or reported as missing. A location slot that no longer 
 among the candidates, and its segment is then filled with UNMAPPED and reported as an error,
 although its other pages may still be readable. The load visits one segment at a time and reads the
 segment table entry of every segment, so a visit of a never-copied segment waits for one DRAM round
-trip. The chain read reads the chain's superblocks through the remap firmware wrote, because
-the remap snapshot's place is known only once the record pass has read the journal pages the
-chain read found (Block remap after a rebuild, in the rebuild section).
+trip.

@@ -15,11 +15,9 @@ rebuild in the rebuild unit's section).
 Replay is to write each grown bad block and block retired record into the block remap, over the
 block-remap snapshot, but ``mft_rebuild_power`` passes over these records today, and
 ``mft_rebuild_states`` passes over the whole-superblock retirement, after which the error handler
-has always returned the superblock to the pool with one more erase. Because the chain read of
-step 2 comes before replay, it reads a metadata superblock whose block was replaced after the last
-completed round through the remap entry of that round. With no completed round the entry is the
-one firmware wrote before FORMAT, so a block replaced by FORMAT's repair is then read in place of
-its spare.
+has always returned the superblock to the pool with one more erase. The chain read of step 2
+comes before replay and before the snapshot load, so it takes the blocks of the chain superblocks
+from the replaced-plane list of the anchor record instead (Anchor in the interface specification).
 
 mft_rebuild
 ~~~~~~~~~~~
