@@ -528,7 +528,8 @@ module mft_journal_anchor
   end
 
   assign row_append = row_busy_r && row_state_r == ROW_DRAIN && row_mask_r != '0;
-  assign load_append = i_load_valid && i_load.kind == LOAD_REPLACED;
+  assign load_append = i_load_valid && i_load.kind == LOAD_REPLACED &&
+      count_t'(i_load.number[30:25]) < chain_count_r;
   assign list_wr_en = row_append || load_append;
   assign list_wr_data = load_append ? anchor_replaced_t'(i_load.number) :
       '{
