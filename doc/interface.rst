@@ -919,7 +919,19 @@ oldest live J, in the order they were opened.
 A record is programmed whenever the chain or the generation list changes: before any page goes
 to a newly opened metadata superblock, before a truncated superblock is erased, and before the
 first page of a new rebuild generation. Each of these waits until the record's program has
-completed. A record whose program fails is written again at the next wordline.
+completed.
+
+An anchor block whose erase or record program fails is not used again until the next FORMAT or
+REBUILD. The journal logs the erase failure (LOG_ERASE_FAIL, superblock 0), and the error handler
+takes the program failure as it takes that of any other group (LOG_PROGRAM_FAIL and a grown bad
+entry of superblock 0 on that plane). The record is then written with the same anchor number to
+the other block, which is erased first and written from wordline 0. While one block has failed,
+the block in use is erased again and written from wordline 0 when it is full. A block whose remap
+entry carries the grown bad mark (``0x8000`` plus the block) counts as failed from the start.
+Outside FORMAT the block that is erased may hold the newest record, and until the new record has
+been programmed no record is on NAND, so a power cut in that time makes the next REBUILD end in the
+failed state. When both anchor blocks have failed, the journal logs LOG_FATAL and the block enters
+the failed state.
 
 Truncation
 ----------
@@ -1395,7 +1407,8 @@ error handler does (Error handler), fills the free pool with the superblocks tha
 one block, and then writes the first anchor record (Anchor). It ends in the ready state with
 ``format done`` set once every replacement is written and that record has been programmed, so a
 REBUILD after a power cut at any later point finds the record. FORMAT ends in the failed state
-with a LOG_FATAL entry when the block remap does not name both anchor blocks.
+with a LOG_FATAL entry when the block remap does not name both anchor blocks, or when neither
+anchor block can be erased and programmed (Anchor).
 
 REBUILD reads the block remap to find the blocks of the anchor, the metadata chain and the scan
 set, and DRAM holds nothing useful after a power cut. Before REBUILD, firmware must therefore

@@ -96,8 +96,16 @@ queue, all 128 beats, with the CRC-32C carried from beat to beat by a 256-bit st
 goes to placement as a stream slot of kind anchor with the PPA in ``aux``. Its completion confirms
 every change the record holds: each metadata superblock it added is announced on ``o_named_*``,
 a new generation on ``o_gen_done``, and a removed superblock is handed to the truncation engine.
-A write answered other than OKAY builds the page again. A failed erase of an anchor block is
-logged and tried again, because the other block holds the newest record.
+A write answered other than OKAY builds the page again.
+
+Each anchor block has a failed flag, cleared by FORMAT and by rebuild's load and set by the remap
+read when the entry carries the grown bad mark. A failed erase (logged as ``LOG_ERASE_FAIL``) or a
+record completion marked failed sets the flag of its block. The record then keeps its lists and
+anchor number, moves to wordline 0 of the other block, erases it and builds the page again. When
+the block in use is full and the other block has failed, the same block is erased again. When
+both flags are set, the unit logs ``LOG_FATAL``, pulses ``o_fail`` and writes no record until the
+next FORMAT or load. Rebuild turns that pulse into the fatal state in every mode, so a FORMAT
+waiting for its record ends there.
 
 Truncation follows where metadata pages land. Each chain entry keeps a stamp, which every
 completion of a journal or checkpoint page sets to the open page number plus one (at least the
@@ -142,7 +150,8 @@ The next superblock is taken only once the queue is empty.
    * - ``o_fail``
      - out
      - Pulse when the remap read of the anchor blocks is answered other than OKAY or does not name
-       both blocks. The unit logs LOG_FATAL and writes no record until the next FORMAT or load.
+       both blocks, or when both blocks have failed. The unit logs LOG_FATAL and writes no record
+       until the next FORMAT or load.
    * - ``i_gen_*``, ``o_gen_done``
      - in, out
      - A new generation (number, first page), valid/ready, and a pulse once a record holds it
@@ -177,7 +186,7 @@ The next superblock is taken only once the queue is empty.
        valid/ready
    * - ``o_log_*``
      - out
-     - ``LOG_ERASE_FAIL`` and ``LOG_FATAL`` (anchor blocks not named by the remap)
+     - ``LOG_ERASE_FAIL`` and ``LOG_FATAL`` (anchor blocks not named by the remap or both failed)
 
 Anchor groups in placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -508,8 +517,10 @@ Verification
        one the newest record lists, erases of exactly the remap's present blocks, failed erases
        each reported in completion order and their superblock retired after its last failure
        instead of pushed, a reset and a load from rebuild, the first record after FORMAT (one
-       generation at page 0, an empty chain) and its generation done pulse, and a remap that names
-       no anchor block (failure pulse and LOG_FATAL, no erase and no record)
+       generation at page 0, an empty chain) and its generation done pulse, a remap that names
+       no anchor block (failure pulse and LOG_FATAL, no erase and no record), failed anchor
+       erases and programs (the record again on the other block with the same number, no
+       confirmation of a failed record) and both blocks failed (failure pulse and LOG_FATAL)
    * - ``place_anchor``
      - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
        OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is
@@ -547,8 +558,7 @@ Limits
 ~~~~~~
 
 The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
-pages are kept for up to two rounds where one would do. An anchor group whose program fails is not
-yet handed back by the error handler, so the anchor waits for it. A new generation while all 64
+pages are kept for up to two rounds where one would do. A new generation while all 64
 generation places are live fails an assertion and is not otherwise refused.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back

@@ -85,7 +85,7 @@ new generation to the journal.
      - out, in
      - 1
      - Start of the first anchor record after FORMAT, and the anchor's pulse that the remap names
-       no anchor block
+       no anchor block or that both anchor blocks have failed
    * - ``o_jrestart_valid``, ``o_jrestart_oldest``
      - out
      - 1, ``jpage_t``
@@ -229,8 +229,9 @@ superblock is finished, the FIFO and the report register are empty and ``i_repai
 ``o_anchor_format_valid`` pulses and the journal's anchor writes its record (generation 0 at page
 0, empty chain). ``o_format_done`` pulses in the cycle after ``i_anchor_gen_done``. Because the
 record is started only after the last erase and repair, an anchor on NAND always follows a
-finished format. An ``i_anchor_fail`` pulse instead gives a fatal pulse, and the anchor makes the
-LOG_FATAL entry. While FORMAT runs, ``i_anchor_gen_done`` is not passed to ``mft_rebuild_seq``.
+finished format. An ``i_anchor_fail`` pulse gives a fatal pulse in every mode, so a FORMAT whose
+record cannot be written ends in the failed state, and the anchor makes the LOG_FATAL entry.
+While FORMAT runs, ``i_anchor_gen_done`` is not passed to ``mft_rebuild_seq``.
 
 Valid-count recount
 ~~~~~~~~~~~~~~~~~~~
