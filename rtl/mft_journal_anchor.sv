@@ -132,6 +132,11 @@ module mft_journal_anchor
   logic [PAGE_W-1:0] page_r;
   logic need_erase_r;
   logic [31:0] number_r;
+  logic [1:0] block_failed_r;
+  logic other_failed;
+  logic dead_r;
+
+  assign other_failed = block_failed_r[!block_index_r];
 
   // changes waiting for a record, and what the record in flight will confirm
   logic dirty_r;
@@ -179,6 +184,7 @@ module mft_journal_anchor
   logic   write_done;
   logic   erase_done;
   logic   erase_failed;
+  logic   record_failed;
   logic   blocks_done;
   logic   blocks_ok;
   logic   wl_last;
@@ -214,6 +220,7 @@ module mft_journal_anchor
       page_r <= '0;
       need_erase_r <= 1'b1;
       number_r <= '0;
+      block_failed_r <= '0;
       dirty_r <= 1'b0;
       gen_pending_r <= 1'b0;
       gen_in_record_r <= 1'b0;
@@ -226,7 +233,11 @@ module mft_journal_anchor
       case (state_r)
         AN_BLOCKS: begin
           if (blocks_done) begin
-            state_r <= blocks_ok ? AN_IDLE : AN_OFF;
+            state_r <= blocks_ok && blocks_marked != 2'b11 ? AN_IDLE : AN_OFF;
+            block_failed_r <= blocks_marked;
+            if (blocks_marked[block_index_r]) begin
+              block_index_r <= !block_index_r;
+            end
           end
         end
         AN_IDLE: begin
@@ -267,6 +278,13 @@ module mft_journal_anchor
           if (erase_done && !erase_failed) begin
             state_r <= AN_WRITE;
             need_erase_r <= 1'b0;
+          end else if (erase_done) begin
+            block_failed_r[block_index_r] <= 1'b1;
+            if (other_failed) begin
+              state_r <= AN_OFF;
+            end else begin
+              block_index_r <= !block_index_r;
+            end
           end
         end
         AN_WRITE: begin
@@ -287,10 +305,20 @@ module mft_journal_anchor
             handoff_r <= trunc_in_record_r;
             if (wl_last) begin
               page_r <= '0;
-              block_index_r <= !block_index_r;
+              block_index_r <= block_index_r ^ !other_failed;
               need_erase_r <= 1'b1;
             end else begin
               page_r <= page_r + PAGE_W'(PAGES_PER_WORDLINE);
+            end
+          end else if (record_failed) begin
+            block_failed_r[block_index_r] <= 1'b1;
+            page_r <= '0;
+            need_erase_r <= 1'b1;
+            if (other_failed) begin
+              state_r <= AN_OFF;
+            end else begin
+              state_r <= AN_ERASE;
+              block_index_r <= !block_index_r;
             end
           end
         end
@@ -331,6 +359,7 @@ module mft_journal_anchor
         page_r <= '0;
         need_erase_r <= 1'b1;
         number_r <= '0;
+        block_failed_r <= '0;
         dirty_r <= 1'b1;
         gen_pending_r <= 1'b1;
         trunc_pending_r <= 1'b0;
@@ -353,6 +382,7 @@ module mft_journal_anchor
             page_r <= '0;
             need_erase_r <= 1'b1;
             number_r <= i_load.number;
+            block_failed_r <= '0;
             dirty_r <= 1'b0;
             gen_pending_r <= 1'b0;
             trunc_pending_r <= 1'b0;
@@ -429,15 +459,26 @@ module mft_journal_anchor
   logic [ENTRY_BITS-1:0] entry_b;
   logic anchor_rd_valid;
   logic anchor_rd_rsp;
+  logic [1:0] blocks_marked;
 
   assign anchor_rd_valid = state_r == AN_BLOCKS && !blocks_sent_r;
   assign anchor_rd_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag == BLOCKS_RD_TAG;
   assign entry_a = i_mem_rd_rsp.data[ENTRY_BITS-1:0];
   assign entry_b = i_mem_rd_rsp.data[2*ENTRY_BITS-1:ENTRY_BITS];
   assign blocks_done = state_r == AN_BLOCKS && anchor_rd_rsp;
-  assign blocks_ok = i_mem_rd_rsp.resp == AXI_RESP_OKAY && entry_a[ENTRY_BITS-1:BLOCK_W] == '0 &&
-      entry_b[ENTRY_BITS-1:BLOCK_W] == '0;
-  assign o_fail = blocks_done && !blocks_ok;
+  assign blocks_ok = i_mem_rd_rsp.resp == AXI_RESP_OKAY && entry_a[ENTRY_BITS-2:BLOCK_W] == '0 &&
+      entry_b[ENTRY_BITS-2:BLOCK_W] == '0;
+  assign blocks_marked = {entry_b[ENTRY_BITS-1], entry_a[ENTRY_BITS-1]};
+  assign o_fail = blocks_done && (!blocks_ok || blocks_marked == 2'b11) || dead_r;
+
+  // both blocks failed, so no record can be written until the next FORMAT or load
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= 1'b0;
+    end else begin
+      dead_r <= (erase_done && erase_failed || record_failed) && other_failed;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -493,8 +534,6 @@ module mft_journal_anchor
   assign erase_done = state_r == AN_ERASE && anchor_done;
   assign erase_failed = i_done.status != CST_CLEAN && i_done.status != CST_CORRECTED;
 
-  // A failed erase of an anchor block is logged and tried again, because the other block holds
-  // the newest record and must not be touched.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       erase_sent_r <= 1'b0;
@@ -671,7 +710,8 @@ module mft_journal_anchor
           handle: anchor_handle_r,
           aux: record_ppa
       };
-  assign record_done = state_r == AN_PROGRAM && i_slot_done_valid;
+  assign record_done = state_r == AN_PROGRAM && i_slot_done_valid && !i_slot_done.failed;
+  assign record_failed = state_r == AN_PROGRAM && i_slot_done_valid && i_slot_done.failed;
 
   // truncation engine
   logic trunc_rd_valid;
@@ -748,13 +788,13 @@ module mft_journal_anchor
   logic anchor_log_valid;
   log_entry_t anchor_log;
 
-  assign anchor_log_valid = erase_done && erase_failed || blocks_done && !blocks_ok;
+  assign anchor_log_valid = erase_done && erase_failed || o_fail;
   assign anchor_log = '{
-          code: blocks_done ? LOG_FATAL : LOG_ERASE_FAIL,
+          code: o_fail ? LOG_FATAL : LOG_ERASE_FAIL,
           source: SRC_JOURNAL,
           info: '0,
           lba: '0,
-          ppa: blocks_done ? '0 : i_done.ppa
+          ppa: o_fail ? '0 : i_done.ppa
       };
 
   logic log_merge_valid;
@@ -813,5 +853,8 @@ module mft_journal_anchor
   a_anchor_erase_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       anchor_done |-> state_r == AN_ERASE && erase_sent_r);
+  a_block_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {AN_ERASE, AN_WRITE, AN_SLOT, AN_PROGRAM} |-> !block_failed_r[block_index_r]);
 
 endmodule

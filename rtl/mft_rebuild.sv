@@ -534,7 +534,7 @@ module mft_rebuild
       fatal_r <= 1'b0;
     end else begin
       o_format_done <= format_gen_done;
-      fatal_r <= (finish && end_error) || (anchor_wait_r && i_anchor_fail) || seq_fatal;
+      fatal_r <= (finish && end_error) || i_anchor_fail || seq_fatal;
     end
   end
 

@@ -101,7 +101,7 @@ A write answered other than OKAY builds the page again.
 Each anchor block has a failed flag, cleared by FORMAT and by rebuild's load and set by the remap
 read when the entry carries the grown bad mark. A failed erase (logged as ``LOG_ERASE_FAIL``) or a
 record completion marked failed sets the flag of its block. The record then keeps its lists and
-anchor number, moves to wordline 0 of the other block, erases it and builds the page again. When
+anchor number, moves to wordline 0 of the other block, erases it and programs the page again. When
 the block in use is full and the other block has failed, the same block is erased again. When
 both flags are set, the unit logs ``LOG_FATAL``, pulses ``o_fail`` and writes no record until the
 next FORMAT or load. Rebuild turns that pulse into the fatal state in every mode, so a FORMAT

@@ -160,6 +160,9 @@ module journal_anchor_tb;
   int ready_pct;
   int delay_max;
   int erase_fail_pct;
+  bit anchor_erase_fails[2];
+  bit anchor_program_fails[2];
+  bit anchor_fail_once;
 
   // DRAM: the block remap and the anchor page
   logic [AXI_DATA_W-1:0] dram[longint];
@@ -202,6 +205,8 @@ module journal_anchor_tb;
   // anchor blocks on NAND
   bit block_erased[2];
   int block_next_page[2];
+  bit block_failed[2];
+  int anchor_failures;
   int block_index_expected;
   bit erase_expected;
 
@@ -226,8 +231,10 @@ module journal_anchor_tb;
   int write_errors;
   int beats_since_slot;
   int errors_since_slot;
+  bit page_kept;
   stream_slot_t prog_q[$];
   longint prog_due_q[$];
+  bit prog_failed_q[$];
 
   // metadata stream model
   bit stream_on;
@@ -339,6 +346,7 @@ module journal_anchor_tb;
     p = ppa_t'(s.aux);
     if (p.channel != 0 || p.die != 0 || p.slot != 0) fail("anchor PPA");
     if (p.block != (p.plane == 0 ? BLOCK_A : BLOCK_B) || p.plane > 1) fail("anchor block");
+    if (block_failed[p.plane[0]]) fail("anchor programmed into a failed block");
     if (!block_erased[p.plane]) fail("anchor programmed into a block not erased");
     if (p.page != block_next_page[p.plane]) fail("anchor wordlines out of order");
     if (s.handle != HANDLE_BASE + JOURNAL_PAGE + ANCHOR_PAGE) fail("anchor handle");
@@ -383,10 +391,11 @@ module journal_anchor_tb;
             handle: prog_q[0].handle,
             aux: prog_q[0].aux,
             ppa: ppa_t'(prog_q[0].aux),
-            failed: 1'b0
+            failed: prog_failed_q[0]
         };
         void'(prog_q.pop_front());
         void'(prog_due_q.pop_front());
+        void'(prog_failed_q.pop_front());
       end
 
       done_valid <= 1'b0;
@@ -394,7 +403,12 @@ module journal_anchor_tb;
       foreach (job_due_q[i]) if (pick < 0 && job_due_q[i] <= cycle && chance(50)) pick = i;
       if (pick >= 0) begin
         bit failed;
-        failed = chance(erase_fail_pct);
+        if (job_q[pick].ctx[31]) begin
+          failed = anchor_erase_fails[job_q[pick].ppa.plane[0]] || anchor_fail_once;
+          anchor_fail_once = 1'b0;
+        end else begin
+          failed = chance(erase_fail_pct);
+        end
         done_valid <= 1'b1;
         done <= '{
             status: failed ? CST_ERASE_FAIL : CST_CLEAN,
@@ -406,6 +420,10 @@ module journal_anchor_tb;
         };
         if (job_q[pick].ctx[31]) begin
           if (!failed) block_erased[job_q[pick].ppa.plane] = 1'b1;
+          else begin
+            block_failed[job_q[pick].ppa.plane[0]] = 1'b1;
+            anchor_failures++;
+          end
         end else if (failed) begin
           for (int k = first_live; k < opened.size(); k++) begin
             if (opened[k] == int'(job_q[pick].ctx)) begin
@@ -496,9 +514,11 @@ module journal_anchor_tb;
         if (job.ctx[31]) begin
           if (job.ppa.channel != 0 || job.ppa.die != 0 || job.ppa.plane > 1) fail("anchor erase");
           if (job.ppa.block != (job.ppa.plane == 0 ? BLOCK_A : BLOCK_B)) fail("anchor erase block");
-          if (have_record && job.ppa.plane == record_plane) begin
+          // the block holding the newest record is erased only once the other block has failed
+          if (have_record && job.ppa.plane == record_plane && !block_failed[!job.ppa.plane[0]]) begin
             fail("erase of the block holding the newest record");
           end
+          if (block_failed[job.ppa.plane[0]]) fail("erase of a failed anchor block");
           block_erased[job.ppa.plane] = 1'b0;
           block_next_page[job.ppa.plane] = 0;
         end else begin
@@ -551,7 +571,9 @@ module journal_anchor_tb;
 
       if (slot_valid && slot_ready) begin
         // every page is written whole, once more after each build that met a failed write
-        if (errors_since_slot == 0 && beats_since_slot != 128) begin
+        // a record whose program failed goes again from the page already in DRAM
+        if (page_kept && beats_since_slot == 0) begin
+        end else if (errors_since_slot == 0 && beats_since_slot != 128) begin
           fail($sformatf("%0d anchor beats written for one record", beats_since_slot));
         end
         if (errors_since_slot != 0 && (beats_since_slot % 128 != 0 || beats_since_slot < 256)) begin
@@ -559,13 +581,25 @@ module journal_anchor_tb;
         end
         beats_since_slot  = 0;
         errors_since_slot = 0;
+        page_kept = 1'b0;
         decode_record(slot);
         slot_taken = 1'b1;
         prog_q.push_back(slot);
         prog_due_q.push_back(cycle + 3 + longint'($urandom % delay_max));
+        begin
+          ppa_t slot_ppa;
+          slot_ppa = ppa_t'(slot.aux);
+          prog_failed_q.push_back(anchor_program_fails[slot_ppa.plane[0]]);
+        end
       end
 
-      if (slot_done_valid) begin
+      if (slot_done_valid && slot_done.failed) begin
+        // a failed record confirms nothing and leaves its block for good
+        block_failed[slot_done.ppa.plane[0]] = 1'b1;
+        anchor_failures++;
+        slot_taken = 1'b0;
+        page_kept = 1'b1;
+      end else if (slot_done_valid) begin
         have_record = 1'b1;
         record_number = in_flight_number;
         record_chain = in_flight_chain;
@@ -656,9 +690,11 @@ module journal_anchor_tb;
     errors_since_slot = 0;
     prog_q.delete();
     prog_due_q.delete();
+    prog_failed_q.delete();
     erasing.delete();
     failure_q.delete();
     slot_taken = 1'b0;
+    page_kept = 1'b0;
   endtask
 
   task automatic do_reset();
@@ -688,6 +724,7 @@ module journal_anchor_tb;
     oldest_live = '0;
     waiting_name = 1'b0;
     format_generation = JGEN_W'(generation);
+    block_failed = '{1'b0, 1'b0};
     pending_gen = 1'b1;
     format_valid = 1'b1;
     @(negedge clk);
@@ -701,6 +738,13 @@ module journal_anchor_tb;
     if (records == 0 || record_chain.size() != 0 || record_gens.size() != 1 ||
         record_gen_pages[0] != 0)
       fail("the first record after FORMAT is not an empty chain with one generation at page 0");
+  endtask
+
+  task automatic wait_gen(input int limit);
+    longint deadline;
+    deadline = cycle + limit;
+    while (pending_gen && cycle < deadline) @(posedge clk);
+    if (pending_gen) fail("generation not recorded within its wait");
   endtask
 
   task automatic wait_cycles(input int n);
@@ -756,6 +800,10 @@ module journal_anchor_tb;
     ready_pct = 80;
     delay_max = 20;
     erase_fail_pct = 0;
+    anchor_erase_fails = '{1'b0, 1'b0};
+    anchor_program_fails = '{1'b0, 1'b0};
+    anchor_fail_once = 1'b0;
+    anchor_failures = 0;
     write_error_pct = 0;
     write_errors = 0;
     beats_since_slot = 0;
@@ -785,6 +833,7 @@ module journal_anchor_tb;
     ready_pct = 40;
     erase_fail_pct = 10;
     write_error_pct = 1;
+    anchor_fail_once = 1'b1;
     new_generation(6);
     wait_cycles(40000);
     new_generation(7);
@@ -833,6 +882,7 @@ module journal_anchor_tb;
         @(negedge clk);
       end
       load_valid = 1'b0;
+      block_failed = '{1'b0, 1'b0};
       opened.delete();
       failed_trunc.delete();
       foreach (keep[k]) opened.push_back(keep[k]);
@@ -866,13 +916,104 @@ module journal_anchor_tb;
     end
     remap[0] = 16'(BLOCK_A);
 
+    // FORMAT whose block A always fails its erase puts its record on block B
+    do_reset();
+    anchor_erase_fails[0] = 1'b1;
+    begin
+      int records_before;
+      int failures_before;
+      int erase_logs_before;
+      records_before = records;
+      failures_before = anchor_failures;
+      erase_logs_before = erase_logs;
+      start_format(10);
+      wait_gen(20000);
+      if (records != records_before + 1 || record_plane != 1)
+        fail("FORMAT record not on block B after block A failed its erase");
+      if (anchor_failures == failures_before || erase_logs == erase_logs_before)
+        fail("failed erase of block A not seen or not logged");
+    end
+    anchor_erase_fails[0] = 1'b0;
+
+    // FORMAT whose record fails its program on block A writes it again on block B
+    do_reset();
+    anchor_program_fails[0] = 1'b1;
+    begin
+      int records_before;
+      int failures_before;
+      records_before = records;
+      failures_before = anchor_failures;
+      start_format(11);
+      wait_gen(20000);
+      if (records != records_before + 1 || record_plane != 1)
+        fail("FORMAT record not on block B after its program failed on block A");
+      if (anchor_failures == failures_before) fail("failed program of block A not seen");
+    end
+    anchor_program_fails[0] = 1'b0;
+
+    // a block marked grown bad in the remap is never used, so the record goes to block B
+    do_reset();
+    remap[0] = 16'h8000 | 16'(BLOCK_A);
+    begin
+      int records_before;
+      records_before = records;
+      start_format(12);
+      wait_gen(20000);
+      if (records != records_before + 1 || record_plane != 1)
+        fail("FORMAT record not on block B with block A marked grown bad");
+    end
+    remap[0] = 16'(BLOCK_A);
+
+    // once block B fails its program, records go on in block A alone, which is erased again
+    // whenever it is full
+    do_reset();
+    anchor_program_fails[1] = 1'b1;
+    begin
+      int records_before;
+      int failures_before;
+      start_format(13);
+      wait_gen(20000);
+      records_before = records;
+      failures_before = anchor_failures;
+      first_superblock();
+      wait_cycles(40000);
+      stream_on = 1'b0;
+      wait_cycles(2000);
+      if (records < records_before + 8) fail("too few records with block B failed");
+      if (anchor_failures != failures_before + 1 || !block_failed[1])
+        fail("block B did not fail exactly once");
+    end
+    anchor_program_fails[1] = 1'b0;
+
+    // with block A failing its erase and block B its program, FORMAT ends with LOG_FATAL
+    do_reset();
+    anchor_erase_fails[0] = 1'b1;
+    anchor_program_fails[1] = 1'b1;
+    begin
+      int fails_before;
+      int fatal_before;
+      int gens_before;
+      fails_before = fails;
+      fatal_before = fatal_logs;
+      gens_before = gens_done;
+      start_format(14);
+      wait_cycles(5000);
+      if (fails != fails_before + 1 || fatal_logs != fatal_before + 1)
+        fail("both anchor blocks failed without one failure pulse and one LOG_FATAL");
+      if (gens_done != gens_before) fail("generation done with both anchor blocks failed");
+      if (job_q.size() != 0 || prog_q.size() != 0) fail("anchor work after both blocks failed");
+    end
+    anchor_erase_fails[0] = 1'b0;
+    anchor_program_fails[1] = 1'b0;
+
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached");
     if (truncations < 3) fail("too few truncations");
     if (failures == 0) fail("no truncation erase failed");
     if (retirements == 0) fail("no superblock was retired after a failed erase");
     if (write_errors == 0) fail("no anchor write failed");
     if (names < 5) fail("too few names");
-    if (gens_done != 4) fail("a generation start was not recorded");
+    if (gens_done != 8) fail("a generation start was not recorded");
+    if (anchor_failures < 5) fail("too few anchor block failures");
     if (named_upto != opened.size()) fail("an opened superblock was never named");
     $display("records %0d, names %0d, truncations %0d, failed %0d, retired %0d, generations %0d",
              records, names, truncations, failures, retirements, gens_done);
