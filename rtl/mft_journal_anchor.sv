@@ -302,7 +302,9 @@ module mft_journal_anchor
             state_r <= AN_NOTIFY;
             number_r <= number_r + 1'b1;
             named_end_r <= record_tail_r;
-            handoff_r <= trunc_in_record_r;
+            if (trunc_in_record_r) begin
+              handoff_r <= 1'b1;
+            end
             if (wl_last) begin
               page_r <= '0;
               block_index_r <= block_index_r ^ !other_failed;
@@ -853,6 +855,14 @@ module mft_journal_anchor
   a_anchor_erase_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       anchor_done |-> state_r == AN_ERASE && erase_sent_r);
+  a_handoff_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_done && trunc_in_record_r |-> !handoff_r);
+  a_handoff_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handoff_r && !trunc_engine_ready |=> handoff_r && $stable(
+      trunc_sb_r
+  ));
   a_block_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {AN_ERASE, AN_WRITE, AN_SLOT, AN_PROGRAM} |-> !block_failed_r[block_index_r]);

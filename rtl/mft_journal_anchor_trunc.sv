@@ -341,6 +341,11 @@ module mft_journal_anchor_trunc
   assign unused_inputs = ^{i_cfg, i_mem_rd_rsp.tag, i_done};
 
   // checks
+  a_sb_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sb_valid && !o_sb_ready |=> i_sb_valid && $stable(
+      i_sb
+  ));
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_push |-> beat_room);
   a_read_expected :

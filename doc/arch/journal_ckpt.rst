@@ -96,6 +96,7 @@ queue, all 128 beats, with the CRC-32C carried from beat to beat by a 256-bit st
 goes to placement as a stream slot of kind anchor with the PPA in ``aux``. Its completion confirms
 every change the record holds: each metadata superblock it added is announced on ``o_named_*``,
 a new generation on ``o_gen_done``, and a removed superblock is handed to the truncation engine.
+That hand-off is valid/ready and is held until the engine takes it.
 A write answered other than OKAY builds the page again.
 
 Each anchor block has a failed flag, cleared by FORMAT and by rebuild's load and set by the remap
