@@ -133,6 +133,7 @@ module mft_journal_anchor
   logic need_erase_r;
   logic [31:0] number_r;
   logic [1:0] block_failed_r;
+  logic [1:0] blocks_marked;
   logic other_failed;
   logic dead_r;
 
@@ -461,7 +462,6 @@ module mft_journal_anchor
   logic [ENTRY_BITS-1:0] entry_b;
   logic anchor_rd_valid;
   logic anchor_rd_rsp;
-  logic [1:0] blocks_marked;
 
   assign anchor_rd_valid = state_r == AN_BLOCKS && !blocks_sent_r;
   assign anchor_rd_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag == BLOCKS_RD_TAG;
