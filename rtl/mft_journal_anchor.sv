@@ -138,6 +138,12 @@ module mft_journal_anchor
   logic [PAGE_W-1:0] page_r;
   logic need_erase_r;
   logic [31:0] number_r;
+  logic [1:0] block_failed_r;
+  logic [1:0] blocks_marked;
+  logic other_failed;
+  logic dead_r;
+
+  assign other_failed = block_failed_r[!block_index_r];
 
   // changes waiting for a record, and what the record in flight will confirm
   logic dirty_r;
@@ -185,6 +191,7 @@ module mft_journal_anchor
   logic   write_done;
   logic   erase_done;
   logic   erase_failed;
+  logic   record_failed;
   logic   blocks_done;
   logic   blocks_ok;
   logic   wl_last;
@@ -230,6 +237,7 @@ module mft_journal_anchor
       page_r <= '0;
       need_erase_r <= 1'b1;
       number_r <= '0;
+      block_failed_r <= '0;
       dirty_r <= 1'b0;
       gen_pending_r <= 1'b0;
       gen_in_record_r <= 1'b0;
@@ -242,7 +250,11 @@ module mft_journal_anchor
       case (state_r)
         AN_BLOCKS: begin
           if (blocks_done) begin
-            state_r <= blocks_ok ? AN_IDLE : AN_OFF;
+            state_r <= blocks_ok && blocks_marked != 2'b11 ? AN_IDLE : AN_OFF;
+            block_failed_r <= blocks_marked;
+            if (blocks_marked[block_index_r]) begin
+              block_index_r <= !block_index_r;
+            end
           end
         end
         AN_IDLE: begin
@@ -289,6 +301,13 @@ module mft_journal_anchor
           if (erase_done && !erase_failed) begin
             state_r <= AN_WRITE;
             need_erase_r <= 1'b0;
+          end else if (erase_done) begin
+            block_failed_r[block_index_r] <= 1'b1;
+            if (other_failed) begin
+              state_r <= AN_OFF;
+            end else begin
+              block_index_r <= !block_index_r;
+            end
           end
         end
         AN_WRITE: begin
@@ -306,13 +325,25 @@ module mft_journal_anchor
             state_r <= AN_NOTIFY;
             number_r <= number_r + 1'b1;
             named_end_r <= record_tail_r;
-            handoff_r <= trunc_in_record_r;
+            if (trunc_in_record_r) begin
+              handoff_r <= 1'b1;
+            end
             if (wl_last) begin
               page_r <= '0;
-              block_index_r <= !block_index_r;
+              block_index_r <= block_index_r ^ !other_failed;
               need_erase_r <= 1'b1;
             end else begin
               page_r <= page_r + PAGE_W'(PAGES_PER_WORDLINE);
+            end
+          end else if (record_failed) begin
+            block_failed_r[block_index_r] <= 1'b1;
+            page_r <= '0;
+            need_erase_r <= 1'b1;
+            if (other_failed) begin
+              state_r <= AN_OFF;
+            end else begin
+              state_r <= AN_ERASE;
+              block_index_r <= !block_index_r;
             end
           end
         end
@@ -353,6 +384,7 @@ module mft_journal_anchor
         page_r <= '0;
         need_erase_r <= 1'b1;
         number_r <= '0;
+        block_failed_r <= '0;
         dirty_r <= 1'b1;
         gen_pending_r <= 1'b1;
         trunc_pending_r <= 1'b0;
@@ -375,6 +407,7 @@ module mft_journal_anchor
             page_r <= '0;
             need_erase_r <= 1'b1;
             number_r <= i_load.number;
+            block_failed_r <= '0;
             dirty_r <= 1'b0;
             gen_pending_r <= 1'b0;
             trunc_pending_r <= 1'b0;
@@ -646,9 +679,19 @@ module mft_journal_anchor
   assign entry_b = i_mem_rd_rsp.data[2*ENTRY_BITS-1:ENTRY_BITS];
   assign blocks_done = state_r == AN_BLOCKS && anchor_rd_rsp;
   assign row_rd_rsp = i_mem_rd_rsp_valid && i_mem_rd_rsp.tag == ROW_RD_TAG;
-  assign blocks_ok = i_mem_rd_rsp.resp == AXI_RESP_OKAY && entry_a[ENTRY_BITS-1:BLOCK_W] == '0 &&
-      entry_b[ENTRY_BITS-1:BLOCK_W] == '0;
-  assign o_fail = blocks_done && !blocks_ok || gen_refused;
+  assign blocks_ok = i_mem_rd_rsp.resp == AXI_RESP_OKAY && entry_a[ENTRY_BITS-2:BLOCK_W] == '0 &&
+      entry_b[ENTRY_BITS-2:BLOCK_W] == '0;
+  assign blocks_marked = {entry_b[ENTRY_BITS-1], entry_a[ENTRY_BITS-1]};
+  assign o_fail = blocks_done && (!blocks_ok || blocks_marked == 2'b11) || dead_r || gen_refused;
+
+  // both blocks failed, so no record can be written until the next FORMAT or load
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dead_r <= 1'b0;
+    end else begin
+      dead_r <= (erase_done && erase_failed || record_failed) && other_failed;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -704,8 +747,6 @@ module mft_journal_anchor
   assign erase_done = state_r == AN_ERASE && anchor_done;
   assign erase_failed = i_done.status != CST_CLEAN && i_done.status != CST_CORRECTED;
 
-  // A failed erase of an anchor block is logged and tried again, because the other block holds
-  // the newest record and must not be touched.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       erase_sent_r <= 1'b0;
@@ -929,7 +970,8 @@ module mft_journal_anchor
           handle: anchor_handle_r,
           aux: record_ppa
       };
-  assign record_done = state_r == AN_PROGRAM && i_slot_done_valid;
+  assign record_done = state_r == AN_PROGRAM && i_slot_done_valid && !i_slot_done.failed;
+  assign record_failed = state_r == AN_PROGRAM && i_slot_done_valid && i_slot_done.failed;
 
   // truncation engine
   logic trunc_rd_valid;
@@ -1007,13 +1049,13 @@ module mft_journal_anchor
   logic anchor_log_valid;
   log_entry_t anchor_log;
 
-  assign anchor_log_valid = erase_done && erase_failed || blocks_done && !blocks_ok || gen_refused;
+  assign anchor_log_valid = erase_done && erase_failed || o_fail;
   assign anchor_log = '{
-          code: blocks_done || gen_refused ? LOG_FATAL : LOG_ERASE_FAIL,
+          code: o_fail ? LOG_FATAL : LOG_ERASE_FAIL,
           source: SRC_JOURNAL,
           info: '0,
           lba: '0,
-          ppa: blocks_done || gen_refused ? '0 : i_done.ppa
+          ppa: o_fail ? '0 : i_done.ppa
       };
 
   logic log_merge_valid;
@@ -1078,5 +1120,16 @@ module mft_journal_anchor
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(trunc_ok && list_wr_en));
   a_row_before_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_busy_r |-> state_r == AN_IDLE);
+  a_handoff_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_done && trunc_in_record_r |-> !handoff_r);
+  a_handoff_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      handoff_r && !trunc_engine_ready |=> handoff_r && $stable(
+      trunc_sb_r
+  ));
+  a_block_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {AN_ERASE, AN_WRITE, AN_SLOT, AN_PROGRAM} |-> !block_failed_r[block_index_r]);
 
 endmodule

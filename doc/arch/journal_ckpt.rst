@@ -108,8 +108,17 @@ gathers its eight entries from the list RAM, one a cycle. Once every write has i
 goes to placement as a stream slot of kind anchor with the PPA in ``aux``. Its completion confirms
 every change the record holds: each metadata superblock it added is announced on ``o_named_*``,
 a new generation on ``o_gen_done``, and a removed superblock is handed to the truncation engine.
-A write answered other than OKAY builds the page again. A failed erase of an anchor block is
-logged and tried again, because the other block holds the newest record.
+That hand-off is valid/ready and is held until the engine takes it.
+A write answered other than OKAY builds the page again.
+
+Each anchor block has a failed flag, cleared by FORMAT and by rebuild's load and set by the remap
+read when the entry carries the grown bad mark. A failed erase (logged as ``LOG_ERASE_FAIL``) or a
+record completion marked failed sets the flag of its block. The record then keeps its lists and
+anchor number, moves to wordline 0 of the other block, erases it and programs the page again. When
+the block in use is full and the other block has failed, the same block is erased again. When
+both flags are set, the unit logs ``LOG_FATAL``, pulses ``o_fail`` and writes no record until the
+next FORMAT or load. Rebuild turns that pulse into the fatal state in every mode, so a FORMAT
+waiting for its record ends there.
 
 Truncation follows where metadata pages land. Each chain entry keeps a stamp, which every
 completion of a journal or checkpoint page sets to the open page number plus one (at least the
@@ -155,8 +164,8 @@ The next superblock is taken only once the queue is empty.
    * - ``o_fail``
      - out
      - Pulse when the remap read of the anchor blocks is answered other than OKAY or does not name
-       both blocks, or when a new generation finds the generation list full. The unit logs
-       LOG_FATAL and writes no record until the next FORMAT or load.
+       both blocks, when both blocks have failed, or when a new generation finds the generation
+       list full. The unit logs LOG_FATAL and writes no record until the next FORMAT or load.
    * - ``i_gen_*``, ``o_gen_done``
      - in, out
      - A new generation (number, first page), valid/ready, and a pulse once a record holds it
@@ -192,7 +201,7 @@ The next superblock is taken only once the queue is empty.
        valid/ready
    * - ``o_log_*``
      - out
-     - ``LOG_ERASE_FAIL`` and ``LOG_FATAL`` (anchor blocks not named by the remap)
+     - ``LOG_ERASE_FAIL`` and ``LOG_FATAL`` (anchor blocks not named by the remap or both failed)
 
 Anchor groups in placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -533,7 +542,9 @@ Verification
        no anchor block (failure pulse and LOG_FATAL, no erase and no record), the replaced-plane
        list against the remap rows of the chain (also after a load), an open held at the list
        limit and at 64 chain places until truncation makes room, a generation that replaces the
-       newest, and a 65th live generation refused
+       newest, a 65th live generation refused, failed anchor erases and programs (the record
+       again on the other block with the same number, no confirmation of a failed record) and
+       both blocks failed (failure pulse and LOG_FATAL)
    * - ``place_anchor``
      - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
        OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is
@@ -574,8 +585,7 @@ Limits
 ~~~~~~
 
 The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
-pages are kept for up to two rounds where one would do. An anchor group whose program fails is not
-yet handed back by the error handler, so the anchor waits for it.
+pages are kept for up to two rounds where one would do.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back
 whole) leave whichever was written last in the index. The segment load keeps only the four newest
