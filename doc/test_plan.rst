@@ -283,7 +283,9 @@ names.
      - The first collector ERASE after warm-up fails, with every other erase held until its
        completion. Expects ``LOG_ERASE_FAIL`` with the block's PPA, the remap entry in DRAM naming
        a free good spare of the plane (or ``0xFFFF`` without one), a program of that spare within
-       1,500,000 cycles of overwrites, and the quiet-point checks.
+       1,500,000 cycles of overwrites, and the quiet-point checks. An erase that was already in
+       the array on another die fails with it, and its log entry and remap entry are checked the
+       same way.
    * - ``top_default_err_erase``
      - ``err_erase_format``
      - The same with the first ERASE of FORMAT. FORMAT must end ready, and a fill and overwrites
