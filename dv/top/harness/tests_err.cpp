@@ -106,14 +106,17 @@ struct PlaneWatch {
   }
 };
 
-// One ERASE fails: the first accepted once armed, at a point where no other erase is in flight.
-// Every later erase waits in its die queue until the failed one has completed.
+// One ERASE fails: the first accepted once armed. Every later erase waits in its die queue until
+// the failed one has completed. An erase already in the array on another die fails as well,
+// because the NAND model's erase fault is not tied to a job, so its log entry is expected and its
+// spare is checked like the target's.
 struct EraseFault {
   bool armed = false, done = false;
   uint64_t target = 0;
   uint32_t ppa = 0;
   unsigned sb = 0xFFFF;
   std::set<uint64_t> outstanding;
+  std::vector<std::pair<uint32_t, unsigned>> others;  // ppa and superblock of each other failure
 
   void install(Bench& b) {
     b.nand->on_accept = [this, &b](const Nand::Job& job) {
@@ -133,6 +136,11 @@ struct EraseFault {
         armed = false;
         done = true;
         b.nand->p_erase_fail = 0;
+      } else if (job.op == NOP_ERASE && job.cpl.status == CST_ERASE_FAIL) {
+        uint32_t other = job.ops[0].ppa;
+        others.push_back({other, b.model->superblock_of(Ppa::from(other))});
+        b.model->expected_log.push_back(Model::LogEntry{LOG_ERASE_FAIL, 0, other});
+        ++b.model->log_total;
       }
     };
     b.nand->hold_start = [this](const Nand::Job& job) {
@@ -413,6 +421,7 @@ void test_err_erase_gc(Bench& b) {
   wait_idle(b);
   b.run(20000);
   uint16_t spare = check_spare(b, failed, sb);
+  for (auto& other : fault.others) check_spare(b, Ppa::from(other.first), other.second);
   b.nand->on_accept = nullptr;
   b.nand->on_complete = nullptr;
   b.nand->hold_start = nullptr;
@@ -444,6 +453,7 @@ void test_err_erase_format(Bench& b) {
   b.model->expected_log.push_back(Model::LogEntry{LOG_ERASE_FAIL, 0, fault.ppa});
   ++b.model->log_total;
   uint16_t spare = check_spare(b, failed, sb);
+  for (auto& other : fault.others) check_spare(b, Ppa::from(other.first), other.second);
   b.nand->on_accept = nullptr;
   b.nand->on_complete = nullptr;
   b.nand->hold_start = nullptr;
