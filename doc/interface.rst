@@ -1096,7 +1096,9 @@ reset value on reset.
      - GC_START
      - RW
      - 8
-     - 10:0 free superblocks below which garbage collection runs
+     - 10:0 free superblocks below which garbage collection runs. Above ``RESERVE`` and with no
+       host write placed since the previous policy victim was taken, a victim that frees fewer
+       than 192 slots (capacity minus valid count) is not collected
    * - 0x088
      - RESERVE
      - RW

@@ -14,7 +14,19 @@ Victims
 The policy context starts a victim while the block is running, the free count is below
 ``GC_START`` and it has no victim in progress. It asks the block manager for ``VR_POLICY``. A
 response with ``found`` 0 means no closed data superblock exists, and the context asks again
-after 256 cycles. The maintenance context takes one request from ``i_maint`` at a time and asks
+after 256 cycles.
+
+A policy victim must also free at least four groups of slots (``4 SLOTS_PER_GROUP``, 192),
+counted as its capacity minus its valid count, unless a host write was placed since the
+previous policy victim was taken or the free count is at or below ``RESERVE``. A victim that
+frees less is given back with ``SBC_RELEASE``, and the context asks again after 256 cycles. Its
+collection would cost about as much as it frees, because the last relocation group of a victim
+is padded and its barrier and the naming of relocation superblocks each take a metadata group.
+Without this rule, a host that stops with the free count below ``GC_START`` leaves the collector
+moving nearly full superblocks from one relocation superblock to the next without end, since
+the superblocks that the streams and the journal hold can keep the pool from ever reaching
+``GC_START``. A host write, or a free count at the reserve where host writes wait, lifts the
+rule, so collection never waits for a host that waits for it. The maintenance context takes one request from ``i_maint`` at a time and asks
 for ``VR_NAMED`` with its superblock. A request for a superblock that is not closed is answered
 with ``found`` 0 and the maintenance request is dropped.
 
