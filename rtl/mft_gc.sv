@@ -168,6 +168,7 @@ module mft_gc
         .i_cfg          (i_cfg),
         .i_running      (i_running),
         .i_free_count   (i_free_count),
+        .i_host_placed  (i_host_placed),
         .i_recount_busy (i_recount_busy),
         .i_durable_slow (i_durable_slow),
         .i_maint_valid  (i_maint_valid),

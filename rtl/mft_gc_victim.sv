@@ -11,6 +11,7 @@ module mft_gc_victim
     input logic     [SB_W:0] i_free_count,
     input logic              i_recount_busy,
     input seq_t              i_durable_slow,
+    input logic              i_host_placed,
 
     // maintenance requests, maintenance context only
     input  logic       i_maint_valid,
@@ -69,6 +70,7 @@ module mft_gc_victim
   localparam int unsigned RETRY = 256;
   localparam int unsigned RETRY_W = $clog2(RETRY);
   localparam int unsigned ERASE_W = 10;
+  localparam int unsigned LEAST_GAIN = 4 * SLOTS_PER_GROUP;
 
   typedef enum logic [4:0] {
     V_IDLE,
@@ -94,7 +96,9 @@ module mft_gc_victim
     V_ERASE_START,
     V_ERASE,
     V_FINISH,
-    V_FINISH_WAIT
+    V_FINISH_WAIT,
+    V_RELEASE,
+    V_RELEASE_WAIT
   } victim_state_e;
 
   victim_state_e state_r;
@@ -106,6 +110,8 @@ module mft_gc_victim
   logic [ERASE_W-1:0] erases_r;
   logic host_victim;
   logic want;
+  logic host_seen_r;
+  logic low_gain;
 
   assign host_victim = victim_r.stream == STREAM_HOT || victim_r.stream == STREAM_COLD;
 
@@ -113,9 +119,16 @@ module mft_gc_victim
   if (CONTEXT == 1'(CTX_POLICY)) begin : g_policy
     assign want = i_running && retry_r == '0 && i_free_count < i_cfg.gc_start;
     assign o_maint_ready = 1'b0;
+
+    // with the host idle, a victim that frees less than its relocation pad and metadata groups
+    // cost is given back, since moving it can keep the pool below GC_START for good
+    assign low_gain = !host_seen_r && i_free_count > i_cfg.reserve &&
+        (i_vrsp.valid >= i_vrsp.capacity ||
+        i_vrsp.capacity - i_vrsp.valid < slots_t'(LEAST_GAIN));
   end else begin : g_maint
     assign want = i_running && i_maint_valid;
     assign o_maint_ready = state_r == V_IDLE && want;
+    assign low_gain = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -142,7 +155,9 @@ module mft_gc_victim
         end
         V_ASK_WAIT: begin
           if (i_vrsp_valid) begin
-            if (i_vrsp.found) begin
+            if (i_vrsp.found && low_gain) begin
+              state_r <= V_RELEASE;
+            end else if (i_vrsp.found) begin
               state_r <= V_ELIGIBLE;
             end else begin
               state_r <= V_IDLE;
@@ -256,6 +271,17 @@ module mft_gc_victim
             state_r <= V_IDLE;
           end
         end
+        V_RELEASE: begin
+          if (i_cmd_ready) begin
+            state_r <= V_RELEASE_WAIT;
+          end
+        end
+        V_RELEASE_WAIT: begin
+          if (i_cmd_rsp_valid) begin
+            state_r <= V_IDLE;
+            retry_r <= RETRY_W'(RETRY - 1);
+          end
+        end
         default: state_r <= V_IDLE;
       endcase
 
@@ -271,6 +297,15 @@ module mft_gc_victim
     end
     if (state_r == V_ASK_WAIT && i_vrsp_valid) begin
       victim_r <= i_vrsp;
+    end
+  end
+
+  // host writes since the last policy victim
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_seen_r <= 1'b0;
+    end else begin
+      host_seen_r <= i_host_placed || (host_seen_r && !o_taken);
     end
   end
 
@@ -307,6 +342,10 @@ module mft_gc_victim
         o_cmd_valid = 1'b1;
         o_cmd.op = failed_r ? SBC_RETIRE : SBC_ERASED;
       end
+      V_RELEASE: begin
+        o_cmd_valid = 1'b1;
+        o_cmd.op = SBC_RELEASE;
+      end
       default: ;
     endcase
   end
@@ -320,12 +359,12 @@ module mft_gc_victim
   assign o_seal = state_r == V_SEAL;
   assign o_log_valid = state_r == V_PARK_LOG;
 
-  assign o_taken = state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found;
+  assign o_taken = state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found && !low_gain;
   assign o_victim = victim_r;
-  assign o_active = state_r > V_ASK_WAIT;
+  assign o_active = state_r > V_ASK_WAIT && state_r < V_RELEASE;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp};
+  assign unused_inputs = ^{i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp, host_seen_r};
 
   // checks
   a_vrsp_expected :
@@ -333,7 +372,11 @@ module mft_gc_victim
   a_cmd_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> state_r == V_COUNT_WAIT || state_r == V_PARK_WAIT ||
-      state_r == V_ERASING_WAIT || state_r == V_FINISH_WAIT);
+      state_r == V_ERASING_WAIT || state_r == V_FINISH_WAIT || state_r == V_RELEASE_WAIT);
+  a_no_release_at_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found && i_free_count <= i_cfg.reserve
+      |=> state_r == V_ELIGIBLE);
   a_cmd_rsp_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> i_cmd_rsp.sb == victim_r.sb);

@@ -414,6 +414,9 @@ module gc_tb;
   sb_t blk_sb_r;
   die_id_t blk_die_r;
   int policy_active_sb;
+  bit host_since_policy;
+  bit policy_low_gain;
+  int policy_active_index;
   longint zero_read_cycle[int];
   longint last_flip;
   longint last_drained_after_flip;
@@ -557,7 +560,11 @@ module gc_tb;
             state_of[victim_sb[v]] = 1;
             if (victim_req_r.kind == VR_POLICY) begin
               policy_active_sb = victim_sb[v];
-              pace_clear = 1'b1;
+              policy_active_index = v;
+              policy_low_gain = !host_since_policy && longint'(free_count) > RESERVE &&
+                  longint'(r.capacity) - longint'(r.valid) < 192;
+              if (!policy_low_gain) host_since_policy = 1'b0;
+              pace_clear = !policy_low_gain;
               pace_valid = r.valid;
               pace_capacity = r.capacity;
             end
@@ -647,6 +654,13 @@ module gc_tb;
               state_of[sb] = 4;
               victims_done++;
               if (sb == policy_active_sb) policy_active_sb = -1;
+            end
+            SBC_RELEASE: begin
+              if (sb != policy_active_sb || !policy_low_gain)
+                fail($sformatf("sb %0d released although it frees enough or is no policy victim", sb));
+              state_of[sb] = 0;
+              policy_next = policy_active_index;
+              policy_active_sb = -1;
             end
             default: fail($sformatf("unexpected command %0d", cmd_r.op));
           endcase
@@ -1093,6 +1107,7 @@ module gc_tb;
 
       // host writes and pacing, the counter cleared in the cycle the collector sees the victim
       if (host_placed) pace_delta += pace_valid;
+      if (host_placed) host_since_policy = 1'b1;
       if (victim_rsp_valid && pace_clear) begin
         pace_counter = 0;
         pace_clear   = 1'b0;
@@ -1235,6 +1250,9 @@ module gc_tb;
     log_ready = 1'b0;
     policy_next = 0;
     policy_active_sb = -1;
+    policy_active_index = 0;
+    host_since_policy = 1'b0;
+    policy_low_gain = 1'b0;
     answered_req_time = 0;
     last_flip = 0;
     last_drained_after_flip = 0;
