@@ -330,7 +330,10 @@ at the end, that every LBA live in a victim maps to its copy, to POISON where it
 to the host's value. Summary reads of every victim must have been in flight on at least two dies
 at once, relocation reads of every policy victim too, and relocation reads on all four dies at
 once at least once in the run. The pacing hold must equal the model's window test
-whenever that has held still for 20 cycles.
+whenever that has held still for 20 cycles. A victim given back with ``SBC_RELEASE`` must be the
+policy victim of that moment and meet the model's own test of the give-back rule, and it is
+offered again later. The rule itself is covered at the top level by ``wear_level`` and
+``err_random``, whose quiet points follow a FLUSH with the free count below ``GC_START``.
 
 Ports
 ~~~~~
