@@ -19,7 +19,8 @@ after 256 cycles.
 A policy victim must also free at least four groups of slots (``4 SLOTS_PER_GROUP``, 192),
 counted as its capacity minus its valid count, unless a host write was placed since the
 previous policy victim was taken or the free count is at or below ``RESERVE``. A victim that
-frees less is given back with ``SBC_RELEASE``, and the context asks again after 256 cycles. Its
+frees less is given back with ``SBC_RELEASE``, and the context asks again only once a host write
+is placed or the free count falls to ``RESERVE``, so an idle drive shows no victim state. Its
 collection would cost about as much as it frees, because the last relocation group of a victim
 is padded and its barrier and the naming of relocation superblocks each take a metadata group.
 Without this rule, a host that stops with the free count below ``GC_START`` leaves the collector
