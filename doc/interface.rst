@@ -1150,8 +1150,9 @@ reset value on reset.
      - GC_START
      - RW
      - 8
-     - 10:0 free superblocks below which garbage collection runs. Above ``RESERVE`` a victim
-       that frees fewer than 48 slots is not collected.
+     - 10:0 free superblocks below which garbage collection runs. Above ``RESERVE`` a policy
+       victim that frees fewer than 48 slots (capacity minus valid count), or fewer than 192 with
+       no host write placed since the previous policy victim was taken, is not collected
    * - 0x088
      - RESERVE
      - RW

@@ -11,6 +11,7 @@ module mft_gc_victim
     input logic     [SB_W:0] i_free_count,
     input logic              i_recount_busy,
     input seq_t              i_durable_slow,
+    input logic              i_host_placed,
 
     // maintenance requests, maintenance context only
     input  logic       i_maint_valid,
@@ -69,6 +70,8 @@ module mft_gc_victim
   localparam int unsigned RETRY = 256;
   localparam int unsigned RETRY_W = $clog2(RETRY);
   localparam int unsigned ERASE_W = 10;
+  localparam int unsigned LEAST_GAIN = SLOTS_PER_GROUP;
+  localparam int unsigned LEAST_GAIN_IDLE = 4 * SLOTS_PER_GROUP;
 
   typedef enum logic [4:0] {
     V_IDLE,
@@ -107,23 +110,30 @@ module mft_gc_victim
   logic failed_r;
   logic [ERASE_W-1:0] erases_r;
   logic host_victim;
-  logic small_gain;
   logic want;
+  logic host_seen_r;
+  logic gave_back_r;
+  logic low_gain;
+  slots_t least_gain;
 
   assign host_victim = victim_r.stream == STREAM_HOT || victim_r.stream == STREAM_COLD;
 
-  // Above the reserve a policy victim must free a group, since the pad that seals its last
-  // relocation group can take as many slots as it frees.
-  assign small_gain = CONTEXT == 1'(CTX_POLICY) && i_free_count > i_cfg.reserve &&
-      {1'b0, victim_r.valid} + ($bits(slots_t) + 1)'(SLOTS_PER_GROUP) > {1'b0, victim_r.capacity};
-
   // the policy context starts below GC_START, the maintenance context on a request
   if (CONTEXT == 1'(CTX_POLICY)) begin : g_policy
-    assign want = i_running && retry_r == '0 && i_free_count < i_cfg.gc_start;
+    assign want = i_running && retry_r == '0 && i_free_count < i_cfg.gc_start && !gave_back_r;
     assign o_maint_ready = 1'b0;
+
+    // Above the reserve a victim must free a group, because the pad of its last relocation
+    // group can take as many slots, and with the host idle four groups, because its barrier and
+    // naming cost metadata groups too. Otherwise moving it can keep the pool below GC_START.
+    assign least_gain = host_seen_r ? slots_t'(LEAST_GAIN) : slots_t'(LEAST_GAIN_IDLE);
+    assign low_gain = i_free_count > i_cfg.reserve &&
+        (i_vrsp.valid >= i_vrsp.capacity || i_vrsp.capacity - i_vrsp.valid < least_gain);
   end else begin : g_maint
     assign want = i_running && i_maint_valid;
     assign o_maint_ready = state_r == V_IDLE && want;
+    assign least_gain = '0;
+    assign low_gain = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -150,7 +160,9 @@ module mft_gc_victim
         end
         V_ASK_WAIT: begin
           if (i_vrsp_valid) begin
-            if (i_vrsp.found) begin
+            if (i_vrsp.found && low_gain) begin
+              state_r <= V_RELEASE;
+            end else if (i_vrsp.found) begin
               state_r <= V_ELIGIBLE;
             end else begin
               state_r <= V_IDLE;
@@ -159,9 +171,7 @@ module mft_gc_victim
           end
         end
         V_ELIGIBLE: begin
-          if (small_gain) begin
-            state_r <= V_RELEASE;
-          end else if (host_victim) begin
+          if (host_victim) begin
             if (victim_r.close_stamp <= i_durable_slow) begin
               state_r <= V_SCAN_START;
             end
@@ -295,6 +305,21 @@ module mft_gc_victim
     end
   end
 
+  // host writes since the last policy victim, and the wait after a give-back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_seen_r <= 1'b0;
+      gave_back_r <= 1'b0;
+    end else begin
+      host_seen_r <= i_host_placed || (host_seen_r && !o_taken);
+      if (i_host_placed || i_free_count <= i_cfg.reserve) begin
+        gave_back_r <= 1'b0;
+      end else if (state_r == V_RELEASE_WAIT && i_cmd_rsp_valid) begin
+        gave_back_r <= 1'b1;
+      end
+    end
+  end
+
   // erases in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,12 +370,12 @@ module mft_gc_victim
   assign o_seal = state_r == V_SEAL;
   assign o_log_valid = state_r == V_PARK_LOG;
 
-  assign o_taken = state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found;
+  assign o_taken = state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found && !low_gain;
   assign o_victim = victim_r;
-  assign o_active = state_r > V_ASK_WAIT;
+  assign o_active = state_r > V_ASK_WAIT && state_r < V_RELEASE;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp};
+  assign unused_inputs = ^{i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp, host_seen_r, gave_back_r};
 
   // checks
   a_vrsp_expected :
@@ -359,6 +384,10 @@ module mft_gc_victim
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> state_r == V_COUNT_WAIT || state_r == V_PARK_WAIT ||
       state_r == V_ERASING_WAIT || state_r == V_FINISH_WAIT || state_r == V_RELEASE_WAIT);
+  a_no_release_at_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found && i_free_count <= i_cfg.reserve
+      |=> state_r == V_ELIGIBLE);
   a_cmd_rsp_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> i_cmd_rsp.sb == victim_r.sb);

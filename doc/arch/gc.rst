@@ -16,14 +16,22 @@ The policy context starts a victim while the block is running, the free count is
 response with ``found`` 0 means no closed data superblock exists, and the context asks again
 after 256 cycles.
 
-While the free count is above ``RESERVE``, a policy victim must free at least one group of
-slots (``capacity - valid`` of 48 or more). A victim that frees fewer is given back with
-``SBC_RELEASE`` and the context asks again after 256 cycles. Its relocation would end with a
-padded relocation group that can take as many slots as it frees, so once every closed
-superblock is that full the collector pauses below ``GC_START`` instead of moving the same data
-round without end. This happens when ``GC_START`` is more than the free pool can reach, for
-example because metadata superblocks of the journal are live. At or below ``RESERVE`` every
-victim is collected, since the host can only place into a superblock that collection frees. The maintenance context takes one request from ``i_maint`` at a time and asks
+While the free count is above ``RESERVE``, a policy victim must free at least a minimum number of slots,
+counted as its capacity minus its valid count: one group (``SLOTS_PER_GROUP``, 48) when a host
+write was placed since the previous policy victim was taken, and four groups (192) when none
+was. A victim that frees less is given back with ``SBC_RELEASE``. The context then asks again
+after 256 cycles, and only once a host write has been placed or the free count has fallen to
+``RESERVE``, so an idle drive shows no victim state.
+
+The rule keeps the collector from moving the same data round without end when ``GC_START`` is
+more than the free pool can reach, for example because the streams hold their current and next
+superblocks and metadata superblocks of the journal are live. A victim's last relocation group
+is padded and can take as many slots as a nearly full victim frees, and with the host idle its
+barrier and the naming of relocation superblocks each take a metadata group as well. At or
+below ``RESERVE`` every victim is collected, because host writes wait there for a superblock
+that only collection frees, so collection never waits for a host that waits for it.
+
+The maintenance context takes one request from ``i_maint`` at a time and asks
 for ``VR_NAMED`` with its superblock. A request for a superblock that is not closed is answered
 with ``found`` 0 and the maintenance request is dropped.
 
@@ -327,7 +335,10 @@ at the end, that every LBA live in a victim maps to its copy, to POISON where it
 to the host's value. Summary reads of every victim must have been in flight on at least two dies
 at once, relocation reads of every policy victim too, and relocation reads on all four dies at
 once at least once in the run. The pacing hold must equal the model's window test
-whenever that has held still for 20 cycles.
+whenever that has held still for 20 cycles. A victim given back with ``SBC_RELEASE`` must be the
+policy victim of that moment and meet the model's own test of the give-back rule, and it is
+offered again later. The rule itself is covered at the top level by ``wear_level`` and
+``err_random``, whose quiet points follow a FLUSH with the free count below ``GC_START``.
 
 Ports
 ~~~~~

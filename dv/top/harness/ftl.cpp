@@ -213,8 +213,10 @@ bool FtlModel::claim() {
   int sb = pick_victim();
   if (sb < 0) return false;
   Superblock& v = sbs_[unsigned(sb)];
-  // above the reserve a victim must free at least one relocation group
-  if (free_.size() > set_.reserve && uint64_t(v.valid) + 4 * 3 * SLOTS_PER_PAGE > v.capacity) return false;
+  // above the reserve a victim must free one group, or four with no host write since the last
+  uint64_t least = (host_seen_ ? 1 : 4) * 4 * 3 * SLOTS_PER_PAGE;
+  if (free_.size() > set_.reserve && uint64_t(v.valid) + least > v.capacity) return false;
+  host_seen_ = false;
   v.state = SbState::VICTIM;
   victim_ = Victim{};
   victim_.sb = sb;
@@ -274,6 +276,7 @@ void FtlModel::write(uint32_t lba) {
   unmap(lba);
   place(stream, lba);
   ++host_slots;
+  host_seen_ = true;
   if (victim_.sb >= 0) victim_.counter += victim_.valid;
 }
 

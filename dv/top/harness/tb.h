@@ -598,6 +598,7 @@ class FtlModel {
   Stream streams_[3];
   std::vector<uint64_t> location_;
   uint64_t head_ = 1;
+  bool host_seen_ = false;
 
   unsigned planes(unsigned sb, unsigned order) const;
   bool allocate(unsigned stream, int& into);
