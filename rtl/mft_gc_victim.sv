@@ -114,7 +114,6 @@ module mft_gc_victim
   logic host_seen_r;
   logic gave_back_r;
   logic low_gain;
-  slots_t least_gain;
 
   assign host_victim = victim_r.stream == STREAM_HOT || victim_r.stream == STREAM_COLD;
 
@@ -126,13 +125,14 @@ module mft_gc_victim
     // Above the reserve a victim must free a group, because the pad of its last relocation
     // group can take as many slots, and with the host idle four groups, because its barrier and
     // naming cost metadata groups too. Otherwise moving it can keep the pool below GC_START.
+    slots_t least_gain;
+
     assign least_gain = host_seen_r ? slots_t'(LEAST_GAIN) : slots_t'(LEAST_GAIN_IDLE);
     assign low_gain = i_free_count > i_cfg.reserve &&
         (i_vrsp.valid >= i_vrsp.capacity || i_vrsp.capacity - i_vrsp.valid < least_gain);
   end else begin : g_maint
     assign want = i_running && i_maint_valid;
     assign o_maint_ready = state_r == V_IDLE && want;
-    assign least_gain = '0;
     assign low_gain = 1'b0;
   end
 
