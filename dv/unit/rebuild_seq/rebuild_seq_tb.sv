@@ -882,8 +882,11 @@ module rebuild_seq_tb;
     end
     for (int sb = 1; sb < superblocks_n; sb++) begin
       if (!known[sb]) expected_restore[sb].state = (present_planes(sb) == 0) ? SBS_RESERVED : SBS_FREE;
-      else if (expected_restore[sb].state == SBS_OPEN
-               || expected_restore[sb].state == SBS_RESERVED && present_planes(sb) != 0) begin
+      else if (expected_loads.size() != 0 && sb == META_SB) continue;
+      else if (present_planes(sb) == 0) begin
+        // no block left, so nothing may return it to the pool whatever replay says
+        expected_restore[sb].state = SBS_RESERVED;
+      end else if (expected_restore[sb].state == SBS_OPEN || expected_restore[sb].state == SBS_RESERVED) begin
         expected_restore[sb].state = SBS_CLOSED_NO_SUM;
         expected_restore[sb].no_summary = 1;
       end
