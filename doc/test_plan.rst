@@ -652,36 +652,29 @@ Unit tests
        empty scan set with a single journal page
    * - ``rebuild_seq``
      - A whole rebuild at ``mft_rebuild``'s ports with the translation engine, against a model of
-       two anchor records, a metadata chain of journal pages across the index wrap, a scan set with
-       spares, absent planes and unreadable and CRC-failed slots: the anchor lists and the new
-       generation handed to the journal's anchor, the generation start only after the anchor holds
-       it and with the recovered S_low and scan set, the checkpoint restart with it, no UPDATE
-       before it, the sequence restart after every replay UPDATE and before the restores, every
-       restore in order against the model's superblock states and capacities, no UPDATE during
-       the restores, the hold end after the last UPDATE, the recount, one done pulse after all of
-       them, the table against the model, a reset in the chain read, backpressure on every port,
-       an SLVERR on a scan array read logged as a rebuild error of steps 4 to 6, an SLVERR on a
-       remap read of the reverse spare table rewrite logged as a rebuild error of step 3, no page
-       since J, and no anchor record (failed state and LOG_FATAL)
-       restore in order against the model's superblock states and capacities, no UPDATE during the
-       restores, the hold end after the last UPDATE, the recount, one done pulse after all of them,
-       the table against the model, grown bad block and block retired records replayed into the
-       whole block remap in DRAM, the reverse spare table write of each replayed spare while the
-       error handler is held, a whole-superblock retirement restored as retired, grown bad blocks of
-       the scan set read by the scan, a reset in the chain read, backpressure on every port, an
-       SLVERR on a scan array read logged as a rebuild error, an SLVERR on a replayed remap entry
-       write logged as an error of step 4, no page since J, and no anchor record (failed state and
-       LOG_FATAL)
+       two anchor records, the newer listing the replaced planes of the chain superblock, a
+       metadata chain of journal pages across the index wrap, a scan set with spares, absent planes
+       and unreadable and CRC-failed slots: the anchor lists and the new generation handed to the
+       journal's anchor, the generation start only after the anchor holds it and with the recovered
+       S_low and scan set, the checkpoint restart with it, no UPDATE before it, the sequence restart
+       after every replay UPDATE, above a torn metadata page and before the restores, every restore
+       in order against the model's superblock states and capacities, with a whole-superblock
+       retirement and every superblock without a plane outside the chain restored as retired, no
+       UPDATE during the restores, the hold end after the last UPDATE, the recount, one done pulse
+       after all of them, the table against the model, grown bad block and block retired records
+       replayed into the whole block remap in DRAM, the reverse spare table write of each replayed
+       spare while the error handler is held, grown bad blocks of the scan set read by the scan, a
+       reset in the chain read, backpressure on every port, an SLVERR on a scan array read logged as
+       a rebuild error of steps 4 to 6, an SLVERR on a replayed remap entry write logged as an error
+       of step 4, an SLVERR on a remap read of the reverse spare table rewrite ending the rebuild in
+       the failed state, no page since J, and no anchor record (failed state and LOG_FATAL)
    * - ``rebuild_states``
      - Superblock states against a model table: snapshot entries of every state, open, close,
-       erase and parked records among others, block retired records of one plane and of the whole
-       superblock, absent planes, grown bad planes left out of the capacity and superblocks without
-       a plane, the
-       erase count of FORMAT on every superblock found in neither, the restore of every superblock
        erase and parked records among others, chain records followed by erase and other records
-       of their superblocks, absent planes and superblocks without a plane, the erase count of
-       FORMAT on every superblock found in neither, the restore of every superblock
-       in order with backpressure, and a reset between runs
+       of their superblocks, block retired records of one plane and of the whole superblock, absent
+       planes, grown bad planes left out of the capacity and superblocks without a plane, the erase
+       count of FORMAT on every superblock found in neither, the restore of every superblock in
+       order with backpressure, and a reset between runs
    * - ``blkmgr_select``, ``blkmgr_select_odd``, ``blkmgr_select_full``
      - Selection trees at 64, 45 and 1,024 leaves against a model that ranks every leaf by brute
        force: random membership with many equal keys, bursts on one leaf and on siblings, removal
