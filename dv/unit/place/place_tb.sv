@@ -332,6 +332,8 @@ module place_tb;
   mft_errh u_errh (
       .i_clk                  (clk),
       .i_rst_n                (rst_n),
+      .i_round_valid          (1'b0),
+      .i_round_sb             ('0),
       .i_prog_fail_valid      (prog_fail_valid),
       .o_prog_fail_ready      (prog_fail_ready),
       .i_prog_fail            (prog_fail),
