@@ -65,11 +65,15 @@ the durable S_low out).
   with an OOB-only fallback, slot checks by LOOKUP, relocation through a private handle pool and
   the relocation stream with many slots in flight, installation by CAS, poisoning of
   uncorrectable copies, pacing of host writes by free-pool level, and an erase that waits for
-  the journal barrier, a zero valid count and the read epoch to drain.
+  the journal barrier, a zero valid count and the read epoch to drain. Above `RESERVE` a policy
+  victim that frees less than one group (four with the host idle) is given back, so a
+  `GC_START` that the pool cannot reach pauses collection instead of moving the same data round.
 - Wear unit that offers the collector's maintenance context refresh victims (reads with a high
   corrected bucket, flagged in the superblock table) ahead of wear victims (the lowest erase
   count once the spread exceeds `WL_SPREAD`), and, with `READ_DISTURB`, per-block read counters
-  in DRAM behind a 16-beat write-back cache that flag refresh at `RD_LIMIT`.
+  in DRAM behind a 16-beat write-back cache that flag refresh at `RD_LIMIT`. The counters'
+  tap holds a completion rather than drop it, and a read of a spare block flags the superblock
+  that the reverse spare table names.
 - Die scheduler with per-die queues in a 4,096-entry descriptor RAM, class priority with aging,
   per-die limits, and op tags carrying a generation bit and the reset epoch.
 - AXI4 manager with per-client quotas, 64 reads and 64 writes outstanding, and epoch-tagged IDs.
@@ -81,17 +85,24 @@ the durable S_low out).
   planes are left out of placement for the rest of the superblock and marked grown bad in the
   block remap. A block whose erase fails during FORMAT, collection or journal truncation is
   replaced by an erased spare of its plane, or made absent when none is left, and its superblock
-  returns to the free pool. Every remap entry the block writes is sent as a journal event.
+  returns to the free pool. A superblock left with no block stays out of the pool with a log
+  entry. Every remap entry the block writes is sent as a journal event.
 - FORMAT: table initialisation, a read of the block remap, erase of every present block,
   reverse spare table fill, free-pool fill and the first anchor record, whose program ends
   FORMAT. The rebuild unit also runs the valid-count recount walk.
 - Journal with records in application order in 4 KiB staging pages, page headers with S_low and
   the host scan set, metadata groups one at a time, superblock naming after a durable page,
   barriers and forced pages, checkpoint rounds behind clean walks, snapshots, the anchor and
-  truncation of metadata superblocks.
+  truncation of metadata superblocks. The anchor record lists every plane of a chain superblock
+  whose block is not its own, so rebuild reads the chain from NAND alone. A failed anchor erase
+  or program moves the record to the other anchor block, and with both blocks failed the block
+  ends in the failed state.
 - Power-loss rebuild in seven steps, run in order by one sequencer that hands the new generation
   to the journal. Replay applies the grown bad block and block retired records over the
-  block-remap snapshot, so replaced blocks stay out of use after a rebuild.
+  block-remap snapshot, so replaced blocks stay out of use after a rebuild. Replay's own
+  UPDATEs are not journaled again, a failed remap read of the reverse spare table rewrite ends
+  the rebuild in the failed state, and the sequence restart lies above every metadata and anchor
+  number read on NAND.
 
 Build options of `mft_top`: `MAP_CACHE`, `HOT_COLD` and `READ_DISTURB`, each 1 by default, and
 `SCAN_ENTRIES`, the rebuild's scan array (16,777,216 entries, 131,072 in the top-level tests). The four
