@@ -149,6 +149,8 @@ module mft_journal
   jpage_t page_open;
   jpage_t durable_pages;
   jpage_t oldest_live;
+  jpage_t anchor_oldest;
+  logic restart_wait_r;
   logic [JGEN_W-1:0] generation;
   logic sub_wr_valid;
   logic sub_wr_ready;
@@ -292,6 +294,21 @@ module mft_journal
       .i_mem_wr_rsp      (sub_wr_rsp)
   );
 
+  // The checkpoint unit comes out of a power cut with oldest J 0 and takes the replayed J only at
+  // the restart, after rebuild's first record. Records and truncation use the J of the rebuild
+  // from its load on, so that record never lists a J below the pages still to be replayed.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_wait_r <= 1'b0;
+    end else if (i_format_done || i_restart_valid) begin
+      restart_wait_r <= 1'b0;
+    end else if (i_anchor_load_valid && i_anchor_load.kind == mft_journal_ckpt_pkg::LOAD_STATE) begin
+      restart_wait_r <= 1'b1;
+    end
+  end
+
+  assign anchor_oldest = restart_wait_r ? i_restart_oldest : oldest_live;
+
   // anchor and truncation
   mft_journal_anchor u_anchor (
       .i_clk               (i_clk),
@@ -311,7 +328,7 @@ module mft_journal
       .i_meta_open_sb      (meta_open_sb),
       .o_named_valid       (anchor_named_valid),
       .o_named_sb          (anchor_named),
-      .i_oldest_live       (oldest_live),
+      .i_oldest_live       (anchor_oldest),
       .i_open_page         (page_open),
       .i_page_durable_valid(page_durable_valid),
       .i_page_durable      (page_durable),
@@ -403,6 +420,12 @@ module mft_journal
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_log_valid && !i_log_ready |=> o_log_valid && $stable(
       o_log
+  ));
+  a_anchor_oldest_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_format_done && !(i_anchor_load_valid && i_anchor_load.kind == mft_journal_ckpt_pkg::LOAD_STATE) &&
+      (!restart_wait_r || i_restart_valid) |=> anchor_oldest >= $past(
+      anchor_oldest
   ));
 
 endmodule

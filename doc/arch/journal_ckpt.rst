@@ -91,6 +91,12 @@ of its own. Once no change is left, a record starts. A new generation with the f
 newest one overwrites it, and one that finds all 64 places taken is dropped with an ``o_fail``
 pulse and a LOG_FATAL entry.
 
+After a power cut ``mft_journal_ckpt`` holds oldest J 0 until rebuild restarts the rounds, and
+that restart comes only once a record lists the new generation. The anchor therefore takes the J
+that rebuild replays from as soon as the state entry is loaded. Otherwise that record would carry
+J 0, and a cut before the next record would make the following rebuild replay nothing and
+truncate the chain at once, because every loaded stamp would then be at most J.
+
 The replaced-plane list is a circular list of 1,024 entries in a RAM (``mft_ram_1r1w``), in chain
 order, with the count of each chain place in flip-flops. An open is taken only when the list has
 room for a whole row of the planes in use (the limit is registered from the geometry). The unit
@@ -175,7 +181,9 @@ The next superblock is taken only once the queue is empty.
        them, valid only and in open order
    * - ``i_oldest_live``, ``i_open_page``
      - in
-     - Oldest live J of ``mft_journal_ckpt`` and the open page number
+     - Oldest live J and the open page number. From a rebuild's state entry until the restart of
+       the checkpoint rounds, the J is the one that rebuild replays from (``i_restart_oldest`` of
+       the journal), otherwise that of ``mft_journal_ckpt``.
    * - ``i_page_durable_*``, ``i_ckpt_done_*``
      - in
      - Completions of journal pages and checkpoint pages (``jmeta_done_t``), valid only
