@@ -385,7 +385,7 @@ bool anchor_on_nand(Bench& b) {
       at.page = 3 * wordline;
       const Nand::Slot* s = b.nand->slot_at(at.pack());
       if (s && s->state == 1 && s->content.bytes && s->content.bytes->size() >= 4096 &&
-          le64(*s->content.bytes, 0) == 0x4D4654414E430001ull)
+          le64(*s->content.bytes, 0) == 0x4D4654414E430002ull)
         return true;
     }
   }
