@@ -637,7 +637,10 @@ deallocate takes the next number when it becomes eligible. Per LBA, sequence num
 acceptance order. After a REBUILD the counter restarts above every sequence number in a trusted
 OOB that the rebuild read on NAND (anchor slots, every slot of the metadata chain, including the
 groups of torn journal pages after the last durable page, and the scanned slots), and at or above
-the sequence head of the last durable journal page.
+the sequence head of the last durable journal page. The 11 pads of an anchor group carry the 11
+numbers after that of its record slot, and they count as read with it. The restart never lies
+below the counter, because the anchor record and the journal pages that the rebuild writes take
+their numbers before it.
 
 DRAM layout
 ===========

@@ -81,6 +81,10 @@ new generation to the journal.
      - out
      - 1, ``seq_t``
      - Sequence restart of placement, valid only
+   * - ``i_seq_head``
+     - in
+     - ``seq_t``
+     - Sequence counter of placement
    * - ``o_anchor_format_valid``, ``i_anchor_fail``
      - out, in
      - 1
@@ -314,10 +318,15 @@ after a durable page.
 
 Anchor groups and the metadata groups of journal pages that never became durable can lie on NAND
 with numbers above everything that steps 4 to 6 see, because the chain read takes such a page's
-slot but not its records. The sequence restart is therefore the larger of the restart of
-``mft_rebuild_power`` and one above the highest number in a trusted OOB that the anchor search and
-the chain read of step 2 have read (0 when they read none). When steps 4 to 6 are skipped, it is
-the latter alone. The latter is registered while step 3 runs, so the choice costs one compare.
+slot but not its records. The anchor search reads only the record slot of an anchor group, and its
+11 pads carry the next 11 numbers. The floor is therefore the larger of 12 above the highest number
+in a trusted anchor OOB and one above the highest number in a trusted OOB that the chain read of
+step 2 has read (0 when it read none). It is registered while step 3 and the spare table run.
+
+The anchor hand-over record and the journal pages of step 4 are sealed before the restart, with
+numbers from the counter that reset left at 1. The floor is therefore raised to ``i_seq_head``
+when the counter lies above it, one cycle late, and the restart is the larger of that value and
+the restart of ``mft_rebuild_power``. When steps 4 to 6 are skipped, it is that value alone.
 
 The steps share the unit's scheduler and memory ports. A request port is granted to one
 sub-module at a time, by fixed priority, and the grant is held while the request waits. Every
