@@ -78,6 +78,7 @@ module mft_rebuild
     output sb_restore_t o_restore,
     output logic        o_seq_set_valid,
     output seq_t        o_seq_set,
+    input  seq_t        i_seq_head,
 
     // journal hand-over
     output logic                      o_anchor_format_valid,
@@ -631,6 +632,7 @@ module mft_rebuild
       .o_restore              (o_restore),
       .o_seq_set_valid        (o_seq_set_valid),
       .o_seq_set              (o_seq_set),
+      .i_seq_head             (i_seq_head),
       .o_jrestart_valid       (o_jrestart_valid),
       .o_jrestart_oldest      (o_jrestart_oldest),
       .o_anchor_load_valid    (o_anchor_load_valid),

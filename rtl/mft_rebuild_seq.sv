@@ -66,6 +66,7 @@ module mft_rebuild_seq
     output sb_restore_t o_restore,
     output logic        o_seq_set_valid,
     output seq_t        o_seq_set,
+    input  seq_t        i_seq_head,
 
     // journal hand-over
     output logic                      o_jrestart_valid,
@@ -183,8 +184,10 @@ module mft_rebuild_seq
   logic meta_error;
   jpage_t meta_end_page;
   seq_t meta_seq_high;
-  seq_t found_seq_high;
+  seq_t anchor_seq_top_r;
+  seq_t meta_seq_top_r;
   seq_t seq_floor_r;
+  seq_t head_floor_r;
   logic meta_ckpt_valid;
   logic meta_ckpt_ready;
   ppa_t meta_ckpt_ppa;
@@ -485,15 +488,25 @@ module mft_rebuild_seq
 
   assign o_seq_set_valid = states_finish;
   // numbers restart above every anchor and metadata group read back, torn pages included
-  assign found_seq_high = anchor_seq_high > meta_seq_high ? anchor_seq_high : meta_seq_high;
-
   always_ff @(posedge i_clk) begin
+    if (phase_r == PH_META) begin
+      anchor_seq_top_r <= anchor_seq_high + SEQ_W'(META_GROUP_SLOTS);
+    end
     if (phase_r == PH_SEGMENTS) begin
-      seq_floor_r <= found_seq_high + 1'b1;
+      meta_seq_top_r <= meta_seq_high + 1'b1;
+    end
+    if (phase_r == PH_SPARES) begin
+      seq_floor_r <= anchor_seq_top_r > meta_seq_top_r ? anchor_seq_top_r : meta_seq_top_r;
     end
   end
 
-  assign o_seq_set = skip_power_r || seq_floor_r > power_seq_restart ? seq_floor_r :
+  // The anchor hand-over and the journal pages of step 4 take numbers before the restart, so
+  // the restart never lies below the counter.
+  always_ff @(posedge i_clk) begin
+    head_floor_r <= seq_floor_r > i_seq_head ? seq_floor_r : i_seq_head;
+  end
+
+  assign o_seq_set = skip_power_r || head_floor_r > power_seq_restart ? head_floor_r :
       power_seq_restart;
 
   assign o_hold_end_valid = phase_r == PH_STATES && !hold_ended_r;

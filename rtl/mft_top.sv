@@ -1344,6 +1344,7 @@ module mft_top
       .o_restore            (rb_restore),
       .o_seq_set_valid      (rb_seq_set_valid),
       .o_seq_set            (rb_seq_set),
+      .i_seq_head           (seq_head),
       .o_anchor_format_valid(anchor_format_valid),
       .i_anchor_fail        (anchor_fail),
       .o_jrestart_valid     (rb_jrestart_valid),

@@ -126,6 +126,7 @@ module rebuild_tb;
       .o_restore            (),
       .o_seq_set_valid      (),
       .o_seq_set            (),
+      .i_seq_head           ('0),
       .o_anchor_format_valid(anchor_format_valid),
       .i_anchor_fail        (anchor_fail),
       .o_jrestart_valid     (),

@@ -88,6 +88,7 @@ module rebuild_seq_tb;
   // placement
   logic seq_set_valid;
   seq_t seq_set;
+  seq_t seq_head = seq_t'(1);
 
   // journal
   logic jrestart_valid;
@@ -176,6 +177,7 @@ module rebuild_seq_tb;
       .o_restore              (restore),
       .o_seq_set_valid        (seq_set_valid),
       .o_seq_set              (seq_set),
+      .i_seq_head             (seq_head),
       .o_anchor_format_valid  (),
       .i_anchor_fail          (1'b0),
       .o_jrestart_valid       (jrestart_valid),
@@ -769,12 +771,27 @@ module rebuild_seq_tb;
       nand_page[ppa] = 1;
       oob = '0;
       oob.lba = 32'(anchor_number - 1 + n);
-      oob.seq = seq_t'(10 + n);
+      oob.seq = seq_t'(10 + 12 * n);
       oob.stream = STREAM_META;
       oob.kind = KIND_ANCHOR;
       oob.crc = oob_crc(oob[95:0]);
       nand_oob[ppa] = oob;
       nand_status[ppa] = CST_CLEAN;
+
+      // pads of the record's group carry the next 11 numbers
+      for (int k = 1; k < 12; k++) begin
+        int unsigned pad_ppa;
+        oob_t pad;
+        pad_ppa = ppa_of(0, 0, 0, int'(remap_entry(0, 0)), 3 * n + k / 4, k % 4);
+        pad = '0;
+        pad.lba = '1;
+        pad.seq = seq_t'(10 + 12 * n + k);
+        pad.stream = STREAM_META;
+        pad.kind = KIND_PAD;
+        pad.crc = oob_crc(pad[95:0]);
+        nand_oob[pad_ppa] = pad;
+        nand_status[pad_ppa] = CST_CLEAN;
+      end
     end
     begin
       anchor_load_t a;
@@ -1183,6 +1200,7 @@ module rebuild_seq_tb;
           end
           if (high + 1 > restart) restart = high + 1;
         end
+        if (longint'(seq_head) > restart) restart = longint'(seq_head);
         if (longint'(seq_set) != restart) fail($sformatf("sequence restart %0d, expected %0d", seq_set, restart));
         if (updates_answered != updates_taken) fail("sequence restart with UPDATEs outstanding");
         begin
@@ -1449,6 +1467,14 @@ module rebuild_seq_tb;
     start_run();
     finish_run("no page since J", 0, 1);
     if (updates_taken != 0) fail("no page since J: UPDATEs sent");
+
+    // numbers taken by the anchor hand-over keep the restart above them
+    do_reset();
+    build_image(0, 0, 0);
+    seq_head = seq_t'(300);
+    start_run();
+    finish_run("counter above the groups read", 0, 1);
+    seq_head = seq_t'(1);
     no_pages = 0;
 
     // an anchor record that cannot be found ends in the failed state
