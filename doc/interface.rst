@@ -638,9 +638,9 @@ acceptance order. After a REBUILD the counter restarts above every sequence numb
 OOB that the rebuild read on NAND (anchor slots, every slot of the metadata chain, including the
 groups of torn journal pages after the last durable page, and the scanned slots), and at or above
 the sequence head of the last durable journal page. The 11 pads of an anchor group carry the 11
-numbers after that of its record slot, and they count as read with it. The restart never lies
-below the counter, because the anchor record and the journal pages that the rebuild writes take
-their numbers before it.
+numbers after that of its record slot, and they count as read with it. The anchor record and the
+journal pages that the rebuild writes before the restart take numbers from one above every number
+it read, and the restart lies above theirs too.
 
 DRAM layout
 ===========

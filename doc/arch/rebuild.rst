@@ -80,7 +80,7 @@ new generation to the journal.
    * - ``o_seq_set_valid``, ``o_seq_set``
      - out
      - 1, ``seq_t``
-     - Sequence restart of placement, valid only
+     - Sequence floor before the anchor hand-over, then the sequence restart of placement
    * - ``i_seq_head``
      - in
      - ``seq_t``
@@ -323,10 +323,11 @@ slot but not its records. The anchor search reads only the record slot of an anc
 in a trusted anchor OOB and one above the highest number in a trusted OOB that the chain read of
 step 2 has read (0 when it read none). It is registered while step 3 and the spare table run.
 
-The anchor hand-over record and the journal pages of step 4 are sealed before the restart, with
-numbers from the counter that reset left at 1. The floor is therefore raised to ``i_seq_head``
-when the counter lies above it, one cycle late, and the restart is the larger of that value and
-the restart of ``mft_rebuild_power``. When steps 4 to 6 are skipped, it is that value alone.
+The anchor hand-over record and the journal pages of step 4 are sealed before the restart. In
+the cycle the journal hand-over ends, ``o_seq_set_valid`` therefore pulses with the floor, and
+they take numbers from there. The restart is the larger of the restart of ``mft_rebuild_power``
+and the floor raised to ``i_seq_head``, which is registered one cycle late. When steps 4 to 6 are
+skipped, it is the raised floor alone.
 
 The steps share the unit's scheduler and memory ports. A request port is granted to one
 sub-module at a time, by fixed priority, and the grant is held while the request waits. Every
