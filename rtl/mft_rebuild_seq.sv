@@ -246,6 +246,7 @@ module mft_rebuild_seq
   logic states_start;
   logic states_cleared;
   logic states_finish;
+  logic floor_set;
   logic states_busy;
   logic states_error;
 
@@ -486,7 +487,10 @@ module mft_rebuild_seq
   assign o_jrestart_valid = o_gen_valid && i_gen_ready;
   assign o_jrestart_oldest = oldest_r;
 
-  assign o_seq_set_valid = states_finish;
+  // the floor is set before the hand-over record, the restart at the end of step 5
+  assign floor_set = phase_r == PH_EMIT_JOURNAL && !emit_started_r && !anchor_emit_busy;
+  assign o_seq_set_valid = floor_set || states_finish;
+
   // numbers restart above every anchor and metadata group read back, torn pages included
   always_ff @(posedge i_clk) begin
     if (phase_r == PH_META) begin
@@ -500,14 +504,14 @@ module mft_rebuild_seq
     end
   end
 
-  // The anchor hand-over and the journal pages of step 4 take numbers before the restart, so
-  // the restart never lies below the counter.
+  // The anchor hand-over and the journal pages of step 4 take numbers from the floor on, so the
+  // restart never lies below the counter.
   always_ff @(posedge i_clk) begin
     head_floor_r <= seq_floor_r > i_seq_head ? seq_floor_r : i_seq_head;
   end
 
-  assign o_seq_set = skip_power_r || head_floor_r > power_seq_restart ? head_floor_r :
-      power_seq_restart;
+  assign o_seq_set = floor_set ? seq_floor_r :
+      skip_power_r || head_floor_r > power_seq_restart ? head_floor_r : power_seq_restart;
 
   assign o_hold_end_valid = phase_r == PH_STATES && !hold_ended_r;
   assign o_recount_valid = phase_r == PH_STATES && !recount_taken_r;

@@ -88,7 +88,8 @@ module rebuild_seq_tb;
   // placement
   logic seq_set_valid;
   seq_t seq_set;
-  seq_t seq_head = seq_t'(1);
+  seq_t seq_head;
+  longint handover_numbers = 12;
 
   // journal
   logic jrestart_valid;
@@ -311,6 +312,7 @@ module rebuild_seq_tb;
   bit gen_taken;
   int restarts;
   int seq_sets;
+  int floor_sets;
   int restores_seen;
   int updates_taken;
   int updates_answered;
@@ -1118,6 +1120,7 @@ module rebuild_seq_tb;
       recount_done <= 1'b0;
       restore_ready <= 1'b0;
       anchor_gen_pending = 0;
+      seq_head <= seq_t'(1);
     end else begin
       // anchor lists, then the new generation for the anchor
       if (anchor_load_valid) begin
@@ -1183,33 +1186,39 @@ module rebuild_seq_tb;
       end
       if (xrsp_valid[XC_REBUILD] && !recount_started) updates_answered++;
 
-      // sequence restart before any superblock returns to the pool
+      // sequence floor before the hand-over record, restart before any superblock returns to the pool
       if (seq_set_valid) begin
         longint restart;
-        seq_sets++;
-        restart = (expected_found && expected_max + 1 > head_value) ? expected_max + 1 : head_value;
-        if (no_pages) restart = 0;
+        longint high;
         // never at or below a trusted metadata OOB on nand, torn pages included
-        begin
-          longint high;
-          high = 0;
-          foreach (nand_oob[p]) begin
-            if (nand_oob[p].stream == STREAM_META && nand_oob[p].crc == oob_crc(nand_oob[p][95:0]) &&
-                nand_status.exists(p) && nand_status[p] == CST_CLEAN && longint'(nand_oob[p].seq) > high)
-              high = longint'(nand_oob[p].seq);
-          end
-          if (high + 1 > restart) restart = high + 1;
+        high = 0;
+        foreach (nand_oob[p]) begin
+          if (nand_oob[p].stream == STREAM_META && nand_oob[p].crc == oob_crc(nand_oob[p][95:0]) &&
+              nand_status.exists(p) && nand_status[p] == CST_CLEAN && longint'(nand_oob[p].seq) > high)
+            high = longint'(nand_oob[p].seq);
         end
-        if (longint'(seq_head) > restart) restart = longint'(seq_head);
-        if (longint'(seq_set) != restart) fail($sformatf("sequence restart %0d, expected %0d", seq_set, restart));
-        if (updates_answered != updates_taken) fail("sequence restart with UPDATEs outstanding");
-        begin
-          int replayed;
-          replayed = 0;
-          foreach (journal[i])
-            if (journal[i][63:60] != 4'hF || journal[i][59:56] == 4'(JREC_DEALLOC)) replayed++;
-          if (!no_pages && updates_taken != replayed)
-            fail($sformatf("sequence restart after %0d UPDATEs, replay gives %0d", updates_taken, replayed));
+        if (floor_sets == 0 && seq_sets == 0 && anchor_gens == 0) begin
+          floor_sets++;
+          if (longint'(seq_set) != high + 1) fail($sformatf("sequence floor %0d, expected %0d", seq_set, high + 1));
+          // placement takes the floor, then the hand-over record and the pages of step 4 use numbers
+          seq_head <= seq_t'(longint'(seq_set) + handover_numbers);
+        end else begin
+          seq_sets++;
+          if (floor_sets != 1) fail("sequence restart without the floor before the hand-over");
+          restart = (expected_found && expected_max + 1 > head_value) ? expected_max + 1 : head_value;
+          if (no_pages) restart = 0;
+          if (high + 1 > restart) restart = high + 1;
+          if (longint'(seq_head) > restart) restart = longint'(seq_head);
+          if (longint'(seq_set) != restart) fail($sformatf("sequence restart %0d, expected %0d", seq_set, restart));
+          if (updates_answered != updates_taken) fail("sequence restart with UPDATEs outstanding");
+          begin
+            int replayed;
+            replayed = 0;
+            foreach (journal[i])
+              if (journal[i][63:60] != 4'hF || journal[i][59:56] == 4'(JREC_DEALLOC)) replayed++;
+            if (!no_pages && updates_taken != replayed)
+              fail($sformatf("sequence restart after %0d UPDATEs, replay gives %0d", updates_taken, replayed));
+          end
         end
       end
 
@@ -1282,6 +1291,7 @@ module rebuild_seq_tb;
     gen_taken = 0;
     restarts = 0;
     seq_sets = 0;
+    floor_sets = 0;
     restores_seen = 0;
     updates_taken = 0;
     updates_answered = 0;
@@ -1319,9 +1329,9 @@ module rebuild_seq_tb;
     while (!xlate_idle || wr_q[1].size() != 0) @(posedge clk);
     if (done_count != 1 || fatal_count != 0) fail($sformatf("%s: %0d done and %0d fatal pulses", name, done_count, fatal_count));
     if (loads_seen != expected_loads.size()) fail($sformatf("%s: %0d anchor load entries", name, loads_seen));
-    if (anchor_gens != 1 || gens_taken != 1 || restarts != 1 || seq_sets != 1)
-      fail($sformatf("%s: %0d anchor generations, %0d generation starts, %0d restarts, %0d sequence restarts",
-                     name, anchor_gens, gens_taken, restarts, seq_sets));
+    if (anchor_gens != 1 || gens_taken != 1 || restarts != 1 || seq_sets != 1 || floor_sets != 1)
+      fail($sformatf("%s: %0d anchor generations, %0d generation starts, %0d restarts, %0d sequence restarts, %0d floors",
+                     name, anchor_gens, gens_taken, restarts, seq_sets, floor_sets));
     if (want_mask == 0 && error_logs != 0) fail($sformatf("%s: rebuild error logged with mask %h", name, error_mask));
     if (want_mask != 0 && (error_logs != 1 || (error_mask & want_mask) == 0))
       fail($sformatf("%s: %0d rebuild error entries, mask %h, expected bits %h", name, error_logs, error_mask, want_mask));
@@ -1436,9 +1446,9 @@ module rebuild_seq_tb;
         waited++;
       end
       repeat (50) @(posedge clk);
-      if (fatal_count != 1 || fatal_logs != 1 || done_count != 0 || anchor_gens != 0 || seq_sets != 0)
-        fail($sformatf("spare table rewrite read error: %0d fatal pulses, %0d fatal entries, %0d done pulses, %0d anchor generations, %0d sequence restarts",
-                       fatal_count, fatal_logs, done_count, anchor_gens, seq_sets));
+      if (fatal_count != 1 || fatal_logs != 1 || done_count != 0 || anchor_gens != 0 || seq_sets != 0 || floor_sets != 0)
+        fail($sformatf("spare table rewrite read error: %0d fatal pulses, %0d fatal entries, %0d done pulses, %0d anchor generations, %0d sequence sets",
+                       fatal_count, fatal_logs, done_count, anchor_gens, seq_sets + floor_sets));
       $display("spare table rewrite read error: fatal after %0d cycles", waited);
     end
     if (spare_slverr_pending) fail("no spare table rewrite read met the injected error");
@@ -1471,10 +1481,10 @@ module rebuild_seq_tb;
     // numbers taken by the anchor hand-over keep the restart above them
     do_reset();
     build_image(0, 0, 0);
-    seq_head = seq_t'(300);
+    handover_numbers = 300;
     start_run();
     finish_run("counter above the groups read", 0, 1);
-    seq_head = seq_t'(1);
+    handover_numbers = 12;
     no_pages = 0;
 
     // an anchor record that cannot be found ends in the failed state
