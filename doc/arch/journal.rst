@@ -234,7 +234,10 @@ Rebuild generations
 The journal starts with generation 0 and page 0 after reset. Rebuild loads a new start through
 ``i_gen_*`` (``jgen_t``: generation, first page number, S_low, scan set, hold) before any record
 is taken, and only then. Rebuild must have the anchor record the generation and its first page
-before it does so. With ``hold`` set, every header written afterwards carries the given S_low
+before it does so. The given S_low, recovered from the last page header, becomes the durable
+S_low. It must not restart at 0, because a host superblock closed before the cut would then wait
+for a new durable page, and no record may come while the host waits for the space of that
+superblock. With ``hold`` set, every header written afterwards carries the given S_low
 and scan set instead of the live ones, and the given S_low is the effective S_low for sequence
 bases and deallocate numbers, so no superblock may be opened during the hold. Rebuild ends the hold with ``i_hold_end_*``, a marker answered
 (ready) once the page holding the last record taken before it is durable, and the hold ends in
@@ -346,7 +349,8 @@ Besides the channels of the unit list, ``mft_journal`` has these ports.
      - Placement's S_low and sequence head
    * - ``o_durable_slow``
      - out
-     - S_low of the last durable page (0 before the first)
+     - S_low of the last durable page (0 after reset, the S_low of a generation start after
+       rebuild)
    * - ``o_meta_slot_*``, ``i_meta_done_*``
      - out, in
      - Metadata slots (``stream_slot_t``) and their completions (``stream_done_t``),
