@@ -531,6 +531,7 @@ module mft_journal_core
       .i_written           (written),
       .i_start_valid       (start),
       .i_start_page        (i_gen.page),
+      .i_start_slow        (i_gen.slow),
       .i_seal_want         (seal_want_r),
       .i_anchor_slot_valid (anchor_slot_valid),
       .o_anchor_slot_ready (anchor_slot_ready),

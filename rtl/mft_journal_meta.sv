@@ -15,6 +15,7 @@ module mft_journal_meta
     // generation start
     input logic   i_start_valid,
     input jpage_t i_start_page,
+    input seq_t   i_start_slow,
 
     // pages waited for
     input jpage_t i_seal_want,
@@ -179,6 +180,7 @@ module mft_journal_meta
     end else if (i_start_valid) begin
       sent_next_r <= i_start_page;
       durable_pages_r <= i_start_page;
+      durable_slow_r <= i_start_slow;
     end else begin
       o_seal_meta <= seal;
       if (group_end) begin
