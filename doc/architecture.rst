@@ -81,12 +81,12 @@ When the define ``MFT_ASAP7_MACROS`` is set, as synthesis sets it, a wrapper of 
 bits is built from the ASAP7 platform macros instead of its array (``mft_ram_sp_asap7`` and
 ``mft_ram_1r1w_asap7``). The one-port RAM takes ``fakeram7`` macros and the 1R1W RAM
 ``fakeregfile`` macros with the write mask tied high, of the shape that gives the least total
-area, tiled in width and depth. Only the addressed row of tiles is enabled, and the row of a read
-is registered to select its data. The one-port path keeps the last read data in a register,
-because the macro's output is not defined after a write or an idle cycle. The 1R1W path relies
-on the register file macro holding its read data while ``ren_in`` is low, which its library does
-not state. The test ``common_ram_macros`` runs the RAM cases through this path on models of the
-macros in ``dv/models``.
+area, tiled in width and depth by ``mft_ram_tiles_asap7``, which both wrappers share. Only the
+addressed row of tiles is enabled, and the row of a read is registered to select its data. The
+one-port path keeps the last read data in a register, because the macro's output is not defined
+after a write or an idle cycle. The 1R1W path relies on the register file macro holding its read
+data while ``ren_in`` is low, which its library does not state. The test ``common_ram_macros``
+runs the RAM cases through this path on models of the macros in ``dv/models``.
 
 Channels between units
 ======================

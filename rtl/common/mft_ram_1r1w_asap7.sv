@@ -12,107 +12,20 @@ module mft_ram_1r1w_asap7 #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  function automatic int tiles(int tile_depth, int tile_width);
-    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
-  endfunction
-
-  // macro choice by total area, in thousandths of a square micron
-  localparam int AREA_128X64 = tiles(128, 64) * 275188;
-  localparam int AREA_64X64 = tiles(64, 64) * 229324;
-  localparam int AREA_32X46 = tiles(32, 46) * 82413;
-  localparam bit PICK_32X46 = AREA_32X46 < AREA_64X64 && AREA_32X46 < AREA_128X64;
-  localparam bit PICK_64X64 = !PICK_32X46 && AREA_64X64 < AREA_128X64;
-
-  localparam int TILE_DEPTH = PICK_32X46 ? 32 : PICK_64X64 ? 64 : 128;
-  localparam int TILE_WIDTH = PICK_32X46 ? 46 : 64;
-  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
-  localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int PADDED_W = COLUMNS * TILE_WIDTH;
-
-  typedef logic [PADDED_W-1:0] padded_t;
-  typedef logic [ROW_W-1:0] row_t;
-  typedef logic [TILE_ADDR_W-1:0] tile_addr_t;
-
-  tile_addr_t rd_tile_addr;
-  tile_addr_t wr_tile_addr;
-  row_t rd_row;
-  row_t wr_row;
-  row_t rd_row_r;
-  padded_t wr_data;
-  padded_t rd_data[2**ROW_W];
-
-  // address split
-  assign rd_tile_addr = tile_addr_t'(i_rd_addr);
-  assign wr_tile_addr = tile_addr_t'(i_wr_addr);
-  assign rd_row = row_t'(32'(i_rd_addr) >> TILE_ADDR_W);
-  assign wr_row = row_t'(32'(i_wr_addr) >> TILE_ADDR_W);
-  assign wr_data = padded_t'(i_wr_data);
-
-  // tiles
-  for (genvar row = 0; row < 2 ** ROW_W; row++) begin : g_rows
-    if (row < ROWS) begin : g_used
-      logic rd_en;
-      logic wr_en;
-
-      assign rd_en = i_rd_en && rd_row == row_t'(row);
-      assign wr_en = i_wr_en && wr_row == row_t'(row);
-
-      for (genvar column = 0; column < COLUMNS; column++) begin : g_columns
-        localparam int LOW = column * TILE_WIDTH;
-
-        if (PICK_32X46) begin : g_32x46
-          fakeregfile_32x46 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (rd_en),
-              .raddr_in (rd_tile_addr),
-              .rdata_out(rd_data[row][LOW+:TILE_WIDTH]),
-              .wen_in   (wr_en),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wr_data[LOW+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end else if (PICK_64X64) begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (rd_en),
-              .raddr_in (rd_tile_addr),
-              .rdata_out(rd_data[row][LOW+:TILE_WIDTH]),
-              .wen_in   (wr_en),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wr_data[LOW+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (rd_en),
-              .raddr_in (rd_tile_addr),
-              .rdata_out(rd_data[row][LOW+:TILE_WIDTH]),
-              .wen_in   (wr_en),
-              .waddr_in (wr_tile_addr),
-              .wdata_in (wr_data[LOW+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end
-      end
-    end else begin : g_unused
-      assign rd_data[row] = '0;
-    end
-  end
-
-  // Only the addressed row is read, so the other rows and the row select hold, and the output
-  // holds through idle cycles as long as the macro keeps its read data while ren_in is low.
-  always_ff @(posedge i_clk) begin
-    if (i_rd_en) begin
-      rd_row_r <= rd_row;
-    end
-  end
-
-  assign o_rd_data = WIDTH'(rd_data[rd_row_r]);
+  // The output holds through idle cycles as long as the macro keeps its read data while ren_in
+  // is low.
+  mft_ram_tiles_asap7 #(
+      .WIDTH      (WIDTH),
+      .DEPTH      (DEPTH),
+      .SINGLE_PORT(1'b0)
+  ) u_tiles (
+      .i_clk    (i_clk),
+      .i_rd_en  (i_rd_en),
+      .i_rd_addr(i_rd_addr),
+      .o_rd_data(o_rd_data),
+      .i_wr_en  (i_wr_en),
+      .i_wr_addr(i_wr_addr),
+      .i_wr_data(i_wr_data)
+  );
 
 endmodule
