@@ -1001,21 +1001,40 @@ void test_power_cuts(Bench& b) {
   Mix mix;
   const unsigned total = b.cfg.cuts ? b.cfg.cuts : 200;
   unsigned sweeps = 0;
+
+  // simulated cycles by phase, for the run time of the drive
+  uint64_t bring_up_cycles = b.cycle, traffic_cycles = 0, rebuild_cycles = 0, sweep_cycles = 0, quiet_cycles = 0;
+  uint64_t mark = b.cycle;
+  auto charge = [&](uint64_t& phase) {
+    phase += b.cycle - mark;
+    mark = b.cycle;
+  };
+
   while (p.cuts < total) {
     p.armed = true;
     p.cut_at = b.cycle + b.range(200, 15000);
-    if (!p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); })) continue;
+    bool cut = p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    charge(traffic_cycles);
+    if (!cut) continue;
     for (;;) {
       p.armed = p.cuts < total && b.chance(0.125);
       if (p.armed) p.cut_at = b.cycle + b.range(50, 20000);
-      if (!p.until_cut([&] { p.rebuild(); })) break;
+      cut = p.until_cut([&] { p.rebuild(); });
+      charge(rebuild_cycles);
+      if (!cut) break;
     }
     p.cut_at = 0;
     p.verify("after a random cut");
+    charge(sweep_cycles);
     if (++sweeps % 25 == 0) p.quiet("after a random cut");
+    charge(quiet_cycles);
   }
   p.quiet("after the last cut");
+  charge(quiet_cycles);
   p.report("power_cuts");
+  printf("power_cuts: cycles by phase: bring-up %llu, traffic %llu, rebuild %llu, read sweeps %llu, quiet points %llu\n",
+         (unsigned long long)bring_up_cycles, (unsigned long long)traffic_cycles, (unsigned long long)rebuild_cycles,
+         (unsigned long long)sweep_cycles, (unsigned long long)quiet_cycles);
   if (p.checkpoint_records == 0) b.error("no checkpoint record reached NAND in %llu cuts", (unsigned long long)p.cuts);
   if (p.cuts_in_rebuild == 0) b.error("none of %llu cuts landed during a rebuild", (unsigned long long)p.cuts);
   if (b.nand->torn_programs == 0 || b.nand->torn_erases == 0)
