@@ -66,32 +66,37 @@ module mft_rr_arb #(
   assign o_gnt = gnt;
   assign o_gnt_idx = gnt_idx;
 
-  // checks
-  a_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_gnt));
-  a_grant_to_requester :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gnt & ~i_req) == '0);
-  a_grant_when_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req != '0) == (o_gnt != '0));
-  a_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gnt == '0 || o_gnt[o_gnt_idx]);
+  // The grant checks form one property, because the simulator pays for every assertion of every
+  // arbiter on every cycle.
+  a_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(o_gnt) && (o_gnt & ~i_req) == '0 && (i_req != '0) == (o_gnt != '0)
+      && (o_gnt == '0 || o_gnt[o_gnt_idx]));
 
   // a held request is granted within N accepted grants
   localparam logic [IDX_W:0] WAIT_LIMIT = (IDX_W + 1)'(N);
 
-  for (genvar r = 0; r < N; r++) begin : g_fairness
-    logic [IDX_W:0] wait_count_r;
+  logic [N-1:0][IDX_W:0] wait_count_r;
+  logic [N-1:0] overdue;
 
-    always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < N; r++) begin
       if (!i_rst_n || !i_req[r] || (i_advance && o_gnt[r])) begin
-        wait_count_r <= '0;
+        wait_count_r[r] <= '0;
       end else if (i_advance && o_gnt != '0) begin
-        wait_count_r <= wait_count_r + 1'b1;
+        wait_count_r[r] <= wait_count_r[r] + 1'b1;
       end
     end
-
-    a_fair :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_count_r < WAIT_LIMIT);
   end
+
+  always_comb begin
+    for (int r = 0; r < N; r++) begin
+      overdue[r] = wait_count_r[r] >= WAIT_LIMIT;
+    end
+  end
+
+  a_fair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) overdue == '0)
+  else $error("requests %b waited %0d accepted grants", overdue, N);
 
 endmodule
