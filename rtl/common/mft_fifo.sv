@@ -91,21 +91,16 @@ module mft_fifo #(
     else $error("mft_fifo: storage above 4096 bits belongs in mft_fifo_ram");
   end
 
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r != FULL_COUNT);
-  a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0);
-  a_flags :
+  // Checks are joined into few properties, because the simulator pays for every assertion of
+  // every FIFO on every cycle.
+  a_levels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (empty_r == (count_r == '0)) && (full_r == (count_r == FULL_COUNT)));
-  a_valid_follows_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !o_empty);
-  a_ready_follows_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !o_full);
-  a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
-  a_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data));
+      !(push && count_r == FULL_COUNT) && !(pop && count_r == '0)
+      && (empty_r == (count_r == '0)) && (full_r == (count_r == FULL_COUNT))
+      && !(o_valid && o_empty) && !(o_ready && o_full));
+  a_output_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(o_data));
 
   // bounds that the register width already enforces are left out
   if (DEPTH + 1 != 2 ** COUNT_W) begin : g_count_check
