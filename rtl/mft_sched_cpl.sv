@@ -128,16 +128,15 @@ module mft_sched_cpl
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       logic [TAG_INDEX_W-1:0] index;
+      die_id_t die;
       logic match;
       index = cpl_r[c].tag.index;
+      die = {CHANNEL_W'(c), index[LOCAL_W-1:3]};
       match = 1'b0;
-      for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
-        for (int s = 0; s < TAG_SLOTS; s++) begin
-          if (index[LOCAL_W-1:0] == LOCAL_W'(d * 8 + s)
-              && state_r[c*DIES_PER_CHANNEL+d][s] == TS_ISSUED
-              && gen_r[c*DIES_PER_CHANNEL+d][s] == cpl_r[c].tag.generation) begin
-            match = 1'b1;
-          end
+      for (int s = 0; s < TAG_SLOTS; s++) begin
+        if (index[2:0] == 3'(s) && state_r[die][s] == TS_ISSUED
+            && gen_r[die][s] == cpl_r[c].tag.generation) begin
+          match = 1'b1;
         end
       end
       cpl_local[c] = index[LOCAL_W-1:0];
@@ -411,11 +410,9 @@ module mft_sched_cpl
         end
       end
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
-          for (int s = 0; s < TAG_SLOTS; s++) begin
-            if (cpl_accept[c] && cpl_local[c] == LOCAL_W'(d * 8 + s)) begin
-              state_r[c*DIES_PER_CHANNEL+d][s] <= TS_DONE;
-            end
+        for (int s = 0; s < TAG_SLOTS; s++) begin
+          if (cpl_accept[c] && cpl_local[c][2:0] == 3'(s)) begin
+            state_r[{CHANNEL_W'(c), cpl_local[c][LOCAL_W-1:3]}][s] <= TS_DONE;
           end
         end
       end
@@ -444,9 +441,13 @@ module mft_sched_cpl
   always_comb begin
     for (int d = 0; d < NUM_DIES; d++) begin
       for (int s = 0; s < TAG_SLOTS; s++) begin
-        o_slot_free[d][s] = state_r[d][s] == TS_FREE
-            && !(alloc_valid_r && alloc_die_r == die_id_t'(d) && alloc_slot_r == 3'(s));
-        o_slot_gen[d][s] = gen_r[d][s];
+        o_slot_free[d][s] = state_r[d][s] == TS_FREE;
+        o_slot_gen[d][s]  = gen_r[d][s];
+      end
+    end
+    for (int s = 0; s < TAG_SLOTS; s++) begin
+      if (alloc_valid_r && alloc_slot_r == 3'(s)) begin
+        o_slot_free[alloc_die_r][s] = 1'b0;
       end
     end
   end
@@ -489,12 +490,17 @@ module mft_sched_cpl
     ));
   end
 
-  for (genvar d = 0; d < NUM_DIES; d++) begin : g_slot_checks
-    for (genvar s = 0; s < TAG_SLOTS; s++) begin : g_slot
-      a_state_known :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          state_r[d][s] inside {TS_FREE, TS_ISSUED, TS_DONE});
+  logic [NUM_DIES-1:0][TAG_SLOTS-1:0] state_unknown;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DIES; d++) begin
+      for (int s = 0; s < TAG_SLOTS; s++) begin
+        state_unknown[d][s] = !(state_r[d][s] inside {TS_FREE, TS_ISSUED, TS_DONE});
+      end
     end
   end
+
+  a_state_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_unknown == '0);
 
 endmodule
