@@ -142,26 +142,17 @@ module mft_fifo_ram #(
     else $error("mft_fifo_ram: WIDTH and DEPTH must be at least 1");
   end
 
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r != FULL_COUNT);
-  a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> stage_count_r != '0);
-  a_no_stage_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_claimed <= 2'd2);
-  a_levels_agree :
+  // Checks are joined into few properties, because the simulator pays for every assertion of
+  // every FIFO on every cycle.
+  a_levels :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r == ram_count_r + COUNT_W'(stage_claimed));
-  a_flags :
+      !(push && count_r == FULL_COUNT) && !(pop && stage_count_r == '0) && stage_claimed <= 2'd2
+      && count_r == ram_count_r + COUNT_W'(stage_claimed)
+      && (empty_r == (count_r == '0)) && (full_r == (count_r == FULL_COUNT))
+      && o_valid == (stage_count_r != '0) && !(o_ready && o_full));
+  a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (empty_r == (count_r == '0)) && (full_r == (count_r == FULL_COUNT)));
-  a_valid_follows_stage :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (stage_count_r != '0));
-  a_ready_follows_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> !o_full);
-  a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid);
-  a_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> $stable(o_data));
+      o_valid && !i_ready |=> o_valid && $stable(o_data));
 
   // bounds that the register width already enforces are left out
   if (DEPTH + 1 != 2 ** COUNT_W) begin : g_count_check
