@@ -35,7 +35,7 @@ std::unique_ptr<FtlModel> make_ftl(const Config& cfg) {
   return std::unique_ptr<FtlModel>(new FtlModel(s));
 }
 
-void gc_bring_up(Bench& b, const GcGeometry& g) {
+void gc_configure(Bench& b, const GcGeometry& g) {
   Config& cfg = b.cfg;
   cfg.channels = g.channels;
   cfg.dies = g.dies;
@@ -68,6 +68,10 @@ void gc_bring_up(Bench& b, const GcGeometry& g) {
          cfg.channels, cfg.dies, cfg.pages, cfg.superblocks, b.model->ftl->capacity(1),
          (unsigned long long)b.model->ftl->physical_slots(), cfg.max_lba, cfg.gc_start, cfg.reserve,
          cfg.gc_policy ? "cost-benefit" : "greedy");
+}
+
+void gc_bring_up(Bench& b, const GcGeometry& g) {
+  gc_configure(b, g);
   b.bring_up();
 }
 
@@ -275,16 +279,17 @@ void test_gc_fill(Bench& b) {
   b.check_quiescent("after the read sweep");
 }
 
-// At 7% over-provisioning the free pool down to RESERVE, the open and next superblocks of three
-// streams and the pad that seals the relocation group after every victim take about six
-// superblocks of the spare. Below about 140 superblocks of 1,440 slots the reference model either
-// stops or settles at twice the write amplification. On this drive it settles within 0.15 of a
-// pass after the fill.
+// Every victim's last relocation group is padded, so a victim frees whole groups only, and the
+// fixed needs of the block (RESERVE, the current and next superblocks of each stream, the
+// metadata chain) are whole superblocks. Both weigh on write amplification in proportion to the
+// spare, so the drive keeps about as many superblocks as the full size and 30 groups in each.
+// With 144 such superblocks, or with 28 groups in each of 1,000, the reference model settles near
+// 16 or higher instead of near 10.6.
 GcGeometry wa_geometry() {
   GcGeometry g;
   g.channels = 2;
   g.dies = 1;
-  g.superblocks = 144;
+  g.superblocks = 1000;
   g.pages = 48;
   g.over_provisioning = 0.07;
   g.gc_start = 4;
@@ -311,6 +316,10 @@ void overwrites(Bench& b, std::mt19937_64& trace, uint64_t units, bool skewed) {
     b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < 32; }, HOST_STALL, "a final record of an overwrite");
     submit(b, OPC_WRITE, overwrite_lba(trace, b.cfg.max_lba, skewed), 1);
   }
+
+  // PAD_IDLE lies beyond the run, so the open host groups are sealed by a FLUSH before the
+  // drive waits for the last writes
+  submit(b, OPC_FLUSH, 0, 0);
   b.run_until([&] { return b.host->idle(); }, HOST_STALL, "the last overwrites");
 }
 
@@ -375,8 +384,50 @@ WaResult overwrite_run(Bench& b, std::mt19937_64& trace, double warm_passes, dou
   return r;
 }
 
-void wa_uniform(Bench& b, double warm_passes, double window_passes, double steady_limit) {
-  gc_bring_up(b, wa_geometry());
+// The reference FTL alone on a drive's trace, with no block behind it: the fill, then
+// overwrites in windows of a fortieth of a pass. Returns the write amplification of each window.
+std::vector<double> model_windows(Bench& b, FtlModel& ftl, std::mt19937_64& trace, bool skewed, double passes) {
+  const uint32_t max = b.cfg.max_lba;
+  for (uint32_t lba = 0; lba < max; ++lba) ftl.write(lba);
+  ftl.flush();
+  ftl.quiesce();
+  std::vector<double> out;
+  const uint64_t size = max / 40;
+  for (unsigned window = 0; window < unsigned(passes * 40) && !ftl.stuck; ++window) {
+    uint64_t host = ftl.host_slots, moved = ftl.reloc_slots, pad = ftl.pad_slots;
+    for (uint64_t i = 0; i < size; ++i) ftl.write(overwrite_lba(trace, max, skewed));
+    uint64_t h = ftl.host_slots - host;
+    out.push_back(h ? double(h + ftl.reloc_slots - moved + ftl.pad_slots - pad) / double(h) : 0.0);
+  }
+  if (ftl.stuck) b.error("the reference model ran out of free superblocks after %zu windows", out.size());
+  return out;
+}
+
+double mean(const std::vector<double>& values, size_t from, size_t to) {
+  double sum = 0;
+  for (size_t i = from; i < to; ++i) sum += values[i];
+  return to > from ? sum / double(to - from) : 0.0;
+}
+
+void print_windows(Bench& b, const char* what, const std::vector<double>& values) {
+  std::string line;
+  char text[16];
+  for (size_t i = 0; i < values.size(); ++i) {
+    snprintf(text, sizeof text, " %.2f", values[i]);
+    line += text;
+    if (i % 20 == 19 || i + 1 == values.size()) {
+      b.note("%s, passes %.2f to %.2f:%s", what, double(i / 20) / 2, double(i + 1) / 40, line.c_str());
+      line.clear();
+    }
+  }
+}
+
+constexpr double STEADY_WARM = 0.2, STEADY_WINDOW = 0.1;
+
+void wa_uniform(Bench& b, unsigned superblocks, double warm_passes, double window_passes, double steady_limit) {
+  GcGeometry g = wa_geometry();
+  g.superblocks = superblocks;
+  gc_bring_up(b, g);
   std::mt19937_64 trace(b.rng());
   WaResult r = overwrite_run(b, trace, warm_passes, window_passes, false, steady_limit);
   double diff = r.model > 0 ? 100.0 * std::fabs(r.block - r.model) / r.model : 100.0;
@@ -386,18 +437,20 @@ void wa_uniform(Bench& b, double warm_passes, double window_passes, double stead
   if (!(diff <= 3.0)) b.error("write amplification %.3f is %.2f%% away from the reference model's %.3f", r.block, diff, r.model);
 }
 
-// The steady-state run takes about 15 million cycles, so the test list runs the comparison over
-// the first 0.05 of a pass after the fill, where the collector starts, and the steady run is
+// The fill of the full drive alone takes longer than the test list allows, so the test list
+// compares the block with the reference model over the first 0.05 of a pass after the fill on a
+// drive of 144 superblocks of the same shape, where the collector starts. The steady run is
 // started by hand.
-void test_wa_uniform(Bench& b) { wa_uniform(b, 0, 0.05, 0); }
+void test_wa_uniform(Bench& b) { wa_uniform(b, 144, 0, 0.05, 0); }
 
-void test_wa_uniform_steady(Bench& b) { wa_uniform(b, 0.2, 0.1, 1.5); }
+void test_wa_uniform_steady(Bench& b) { wa_uniform(b, wa_geometry().superblocks, STEADY_WARM, STEADY_WINDOW, 1.5); }
 
 const char* SKEW_LINE = "write amplification, 80/20 trace: block ";
 
-// The comparison of the two builds needs no particular over-provisioning, so it runs on a small
-// drive at 25%, with the NAND times of the write amplification drive.
-void test_wa_skew(Bench& b) {
+// Both builds must run the 80/20 trace within the test list, so it runs on a small drive at 25%,
+// with the NAND times of the write amplification drive. The reference model alone gives a higher
+// write amplification with the split than without on this drive.
+GcGeometry skew_geometry() {
   GcGeometry g = wa_geometry();
   g.dies = 2;
   g.superblocks = 64;
@@ -407,7 +460,11 @@ void test_wa_skew(Bench& b) {
   g.over_provisioning = 0.25;
   g.policy = 1;
   g.hot_window = 0;
-  gc_bring_up(b, g);
+  return g;
+}
+
+void test_wa_skew(Bench& b) {
+  gc_bring_up(b, skew_geometry());
   b.cfg.hot_window = uint64_t(b.cfg.max_lba) * 2;
   b.regs->write(reg::HOT_WINDOW_LO, uint32_t(b.cfg.hot_window));
   b.model->ftl = make_ftl(b.cfg);
@@ -450,6 +507,45 @@ void test_place_wait(Bench& b) {
   if (r.warm_erases == 0) b.error("the collector erased nothing in the warm-up, so the window is not in steady state");
   if (r.waits == 0) b.error("no write was measured for the placement wait");
   if (r.worst_wait > 50000) b.error("a host write waited %llu cycles for placement", (unsigned long long)r.worst_wait);
+}
+
+// The reference model alone on the write amplification drive, which shows in seconds whether
+// the steady run's window is in steady state.
+void test_wa_model(Bench& b) {
+  gc_configure(b, wa_geometry());
+  std::mt19937_64 trace(b.rng());
+  std::vector<double> windows = model_windows(b, *b.model->ftl, trace, false, 1 + STEADY_WARM + 5 * STEADY_WINDOW);
+  print_windows(b, "reference model, uniform", windows);
+  size_t from = size_t(std::lround(40 * STEADY_WARM)), to = from + size_t(std::lround(40 * STEADY_WINDOW));
+  if (windows.size() < to + 4 * (to - from)) return;
+  double window = mean(windows, from, to), longer = mean(windows, to, to + 4 * (to - from));
+  double drift = 100.0 * std::fabs(window - longer) / longer;
+  printf("write amplification of the reference model, uniform trace: %.3f in the steady run's window, %.3f over "
+         "the next four windows (%.2f%% apart, limit 1.5%%), %.3f over the last pass\n",
+         window, longer, drift, mean(windows, windows.size() - 40, windows.size()));
+  if (!(drift <= 1.5)) b.error("the reference model is not in steady state in the steady run's window");
+}
+
+// The reference model alone on the 80/20 trace, with and without the split.
+void test_wa_model_skew(Bench& b) {
+  gc_configure(b, skew_geometry());
+  b.cfg.hot_window = uint64_t(b.cfg.max_lba) * 2;
+  std::mt19937_64 trace(b.rng());
+  double figure[2], later[2];
+  for (unsigned split = 0; split < 2; ++split) {
+    b.cfg.hot_cold = split;
+    std::unique_ptr<FtlModel> ftl = make_ftl(b.cfg);
+    std::mt19937_64 same = trace;
+    std::vector<double> windows = model_windows(b, *ftl, same, true, 2);
+    print_windows(b, split ? "reference model, 80/20 with the split" : "reference model, 80/20 without the split",
+                  windows);
+    figure[split] = mean(windows, 20, 40);
+    later[split] = mean(windows, 40, 80);
+  }
+  printf("write amplification of the reference model, 80/20 trace: %.3f with the hot/cold split and %.3f without "
+         "over passes 0.5 to 1 (the window of the builds' comparison), %.3f and %.3f over passes 1 to 2\n",
+         figure[1], figure[0], later[1], later[0]);
+  if (!(figure[1] < figure[0])) b.error("the split does not lower the reference model's write amplification");
 }
 
 // Fills the drive and overwrites it until the collector has erased a superblock.
@@ -703,6 +799,8 @@ void add_gc_tests(std::map<std::string, TestFn>& table) {
   table["wa_uniform"] = test_wa_uniform;
   table["wa_uniform_steady"] = test_wa_uniform_steady;
   table["wa_skew"] = test_wa_skew;
+  table["wa_model"] = test_wa_model;
+  table["wa_model_skew"] = test_wa_model_skew;
   table["place_wait"] = test_place_wait;
   table["gc_overwrite"] = test_gc_overwrite;
   table["gc_dealloc"] = test_gc_dealloc;
