@@ -89,16 +89,20 @@ small drive has 2 channels of 2 dies, 12 pages per block and 16 or 28 superblock
 with the NAND times of the other top-level tests in the corner cases and NAND times of 50 (read),
 400 (program) and 300 (erase) cycles in the fill runs.
 
-The write amplification drive has 2 channels of one die, 48 pages per block, 144 superblocks of
-1,440 slots, ``MAX_LBA`` set to the data slots of superblocks 1 and up divided by 1.07,
-``GC_START`` 4, ``RESERVE`` 2, ``PAD_IDLE`` above the run length, and NAND times of 10 (read), 200
-(program) and 200 (erase) cycles. A smaller drive does not work at 7% over-provisioning. The free
-pool down to ``RESERVE``, the current and next superblocks of three streams and the pad that seals
-the relocation group after every victim take about six superblocks of the spare, and below about
-140 superblocks the reference model stops or settles at twice the write amplification. The
-skew drive has 2 channels of 2 dies, 12 pages per block and 64 superblocks at 25%
-over-provisioning, ``GC_START`` 6, ``RESERVE`` 3 and the NAND times of the write amplification
-drive. The placement wait drive has 48 superblocks of 576 slots at 25% over-provisioning,
+The write amplification drive has 2 channels of one die, 48 pages per block and 1,000
+superblocks of 1,440 slots (30 groups), ``MAX_LBA`` set to the data slots of superblocks 1 and up
+divided by 1.07, ``GC_START`` 4, ``RESERVE`` 2, ``PAD_IDLE`` above the run length, and NAND times
+of 10 (read), 200 (program) and 200 (erase) cycles. Two things at this drive weigh on write
+amplification more than at the full size, and both set its size. The fixed needs of the block
+(``RESERVE``, the current and next superblocks of each stream, the metadata chain and parked
+victims) are whole superblocks, so the drive keeps about as many superblocks as the full size. The
+last relocation group of every victim is padded, so a victim frees a whole number of groups, and
+a superblock needs about 30 groups or more. With 144 superblocks, or with 1,000 superblocks of 28
+groups, the reference model settles near a write amplification of 16 or 32, as its history
+decides. The uniform run of ``make test`` uses 144 superblocks of the same shape, because the
+fill of 1,000 takes longer than its time limit. The skew drive has 2 channels of 2 dies, 12 pages
+per block and 64 superblocks at 25% over-provisioning, ``GC_START`` 6, ``RESERVE`` 3 and the NAND
+times of the write amplification drive. The placement wait drive has 48 superblocks of 576 slots at 25% over-provisioning,
 ``GC_START`` 6, ``RESERVE`` 3 and the usual NAND times.
 
 Each of these runs fills the drive, then writes a warm-up of single-LBA overwrites and then the
@@ -108,9 +112,14 @@ the collector's pause. Write amplification is counted over the window, in the bl
 units. To show that the window is in steady state, the transaction-level FTL then runs alone on
 the continuation of the trace for four times the window, and the uniform run fails when its
 figure there differs from the window's by more than 1.5%. The uniform run of ``make test``
-measures the first window after the fill instead, without a warm-up and without this check. On the write amplification drive the
-reference model's figure over successive fortieths of a pass settles within 0.15 of a pass after
-the fill. A write that waits more than 500,000 cycles for its final record ends the run.
+measures the first window after the fill instead, without a warm-up and without this check. The
+overwrites of the warm-up and of the window each end with a FLUSH before the drive waits for the
+last of them, because ``PAD_IDLE`` never seals the open host groups. A write that waits more than
+500,000 cycles for its final record ends the run.
+
+The model-only cases run the transaction-level FTL alone on the trace, without the block, in a
+few seconds. They fill the drive and then print the write amplification of every fortieth of a
+pass. On the write amplification drive the figure settles within 0.15 of a pass after the fill.
 
 .. list-table::
    :header-rows: 1
@@ -125,14 +134,27 @@ the fill. A write that waits more than 500,000 cycles for its final record ends 
        the quiet-point checks, then a read of every LBA
    * - ``top_default_wa``
      - ``wa_uniform``
-     - Uniform random overwrites, greedy policy, measured over the first 0.05 times ``MAX_LBA``
-       after the fill, where the collector starts. This window is not in steady state. Fails
-       when the block's write amplification is more than 3% from the reference model's.
+     - Uniform random overwrites on 144 superblocks of the write amplification drive's shape,
+       greedy policy, measured over the first 0.05 times ``MAX_LBA`` after the fill, where the
+       collector starts. This window is not in steady state. Fails when the block's write
+       amplification is more than 3% from the reference model's.
    * - ``top_default_wa_steady`` (``make wa``)
      - ``wa_uniform_steady``
-     - The same with a warm-up of 0.2 and a window of 0.1 times ``MAX_LBA``, in steady state,
-       with the steady-state check. It needs about 15 million cycles, over an hour of
-       simulation, so it runs outside ``make test``.
+     - The same on the 1,000 superblocks of the write amplification drive, with a warm-up of 0.2
+       and a window of 0.1 times ``MAX_LBA``, in steady state, with the steady-state check. By
+       the reference model's figure of 10.65 it programs about 5.6 million slots, several hours
+       of simulation, so it runs outside ``make test``.
+   * - ``top_default_wa_model``
+     - ``wa_model``
+     - The transaction-level FTL alone on the uniform trace of the write amplification drive, for
+       1.7 passes after the fill. Fails when the FTL stops, or when its figure over the steady
+       run's window (passes 0.2 to 0.3) differs from that over the next four windows by more
+       than 1.5%.
+   * - ``top_default_skew_model``
+     - ``wa_model_skew``
+     - The transaction-level FTL alone on the 80/20 trace of the skew drive, with and without the
+       split, for two passes after the fill each. Fails unless the figure with the split is lower
+       over passes 0.5 to 1, the window of ``wa_skew``.
    * - ``top_nohotcold_skew``, ``top_default_skew``
      - ``wa_skew``
      - 80% of the writes on 20% of the LBAs, a warm-up and a window of half ``MAX_LBA`` each,
