@@ -124,9 +124,11 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
 | Fill and three overwrite passes with collection, default build, invariants checked | reported | 16,002 slots relocated, 2,200 block erases | `make test` (test `top_default_gc`) |
-| Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | 31.031 against 31.118 (0.28%) in the window, but the run fails its steady-state check: the reference model gives 32.274 over the next four windows (3.58% apart, limit 1.5%); measured before the journal was connected at the top and not run since | `make wa` |
-| The same over the first 0.05 pass after the fill, not steady state | within 3% of the reference model | 15.395 against 15.240 (1.01%) before the journal was connected; with it the run passes its time limit after the warm-up with no slot relocated | `make test` (test `top_default_wa`) |
+| Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | not measured on the 1,000-superblock drive: the run was stopped in its fill (see Known issues) | `make wa` |
+| Reference model alone on the same drive and trace, steady run's window against the next four | one steady state (within 1.5%) | 10.648 against 10.653 (0.05%), and 10.652 over the whole second pass | `make test` (test `top_default_wa_model`) |
+| The same over the first 0.05 pass after the fill on 144 superblocks, not steady state | within 3% of the reference model | missed: 20.930 against 5.994 (249.21%), the block relocating 138,045 slots and padding 53,720 where the model relocates 43,680 and pads 4,368 (4,305,110 cycles, 570 seconds) | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
+| Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,520,769), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
 | Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: not every part of 50 cuts ends within its limit (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_ckpt_walk`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -407.2 ps (three runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
@@ -148,8 +150,9 @@ about 170 core-minutes.
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
 NAND times (read 200, program 1,500, erase 1,000 cycles). The collector's fill runs use 28
-superblocks and NAND times of 50, 400 and 300 cycles, the uniform write-amplification run 2
-channels of one die, 48 pages per block and 144 superblocks, the skew runs 64 superblocks at 25%
+superblocks and NAND times of 50, 400 and 300 cycles, the uniform write-amplification runs 2
+channels of one die and 48 pages per block, with 1,000 superblocks in `make wa` and 144 in `make
+test`, the skew runs 64 superblocks at 25%
 over-provisioning and the placement-wait run 48 superblocks, as the test plan states. The
 power-loss runs use 20 superblocks, MAX_LBA 1,024 and NAND times of 50, 600 and 600 cycles. The
 80/20 figures were taken after greedy changed to the most free slots and before the journal was
