@@ -112,10 +112,8 @@ the collector's pause. Write amplification is counted over the window, in the bl
 units. To show that the window is in steady state, the transaction-level FTL then runs alone on
 the continuation of the trace for four times the window, and the uniform run fails when its
 figure there differs from the window's by more than 1.5%. The uniform run of ``make test``
-measures the first window after the fill instead, without a warm-up and without this check. The
-overwrites of the warm-up and of the window each end with a FLUSH before the drive waits for the
-last of them, because ``PAD_IDLE`` never seals the open host groups. A write that waits more than
-500,000 cycles for its final record ends the run.
+measures the first window after the fill instead, without a warm-up and without this check. A write
+that waits more than 500,000 cycles for its final record ends the run.
 
 The model-only cases run the transaction-level FTL alone on the trace, without the block, in a
 few seconds. They fill the drive and then print the write amplification of every fortieth of a

@@ -316,10 +316,6 @@ void overwrites(Bench& b, std::mt19937_64& trace, uint64_t units, bool skewed) {
     b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < 32; }, HOST_STALL, "a final record of an overwrite");
     submit(b, OPC_WRITE, overwrite_lba(trace, b.cfg.max_lba, skewed), 1);
   }
-
-  // PAD_IDLE lies beyond the run, so the open host groups are sealed by a FLUSH before the
-  // drive waits for the last writes
-  submit(b, OPC_FLUSH, 0, 0);
   b.run_until([&] { return b.host->idle(); }, HOST_STALL, "the last overwrites");
 }
 
