@@ -400,6 +400,7 @@ std::vector<double> model_windows(Bench& b, FtlModel& ftl, std::mt19937_64& trac
 }
 
 double mean(const std::vector<double>& values, size_t from, size_t to) {
+  to = std::min(to, values.size());
   double sum = 0;
   for (size_t i = from; i < to; ++i) sum += values[i];
   return to > from ? sum / double(to - from) : 0.0;
