@@ -53,91 +53,36 @@ module mft_gc_share
     input  logic i_epoch_drained
 );
 
-  // victim channel, one request at a time
-  logic vreq_busy_r;
-  logic vreq_valid_r;
-  logic vreq_owner_r;
-  victim_req_t vreq_r;
-  logic vreq_pick;
+  // victim channel and superblock commands, one request at a time each
+  mft_gc_request #(
+      .WIDTH($bits(victim_req_t))
+  ) u_victim_request (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_vreq_valid),
+      .o_ready    (o_vreq_ready),
+      .i_data     (i_vreq),
+      .o_rsp_valid(o_vrsp_valid),
+      .o_req_valid(o_victim_req_valid),
+      .i_req_ready(i_victim_req_ready),
+      .o_req      (o_victim_req),
+      .i_rsp_valid(i_victim_rsp_valid)
+  );
 
-  assign vreq_pick = !i_vreq_valid[CTX_POLICY];
-  assign o_vreq_ready[CTX_POLICY] = !vreq_busy_r && i_vreq_valid[CTX_POLICY];
-  assign o_vreq_ready[CTX_MAINT] = !vreq_busy_r && !i_vreq_valid[CTX_POLICY];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      vreq_busy_r  <= 1'b0;
-      vreq_valid_r <= 1'b0;
-      vreq_owner_r <= 1'b0;
-    end else begin
-      if (!vreq_busy_r && i_vreq_valid != '0) begin
-        vreq_busy_r  <= 1'b1;
-        vreq_valid_r <= 1'b1;
-        vreq_owner_r <= vreq_pick;
-      end else begin
-        if (i_victim_req_ready) begin
-          vreq_valid_r <= 1'b0;
-        end
-        if (i_victim_rsp_valid) begin
-          vreq_busy_r <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!vreq_busy_r && i_vreq_valid != '0) begin
-      vreq_r <= i_vreq[vreq_pick];
-    end
-  end
-
-  assign o_victim_req_valid = vreq_valid_r;
-  assign o_victim_req = vreq_r;
-  assign o_vrsp_valid[CTX_POLICY] = i_victim_rsp_valid && vreq_owner_r == 1'(CTX_POLICY);
-  assign o_vrsp_valid[CTX_MAINT] = i_victim_rsp_valid && vreq_owner_r == 1'(CTX_MAINT);
-
-  // superblock commands, one at a time
-  logic cmd_busy_r;
-  logic cmd_valid_r;
-  logic cmd_owner_r;
-  sb_cmd_t cmd_r;
-  logic cmd_pick;
-
-  assign cmd_pick = !i_cmd_valid[CTX_POLICY];
-  assign o_cmd_ready[CTX_POLICY] = !cmd_busy_r && i_cmd_valid[CTX_POLICY];
-  assign o_cmd_ready[CTX_MAINT] = !cmd_busy_r && !i_cmd_valid[CTX_POLICY];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cmd_busy_r  <= 1'b0;
-      cmd_valid_r <= 1'b0;
-      cmd_owner_r <= 1'b0;
-    end else begin
-      if (!cmd_busy_r && i_cmd_valid != '0) begin
-        cmd_busy_r  <= 1'b1;
-        cmd_valid_r <= 1'b1;
-        cmd_owner_r <= cmd_pick;
-      end else begin
-        if (i_sb_cmd_ready) begin
-          cmd_valid_r <= 1'b0;
-        end
-        if (i_sb_cmd_rsp_valid) begin
-          cmd_busy_r <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!cmd_busy_r && i_cmd_valid != '0) begin
-      cmd_r <= i_cmd[cmd_pick];
-    end
-  end
-
-  assign o_sb_cmd_valid = cmd_valid_r;
-  assign o_sb_cmd = cmd_r;
-  assign o_cmd_rsp_valid[CTX_POLICY] = i_sb_cmd_rsp_valid && cmd_owner_r == 1'(CTX_POLICY);
-  assign o_cmd_rsp_valid[CTX_MAINT] = i_sb_cmd_rsp_valid && cmd_owner_r == 1'(CTX_MAINT);
+  mft_gc_request #(
+      .WIDTH($bits(sb_cmd_t))
+  ) u_command_request (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_cmd_valid),
+      .o_ready    (o_cmd_ready),
+      .i_data     (i_cmd),
+      .o_rsp_valid(o_cmd_rsp_valid),
+      .o_req_valid(o_sb_cmd_valid),
+      .i_req_ready(i_sb_cmd_ready),
+      .o_req      (o_sb_cmd),
+      .i_rsp_valid(i_sb_cmd_rsp_valid)
+  );
 
   // block lists, answered in request order
   logic blk_valid_r;
@@ -280,25 +225,11 @@ module mft_gc_share
   assign o_epoch_ack  = (epoch_state_r == E_NEW && i_epoch_drained) ? epoch_served_r : '0;
 
   // checks
-  a_vrsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_victim_rsp_valid |-> vreq_busy_r);
-  a_cmd_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_cmd_rsp_valid |-> cmd_busy_r);
   a_blk_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk_rsp_valid |-> blk_order_valid);
   a_jbar_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_jbar_done_valid |-> jbar_order_valid);
   a_flip_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_epoch_flip |-> i_epoch_drained);
-  a_victim_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_victim_req_valid && !i_victim_req_ready |=> o_victim_req_valid && $stable(
-      o_victim_req
-  ));
-  a_sb_cmd_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sb_cmd_valid && !i_sb_cmd_ready |=> o_sb_cmd_valid && $stable(
-      o_sb_cmd
-  ));
 
 endmodule

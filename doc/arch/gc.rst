@@ -163,9 +163,11 @@ other channels that both contexts use.
    * - ``mft_gc_pace``
      - Pacing counter and the pipelined window test
    * - ``mft_gc_share``
-     - Victim and command channels with one request outstanding, block list and barrier
-       channels with a queue of requesting contexts because their answers come in order, and
-       the read epoch sequence
+     - Victim and command channels, block list and barrier channels with a queue of requesting
+       contexts because their answers come in order, and the read epoch sequence
+   * - ``mft_gc_request``
+     - One channel with one request outstanding, the policy context first, used for the victim
+       and command channels
 
 The summary walk visits summary slot 0 of every die (channel first, then die), then slot 1 of
 every die, and so on up to the die's summary count ``(GEO_PAGES + 60) / 64``. For each die and
