@@ -111,14 +111,15 @@ module mft_gc_victim
   logic [ERASE_W-1:0] erases_r;
   logic host_victim;
   logic want;
-  logic host_seen_r;
-  logic gave_back_r;
   logic low_gain;
 
   assign host_victim = victim_r.stream == STREAM_HOT || victim_r.stream == STREAM_COLD;
 
   // the policy context starts below GC_START, the maintenance context on a request
   if (CONTEXT == 1'(CTX_POLICY)) begin : g_policy
+    logic host_seen_r;
+    logic gave_back_r;
+
     assign want = i_running && retry_r == '0 && i_free_count < i_cfg.gc_start && !gave_back_r;
     assign o_maint_ready = 1'b0;
 
@@ -130,6 +131,21 @@ module mft_gc_victim
     assign least_gain = host_seen_r ? slots_t'(LEAST_GAIN) : slots_t'(LEAST_GAIN_IDLE);
     assign low_gain = i_free_count > i_cfg.reserve &&
         (i_vrsp.valid >= i_vrsp.capacity || i_vrsp.capacity - i_vrsp.valid < least_gain);
+
+    // host writes since the last policy victim, and the wait after a give-back
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        host_seen_r <= 1'b0;
+        gave_back_r <= 1'b0;
+      end else begin
+        host_seen_r <= i_host_placed || (host_seen_r && !o_taken);
+        if (i_host_placed || i_free_count <= i_cfg.reserve) begin
+          gave_back_r <= 1'b0;
+        end else if (state_r == V_RELEASE_WAIT && i_cmd_rsp_valid) begin
+          gave_back_r <= 1'b1;
+        end
+      end
+    end
   end else begin : g_maint
     assign want = i_running && i_maint_valid;
     assign o_maint_ready = state_r == V_IDLE && want;
@@ -305,21 +321,6 @@ module mft_gc_victim
     end
   end
 
-  // host writes since the last policy victim, and the wait after a give-back
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      host_seen_r <= 1'b0;
-      gave_back_r <= 1'b0;
-    end else begin
-      host_seen_r <= i_host_placed || (host_seen_r && !o_taken);
-      if (i_host_placed || i_free_count <= i_cfg.reserve) begin
-        gave_back_r <= 1'b0;
-      end else if (state_r == V_RELEASE_WAIT && i_cmd_rsp_valid) begin
-        gave_back_r <= 1'b1;
-      end
-    end
-  end
-
   // erases in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -375,7 +376,7 @@ module mft_gc_victim
   assign o_active = state_r > V_ASK_WAIT && state_r < V_RELEASE;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp, host_seen_r, gave_back_r};
+  assign unused_inputs = ^{i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp, i_host_placed};
 
   // checks
   a_vrsp_expected :
