@@ -32,7 +32,7 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
   still held the LBA's data;
 * a transaction-level FTL with the block's geometry, block remap, streams, hot/cold rule, groups,
   summary wordlines, pads, free pool, ``GC_START``, ``RESERVE``, victim policy and the smallest
-  gain of a victim above ``RESERVE``, fed with every accepted unit, which gives the reference
+  gain of a victim above and at ``RESERVE``, fed with every accepted unit, which gives the reference
   write amplification of the trace.
 
 Before FORMAT the harness writes the block remap, with a row for each spare block at its own

@@ -16,20 +16,25 @@ The policy context starts a victim while the block is running, the free count is
 response with ``found`` 0 means no closed data superblock exists, and the context asks again
 after 256 cycles.
 
-While the free count is above ``RESERVE``, a policy victim must free at least a minimum number of slots,
-counted as its capacity minus its valid count: one group (``SLOTS_PER_GROUP``, 48) when a host
-write was placed since the previous policy victim was taken, and four groups (192) when none
-was. A victim that frees less is given back with ``SBC_RELEASE``. The context then asks again
-after 256 cycles, and only once a host write has been placed or the free count has fallen to
-``RESERVE``, so an idle drive shows no victim state.
+A policy victim must free at least a minimum number of slots, counted as its capacity minus its
+valid count. While the free count is above ``RESERVE`` the minimum is one group
+(``SLOTS_PER_GROUP``, 48) when a host write was placed since the previous policy victim was
+taken, and four groups (192) when none was. At or below ``RESERVE`` it is one slot. A victim that
+frees less is given back with ``SBC_RELEASE``. The context then asks again after 256 cycles, and
+only once a host write has been placed or the free count has changed, so an idle drive shows no
+victim state.
 
 The rule keeps the collector from moving the same data round without end when ``GC_START`` is
 more than the free pool can reach, for example because the streams hold their current and next
 superblocks and metadata superblocks of the journal are live. A victim's last relocation group
 is padded and can take as many slots as a nearly full victim frees, and with the host idle its
 barrier and the naming of relocation superblocks each take a metadata group as well. At or
-below ``RESERVE`` every victim is collected, because host writes wait there for a superblock
-that only collection frees, so collection never waits for a host that waits for it.
+below ``RESERVE`` every victim that frees a slot is collected, because host writes wait there
+for a superblock that only collection frees, so collection never waits for a host that waits
+for it. A victim that frees nothing is given back there too. Moving it would only shift the
+reserve into the relocation stream, so a run of such victims, as after a fill with no
+overwrite, could empty the pool until the relocation stream waits for a superblock that no
+collection can free.
 
 The maintenance context takes one request from ``i_maint`` at a time and asks
 for ``VR_NAMED`` with its superblock. A request for a superblock that is not closed is answered
