@@ -125,12 +125,15 @@ module mft_gc_victim
 
     // Above the reserve a victim must free a group, because the pad of its last relocation
     // group can take as many slots, and with the host idle four groups, because its barrier and
-    // naming cost metadata groups too. Otherwise moving it can keep the pool below GC_START.
+    // naming cost metadata groups too. Otherwise moving it can keep the pool below GC_START. At
+    // the reserve one that frees nothing is given back too, because moving it would only shift
+    // the reserve into the relocation stream.
     slots_t least_gain;
+    logic [SB_W:0] gave_back_free_r;
 
-    assign least_gain = host_seen_r ? slots_t'(LEAST_GAIN) : slots_t'(LEAST_GAIN_IDLE);
-    assign low_gain = i_free_count > i_cfg.reserve &&
-        (i_vrsp.valid >= i_vrsp.capacity || i_vrsp.capacity - i_vrsp.valid < least_gain);
+    assign least_gain = i_free_count <= i_cfg.reserve ? slots_t'(1) :
+        host_seen_r ? slots_t'(LEAST_GAIN) : slots_t'(LEAST_GAIN_IDLE);
+    assign low_gain = i_vrsp.valid >= i_vrsp.capacity || i_vrsp.capacity - i_vrsp.valid < least_gain;
 
     // host writes since the last policy victim, and the wait after a give-back
     always_ff @(posedge i_clk) begin
@@ -139,11 +142,19 @@ module mft_gc_victim
         gave_back_r <= 1'b0;
       end else begin
         host_seen_r <= i_host_placed || (host_seen_r && !o_taken);
-        if (i_host_placed || i_free_count <= i_cfg.reserve) begin
+        if (i_host_placed) begin
           gave_back_r <= 1'b0;
         end else if (state_r == V_RELEASE_WAIT && i_cmd_rsp_valid) begin
           gave_back_r <= 1'b1;
+        end else if (i_free_count != gave_back_free_r) begin
+          gave_back_r <= 1'b0;
         end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (state_r == V_RELEASE_WAIT && i_cmd_rsp_valid) begin
+        gave_back_free_r <= i_free_count;
       end
     end
   end else begin : g_maint
@@ -385,10 +396,10 @@ module mft_gc_victim
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> state_r == V_COUNT_WAIT || state_r == V_PARK_WAIT ||
       state_r == V_ERASING_WAIT || state_r == V_FINISH_WAIT || state_r == V_RELEASE_WAIT);
-  a_no_release_at_reserve :
+  a_gainful_taken_at_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found && i_free_count <= i_cfg.reserve
-      |=> state_r == V_ELIGIBLE);
+      state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found && i_free_count <= i_cfg.reserve &&
+      i_vrsp.valid < i_vrsp.capacity |=> state_r == V_ELIGIBLE);
   a_cmd_rsp_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> i_cmd_rsp.sb == victim_r.sb);

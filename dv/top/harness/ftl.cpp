@@ -213,9 +213,10 @@ bool FtlModel::claim() {
   int sb = pick_victim();
   if (sb < 0) return false;
   Superblock& v = sbs_[unsigned(sb)];
-  // above the reserve a victim must free one group, or four with no host write since the last
-  uint64_t least = (host_seen_ ? 1 : 4) * 4 * 3 * SLOTS_PER_PAGE;
-  if (free_.size() > set_.reserve && uint64_t(v.valid) + least > v.capacity) return false;
+  // above the reserve a victim must free one group, or four with no host write since the last,
+  // and at the reserve any slot
+  uint64_t least = free_.size() <= set_.reserve ? 1 : (host_seen_ ? 1 : 4) * 4 * 3 * SLOTS_PER_PAGE;
+  if (uint64_t(v.valid) + least > v.capacity) return false;
   host_seen_ = false;
   v.state = SbState::VICTIM;
   victim_ = Victim{};

@@ -561,8 +561,8 @@ module gc_tb;
             if (victim_req_r.kind == VR_POLICY) begin
               policy_active_sb = victim_sb[v];
               policy_active_index = v;
-              policy_low_gain = longint'(free_count) > RESERVE &&
-                  longint'(r.capacity) - longint'(r.valid) < (host_since_policy ? 48 : 192);
+              policy_low_gain = longint'(r.capacity) - longint'(r.valid) <
+                  (longint'(free_count) <= RESERVE ? 1 : host_since_policy ? 48 : 192);
               if (!policy_low_gain) host_since_policy = 1'b0;
               pace_clear = !policy_low_gain;
               pace_valid = r.valid;
