@@ -39,8 +39,10 @@ edge of ``i_clk``.
      - Entries of the rebuild's scan array (8 bytes each, a power of two). A rebuild clears the
        whole array, and a scanned slot whose sequence number lies this far above S_low or more
        ends the rebuild with an error. The segment load keeps its tables in the array from
-       page 104 of the rebuild area, so ``SCAN_ENTRIES / 512`` must be at least 92 +
-       ``ceil((260 + ceil(MAX_LBA / 1024)) / 128)``. The top-level tests build with 131,072.
+       page 104 of the rebuild area, so ``SCAN_ENTRIES / 512`` must be at least 152 +
+       ``ceil((260 + ceil(MAX_LBA / 1024)) / 128)``, and the rest above them holds one 32-byte
+       beat for each trusted checkpoint slot of the metadata chain. The top-level tests build
+       with 131,072.
 
 The four shipped builds are the default and each option set to 0 alone, all with the default
 ``SCAN_ENTRIES``. The options change
@@ -1477,9 +1479,11 @@ oldest live J on, so that the remap holds every entry the block had written up t
 durable journal page. The scan of the open superblocks, the capacities and everything after
 REBUILD use this remap. REBUILD ends in the ready state with ``rebuild done`` set and
 ``IRQ_STATUS`` bit 2 raised, or in the failed state with a LOG_FATAL entry. It ends in the
-failed state when no anchor record is found, and when a read of the loaded block remap is
-answered other than OKAY while the reverse spare table is written from it, because a spare
-named in that beat would have no reverse entry and could be claimed twice.
+failed state when no anchor record is found, when the first page of a checkpoint copy that a
+durable record names cannot be read, because the copy's other pages can then not be told from
+other copies of the same pages, and when a read of the loaded block remap is answered other than
+OKAY while the reverse spare table is written from it, because a spare named in that beat would
+have no reverse entry and could be claimed twice.
 
 Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,

@@ -398,9 +398,9 @@ Segment load of rebuild
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``mft_rebuild_load`` is the rest of step 3. It collects the checkpoint slots of the chain read
-and the pairs of the record pass in two DRAM tables, and then loads the newest usable copy of
-every segment, the superblock-table snapshot and the block-remap snapshot with READ jobs. A
-segment with no pair is written with UNMAPPED.
+and the pairs of the record pass in DRAM, and then loads, with READ jobs, exactly the copy that
+the newest pair of each segment names, and likewise for the superblock-table snapshot and the
+block-remap snapshot. A segment with no pair is written with UNMAPPED.
 
 .. list-table:: Ports of ``mft_rebuild_load``
    :header-rows: 1
@@ -434,6 +434,10 @@ segment with no pair is written with UNMAPPED.
      - out
      - 1, 1
      - Done pulse, error flag held until the next ``i_clear``
+   * - ``o_lost``
+     - out
+     - 1
+     - A copy named by a pair could not be loaded, held until the next ``i_clear``
    * - ``o_snap_valid``, ``i_snap_ready``, ``o_snap_sb``, ``o_snap``
      - out, in, out, out
      - 1, 1, ``sb_t``, 128
@@ -447,9 +451,9 @@ segment with no pair is written with UNMAPPED.
      - ``mem_rd_req_t``, ``mem_rd_rsp_t``, ``mem_wr_req_t``, ``mem_wr_rsp_t``
      - ``MC_REBUILD`` table reads and writes, UNMAPPED fill, every response taken
 
-The two tables lie in the scan array, above the read buffers of the chain read, and are cleared
-to all ones one beat a cycle after ``i_clear``. Step 5 clears the scan array again before it
-uses it.
+The tables and the slot list lie in the scan array, above the read buffers of the chain read.
+The three tables are cleared to all ones one beat a cycle after ``i_clear``, and step 5 clears
+the scan array again before it uses it.
 
 .. list-table::
    :header-rows: 1
@@ -458,33 +462,49 @@ uses it.
      - Content
    * - 104 to 163
      - Segment table: the location PPA of the newest pair of segment s at byte ``4 s``
-   * - 164 on
+   * - 164 to 223
+     - Order table: the placement order of the location slot of segment s at byte ``4 s``, bit
+       31 clear once the slot is found
+   * - 224 on
      - Slot table: one beat per checkpoint tag, beats 0 to 3 for the superblock-table snapshot
-       pages, 4 to 259 for the remap snapshot pages and ``260 + p`` for table page p
+       pages, 4 to 259 for the remap snapshot pages and ``260 + p`` for table page p. The slot
+       list follows it, one beat per slot.
 
 A beat of the slot table holds four candidates of 64 bits, each a slot's PPA in bits 31:0 and
 its placement order in bits 60:32 (chain place, wordline, die, channel, page within the
-wordline, plane, slot, most significant first). A PPA of all ones marks an empty candidate. A
-slot is added with a read of its beat and a write of one candidate. It takes an empty place, or
-when all four are full the place of the oldest one if the slot is newer, and is otherwise
-dropped. So each tag keeps its four newest slots in placement order. Up to 16 slots are in this
-read and write at a time, and a slot whose beat is already in flight waits. A slot with a tag
-beyond the table pages of ``MAX_LBA``, beyond page 3 of the superblock table or beyond the
-remap pages of ``GEO_SUPERBLOCKS`` is passed over.
+wordline, plane, slot, most significant first). A PPA of all ones marks an empty candidate.
+
+The pairs arrive only after the chain read, so the load cannot tell from a slot alone whether a
+durable pair will name its copy. Every trusted slot is therefore first appended to the slot list
+(its tag beat and candidate value in the low 86 bits of a beat). A slot with a tag beyond the
+table pages of ``MAX_LBA``, beyond page 3 of the superblock table or beyond the remap pages of
+``GEO_SUPERBLOCKS`` is passed over. The list ends at the end of the scan array, and a slot that
+finds it full is dropped and raises ``o_error``.
 
 A pair writes its location PPA over the segment's entry. Pairs arrive in page order, so the last
 write is the newest copy. A pair waits while an earlier write to the same entry is outstanding,
 because the manager may reorder writes of different tags. The locations of the two snapshots
 are kept in registers.
 
-Once ``i_pairs_done`` has arrived and every slot and pair write has its response, the load visits
-the superblock-table snapshot, the remap snapshot and the table segments 0 upwards. A visit of a
-segment with a location reads the segment's slot beats (up to 32 outstanding) into a 64-beat RAM,
-and the candidate whose PPA equals the location gives the location's order. Each page is then loaded
-from the oldest candidate at or after that order, one page a cycle. This is the first trusted slot
-of the tag at or after the location in placement order, as long as no more than three newer slots of
-the tag exist. The remap snapshot can have up to 256 pages, so its beats are first read all for the
-location alone and then again 64 at a time for the pages. The READ is sent with handle
+Once ``i_pairs_done`` has arrived and every list and pair write has its response, the list is
+read twice, with up to eight list beats and eight table lookups outstanding. The first pass
+finds each location. A slot of a table page reads the entry of its segment in the segment table,
+and when its PPA equals the location, its order is written into the order table. A snapshot slot
+is compared with the location register instead. The second pass reads the order table entry of
+each slot's segment (or the register of a snapshot) and adds the slot to the slot table only when
+its location was found and its order is at or after the location's order. A slot is added with a
+read of its beat and a write of one candidate. It takes an empty place, or when all four are full
+the place of the newest one if the slot is older, and is otherwise dropped. Up to 16 slots are in
+this read and write at a time, and a slot whose beat is already in flight waits. Each tag thus
+keeps the oldest slots at or after the location, and the first of them is the copy's page.
+
+The load then visits the superblock-table snapshot, the remap snapshot and the table segments 0
+upwards. A visit of a segment with a location reads the segment's slot beats (up to 32
+outstanding) into a 64-beat RAM, and the candidate whose PPA equals the location gives the
+location's order. Each page is then loaded from the oldest candidate at or after that order, one
+page a cycle. This is exactly the first trusted slot of the tag at or after the location in
+placement order. The remap snapshot can have up to 256 pages, so its beats are first read all for
+the location alone and then again 64 at a time for the pages. The READ is sent with handle
 ``REGION_HANDLE_BASE`` plus the page's place:
 
 .. list-table::
@@ -514,15 +534,23 @@ staging and leave as ``o_snap_*`` entries, two a beat, for superblocks 0 to
      - ``01``, copy kind (0 table, 1 superblock table, 2 remap), page
    * - Read tags ``0xA0`` to ``0xAF``
      - Slot beats being added, by place in flight
+   * - Read tags ``0xB0`` to ``0xB7``, ``0xB8`` to ``0xBF``
+     - List beats, and segment or order table lookups, by place in flight
    * - Read tags ``0xA0`` to ``0xBF``
      - Segment table beats, slot beats of a visit and snapshot beats, by beat number modulo 32
-   * - Write tags ``0x80``, ``0x81``, ``0x84`` to ``0x87``, ``0x90`` to ``0x9F``
-     - Table clearing, UNMAPPED fill, pair writes, candidate writes
+   * - Write tags ``0x80``, ``0x81``, ``0x84`` to ``0x87``, ``0x88``, ``0x89``, ``0x90`` to ``0x9F``
+     - Table clearing, UNMAPPED fill, pair writes, list writes, order writes, candidate writes
 
-``o_error`` reports a DRAM answer other than OKAY, a pair of a segment beyond ``MAX_LBA``, a
-location found among no candidate of its segment, a page of a located copy without a
-candidate, and a READ that is not clean or corrected. The load then still runs to its end. A
-page whose READ failed holds what the sequencer wrote, so the rebuild must not be trusted.
+``o_error`` reports a DRAM answer other than OKAY, a full slot list, a pair of a segment beyond
+``MAX_LBA``, a location found among no candidate of its segment, a page of a located copy
+without a candidate, and a READ that is not clean or corrected. The load then still runs to its
+end. A page whose READ failed holds what the sequencer wrote, so the rebuild must not be trusted.
+
+A location slot whose OOB no longer reads is missing from the list, and the order of the copy's
+other pages then cannot be told from that of newer or older copies of the same pages. Such a
+copy, of a table segment or of a snapshot, is not loaded and not filled with UNMAPPED. It raises
+``o_error`` and ``o_lost``, and the rebuild ends in the failed state (End and errors in the
+rebuild section).
 
 Verification
 ~~~~~~~~~~~~
@@ -582,8 +610,9 @@ Verification
    * - ``rebuild_load``
      - Rounds of copies placed by the testbench with failed programs placed again, pages that
        failed and still read whole, copies newer than the newest durable pair and older than J,
-       slots with tags beyond the limits, no durable pair, part of a round durable, a location
-       slot that no longer reads and a page whose READ fails, with DRAM garbage before the
+       slots with tags beyond the limits, no durable pair, part of a round durable, five newer
+       copies of every page than the one to load, a location slot that no longer reads (the
+       lost flag, and nothing written for that copy) and a page whose READ fails, with DRAM garbage before the
        clearing, writes that land in any order and a reset in a load: every table page, remap
        page and snapshot entry against the testbench's own choice of slot, READs only of trusted
        slots and each page once, writes only inside the load's areas, no tag in use twice and
@@ -596,11 +625,9 @@ The oldest live J moves only at the end of a round, to the J of the round's firs
 pages are kept for up to two rounds where one would do.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back
-whole) leave whichever was written last in the index. The segment load keeps only the four newest
-slots of each tag, so a page whose wanted slot has four or more newer slots of the same tag behind
-it (copies newer than the newest durable pair, or pages that failed and still read back whole) is
-loaded from a newer copy or reported as missing. A location slot that no longer reads is not found
-among the candidates, and its segment is then filled with UNMAPPED and reported as an error,
-although its other pages may still be readable. The load visits one segment at a time and reads the
-segment table entry of every segment, so a visit of a never-copied segment waits for one DRAM round
-trip.
+whole) leave whichever was written last in the index. The slot list takes one beat per trusted
+checkpoint slot of the chain, in what the scan array leaves above the slot table, so a chain
+holding more checkpoint slots than that raises the error flag and can leave pages unloaded. The
+load visits one segment at a time and reads the segment table entry of every segment, so a visit
+of a never-copied segment waits for one DRAM round trip. Both passes over the list read one
+segment or order table entry for every slot, one DRAM round trip each with eight outstanding.

@@ -142,7 +142,7 @@ The unit is ``mft_rebuild`` with these sub-modules.
      - Sequencing of steps 4 to 6, scan array clearing and writes, sequence restart
    * - ``mft_rebuild_load``
      - Step 3 after the record pass: checkpoint slots and pairs collected in DRAM, READs of the
-       newest usable copy of each segment and of both snapshots, UNMAPPED over never-copied
+       copy that the newest pair of each segment and of both snapshots names, UNMAPPED over never-copied
        segments, snapshot entries for ``mft_rebuild_states`` (described with the checkpoint
        sub-modules of the journal)
    * - ``mft_rebuild_states``
@@ -502,11 +502,14 @@ one ``LOG_REBUILD_ERROR`` entry gives the steps that reported an error as a mask
    * - 7
      - The superblock states
 
-Two faults end the rebuild in the failed state instead, with ``o_fatal`` and a ``LOG_FATAL`` entry
-in place of the done pulse: an anchor search that finds no record, and a remap read of the reverse
-spare table rewrite answered other than OKAY. Such a beat gives its planes no reverse spare table
-entry, so a spare it names could be claimed a second time. The rewrite runs to its end, and the
-rebuild stops before the anchor hand-over, so nothing of the new generation reaches NAND.
+Three faults end the rebuild in the failed state instead, with ``o_fatal`` and a ``LOG_FATAL``
+entry in place of the done pulse: an anchor search that finds no record, a copy named by a durable
+pair that the segment load could not load (``o_lost``, a location slot that does not read), and a
+remap read of the reverse spare table rewrite answered other than OKAY. A copy that is not loaded
+leaves its part of the table or snapshot undefined. A failed remap beat gives its planes no
+reverse spare table entry, so a spare it names could be claimed a second time. The rewrite runs
+to its end, and the rebuild stops before the anchor hand-over, so nothing of the new generation
+reaches NAND.
 
 The UPDATEs of step 4 carry cookie ``XL_COOKIE_REPLAY``, and the journal takes no record of
 them. The pages they come from stay live, because the oldest live J stays at the J that rebuild
