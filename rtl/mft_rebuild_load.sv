@@ -1,7 +1,9 @@
 module mft_rebuild_load
   import mft_pkg::*;
   import mft_journal_ckpt_pkg::*;
-(
+#(
+    parameter int unsigned SCAN_ENTRIES = 16777216
+) (
     input logic     i_clk,
     input logic     i_rst_n,
     input mft_cfg_t i_cfg,
@@ -12,6 +14,7 @@ module mft_rebuild_load
     input  logic i_pairs_done,
     output logic o_done,
     output logic o_error,
+    output logic o_lost,
 
     // trusted checkpoint slots of the chain read
     input  logic        i_slot_valid,
@@ -54,7 +57,10 @@ module mft_rebuild_load
 );
 
   localparam int unsigned SEGMENT_TABLE_PAGE = 104;
-  localparam int unsigned SLOT_TABLE_PAGE = 164;
+  localparam int unsigned ORDER_TABLE_PAGE = 164;
+  localparam int unsigned SLOT_TABLE_PAGE = 224;
+  localparam int unsigned SCAN_PAGE = 72;
+  localparam int unsigned AREA_BEATS = (SCAN_PAGE + SCAN_ENTRIES / 512 - SLOT_TABLE_PAGE) * 128;
   localparam int unsigned TABLE_BEAT = 260;
   localparam int unsigned CLEAR_W = 23;
   localparam int unsigned PENDING_W = 16;
@@ -83,7 +89,11 @@ module mft_rebuild_load
 
   // places and limits
   logic [AXI_ADDR_W-1:0] segment_base_r;
+  logic [AXI_ADDR_W-1:0] order_base_r;
   logic [AXI_ADDR_W-1:0] slot_base_r;
+  logic [AXI_ADDR_W-1:0] list_base_r;
+  logic [CLEAR_W-1:0] slot_beats_r;
+  logic [CLEAR_W-1:0] list_limit_r;
   logic [AXI_ADDR_W-1:0] table_base_r;
   logic [AXI_ADDR_W-1:0] snap_base_r;
   handle_t table_handle_r;
@@ -105,6 +115,8 @@ module mft_rebuild_load
   always_ff @(posedge i_clk) begin
     segment_base_r <= i_cfg.region_base +
         {i_cfg.rebuild_page[AXI_ADDR_W-13:0] + 28'(SEGMENT_TABLE_PAGE), 12'h000};
+    order_base_r <= i_cfg.region_base +
+        {i_cfg.rebuild_page[AXI_ADDR_W-13:0] + 28'(ORDER_TABLE_PAGE), 12'h000};
     slot_base_r <= i_cfg.region_base +
         {i_cfg.rebuild_page[AXI_ADDR_W-13:0] + 28'(SLOT_TABLE_PAGE), 12'h000};
     table_base_r <= i_cfg.region_base + {i_cfg.table_page[AXI_ADDR_W-13:0], 12'h000};
@@ -119,7 +131,10 @@ module mft_rebuild_load
     remap_pages_r <= 9'((12'(i_cfg.superblocks) + 12'd3) >> 2);
     snap_beats_r <= SB_W'((12'(i_cfg.superblocks) + 12'd1) >> 1);
     segment_beats_r <= (CLEAR_W'(segments_r) + CLEAR_W'(7)) >> 3;
-    clear_beats_r <= segment_beats_r + CLEAR_W'(TABLE_BEAT) + CLEAR_W'(table_pages_r);
+    slot_beats_r <= CLEAR_W'(TABLE_BEAT) + CLEAR_W'(table_pages_r);
+    clear_beats_r <= {segment_beats_r[CLEAR_W-2:0], 1'b0} + slot_beats_r;
+    list_base_r <= slot_base_r + AXI_ADDR_W'({slot_beats_r, 5'h00});
+    list_limit_r <= slot_beats_r >= CLEAR_W'(AREA_BEATS) ? '0 : CLEAR_W'(AREA_BEATS) - slot_beats_r;
   end
 
   // phases
@@ -135,19 +150,26 @@ module mft_rebuild_load
   logic walk_start;
   logic walk_done;
   logic walk_error;
+  logic walk_lost;
+  logic lost_r;
   logic snap_end;
   ppa_t sbt_location;
   ppa_t remap_location;
 
   assign clear_go = state_r == LD_CLEAR && clear_sent_r != clear_beats_r && i_mem_wr_req_ready;
 
-  // the segment table and then the slot table, one running address
+  // the segment table, the order table and then the slot table, one running address
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
       clear_addr_r <= segment_beats_r == '0 ? slot_base_r : segment_base_r;
     end else if (clear_go) begin
-      clear_addr_r <= clear_sent_r + 1'b1 == segment_beats_r ? slot_base_r :
-          clear_addr_r + AXI_ADDR_W'(32);
+      if (clear_sent_r + 1'b1 == segment_beats_r) begin
+        clear_addr_r <= order_base_r;
+      end else if (clear_sent_r + 1'b1 == {segment_beats_r[CLEAR_W-2:0], 1'b0}) begin
+        clear_addr_r <= slot_base_r;
+      end else begin
+        clear_addr_r <= clear_addr_r + AXI_ADDR_W'(32);
+      end
     end
   end
   assign walk_start = state_r == LD_COLLECT && pairs_done_r && slots_idle;
@@ -229,14 +251,20 @@ module mft_rebuild_load
   logic slots_wr_valid;
   mem_wr_req_t slots_wr_req;
 
-  mft_rebuild_load_slots u_slots (
+  mft_rebuild_load_slots #(
+      .LIST_W(CLEAR_W)
+  ) u_slots (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_clear           (i_clear),
       .i_run             (state_r == LD_COLLECT),
       .i_pairs_open      (state_r == LD_COLLECT && start_seen_r),
+      .i_pairs_done      (pairs_done_r),
       .i_segment_base    (segment_base_r),
+      .i_order_base      (order_base_r),
       .i_slot_base       (slot_base_r),
+      .i_list_base       (list_base_r),
+      .i_list_limit      (list_limit_r),
       .i_table_pages     (table_pages_r),
       .i_segments        (segments_r),
       .i_remap_pages     (remap_pages_r),
@@ -276,6 +304,7 @@ module mft_rebuild_load
       .i_start           (walk_start),
       .o_done            (walk_done),
       .o_error           (walk_error),
+      .o_lost            (walk_lost),
       .i_sbt_location    (sbt_location),
       .i_remap_location  (remap_location),
       .i_segment_base    (segment_base_r),
@@ -435,8 +464,18 @@ module mft_rebuild_load
     endcase
   end
 
+  // a located copy whose location slot did not read cannot be loaded
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      lost_r <= 1'b0;
+    end else if (walk_lost) begin
+      lost_r <= 1'b1;
+    end
+  end
+
   assign o_done  = state_r == LD_DONE;
   assign o_error = error_r;
+  assign o_lost  = lost_r;
 
   logic unused_bits;
   assign unused_bits = ^{i_cfg, snap_room, lba_pages[32], lba_pages[9:0], lba_segments[15:0]};

@@ -9,6 +9,7 @@ module mft_rebuild_load_walk
     input  logic                     i_start,
     output logic                     o_done,
     output logic                     o_error,
+    output logic                     o_lost,
     input  ppa_t                     i_sbt_location,
     input  ppa_t                     i_remap_location,
     input  logic    [AXI_ADDR_W-1:0] i_segment_base,
@@ -199,7 +200,8 @@ module mft_rebuild_load_walk
             if (found_r) begin
               state_r <= WK_PICK;
             end else if (kind_r == COPY_KIND_TABLE) begin
-              state_r <= WK_FILL;
+              state_r   <= WK_NEXT;
+              segment_r <= segment_r + 1'b1;
             end else begin
               state_r <= WK_NEXT;
               kind_r  <= kind_r == COPY_KIND_SBT ? COPY_KIND_REMAP : COPY_KIND_TABLE;
@@ -608,6 +610,7 @@ module mft_rebuild_load_walk
 
   assign o_done = state_r == WK_DONE;
   assign o_error = error_set;
+  assign o_lost = state_r == WK_BEATS && arrived_r == beats_r && !found_r;
 
   logic unused_bits;
   assign unused_bits = ^{i_done, i_mem_rd_rsp.tag[MEM_TAG_W-1:READ_TAG_W], i_mem_wr_rsp.tag,

@@ -208,6 +208,7 @@ module mft_rebuild_seq
   logic pairs_done;
   logic load_done;
   logic load_error;
+  logic load_lost;
   logic snap_valid;
   logic snap_ready;
   sb_t snap_sb;
@@ -313,11 +314,12 @@ module mft_rebuild_seq
           end
         end
         // A remap read that failed leaves spares without a reverse entry, which could then be
-        // claimed twice, so the rebuild ends in the failed state.
+        // claimed twice, and a copy whose location slot did not read leaves its segment unloaded,
+        // so either ends the rebuild in the failed state.
         PH_SPARES: begin
           if (!spares_started_r && !i_spares_busy) begin
-            phase_r <= i_spares_error ? PH_FATAL : PH_EMIT_JOURNAL;
-            emit_started_r <= !i_spares_error;
+            phase_r <= i_spares_error || load_lost ? PH_FATAL : PH_EMIT_JOURNAL;
+            emit_started_r <= !i_spares_error && !load_lost;
           end
         end
         PH_EMIT_JOURNAL: begin
@@ -748,7 +750,9 @@ module mft_rebuild_seq
   );
 
   // step 3, segment load
-  mft_rebuild_load u_load (
+  mft_rebuild_load #(
+      .SCAN_ENTRIES(SCAN_ENTRIES)
+  ) u_load (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
@@ -757,6 +761,7 @@ module mft_rebuild_seq
       .i_pairs_done      (pairs_done),
       .o_done            (load_done),
       .o_error           (load_error),
+      .o_lost            (load_lost),
       .i_slot_valid      (meta_ckpt_valid),
       .o_slot_ready      (meta_ckpt_ready),
       .i_slot_ppa        (meta_ckpt_ppa),

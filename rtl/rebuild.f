@@ -6,6 +6,7 @@ rtl/mft_rebuild_remap_replay.sv
 rtl/mft_rebuild_scan.sv
 rtl/mft_rebuild_order.sv
 rtl/mft_rebuild_power.sv
+rtl/mft_rebuild_load_place.sv
 rtl/mft_rebuild_load_slots.sv
 rtl/mft_rebuild_load_walk.sv
 rtl/mft_rebuild_load.sv

@@ -31,6 +31,7 @@ module rebuild_load_tb;
   logic pairs_done;
   logic done;
   logic error;
+  logic lost;
   logic slot_valid;
   logic slot_ready;
   ppa_t slot_ppa;
@@ -68,6 +69,7 @@ module rebuild_load_tb;
       .i_pairs_done      (pairs_done),
       .o_done            (done),
       .o_error           (error),
+      .o_lost            (lost),
       .i_slot_valid      (slot_valid),
       .o_slot_ready      (slot_ready),
       .i_slot_ppa        (slot_ppa),
@@ -153,6 +155,7 @@ module rebuild_load_tb;
   int position;
   int unsigned next_uid;
   bit error_expected;
+  bit lost_expected;
   logic [AXI_DATA_W-1:0] dram[longint];
   logic [AXI_DATA_W-1:0] remap_before[int];
 
@@ -251,6 +254,7 @@ module rebuild_load_tb;
     position = $urandom % 100;
     next_uid = $urandom;
     error_expected = 1'b0;
+    lost_expected = 1'b0;
     copy = 0;
     for (int r = 0; r <= rounds; r++) begin
       for (int c = 0; c < SEGMENTS + 2; c++) begin
@@ -288,7 +292,7 @@ module rebuild_load_tb;
     foreach (placed[i]) begin
       if (from < 0 && placed[i].trusted && placed[i].ppa == pairs_q[newest].location) from = i;
     end
-    if (from < 0) return -2;
+    if (from < 0) return -3;
     for (int i = from; i < placed.size(); i++) begin
       if (placed[i].trusted && placed[i].tag == tag_of(segment, k)) return i;
     end
@@ -336,7 +340,7 @@ module rebuild_load_tb;
     longint rebuild_low;
     longint rebuild_high;
     rebuild_low  = page_addr(REBUILD_PAGE + 104);
-    rebuild_high = page_addr(REBUILD_PAGE + 164) + 32 * (260 + TABLE_PAGES);
+    rebuild_high = page_addr(REBUILD_PAGE + 72 + 16777216 / 512);
     if (a >= rebuild_low && a < rebuild_high) return 1'b1;
     return a >= page_addr(TABLE_PAGE) && a < page_addr(TABLE_PAGE + TABLE_PAGES);
   endfunction
@@ -527,6 +531,13 @@ module rebuild_load_tb;
         int page;
         page = 64 * s + k;
         w = wanted(s, k);
+
+        // a copy whose location slot did not read is not loaded, and ends the rebuild
+        if (w == -3) begin
+          lost_expected  = 1'b1;
+          error_expected = 1'b1;
+          continue;
+        end
         if (w == -2) error_expected = 1'b1;
         if (w >= 0 && placed[w].unreadable) error_expected = 1'b1;
         if (w >= 0 && placed[w].unreadable) continue;
@@ -556,6 +567,11 @@ module rebuild_load_tb;
     for (int k = 0; k < REMAP_PAGES; k++) begin
       int w;
       w = wanted(SEGMENT_RMP, k);
+      if (w == -3) begin
+        lost_expected  = 1'b1;
+        error_expected = 1'b1;
+        continue;
+      end
       if (w == -2 || (w >= 0 && placed[w].unreadable)) begin
         error_expected = 1'b1;
         continue;
@@ -587,6 +603,10 @@ module rebuild_load_tb;
         int count;
         w = wanted(SEGMENT_SBT, n / 256);
         if (w == -2 || (w >= 0 && placed[w].unreadable)) error_expected = 1'b1;
+        if (w == -3) begin
+          lost_expected  = 1'b1;
+          error_expected = 1'b1;
+        end
         count = snap_seen.exists(n) ? snap_seen[n] : 0;
         if (w0 == -1) begin
           if (count != 0) fail($sformatf("%s: snapshot entry %0d without a snapshot", name, n));
@@ -607,6 +627,9 @@ module rebuild_load_tb;
 
     if (error !== error_expected) begin
       fail($sformatf("%s: error flag %0d, expected %0d", name, error, error_expected));
+    end
+    if (lost !== lost_expected) begin
+      fail($sformatf("%s: lost flag %0d, expected %0d", name, lost, lost_expected));
     end
     $display("%s: %0d slots placed, %0d pairs, %0d table pages loaded, %0d filled, error %0d",
              name, placed.size(), pairs_q.size(), checked, filled, error);
@@ -713,6 +736,10 @@ module rebuild_load_tb;
     // six copies of the first segments, so that older slots must give way to newer ones
     build(5, 2, 3 * (SEGMENTS + 2), 5 * (SEGMENTS + 2), 4, 0);
     run("many rounds", 0);
+
+    // only the first round durable, so every page has five newer copies than the one to load
+    build(6, 0, 0, SEGMENTS + 1, 4, 0);
+    run("newer copies", 0);
 
     // a reset in the middle, then the same load from the start
     build(1, 4, 0, SEGMENTS + 4, 5, 0);
