@@ -526,19 +526,11 @@ module mft_rebuild_anchor
             emit_k_r <= '0;
           end
         end
-        EM_GEN: begin
+        EM_GEN, EM_CHAIN: begin
           if (emit_rd) begin
             emit_k_r <= emit_k_r + 1'b1;
           end else if (emit_k_r == emit_end) begin
-            emit_r   <= EM_CHAIN;
-            emit_k_r <= '0;
-          end
-        end
-        EM_CHAIN: begin
-          if (emit_rd) begin
-            emit_k_r <= emit_k_r + 1'b1;
-          end else if (emit_k_r == emit_end) begin
-            emit_r   <= EM_LIST;
+            emit_r   <= emit_r == EM_GEN ? EM_CHAIN : EM_LIST;
             emit_k_r <= '0;
           end
         end

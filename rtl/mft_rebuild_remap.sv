@@ -75,6 +75,7 @@ module mft_rebuild_remap
   logic [AXI_ADDR_W-1:0] remap_base_r;
   logic read_error_r;
   logic spare_rows_r;
+  logic rows_present;
   logic [SB_W-1:0] spare_first_r;
 
   // remap reader
@@ -174,10 +175,16 @@ module mft_rebuild_remap
     return row + 1'b1;
   endfunction
 
+  function automatic logic last_row(input logic [SB_W-1:0] row);
+    return spare_rows_r ? row == '1 : SB_COUNT_W'(row) + 1'b1 >= sb_end_r;
+  endfunction
+
+  assign rows_present = (i_cfg.superblocks > 11'd1) && (i_cfg.channels != '0) && (i_cfg.dies != '0);
+
   // remap reads, one beat per cycle for the dies in use of each channel
   assign rd_last_half = !two_halves_r || rd_half_r == '1;
   assign rd_last_channel = 5'(rd_channel_r) + 5'd1 >= channels_r;
-  assign rd_last_sb = spare_rows_r ? rd_sb_r == '1 : SB_COUNT_W'(rd_sb_r) + 1'b1 >= sb_end_r;
+  assign rd_last_sb = last_row(rd_sb_r);
   assign rd_next_sb = next_row(rd_sb_r);
   assign rd_offset = AXI_ADDR_W'({rd_sb_r, rd_channel_r, rd_half_r, 5'd0});
 
@@ -196,7 +203,7 @@ module mft_rebuild_remap
       rd_channel_r <= '0;
       rd_half_r <= '0;
     end else if (i_start) begin
-      rd_active_r <= (i_cfg.superblocks > 11'd1) && (i_cfg.channels != '0) && (i_cfg.dies != '0);
+      rd_active_r <= rows_present;
       rd_sb_r <= SB_W'(1);
       rd_buf_r <= 1'b0;
       rd_channel_r <= '0;
@@ -275,7 +282,7 @@ module mft_rebuild_remap
   assign gen_last_die = 4'(gen_die_r) + 4'd1 >= dies_r;
   assign gen_last_plane = gen_plane_r == PLANE_W'(PLANES_PER_DIE - 1);
   assign gen_last_pos = gen_last_channel && gen_last_die && gen_last_plane;
-  assign gen_last_sb = spare_rows_r ? gen_sb_r == '1 : SB_COUNT_W'(gen_sb_r) + 1'b1 >= sb_end_r;
+  assign gen_last_sb = last_row(gen_sb_r);
   assign gen_next_sb = next_row(gen_sb_r);
   assign gen_spare_row = spare_rows_r && gen_sb_r >= spare_first_r;
   assign gen_filled = arrived_r[gen_buf_r] == {1'b0, beats_needed_r};
@@ -295,7 +302,7 @@ module mft_rebuild_remap
       gen_die_r <= '0;
       gen_plane_r <= '0;
     end else if (i_start) begin
-      gen_active_r <= (i_cfg.superblocks > 11'd1) && (i_cfg.channels != '0) && (i_cfg.dies != '0);
+      gen_active_r <= rows_present;
       gen_sb_r <= SB_W'(1);
       gen_buf_r <= 1'b0;
       gen_channel_r <= '0;
