@@ -418,7 +418,9 @@ names.
        superblock is erased, then a cut within 5,000 cycles. Twice.
    * - ``top_default_power_second_cut``
      - ``power_second_cut``
-     - SR-1: a cut in traffic, then a cut while rebuild's first journal program is in the array
+     - SR-1: a cut in traffic within 200 cycles of a host program's completion, so that step 6 of
+       the rebuild finds slots that no durable journal page holds and writes a journal page of
+       its own, then a cut while rebuild's first journal program is in the array
        (even rounds) or within 200 cycles after it completes (odd rounds), a second rebuild, then
        a FLUSH right after ENABLE together with a read of every LBA that may read more than one
        version, and a cut within 50 cycles of the FLUSH's completion. The reads that complete

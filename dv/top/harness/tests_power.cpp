@@ -1119,9 +1119,17 @@ void test_power_second_cut(Bench& b) {
   const unsigned rounds = 4;
   unsigned after_enable = 0;
   for (unsigned round = 0; round < rounds; ++round) {
+    // Rebuild programs a journal page only for the host slots that no durable page holds, so the
+    // first cut follows a host program within less than a program time. No journal page sealed
+    // after that program can be durable by then, so step 6 finds its slots.
+    uint64_t ready_at = b.cycle + b.range(20000, 60000);
     p.armed = true;
-    p.cut_at = b.cycle + b.range(20000, 60000);
-    p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    p.complete_hook = [&](const Nand::Job& job) {
+      if (b.cycle < ready_at || !host_program(job) || job.cpl.status == CST_PROGRAM_FAIL) return;
+      p.arm_in(b.range(1, 200));
+    };
+    p.until_cut([&] { p.traffic(mix, [] { return false; }, 1000000, "a host program to cut after"); });
+    p.complete_hook = nullptr;
 
     bool in_array = round % 2 == 0, seen = false;
     p.armed = true;
