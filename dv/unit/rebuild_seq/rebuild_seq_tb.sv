@@ -284,6 +284,7 @@ module rebuild_seq_tb;
   bit torn_tail;
   bit slverr_pending;
   bit spare_slverr_pending;
+  longint spare_slverr_beat;
   bit write_slverr_pending;
 
   // expected results
@@ -992,6 +993,7 @@ module rebuild_seq_tb;
           if (k == 0 && spare_slverr_pending && spare_row(a)) begin
             p.rsp.resp = AXI_RESP_SLVERR;
             spare_slverr_pending = 0;
+            spare_slverr_beat = a - remap_base();
           end
           rd_q[k].push_back(p);
         end
@@ -1096,7 +1098,15 @@ module rebuild_seq_tb;
         key = 32 * int'(spare_wr_plane) + int'(spare_wr_index);
         if (!spare_busy) fail($sformatf("spare write of plane %0d index %0d without the spare hold", spare_wr_plane, spare_wr_index));
         if (!spare_wr_used) fail("spare write that frees a spare");
-        if (replay_spare.exists(key)) begin
+
+        // a spare row beat answered SLVERR is taken as all ones, so its spares are written as
+        // factory bad, with superblock 0
+        if (spare_slverr_beat >= 0 && 1023 - int'(spare_wr_index) == spare_slverr_beat / 1024 &&
+            int'(spare_wr_plane) / 16 == (spare_slverr_beat % 1024) / 32) begin
+          if (spare_wr_sb != '0)
+            fail($sformatf("spare of plane %0d index %0d of a failed beat written for superblock %0d",
+                           spare_wr_plane, spare_wr_index, spare_wr_sb));
+        end else if (replay_spare.exists(key)) begin
           replay_spare_writes++;
           if (int'(spare_wr_sb) != replay_spare[key])
             fail($sformatf("spare of plane %0d index %0d written for superblock %0d, expected %0d",
@@ -1382,6 +1392,7 @@ module rebuild_seq_tb;
     max_lba_n = MAX_LBA;
     slverr_pending = 0;
     spare_slverr_pending = 0;
+    spare_slverr_beat = -1;
     write_slverr_pending = 0;
     no_pages = 0;
     torn_tail = 0;
