@@ -797,6 +797,37 @@ module journal_anchor_tb;
     end
   endtask
 
+  // With truncation frozen, the next open must wait unnamed at the limit, then be named within
+  // 150,000 cycles once truncation runs again. The chain holds 64 superblocks at its limit.
+  typedef enum {
+    LIMIT_LIST,
+    LIMIT_CHAIN
+  } chain_limit_e;
+
+  task automatic held_at_limit(input chain_limit_e limit);
+    bit at_limit;
+    string name;
+    longint deadline;
+    wait_hold();
+    if (limit == LIMIT_LIST) begin
+      name = "list";
+      at_limit = max_listed + 4 * CHANNELS * DIES > 848;
+    end else begin
+      name = "chain";
+      at_limit = opened.size() - first_live == 65;
+    end
+    if (opened.size() - named_upto != 1 || !at_limit)
+      fail($sformatf("open not held at the %s limit (%0d listed, chain %0d, %0d unnamed)", name,
+                     max_listed, opened.size() - first_live, opened.size() - named_upto));
+    $display("held at the %s limit, %0d replaced planes listed, chain of %0d", name, max_listed,
+             opened.size() - first_live - 1);
+
+    oldest_frozen = 1'b0;
+    deadline = cycle + 150000;
+    while (named_upto != opened.size() && cycle < deadline) @(posedge clk);
+    if (named_upto != opened.size()) fail("held open not named after truncation");
+  endtask
+
   task automatic first_superblock();
     open_request = 1'b1;
     @(negedge clk);
@@ -992,35 +1023,12 @@ module journal_anchor_tb;
     chain_limit = 80;
     oldest_frozen = 1'b1;
     first_superblock();
-    wait_hold();
-    if (opened.size() - named_upto != 1 || max_listed + 4 * CHANNELS * DIES <= 848)
-      fail($sformatf("open not held at the list limit (%0d listed, %0d unnamed)", max_listed,
-                     opened.size() - named_upto));
-    $display("held at %0d replaced planes listed, chain of %0d", max_listed,
-             opened.size() - first_live - 1);
-    oldest_frozen = 1'b0;
-    begin
-      longint deadline;
-      deadline = cycle + 150000;
-      while (named_upto != opened.size() && cycle < deadline) @(posedge clk);
-    end
-    if (named_upto != opened.size()) fail("held open not named after truncation");
+    held_at_limit(LIMIT_LIST);
 
     oldest_frozen = 1'b1;
     while (waiting_name && cycle < CYCLE_LIMIT) @(posedge clk);
     next_sb_number = 500;
-    wait_hold();
-    if (opened.size() - named_upto != 1 || opened.size() - first_live != 65)
-      fail($sformatf("open not held at the chain limit (chain %0d, %0d unnamed)",
-                     opened.size() - first_live, opened.size() - named_upto));
-    $display("held at a chain of %0d", opened.size() - first_live - 1);
-    oldest_frozen = 1'b0;
-    begin
-      longint deadline;
-      deadline = cycle + 150000;
-      while (named_upto != opened.size() && cycle < deadline) @(posedge clk);
-    end
-    if (named_upto != opened.size()) fail("held open not named after truncation");
+    held_at_limit(LIMIT_CHAIN);
     stream_on = 1'b0;
     chain_limit = 20;
     wait_cycles(2000);
