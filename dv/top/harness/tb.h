@@ -811,6 +811,12 @@ class Bench {
                     const char* what);
 };
 
+// host commands of the directed cases, each wait failing the case past its limit in cycles
+
+uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false, int tag = -1);
+void wait_depth(Bench& b, size_t depth, uint64_t limit);
+void wait_idle(Bench& b, uint64_t limit);
+
 // tests
 
 using TestFn = std::function<void(Bench&)>;

@@ -5,17 +5,7 @@
 
 namespace {
 
-uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false, int tag = -1) {
-  Command c;
-  c.opcode = opcode;
-  c.lba = lba;
-  c.count = count;
-  c.fua = fua;
-  c.tag = tag;
-  return b.host->submit(c);
-}
-
-void wait_idle(Bench& b) { b.run_until([&] { return b.host->idle(); }, 600000, "host commands"); }
+constexpr uint64_t IDLE_WAIT = 600000;
 
 void wait_accepted(Bench& b) {
   b.run_until([&] { return b.host->queue.empty() && b.host->in_flight() > 0; }, 100000, "descriptor acceptance");
@@ -131,7 +121,7 @@ void random_traffic(Bench& b, const Traffic& t) {
     b.run(b.range(0, 40));
     if (t.strays && n % 8 == 7) drain_strays(b, *t.strays);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 }
 
 void backpressure(Bench& b) {
@@ -236,19 +226,19 @@ void test_basic(Bench& b) {
   const uint32_t max = b.cfg.max_lba;
 
   submit(b, OPC_READ, 0, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   submit(b, OPC_WRITE, 0, 16);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   submit(b, OPC_READ, 0, 16);
   submit(b, OPC_WRITE, 4, 4);
   submit(b, OPC_READ, 0, 16);
   submit(b, OPC_DEALLOCATE, 2, 2);
   submit(b, OPC_READ, 0, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   submit(b, OPC_WRITE, 20, 4, true);
   submit(b, OPC_FLUSH, 0, 0);
   submit(b, OPC_READ, 16, 16);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 
   // handles wrap modulo 2^32
   Command wrap;
@@ -275,11 +265,11 @@ void test_basic(Bench& b) {
   submit(b, OPC_READ, 90, 220);
   submit(b, OPC_DEALLOCATE, 150, 50);
   submit(b, OPC_READ, 140, 70);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 
   // a lone write is sealed and padded after PAD_IDLE without a FLUSH
   submit(b, OPC_WRITE, 70, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   uint64_t token = b.model->state(70).token;
   b.run_until([&] { return b.model->writes[token].freed; }, b.cfg.pad_idle + 3 * b.cfg.t_program + 20000,
               "programming of a partial group after PAD_IDLE");
@@ -316,7 +306,7 @@ void test_registers(Bench& b) {
 
   submit(b, OPC_WRITE, 0, 32);
   submit(b, OPC_READ, 0, 32);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 
   // clearing ENABLE returns to ready and closes the host port
   b.regs->write(reg::CONTROL, 0);
@@ -348,7 +338,7 @@ void test_errors(Bench& b) {
   b.bring_up();
   const uint32_t max = b.cfg.max_lba;
   submit(b, OPC_WRITE, 0, 32);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 
   // opcodes
   for (unsigned op = 4; op < 16; ++op) submit(b, op, uint32_t(b.range(0, max - 1)), unsigned(b.range(0, 4)));
@@ -376,7 +366,7 @@ void test_errors(Bench& b) {
   // fields a FLUSH ignores
   submit(b, OPC_FLUSH, max + 100, 0);
   submit(b, OPC_FLUSH, 0xFFFFFFFFu, 0xFFFF);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 
   // a tag in progress: a FUA write of two full groups waits for its programs
   submit(b, OPC_WRITE, 100, 96, true, 5);
@@ -387,7 +377,7 @@ void test_errors(Bench& b) {
   submit(b, OPC_WRITE, 0, 0, false, 5);
   submit(b, OPC_DEALLOCATE, 0, 2, false, 5);
   submit(b, OPC_FLUSH, 0, 0, false, 5);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   if (b.model->cmd_errors - errors_before != 5)
     b.error("only %llu of the 5 descriptors with tag 5 met the command in progress",
             (unsigned long long)(b.model->cmd_errors - errors_before));
@@ -396,7 +386,7 @@ void test_errors(Bench& b) {
   submit(b, OPC_READ, 0, 32);
   submit(b, OPC_READ, 100, 96);
   submit(b, OPC_READ, max - 8, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.settle();
   b.check_quiescent("after command errors");
 }
@@ -414,18 +404,18 @@ void test_poison(Bench& b) {
   if (!b.cfg.map_cache) {
     b.ddr->slverr_read_beats.insert(m.table_beat(97));
     submit(b, OPC_READ, 97, 1);
-    wait_idle(b);
+    wait_idle(b, IDLE_WAIT);
     b.ddr->slverr_read_beats.clear();
     if (!m.poisoned_lbas.count(97)) b.error("lba 97 was not poisoned by the SLVERR on its mapping beat");
     submit(b, OPC_READ, 96, 8);
-    wait_idle(b);
+    wait_idle(b, IDLE_WAIT);
   }
 
   // unmapped lbas in a beat that no command touched since FORMAT
   const uint32_t far = 16003;
   b.ddr->slverr_read_beats.insert(m.table_beat(far));
   submit(b, OPC_READ, far, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.ddr->slverr_read_beats.clear();
   bool served = false;
   for (auto& s : b.ddr->slverr_served) served |= s.beat == m.table_beat(far);
@@ -435,7 +425,7 @@ void test_poison(Bench& b) {
   else if (!m.poisoned_lbas.count(far))
     b.error("lba %u was not poisoned by the SLVERR on its mapping beat", far);
   submit(b, OPC_READ, far - 3, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 
   // the poison lasts through other traffic
   submit(b, OPC_WRITE, 300, 40);
@@ -443,7 +433,7 @@ void test_poison(Bench& b) {
   b.settle();
   submit(b, OPC_READ, far, 1);
   if (!b.cfg.map_cache) submit(b, OPC_READ, 97, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.check_quiescent("while poisoned");
 
   // until rewritten or deallocated
@@ -451,7 +441,7 @@ void test_poison(Bench& b) {
   submit(b, OPC_DEALLOCATE, far, 1);
   submit(b, OPC_READ, 96, 8);
   submit(b, OPC_READ, far - 3, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 
   // nand read faults on the host read path
   b.settle();
@@ -459,21 +449,21 @@ void test_poison(Bench& b) {
   uncorrectable.status = CST_UNCORRECTABLE;
   b.nand->fail_read_at[ppa_of(b, 98)] = uncorrectable;
   submit(b, OPC_READ, 98, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   NandFail oob;
   oob.corrupt_oob = true;
   b.nand->fail_read_at[ppa_of(b, 99)] = oob;
   submit(b, OPC_READ, 99, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   NandFail corrected;
   corrected.status = CST_CORRECTED;
   corrected.bucket = 4;
   b.nand->fail_read_at[ppa_of(b, 100)] = corrected;
   submit(b, OPC_READ, 100, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   if (!b.nand->fail_read_at.empty()) b.error("a directed NAND read fault was never reached");
   submit(b, OPC_READ, 96, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.settle();
   b.check_quiescent("after poison and read faults");
 }
@@ -604,7 +594,7 @@ void test_xlate_rate(Bench& b) {
     }
   };
   for (unsigned i = 0; i < total; ++i) submit(b, OPC_READ, 8 * (i + 16), 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.host->on_final = nullptr;
   double cycles = double(finals[last - 1] - finals[first - 1]) / double(last - first);
   uint64_t misses = reads_at_last - reads_at_first;

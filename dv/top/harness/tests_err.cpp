@@ -8,27 +8,14 @@ namespace {
 
 constexpr unsigned LOG_UNCORRECTABLE = 0x01, LOG_PROGRAM_FAIL = 0x04, LOG_ERASE_FAIL = 0x05;
 
-uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false) {
-  Command c;
-  c.opcode = opcode;
-  c.lba = lba;
-  c.count = count;
-  c.fua = fua;
-  return b.host->submit(c);
-}
-
-void wait_depth(Bench& b, size_t depth) {
-  b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < depth; }, 1000000, "host queue depth");
-}
-
-void wait_idle(Bench& b) { b.run_until([&] { return b.host->idle(); }, 1000000, "host commands"); }
+constexpr uint64_t DEPTH_WAIT = 1000000, IDLE_WAIT = 1000000;
 
 // a FLUSH, then quiet NAND and every write handle released
 void settle(Bench& b) { b.settle(true, 1000000); }
 
 void write_range(Bench& b, uint32_t first, uint32_t count, uint32_t per_command, bool fua = false) {
   for (uint32_t lba = first; lba < first + count; lba += per_command) {
-    wait_depth(b, 16);
+    wait_depth(b, 16, DEPTH_WAIT);
     submit(b, OPC_WRITE, lba, std::min(per_command, first + count - lba), fua);
   }
 }
@@ -275,14 +262,14 @@ void test_err_program_ack(Bench& b) {
   // host groups wait for their superblock's naming, so programs may start after every write is
   // acknowledged
   write_range(b, 0, 1200, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.run_until([&] { return !armed; }, 300000, "the program of a host group to fail");
   b.note("host group at %s with %zu data slots failed on plane 1 of ch%u die%u", Ppa::from(*failed_ppas.begin()).str().c_str(),
          lbas.size(), watch.channel, watch.die);
 
   // more writes fill the superblock past the failed wordline
   write_range(b, 1200, 800, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   check_replaced(b, lbas, failed_ppas);
   if (watch.replaced_seq == ~0ull) b.error("no program of the failed group's lbas followed the failure");
@@ -305,7 +292,7 @@ void test_err_program_flush(Bench& b) {
 
   // covered group
   write_range(b, 0, 40, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   uint64_t flush_id = 0;
   bool flush_done = false;
   b.model->on_final = [&](const Model::Cmd& c) { flush_done |= c.command.id == flush_id; };
@@ -341,7 +328,7 @@ void test_err_program_flush(Bench& b) {
   // fails only once the second write is in a program job
   const uint32_t lba = 100;
   submit(b, OPC_WRITE, lba, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   uint64_t first_job = 0, second_job = 0;
   bool second_seen = false;
   uint64_t second_token = 0;
@@ -404,7 +391,7 @@ void test_err_erase_gc(Bench& b) {
   gc_bring_up(b, corner_geometry());
   std::mt19937_64 trace(b.rng());
   write_range(b, 0, b.cfg.max_lba, 32);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   uint64_t erases = b.nand->erases_done;
   churn(b, trace, [&] { return b.nand->erases_done > erases + 4; }, 3000000, "a collected superblock");
 
@@ -418,7 +405,7 @@ void test_err_erase_gc(Bench& b) {
   ++b.model->log_total;
 
   // the spare is erased and the superblock is programmed again through it
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.run(20000);
   uint16_t spare = check_spare(b, failed, sb);
   for (auto& other : fault.others) check_spare(b, Ppa::from(other.first), other.second);
@@ -431,7 +418,7 @@ void test_err_erase_gc(Bench& b) {
     churn(b, trace, [&] { return programmed; }, 1500000, "a program of the replacing spare");
     b.nand->on_accept = nullptr;
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.check_quiescent("after an erase failure in collection");
   b.sweep_reads(0, b.cfg.max_lba, 64);
@@ -466,7 +453,7 @@ void test_err_erase_format(Bench& b) {
   if (spare != 0xFFFF)
     churn(b, trace, [&] { return programmed; }, 1500000, "a program of the replaced superblock through its spare");
   b.nand->on_accept = nullptr;
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.check_quiescent("after an erase failure in FORMAT");
   b.sweep_reads(0, b.cfg.max_lba, 64);
@@ -478,7 +465,7 @@ void test_err_read(Bench& b) {
   GcGeometry g = corner_geometry();
   gc_bring_up(b, g);
   write_range(b, 0, 64, 16);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   auto ppa = [&](uint32_t lba) { return location(b, lba); };
   NandFail uncorrectable;
@@ -494,11 +481,11 @@ void test_err_read(Bench& b) {
       for (auto& u : c.units) media += u.record == HST_MEDIA_ERROR;
   };
   submit(b, OPC_READ, 0, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   if (!b.nand->fail_read_at.empty()) b.error("a directed read fault was never reached");
   if (media != 1) b.error("%u units completed MEDIA_ERROR, expected the one uncorrectable read", media);
   submit(b, OPC_READ, 5, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.model->on_final = nullptr;
   b.check_quiescent("after an uncorrectable host read");
 }
@@ -512,7 +499,7 @@ void test_wear_refresh(Bench& b) {
   gc_bring_up(b, g);
   b.regs->write(reg::REFRESH_BUCKET, 6);
   write_range(b, 0, 1600, 32);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
 
   // two closed superblocks with live data
@@ -537,7 +524,7 @@ void test_wear_refresh(Bench& b) {
   uint64_t high_before = b.model->erased_superblocks[high], low_before = b.model->erased_superblocks[low];
   submit(b, OPC_READ, low_lba, 1);
   submit(b, OPC_READ, high_lba, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.note("bucket 7 read of lba %u in superblock %u, bucket 5 read of lba %u in superblock %u", high_lba, high, low_lba, low);
   b.run_until([&] { return b.model->erased_superblocks[high] > high_before; }, 1000000,
               "refresh of the superblock with a bucket 7 read");
@@ -569,7 +556,7 @@ void test_wear_level(Bench& b) {
   // cold data first, then overwrites of the other lbas only
   const uint32_t cold = 1152;
   write_range(b, 0, cold, 32);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   unsigned cold_sb = b.model->superblock_of(Ppa::from(location(b, 0)));
   unsigned state = sb_state(b, cold_sb) & 7;
@@ -600,7 +587,7 @@ void test_wear_level(Bench& b) {
   }
   b.note("cold superblock %u collected at an erase spread of %u, %llu cycles after it passed WL_SPREAD", cold_sb, spread,
          (unsigned long long)(spread_seen_at ? b.cycle - spread_seen_at : 0));
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.check_quiescent("after a wear-leveling victim");
   b.sweep_reads(0, b.cfg.max_lba, 64);
@@ -631,10 +618,10 @@ void expect_log(Bench& b, unsigned code, uint32_t lba, uint32_t ppa) {
 void empty_superblock(Bench& b, unsigned sb) {
   std::vector<uint32_t> live = live_lbas(b, sb);
   for (size_t i = 1; i < live.size(); ++i) {
-    wait_depth(b, 16);
+    wait_depth(b, 16, DEPTH_WAIT);
     submit(b, OPC_WRITE, live[i], 1);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 }
 
 // The summary group of a closing host superblock fails on its first plane. The collector must
@@ -655,7 +642,7 @@ void test_err_program_summary(Bench& b) {
     return 1u << Ppa::from(failed_ppa).plane;
   };
   write_range(b, 0, 1200, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.nand->fail_program = nullptr;
   if (!failed_ppa) {
@@ -677,7 +664,7 @@ void test_err_program_summary(Bench& b) {
   b.nand->on_accept = nullptr;
   b.note("superblock %u collected after %u READ_OOB jobs on it", failed_sb, oob_reads);
   if (!oob_reads) b.error("superblock %u was collected without READ_OOB of the slots its failed summary covers", failed_sb);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.check_quiescent("after a summary program failure");
   b.sweep_reads(0, b.cfg.max_lba, 64);
@@ -754,7 +741,7 @@ void test_err_program_meta(Bench& b) {
   journal_traffic(b, trace, [&] { return again.size() == pages.size(); }, 1000000,
                   "a second program of the failed journal pages", journal_seen);
   b.nand->on_complete = nullptr;
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.check_quiescent("after a metadata program failure");
   b.sweep_reads(0, b.cfg.max_lba, 64);
@@ -803,7 +790,7 @@ void test_err_erase_truncation(Bench& b) {
   journal_traffic(b, trace, [&] { return last_journal > seen_at; }, 1000000, "a journal program after the failed erase",
                   journal_seen);
   b.nand->on_accept = nullptr;
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.check_quiescent("after an erase failure in journal truncation");
   b.sweep_reads(0, b.cfg.max_lba, 64);
@@ -818,7 +805,7 @@ void spares_case(Bench& b, bool bad_blocks, unsigned channel, unsigned die, unsi
   gc_bring_up(b, g);
   std::mt19937_64 trace(b.rng());
   write_range(b, 0, b.cfg.max_lba, 32);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   uint64_t erases = b.nand->erases_done;
   churn(b, trace, [&] { return b.nand->erases_done > erases + 4; }, 3000000, "a collected superblock");
 
@@ -879,7 +866,7 @@ void spares_case(Bench& b, bool bad_blocks, unsigned channel, unsigned die, unsi
   };
   churn(b, trace, [&] { return programmed; }, 2000000, "a program of the superblock without the plane");
   b.nand->on_accept = nullptr;
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.check_quiescent("after a plane ran out of spares");
   b.sweep_reads(0, b.cfg.max_lba, 64);
@@ -899,7 +886,7 @@ void test_err_log_overflow(Bench& b) {
   gc_bring_up(b, g);
   const unsigned depth = 32, reads = 40;
   write_range(b, 0, reads + 1, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
   b.regs->write(reg::IRQ_ENABLE, 1);
   b.run(4);
@@ -910,7 +897,7 @@ void test_err_log_overflow(Bench& b) {
   for (uint32_t lba = 0; lba < reads; ++lba) {
     b.nand->fail_read_at[location(b, lba)] = uncorrectable;
     submit(b, OPC_READ, lba, 1);
-    wait_idle(b);
+    wait_idle(b, IDLE_WAIT);
     if (lba == 0) {
       b.run(4);
       if (!b.top_irq()) b.error("o_irq low after the first error log entry with IRQ_ENABLE bit 0 set");
@@ -949,7 +936,7 @@ void test_err_log_overflow(Bench& b) {
   // the log takes entries again, and the lost count stays
   b.nand->fail_read_at[location(b, reads)] = uncorrectable;
   submit(b, OPC_READ, reads, 1);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.run(16);
   if (!b.top_irq()) b.error("o_irq low after a new entry in the drained log");
   if (b.regs->read64(reg::LOG_LOST) != reads - depth) b.error("LOG_LOST changed with room in the log");
@@ -969,7 +956,7 @@ void test_wear_read_disturb(Bench& b) {
   uint32_t back = b.regs->read(reg::RD_LIMIT);
   if (back != (b.cfg.read_disturb ? limit : 0u)) b.error("RD_LIMIT reads %u after writing %u", back, limit);
   write_range(b, 0, 1600, 32);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
 
   std::vector<unsigned> closed;
@@ -985,14 +972,14 @@ void test_wear_read_disturb(Bench& b) {
   uint32_t hot_lba = live_lbas(b, hot).front(), cold_lba = live_lbas(b, cold).front();
   uint64_t hot_before = b.model->erased_superblocks[hot], cold_before = b.model->erased_superblocks[cold];
   for (uint32_t i = 0; i < limit / 2; ++i) {
-    wait_depth(b, 4);
+    wait_depth(b, 4, DEPTH_WAIT);
     submit(b, OPC_READ, cold_lba, 1);
   }
   for (uint32_t i = 0; i < limit; ++i) {
-    wait_depth(b, 4);
+    wait_depth(b, 4, DEPTH_WAIT);
     submit(b, OPC_READ, hot_lba, 1);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.note("%u reads of lba %u in superblock %u, %u reads of lba %u in superblock %u", limit, hot_lba, hot, limit / 2,
          cold_lba, cold);
   uint64_t start = b.cycle;
@@ -1022,7 +1009,7 @@ void test_err_random(Bench& b) {
   b.regs->write(reg::REFRESH_BUCKET, 5);
   std::mt19937_64 trace(b.rng());
   write_range(b, 0, b.cfg.max_lba, 32);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 
   b.nand->p_program_fail = 0.01;
   b.nand->p_erase_fail = 0.01;
@@ -1058,7 +1045,7 @@ void test_err_random(Bench& b) {
   const unsigned rounds = 3 * b.scale;
   for (unsigned round = 0; round < rounds; ++round) {
     for (unsigned i = 0; i < 1000; ++i) {
-      wait_depth(b, 16);
+      wait_depth(b, 16, DEPTH_WAIT);
       Command c;
       unsigned r = unsigned(trace() % 100);
       c.opcode = r < 60 ? OPC_WRITE : r < 88 ? OPC_READ : r < 97 ? OPC_DEALLOCATE : OPC_FLUSH;
@@ -1067,7 +1054,7 @@ void test_err_random(Bench& b) {
       c.lba = uint32_t(trace() % (b.cfg.max_lba - 8));
       b.host->submit(c);
     }
-    wait_idle(b);
+    wait_idle(b, IDLE_WAIT);
     settle(b);
     b.note("round %u: %llu program and %llu erase failures, %llu host and %llu summary read faults so far", round,
            (unsigned long long)programs_failed, (unsigned long long)erases_failed, (unsigned long long)read_faults,
@@ -1094,7 +1081,7 @@ void test_err_random(Bench& b) {
 void test_err_strays(Bench& b) {
   b.bring_up();
   write_range(b, 0, 64, 8);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle(b);
 
   unsigned watch_channels = 0;

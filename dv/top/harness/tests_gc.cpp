@@ -138,27 +138,14 @@ namespace {
 
 // host traffic
 
-uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false) {
-  Command c;
-  c.opcode = opcode;
-  c.lba = lba;
-  c.count = count;
-  c.fua = fua;
-  return b.host->submit(c);
-}
-
-void wait_depth(Bench& b, size_t depth) {
-  b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < depth; }, 2000000, "host queue depth");
-}
-
-void wait_idle(Bench& b) { b.run_until([&] { return b.host->idle(); }, 4000000, "host commands"); }
+constexpr uint64_t DEPTH_WAIT = 2000000, IDLE_WAIT = 4000000;
 
 void fill(Bench& b, uint32_t per_command, size_t depth) {
   for (uint32_t lba = 0; lba < b.cfg.max_lba; lba += per_command) {
-    wait_depth(b, depth);
+    wait_depth(b, depth, DEPTH_WAIT);
     submit(b, OPC_WRITE, lba, std::min(per_command, b.cfg.max_lba - lba));
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 }
 
 struct Counters {
@@ -212,7 +199,7 @@ void mixed_traffic(Bench& b, std::mt19937_64& trace, uint64_t units) {
   const uint32_t max = b.cfg.max_lba;
   uint64_t issued = 0;
   while (issued < units) {
-    wait_depth(b, 24);
+    wait_depth(b, 24, DEPTH_WAIT);
     Command c;
     c.reserved = uint32_t(trace());
     unsigned r = unsigned(trace() % 100);
@@ -233,7 +220,7 @@ void mixed_traffic(Bench& b, std::mt19937_64& trace, uint64_t units) {
     c.lba = uint32_t(trace() % (max - 16));
     b.host->submit(c);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 }
 
 // cases
@@ -527,7 +514,7 @@ void test_gc_overwrite(Bench& b) {
       b.model->on_final = nullptr;
       if (b.model->state(target).token == token_before) b.error("overwrite of lba %u was not taken", target);
       submit(b, OPC_READ, target, 1);
-      wait_idle(b);
+      wait_idle(b, IDLE_WAIT);
       b.note("step %s, try %u: lba %u overwritten %s the held job completed", names[step], attempt, target,
              ordered ? "before" : "only after");
       inside += ordered;
@@ -550,14 +537,14 @@ void test_gc_dealloc(Bench& b) {
 
   // a write, then its deallocate and a read, many times while relocation runs
   for (unsigned i = 0; i < 200; ++i) {
-    wait_depth(b, 24);
+    wait_depth(b, 24, DEPTH_WAIT);
     uint32_t lba = uint32_t(trace() % b.cfg.max_lba);
     submit(b, OPC_WRITE, lba, 1);
     submit(b, OPC_DEALLOCATE, lba, 1);
     submit(b, OPC_READ, lba, 1);
     for (unsigned k = 0; k < 4; ++k) submit(b, OPC_WRITE, uint32_t(trace() % b.cfg.max_lba), 1);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   settle_all(b);
   b.check_quiescent("after deallocates of writes in placement");
 
@@ -575,24 +562,24 @@ void test_gc_dealloc(Bench& b) {
     return true;
   };
   churn(b, trace, [&] { return caught; }, 3000000, "a victim with live data");
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   std::vector<uint32_t> live = live_lbas(b, victim);
   b.note("deallocating the %zu live lbas of victim superblock %u", live.size(), victim);
   for (uint32_t lba : live) {
-    wait_depth(b, 32);
+    wait_depth(b, 32, DEPTH_WAIT);
     submit(b, OPC_DEALLOCATE, lba, 1);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   uint64_t erased_before = b.model->erased_superblocks[victim];
   caught = false;
   b.nand->hold_completion = nullptr;
   b.run_until([&] { return b.model->erased_superblocks[victim] > erased_before; }, 2000000, "erase of the emptied victim");
   settle_all(b);
   for (uint32_t lba : live) {
-    wait_depth(b, 32);
+    wait_depth(b, 32, DEPTH_WAIT);
     submit(b, OPC_READ, lba, 1);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.check_quiescent("after a victim was emptied by deallocates");
 }
 
@@ -619,10 +606,10 @@ void test_gc_slow_die(Bench& b) {
   uint32_t last = live.back();
   live.pop_back();
   for (uint32_t lba : live) {
-    wait_depth(b, 32);
+    wait_depth(b, 32, DEPTH_WAIT);
     submit(b, OPC_DEALLOCATE, lba, 1);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   Ppa slow = Ppa::from(location(b, last));
   b.note("superblock %u keeps lba %u on ch%u die%u, whose host reads are held", victim, last, slow.channel, slow.die);
 
@@ -643,7 +630,7 @@ void test_gc_slow_die(Bench& b) {
   bool erased_while_held = b.model->erased_superblocks[victim] > erased_before;
   holding = false;
   b.regs->write(reg::GC_START, b.cfg.gc_start);
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.nand->hold_start = nullptr;
   b.note("victim superblock %u %s while the reads were held", victim,
          erased_while_held ? "was erased" : "was not erased");
@@ -689,7 +676,7 @@ void test_gc_grown_bad(Bench& b) {
   Model::LogEntry entry{0x04, 0, failed_ppa};
   b.model->expected_log.push_back(entry);
   ++b.model->log_total;
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.nand->fail_program = nullptr;
   settle_all(b);
   b.check_quiescent("after a grown bad block in the relocation destination");

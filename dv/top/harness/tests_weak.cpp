@@ -50,36 +50,23 @@ void configure(Bench& b, const Drive& d) {
 
 // host traffic
 
-uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false) {
-  Command c;
-  c.opcode = opcode;
-  c.lba = lba;
-  c.count = count;
-  c.fua = fua;
-  return b.host->submit(c);
-}
-
-void wait_depth(Bench& b, size_t depth) {
-  b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < depth; }, 1000000, "host queue depth");
-}
-
-void wait_idle(Bench& b) { b.run_until([&] { return b.host->idle(); }, 1000000, "host commands"); }
+constexpr uint64_t DEPTH_WAIT = 1000000, IDLE_WAIT = 1000000;
 
 void write_range(Bench& b, uint32_t first, uint32_t count, uint32_t per_command) {
   for (uint32_t lba = first; lba < first + count; lba += per_command) {
-    wait_depth(b, 16);
+    wait_depth(b, 16, DEPTH_WAIT);
     submit(b, OPC_WRITE, lba, std::min(per_command, first + count - lba));
   }
 }
 
 void overwrite(Bench& b, unsigned commands) {
   for (unsigned i = 0; i < commands; ++i) {
-    wait_depth(b, 16);
+    wait_depth(b, 16, DEPTH_WAIT);
     uint32_t count = uint32_t(b.range(1, 4));
     submit(b, OPC_WRITE, uint32_t(b.range(0, b.cfg.max_lba - count)), count);
     if (i % 16 == 15) submit(b, OPC_FLUSH, 0, 0);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
 }
 
 uint32_t lba_location(Bench& b, uint32_t lba) {
@@ -564,10 +551,10 @@ void test_weak_read_count(Bench& b) {
   const unsigned total = 12000;
   uint64_t start = b.cycle;
   for (unsigned i = 0; i < total; ++i) {
-    wait_depth(b, 64);
+    wait_depth(b, 64, DEPTH_WAIT);
     submit(b, OPC_READ, burst[b.range(0, burst.size() - 1)], 1);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   double rate = 150.0 * total / double(b.cycle - start);
   b.note("%u random reads in %llu cycles, %.1f completions per 150 cycles", total,
          (unsigned long long)(b.cycle - start), rate);
@@ -576,7 +563,7 @@ void test_weak_read_count(Bench& b) {
   for (unsigned pass = 0; pass < 2; ++pass)
     for (auto& kv : eviction) {
       submit(b, OPC_READ, kv.second, 1);
-      wait_idle(b);
+      wait_idle(b, IDLE_WAIT);
       b.run(400);
     }
   b.settle(false);
@@ -647,10 +634,10 @@ void test_weak_read_spare(Bench& b) {
   b.regs->write(reg::RD_LIMIT, limit);
   uint64_t erased = b.model->erased_superblocks[owner];
   for (uint32_t i = 0; i < limit; ++i) {
-    wait_depth(b, 4);
+    wait_depth(b, 4, DEPTH_WAIT);
     submit(b, OPC_READ, lba, 1);
   }
-  wait_idle(b);
+  wait_idle(b, IDLE_WAIT);
   b.note("%u reads of lba %u on spare block %u in superblock %u", limit, lba, spare, owner);
   uint64_t start = b.cycle;
   b.run_until([&] { return b.model->erased_superblocks[owner] > erased || b.cycle - start > 600000; }, 700000,
@@ -785,9 +772,9 @@ void test_weak_ckpt_copies(Bench& b) {
     pending_count = uint32_t(b.range(1, 4));
     pending_lba = uint32_t(b.range(0, d.max_lba - pending_count));
     submit(b, OPC_WRITE, pending_lba, pending_count);
-    wait_idle(b);
+    wait_idle(b, IDLE_WAIT);
     submit(b, OPC_FLUSH, 0, 0);
-    wait_idle(b);
+    wait_idle(b, IDLE_WAIT);
     recovery.take(b);
     pending_count = 0;
   };

@@ -172,3 +172,19 @@ unsigned Config::plane_mask(unsigned sb, unsigned channel, unsigned die) const {
   }
   return mask;
 }
+
+uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua, int tag) {
+  Command c;
+  c.opcode = opcode;
+  c.lba = lba;
+  c.count = count;
+  c.fua = fua;
+  c.tag = tag;
+  return b.host->submit(c);
+}
+
+void wait_depth(Bench& b, size_t depth, uint64_t limit) {
+  b.run_until([&] { return b.host->queue.size() + b.host->in_flight() < depth; }, limit, "host queue depth");
+}
+
+void wait_idle(Bench& b, uint64_t limit) { b.run_until([&] { return b.host->idle(); }, limit, "host commands"); }
