@@ -386,12 +386,16 @@ names.
      - 200 power cuts a build, run as four parts of 50 cuts with seeds 1 to 4 (part one has no
        suffix), each from its own FORMAT. A cut lands at a seeded random cycle 200 to 15,000
        cycles into mixed traffic (writes with 15% FUA, deallocates, reads, FLUSH) with the
-       collector and checkpoints running, and with completion, DRAM and channel backpressure. One
-       rebuild in eight is cut again at a random cycle. Every rebuild is followed by a read of
-       every LBA, and every 25th by the quiet-point checks. Each part must see a checkpoint
-       record on NAND, a cut during a rebuild, a torn program, a torn erase and every DRAM loss
-       pattern. Each part prints its cuts, the torn programs, pages and erases, the DRAM loss
-       patterns, the LBA reads checked and the losses.
+       collector and checkpoints running, and with completion, DRAM and channel backpressure.
+       One traffic cut in eight is aimed at an erase and another one in eight at a program. Such
+       a cut is placed at a random cycle inside the first job of its kind that starts in the
+       array after the random delay, before the job ends. When none starts within 100,000 cycles,
+       the cut falls 200 to 15,000 cycles after that window. One rebuild in eight is cut again at
+       a random cycle. Every rebuild is followed by a read of every LBA, and every 25th by the
+       quiet-point checks. Each part must see a checkpoint record on NAND, a cut during a
+       rebuild, a torn program, a torn erase and every DRAM loss pattern. Each part prints its
+       cuts, the aimed cuts that found their job, the torn programs, pages and erases, the DRAM
+       loss patterns, the LBA reads checked and the losses.
    * - ``top_default_power_ckpt_start``
      - ``power_ckpt_start``
      - A cut within a program time after the journal program that crosses a multiple of

@@ -988,6 +988,11 @@ bool in_table(Bench& b, uint64_t addr) {
 // 200 power cuts at seeded random cycles under mixed traffic with the collector and checkpoints
 // running. One cut in eight lands inside the rebuild that follows the previous one. A run can be
 // split into parts of fewer cuts (+cuts), each with its own seed.
+//
+// Erases are short and rare against programs, so a cut at a random cycle seldom tears one. One
+// traffic cut in eight is therefore aimed at an erase and one in eight at a program: after the
+// usual random delay, the first such job to start in the array is cut at a random cycle before it
+// ends, and a cut at a random cycle follows when none starts within the window.
 void test_power_cuts(Bench& b) {
   PowerGeometry g;
   g.max_lba = 1024;
@@ -1001,10 +1006,31 @@ void test_power_cuts(Bench& b) {
   Mix mix;
   const unsigned total = b.cfg.cuts ? b.cfg.cuts : 200;
   unsigned sweeps = 0;
+
+  // aimed cuts
+  constexpr uint64_t AIM_WINDOW = 100000;
+  unsigned aim_op = ~0u;
+  uint64_t aim_from = 0;
+  unsigned aimed[2] = {0, 0}, missed[2] = {0, 0};
+  p.start_hook = [&](const Nand::Job& job) {
+    if (job.op != aim_op || b.cycle < aim_from) return;
+    unsigned length = job.op == NOP_ERASE ? b.cfg.t_erase : b.cfg.t_program;
+    p.cut_at = b.cycle + b.range(1, length - 1);
+    ++aimed[job.op == NOP_ERASE];
+    aim_op = ~0u;
+  };
+
   while (p.cuts < total) {
     p.armed = true;
-    p.cut_at = b.cycle + b.range(200, 15000);
-    if (!p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); })) continue;
+    uint64_t delay = b.range(200, 15000);
+    uint64_t pick = b.range(0, 7);
+    aim_op = pick == 0 ? NOP_ERASE : pick == 1 ? NOP_PROGRAM : ~0u;
+    aim_from = b.cycle + delay;
+    p.cut_at = aim_op == ~0u ? aim_from : aim_from + AIM_WINDOW + b.range(200, 15000);
+    bool cut = p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    if (aim_op != ~0u) ++missed[aim_op == NOP_ERASE];
+    aim_op = ~0u;
+    if (!cut) continue;
     for (;;) {
       p.armed = p.cuts < total && b.chance(0.125);
       if (p.armed) p.cut_at = b.cycle + b.range(50, 20000);
@@ -1014,8 +1040,11 @@ void test_power_cuts(Bench& b) {
     p.verify("after a random cut");
     if (++sweeps % 25 == 0) p.quiet("after a random cut");
   }
+  p.start_hook = nullptr;
   p.quiet("after the last cut");
   p.report("power_cuts");
+  printf("power_cuts: aimed cuts placed in %u erases and %u programs, %u and %u found none in their window\n",
+         aimed[1], aimed[0], missed[1], missed[0]);
   if (p.checkpoint_records == 0) b.error("no checkpoint record reached NAND in %llu cuts", (unsigned long long)p.cuts);
   if (p.cuts_in_rebuild == 0) b.error("none of %llu cuts landed during a rebuild", (unsigned long long)p.cuts);
   if (b.nand->torn_programs == 0 || b.nand->torn_erases == 0)
