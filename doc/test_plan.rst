@@ -246,7 +246,11 @@ since, that holds a host data slot with a trusted OOB from before the previous c
 one since that cut, with a sequence number at or above the page's S_low must be one of its eight
 places. Numbers that a cut left in no trusted slot are given again after the rebuild.
 After each rebuild, every host data slot sent to the channel ports must carry a sequence number
-above that of every host data slot with a good OOB on NAND at the cut.
+above that of every host data slot with a good OOB on NAND at the cut. Every PROGRAM of any kind
+must also carry a number that no slot with a trusted OOB on NAND still holds. The harness keeps
+these numbers from FORMAT on, across cuts, and drops a number once its last slot is erased, torn
+or made uncorrectable. Numbers left on NAND from before a FORMAT are dropped at the FORMAT,
+because the counter starts at 1 again.
 
 Every superblock opened needs a durable journal page that names it, so a case whose traffic has
 run 300,000 cycles after FORMAT without any journal page reaching NAND fails at once. Each

@@ -5,6 +5,11 @@
 Model::Model(Bench& bench) : tag_cmd(1024), tag_rejects(1024), bench_(bench) {}
 
 void Model::format() {
+  clear();
+  bench_.nand->forget_numbers();
+}
+
+void Model::clear() {
   lbas.clear();
   poisoned_lbas.clear();
   seqs.clear();
@@ -40,7 +45,7 @@ void Model::reset() {
   log_total = 0;
   host_slots = pad_slots = meta_slots = reloc_slots = 0;
   cmd_errors = 0;
-  format();
+  clear();
 }
 
 Model::LbaState Model::state(uint32_t lba) const {
@@ -352,7 +357,12 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
 
   // sequence numbers: unique, consecutive within a group
   if (o.seq == 0) bench_.error("PROGRAM %s with sequence number 0", p.str().c_str());
-  if (!seqs.insert(o.seq).second) bench_.error("PROGRAM %s repeats sequence number %llu", p.str().c_str(), (unsigned long long)o.seq);
+  const std::vector<uint32_t>* holders = bench_.nand->holders(o.seq);
+  if (!seqs.insert(o.seq).second)
+    bench_.error("PROGRAM %s repeats sequence number %llu", p.str().c_str(), (unsigned long long)o.seq);
+  else if (holders && !holders->empty())
+    bench_.error("PROGRAM %s takes sequence number %llu, which slot %s still carries on NAND", p.str().c_str(),
+                 (unsigned long long)o.seq, Ppa::from(holders->front()).str().c_str());
   auto js = job_seq.find(job);
   if (js != job_seq.end() && o.seq != js->second + 1)
     bench_.error("PROGRAM %s in job 0x%04x: sequence %llu after %llu", p.str().c_str(), tag,

@@ -44,6 +44,37 @@ const Nand::Slot* Nand::slot_at(uint32_t ppa) const {
   return &b->slots[p.page * SLOTS_PER_PAGE + p.slot];
 }
 
+const std::vector<uint32_t>* Nand::holders(uint64_t seq) const {
+  auto it = numbers_.find(seq);
+  return it == numbers_.end() ? nullptr : &it->second;
+}
+
+// FORMAT restarts the counter at 1, so numbers left on blocks that it does not erase may be given
+// again
+void Nand::forget_numbers() {
+  numbers_.clear();
+  for (auto& kv : blocks_)
+    for (auto& s : kv.second.slots) s.numbered = false;
+}
+
+void Nand::number(Slot& slot, uint32_t ppa) {
+  Oob oob = Oob::from(slot.oob);
+  if (slot.state != 1 || !oob.crc_ok()) return;
+  slot.numbered = true;
+  numbers_[oob.seq].push_back(ppa);
+}
+
+// called before the slot changes
+void Nand::unnumber(Slot& slot, uint32_t ppa) {
+  if (!slot.numbered) return;
+  slot.numbered = false;
+  auto it = numbers_.find(Oob::from(slot.oob).seq);
+  if (it == numbers_.end()) return;
+  auto& list = it->second;
+  list.erase(std::remove(list.begin(), list.end(), ppa), list.end());
+  if (list.empty()) numbers_.erase(it);
+}
+
 const Nand::Buffer* Nand::buffer(uint32_t handle) const {
   auto it = buffers_.find(handle);
   return it == buffers_.end() ? nullptr : &it->second;
@@ -482,6 +513,7 @@ void Nand::execute(Job& job) {
         if (q.page >= cfg.pages) continue;
         Block& b = *touched[q.plane];
         Slot& s = b.slots[q.page * SLOTS_PER_PAGE + q.slot];
+        unnumber(s, op.ppa);
         if ((fail_mask >> q.plane) & 1) {
           s.state = 2;
           for (auto& w : s.oob) w = uint32_t(bench_.rng());
@@ -491,6 +523,7 @@ void Nand::execute(Job& job) {
         s.state = 1;
         memcpy(s.oob, op.oob, sizeof s.oob);
         s.content = job.source[size_t(&op - job.ops.data())];
+        number(s, op.ppa);
         if (on_landed) on_landed(job, size_t(&op - job.ops.data()));
       }
       for (auto& kv : touched) {
@@ -573,7 +606,13 @@ void Nand::execute(Job& job) {
       }
       b.erased = true;
       b.next_page = 0;
-      for (auto& s : b.slots) s = Slot{};
+      for (size_t i = 0; i < b.slots.size(); ++i) {
+        Ppa at = p;
+        at.page = unsigned(i / SLOTS_PER_PAGE);
+        at.slot = unsigned(i % SLOTS_PER_PAGE);
+        unnumber(b.slots[i], at.pack());
+        b.slots[i] = Slot{};
+      }
       break;
     }
   }
@@ -665,12 +704,14 @@ void Nand::tear_program(const Job& job) {
       outcome[key] = what;
       torn_pages_written += what == 1;
     }
+    unnumber(s, op.ppa);
     if (what == 0) {
       s = Slot{};
     } else if (what == 1 && i < job.source.size()) {
       s.state = 1;
       memcpy(s.oob, op.oob, sizeof s.oob);
       s.content = job.source[i];
+      number(s, op.ppa);
       if (on_landed) on_landed(job, i);
     } else {
       s.state = what == 3 ? 3 : 2;
@@ -691,6 +732,10 @@ void Nand::tear_erase(const Job& job) {
     if (!lost) continue;
     for (unsigned slot = 0; slot < SLOTS_PER_PAGE; ++slot) {
       Slot& s = b.slots[page * SLOTS_PER_PAGE + slot];
+      Ppa at = p;
+      at.page = page;
+      at.slot = slot;
+      unnumber(s, at.pack());
       s.state = 3;
       s.content = Content{TOKEN_TORN, nullptr};
     }
@@ -702,6 +747,9 @@ void Nand::damage_page(uint32_t ppa) {
   Block& b = block_of(p.channel, p.die, p.plane, p.block);
   for (unsigned slot = 0; slot < SLOTS_PER_PAGE; ++slot) {
     Slot& s = b.slots[p.page * SLOTS_PER_PAGE + slot];
+    Ppa at = p;
+    at.slot = slot;
+    unnumber(s, at.pack());
     s.state = 3;
     s.content = Content{TOKEN_TORN, nullptr};
   }

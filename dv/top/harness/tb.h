@@ -390,10 +390,16 @@ class Nand {
 
   struct Slot {
     uint8_t state = 0;  // 0 erased, 1 programmed, 2 untrusted, 3 uncorrectable
+    bool numbered = false;  // its sequence number is counted in numbers_
     uint32_t oob[4] = {0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
     Content content;
   };
   const Slot* slot_at(uint32_t ppa) const;
+
+  // Sequence numbers that a readable slot with a trusted OOB carries, programmed since the last
+  // FORMAT. They outlive power cuts, because a rebuild must restart the counter above them.
+  const std::vector<uint32_t>* holders(uint64_t seq) const;
+  void forget_numbers();
 
  private:
   Bench& bench_;
@@ -408,6 +414,9 @@ class Nand {
   const Block* find_block(unsigned ch, unsigned die, unsigned plane, unsigned block) const;
 
   std::unordered_map<uint32_t, Buffer> buffers_;
+  std::unordered_map<uint64_t, std::vector<uint32_t>> numbers_;  // sequence number: slots
+  void number(Slot& slot, uint32_t ppa);
+  void unnumber(Slot& slot, uint32_t ppa);
   struct Die {
     std::deque<std::shared_ptr<Job>> queue;
     std::shared_ptr<Job> busy;
@@ -690,7 +699,7 @@ class Model {
   void handle_freed(uint32_t handle, uint64_t cycle);
   std::unordered_map<uint32_t, unsigned> read_faults;  // destination handle: fault
   std::map<uint64_t, std::vector<std::pair<ChOp, uint64_t>>> pending_programs;  // job: (op, token)
-  std::set<uint64_t> seqs;
+  std::set<uint64_t> seqs;  // numbers taken since the last FORMAT or reset of the block
   std::map<uint64_t, std::array<uint64_t, 4>> job_slots;  // pad, relocated, host, metadata slots per job
   uint64_t max_seq = 0;
   uint64_t host_slots = 0, pad_slots = 0, meta_slots = 0, reloc_slots = 0;
@@ -739,6 +748,7 @@ class Model {
   Bench& bench_;
   void check_read_final(Cmd& cmd, unsigned status, uint64_t cycle);
   void make_durable(WriteUnit& w);
+  void clear();
 };
 
 // bench
