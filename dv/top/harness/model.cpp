@@ -358,11 +358,13 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
   // sequence numbers: unique, consecutive within a group
   if (o.seq == 0) bench_.error("PROGRAM %s with sequence number 0", p.str().c_str());
   const std::vector<uint32_t>* holders = bench_.nand->holders(o.seq);
-  if (!seqs.insert(o.seq).second)
+  if (!seqs.insert(o.seq).second) {
     bench_.error("PROGRAM %s repeats sequence number %llu", p.str().c_str(), (unsigned long long)o.seq);
-  else if (holders && !holders->empty())
+  } else if (holders && !holders->empty() && job != reuse_job) {
+    reuse_job = job;
     bench_.error("PROGRAM %s takes sequence number %llu, which slot %s still carries on NAND", p.str().c_str(),
                  (unsigned long long)o.seq, Ppa::from(holders->front()).str().c_str());
+  }
   auto js = job_seq.find(job);
   if (js != job_seq.end() && o.seq != js->second + 1)
     bench_.error("PROGRAM %s in job 0x%04x: sequence %llu after %llu", p.str().c_str(), tag,
