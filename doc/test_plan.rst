@@ -266,7 +266,11 @@ since, that holds a host data slot with a trusted OOB from before the previous c
 one since that cut, with a sequence number at or above the page's S_low must be one of its eight
 places. Numbers that a cut left in no trusted slot are given again after the rebuild.
 After each rebuild, every host data slot sent to the channel ports must carry a sequence number
-above that of every host data slot with a good OOB on NAND at the cut.
+above that of every host data slot with a good OOB on NAND at the cut. Every PROGRAM of any kind
+must also carry a number that no slot with a trusted OOB on NAND still holds. The harness keeps
+these numbers from FORMAT on, across cuts, and drops a number once its last slot is erased, torn
+or made uncorrectable. Numbers left on NAND from before a FORMAT are dropped at the FORMAT,
+because the counter starts at 1 again.
 
 Every superblock opened needs a durable journal page that names it, so a case whose traffic has
 run 300,000 cycles after FORMAT without any journal page reaching NAND fails at once. Each
@@ -406,12 +410,16 @@ names.
      - 200 power cuts a build, run as four parts of 50 cuts with seeds 1 to 4 (part one has no
        suffix), each from its own FORMAT. A cut lands at a seeded random cycle 200 to 15,000
        cycles into mixed traffic (writes with 15% FUA, deallocates, reads, FLUSH) with the
-       collector and checkpoints running, and with completion, DRAM and channel backpressure. One
-       rebuild in eight is cut again at a random cycle. Every rebuild is followed by a read of
-       every LBA, and every 25th by the quiet-point checks. Each part must see a checkpoint
-       record on NAND, a cut during a rebuild, a torn program, a torn erase and every DRAM loss
-       pattern. Each part prints its cuts, the torn programs, pages and erases, the DRAM loss
-       patterns, the LBA reads checked and the losses.
+       collector and checkpoints running, and with completion, DRAM and channel backpressure.
+       One traffic cut in eight is aimed at an erase and another one in eight at a program. Such
+       a cut is placed at a random cycle inside the first job of its kind that starts in the
+       array after the random delay, before the job ends. When none starts within 100,000 cycles,
+       the cut falls 200 to 15,000 cycles after that window. One rebuild in eight is cut again at
+       a random cycle. Every rebuild is followed by a read of every LBA, and every 25th by the
+       quiet-point checks. Each part must see a checkpoint record on NAND, a cut during a
+       rebuild, a torn program, a torn erase and every DRAM loss pattern. Each part prints its
+       cuts, the aimed cuts that found their job, the torn programs, pages and erases, the DRAM
+       loss patterns, the LBA reads checked and the losses.
    * - ``top_default_power_ckpt_start``
      - ``power_ckpt_start``
      - A cut within a program time after the journal program that crosses a multiple of
