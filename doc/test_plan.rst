@@ -97,13 +97,14 @@ amplification more than at the full size, and both set its size. The fixed needs
 (``RESERVE``, the current and next superblocks of each stream, the metadata chain and parked
 victims) are whole superblocks, so the drive keeps about as many superblocks as the full size. The
 last relocation group of every victim is padded, so a victim frees a whole number of groups, and
-a superblock needs about 30 groups or more. With 144 superblocks, or with 1,000 superblocks of 28
-groups, the reference model settles near a write amplification of 16 or 32, as its history
-decides. The uniform run of ``make test`` uses 144 superblocks of the same shape, because the
-fill of 1,000 takes longer than its time limit. The skew drive has 2 channels of 2 dies, 12 pages
-per block and 64 superblocks at 25% over-provisioning, ``GC_START`` 6, ``RESERVE`` 3 and the NAND
-times of the write amplification drive. The placement wait drive has 48 superblocks of 576 slots at 25% over-provisioning,
-``GC_START`` 6, ``RESERVE`` 3 and the usual NAND times.
+a superblock needs about 30 groups or more. With 1,000 superblocks of 28 groups the reference
+model settles near a write amplification of 16 instead of 10.6, and with 144 superblocks near 16
+or near 32, as its history decides. The uniform run of ``make test`` uses 144 superblocks of the
+same shape, because the fill of 1,000 takes longer than its time limit. The skew drive has 2
+channels of 2 dies, 12 pages per block and 64 superblocks at 25% over-provisioning, ``GC_START``
+6, ``RESERVE`` 3 and the NAND times of the write amplification drive. The placement wait drive
+has 48 superblocks of 576 slots at 25% over-provisioning, ``GC_START`` 6, ``RESERVE`` 3 and the
+usual NAND times.
 
 Each of these runs fills the drive, then writes a warm-up of single-LBA overwrites and then the
 measured window, at queue depth 32. The fill, the warm-up and the window each end with a FLUSH and
@@ -112,8 +113,8 @@ the collector's pause. Write amplification is counted over the window, in the bl
 units. To show that the window is in steady state, the transaction-level FTL then runs alone on
 the continuation of the trace for four times the window, and the uniform run fails when its
 figure there differs from the window's by more than 1.5%. The uniform run of ``make test``
-measures the first window after the fill instead, without a warm-up and without this check. A write
-that waits more than 500,000 cycles for its final record ends the run.
+measures the first window after the fill instead, without a warm-up and without this check. A
+write that waits more than 500,000 cycles for its final record ends the run.
 
 The model-only cases run the transaction-level FTL alone on the trace, without the block, in a
 few seconds. They fill the drive and then print the write amplification of every fortieth of a
