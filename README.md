@@ -124,7 +124,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
 | Fill and three overwrite passes with collection, default build, invariants checked | reported | 16,002 slots relocated, 2,200 block erases | `make test` (test `top_default_gc`) |
-| Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | not measured on the 1,000-superblock drive: the run was stopped in its warm-up, after its fill ended at cycle 18,685,084 (41 minutes) | `make wa` |
+| Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | not measured on the 1,000-superblock drive: after the fill (done at cycle 18,685,084, 41 minutes) a host write waits past the run's 500,000-cycle watchdog early in the warm-up (cycle 20,358,170) with no NAND job outstanding | `make wa` |
 | Reference model alone on the same drive and trace, steady run's window against the next four | one steady state (within 1.5%) | 10.648 against 10.653 (0.05%), and 10.652 over the whole second pass | `make test` (test `top_default_wa_model`) |
 | The same over the first 0.05 pass after the fill on 144 superblocks, not steady state | within 3% of the reference model | missed: 20.895 against 5.994 (248.62%), the block relocating 138,065 slots and padding 53,362 where the model relocates 43,680 and pads 4,368 (4,302,166 cycles, 486 seconds) | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
