@@ -131,7 +131,7 @@ module mft_sched_cpl
       die_id_t die;
       logic match;
       index = cpl_r[c].tag.index;
-      die = {CHANNEL_W'(c), index[LOCAL_W-1:3]};
+      die   = {CHANNEL_W'(c), index[LOCAL_W-1:3]};
       match = 1'b0;
       for (int s = 0; s < TAG_SLOTS; s++) begin
         if (index[2:0] == 3'(s) && state_r[die][s] == TS_ISSUED

@@ -100,7 +100,9 @@ module mft_fifo #(
       && !(o_valid && o_empty) && !(o_ready && o_full));
   a_output_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(o_data));
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 
   // bounds that the register width already enforces are left out
   if (DEPTH + 1 != 2 ** COUNT_W) begin : g_count_check

@@ -69,9 +69,10 @@ module mft_rr_arb #(
   // The grant checks form one property, because the simulator pays for every assertion of every
   // arbiter on every cycle.
   a_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(o_gnt) && (o_gnt & ~i_req) == '0 && (i_req != '0) == (o_gnt != '0)
-      && (o_gnt == '0 || o_gnt[o_gnt_idx]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_gnt
+  ) && (o_gnt & ~i_req) == '0 && (i_req != '0) == (o_gnt != '0) &&
+      (o_gnt == '0 || o_gnt[o_gnt_idx]));
 
   // a held request is granted within N accepted grants
   localparam logic [IDX_W:0] WAIT_LIMIT = (IDX_W + 1)'(N);
