@@ -133,17 +133,38 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
-| Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | power drive (`power_qd1`, 307,029 cycles): 9,970 before this round of changes at a machine load of about 8 on 8 cores; at a load of about 20, 6,960 before and 6,310 after, equal within the noise of the load; collector fill (`gc_fill`, 946,524 cycles): 10,620 before at a load of about 8, 7,330 after at a load of about 20; the eight cases of `top_default` (2,664,499 cycles): 7,180 after at a load of about 20 | `make test` (tests `top_default_power_qd1`, `top_default_gc`, `top_default`) |
+| Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | power drive (`power_qd1`, 307,887 cycles): 7,190 to 8,110 before (three runs) and 10,190 after; collector fill (`gc_fill`, 973,819 cycles): 8,360 before and 11,150 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles): 7,250 before and 8,610 after; before and after the joined assertions and the scheduler's direct slot indexing, at a machine load of 14 to 18 on 8 cores | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
 | Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | not timed to its end: the last run's test stage passed 72 minutes before it was stopped, with the power-cut runs, which ran to their limits of then 3,600 seconds, started late; each build's 200 cuts now run as four parts of 50 cuts, each with a limit of 1,500 seconds, and the longest tests start first, which has not been timed | `.ci/run` |
 
-In a profile of the power-cut drive about 92% of the simulator's time goes to the design's own
-evaluation and about 7% to the testbench, with no single hot spot in either. The design is
-simulated at its full size (16 channels, 128 dies, 640 scheduler tag slots) whatever geometry a
-test programs, and its concurrent assertions are evaluated every cycle. Two simulator threads and
-`-O2` for the generated code were tried and gave no gain on the loaded 8-core machine, so the
-build keeps one thread and `-O1`. At about 10,000 cycles per second of CPU time, a part of 50 cuts
-(about 6.5 million cycles) needs about 11 minutes of one core, and the four builds' 800 cuts
-about 170 core-minutes.
+A profile of the power drive, in a build that names its functions by module, put about 30% of the
+simulator's time in the check, made once for
+every concurrent assertion on every cycle, that the assertion is enabled. The top level then
+carried about 4,400 concurrent assertions, about 1,400 of them in the round-robin arbiters (one
+fairness check for each requester) and about 1,500 in the FIFOs. These checks are now written as
+a few properties over packed vectors with the same meaning, which leaves about 1,700 in all.
+The testbench takes about 3% of the time. The design is simulated at its full size (16 channels,
+128 dies, 640 scheduler tag slots) whatever geometry a test programs.
+
+Link-time optimization, which could inline the enable check, made the power drive slower (over
+66 s of CPU time against 40.5 s for the same run beside it). With `-O2` for the generated code,
+one of its two compile units took over 7.5 minutes of CPU time, against about 4 minutes for the
+whole `-O1` build, so it was stopped unmeasured. Simulator threads were not measured again,
+because `make -j` already keeps every core busy with tests. The build keeps one thread and `-O1`.
+
+Most simulated cycles of a power part go to rebuild. In the first 12 cuts of seed 2 (2,356,215
+cycles) they were split as follows.
+
+| Phase | Cycles | Share |
+| --- | ---: | ---: |
+| Rebuild after each cut (about 158,000 each) | 1,893,811 | 80% |
+| Quiet point after the last cut | 215,516 | 9% |
+| Read sweeps | 96,097 | 4% |
+| Traffic up to each cut | 85,780 | 4% |
+| Bring-up and FORMAT | 65,011 | 3% |
+
+Every rebuild first clears the scan array at one beat a cycle, which is SCAN_ENTRIES / 4 beats
+(32,768 in the top-level test build). A part of 50 cuts runs about 9 million cycles, so at
+11,000 cycles per second it needs about 14 minutes of one core.
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
