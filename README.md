@@ -133,7 +133,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
-| Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | power drive (`power_qd1`, 307,887 cycles): 7,190 to 8,110 before (three runs) and 10,190 after; collector fill (`gc_fill`, 973,819 cycles): 8,360 before and 11,150 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles): 7,250 before and 8,610 after; before and after the joined assertions and the scheduler's direct slot indexing, at a machine load of 14 to 18 on 8 cores | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
+| Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
 | Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | not timed to its end: the last run's test stage passed 72 minutes before it was stopped, with the power-cut runs, which ran to their limits of then 3,600 seconds, started late; each build's 200 cuts now run as four parts of 50 cuts, each with a limit of 1,500 seconds, and the longest tests start first, which has not been timed | `.ci/run` |
 
 A profile of the power drive, in a build that names its functions by module, put about 30% of the
@@ -164,7 +164,7 @@ cycles) they were split as follows.
 
 Every rebuild first clears the scan array at one beat a cycle, which is SCAN_ENTRIES / 4 beats
 (32,768 in the top-level test build). A part of 50 cuts runs about 9 million cycles, so at
-11,000 cycles per second it needs about 14 minutes of one core.
+8,000 to 11,000 cycles per second it needs 14 to 19 minutes of one core.
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
