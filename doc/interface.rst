@@ -825,8 +825,7 @@ Checkpoint rounds
 A copy records J, the number of the journal page open in staging when it starts. Every change
 applied before then is in a page below J, so replay from J onwards on top of the copy gives the
 table. Copies run one at a time. A copy starts once ``CKPT_INTERVAL`` journal pages have been
-sealed since the previous copy started and that copy has completed. The copies of the first round
-after a rebuild start as soon as the previous copy has completed. ``CKPT_INTERVAL`` = 0 stops
+sealed since the previous copy started and that copy has completed. ``CKPT_INTERVAL`` = 0 stops
 checkpoints.
 
 A round copies segments 0 to n - 1 in order, then writes the superblock-table snapshot (segment

@@ -264,7 +264,6 @@ module mft_journal
       .i_cfg             (i_cfg),
       .i_restart_valid   (i_format_done || i_restart_valid),
       .i_restart_oldest  (i_format_done ? '0 : i_restart_oldest),
-      .i_restart_rebuild (!i_format_done),
       .i_run             (i_run),
       .i_open_page       (page_open),
       .i_durable_pages   (durable_pages),

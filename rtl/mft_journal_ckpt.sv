@@ -11,7 +11,6 @@ module mft_journal_ckpt
     // journal core
     input  logic   i_restart_valid,
     input  jpage_t i_restart_oldest,
-    input  logic   i_restart_rebuild,
     input  logic   i_run,
     input  jpage_t i_open_page,
     input  jpage_t i_durable_pages,
@@ -98,7 +97,6 @@ module mft_journal_ckpt
   jpage_t oldest_live_r;
   jpage_t last_start_r;
   jpage_t sealed_since_r;
-  logic round_owed_r;
   copy_kind_e copy_kind_r;
   logic [SEGMENT_W-1:0] copy_segment_r;
   jpage_t copy_j_r;
@@ -123,10 +121,8 @@ module mft_journal_ckpt
   jpage_t durable_margin;
   logic round_durable;
 
-  // The first round after a rebuild is not paced by journal pages. Metadata superblocks of the
-  // chain are truncated only once it has ended, and cuts that come before then each add one.
   assign start = state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 &&
-      (round_owed_r || sealed_since_r >= jpage_t'(i_cfg.ckpt_interval));
+      sealed_since_r >= jpage_t'(i_cfg.ckpt_interval);
   assign last_segment = SEGMENTS_W'(round_segment_r) + 1'b1 == segments_r;
   assign record_taken = o_rec_valid && i_rec_ready;
 
@@ -164,7 +160,6 @@ module mft_journal_ckpt
       oldest_live_r <= '0;
       last_start_r <= '0;
       sealed_since_r <= '0;
-      round_owed_r <= 1'b0;
     end else begin
       // pages sealed since the last start, one cycle late, which is harmless once a copy runs
       if (start) begin
@@ -211,7 +206,6 @@ module mft_journal_ckpt
                 round_kind_r <= COPY_TABLE;
                 round_segment_r <= '0;
                 round_first_r <= 1'b1;
-                round_owed_r <= 1'b0;
               end
             endcase
           end
@@ -231,7 +225,6 @@ module mft_journal_ckpt
         oldest_live_r <= i_restart_oldest;
         last_start_r <= i_open_page;
         sealed_since_r <= '0;
-        round_owed_r <= i_restart_rebuild;
       end
     end
   end

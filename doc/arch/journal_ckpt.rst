@@ -15,14 +15,6 @@ copy has ended. The copy records the open
 page as J and works through one of three kinds, in round order: a table segment, the
 superblock-table snapshot, the block-remap snapshot.
 
-After a rebuild the copies of the first round start back to back, each as soon as the previous
-one has ended, and the page interval applies again once that round has ended. Until then the
-anchor can truncate no metadata superblock, because the chain entries loaded by rebuild carry the
-new generation's first page as stamp and the oldest live J stays below it. Every rebuild opens a
-fresh metadata superblock, so with rounds paced by journal pages a run of cuts that each leave
-only a few pages would add a chain superblock per cut until the free pool is empty. The metadata
-stream then has no superblock, and neither truncation nor the collector's barrier can free one.
-
 A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, with the page's
 place in the segment as cookie. The next walk goes only once the previous one has answered,
 because the translation engine runs one walk at a time and holds a second one at the head of its
@@ -54,10 +46,10 @@ cycles after taking it and keeps its page open until the pair is complete.
    * - Port
      - Dir
      - Meaning
-   * - ``i_restart_valid``, ``i_restart_oldest``, ``i_restart_rebuild``
+   * - ``i_restart_valid``, ``i_restart_oldest``
      - in
-     - Pulse after FORMAT (oldest J 0) or rebuild (oldest J replayed from, ``i_restart_rebuild``
-       set). The round starts again at segment 0. Given only while no copy runs.
+     - Pulse after FORMAT (oldest J 0) or rebuild (oldest J replayed from). The round starts
+       again at segment 0. Given only while no copy runs.
    * - ``i_run``
      - in
      - Copies may start
@@ -572,8 +564,7 @@ Verification
      - Round order, walks of every table page, no table page before its walk has answered, slot
        tags, handles and ``last``, snapshot beats against the table as read, no snapshot program
        before its writes have completed, failed snapshot writes, records only after every page,
-       the location, J against the interval, the oldest live J, a reset in a copy followed by a
-       restart after a rebuild whose first round must end with no page sealed, a namespace
+       the location, J against the interval, the oldest live J, a reset in a copy, a namespace
        with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order
    * - ``journal_anchor``
      - Every anchor page decoded with an independent CRC-32C: magic, numbering, generation list

@@ -17,7 +17,6 @@ module journal_ckpt_tb;
   mft_cfg_t cfg;
   logic restart_valid;
   jpage_t restart_oldest;
-  logic restart_rebuild;
   logic run;
   logic page_sealed;
   jpage_t open_page;
@@ -54,7 +53,6 @@ module journal_ckpt_tb;
       .i_cfg             (cfg),
       .i_restart_valid   (restart_valid),
       .i_restart_oldest  (restart_oldest),
-      .i_restart_rebuild (restart_rebuild),
       .i_run             (run),
       .i_open_page       (open_page),
       .i_durable_pages   (durable_pages),
@@ -122,7 +120,6 @@ module journal_ckpt_tb;
   bit round_first;
   longint model_oldest;
   longint prev_j;
-  bit model_owed;
 
   // journal pages
   int keep_open;
@@ -210,8 +207,7 @@ module journal_ckpt_tb;
     remap_pages = (superblocks + 3) / 4;
   endtask
 
-  task automatic model_restart(input longint oldest, input bit rebuild);
-    model_owed = rebuild;
+  task automatic model_restart(input longint oldest);
     round_kind = COPY_TABLE;
     round_segment = 0;
     round_first = 1'b1;
@@ -473,9 +469,7 @@ module journal_ckpt_tb;
           fail("location is not the first completed page");
         end
         if (j > copy_open_page) fail("J is above the page open at the copy's first request");
-        if (prev_j >= 0 && !model_owed && j < prev_j + cfg.ckpt_interval) begin
-          fail("copies closer than the interval");
-        end
+        if (prev_j >= 0 && j < prev_j + cfg.ckpt_interval) fail("copies closer than the interval");
         prev_j = j;
         if (round_first) begin
           round_first_j = j;
@@ -495,7 +489,6 @@ module journal_ckpt_tb;
           default: begin
             remap_copies++;
             rounds_seen++;
-            model_owed = 1'b0;
             round_kind = COPY_TABLE;
             round_segment = 0;
             round_first = 1'b1;
@@ -538,7 +531,7 @@ module journal_ckpt_tb;
     end
   end
 
-  task automatic do_reset(input longint oldest, input bit rebuild);
+  task automatic do_reset(input longint oldest);
     restarting = 1'b1;
     rst_n = 1'b0;
     restart_valid = 1'b0;
@@ -546,11 +539,10 @@ module journal_ckpt_tb;
     #1 rst_n = 1'b1;
     clear_environment();
     @(negedge clk);
-    restart_valid   = 1'b1;
-    restart_oldest  = jpage_t'(oldest);
-    restart_rebuild = rebuild;
-    durable_pages   = open_page;
-    model_restart(oldest, rebuild);
+    restart_valid  = 1'b1;
+    restart_oldest = jpage_t'(oldest);
+    durable_pages  = open_page;
+    model_restart(oldest);
     @(negedge clk);
     restart_valid = 1'b0;
     @(negedge clk);
@@ -573,7 +565,6 @@ module journal_ckpt_tb;
     run = 1'b0;
     restart_valid = 1'b0;
     restart_oldest = '0;
-    restart_rebuild = 1'b0;
     open_page = '0;
     durable_pages = '0;
     keep_open = 0;
@@ -587,7 +578,7 @@ module journal_ckpt_tb;
     error_writes = 0;
     rounds_seen = 0;
     set_geometry(150000, 40, 2);
-    do_reset(0, 1'b0);
+    do_reset(0);
     run = 1'b1;
 
     // two rounds at full readiness, then with backpressure and slow answers
@@ -607,13 +598,9 @@ module journal_ckpt_tb;
     while (!(copy_open && copy_kind == COPY_TABLE && slots_seen > 10) && cycle < CYCLE_LIMIT) begin
       @(posedge clk);
     end
-    // with no page sealed, only the unpaced first round after a rebuild can end
-    #1 open_page = 12400;
-    seal_pct = 0;
-    do_reset(12345, 1'b1);
-    run_rounds(1);
-    if (model_owed) fail("the first round after a rebuild did not end unpaced");
-    seal_pct = 60;
+    #1 do_reset(12345);
+    open_page = 12400;
+    durable_pages = open_page;
     run_rounds(1);
 
     // the round's last pair taken while its page is not durable
@@ -630,14 +617,14 @@ module journal_ckpt_tb;
     if (busy) fail("a copy ran with CKPT_INTERVAL 0");
     run = 1'b0;
     set_geometry(0, 1000, 1);
-    #1 do_reset(7, 1'b0);
+    #1 do_reset(7);
     run = 1'b1;
     run_rounds(2);
 
     // one segment at a page boundary, and the largest superblock table
     run = 1'b0;
     set_geometry(65536, 1020, 3);
-    #1 do_reset(0, 1'b0);
+    #1 do_reset(0);
     run = 1'b1;
     run_rounds(2);
 
