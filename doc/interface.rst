@@ -37,8 +37,8 @@ edge of ``i_clk``.
    * - ``SCAN_ENTRIES``
      - 16,777,216
      - Entries of the rebuild's scan array (8 bytes each, a power of two). A rebuild clears the
-       whole array, and a scanned slot whose sequence number lies this far above S_low or more
-       ends the rebuild with an error. The segment load keeps its tables in the array from
+       array from entry 0 up to the highest entry it writes, and a scanned slot whose sequence
+       number lies this far above S_low or more ends the rebuild with an error. The segment load keeps its tables in the array from
        page 104 of the rebuild area, so ``SCAN_ENTRIES / 512`` must be at least 152 +
        ``ceil((260 + ceil(MAX_LBA / 1024)) / 128)``, and the rest above them holds one 32-byte
        beat for each trusted checkpoint slot of the metadata chain. The top-level tests build

@@ -624,8 +624,8 @@ from the cycle ``o_recovered`` rises.
 
 Beat 0 of a page must hold the journal magic and the expected page number, and gives the
 sequence base. Beat 1 gives the record count, and, for the last page, the sequence head at seal,
-S_low and the scan set, which start the array clearing. The records of the later beats, up to the
-record count, leave one a cycle. A mapping delta becomes an UPDATE of its LBA to its entry, and a
+S_low and the scan set. The records of the later beats, up to the record count, leave one a
+cycle. A mapping delta becomes an UPDATE of its LBA to its entry, and a
 deallocate an UPDATE to UNMAPPED (both with cookie ``XL_COOKIE_REPLAY``) with the low 24 bits of its number (sequence base plus offset) in
 ``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. A superblock
 open, close, erase or parked record, a grown bad block and a block retired record leave on
@@ -636,9 +636,13 @@ parsed, every UPDATE has its response and every deallocate has been taken.
 Entry i of the scan array is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
 and bits 63:32 the new mapping entry (a PPA, or UNMAPPED for a deallocate). Entry i stands for
 sequence number S_low + i. An entry whose LBA is at or above ``0xF000_0000`` is empty. DRAM holds
-nothing useful after a power cut, so the array is first cleared to all ones, one full beat a
-cycle from entry 0 up, and the unit waits for every write response before it takes a
-deallocate. A deallocate at or above S_low becomes the entry (LBA, UNMAPPED) at its index. The
+nothing useful after a power cut, so the array is cleared to all ones from entry 0 up, but only
+as far as the entries of this rebuild reach. The cleared part grows in steps of 256 beats (1,024
+entries). An entry whose beat lies at or above the end of the cleared part is held, and the end
+moves to the next multiple of 256 beats above that beat. Its clears are sent one full beat a cycle,
+ahead of any entry write, and the entry is written once every write sent so far has its response.
+No entry is written into a beat, and step 6 reads no beat, before that beat has been cleared in
+this rebuild. A deallocate at or above S_low becomes the entry (LBA, UNMAPPED) at its index. The
 scan starts once replay has ended.
 
 Step 5 visits the places of the scan set in order and skips invalid places. For each superblock it
