@@ -1463,6 +1463,8 @@ module rebuild_seq_tb;
       $display("spare table rewrite read error: fatal after %0d cycles", waited);
     end
     if (spare_slverr_pending) fail("no spare table rewrite read met the injected error");
+    // the failed beat belongs to that run alone, and later images may place real spares there
+    spare_slverr_beat = -1;
 
     // a torn metadata page after the last durable page carries the highest number on nand
     do_reset();
