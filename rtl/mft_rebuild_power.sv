@@ -66,13 +66,14 @@ module mft_rebuild_power
   localparam int unsigned ARRAY_PAGE = 72;
   localparam int unsigned CLEAR_BEATS = SCAN_ENTRIES / 4;
   localparam int unsigned BEATS_W = INDEX_W;
+  localparam int unsigned CHUNK_BEATS = CLEAR_BEATS < 256 ? CLEAR_BEATS : 256;
+  localparam int unsigned CHUNK_W = $clog2(CHUNK_BEATS);
   localparam int unsigned WRITES_W = 32;
   localparam logic [AXI_ADDR_W-1:0] BEAT_BYTES = AXI_ADDR_W'(AXI_DATA_W / 8);
   localparam logic [AXI_STRB_W-1:0] ENTRY_STRB = AXI_STRB_W'(8'hFF);
   typedef enum logic [2:0] {
     PHASE_IDLE,
     PHASE_HEADER,
-    PHASE_CLEAR,
     PHASE_REPLAY,
     PHASE_SCAN,
     PHASE_DRAIN,
@@ -116,8 +117,13 @@ module mft_rebuild_power
 
   // writes
   logic [BEATS_W:0] clear_sent_r;
+  logic [BEATS_W:0] clear_end_r;
+  logic [BEATS_W:0] cleared_r;
   logic [AXI_ADDR_W-1:0] clear_addr_r;
   logic clear_pending;
+  logic [BEATS_W:0] entry_beat;
+  logic [BEATS_W:0] entry_chunk_end;
+  logic entry_cleared;
   logic [WRITES_W-1:0] writes_sent_r;
   logic [WRITES_W-1:0] writes_acked_r;
   logic writes_idle;
@@ -170,14 +176,9 @@ module mft_rebuild_power
         end
         PHASE_HEADER: begin
           if (replay_recovered) begin
-            phase_r <= PHASE_CLEAR;
+            phase_r <= PHASE_REPLAY;
           end else if (!step_started_r && !replay_busy) begin
             phase_r <= PHASE_END;
-          end
-        end
-        PHASE_CLEAR: begin
-          if (!clear_pending && writes_idle) begin
-            phase_r <= PHASE_REPLAY;
           end
         end
         PHASE_REPLAY: begin
@@ -263,8 +264,7 @@ module mft_rebuild_power
   );
 
   // replay owns the read, job and update ports until it ends
-  assign replay_active = phase_r == PHASE_HEADER || phase_r == PHASE_CLEAR
-      || phase_r == PHASE_REPLAY;
+  assign replay_active = phase_r == PHASE_HEADER || phase_r == PHASE_REPLAY;
   assign scan_start = (phase_r == PHASE_REPLAY) && !replay_busy && !scan_busy;
 
   assign o_job_valid = replay_active ? replay_job_valid : scan_job_valid;
@@ -284,8 +284,11 @@ module mft_rebuild_power
 
   assign order_start   = (phase_r == PHASE_ORDER) && !order_started_r;
 
-  // clearing, then scan array entries, one write a cycle
-  assign clear_pending = (phase_r == PHASE_CLEAR) && (clear_sent_r != (BEATS_W + 1)'(CLEAR_BEATS));
+  // array clearing ahead of the entries, one write a cycle
+  assign entry_beat = (BEATS_W + 1)'(entry_index[INDEX_W-1:2]);
+  assign entry_chunk_end = {entry_beat[BEATS_W:CHUNK_W] + 1'b1, CHUNK_W'(0)};
+  assign entry_cleared = entry_beat < cleared_r;
+  assign clear_pending = clear_sent_r != clear_end_r;
 
   always_comb begin
     o_mem_wr_req_valid = 1'b0;
@@ -297,7 +300,7 @@ module mft_rebuild_power
     };
     if (clear_pending) begin
       o_mem_wr_req_valid = 1'b1;
-    end else if (entry_valid) begin
+    end else if (entry_valid && entry_cleared) begin
       o_mem_wr_req_valid = 1'b1;
       o_mem_wr_req.addr  = array_base_r + AXI_ADDR_W'({entry_index[INDEX_W-1:2], 5'd0});
       o_mem_wr_req.data  = {(AXI_DATA_W / 64) {entry_new, entry_lba}};
@@ -306,18 +309,22 @@ module mft_rebuild_power
   end
 
   assign write_take  = o_mem_wr_req_valid && i_mem_wr_req_ready;
-  assign entry_ready = !clear_pending && i_mem_wr_req_ready;
+  assign entry_ready = !clear_pending && entry_cleared && i_mem_wr_req_ready;
   assign writes_idle = writes_sent_r == writes_acked_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       clear_sent_r <= '0;
+      clear_end_r <= '0;
+      cleared_r <= '0;
       writes_sent_r <= '0;
       writes_acked_r <= '0;
       any_written_r <= 1'b0;
       max_index_r <= '0;
     end else if (i_start) begin
       clear_sent_r <= '0;
+      clear_end_r <= '0;
+      cleared_r <= '0;
       writes_sent_r <= '0;
       writes_acked_r <= '0;
       any_written_r <= 1'b0;
@@ -325,6 +332,14 @@ module mft_rebuild_power
     end else begin
       if (clear_pending && i_mem_wr_req_ready) begin
         clear_sent_r <= clear_sent_r + 1'b1;
+      end
+      if (entry_valid && entry_beat >= clear_end_r) begin
+        clear_end_r <= entry_chunk_end;
+      end
+      // an entry may share a beat with a clear still in flight, and the two writes are not
+      // ordered, so a beat counts as cleared only once every write sent before has its response
+      if (writes_idle) begin
+        cleared_r <= clear_sent_r;
       end
       if (write_take) begin
         writes_sent_r <= writes_sent_r + 1'b1;
@@ -496,6 +511,15 @@ module mft_rebuild_power
   a_records_open_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       phase_r != PHASE_IDLE && i_records_open |=> i_records_open);
+  a_entry_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      entry_valid && entry_ready |-> entry_beat < cleared_r);
+  a_clear_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear_end_r <= (BEATS_W + 1)'(CLEAR_BEATS));
+  a_order_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_start |-> (BEATS_W + 1)'(max_index_r[INDEX_W-1:2]) < cleared_r);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == PHASE_IDLE);
 
