@@ -137,7 +137,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
 | Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
-| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | not timed to its end: the last run's test stage passed 72 minutes before it was stopped, with the power-cut runs, which ran to their limits of then 3,600 seconds, started late; each build's 200 cuts now run as four parts of 50 cuts, each with a limit of 1,500 seconds, and the longest tests start first, which has not been timed | `.ci/run` |
+| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | missed: 65 minutes (468 CPU-minutes) in the last fresh-clone run on 8 cores, before the changes to the assertions, the scheduler's slot indexing and the scan array clear above | `.ci/run` |
 
 A profile of the power drive, in a build that names its functions by module, put about 30% of the
 simulator's time in the check, made once for
@@ -165,9 +165,13 @@ cycles) they were split as follows.
 | Traffic up to each cut | 85,780 | 4% |
 | Bring-up and FORMAT | 65,011 | 3% |
 
-Every rebuild first clears the scan array at one beat a cycle, which is SCAN_ENTRIES / 4 beats
-(32,768 in the top-level test build). A part of 50 cuts runs about 9 million cycles, so at
-8,000 to 11,000 cycles per second it needs 14 to 19 minutes of one core.
+Each rebuild cleared the whole scan array at one beat a cycle, SCAN_ENTRIES / 4 beats (32,768 in
+the top-level test build). It now clears the array in steps of 256 beats only as far as the
+entries of that rebuild reach, which brought the rebuild of the 50-cut part with seed 2 from
+128,986 to 98,104 cycles a cut on average (longest 158,624 and 122,162), measured with the
+phase line of test `top_default_power_2` (the cuts differ after the first, because the timing
+moves). A part of 50 cuts runs about 6 to 10 million cycles, so at 8,000 to 11,000 cycles per
+second it needs 10 to 20 minutes of one core.
 
 The top-level figures use the reduced geometry of the top-level harness (2 channels of 2 dies,
 12 pages per block, 16 superblocks, 2 spares, MAX_LBA 262,144 for the translation case) and its
