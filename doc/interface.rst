@@ -37,9 +37,9 @@ edge of ``i_clk``.
    * - ``SCAN_ENTRIES``
      - 16,777,216
      - Entries of the rebuild's scan array (8 bytes each, a power of two). A rebuild clears the
-       whole array, and a scanned slot whose sequence number lies this far above S_low or more
-       ends the rebuild with an error. The segment load keeps its tables in the array from
-       page 104 of the rebuild area, so ``SCAN_ENTRIES / 512`` must be at least 152 +
+       whole array, and a scanned host slot whose sequence number lies this far above S_low or
+       more (2^23 above it when ``SCAN_ENTRIES`` is larger) ends the rebuild with an error. The
+       segment load keeps its tables in the array from page 104 of the rebuild area, so ``SCAN_ENTRIES / 512`` must be at least 152 +
        ``ceil((260 + ceil(MAX_LBA / 1024)) / 128)``, and the rest above them holds one 32-byte
        beat for each trusted checkpoint slot of the metadata chain. The top-level tests build
        with 131,072.
@@ -641,8 +641,13 @@ OOB that the rebuild read on NAND (anchor slots, every slot of the metadata chai
 groups of torn journal pages after the last durable page, and the scanned slots), and at or above
 the sequence head of the last durable journal page. The 11 pads of an anchor group carry the 11
 numbers after that of its record slot, and they count as read with it. The anchor record and the
-journal pages that the rebuild writes before the restart take numbers from one above every number
-it read, and the restart lies above theirs too.
+journal pages that the rebuild writes before the restart are programmed before the scan, so they
+take numbers from a floor instead. The floor is one above every number in a trusted anchor or
+metadata chain OOB, and at least the S_low of the last durable journal page plus the scan window
+(``SCAN_ENTRIES``, or 2^23 when that is larger). A host slot of the scan set at or above that
+bound already ends the rebuild with an error. The restart lies above the numbers taken from the
+floor too. The rebuild reads no slot of an open relocation superblock, so its numbers stay below
+the restart only while they lie below the floor.
 
 DRAM layout
 ===========
