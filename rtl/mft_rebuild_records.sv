@@ -12,6 +12,7 @@ module mft_rebuild_records
     input  jpage_t i_end_page,
     output logic   o_done,
     output logic   o_error,
+    output seq_t   o_slow,
 
     // checkpoint done and location pairs
     output logic       o_pair_valid,
@@ -350,6 +351,7 @@ module mft_rebuild_records
   // header and records, one record a cycle; a done record waits for the location after it
   logic page_ok_r;
   logic [15:0] record_count_r;
+  seq_t slow_r;
   logic [RECORD_W:0] record_r;
   logic done_seen_r;
   logic [SEGMENT_W-1:0] done_segment_r;
@@ -407,6 +409,11 @@ module mft_rebuild_records
     if (lane_go && hold_beat_r == BEAT_W'(1)) begin
       record_count_r <= hold_data_r[79:64];
     end
+    if (state_r == RS_IDLE && i_start) begin
+      slow_r <= '0;
+    end else if (lane_go && hold_beat_r == '0 && read_k_r == count_r - 1'b1) begin
+      slow_r <= hold_data_r[192+:SEQ_W];
+    end
     if (lane_go && record_valid && record[63:56] == REC_DONE) begin
       done_segment_r <= record[47:32];
       done_start_r   <= record[31:0];
@@ -441,6 +448,7 @@ module mft_rebuild_records
 
   assign o_done  = state_r == RS_DONE;
   assign o_error = error_r;
+  assign o_slow  = slow_r;
 
   logic unused_inputs;
   assign unused_inputs = ^{i_cfg, i_done, i_mem_rd_rsp, job_room, record[55:48]};

@@ -4,6 +4,7 @@ module mft_rebuild_scan
     parameter  int unsigned SCAN_ENTRIES = 16777216,
     parameter  int unsigned SCAN_DEPTH   = 1024,
     localparam int unsigned INDEX_W      = $clog2(SCAN_ENTRIES),
+    localparam int unsigned WINDOW_W     = INDEX_W < SEQ_LOW_W - 1 ? INDEX_W : SEQ_LOW_W - 1,
     localparam int unsigned PLACE_W      = $clog2(SCAN_SET_SIZE)
 ) (
     input logic     i_clk,
@@ -393,7 +394,7 @@ module mft_rebuild_scan
     c2_new_r <= c1_ppa_r;
   end
 
-  assign c2_in_range = c2_index_r[SEQ_W-1:INDEX_W] == '0;
+  assign c2_in_range = c2_index_r[SEQ_W-1:WINDOW_W] == '0;
   assign c2_push = c2_valid_r && c2_trusted_r && c2_above_r && c2_in_range;
   assign c2_log = c2_valid_r && c2_unreadable_r;
   assign skip_log = '{

@@ -6,7 +6,9 @@ module mft_rebuild_seq
     parameter int unsigned SCAN_DEPTH = 1024,
     parameter int unsigned ORDER_DEPTH = 32,
     parameter int unsigned SPARE_SLOTS = 32,
-    localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS)
+    localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS),
+    localparam int unsigned WINDOW_W = $clog2(SCAN_ENTRIES) < SEQ_LOW_W - 1 ?
+        $clog2(SCAN_ENTRIES) : SEQ_LOW_W - 1
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
@@ -186,6 +188,8 @@ module mft_rebuild_seq
   seq_t meta_seq_high;
   seq_t anchor_seq_top_r;
   seq_t meta_seq_top_r;
+  seq_t records_slow;
+  seq_t window_top_r;
   seq_t seq_floor_r;
   seq_t head_floor_r;
   logic meta_ckpt_valid;
@@ -493,16 +497,19 @@ module mft_rebuild_seq
   assign floor_set = phase_r == PH_EMIT_JOURNAL && !emit_started_r && !anchor_emit_busy;
   assign o_seq_set_valid = floor_set || states_finish;
 
-  // numbers restart above every anchor and metadata group read back, torn pages included
+  // The floor also clears the scan window above the last page's S_low. The open superblocks are
+  // scanned only after the hand-over, and a host slot beyond the window already fails the scan.
   always_ff @(posedge i_clk) begin
     if (phase_r == PH_META) begin
       anchor_seq_top_r <= anchor_seq_high + SEQ_W'(META_GROUP_SLOTS);
     end
     if (phase_r == PH_SEGMENTS) begin
       meta_seq_top_r <= meta_seq_high + 1'b1;
+      window_top_r <= skip_power_r ? '0 : records_slow + (SEQ_W'(1) << WINDOW_W);
     end
     if (phase_r == PH_SPARES) begin
-      seq_floor_r <= anchor_seq_top_r > meta_seq_top_r ? anchor_seq_top_r : meta_seq_top_r;
+      seq_floor_r <= anchor_seq_top_r > meta_seq_top_r && anchor_seq_top_r > window_top_r ?
+          anchor_seq_top_r : meta_seq_top_r > window_top_r ? meta_seq_top_r : window_top_r;
     end
   end
 
@@ -734,6 +741,7 @@ module mft_rebuild_seq
       .i_end_page        (meta_end_page),
       .o_done            (records_done),
       .o_error           (records_error),
+      .o_slow            (records_slow),
       .o_pair_valid      (pair_valid),
       .i_pair_ready      (pair_ready),
       .o_pair            (pair),

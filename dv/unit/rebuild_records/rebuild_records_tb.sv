@@ -19,6 +19,8 @@ module rebuild_records_tb;
   jpage_t end_page;
   logic done;
   logic error;
+  seq_t slow;
+  seq_t slow_expected;
   logic pair_valid;
   logic pair_ready;
   ckpt_pair_t pair;
@@ -42,6 +44,7 @@ module rebuild_records_tb;
       .i_end_page        (end_page),
       .o_done            (done),
       .o_error           (error),
+      .o_slow            (slow),
       .o_pair_valid      (pair_valid),
       .i_pair_ready      (pair_ready),
       .o_pair            (pair),
@@ -100,6 +103,7 @@ module rebuild_records_tb;
     unreadable.delete();
     expected.delete();
     error_expected = 1'b0;
+    slow_expected = '0;
     for (int k = 0; k < count; k++) begin
       int unsigned p;
       int unsigned ppa;
@@ -157,6 +161,10 @@ module rebuild_records_tb;
         ) == p) begin
           void'(expected.pop_back());
         end
+      end
+
+      if (k == count - 1 && !unreadable.exists(ppa)) begin
+        slow_expected = w[3][SEQ_W-1:0];
       end
 
       // index entry of page p
@@ -302,6 +310,9 @@ module rebuild_records_tb;
     end
     if (error != error_expected) begin
       fail($sformatf("%s: error flag %0d, expected %0d", name, error, error_expected));
+    end
+    if (slow != slow_expected) begin
+      fail($sformatf("%s: S_low %0d of the last page, expected %0d", name, slow, slow_expected));
     end
     seen.sort();
     expected.sort();

@@ -13,6 +13,7 @@ module rebuild_seq_tb;
   import mft_journal_ckpt_pkg::*;
 
   localparam int SCAN_ENTRIES = 131072;
+  localparam longint SEQ_WINDOW = SCAN_ENTRIES < 2 ** 23 ? SCAN_ENTRIES : 2 ** 23;
   localparam int SCAN_DEPTH = 64;
   localparam int ORDER_DEPTH = 16;
   localparam longint CYCLE_LIMIT = 4000000;
@@ -1200,6 +1201,7 @@ module rebuild_seq_tb;
       if (seq_set_valid) begin
         longint restart;
         longint high;
+        longint floor;
         // never at or below a trusted metadata OOB on nand, torn pages included
         high = 0;
         foreach (nand_oob[p]) begin
@@ -1209,7 +1211,10 @@ module rebuild_seq_tb;
         end
         if (floor_sets == 0 && seq_sets == 0 && anchor_gens == 0) begin
           floor_sets++;
-          if (longint'(seq_set) != high + 1) fail($sformatf("sequence floor %0d, expected %0d", seq_set, high + 1));
+          // and above the scan window of the last page, which the hand-over cannot wait for
+          floor = high + 1;
+          if (!no_pages && S_LOW + SEQ_WINDOW > floor) floor = S_LOW + SEQ_WINDOW;
+          if (longint'(seq_set) != floor) fail($sformatf("sequence floor %0d, expected %0d", seq_set, floor));
           // placement takes the floor, then the hand-over record and the pages of step 4 use numbers
           seq_head <= seq_t'(longint'(seq_set) + handover_numbers);
         end else begin
