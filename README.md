@@ -131,13 +131,13 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,773,636), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: the parts `top_nohotcold_power` and `top_nord_power_4`, which lost flushed data before the segment load took exactly the copy the durable record names, ran all 50 cuts with no LBA lost, stale or foreign, but every part run fails other checks (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_torn_meta`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: no part lost a flushed LBA or returned stale or foreign data, and `top_default_power_2` and `top_nocache_power` passed all 50 cuts, but the other 14 parts fail at a stall or at a quiet-point check (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -407.2 ps (three runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
 | Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
-| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | missed: 65 minutes (468 CPU-minutes) in the last fresh-clone run on 8 cores, before the changes to the assertions, the scheduler's slot indexing and the scan array clear above | `.ci/run` |
+| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | missed: 51 minutes (371 CPU-minutes) in the last fresh-clone run on 8 cores, against 65 minutes (468 CPU-minutes) before the joined assertions, the scheduler's slot indexing and the shorter scan array clear | `.ci/run` |
 
 A profile of the power drive, in a build that names its functions by module, put about 30% of the
 simulator's time in the check, made once for
