@@ -98,6 +98,6 @@ module mft_rr_arb #(
 
   a_fair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) overdue == '0)
-  else $error("requests %b waited %0d accepted grants", overdue, N);
+  else $error("requests %b waited %0d or more accepted grants", overdue, N);
 
 endmodule
