@@ -116,6 +116,13 @@ figure there differs from the window's by more than 1.5%. The uniform run of ``m
 measures the first window after the fill instead, without a warm-up and without this check. A
 write that waits more than 500,000 cycles for its final record ends the run.
 
+The journal's cost is printed as metadata slots per host slot. The metadata slots are every slot
+of a program with the metadata stream in its OOB (journal, checkpoint and anchor pages and the
+pads of their groups), and the host slots are the host data slots, both counted at the channel
+ports over programs that completed clean or corrected. The overwrite runs print it over their
+window and ``gc_fill`` over its mixed passes. The requirements give no limit for it, so no case
+fails on its value.
+
 The model-only cases run the transaction-level FTL alone on the trace, without the block, in a
 few seconds. They fill the drive and then print the write amplification of every fortieth of a
 pass. On the write amplification drive the figure settles within 0.15 of a pass after the fill.
@@ -131,6 +138,12 @@ pass. On the write amplification drive the figure settles within 0.15 of a pass 
      - Fill of 6,144 LBAs on 28 superblocks, then three passes of mixed traffic (writes, reads,
        deallocates, FUA and FLUSH) with backpressure and corrected reads, each pass ending with
        the quiet-point checks, then a read of every LBA
+   * - ``top_default_flush_meta``
+     - ``flush_meta``
+     - Fill of 6,144 LBAs on 28 superblocks, then half of ``MAX_LBA`` of single-LBA random
+       overwrites at queue depth 32, then as many again with a FLUSH after every four writes.
+       Each phase ends with the quiet-point checks and prints the metadata slots per host slot,
+       and a read of every LBA ends the case.
    * - ``top_default_wa``
      - ``wa_uniform``
      - Uniform random overwrites on 144 superblocks of the write amplification drive's shape,

@@ -43,7 +43,7 @@ void Model::reset() {
   read_faults.clear();
   expected_log.clear();
   log_total = 0;
-  host_slots = pad_slots = meta_slots = reloc_slots = 0;
+  host_slots = pad_slots = meta_slots = reloc_slots = meta_stream_slots = 0;
   cmd_errors = 0;
   clear();
 }
@@ -372,6 +372,9 @@ void Model::program_op(unsigned channel, const ChOp& op, uint64_t job, uint16_t 
   job_seq[job] = o.seq;
   max_seq = std::max(max_seq, o.seq);
 
+  // every slot of the metadata stream, pads included, for the journal's cost
+  if (o.stream == STREAM_META) ++job_slots[job][4];
+
   if (op.pad) {
     if (o.kind != KIND_PAD || o.lba != NO_LBA) bench_.error("pad slot %s with OOB kind %u lba 0x%08x", p.str().c_str(), o.kind, o.lba);
     ++job_slots[job][0];
@@ -448,6 +451,7 @@ void Model::program_done(uint64_t job, unsigned status, unsigned plane_mask) {
       reloc_slots += counts->second[1];
       host_slots += counts->second[2];
       meta_slots += counts->second[3];
+      meta_stream_slots += counts->second[4];
     }
     job_slots.erase(counts);
   }

@@ -701,9 +701,10 @@ class Model {
   std::map<uint64_t, std::vector<std::pair<ChOp, uint64_t>>> pending_programs;  // job: (op, token)
   std::set<uint64_t> seqs;  // numbers taken since the last FORMAT or reset of the block
   uint64_t reuse_job = 0;  // a job is reported once, at its first slot that repeats a number on NAND
-  std::map<uint64_t, std::array<uint64_t, 4>> job_slots;  // pad, relocated, host, metadata slots per job
+  // pad, relocated, host, metadata and metadata-stream slots per job
+  std::map<uint64_t, std::array<uint64_t, 5>> job_slots;
   uint64_t max_seq = 0;
-  uint64_t host_slots = 0, pad_slots = 0, meta_slots = 0, reloc_slots = 0;
+  uint64_t host_slots = 0, pad_slots = 0, meta_slots = 0, reloc_slots = 0, meta_stream_slots = 0;
 
   // poison
   std::set<uint32_t> poisoned_lbas;

@@ -176,6 +176,25 @@ Counters model_counters(Bench& b) {
   return c;
 }
 
+// Slots of the metadata stream (journal, checkpoint and anchor pages with their pads) against host
+// data slots, both as programmed at the NAND ports. No limit is set, so only the figure is printed.
+struct MetaCount {
+  uint64_t host = 0, meta = 0;
+};
+
+MetaCount meta_count(Bench& b) { return MetaCount{b.model->host_slots, b.model->meta_stream_slots}; }
+
+void print_metadata(Bench& b, const char* drive, const MetaCount& from) {
+  MetaCount to = meta_count(b);
+  uint64_t host = to.host - from.host, meta = to.meta - from.meta;
+  if (host == 0) {
+    b.error("no host slot was programmed on the %s, so metadata slots per host slot cannot be measured", drive);
+    return;
+  }
+  printf("metadata slots per host slot, %s: %.4f (%llu metadata-stream slots, %llu host slots)\n", drive,
+         double(meta) / double(host), (unsigned long long)meta, (unsigned long long)host);
+}
+
 // superblock registers
 
 unsigned free_superblocks(Bench& b) {
@@ -251,11 +270,13 @@ void test_gc_fill(Bench& b) {
   fill(b, 32, 16);
   settle_all(b);
   b.check_quiescent("after the fill");
+  MetaCount meta_from = meta_count(b);
   for (unsigned pass = 0; pass < 3 * b.scale; ++pass) {
     mixed_traffic(b, trace, b.cfg.max_lba);
     settle_all(b);
     b.check_quiescent("after an overwrite pass");
   }
+  print_metadata(b, "mixed traffic after the fill", meta_from);
   uint64_t erases = b.nand->erases_done - b.erases_base;
   b.note("%llu relocated slots, %llu copies installed, %llu dead copies, %llu block erases after FORMAT",
          (unsigned long long)b.model->reloc_slots, (unsigned long long)b.model->copies_installed,
@@ -328,6 +349,7 @@ WaResult overwrite_run(Bench& b, std::mt19937_64& trace, double warm_passes, dou
   settle_all(b);
   r.warm_erases = b.nand->erases_done - erases_at_fill;
   Counters block_from = block_counters(b), model_from = model_counters(b);
+  MetaCount meta_from = meta_count(b);
   b.note("warm-up done: block %llu host, %llu relocated slots, reference model %.3f", (unsigned long long)block_from.host,
          (unsigned long long)block_from.reloc, b.model->ftl->write_amplification());
 
@@ -349,6 +371,7 @@ WaResult overwrite_run(Bench& b, std::mt19937_64& trace, double warm_passes, dou
   if (b.model->ftl->stuck) b.error("the reference model ran out of free superblocks, the geometry leaves no room");
   r.block = block_to.wa(block_from);
   r.model = model_to.wa(model_from);
+  print_metadata(b, skewed ? "80/20 overwrite window" : "uniform overwrite window", meta_from);
 
   // steady state: the figure of a window four times as long on the same trace
   FtlModel ahead = *b.model->ftl;
@@ -776,6 +799,55 @@ void test_gc_grown_bad(Bench& b) {
   b.sweep_reads(0, b.cfg.max_lba, 64);
 }
 
+// Overwrites with a FLUSH after every FLUSH_EVERY writes, against the same number of plain
+// overwrites before them, for the metadata cost of frequent barriers.
+constexpr unsigned FLUSH_EVERY = 4;
+
+void test_flush_meta(Bench& b) {
+  GcGeometry g;
+  g.superblocks = 28;
+  g.max_lba = 6144;
+  g.t_read = 50;
+  g.t_program = 400;
+  g.t_erase = 300;
+  gc_bring_up(b, g);
+  std::mt19937_64 trace(b.rng());
+  fill(b, 32, 16);
+  settle_all(b);
+  b.check_quiescent("after the fill");
+
+  const uint64_t units = b.cfg.max_lba / 2 * b.scale;
+  MetaCount from = meta_count(b);
+  for (uint64_t i = 0; i < units; ++i) {
+    wait_depth(b, 32, DEPTH_WAIT);
+    submit(b, OPC_WRITE, uint32_t(trace() % b.cfg.max_lba), 1);
+  }
+  wait_idle(b, IDLE_WAIT);
+  settle_all(b);
+  b.check_quiescent("after the plain overwrites");
+  print_metadata(b, "overwrites without FLUSH", from);
+
+  from = meta_count(b);
+  uint64_t flushes = 0;
+  for (uint64_t i = 0; i < units; ++i) {
+    wait_depth(b, 32, DEPTH_WAIT);
+    submit(b, OPC_WRITE, uint32_t(trace() % b.cfg.max_lba), 1);
+    if (i % FLUSH_EVERY == FLUSH_EVERY - 1) {
+      wait_depth(b, 32, DEPTH_WAIT);
+      submit(b, OPC_FLUSH, 0, 0);
+      ++flushes;
+    }
+  }
+  wait_idle(b, IDLE_WAIT);
+  settle_all(b);
+  b.check_quiescent("after the overwrites with FLUSH");
+  b.note("%llu FLUSH commands, one after every %u writes", (unsigned long long)flushes, FLUSH_EVERY);
+  print_metadata(b, "overwrites with a FLUSH after every 4 writes", from);
+
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+  b.check_quiescent("after the read sweep");
+}
+
 }  // namespace
 
 void add_gc_tests(std::map<std::string, TestFn>& table) {
@@ -790,4 +862,5 @@ void add_gc_tests(std::map<std::string, TestFn>& table) {
   table["gc_dealloc"] = test_gc_dealloc;
   table["gc_slow_die"] = test_gc_slow_die;
   table["gc_grown_bad"] = test_gc_grown_bad;
+  table["flush_meta"] = test_flush_meta;
 }
