@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 28
+depth 23
 
 [engines]
 abc bmc3

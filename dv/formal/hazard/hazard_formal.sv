@@ -20,13 +20,15 @@ module hazard_formal (
     input logic       in_look_idx,
     input logic [1:0] in_look_kind,
     input logic       in_commit_go,
-    input logic       in_commit_idx
+    input logic       in_commit_idx,
+    input logic       in_drop_go,
+    input logic       in_drop_idx
 );
 
-  logic [5:0] ok;
+  logic [7:0] ok;
   logic [1:0] arrivals;
   logic [3:0] updates;
-  logic [1:0] unused_marks;
+  logic [3:0] unused_marks;
   logic first = 1'b1;
 
   hazard_harness u_harness (
@@ -50,6 +52,8 @@ module hazard_formal (
       .in_look_kind    (in_look_kind),
       .in_commit_go    (in_commit_go),
       .in_commit_idx   (in_commit_idx),
+      .in_drop_go      (in_drop_go),
+      .in_drop_idx     (in_drop_idx),
       .o_ok            (ok),
       .o_arrivals      (arrivals),
       .o_updates       (updates),
@@ -72,6 +76,8 @@ module hazard_formal (
       assert (ok[3]);
       assert (ok[4]);
       assert (ok[5]);
+      assert (ok[6]);
+      assert (ok[7]);
     end
   end
 

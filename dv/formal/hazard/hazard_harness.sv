@@ -9,7 +9,7 @@ module hazard_harness
     localparam int IDX_W    = $clog2(UNITS),
     localparam int ORD_W    = $clog2(NUM_ORD + 1),
     localparam int NUM_LBAS = 2,
-    localparam int NUM_OK   = 6
+    localparam int NUM_OK   = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,11 +34,13 @@ module hazard_harness
     input logic [      1:0] in_look_kind,
     input logic             in_commit_go,
     input logic [IDX_W-1:0] in_commit_idx,
+    input logic             in_drop_go,
+    input logic [IDX_W-1:0] in_drop_idx,
 
     output logic [NUM_OK-1:0] o_ok,
     output logic [ ORD_W-1:0] o_arrivals,
     output logic [       3:0] o_updates,
-    output logic [       1:0] o_cover
+    output logic [       3:0] o_cover
 );
 
   // design under test
@@ -71,11 +73,13 @@ module hazard_harness
   logic unused_epoch;
   logic unused_full;
 
-  logic unused_drop_query_ready;
-  logic unused_drop_rsp_valid;
-  logic unused_drop_rsp_drop;
-  logic unused_drop_free_valid;
-  handle_t unused_drop_free_handle;
+  logic drop_valid;
+  logic drop_ready;
+  logic [IDX_W-1:0] drop_idx;
+  logic drop_rsp_valid;
+  logic drop_rsp_drop;
+  logic drop_free_valid;
+  handle_t drop_free_handle;
   logic unused_log_valid;
   log_entry_t unused_log;
 
@@ -99,11 +103,11 @@ module hazard_harness
       .i_prog_report_valid   (prog_valid),
       .o_prog_report_ready   (prog_ready),
       .i_prog_report         (prog_report),
-      .i_drop_query_valid    (1'b0),
-      .o_drop_query_ready    (unused_drop_query_ready),
-      .i_drop_query_idx      ('0),
-      .o_drop_rsp_valid      (unused_drop_rsp_valid),
-      .o_drop_rsp_drop       (unused_drop_rsp_drop),
+      .i_drop_query_valid    (drop_valid),
+      .o_drop_query_ready    (drop_ready),
+      .i_drop_query_idx      (hz_idx_t'(drop_idx)),
+      .o_drop_rsp_valid      (drop_rsp_valid),
+      .o_drop_rsp_drop       (drop_rsp_drop),
       .o_xlook_valid         (xlook_valid),
       .i_xlook_ready         (in_xlook_ready),
       .o_xlook               (xlook),
@@ -123,9 +127,9 @@ module hazard_harness
       .o_holder_release_valid(unused_holder_valid),
       .i_holder_release_ready(in_holder_ready),
       .o_holder_release      (unused_holder),
-      .o_drop_free_valid     (unused_drop_free_valid),
+      .o_drop_free_valid     (drop_free_valid),
       .i_drop_free_ready     (1'b1),
-      .o_drop_free_handle    (unused_drop_free_handle),
+      .o_drop_free_handle    (drop_free_handle),
       .o_log_valid           (unused_log_valid),
       .i_log_ready           (1'b1),
       .o_log                 (unused_log),
@@ -143,6 +147,7 @@ module hazard_harness
   logic prog_fire;
   logic look_fire;
   logic commit_fire;
+  logic drop_fire;
 
   assign unit_fire = unit_valid && unit_ready;
   assign punit_fire = punit_valid && in_punit_ready;
@@ -150,6 +155,7 @@ module hazard_harness
   assign prog_fire = prog_valid && prog_ready;
   assign look_fire = xlook_valid && in_xlook_ready;
   assign commit_fire = xcommit_valid && in_xcommit_ready;
+  assign drop_fire = drop_valid && drop_ready;
 
   // arrivals in acceptance order
   logic [ORD_W-1:0] arrivals_r;
@@ -162,6 +168,11 @@ module hazard_harness
   logic [NUM_LBAS-1:0][3:0] updates_done_r;
   logic [NUM_LBAS-1:0][3:0] lookups_sent_r;
   logic [NUM_LBAS-1:0][3:0] lookups_done_r;
+  logic [NUM_LBAS-1:0][15:0] resolved_r;
+  logic [NUM_LBAS-1:0][15:0] settled_r;
+  logic [NUM_LBAS-1:0][15:0] committed_r;
+  logic [NUM_ORD-1:0] dropped_ord_r;
+  logic [NUM_ORD-1:0] freed_ord_r;
 
   // units by hazard index
   logic [UNITS-1:0] sent_r;
@@ -176,6 +187,11 @@ module hazard_harness
   logic [UNITS-1:0] commit_lba_r;
   logic [UNITS-1:0][ORD_W-1:0] ord_of_r;
   logic [UNITS-1:0][3:0] rank_of_r;
+  logic [UNITS-1:0] dropped_r;
+  logic query_open_r;
+  logic [IDX_W-1:0] query_idx_r;
+  logic drop_legal;
+  logic prog_legal;
 
   // unit channel
   logic unit_lba;
@@ -195,7 +211,7 @@ module hazard_harness
         unit.op <= unit_read ? UOP_READ : unit_op_e'(in_unit_op);
         unit.fua <= in_unit_op == 2'd1 && in_unit_lba;
         unit.lba <= lba_t'(unit_lba);
-        unit.handle <= '0;
+        unit.handle <= handle_t'(32'(arrivals_r) + 32'(unit_fire));
         unit.tag <= tag_t'(32'(arrivals_r) + 32'(unit_fire));
         // the per-LBA rank of a write or deallocate, or the writes ahead of a read
         unit.offset <= COUNT_W'(wd_arrived_r[unit_lba]) +
@@ -219,11 +235,29 @@ module hazard_harness
         seq_report.holder <= holder_t'(in_seq_idx);
       end
       if (!prog_valid || prog_ready) begin
-        prog_valid <= in_prog_go && seq_done_r[in_prog_idx] && write_r[in_prog_idx] &&
-            !prog_claimed_r[in_prog_idx];
+        prog_valid <= prog_legal;
         prog_report.hz_idx <= hz_idx_t'(in_prog_idx);
         prog_report.ppa <= ppa_t'(32'(in_prog_idx));
       end
+    end
+  end
+
+  // Drop queries go one at a time, each for a sequenced write without its program report, and
+  // that unit gets no program report until the answer is re-place.
+  assign drop_legal = in_drop_go && !drop_valid && !query_open_r && sent_r[in_drop_idx] &&
+      write_r[in_drop_idx] && seq_done_r[in_drop_idx] && !prog_claimed_r[in_drop_idx] &&
+      !dropped_r[in_drop_idx] && !(prog_legal && in_prog_idx == in_drop_idx);
+  assign prog_legal = in_prog_go && seq_done_r[in_prog_idx] && write_r[in_prog_idx] &&
+      !prog_claimed_r[in_prog_idx] && !dropped_r[in_prog_idx] &&
+      !((drop_valid || query_open_r) && query_idx_r == in_prog_idx);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_valid <= 1'b0;
+      drop_idx <= '0;
+    end else if (!drop_valid || drop_ready) begin
+      drop_valid <= drop_legal;
+      drop_idx <= in_drop_idx;
     end
   end
 
@@ -251,6 +285,9 @@ module hazard_harness
   logic punit_lba;
   logic look_lba;
   logic commit_lba;
+  logic query_lba;
+  logic [ORD_W-1:0] query_ord;
+  logic [ORD_W-1:0] freed_ord;
 
   assign punit_idx  = punit.hz_idx[IDX_W-1:0];
   assign look_idx   = xlook.cookie[IDX_W-1:0];
@@ -258,6 +295,9 @@ module hazard_harness
   assign punit_lba  = punit.lba[0];
   assign look_lba   = xlook.lba[0];
   assign commit_lba = xcommit.lba[0];
+  assign query_ord  = ord_of_r[query_idx_r];
+  assign query_lba  = arr_lba_r[query_ord];
+  assign freed_ord  = ORD_W'(drop_free_handle);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -283,6 +323,14 @@ module hazard_harness
       commit_lba_r <= '0;
       ord_of_r <= '0;
       rank_of_r <= '0;
+      dropped_r <= '0;
+      query_open_r <= 1'b0;
+      query_idx_r <= '0;
+      resolved_r <= '0;
+      settled_r <= '0;
+      committed_r <= '0;
+      dropped_ord_r <= '0;
+      freed_ord_r <= '0;
     end else begin
       if (unit_fire) begin
         arrivals_r <= arrivals_r + 1'b1;
@@ -298,6 +346,11 @@ module hazard_harness
         write_r[punit_idx] <= !punit.dealloc;
         ord_of_r[punit_idx] <= ORD_W'(punit.tag);
         rank_of_r[punit_idx] <= punit.offset[3:0];
+        seq_claimed_r[punit_idx] <= 1'b0;
+        seq_done_r[punit_idx] <= 1'b0;
+        prog_claimed_r[punit_idx] <= 1'b0;
+        prog_done_r[punit_idx] <= 1'b0;
+        dropped_r[punit_idx] <= 1'b0;
       end
       if (!seq_valid || seq_ready) begin
         if (in_seq_go && sent_r[in_seq_idx] && !seq_claimed_r[in_seq_idx] &&
@@ -309,8 +362,7 @@ module hazard_harness
         seq_done_r[seq_report.hz_idx[IDX_W-1:0]] <= 1'b1;
         arr_seq_r[ord_of_r[seq_report.hz_idx[IDX_W-1:0]]] <= 1'b1;
       end
-      if ((!prog_valid || prog_ready) && in_prog_go && seq_done_r[in_prog_idx] &&
-          write_r[in_prog_idx] && !prog_claimed_r[in_prog_idx]) begin
+      if ((!prog_valid || prog_ready) && prog_legal) begin
         prog_claimed_r[in_prog_idx] <= 1'b1;
       end
       if (prog_fire) begin
@@ -329,12 +381,34 @@ module hazard_harness
         commit_open_r[commit_idx]  <= 1'b1;
         commit_lba_r[commit_idx]   <= commit_lba;
         updates_sent_r[commit_lba] <= updates_sent_r[commit_lba] + 1'b1;
+        resolved_r[commit_lba][rank_of_r[commit_idx]] <= 1'b1;
+      end
+      if ((!drop_valid || drop_ready) && drop_legal) begin
+        query_idx_r <= in_drop_idx;
+      end
+      if (drop_fire) begin
+        query_open_r <= 1'b1;
+      end
+      // a dropped unit resolves its rank as if committed
+      if (drop_rsp_valid) begin
+        query_open_r <= 1'b0;
+        if (drop_rsp_drop) begin
+          dropped_r[query_idx_r] <= 1'b1;
+          dropped_ord_r[query_ord] <= 1'b1;
+          resolved_r[query_lba][rank_of_r[query_idx_r]] <= 1'b1;
+          settled_r[query_lba][rank_of_r[query_idx_r]] <= 1'b1;
+        end
+      end
+      if (drop_free_valid) begin
+        freed_ord_r[freed_ord] <= 1'b1;
       end
       // a committed unit gives its index back
       if (in_commit_go && commit_open_r[in_commit_idx]) begin
         commit_open_r[in_commit_idx] <= 1'b0;
         updates_done_r[commit_lba_r[in_commit_idx]] <=
             updates_done_r[commit_lba_r[in_commit_idx]] + 1'b1;
+        settled_r[commit_lba_r[in_commit_idx]][rank_of_r[in_commit_idx]] <= 1'b1;
+        committed_r[commit_lba_r[in_commit_idx]][rank_of_r[in_commit_idx]] <= 1'b1;
         sent_r[in_commit_idx] <= 1'b0;
         seq_claimed_r[in_commit_idx] <= 1'b0;
         seq_done_r[in_commit_idx] <= 1'b0;
@@ -348,15 +422,42 @@ module hazard_harness
   logic [3:0] reads_clear;
   logic [3:0] reads_ahead;
   logic wd_ahead_sequenced;
+  logic ranks_below;
+  logic successor_seen;
+  logic successor_wd;
+
+  // settled ranks count from the lowest, so a read is clear once every rank below its need is
+  function automatic logic ranks_settled(input logic [15:0] settled, input logic [3:0] need);
+    ranks_settled = 1'b1;
+    for (int q = 0; q < NUM_ORD; q++) begin
+      if (32'(q) < 32'(need) && !settled[q]) begin
+        ranks_settled = 1'b0;
+      end
+    end
+  endfunction
 
   always_comb begin
     reads_clear = '0;
     reads_ahead = '0;
     wd_ahead_sequenced = 1'b1;
+    ranks_below = 1'b1;
+    successor_seen = 1'b0;
+    successor_wd = 1'b0;
+    for (int q = 0; q < NUM_ORD; q++) begin
+      if (32'(q) < 32'(rank_of_r[commit_idx]) && !resolved_r[commit_lba][q]) begin
+        ranks_below = 1'b0;
+      end
+    end
     for (int k = 0; k < NUM_ORD; k++) begin
       if (32'(k) < 32'(arrivals_r) && arr_read_r[k] && arr_lba_r[k] == look_lba &&
-          arr_need_r[k] <= updates_done_r[look_lba]) begin
+          ranks_settled(settled_r[look_lba], arr_need_r[k])) begin
         reads_clear = reads_clear + 1'b1;
+      end
+      // the first arrival of the same LBA after the queried unit
+      if (32'(k) > 32'(query_ord) && 32'(k) < 32'(arrivals_r) && arr_lba_r[k] == query_lba &&
+          !successor_seen) begin
+        successor_seen = 1'b1;
+        successor_wd = !arr_read_r[k];
       end
       if (32'(k) < 32'(punit.tag) && 32'(k) < 32'(arrivals_r) && arr_lba_r[k] == punit_lba) begin
         if (arr_read_r[k]) begin
@@ -374,9 +475,31 @@ module hazard_harness
   logic ok_lookup_after_commit;
   logic ok_place_after_sequence;
   logic ok_place_after_translation;
+  logic ok_drop_successor;
+  logic ok_drop_free;
+  logic [3:0] freed_rank;
+  logic freed_lba;
+  logic freed_replaced;
+
+  always_comb begin
+    freed_rank = '0;
+    freed_lba = arr_lba_r[freed_ord];
+    freed_replaced = 1'b0;
+    for (int k = 0; k < NUM_ORD; k++) begin
+      if (32'(k) < 32'(freed_ord) && arr_lba_r[k] == freed_lba && !arr_read_r[k]) begin
+        freed_rank = freed_rank + 1'b1;
+      end
+    end
+    for (int q = 0; q < NUM_ORD; q++) begin
+      if (32'(q) > 32'(freed_rank) && committed_r[freed_lba][q]) begin
+        freed_replaced = 1'b1;
+      end
+    end
+  end
 
   // the k-th update of an LBA belongs to its k-th write or deallocate
-  assign ok_update_rank = !commit_fire || rank_of_r[commit_idx] == updates_sent_r[commit_lba];
+  assign ok_update_rank = !commit_fire ||
+      (ranks_below && !resolved_r[commit_lba][rank_of_r[commit_idx]] && !dropped_r[commit_idx]);
   assign ok_update_after_commit = !commit_fire ||
       updates_done_r[commit_lba] == updates_sent_r[commit_lba];
   assign ok_update_after_program = !commit_fire ||
@@ -385,8 +508,15 @@ module hazard_harness
   assign ok_lookup_after_commit = !look_fire || lookups_sent_r[look_lba] < reads_clear;
   assign ok_place_after_sequence = !punit_fire || wd_ahead_sequenced;
   assign ok_place_after_translation = !punit_fire || lookups_done_r[punit_lba] >= reads_ahead;
+  // a drop needs a write or deallocate right behind, and a dropped handle comes back only after a
+  // later unit of its LBA has committed
+  assign ok_drop_successor = !(drop_rsp_valid && drop_rsp_drop) || (successor_seen && successor_wd);
+  assign ok_drop_free = !drop_free_valid || (32'(freed_ord) < NUM_ORD &&
+      dropped_ord_r[freed_ord] && !freed_ord_r[freed_ord] && freed_replaced);
 
   assign o_ok = {
+    ok_drop_free,
+    ok_drop_successor,
     ok_place_after_translation,
     ok_place_after_sequence,
     ok_lookup_after_commit,
@@ -397,8 +527,9 @@ module hazard_harness
   assign o_arrivals = arrivals_r;
   assign o_updates = updates_sent_r[0] + updates_sent_r[1];
 
-  // reachability marks: two updates of one LBA, and a lookup behind a committed update
-  logic [1:0] cover_r;
+  // reachability marks: two updates of one LBA, a lookup behind a committed update, a drop and a
+  // dropped handle released
+  logic [3:0] cover_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -409,6 +540,12 @@ module hazard_harness
       end
       if (look_fire && updates_done_r[look_lba] != '0) begin
         cover_r[1] <= 1'b1;
+      end
+      if (drop_rsp_valid && drop_rsp_drop) begin
+        cover_r[2] <= 1'b1;
+      end
+      if (drop_free_valid) begin
+        cover_r[3] <= 1'b1;
       end
     end
   end
@@ -427,11 +564,7 @@ module hazard_harness
     unused_drained,
     unused_epoch,
     unused_full,
-    unused_drop_query_ready,
-    unused_drop_rsp_valid,
-    unused_drop_rsp_drop,
-    unused_drop_free_valid,
-    unused_drop_free_handle,
+    drop_free_handle,
     unused_log_valid,
     unused_log,
     punit,
@@ -442,7 +575,8 @@ module hazard_harness
 `ifndef FORMAL
   a_update_rank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_fire |-> rank_of_r[commit_idx] == updates_sent_r[commit_lba]);
+      commit_fire |-> ranks_below && !resolved_r[commit_lba][rank_of_r[commit_idx]] &&
+      !dropped_r[commit_idx]);
   a_update_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_fire |-> updates_done_r[commit_lba] == updates_sent_r[commit_lba]);
@@ -457,6 +591,12 @@ module hazard_harness
   a_place_after_translation :
   assert property (@(posedge clk) disable iff (!rst_n)
       punit_fire |-> lookups_done_r[punit_lba] >= reads_ahead);
+  a_drop_successor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_rsp_valid && drop_rsp_drop |-> successor_seen && successor_wd);
+  a_drop_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_free_valid |-> dropped_ord_r[freed_ord] && !freed_ord_r[freed_ord] && freed_replaced);
 `endif
 
 endmodule

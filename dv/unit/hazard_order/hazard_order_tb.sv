@@ -26,11 +26,13 @@ module hazard_order_tb;
   logic [1:0] in_look_kind;
   logic in_commit_go;
   logic [1:0] in_commit_idx;
-  logic [5:0] ok;
+  logic in_drop_go;
+  logic [1:0] in_drop_idx;
+  logic [7:0] ok;
   logic [2:0] arrivals;
   logic [3:0] updates;
-  logic [1:0] marks;
-  int mark_count[2];
+  logic [3:0] marks;
+  int mark_count[4];
 
   hazard_harness #(
       .UNITS  (UNITS),
@@ -56,6 +58,8 @@ module hazard_order_tb;
       .in_look_kind    (in_look_kind),
       .in_commit_go    (in_commit_go),
       .in_commit_idx   (in_commit_idx),
+      .in_drop_go      (in_drop_go),
+      .in_drop_idx     (in_drop_idx),
       .o_ok            (ok),
       .o_arrivals      (arrivals),
       .o_updates       (updates),
@@ -89,7 +93,7 @@ module hazard_order_tb;
     rng = 64'hD1B5_4A32_D192_ED03 ^ longint'(seed);
     full_episodes = 0;
     total_updates = 0;
-    mark_count = '{0, 0};
+    mark_count = '{0, 0, 0, 0};
     bad_cycles = 0;
     rst_n = 1'b0;
     for (int e = 0; e < EPISODES; e++) begin
@@ -120,6 +124,8 @@ module hazard_order_tb;
         in_look_kind     <= 2'(rnd(3));
         in_commit_go     <= rnd(3) == 0;
         in_commit_idx    <= 2'(rnd(4));
+        in_drop_go       <= rnd(6) == 0;
+        in_drop_idx      <= 2'(rnd(4));
       end
       if (32'(arrivals) == NUM_ORD) begin
         full_episodes++;
@@ -127,13 +133,17 @@ module hazard_order_tb;
       total_updates += int'(updates);
       mark_count[0] += int'(marks[0]);
       mark_count[1] += int'(marks[1]);
+      mark_count[2] += int'(marks[2]);
+      mark_count[3] += int'(marks[3]);
     end
     $display("hazard_order: %0d episodes, %0d with every arrival taken, %0d updates checked",
              EPISODES, full_episodes, total_updates);
     $display("hazard_order: %0d episodes updated one LBA twice, %0d read behind a commit",
              mark_count[0], mark_count[1]);
+    $display("hazard_order: %0d episodes dropped a write, %0d released a dropped handle",
+             mark_count[2], mark_count[3]);
     if (bad_cycles != 0 || full_episodes == 0 || total_updates == 0 || mark_count[0] == 0 ||
-        mark_count[1] == 0) begin
+        mark_count[1] == 0 || mark_count[2] == 0 || mark_count[3] == 0) begin
       $fatal(1, "hazard_order: FAILED (%0d cycles broke a rule)", bad_cycles);
     end
     $display("hazard_order: PASSED");
