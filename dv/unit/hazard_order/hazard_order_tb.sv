@@ -80,6 +80,29 @@ module hazard_order_tb;
     return int'(rng[47:16] % range);
   endfunction
 
+  task automatic choose();
+    in_unit_go       <= rnd(3) != 0;
+    in_unit_op       <= 2'(rnd(4));
+    in_unit_lba      <= rnd(4) == 0;
+    in_punit_ready   <= rnd(3) != 0;
+    in_xlook_ready   <= rnd(3) != 0;
+    in_xcommit_ready <= rnd(3) != 0;
+    in_done_ready    <= rnd(2) != 0;
+    in_job_ready     <= rnd(2) != 0;
+    in_holder_ready  <= rnd(2) != 0;
+    in_seq_go        <= rnd(3) == 0;
+    in_seq_idx       <= 2'(rnd(4));
+    in_prog_go       <= rnd(3) == 0;
+    in_prog_idx      <= 2'(rnd(4));
+    in_look_go       <= rnd(3) == 0;
+    in_look_idx      <= 2'(rnd(4));
+    in_look_kind     <= 2'(rnd(3));
+    in_commit_go     <= rnd(3) == 0;
+    in_commit_idx    <= 2'(rnd(4));
+    in_drop_go       <= rnd(6) == 0;
+    in_drop_idx      <= 2'(rnd(4));
+  endtask
+
   int full_episodes;
   int total_updates;
   int bad_cycles;
@@ -96,9 +119,12 @@ module hazard_order_tb;
     mark_count = '{0, 0, 0, 0};
     bad_cycles = 0;
     rst_n = 1'b0;
+    choose();
     for (int e = 0; e < EPISODES; e++) begin
       rst_n <= 1'b0;
-      repeat (1 + rnd(3)) @(posedge clk);
+      // Reset is held for two cycles or more, because the simulator of the formal flow does not
+      // disable an attempt that starts in a one-cycle reset.
+      repeat (2 + rnd(3)) @(posedge clk);
       rst_n <= 1'b1;
       length = 40 + int'(rnd(200));
       for (int c = 0; c < length; c++) begin
@@ -106,26 +132,7 @@ module hazard_order_tb;
         if (rst_n && ok != '1) begin
           bad_cycles++;
         end
-        in_unit_go       <= rnd(3) != 0;
-        in_unit_op       <= 2'(rnd(4));
-        in_unit_lba      <= rnd(4) == 0;
-        in_punit_ready   <= rnd(3) != 0;
-        in_xlook_ready   <= rnd(3) != 0;
-        in_xcommit_ready <= rnd(3) != 0;
-        in_done_ready    <= rnd(2) != 0;
-        in_job_ready     <= rnd(2) != 0;
-        in_holder_ready  <= rnd(2) != 0;
-        in_seq_go        <= rnd(3) == 0;
-        in_seq_idx       <= 2'(rnd(4));
-        in_prog_go       <= rnd(3) == 0;
-        in_prog_idx      <= 2'(rnd(4));
-        in_look_go       <= rnd(3) == 0;
-        in_look_idx      <= 2'(rnd(4));
-        in_look_kind     <= 2'(rnd(3));
-        in_commit_go     <= rnd(3) == 0;
-        in_commit_idx    <= 2'(rnd(4));
-        in_drop_go       <= rnd(6) == 0;
-        in_drop_idx      <= 2'(rnd(4));
+        choose();
       end
       if (32'(arrivals) == NUM_ORD) begin
         full_episodes++;
