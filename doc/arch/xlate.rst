@@ -385,6 +385,8 @@ It proves to a depth of 15 cycles, from reset, that every record of a tracked en
 a request still waiting and passes none accepted before it, that a CAS changes the entry only
 when the entry held the expected value, that each record's old value is the previous record's
 new value (or the DRAM value), that one write of a beat is outstanding at a time, and that no
-beat is read while it is written. Write errors are left out of the proof, because they leave the
+beat is read while it is written. It also proves that every response answers a request of its
+client that is still owed one, once, and that ``o_idle`` is never high while a response is owed.
+Write errors are left out of the proof, because they leave the
 entry undefined. The concurrent assertions of the RTL are not read by the proof, and run in the
 unit test instead.

@@ -258,6 +258,35 @@ module xlate_fv
     end
   end
 
+  // requests of each client still owed a response, by the low bits of their cookie
+  logic [CLIENTS-1:0][15:0] owed_r;
+  logic [CLIENTS-1:0] accept_now;
+  logic [CLIENTS-1:0] answer_now;
+  logic [CLIENTS-1:0][3:0] answer_cookie;
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      accept_now[c] = xreq_valid[client_of(c)] && xreq_ready[client_of(c)];
+      answer_now[c] = xrsp_valid[client_of(c)];
+      answer_cookie[c] = xrsp[client_of(c)].cookie[3:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_r <= '0;
+    end else begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (answer_now[c]) begin
+          owed_r[c][answer_cookie[c]] <= 1'b0;
+        end
+        if (accept_now[c]) begin
+          owed_r[c][cookie_r[c][3:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // environment
   logic [CLIENTS-1:0] held_valid;
   logic [CLIENTS-1:0][3:0] held_lba;
@@ -313,11 +342,20 @@ module xlate_fv
       if (rd_take) begin
         p_no_read_under_write : assert (!((wr_open & ~(wr_beat ^{SLOTS{rd_req.addr[5]}})) != '0));
       end
+      // every response answers one owed request of its client once, and an idle engine owes none
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (answer_now[c]) begin
+          assert (owed_r[c][answer_cookie[c]] && xrsp[client_of(c)].cookie[XL_COOKIE_W-1:4] == '0);
+        end
+      end
+      if (idle) begin
+        p_idle_owes_none : assert (owed_r == '0);
+      end
     end
   end
 
   // unused outputs
   logic unused;
-  assign unused = ^{xrsp_valid, xrsp, log_valid, log_entry, idle};
+  assign unused = ^{log_valid, log_entry};
 
 endmodule
