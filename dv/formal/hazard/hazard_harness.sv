@@ -254,10 +254,10 @@ module hazard_harness
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       drop_valid <= 1'b0;
-      drop_idx <= '0;
+      drop_idx   <= '0;
     end else if (!drop_valid || drop_ready) begin
       drop_valid <= drop_legal;
-      drop_idx <= in_drop_idx;
+      drop_idx   <= in_drop_idx;
     end
   end
 
@@ -378,8 +378,8 @@ module hazard_harness
         lookups_done_r[look_lba_r[in_look_idx]] <= lookups_done_r[look_lba_r[in_look_idx]] + 1'b1;
       end
       if (commit_fire) begin
-        commit_open_r[commit_idx]  <= 1'b1;
-        commit_lba_r[commit_idx]   <= commit_lba;
+        commit_open_r[commit_idx] <= 1'b1;
+        commit_lba_r[commit_idx] <= commit_lba;
         updates_sent_r[commit_lba] <= updates_sent_r[commit_lba] + 1'b1;
         resolved_r[commit_lba][rank_of_r[commit_idx]] <= 1'b1;
       end
@@ -449,15 +449,16 @@ module hazard_harness
       end
     end
     for (int k = 0; k < NUM_ORD; k++) begin
-      if (32'(k) < 32'(arrivals_r) && arr_read_r[k] && arr_lba_r[k] == look_lba &&
-          ranks_settled(settled_r[look_lba], arr_need_r[k])) begin
+      if (32'(k) < 32'(arrivals_r) && arr_read_r[k] && arr_lba_r[k] == look_lba && ranks_settled(
+              settled_r[look_lba], arr_need_r[k]
+          )) begin
         reads_clear = reads_clear + 1'b1;
       end
       // the first arrival of the same LBA after the queried unit
       if (32'(k) > 32'(query_ord) && 32'(k) < 32'(arrivals_r) && arr_lba_r[k] == query_lba &&
           !successor_seen) begin
         successor_seen = 1'b1;
-        successor_wd = !arr_read_r[k];
+        successor_wd   = !arr_read_r[k];
       end
       if (32'(k) < 32'(punit.tag) && 32'(k) < 32'(arrivals_r) && arr_lba_r[k] == punit_lba) begin
         if (arr_read_r[k]) begin

@@ -14,28 +14,28 @@ module reloc_harness
     input logic clk,
     input logic rst_n,
 
-    input logic       in_running,
-    input logic       in_hal_go,
-    input logic [2:0] in_hal_handle,
-    input logic       in_live_go,
-    input logic       in_live_ctx,
-    input logic [1:0] in_live_lba,
-    input logic [1:0] in_live_ppa,
-    input logic       in_job_ready,
-    input logic       in_read_go,
-    input logic [POOL_W-1:0] in_read_idx,
-    input logic       in_read_ok,
-    input logic       in_read_lba_match,
-    input logic       in_slot_ready,
-    input logic       in_done_go,
-    input logic [POOL_W-1:0] in_done_idx,
-    input logic [1:0] in_done_ppa,
-    input logic       in_cas_ready,
-    input logic       in_cas_done_go,
-    input logic [POOL_W-1:0] in_cas_done_idx,
-    input logic       in_log_ready,
+    input logic               in_running,
+    input logic               in_hal_go,
+    input logic [        2:0] in_hal_handle,
+    input logic               in_live_go,
+    input logic               in_live_ctx,
+    input logic [        1:0] in_live_lba,
+    input logic [        1:0] in_live_ppa,
+    input logic               in_job_ready,
+    input logic               in_read_go,
+    input logic [ POOL_W-1:0] in_read_idx,
+    input logic               in_read_ok,
+    input logic               in_read_lba_match,
+    input logic               in_slot_ready,
+    input logic               in_done_go,
+    input logic [ POOL_W-1:0] in_done_idx,
+    input logic [        1:0] in_done_ppa,
+    input logic               in_cas_ready,
+    input logic               in_cas_done_go,
+    input logic [ POOL_W-1:0] in_cas_done_idx,
+    input logic               in_log_ready,
     input logic [NUM_CTX-1:0] in_gen_req,
-    input logic [7:0] in_maint_share,
+    input logic [        7:0] in_maint_share,
 
     output logic [NUM_OK-1:0] o_ok,
     output logic [FILL_W-1:0] o_held,
@@ -172,9 +172,9 @@ module reloc_harness
       live <= '0;
     end else if (!live_valid || live_ready) begin
       live_valid <= in_live_go;
-      live.ctx <= in_live_ctx;
-      live.lba <= lba_t'(in_live_lba);
-      live.ppa <= ppa_t'(in_live_ppa);
+      live.ctx   <= in_live_ctx;
+      live.lba   <= lba_t'(in_live_lba);
+      live.ppa   <= ppa_t'(in_live_ppa);
     end
   end
 
@@ -338,12 +338,7 @@ module reloc_harness
   assign ok_free_shown = !(settled_r && held < filled_r) || live_ready;
 
   assign o_ok = {
-    ok_free_shown,
-    ok_held_room,
-    ok_poison_owner,
-    ok_copy_owner,
-    ok_offer_owner,
-    ok_job_owner
+    ok_free_shown, ok_held_room, ok_poison_owner, ok_copy_owner, ok_offer_owner, ok_job_owner
   };
   assign o_held = held;
 
@@ -391,8 +386,9 @@ module reloc_harness
   assert property (@(posedge clk) disable iff (!rst_n)
       job_fire |-> state_r[job_idx] == EN_FREE && job.handle == handle_t'(handle_of_r[job_idx]));
   a_offer_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      slot_fire |-> $onehot(slot_match) && state_r[slot_idx] == EN_CHECK && good_r[slot_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n) slot_fire |-> $onehot(
+      slot_match
+  ) && state_r[slot_idx] == EN_CHECK && good_r[slot_idx]);
   a_copy_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       cas_fire && cas.new_entry != ENTRY_POISON |-> state_r[cas_idx] == EN_COPY &&

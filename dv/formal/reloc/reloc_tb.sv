@@ -107,7 +107,7 @@ module reloc_tb;
 
   int bad_cycles;
   int full_cycles;
-  int mark_count[2];
+  int mark_count  [2];
 
   initial begin
     int seed;
