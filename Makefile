@@ -160,20 +160,39 @@ mutants:
 
 wa: test-top_default_wa_steady
 
-# bounded and unbounded proofs, one SymbiYosys job per folder of dv/formal, run from the top
-# folder, so the file lists of the jobs name paths from there
+# bounded proofs, one SymbiYosys job per folder of dv/formal, run from the top folder, so the file
+# lists of the jobs name paths from there
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
-FORMAL_TIMEOUT ?= 2700
+FORMAL_NAMES := $(notdir $(patsubst %/,%,$(dir $(FORMAL_JOBS))))
+FORMAL_TIMEOUT ?= 1200
 
-formal: $(addprefix formal-,$(notdir $(patsubst %/,%,$(dir $(FORMAL_JOBS)))))
+# A harness that has the file list sim.f beside its job also runs on random choices in the
+# assertion simulator, so that its properties are checked as concurrent assertions as well.
+FORMAL_SIMS := $(notdir $(patsubst %/,%,$(dir $(sort $(wildcard dv/formal/*/sim.f)))))
+FORMAL_SIM_TOP = $(or $(FORMAL_SIM_TOP_$(1)),$(1)_tb)
+FORMAL_SIM_TOP_hazard := hazard_order_tb
+FORMAL_SIM_TIMEOUT ?= 600
+
+formal: $(addprefix formal-,$(FORMAL_NAMES)) $(addprefix formal-sim-,$(FORMAL_SIMS))
 	@if [ -z "$(FORMAL_JOBS)" ]; then echo "formal: no SymbiYosys job found"; exit 1; fi
+
+formal-sim-%: FORCE
+	@mkdir -p $(CURDIR)/$(BUILD)/formal
+	@start=$$(date +%s); \
+	  timeout $(FORMAL_SIM_TIMEOUT) $(call ASSERT_SIM_RUN,$(call FORMAL_SIM_TOP,$*),-f dv/formal/$*/sim.f,+seed=1) \
+	  > $(CURDIR)/$(BUILD)/formal/$*_sim.log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ]; then result=PASS; else result=FAIL; fi; \
+	  echo "formal: $* in simulation $$result (exit $$rc, $$(( $$(date +%s) - start )) s)"; \
+	  [ $$rc -eq 0 ]
 
 formal-%: FORCE
 	@rm -rf $(CURDIR)/$(BUILD)/formal/$* && mkdir -p $(CURDIR)/$(BUILD)/formal
-	@timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$* $(wildcard dv/formal/$*/*.sby) \
+	@start=$$(date +%s); \
+	  timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(BUILD)/formal/$* $(wildcard dv/formal/$*/*.sby) \
 	  > $(CURDIR)/$(BUILD)/formal/$*.log 2>&1; rc=$$?; \
 	  status=$$(cat $(CURDIR)/$(BUILD)/formal/$*/status 2>/dev/null || echo "no status"); \
-	  echo "formal: $* $$status (exit $$rc)"; \
+	  cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $(CURDIR)/$(BUILD)/formal/$*.log | tail -n 1); \
+	  echo "formal: $* $${status%% *} (exit $$rc, $$(( $$(date +%s) - start )) s, $${cpu:-?} s of CPU)"; \
 	  [ $$rc -eq 0 ] && [ "$${status%% *}" = PASS ]
 
 model: $(patsubst %.m,$(BUILD)/model/%.run,$(MODEL_FILES))
@@ -227,7 +246,7 @@ check-tools:
 	done
 
 ci:
-	@rc=0; for step in lint test elab mutants; do \
+	@rc=0; for step in lint test elab formal mutants; do \
 	  echo "== $$step"; $(MAKE) --no-print-directory $$step || { rc=1; echo "== $$step FAILED"; }; \
 	done; \
 	$(MAKE) --no-print-directory test-report 2> /dev/null | tail -n 1; exit $$rc
