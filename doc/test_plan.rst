@@ -715,11 +715,53 @@ Unit tests
 Proofs and models
 =================
 
-``make formal`` runs SymbiYosys on the hazard table (per-LBA commit order equals arrival order, no
-read passes an earlier write) and on the translation engine (a CAS writes only if the entry held
-the expected value, updates of one entry keep arrival order, one write per beat in flight, no
-read of a beat being written). Each job states its depth. ``make model`` runs the two Murphi
-models described in Protocol models.
+``make formal`` runs one SymbiYosys job per folder of ``dv/formal`` and is part of ``make ci``.
+Every job is a bounded proof from reset, in which each input is free within the protocol of the
+unit's neighbours. A proof that ends undecided or runs past its limit fails. The harness of each job
+also runs on random choices in the simulator of the formal flow, where each property is a
+concurrent assertion, and that run fails on a broken property or on a reachability mark that was
+never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Size
+     - Properties
+     - Depth
+     - Simulation run
+   * - ``hazard``
+     - Two records, one bucket per bank, one overflow entry, two LBAs, three arrivals
+     - The UPDATEs of an LBA follow arrival order, with a dropped unit taking its place in that
+       order, and each waits for the response of the one before it and for its own program
+       report. No LOOKUP passes an unsettled write or deallocate. No unit reaches placement
+       before every earlier unit of its LBA has its sequence number or translation. A drop
+       answer is given only when the next arrival of the LBA is a write or deallocate, and a
+       dropped handle is released once, after a later unit of its LBA has committed. The first
+       drop answer is reached at cycle 20, and a released handle only past cycle 25, so the last
+       rule is checked in simulation only.
+     - 23
+     - ``hazard_order_tb``: 3,000 episodes at four records and five arrivals, with drop queries
+   * - ``reloc``
+     - Collector relocation stage at a pool of two entries
+     - A read job takes a free entry with that entry's handle and the oldest live slot. An offer
+       names exactly one entry, whose read was good. A copy CAS carries the programmed address and
+       a poison CAS follows a failed read, each once for an entry in that state. The entries
+       out never exceed those loaded, and a free entry is offered again once returns settle. The
+       take of an entry after its CAS lies past cycle 20, so reuse is checked in simulation only.
+     - 20
+     - ``reloc_tb``: 400 episodes at a pool of eight entries
+   * - ``xlate``
+     - Translation engine without the cache, 2 miss entries, 2 further slots, 4 pool entries,
+       three clients over two beats
+     - A CAS writes only if the entry held the expected value. Changes of one entry keep arrival
+       order and chain one onto the next. One write per beat is in flight, and no beat is read
+       while it is written. Every response answers a request of its client that is still owed
+       one, once, and the engine never reads as idle while a response is owed.
+     - 15
+     - none yet
+
+``make model`` runs the two Murphi models described in Protocol models.
 
 Cover points
 ============

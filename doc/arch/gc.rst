@@ -347,6 +347,14 @@ policy victim of that moment and meet the model's own test of the give-back rule
 offered again later. The rule itself is covered at the top level by ``wear_level`` and
 ``err_random``, whose quiet points follow a FLUSH with the free count below ``GC_START``.
 
+The relocation stage (``mft_gc_reloc`` with its handle pool) is also proved with SymbiYosys
+(``dv/formal/reloc``) at a pool of two entries, bounded at 20 cycles from reset, against
+neighbours that answer only entries in the matching state. The proof shows that a read job takes
+a free entry with that entry's handle, that each offer, copy CAS and poison CAS belongs to one
+entry in the state that allows it, and that an entry not out is offered again. The take of an
+entry after its CAS lies beyond the bound, so the same harness also runs on random choices at a
+pool of eight entries in ``make formal``, with each rule as a concurrent assertion.
+
 Ports
 ~~~~~
 

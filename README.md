@@ -136,6 +136,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
+| Bounded proofs of `make formal`, from reset | every property proved at its stated depth | hazard ordering with drop queries to depth 23 (66 s of CPU), relocation handle ownership to depth 20 (24 s), translation engine with response accounting to depth 15 (309 s); with both harness runs in the simulator, 6.7 CPU-minutes and 8 minutes at a machine load of about 20 on 8 cores | `make formal` |
 | Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
 | Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | missed: 51 minutes (371 CPU-minutes) in the last fresh-clone run on 8 cores, against 65 minutes (468 CPU-minutes) before the joined assertions, the scheduler's slot indexing and the shorter scan array clear | `.ci/run` |
 
@@ -185,9 +186,7 @@ power-loss runs use 20 superblocks, MAX_LBA 1,024 and NAND times of 50, 600 and 
 connected. The synthesis figures are those of the whole design as it stands, but the tool's
 result moves from run to run: between two runs whose RTL differed only in the collector's handle
 pool and the rebuild's read stage, the worst paths into the journal and the scheduler moved by
-155 ps and 112 ps. The proofs of `make formal`
-are bounded: the translation engine's to depth 15, the hazard table's to depth 28 (about 40
-minutes).
+155 ps and 112 ps.
 
 Worst path into each unit from `make synth` (ideal clock, slack in ps):
 
@@ -223,10 +222,13 @@ The test command is `make ci`, which runs, in order:
   `make -j` spreads them over the cores.
 - `make elab`: the synthesis tool's lint of the whole design on each shipped build, refusing
   latches, combinational loops and undriven or multiply driven nets.
+- `make formal`: the SymbiYosys proofs in `dv/formal`, each bounded at the depth given in the
+  table above, and a random run of each proof harness that has a simulation file list, with its
+  properties as concurrent assertions.
 - `make mutants`: one-line RTL faults from `dv/mutants/mutants.tsv`, each planted in a copy of
   the RTL and run against the test named in its row.
 
-Outside CI, `make formal` runs the SymbiYosys proofs in `dv/formal`, `make model` the Murphi
+Outside CI, `make model` runs the Murphi
 models in `dv/murphi`, `make wa` the steady-state write-amplification run in `dv/measure`, and
 `make synth` synthesizes the full-size default build with the
 constraints in `syn/` and prints the slack table above. `.ci/run` installs what the targets need and calls `make ci`. The tools
