@@ -245,10 +245,18 @@ check-tools:
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
 	done
 
+# formal runs beside lint, test and elab, so that its longest proof adds no time of its own, and
+# prints its lines after them
 ci:
-	@rc=0; for step in lint test elab formal mutants; do \
+	@rc=0; mkdir -p $(BUILD); \
+	( $(MAKE) --no-print-directory formal > $(BUILD)/ci_formal.log 2>&1; echo $$? > $(BUILD)/ci_formal.rc ) & \
+	formal_pid=$$!; \
+	for step in lint test elab; do \
 	  echo "== $$step"; $(MAKE) --no-print-directory $$step || { rc=1; echo "== $$step FAILED"; }; \
 	done; \
+	wait $$formal_pid; echo "== formal"; cat $(BUILD)/ci_formal.log; \
+	[ "$$(cat $(BUILD)/ci_formal.rc 2> /dev/null)" = 0 ] || { rc=1; echo "== formal FAILED"; }; \
+	echo "== mutants"; $(MAKE) --no-print-directory mutants || { rc=1; echo "== mutants FAILED"; }; \
 	$(MAKE) --no-print-directory test-report 2> /dev/null | tail -n 1; exit $$rc
 
 clean:
