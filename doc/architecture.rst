@@ -63,6 +63,15 @@ Common modules sit in ``rtl/common``. Every RAM above 4,096 bits is one of the t
      - The same ports with storage in ``mft_ram_1r1w`` and a two-entry output stage, so
        ``o_data`` comes from a register. An entry reaches ``o_valid`` three cycles after its
        push, and ``o_count`` includes the output stage. Full rate needs a depth of four or more.
+       Above 4,096 bits with a power-of-two depth of 16 or more, the storage is
+       ``mft_ram_queue_sp`` instead, with the same timing at every port.
+   * - ``mft_ram_queue_sp``
+     - Storage of ``mft_fifo_ram`` on one ``mft_ram_sp`` of half the depth and twice the width.
+       Entries are written and read in address order, two to a word. The newest entries wait in
+       an eight-entry register tail until their pair is complete and no read needs the port,
+       and a read of an entry still in the tail is served from there. A read of the second
+       entry of a word just read from the RAM uses the held read data, so reads need the port
+       at most once every two entries and full rate is kept in both directions.
    * - ``mft_ram_sp``
      - One-port RAM without write mask. Read data arrives in the next cycle and holds through
        write and idle cycles. Contents are never reset.

@@ -1,5 +1,6 @@
 rtl/common/mft_ram_sp.sv
 rtl/common/mft_ram_1r1w.sv
+rtl/common/mft_ram_queue_sp.sv
 rtl/common/mft_fifo.sv
 rtl/common/mft_fifo_ram.sv
 rtl/common/mft_rr_arb.sv

@@ -49,19 +49,37 @@ module mft_fifo_ram #(
   assign stage_claimed = stage_count_r + STAGE_W'(read_pending_r);
   assign read = (ram_count_r != '0) && ((stage_claimed < 2'd2) || (stage_claimed == 2'd2 && pop));
 
-  mft_ram_1r1w #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_ram (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_rd_en  (read),
-      .i_rd_addr(rd_ptr_r),
-      .o_rd_data(ram_rd_data),
-      .i_wr_en  (push),
-      .i_wr_addr(wr_ptr_r),
-      .i_wr_data(i_data)
-  );
+  // A large FIFO of power-of-two depth is kept in a one-port RAM, two entries to a word, with the
+  // same timing.
+  if (WIDTH * DEPTH > 4096 && DEPTH >= 16 && DEPTH == 2 ** PTR_W) begin : g_one_port
+    mft_ram_queue_sp #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_rd_en  (read),
+        .i_rd_addr(rd_ptr_r),
+        .o_rd_data(ram_rd_data),
+        .i_wr_en  (push),
+        .i_wr_addr(wr_ptr_r),
+        .i_wr_data(i_data)
+    );
+  end else begin : g_two_port
+    mft_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_rd_en  (read),
+        .i_rd_addr(rd_ptr_r),
+        .o_rd_data(ram_rd_data),
+        .i_wr_en  (push),
+        .i_wr_addr(wr_ptr_r),
+        .i_wr_data(i_data)
+    );
+  end
 
   // levels
   always_comb begin

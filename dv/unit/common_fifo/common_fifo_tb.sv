@@ -1,6 +1,6 @@
 module common_fifo_tb;
 
-  localparam int CONFIGS = 12;
+  localparam int CONFIGS = 14;
 
   logic clk;
   int unsigned seed;
@@ -157,6 +157,31 @@ module common_fifo_tb;
       .o_done(done[11]),
       .o_errors(errors[11]),
       .o_pops(pops[11])
+  );
+
+  common_fifo_check #(
+      .WIDTH  (40),
+      .DEPTH  (256),
+      .USE_RAM(1'b1)
+  ) u_one_port_256 (
+      .clk(clk),
+      .i_seed(seed + 13),
+      .i_start(start),
+      .o_done(done[12]),
+      .o_errors(errors[12]),
+      .o_pops(pops[12])
+  );
+  common_fifo_check #(
+      .WIDTH  (15),
+      .DEPTH  (512),
+      .USE_RAM(1'b1)
+  ) u_one_port_512 (
+      .clk(clk),
+      .i_seed(seed + 14),
+      .i_start(start),
+      .o_done(done[13]),
+      .o_errors(errors[13]),
+      .o_pops(pops[13])
   );
 
   initial begin
