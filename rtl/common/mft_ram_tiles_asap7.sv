@@ -13,24 +13,30 @@ module mft_ram_tiles_asap7 #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  function automatic int tiles(int tile_depth, int tile_width);
-    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
+  function automatic longint tiles_area(int tile_depth, int tile_width, int tile_area);
+    int rows;
+    int columns;
+    rows = (DEPTH + tile_depth - 1) / tile_depth;
+    columns = (WIDTH + tile_width - 1) / tile_width;
+    return longint'(rows) * longint'(columns) * longint'(tile_area);
   endfunction
 
-  // register-file choice by total area, in thousandths of a square micron
-  localparam int AREA_128X64 = tiles(128, 64) * 275188;
-  localparam int AREA_64X64 = tiles(64, 64) * 229324;
-  localparam int AREA_32X46 = tiles(32, 46) * 82413;
+  // Shapes are chosen by total area in thousandths of a square micron, each macro counted with
+  // the 2 um placement halo around it, so that a deep table takes few large macros rather than
+  // many small ones.
+  localparam longint AREA_128X64 = tiles_area(128, 64, 464736);
+  localparam longint AREA_64X64 = tiles_area(64, 64, 395520);
+  localparam longint AREA_32X46 = tiles_area(32, 46, 209664);
   localparam bit PICK_32X46 = !SINGLE_PORT && AREA_32X46 < AREA_64X64 &&
       AREA_32X46 < AREA_128X64;
   localparam bit PICK_64X64 = !SINGLE_PORT && !PICK_32X46 && AREA_64X64 < AREA_128X64;
   localparam bit PICK_128X64 = !SINGLE_PORT && !PICK_32X46 && !PICK_64X64;
 
   // one-port RAM choice by total area
-  localparam int AREA_2048X39 = tiles(2048, 39) * 3353857;
-  localparam int AREA_256X256 = tiles(256, 256) * 2751883;
-  localparam int AREA_256X32 = tiles(256, 32) * 343985;
-  localparam int AREA_64X21 = tiles(64, 21) * 56435;
+  localparam longint AREA_2048X39 = tiles_area(2048, 39, 4150698);
+  localparam longint AREA_256X256 = tiles_area(256, 256, 3278000);
+  localparam longint AREA_256X32 = tiles_area(256, 32, 568560);
+  localparam longint AREA_64X21 = tiles_area(64, 21, 144552);
   localparam bit PICK_64X21 = SINGLE_PORT && AREA_64X21 < AREA_256X32 &&
       AREA_64X21 < AREA_256X256 && AREA_64X21 < AREA_2048X39;
   localparam bit PICK_256X32 = SINGLE_PORT && !PICK_64X21 && AREA_256X32 < AREA_256X256 &&
