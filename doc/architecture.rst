@@ -63,7 +63,7 @@ Common modules sit in ``rtl/common``. Every RAM above 4,096 bits is one of the t
      - The same ports with storage in ``mft_ram_1r1w`` and a two-entry output stage, so
        ``o_data`` comes from a register. An entry reaches ``o_valid`` three cycles after its
        push, and ``o_count`` includes the output stage. Full rate needs a depth of four or more.
-       Above 4,096 bits with a power-of-two depth of 16 or more, the storage is
+       Above 4,096 bits with a power-of-two depth of 512 or more, the storage is
        ``mft_ram_queue_sp`` instead, with the same timing at every port.
    * - ``mft_ram_queue_sp``
      - Storage of ``mft_fifo_ram`` on one ``mft_ram_sp`` of half the depth and twice the width.
@@ -90,7 +90,7 @@ When the define ``MFT_ASAP7_MACROS`` is set, as synthesis sets it, a wrapper of 
 bits is built from the ASAP7 platform macros instead of its array (``mft_ram_sp_asap7`` and
 ``mft_ram_1r1w_asap7``). The one-port RAM takes ``fakeram7`` macros and the 1R1W RAM
 ``fakeregfile`` macros with the write mask tied high, of the shape that gives the least total
-area, tiled in width and depth by ``mft_ram_tiles_asap7``, which both wrappers share. Only the
+area with a 2 um placement halo counted around every macro, tiled in width and depth by ``mft_ram_tiles_asap7``, which both wrappers share. Only the
 addressed row of tiles is enabled, and the row of a read is registered to select its data. The
 one-port path keeps the last read data in a register, because the macro's output is not defined
 after a write or an idle cycle. The 1R1W path relies on the register file macro holding its read

@@ -49,9 +49,10 @@ module mft_fifo_ram #(
   assign stage_claimed = stage_count_r + STAGE_W'(read_pending_r);
   assign read = (ram_count_r != '0) && ((stage_claimed < 2'd2) || (stage_claimed == 2'd2 && pop));
 
-  // A large FIFO of power-of-two depth is kept in a one-port RAM, two entries to a word, with the
-  // same timing.
-  if (WIDTH * DEPTH > 4096 && DEPTH >= 16 && DEPTH == 2 ** PTR_W) begin : g_one_port
+  // A deep FIFO of power-of-two depth is kept in a one-port RAM, two entries to a word, with the
+  // same timing. Shallower ones stay in the 1R1W RAM, where the register tail would cost more than
+  // the macros it saves.
+  if (WIDTH * DEPTH > 4096 && DEPTH >= 512 && DEPTH == 2 ** PTR_W) begin : g_one_port
     mft_ram_queue_sp #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)

@@ -160,10 +160,10 @@ module common_fifo_tb;
   );
 
   common_fifo_check #(
-      .WIDTH  (40),
-      .DEPTH  (256),
+      .WIDTH  (20),
+      .DEPTH  (1024),
       .USE_RAM(1'b1)
-  ) u_one_port_256 (
+  ) u_one_port_1024 (
       .clk(clk),
       .i_seed(seed + 13),
       .i_start(start),
