@@ -94,7 +94,10 @@ area with a 2 um placement halo counted around every macro, tiled in width and d
 addressed row of tiles is enabled, and the row of a read is registered to select its data. The
 one-port path keeps the last read data in a register, because the macro's output is not defined
 after a write or an idle cycle. The 1R1W path relies on the register file macro holding its read
-data while ``ren_in`` is low, which its library does not state. The test ``common_ram_macros``
+data while ``ren_in`` is low, which its library does not state. A 1R1W RAM of 32 bits or less
+and 128 entries or more is folded into 64-bit rows of two, four or eight entries, and a write
+sets only its own entry through the macro's write mask, so a narrow table takes a fraction of
+the register files and keeps both ports. The test ``common_ram_macros``
 runs the RAM cases through this path on models of the macros in ``dv/models``.
 
 Channels between units

@@ -31,7 +31,8 @@ module mft_ram_sp_asap7 #(
       .o_rd_data(macro_data),
       .i_wr_en  (write),
       .i_wr_addr(i_addr),
-      .i_wr_data(i_wdata)
+      .i_wr_data(i_wdata),
+      .i_wr_mask('1)
   );
 
   // The macro output is not defined after a write or an idle cycle, so the last read is kept in

@@ -10,7 +10,8 @@ module mft_ram_tiles_asap7 #(
     output logic [ WIDTH-1:0] o_rd_data,
     input  logic              i_wr_en,
     input  logic [ADDR_W-1:0] i_wr_addr,
-    input  logic [ WIDTH-1:0] i_wr_data
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic [ WIDTH-1:0] i_wr_mask
 );
 
   function automatic longint tiles_area(int tile_depth, int tile_width, int tile_area);
@@ -64,6 +65,7 @@ module mft_ram_tiles_asap7 #(
   row_t wr_row;
   row_t rd_row_r;
   padded_t wr_data;
+  padded_t wr_mask;
   padded_t rd_data[2**ROW_W];
 
   // address split
@@ -72,6 +74,7 @@ module mft_ram_tiles_asap7 #(
   assign rd_row = row_t'(32'(i_rd_addr) >> TILE_ADDR_W);
   assign wr_row = row_t'(32'(i_wr_addr) >> TILE_ADDR_W);
   assign wr_data = padded_t'(i_wr_data);
+  assign wr_mask = padded_t'(i_wr_mask);
 
   // tiles
   for (genvar row = 0; row < 2 ** ROW_W; row++) begin : g_rows
@@ -87,9 +90,11 @@ module mft_ram_tiles_asap7 #(
 
         logic [TILE_WIDTH-1:0] tile_rd_data;
         logic [TILE_WIDTH-1:0] tile_wr_data;
+        logic [TILE_WIDTH-1:0] tile_wr_mask;
 
         assign rd_data[row][LOW+:TILE_WIDTH] = tile_rd_data;
         assign tile_wr_data = wr_data[LOW+:TILE_WIDTH];
+        assign tile_wr_mask = wr_mask[LOW+:TILE_WIDTH];
 
         if (PICK_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
@@ -101,7 +106,7 @@ module mft_ram_tiles_asap7 #(
               .wen_in   (wr_en),
               .waddr_in (wr_tile_addr),
               .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask)
           );
         end else if (PICK_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
@@ -113,7 +118,7 @@ module mft_ram_tiles_asap7 #(
               .wen_in   (wr_en),
               .waddr_in (wr_tile_addr),
               .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask)
           );
         end else if (!SINGLE_PORT) begin : g_128x64
           fakeregfile_128x64 u_macro (
@@ -125,10 +130,13 @@ module mft_ram_tiles_asap7 #(
               .wen_in   (wr_en),
               .waddr_in (wr_tile_addr),
               .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask)
           );
         end else begin : g_one_port
           tile_addr_t tile_addr;
+          logic unused_mask;
+
+          assign unused_mask = ^tile_wr_mask;
 
           // a one-port macro gets the write address on a write and the read address otherwise
           assign tile_addr = wr_en ? wr_tile_addr : rd_tile_addr;
