@@ -28,8 +28,7 @@ module mft_ram_tiles_asap7 #(
   localparam longint AREA_128X64 = tiles_area(128, 64, 464736);
   localparam longint AREA_64X64 = tiles_area(64, 64, 395520);
   localparam longint AREA_32X46 = tiles_area(32, 46, 209664);
-  localparam bit PICK_32X46 = !SINGLE_PORT && AREA_32X46 < AREA_64X64 &&
-      AREA_32X46 < AREA_128X64;
+  localparam bit PICK_32X46 = !SINGLE_PORT && AREA_32X46 < AREA_64X64 && AREA_32X46 < AREA_128X64;
   localparam bit PICK_64X64 = !SINGLE_PORT && !PICK_32X46 && AREA_64X64 < AREA_128X64;
   localparam bit PICK_128X64 = !SINGLE_PORT && !PICK_32X46 && !PICK_64X64;
 
@@ -139,7 +138,7 @@ module mft_ram_tiles_asap7 #(
           assign unused_mask = ^tile_wr_mask;
 
           // a one-port macro gets the write address on a write and the read address otherwise
-          assign tile_addr = wr_en ? wr_tile_addr : rd_tile_addr;
+          assign tile_addr   = wr_en ? wr_tile_addr : rd_tile_addr;
 
           if (PICK_64X21) begin : g_64x21
             fakeram7_64x21 u_macro (
