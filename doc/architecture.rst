@@ -97,8 +97,9 @@ after a write or an idle cycle. The 1R1W path relies on the register file macro 
 data while ``ren_in`` is low, which its library does not state. A 1R1W RAM of 32 bits or less
 and 128 entries or more is folded into 64-bit rows of two, four or eight entries, and a write
 sets only its own entry through the macro's write mask, so a narrow table takes a fraction of
-the register files and keeps both ports. The test ``common_ram_macros``
-runs the RAM cases through this path on models of the macros in ``dv/models``.
+the register files and keeps both ports. The tests ``common_ram_macros`` and
+``common_fifo_macros`` run the RAM and FIFO cases through this path on models of the macros in
+``dv/models``.
 
 Channels between units
 ======================

@@ -582,7 +582,11 @@ Unit tests
      - Unit and model
    * - ``common_fifo``, ``common_ram``, ``common_rr_arb``, ``common_crc32c``
      - Common modules against a queue model, an array model, a reference arbiter and a separate
-       C++ CRC-32C
+       C++ CRC-32C. The FIFO cases include two of 512 and 1,024 entries in the one-port RAM,
+       with a full-rate phase and resets in mid-traffic
+   * - ``common_ram_macros``, ``common_fifo_macros``
+     - The RAM and FIFO cases on the synthesis path of the RAM wrappers, with models of the
+       ASAP7 macros, including a folded 1R1W RAM
    * - ``intake``
      - Validation order, splitting, completion records and the running gate
    * - ``hazard``
