@@ -722,7 +722,9 @@ Proofs and models
 ``make formal`` runs SymbiYosys on the hazard table (per-LBA commit order equals arrival order, no
 read passes an earlier write) and on the translation engine (a CAS writes only if the entry held
 the expected value, updates of one entry keep arrival order, one write per beat in flight, no
-read of a beat being written). Each job states its depth. ``make model`` runs the two Murphi
+read of a beat being written), and on the one-port store of the deep FIFOs at 16 entries of 5
+bits (any in-order pattern of writes and reads returns every entry's own data in the cycle after
+its read). Each job states its depth. ``make model`` runs the two Murphi
 models described in Protocol models.
 
 Cover points

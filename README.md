@@ -187,7 +187,7 @@ result moves from run to run: between two runs whose RTL differed only in the co
 pool and the rebuild's read stage, the worst paths into the journal and the scheduler moved by
 155 ps and 112 ps. The proofs of `make formal`
 are bounded: the translation engine's to depth 15, the hazard table's to depth 28 (about 40
-minutes).
+minutes), and the one-port FIFO store's to depth 20 (about one minute).
 
 Worst path into each unit from `make synth` (ideal clock, slack in ps):
 
