@@ -63,6 +63,15 @@ Common modules sit in ``rtl/common``. Every RAM above 4,096 bits is one of the t
      - The same ports with storage in ``mft_ram_1r1w`` and a two-entry output stage, so
        ``o_data`` comes from a register. An entry reaches ``o_valid`` three cycles after its
        push, and ``o_count`` includes the output stage. Full rate needs a depth of four or more.
+       Above 4,096 bits with a power-of-two depth of 512 or more, the storage is
+       ``mft_ram_queue_sp`` instead, with the same timing at every port.
+   * - ``mft_ram_queue_sp``
+     - Storage of ``mft_fifo_ram`` on one ``mft_ram_sp`` of half the depth and twice the width.
+       Entries are written and read in address order, two to a word. The newest entries wait in
+       an eight-entry register tail until their pair is complete and no read needs the port,
+       and a read of an entry still in the tail is served from there. A read of the second
+       entry of a word just read from the RAM uses the held read data, so reads need the port
+       at most once every two entries and full rate is kept in both directions.
    * - ``mft_ram_sp``
      - One-port RAM without write mask. Read data arrives in the next cycle and holds through
        write and idle cycles. Contents are never reset.
@@ -81,12 +90,16 @@ When the define ``MFT_ASAP7_MACROS`` is set, as synthesis sets it, a wrapper of 
 bits is built from the ASAP7 platform macros instead of its array (``mft_ram_sp_asap7`` and
 ``mft_ram_1r1w_asap7``). The one-port RAM takes ``fakeram7`` macros and the 1R1W RAM
 ``fakeregfile`` macros with the write mask tied high, of the shape that gives the least total
-area, tiled in width and depth by ``mft_ram_tiles_asap7``, which both wrappers share. Only the
+area with a 2 um placement halo counted around every macro, tiled in width and depth by ``mft_ram_tiles_asap7``, which both wrappers share. Only the
 addressed row of tiles is enabled, and the row of a read is registered to select its data. The
 one-port path keeps the last read data in a register, because the macro's output is not defined
 after a write or an idle cycle. The 1R1W path relies on the register file macro holding its read
-data while ``ren_in`` is low, which its library does not state. The test ``common_ram_macros``
-runs the RAM cases through this path on models of the macros in ``dv/models``.
+data while ``ren_in`` is low, which its library does not state. A 1R1W RAM of 32 bits or less
+and 128 entries or more is folded into 64-bit rows of two, four or eight entries, and a write
+sets only its own entry through the macro's write mask, so a narrow table takes a fraction of
+the register files and keeps both ports. The tests ``common_ram_macros`` and
+``common_fifo_macros`` run the RAM and FIFO cases through this path on models of the macros in
+``dv/models``.
 
 Channels between units
 ======================

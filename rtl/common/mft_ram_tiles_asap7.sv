@@ -10,27 +10,33 @@ module mft_ram_tiles_asap7 #(
     output logic [ WIDTH-1:0] o_rd_data,
     input  logic              i_wr_en,
     input  logic [ADDR_W-1:0] i_wr_addr,
-    input  logic [ WIDTH-1:0] i_wr_data
+    input  logic [ WIDTH-1:0] i_wr_data,
+    input  logic [ WIDTH-1:0] i_wr_mask
 );
 
-  function automatic int tiles(int tile_depth, int tile_width);
-    return ((DEPTH + tile_depth - 1) / tile_depth) * ((WIDTH + tile_width - 1) / tile_width);
+  function automatic longint tiles_area(int tile_depth, int tile_width, int tile_area);
+    int rows;
+    int columns;
+    rows = (DEPTH + tile_depth - 1) / tile_depth;
+    columns = (WIDTH + tile_width - 1) / tile_width;
+    return longint'(rows) * longint'(columns) * longint'(tile_area);
   endfunction
 
-  // register-file choice by total area, in thousandths of a square micron
-  localparam int AREA_128X64 = tiles(128, 64) * 275188;
-  localparam int AREA_64X64 = tiles(64, 64) * 229324;
-  localparam int AREA_32X46 = tiles(32, 46) * 82413;
-  localparam bit PICK_32X46 = !SINGLE_PORT && AREA_32X46 < AREA_64X64 &&
-      AREA_32X46 < AREA_128X64;
+  // Shapes are chosen by total area in thousandths of a square micron, each macro counted with
+  // the 2 um placement halo around it, so that a deep table takes few large macros rather than
+  // many small ones.
+  localparam longint AREA_128X64 = tiles_area(128, 64, 464736);
+  localparam longint AREA_64X64 = tiles_area(64, 64, 395520);
+  localparam longint AREA_32X46 = tiles_area(32, 46, 209664);
+  localparam bit PICK_32X46 = !SINGLE_PORT && AREA_32X46 < AREA_64X64 && AREA_32X46 < AREA_128X64;
   localparam bit PICK_64X64 = !SINGLE_PORT && !PICK_32X46 && AREA_64X64 < AREA_128X64;
   localparam bit PICK_128X64 = !SINGLE_PORT && !PICK_32X46 && !PICK_64X64;
 
   // one-port RAM choice by total area
-  localparam int AREA_2048X39 = tiles(2048, 39) * 3353857;
-  localparam int AREA_256X256 = tiles(256, 256) * 2751883;
-  localparam int AREA_256X32 = tiles(256, 32) * 343985;
-  localparam int AREA_64X21 = tiles(64, 21) * 56435;
+  localparam longint AREA_2048X39 = tiles_area(2048, 39, 4150698);
+  localparam longint AREA_256X256 = tiles_area(256, 256, 3278000);
+  localparam longint AREA_256X32 = tiles_area(256, 32, 568560);
+  localparam longint AREA_64X21 = tiles_area(64, 21, 144552);
   localparam bit PICK_64X21 = SINGLE_PORT && AREA_64X21 < AREA_256X32 &&
       AREA_64X21 < AREA_256X256 && AREA_64X21 < AREA_2048X39;
   localparam bit PICK_256X32 = SINGLE_PORT && !PICK_64X21 && AREA_256X32 < AREA_256X256 &&
@@ -58,6 +64,7 @@ module mft_ram_tiles_asap7 #(
   row_t wr_row;
   row_t rd_row_r;
   padded_t wr_data;
+  padded_t wr_mask;
   padded_t rd_data[2**ROW_W];
 
   // address split
@@ -66,6 +73,7 @@ module mft_ram_tiles_asap7 #(
   assign rd_row = row_t'(32'(i_rd_addr) >> TILE_ADDR_W);
   assign wr_row = row_t'(32'(i_wr_addr) >> TILE_ADDR_W);
   assign wr_data = padded_t'(i_wr_data);
+  assign wr_mask = padded_t'(i_wr_mask);
 
   // tiles
   for (genvar row = 0; row < 2 ** ROW_W; row++) begin : g_rows
@@ -81,9 +89,11 @@ module mft_ram_tiles_asap7 #(
 
         logic [TILE_WIDTH-1:0] tile_rd_data;
         logic [TILE_WIDTH-1:0] tile_wr_data;
+        logic [TILE_WIDTH-1:0] tile_wr_mask;
 
         assign rd_data[row][LOW+:TILE_WIDTH] = tile_rd_data;
         assign tile_wr_data = wr_data[LOW+:TILE_WIDTH];
+        assign tile_wr_mask = wr_mask[LOW+:TILE_WIDTH];
 
         if (PICK_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
@@ -95,7 +105,7 @@ module mft_ram_tiles_asap7 #(
               .wen_in   (wr_en),
               .waddr_in (wr_tile_addr),
               .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask)
           );
         end else if (PICK_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
@@ -107,7 +117,7 @@ module mft_ram_tiles_asap7 #(
               .wen_in   (wr_en),
               .waddr_in (wr_tile_addr),
               .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask)
           );
         end else if (!SINGLE_PORT) begin : g_128x64
           fakeregfile_128x64 u_macro (
@@ -119,13 +129,16 @@ module mft_ram_tiles_asap7 #(
               .wen_in   (wr_en),
               .waddr_in (wr_tile_addr),
               .wdata_in (tile_wr_data),
-              .wmask_in ({TILE_WIDTH{1'b1}})
+              .wmask_in (tile_wr_mask)
           );
         end else begin : g_one_port
           tile_addr_t tile_addr;
+          logic unused_mask;
+
+          assign unused_mask = ^tile_wr_mask;
 
           // a one-port macro gets the write address on a write and the read address otherwise
-          assign tile_addr = wr_en ? wr_tile_addr : rd_tile_addr;
+          assign tile_addr   = wr_en ? wr_tile_addr : rd_tile_addr;
 
           if (PICK_64X21) begin : g_64x21
             fakeram7_64x21 u_macro (
