@@ -168,15 +168,18 @@ module mft_rebuild_remap
 
   // Rows 1 to superblocks - 1, then the rows of the spare blocks, whose row number is the block
   // number. Two rows in a row can have the same parity, so each side keeps its own buffer half.
-  function automatic logic [SB_W-1:0] next_row(input logic [SB_W-1:0] row);
-    if (SB_COUNT_W'(row) + 1'b1 == sb_end_r && spare_rows_r) begin
-      return spare_first_r;
+  function automatic logic [SB_W-1:0] next_row(
+      input logic [SB_W-1:0] row, input logic [SB_COUNT_W-1:0] row_end, input logic spares_follow,
+      input logic [SB_W-1:0] spare_first);
+    if (SB_COUNT_W'(row) + 1'b1 == row_end && spares_follow) begin
+      return spare_first;
     end
     return row + 1'b1;
   endfunction
 
-  function automatic logic last_row(input logic [SB_W-1:0] row);
-    return spare_rows_r ? row == '1 : SB_COUNT_W'(row) + 1'b1 >= sb_end_r;
+  function automatic logic last_row(
+      input logic [SB_W-1:0] row, input logic [SB_COUNT_W-1:0] row_end, input logic spares_follow);
+    return spares_follow ? row == '1 : SB_COUNT_W'(row) + 1'b1 >= row_end;
   endfunction
 
   assign rows_present = (i_cfg.superblocks > 11'd1) && (i_cfg.channels != '0) && (i_cfg.dies != '0);
@@ -184,8 +187,8 @@ module mft_rebuild_remap
   // remap reads, one beat per cycle for the dies in use of each channel
   assign rd_last_half = !two_halves_r || rd_half_r == '1;
   assign rd_last_channel = 5'(rd_channel_r) + 5'd1 >= channels_r;
-  assign rd_last_sb = last_row(rd_sb_r);
-  assign rd_next_sb = next_row(rd_sb_r);
+  assign rd_last_sb = last_row(rd_sb_r, sb_end_r, spare_rows_r);
+  assign rd_next_sb = next_row(rd_sb_r, sb_end_r, spare_rows_r, spare_first_r);
   assign rd_offset = AXI_ADDR_W'({rd_sb_r, rd_channel_r, rd_half_r, 5'd0});
 
   assign o_mem_rd_req_valid = rd_active_r && (sb_ahead_r != 2'd2);
@@ -282,8 +285,8 @@ module mft_rebuild_remap
   assign gen_last_die = 4'(gen_die_r) + 4'd1 >= dies_r;
   assign gen_last_plane = gen_plane_r == PLANE_W'(PLANES_PER_DIE - 1);
   assign gen_last_pos = gen_last_channel && gen_last_die && gen_last_plane;
-  assign gen_last_sb = last_row(gen_sb_r);
-  assign gen_next_sb = next_row(gen_sb_r);
+  assign gen_last_sb = last_row(gen_sb_r, sb_end_r, spare_rows_r);
+  assign gen_next_sb = next_row(gen_sb_r, sb_end_r, spare_rows_r, spare_first_r);
   assign gen_spare_row = spare_rows_r && gen_sb_r >= spare_first_r;
   assign gen_filled = arrived_r[gen_buf_r] == {1'b0, beats_needed_r};
   assign gen_addr = {gen_buf_r, gen_channel_r, gen_die_r[DIE_W-1-:HALF_W]};
