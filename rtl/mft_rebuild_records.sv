@@ -36,6 +36,7 @@ module mft_rebuild_records
 
   localparam int unsigned BUFFERS = 8;
   localparam int unsigned BUF_W = $clog2(BUFFERS);
+  localparam int unsigned AHEAD_W = BUF_W + 1;
   localparam int unsigned BUFFER_PAGE = 72;
   localparam int unsigned PAGE_BEATS = 128;
   localparam int unsigned BEAT_W = $clog2(PAGE_BEATS);
@@ -87,6 +88,8 @@ module mft_rebuild_records
   logic [BUFFERS-1:0] slot_failed_r;
   logic [INDEX_LANE_W-1:0] slot_lane_r[BUFFERS];
   logic page_end;
+  logic page_go_r;
+  logic [AXI_ADDR_W-13:0] page_frame_r;
   logic header_bad;
   logic pair_room;
   logic pair_empty;
@@ -133,13 +136,23 @@ module mft_rebuild_records
 
   // index reads
   logic index_want;
+  logic [AHEAD_W-1:0] ahead_r;
   logic index_go;
   logic index_back;
   logic [BUF_W-1:0] index_buffer;
   ppa_t index_ppa;
 
-  assign index_want = state_r == RS_RUN && start_k_r != count_r &&
-      start_k_r - read_k_r < jpage_t'(BUFFERS);
+  assign index_want = state_r == RS_RUN && start_k_r != count_r && ahead_r != AHEAD_W'(BUFFERS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else if (state_r == RS_IDLE) begin
+      ahead_r <= '0;
+    end else begin
+      ahead_r <= ahead_r + AHEAD_W'(index_go) - AHEAD_W'(page_end);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -250,8 +263,23 @@ module mft_rebuild_records
   logic lane_go;
 
   assign read_buffer = read_k_r[BUF_W-1:0];
-  assign read_active = state_r == RS_RUN && read_k_r != count_r && slot_ready_r[read_buffer] &&
-      !slot_failed_r[read_buffer];
+  assign read_active = page_go_r;
+
+  // The page's ready flag is registered before its beat reads start, which costs a cycle a page
+  // but keeps the buffer select out of the path into the read request.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      page_go_r <= 1'b0;
+    end else begin
+      page_go_r <= state_r == RS_RUN && read_k_r != count_r && slot_ready_r[read_buffer] &&
+          !slot_failed_r[read_buffer] && !page_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    page_frame_r <= buffer_base_r[AXI_ADDR_W-1:12] + (AXI_ADDR_W - 12)'(read_buffer);
+  end
+
   assign beat_want = read_active && beat_sent_r != (BEAT_W + 1)'(PAGE_BEATS) &&
       beat_sent_r - beat_taken_r < (BEAT_W + 1)'(REORDER);
   assign beat_back = i_mem_rd_rsp_valid && !i_mem_rd_rsp.tag[REORDER_W];
@@ -332,7 +360,7 @@ module mft_rebuild_records
   assign index_go = index_want && !pick_beat && i_mem_rd_req_ready;
   assign o_mem_rd_req = pick_beat ?
       '{
-          addr: buffer_base_r + AXI_ADDR_W'({read_buffer, beat_sent_r[BEAT_W-1:0], 5'h00}),
+          addr: {page_frame_r, beat_sent_r[BEAT_W-1:0], 5'h00},
           tag: {TAG_META, 1'b0, beat_sent_r[REORDER_W-1:0]}
       } :
       '{
@@ -451,7 +479,9 @@ module mft_rebuild_records
   assign o_slow  = slow_r;
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_done, i_mem_rd_rsp, job_room, record[55:48]};
+  assign unused_inputs = ^{
+    i_cfg, i_done, i_mem_rd_rsp, job_room, record[55:48], buffer_base_r[11:0]
+  };
 
   // checks
   a_job_room :
@@ -464,6 +494,9 @@ module mft_rebuild_records
   a_done_ours :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_done_valid |-> i_done.ctx[SCHED_CTX_W-1-:2] == CTX_META && state_r == RS_RUN);
+  a_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == RS_RUN |-> start_k_r - read_k_r == jpage_t'(ahead_r));
   a_read_tag_ours :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_rd_rsp_valid |-> i_mem_rd_rsp.tag[MEM_TAG_W-1-:2] == TAG_META);
