@@ -248,13 +248,15 @@ Metadata chain read of rebuild
 
 ``mft_rebuild_meta`` is step 2 of rebuild. It takes the generation list and the chain as the
 ``anchor_load_t`` entries of the anchor search (a state entry empties both lists), and on
-``i_start`` it indexes every journal page from J (``i_oldest``) up. It first writes all ones to
-the journal page index (pages 0 to 63 of ``REBUILD_PAGE``, 8,192 beats, one a cycle) and waits for
-every response, because DRAM holds nothing useful after a power cut. It then writes each
+``i_start`` it indexes every journal page from J (``i_oldest``) up. It first writes each
 replaced-plane entry over the block remap, one beat with a two-byte strobe at byte
-``2 (512 superblock + plane)``, with the superblock of its chain place, and again waits for every
+``2 (512 superblock + plane)``, with the superblock of its chain place, and waits for every
 response before the first remap read. The entries are kept in a 1,024-entry FIFO as they are
-loaded.
+loaded. Because DRAM holds nothing useful after a power cut, the journal page index (pages 0 to 63
+of ``REBUILD_PAGE``, 8,192 beats) is then written with all ones, one beat a cycle, while the chain
+is visited. The clear and the index entries share a write tag, so no index entry is written, and
+the index is not searched, before every write of the clear has its response. With an empty chain
+the clear is the only write.
 
 .. list-table:: Ports of ``mft_rebuild_meta``
    :header-rows: 1
