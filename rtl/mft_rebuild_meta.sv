@@ -74,7 +74,6 @@ module mft_rebuild_meta
 
   typedef enum logic [2:0] {
     MS_IDLE,
-    MS_CLEAR,
     MS_PATCH,
     MS_REMAP,
     MS_VISIT,
@@ -212,9 +211,8 @@ module mft_rebuild_meta
   logic patch_good;
 
   assign patch_good = list_head.valid && {1'b0, list_head.place} < chain_len_r;
-  assign patch_take = state_r == MS_PATCH && list_valid &&
-      (!patch_valid_r || i_mem_wr_req_ready);
-  assign list_pop = patch_take || state_r == MS_IDLE && list_valid && stale_r != '0;
+  assign patch_take = state_r == MS_PATCH && list_valid && (!patch_valid_r || i_mem_wr_req_ready);
+  assign list_pop   = patch_take || state_r == MS_IDLE && list_valid && stale_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -238,6 +236,8 @@ module mft_rebuild_meta
   jpage_t oldest_r;
   logic error_r;
   logic [INDEX_BEAT_W:0] clear_sent_r;
+  logic clear_on;
+  logic clear_done_r;
   logic [PENDING_W-1:0] wr_pending_r;
   logic [PLACE_W:0] place_r;
   logic [REMAP_BEAT_W:0] remap_sent_r;
@@ -260,10 +260,25 @@ module mft_rebuild_meta
   logic job_fifo_valid;
   logic job_out_valid_r;
 
-  assign clear_go = state_r == MS_CLEAR && clear_sent_r != (INDEX_BEAT_W + 1)'(INDEX_BEATS) &&
-      i_mem_wr_req_ready;
+  // The index is cleared while the chain is visited. It starts once the replaced-plane entries are
+  // answered, and no index entry is written before every clear write is answered, because the
+  // writes share one tag and their responses cannot be told apart.
+  assign clear_on = (state_r == MS_REMAP || state_r == MS_VISIT || state_r == MS_DRAIN) &&
+      clear_sent_r != (INDEX_BEAT_W + 1)'(INDEX_BEATS);
+  assign clear_go = clear_on && i_mem_wr_req_ready;
   assign drained = claims_r == '0 && jobs_out_r == '0 && !job_out_valid_r && &free_r &&
-      wr_pending_r == '0;
+      wr_pending_r == '0 && clear_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_done_r <= 1'b0;
+    end else if (state_r == MS_IDLE) begin
+      clear_done_r <= 1'b0;
+    end else if (state_r != MS_PATCH && clear_sent_r == (INDEX_BEAT_W + 1)'(INDEX_BEATS) &&
+                 wr_pending_r == '0) begin
+      clear_done_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -277,20 +292,12 @@ module mft_rebuild_meta
       case (state_r)
         MS_IDLE: begin
           if (i_start) begin
-            state_r <= MS_CLEAR;
+            state_r <= chain_len_r == '0 ? MS_DRAIN : MS_PATCH;
             clear_sent_r <= '0;
             place_r <= '0;
-            error_r <= 1'b0;
-          end
-        end
-        MS_CLEAR: begin
-          if (clear_go) begin
-            clear_sent_r <= clear_sent_r + 1'b1;
-          end
-          if (clear_sent_r == (INDEX_BEAT_W + 1)'(INDEX_BEATS) && wr_pending_r == '0) begin
-            state_r <= chain_len_r == '0 ? MS_DRAIN : MS_PATCH;
             remap_sent_r <= '0;
             remap_back_r <= '0;
+            error_r <= 1'b0;
           end
         end
         MS_PATCH: begin
@@ -332,6 +339,9 @@ module mft_rebuild_meta
         end
       endcase
 
+      if (clear_go && state_r != MS_IDLE) begin
+        clear_sent_r <= clear_sent_r + 1'b1;
+      end
       if (remap_back && i_mem_rd_rsp.resp != AXI_RESP_OKAY) begin
         error_r <= 1'b1;
       end
@@ -885,10 +895,9 @@ module mft_rebuild_meta
       .o_full ()
   );
 
-  // writes: the index clear, the replaced planes over the remap, then one entry per accepted page
-  assign o_mem_wr_req_valid = (state_r == MS_CLEAR &&
-      clear_sent_r != (INDEX_BEAT_W + 1)'(INDEX_BEATS)) || patch_valid_r || index_valid;
-  assign index_pop = index_valid && state_r != MS_CLEAR && !patch_valid_r && i_mem_wr_req_ready;
+  // writes: the replaced planes over the remap, the index clear, then one entry per accepted page
+  assign o_mem_wr_req_valid = patch_valid_r || clear_on || index_valid && clear_done_r;
+  assign index_pop = index_valid && clear_done_r && !patch_valid_r && i_mem_wr_req_ready;
 
   always_comb begin
     if (patch_valid_r) begin
@@ -898,7 +907,7 @@ module mft_rebuild_meta
           strb: AXI_STRB_W'(2'b11) << {patch_plane_r[3:0], 1'b0},
           tag: WRITE_TAG
       };
-    end else if (state_r == MS_CLEAR) begin
+    end else if (clear_on) begin
       o_mem_wr_req = '{
           addr: index_base_r + AXI_ADDR_W'({clear_sent_r[INDEX_BEAT_W-1:0], 5'h00}),
           data: '1,
