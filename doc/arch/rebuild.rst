@@ -282,7 +282,8 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
      - ``mft_rebuild_power``, with the generation start of the journal
      - Every UPDATE of step 4 answered, every scan write answered, and the sequence restart
    * - Superblock states
-     - ``mft_rebuild_states`` restores, while ``mft_rebuild_power`` waits before step 6
+     - ``mft_rebuild_states`` counts present planes from the end of replay, side by side with the
+       scan, and restores once the scan has ended, while ``mft_rebuild_power`` waits before step 6
      - The last restore taken
    * - Step 6
      - ``mft_rebuild_power``
@@ -360,10 +361,10 @@ their ready. They are routed by range:
      - ``mft_rebuild_power``
    * - Read tags ``0x00`` to ``0x3F``
      -
-     - ``mft_rebuild_power``, then ``mft_rebuild_states``
+     - ``mft_rebuild_power``
    * - Read tags ``0x40`` to ``0x7F``
      - Chain read, then record pass
-     -
+     - ``mft_rebuild_states``
    * - Read tags ``0x80`` to ``0x9F`` and ``0xC0``
      - Anchor search
      -
@@ -549,6 +550,11 @@ to the first missing number in the journal page index.
      - out
      - 1, ``seq_t``, ``scan_set_t``
      - Level, S_low and scan set of the last page header are known (held until the next start)
+   * - ``o_replayed``
+     - out
+     - 1
+     - Level, replay has ended, so every superblock record has left and DRAM holds every remap
+       entry of replay (low again once the done pulse has passed)
    * - ``i_records_open``
      - in
      - 1
@@ -718,10 +724,19 @@ Other records change nothing. The close record holds no stamp, so the page's seq
 in for it, which is at or below the real stamp and makes the superblock look older to the
 cost-benefit policy.
 
-After ``i_finish`` the unit visits superblocks 1 to ``GEO_SUPERBLOCKS`` - 1 in order. For each it
-reads the 32 remap beats of the superblock with up to 32 outstanding, counts the present planes
-of the channels and dies in use as the beats arrive, and sends one restore to the block manager
-with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below.
+The present planes are counted once the remap is final, which is when ``i_count`` (the
+``o_replayed`` level of ``mft_rebuild_power``) or ``i_finish`` is first seen, so the count runs
+side by side with the scan. For superblocks 1 to ``GEO_SUPERBLOCKS`` - 1 in order, the unit reads
+the remap beats of the channels in use (beat ``2 channel + half``, with half 1 only when more than
+four dies are in use), one a cycle. Two superblocks can be read at a time, each in a slot of its
+own named by bit 5 of the read tag, and the beats of a superblock may arrive in any order. The
+present planes of the dies in use are counted as the beats arrive, and the count of each
+superblock is written into a 1,024-entry RAM when its last beat has arrived.
+
+After ``i_finish``, and once every count is written, the unit visits superblocks 1 to
+``GEO_SUPERBLOCKS`` - 1 in order, reads the entry and the count of each in one cycle, forms the
+restore in the next, and offers it to the block manager in the cycle after, with the capacity
+(present planes x (``GEO_PAGES`` - 3) x 4) and the state below.
 
 .. list-table::
    :header-rows: 1
