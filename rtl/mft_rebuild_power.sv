@@ -15,6 +15,7 @@ module mft_rebuild_power
     input  jpage_t    i_first_page,
     input  jpage_t    i_end_page,
     output logic      o_recovered,
+    output logic      o_replayed,
     output seq_t      o_slow,
     output scan_set_t o_scan_set,
     input  logic      i_records_open,
@@ -445,6 +446,8 @@ module mft_rebuild_power
 
   // result
   assign o_recovered = recovered_r;
+  assign o_replayed = phase_r == PHASE_SCAN || phase_r == PHASE_DRAIN || phase_r == PHASE_ORDER
+      || phase_r == PHASE_END;
   assign o_slow = slow_r;
   assign o_scan_set = scan_set_r;
 

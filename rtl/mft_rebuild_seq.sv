@@ -143,7 +143,7 @@ module mft_rebuild_seq
 
   phase_e phase_r;
   logic phase_chain;
-  logic states_reading;
+  logic states_phase;
   logic states_end;
   logic order_go;
 
@@ -221,6 +221,7 @@ module mft_rebuild_seq
   // steps 4 to 6
   logic power_start;
   logic power_recovered;
+  logic power_replayed;
   seq_t power_slow;
   scan_set_t power_scan_set;
   logic power_done;
@@ -277,7 +278,7 @@ module mft_rebuild_seq
 
   assign phase_chain = phase_r == PH_EMIT_META || phase_r == PH_META;
   assign states_end = finish_given_r && !states_busy;
-  assign states_reading = finish_given_r && states_busy;
+  assign states_phase = phase_r == PH_POWER || phase_r == PH_STATES;
   assign order_go = states_end;
 
   // phases
@@ -591,9 +592,9 @@ module mft_rebuild_seq
     rd_rsp_valid = '0;
     if (i_mem_rd_rsp_valid) begin
       if (rd_tag[7:6] == 2'b00) begin
-        rd_rsp_valid[states_reading?RD_STATES : RD_POWER] = 1'b1;
+        rd_rsp_valid[RD_POWER] = 1'b1;
       end else if (rd_tag[7:6] == 2'b01) begin
-        rd_rsp_valid[phase_chain?RD_META : RD_RECORDS] = 1'b1;
+        rd_rsp_valid[phase_chain?RD_META : states_phase?RD_STATES : RD_RECORDS] = 1'b1;
       end else if (rd_tag[7:5] == 3'b101) begin
         rd_rsp_valid[RD_LOAD] = 1'b1;
       end else begin
@@ -812,6 +813,7 @@ module mft_rebuild_seq
       .i_first_page      (oldest_r),
       .i_end_page        (end_page_r),
       .o_recovered       (power_recovered),
+      .o_replayed        (power_replayed),
       .o_slow            (power_slow),
       .o_scan_set        (power_scan_set),
       .i_records_open    (records_open_r),
@@ -887,6 +889,7 @@ module mft_rebuild_seq
       .i_cfg             (i_cfg),
       .i_start           (states_start),
       .o_cleared         (states_cleared),
+      .i_count           (power_replayed),
       .i_finish          (states_finish),
       .o_busy            (states_busy),
       .o_error           (states_error),

@@ -8,6 +8,7 @@ module mft_rebuild_states
     // control
     input  logic i_start,
     output logic o_cleared,
+    input  logic i_count,
     input  logic i_finish,
     output logic o_busy,
     output logic o_error,
@@ -41,6 +42,8 @@ module mft_rebuild_states
   localparam int unsigned REMAP_BEATS = 32;
   localparam int unsigned BEAT_INDEX_W = $clog2(REMAP_BEATS);
   localparam int unsigned PLANE_COUNT_W = 10;
+  localparam int unsigned SLOTS = 2;
+  localparam logic [1:0] TAG_STATES = 2'b01;
 
   typedef struct packed {
     logic                known;
@@ -56,8 +59,10 @@ module mft_rebuild_states
     STATES_IDLE,
     STATES_CLEAR,
     STATES_COLLECT,
-    STATES_SWEEP,
     STATES_COUNT,
+    STATES_COUNTED,
+    STATES_READ,
+    STATES_LOAD,
     STATES_PUSH
   } states_state_e;
 
@@ -84,14 +89,32 @@ module mft_rebuild_states
   state_entry_t event_entry;
   logic snap_take;
 
-  // sweep
+  // plane count
   logic [AXI_ADDR_W-1:0] remap_base_r;
-  logic [BEAT_INDEX_W:0] sent_r;
-  logic [BEAT_INDEX_W:0] arrived_r;
-  logic [PLANE_COUNT_W-1:0] planes_r;
+  logic [CHANNEL_W:0] channels_r;
+  logic two_halves_r;
+  logic [BEAT_INDEX_W:0] beats_needed_r;
+  logic finish_r;
+  logic [SB_W:0] count_sb_r;
+  logic [CHANNEL_W-1:0] count_channel_r;
+  logic count_half_r;
+  logic count_first;
+  logic count_last_beat;
+  logic count_take;
+  logic [SLOTS-1:0] slot_busy_r;
+  sb_t slot_sb_r[SLOTS];
+  logic [BEAT_INDEX_W:0] slot_arrived_r[SLOTS];
+  logic [PLANE_COUNT_W-1:0] slot_planes_r[SLOTS];
   logic [4:0] beat_planes;
-  state_entry_t entry_r;
-  logic entry_due_r;
+  logic beat_valid_r;
+  logic beat_slot_r;
+  logic [4:0] beat_planes_r;
+  logic slot_end;
+  logic count_end;
+  logic planes_wr_en;
+  sb_t planes_wr_addr;
+  logic [PLANE_COUNT_W-1:0] planes_wr_data;
+  logic [PLANE_COUNT_W-1:0] planes_rd_data;
   sb_restore_t restore_r;
   logic [10:0] last_sb;
   logic [PAGE_W-1:0] block_pages;
@@ -99,6 +122,9 @@ module mft_rebuild_states
 
   always_ff @(posedge i_clk) begin
     remap_base_r <= i_cfg.region_base + {i_cfg.remap_page[AXI_ADDR_W-13:0], 12'd0};
+    channels_r <= i_cfg.channels == '0 ? (CHANNEL_W + 1)'(1) : i_cfg.channels;
+    two_halves_r <= i_cfg.dies > 4'(DIES_PER_CHANNEL / 2);
+    beats_needed_r <= two_halves_r ? {channels_r, 1'b0} : {1'b0, channels_r};
   end
 
   assign last_sb = i_cfg.superblocks - 1'b1;
@@ -124,26 +150,34 @@ module mft_rebuild_states
           end
         end
         STATES_COLLECT: begin
-          if (i_finish) begin
-            state_r <= STATES_SWEEP;
-            index_r <= SB_W'(1);
-          end
-        end
-        STATES_SWEEP: begin
-          if ({1'b0, index_r} > last_sb) begin
-            state_r <= STATES_IDLE;
-          end else begin
+          if (i_count || i_finish) begin
             state_r <= STATES_COUNT;
           end
         end
         STATES_COUNT: begin
-          if (arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
-            state_r <= STATES_PUSH;
+          if (count_end) begin
+            state_r <= STATES_COUNTED;
           end
+        end
+        STATES_COUNTED: begin
+          if (finish_r) begin
+            state_r <= STATES_READ;
+            index_r <= SB_W'(1);
+          end
+        end
+        STATES_READ: begin
+          if ({1'b0, index_r} > last_sb) begin
+            state_r <= STATES_IDLE;
+          end else begin
+            state_r <= STATES_LOAD;
+          end
+        end
+        STATES_LOAD: begin
+          state_r <= STATES_PUSH;
         end
         STATES_PUSH: begin
           if (i_restore_ready) begin
-            state_r <= STATES_SWEEP;
+            state_r <= STATES_READ;
             index_r <= index_r + 1'b1;
           end
         end
@@ -227,7 +261,7 @@ module mft_rebuild_states
         JREC_ERASE, JREC_GROWN_BAD, JREC_RETIRED: rd_addr = i_event[29:20];
         default: rd_addr = i_event[SB_W-1:0];
       endcase
-    end else if (state_r == STATES_SWEEP) begin
+    end else if (state_r == STATES_READ) begin
       rd_en = 1'b1;
     end
   end
@@ -271,12 +305,54 @@ module mft_rebuild_states
       .i_wr_data(wr_data)
   );
 
-  // present planes of the dies in use, counted over the 32 remap beats in any order
-  assign o_mem_rd_req_valid = state_r == STATES_COUNT && sent_r != (BEAT_INDEX_W + 1)'(REMAP_BEATS);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      finish_r <= 1'b0;
+    end else if (i_start) begin
+      finish_r <= 1'b0;
+    end else if (i_finish) begin
+      finish_r <= 1'b1;
+    end
+  end
+
+  // The present planes are counted as soon as replay has ended, while the scan runs, and kept
+  // per superblock until the restores. Two superblocks are read at a time, each in its own slot,
+  // and only the beats of the channels and dies in use are read.
+  assign count_first = count_channel_r == '0 && !count_half_r;
+  assign count_last_beat = (CHANNEL_W + 1)'(count_channel_r) + 1'b1 == channels_r &&
+      (count_half_r || !two_halves_r);
+  assign o_mem_rd_req_valid = state_r == STATES_COUNT && {1'b0, count_sb_r} <= {1'b0, last_sb} &&
+      !(count_first && slot_busy_r[count_sb_r[0]]);
   assign o_mem_rd_req = '{
-          addr: remap_base_r + AXI_ADDR_W'({index_r, sent_r[BEAT_INDEX_W-1:0], 5'd0}),
-          tag: MEM_TAG_W'(sent_r[BEAT_INDEX_W-1:0])
+          addr:
+          remap_base_r
+          +
+          AXI_ADDR_W
+          '(
+          {count_sb_r[SB_W-1:0], count_channel_r, count_half_r, 5'd0}
+          ),
+          tag: {TAG_STATES, count_sb_r[0], count_channel_r, count_half_r}
       };
+  assign count_take = o_mem_rd_req_valid && i_mem_rd_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != STATES_COUNT) begin
+      count_sb_r <= (SB_W + 1)'(1);
+      count_channel_r <= '0;
+      count_half_r <= 1'b0;
+    end else if (count_take) begin
+      if (count_last_beat) begin
+        count_sb_r <= count_sb_r + 1'b1;
+        count_channel_r <= '0;
+        count_half_r <= 1'b0;
+      end else if (two_halves_r && !count_half_r) begin
+        count_half_r <= 1'b1;
+      end else begin
+        count_channel_r <= count_channel_r + 1'b1;
+        count_half_r <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     beat_planes = '0;
@@ -291,38 +367,67 @@ module mft_rebuild_states
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sent_r <= '0;
-      arrived_r <= '0;
-      planes_r <= '0;
-    end else if (state_r == STATES_SWEEP) begin
-      sent_r <= '0;
-      arrived_r <= '0;
-      planes_r <= '0;
+      beat_valid_r <= 1'b0;
     end else begin
-      if (o_mem_rd_req_valid && i_mem_rd_req_ready) begin
-        sent_r <= sent_r + 1'b1;
-      end
-      if (i_mem_rd_rsp_valid) begin
-        arrived_r <= arrived_r + 1'b1;
-        planes_r  <= planes_r + PLANE_COUNT_W'(beat_planes);
-      end
+      beat_valid_r <= i_mem_rd_rsp_valid;
     end
   end
 
-  // the entry read in the sweep cycle arrives in the first count cycle
+  always_ff @(posedge i_clk) begin
+    if (i_mem_rd_rsp_valid) begin
+      beat_slot_r   <= i_mem_rd_rsp.tag[BEAT_INDEX_W];
+      beat_planes_r <= beat_planes;
+    end
+  end
+
+  assign slot_end = beat_valid_r && slot_arrived_r[beat_slot_r] + 1'b1 == beats_needed_r;
+  assign count_end = {1'b0, count_sb_r} > {1'b0, last_sb} && slot_busy_r == '0 &&
+      !beat_valid_r && !i_mem_rd_rsp_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      entry_due_r <= 1'b0;
+      slot_busy_r <= '0;
     end else begin
-      entry_due_r <= state_r == STATES_SWEEP;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (count_take && count_first && count_sb_r[0] == i[0]) begin
+          slot_busy_r[i] <= 1'b1;
+        end else if (slot_end && beat_slot_r == i[0]) begin
+          slot_busy_r[i] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (entry_due_r) begin
-      entry_r <= rd_data;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (count_take && count_first && count_sb_r[0] == i[0]) begin
+        slot_sb_r[i] <= count_sb_r[SB_W-1:0];
+        slot_arrived_r[i] <= '0;
+        slot_planes_r[i] <= '0;
+      end else if (beat_valid_r && beat_slot_r == i[0]) begin
+        slot_arrived_r[i] <= slot_arrived_r[i] + 1'b1;
+        slot_planes_r[i]  <= slot_planes_r[i] + PLANE_COUNT_W'(beat_planes_r);
+      end
     end
   end
+
+  assign planes_wr_en   = slot_end;
+  assign planes_wr_addr = slot_sb_r[beat_slot_r];
+  assign planes_wr_data = slot_planes_r[beat_slot_r] + PLANE_COUNT_W'(beat_planes_r);
+
+  mft_ram_1r1w #(
+      .WIDTH(PLANE_COUNT_W),
+      .DEPTH(NUM_SUPERBLOCKS)
+  ) u_planes (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (state_r == STATES_READ),
+      .i_rd_addr(index_r),
+      .o_rd_data(planes_rd_data),
+      .i_wr_en  (planes_wr_en),
+      .i_wr_addr(planes_wr_addr),
+      .i_wr_data(planes_wr_data)
+  );
 
   // An open or erasing superblock comes back closed without summary and a victim closed as it
   // was, so the collector takes it again. A retired superblock with a plane comes back closed
@@ -334,36 +439,36 @@ module mft_rebuild_states
   // the open record of its current one was never durable. Any other superblock without a plane
   // comes back retired, so that no erase of the collector returns it to the pool.
   always_ff @(posedge i_clk) begin
-    if (state_r == STATES_COUNT && arrived_r == (BEAT_INDEX_W + 1)'(REMAP_BEATS)) begin
+    if (state_r == STATES_LOAD) begin
       restore_r.sb <= index_r;
-      restore_r.stream <= entry_r.stream;
-      restore_r.erases <= entry_r.erases;
-      restore_r.close_stamp <= entry_r.close_stamp;
-      restore_r.no_summary <= entry_r.no_summary;
-      restore_r.capacity <= slots_t'(planes_r * block_pages) << 2;
-      restore_r.state <= entry_r.state;
-      if (!entry_r.known) begin
-        restore_r.state <= (planes_r == '0) ? SBS_RESERVED : SBS_FREE;
-        restore_r.erases <= (planes_r == '0) ? '0 : ERASES_W'(1);
+      restore_r.stream <= rd_data.stream;
+      restore_r.erases <= rd_data.erases;
+      restore_r.close_stamp <= rd_data.close_stamp;
+      restore_r.no_summary <= rd_data.no_summary;
+      restore_r.capacity <= slots_t'(planes_rd_data * block_pages) << 2;
+      restore_r.state <= rd_data.state;
+      if (!rd_data.known) begin
+        restore_r.state <= (planes_rd_data == '0) ? SBS_RESERVED : SBS_FREE;
+        restore_r.erases <= (planes_rd_data == '0) ? '0 : ERASES_W'(1);
         restore_r.stream <= '0;
         restore_r.no_summary <= 1'b0;
-      end else if (entry_r.chain) begin
+      end else if (rd_data.chain) begin
         restore_r.state <= SBS_CLOSED_NO_SUM;
         restore_r.stream <= STREAM_META;
         restore_r.no_summary <= 1'b1;
-      end else if (planes_r == '0) begin
+      end else if (planes_rd_data == '0) begin
         restore_r.state <= SBS_RESERVED;
       end else begin
-        case (entry_r.state)
+        case (rd_data.state)
           SBS_OPEN, SBS_ERASING: begin
             restore_r.state <= SBS_CLOSED_NO_SUM;
             restore_r.no_summary <= 1'b1;
           end
           SBS_VICTIM: begin
-            restore_r.state <= entry_r.no_summary ? SBS_CLOSED_NO_SUM : SBS_CLOSED;
+            restore_r.state <= rd_data.no_summary ? SBS_CLOSED_NO_SUM : SBS_CLOSED;
           end
           SBS_RESERVED: begin
-            if (planes_r != '0) begin
+            if (planes_rd_data != '0) begin
               restore_r.state <= SBS_CLOSED_NO_SUM;
               restore_r.no_summary <= 1'b1;
             end
@@ -391,7 +496,7 @@ module mft_rebuild_states
 
   assign unused_bits = ^{
     event_r[63:60],
-    event_r[43:30],i_snap[31:26], i_snap[79:32], i_mem_rd_rsp.tag[MEM_TAG_W-1:BEAT_INDEX_W],
+    event_r[43:30],i_snap[31:26], i_snap[79:32], i_mem_rd_rsp.tag[MEM_TAG_W-1:BEAT_INDEX_W+1],
                          i_cfg};
 
   // checks
@@ -407,7 +512,7 @@ module mft_rebuild_states
   ));
   a_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mem_rd_rsp_valid |-> state_r == STATES_COUNT && arrived_r != sent_r);
+      i_mem_rd_rsp_valid |-> state_r == STATES_COUNT && slot_busy_r[i_mem_rd_rsp.tag[BEAT_INDEX_W]]);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == STATES_IDLE);
   a_chain_event_open :

@@ -36,6 +36,8 @@ module rebuild_power_tb;
   jpage_t first_page;
   jpage_t end_page;
   logic recovered;
+  logic replay_ended;
+  logic replay_ended_seen;
   seq_t recovered_slow;
   logic [SCAN_SET_SIZE-1:0][15:0] recovered_scan_set;
   logic records_open;
@@ -100,6 +102,7 @@ module rebuild_power_tb;
       .i_first_page      (first_page),
       .i_end_page        (end_page),
       .o_recovered       (recovered),
+      .o_replayed        (replay_ended),
       .o_slow            (recovered_slow),
       .o_scan_set        (recovered_scan_set),
       .i_records_open    (records_open),
@@ -805,6 +808,17 @@ module rebuild_power_tb;
         events_seen++;
       end
       event_ready <= $urandom_range(0, 99) < 70;
+
+      // once replay is reported ended, every superblock record has left
+      if (replay_ended && !replay_ended_seen) begin
+        int n;
+        n = 0;
+        foreach (journal[i]) if (is_event(journal[i])) n++;
+        if (events_seen != n)
+          fail($sformatf("replay reported ended after %0d of %0d superblock records", events_seen, n));
+      end
+      if (replay_ended && event_valid) fail("superblock record offered after replay ended");
+      replay_ended_seen <= replay_ended;
 
       // the journal takes the recovered start some time after the last page header is read
       if (xreq_valid[XC_REBUILD] && !records_open) fail("UPDATE offered before records are open");

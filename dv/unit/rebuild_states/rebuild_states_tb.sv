@@ -20,6 +20,7 @@ module rebuild_states_tb;
   mft_cfg_t cfg;
   logic start;
   logic cleared;
+  logic count;
   logic finish;
   logic busy;
   logic dut_error;
@@ -47,6 +48,7 @@ module rebuild_states_tb;
       .i_cfg             (cfg),
       .i_start           (start),
       .o_cleared         (cleared),
+      .i_count           (count),
       .i_finish          (finish),
       .o_busy            (busy),
       .o_error           (dut_error),
@@ -331,7 +333,10 @@ module rebuild_states_tb;
     chain_q.push_back(1'b0);
   endtask
 
-  task automatic run(input string name, input int snaps, input int chains, input int events);
+  // With early set, the count starts once the records are in and the restores wait for the
+  // finish pulse some cycles later, as when the scan runs. Without it, the finish starts both.
+  task automatic run(input string name, input int snaps, input int chains, input int events,
+                     input bit early);
     int chain_sb[$];
     for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
       m_known[sb] = 0;
@@ -365,11 +370,19 @@ module rebuild_states_tb;
     end
     while (snap_q.size() != 0 || event_q.size() != 0) @(posedge clk);
     repeat (2) @(posedge clk);
+    if (early) begin
+      count <= 1'b1;
+      repeat ($urandom_range(1, 3000)) begin
+        @(posedge clk);
+        if (restore_valid) fail($sformatf("%s: restore offered before the finish pulse", name));
+      end
+    end
     finish <= 1'b1;
     @(posedge clk);
     finish <= 1'b0;
     @(posedge clk);
     while (busy) @(posedge clk);
+    count <= 1'b0;
     if (restored != SUPERBLOCKS - 1) fail($sformatf("%s: %0d superblocks restored", name, restored));
     if (dut_error) fail($sformatf("%s: error flag", name));
     $display("%s: %0d superblocks restored by cycle %0d", name, restored, cycle);
@@ -391,24 +404,27 @@ module rebuild_states_tb;
     rst_n = 1'b0;
     start = 1'b0;
     finish = 1'b0;
+    count = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
     build_remap();
-    run("events only", 0, 0, 60);
+    run("events only", 0, 0, 60, 0);
     build_remap();
-    run("snapshot and events", 50, 0, 80);
+    run("snapshot and events", 50, 0, 80, 1);
     build_remap();
-    run("snapshot, chain and events", 50, 8, 80);
+    run("snapshot, chain and events", 50, 8, 80, 0);
     build_remap();
-    run("retirements among snapshot entries and events", 40, 0, 160);
+    run("snapshot, chain and events, counted early", 50, 8, 80, 1);
+    build_remap();
+    run("retirements among snapshot entries and events", 40, 0, 160, 1);
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     build_remap();
-    run("after reset, snapshot only", 60, 0, 0);
+    run("after reset, snapshot only", 60, 0, 0, 0);
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("PASS");
