@@ -360,11 +360,12 @@ Page k of the pass (page number J + k) uses read buffer k mod 8, the first eight
 chain read, and is started at most eight pages ahead of the page being read. A start reads the
 index beat of the page (tags ``0x60`` to ``0x67`` by buffer), and the answer sends a READ of the
 PPA into the buffer (``ctx`` bits 31:30 ``11``, bits 2:0 the buffer). The pages are then read in
-order, each as 128 beats with up to 32 outstanding (tags ``0x40`` to ``0x5F`` by beat), into a
-32-beat reorder RAM, and the beats leave it in order. Beat 0 must hold the journal magic and the
-page number, and beat 1 gives the record count. The records of later beats are looked at one a
-cycle up to the count, and a pair is offered when a location record follows a done record in the
-same page. A page whose READ fails, whose index beat is answered other than OKAY or whose header
+order, beat by beat with up to 32 outstanding (tags ``0x40`` to ``0x5F`` by beat), into a 32-beat
+reorder RAM, and the beats leave it in order. Beat 0 must hold the journal magic and the page
+number, and beat 1 gives the record count n. The records of later beats are looked at one a cycle
+up to the count, and a pair is offered when a location record follows a done record in the same
+page. Once beat 1 has been looked at, no beat above beat 1 + ceil(n / 4) is requested (above beat
+1 when the header does not match), and beats already requested beyond that are taken and dropped. A page whose READ fails, whose index beat is answered other than OKAY or whose header
 does not match is passed over and raises ``o_error``. ``o_done`` pulses once every page has been
 read and every pair has been taken.
 
