@@ -250,8 +250,12 @@ module mft_rebuild_records
   logic read_active;
   logic [BEAT_W:0] beat_sent_r;
   logic [BEAT_W:0] beat_taken_r;
+  logic [BEAT_W:0] beat_end_r;
+  logic [16:0] beats_used;
+  logic beat_keep;
   logic [REORDER-1:0] arrived_r;
   logic beat_want;
+  logic beat_held_r;
   logic beat_go;
   logic beat_back;
   logic beat_take;
@@ -280,11 +284,15 @@ module mft_rebuild_records
     page_frame_r <= buffer_base_r[AXI_ADDR_W-1:12] + (AXI_ADDR_W - 12)'(read_buffer);
   end
 
-  assign beat_want = read_active && beat_sent_r != (BEAT_W + 1)'(PAGE_BEATS) &&
+  // Once beat 1 has given the record count, no beat past the last record is read, and the beats
+  // already sent beyond it are taken and dropped. A beat request that waits is still sent.
+  assign beat_want = read_active && (beat_sent_r < beat_end_r || beat_held_r) &&
       beat_sent_r - beat_taken_r < (BEAT_W + 1)'(REORDER);
   assign beat_back = i_mem_rd_rsp_valid && !i_mem_rd_rsp.tag[REORDER_W];
   assign beat_take = read_active && !hold_valid_r && !hold_pending_r &&
-      beat_taken_r != (BEAT_W + 1)'(PAGE_BEATS) && arrived_r[beat_taken_r[REORDER_W-1:0]];
+      beat_taken_r != beat_sent_r && arrived_r[beat_taken_r[REORDER_W-1:0]];
+  assign beat_keep = beat_taken_r < beat_end_r;
+  assign beats_used = ((17'(hold_data_r[79:64]) + 17'd3) >> 2) + 17'(RECORD_BEAT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,7 +313,7 @@ module mft_rebuild_records
         arrived_r[beat_taken_r[REORDER_W-1:0]] <= 1'b0;
         beat_taken_r <= beat_taken_r + 1'b1;
       end
-      hold_pending_r <= beat_take;
+      hold_pending_r <= beat_take && beat_keep;
       if (hold_pending_r) begin
         hold_valid_r <= 1'b1;
         lane_r <= '0;
@@ -318,6 +326,20 @@ module mft_rebuild_records
       if (page_end) begin
         beat_sent_r  <= '0;
         beat_taken_r <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_end_r <= (BEAT_W + 1)'(PAGE_BEATS);
+    end else if (page_end || state_r == RS_IDLE) begin
+      beat_end_r <= (BEAT_W + 1)'(PAGE_BEATS);
+    end else if (lane_go && hold_beat_r == BEAT_W'(1)) begin
+      if (!page_ok_r) begin
+        beat_end_r <= (BEAT_W + 1)'(RECORD_BEAT);
+      end else if (beats_used < 17'(PAGE_BEATS)) begin
+        beat_end_r <= (BEAT_W + 1)'(beats_used);
       end
     end
   end
@@ -371,8 +393,10 @@ module mft_rebuild_records
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       index_held_r <= 1'b0;
+      beat_held_r  <= 1'b0;
     end else begin
       index_held_r <= index_want && !pick_beat && !i_mem_rd_req_ready;
+      beat_held_r  <= pick_beat && !i_mem_rd_req_ready;
     end
   end
 
@@ -399,8 +423,8 @@ module mft_rebuild_records
   assign header_bad = lane_go && hold_beat_r == '0 &&
       (hold_data_r[63:0] != JOURNAL_MAGIC || hold_data_r[95:64] != read_page_r);
   assign page_end = state_r == RS_RUN && read_k_r != count_r && slot_ready_r[read_buffer] &&
-      (slot_failed_r[read_buffer] ||
-       beat_taken_r == (BEAT_W + 1)'(PAGE_BEATS) && !hold_pending_r && !hold_valid_r);
+      (slot_failed_r[read_buffer] || beat_sent_r >= beat_end_r && beat_taken_r == beat_sent_r &&
+       !beat_want && !hold_pending_r && !hold_valid_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
