@@ -626,8 +626,12 @@ takes once the page before it in that buffer has been read out. A page is starte
 its index beat, whose answer sends a READ job (class metadata, ``ctx`` the buffer) into the
 buffer. The beats of the pages whose READ has completed are read in page and beat order with up
 to 32 reads outstanding, land in a 32-beat reorder RAM addressed by the read tag, and leave it in
-order through a four-entry FIFO. Index reads go before beat reads, and a read that is not taken
-is offered again before any other.
+order through a four-entry FIFO. The header page is read to beat 1. Any other page is read on
+until its beat 1 has been parsed, and then only up to beat 1 + ceil(n / 4) for its record count
+n. Beats already requested beyond that are drained and passed over. A beat leaves the RAM only
+once the next beat of its page has been requested or its page has no more beats to request, so
+the last beat of each page is known. Index reads go before beat reads, and a read that is not
+taken is offered again before any other.
 
 Every UPDATE of steps 4 and 6 waits for ``i_records_open``, because the journal must take the new
 generation (Rebuild generations in the journal's section) before it takes any record. The
