@@ -111,8 +111,14 @@ module mft_rebuild_replay
 
   // beat reads through the reorder ring
   logic [31:0] read_page_r;
-  logic [BEAT_W-1:0] read_beat_r;
+  logic [BEAT_W:0] read_beat_r;
   logic [BUFFER_W-1:0] read_slot;
+  logic [BEAT_W:0] slot_end_r[BUFFERS];
+  logic [BEAT_W:0] slot_sent_r[BUFFERS];
+  logic [16:0] beats_used;
+  logic beat_held;
+  logic read_close;
+  logic drain_last;
   logic [RING_W:0] ring_count_r;
   logic [RING_W-1:0] ring_sent_r;
   logic [RING_W-1:0] ring_head_r;
@@ -212,6 +218,23 @@ module mft_rebuild_replay
     end
   end
 
+  // A page is read up to the beat of its last record once its beat 1 has been parsed, and the
+  // header page to beat 1. Until then it is read on, and the extra beats are drained and dropped.
+  assign beats_used = ((17'(beat_data[64+:16]) + 17'd3) >> 2) + 17'd2;
+
+  always_ff @(posedge i_clk) begin
+    if (issue_go) begin
+      slot_end_r[issue_slot] <= (issued_r == '0) ? (BEAT_W + 1)'(2) : (BEAT_W + 1)'(PAGE_BEATS);
+    end
+    if (beat_pop && beat_info.beat == BEAT_W'(1) && !beat_info.header_only &&
+        beats_used < 17'(PAGE_BEATS)) begin
+      slot_end_r[parse_page_r[BUFFER_W-1:0]] <= (BEAT_W + 1)'(beats_used);
+    end
+    if (read_close) begin
+      slot_sent_r[read_slot] <= read_beat_r;
+    end
+  end
+
   // Index reads go ahead of beat reads and are told apart by the tag bit above the ring tags. A
   // request that was not taken is offered again before any other.
   assign select_index = held_r ? held_index_r : index_valid_r;
@@ -219,7 +242,7 @@ module mft_rebuild_replay
   assign o_mem_rd_req = select_index ?
       '{addr: index_addr_r, tag: INDEX_TAG | MEM_TAG_W'(index_slot_r)} :
       '{
-          addr: buffer_base_r + AXI_ADDR_W'({read_slot, read_beat_r, 5'd0}),
+          addr: buffer_base_r + AXI_ADDR_W'({read_slot, read_beat_r[BEAT_W-1:0], 5'd0}),
           tag: MEM_TAG_W'(ring_sent_r)
       };
   assign index_take = select_index && i_mem_rd_req_ready;
@@ -282,22 +305,26 @@ module mft_rebuild_replay
       for (int i = 0; i < BUFFERS; i++) begin
         if (issue_go && issue_slot == BUFFER_W'(i)) begin
           slot_busy_r[i] <= 1'b1;
-        end else if (drain && drain_beat_r == '1 && drain_slot == BUFFER_W'(i)) begin
+        end else if (drain && drain_last && drain_slot == BUFFER_W'(i)) begin
           slot_busy_r[i] <= 1'b0;
         end
         if (i_done_valid && i_done.ctx[BUFFER_W-1:0] == BUFFER_W'(i)) begin
           slot_loaded_r[i] <= 1'b1;
-        end else if (beat_read_take && read_beat_r == '1 && read_slot == BUFFER_W'(i)) begin
+        end else if (read_close && read_slot == BUFFER_W'(i)) begin
           slot_loaded_r[i] <= 1'b0;
         end
       end
     end
   end
 
-  // beat reads in page order, at most RING ahead of the drain
+  // beat reads in page order, at most RING ahead of the drain; a beat request that waits is sent
   assign read_slot = read_page_r[BUFFER_W-1:0];
+  assign beat_held = held_r && !held_index_r;
   assign beat_read_valid = busy_r && (read_page_r != page_count_r) && slot_loaded_r[read_slot]
-      && (ring_count_r != (RING_W + 1)'(RING));
+      && (ring_count_r != (RING_W + 1)'(RING))
+      && (read_beat_r < slot_end_r[read_slot] || beat_held);
+  assign read_close = busy_r && (read_page_r != page_count_r) && slot_loaded_r[read_slot]
+      && read_beat_r >= slot_end_r[read_slot] && !beat_read_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -325,14 +352,16 @@ module mft_rebuild_replay
       if (beat_read_take) begin
         read_beat_r <= read_beat_r + 1'b1;
         ring_sent_r <= ring_sent_r + 1'b1;
-        if (read_beat_r == '1) begin
-          read_page_r <= read_page_r + 1'b1;
-        end
+      end
+      if (read_close) begin
+        read_beat_r <= '0;
+        read_page_r <= read_page_r + 1'b1;
       end
       if (drain) begin
         ring_head_r  <= ring_head_r + 1'b1;
         drain_beat_r <= drain_beat_r + 1'b1;
-        if (drain_beat_r == '1) begin
+        if (drain_last) begin
+          drain_beat_r <= '0;
           drain_page_r <= drain_page_r + 1'b1;
         end
       end
@@ -347,14 +376,19 @@ module mft_rebuild_replay
     end
   end
 
+  // A beat is drained only once the beat after it is requested or its page is closed, so that
+  // the last beat of a page is known when it leaves.
   assign drain_slot = drain_page_r[BUFFER_W-1:0];
+  assign drain_last = (read_page_r != drain_page_r)
+      && (BEAT_W + 1)'(drain_beat_r) + 1'b1 == slot_sent_r[drain_slot];
   assign drain = busy_r && (ring_count_r != '0) && filled_r[ring_head_r]
-      && (32'(beat_count) + 32'(drain_pending_r) < BEAT_FIFO_DEPTH);
+      && (32'(beat_count) + 32'(drain_pending_r) < BEAT_FIFO_DEPTH)
+      && (read_page_r != drain_page_r || read_beat_r > (BEAT_W + 1)'(drain_beat_r) + 1'b1);
 
   always_ff @(posedge i_clk) begin
     drain_info_r <= '{
         header_only: drain_page_r == '0,
-        last_beat: drain_beat_r == '1,
+        last_beat: drain_last,
         beat: drain_beat_r
     };
   end
