@@ -279,7 +279,8 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
        generation, into the journal's anchor
      - The anchor's pulse that a record holds the new generation
    * - Steps 4 and 5
-     - ``mft_rebuild_power``, with the generation start of the journal
+     - ``mft_rebuild_power``, started with the anchor hand-over, and the generation start of the
+       journal once the hand-over has ended
      - Every UPDATE of step 4 answered, every scan write answered, and the sequence restart
    * - Superblock states
      - ``mft_rebuild_states`` counts present planes from the end of replay, side by side with the
@@ -467,12 +468,14 @@ Journal hand-over
 The new generation is one above the newest generation that the anchor record lists, and its
 first page is E. Once step 3 has ended, the anchor's lists go to the journal's anchor on
 ``o_anchor_load_*``, the state entry first, and the new generation follows on ``o_anchor_gen_*``.
-``mft_rebuild_power`` is started when ``i_anchor_gen_done`` pulses, so no journal page of the new
-generation can be written before an anchor record lists it. An ``i_anchor_fail`` pulse instead
-(the generation list is full) gives ``o_fatal``, and the anchor makes the LOG_FATAL entry. When
-``mft_rebuild_power`` raises
-``o_recovered``, the generation start ``o_gen`` (the new generation, first page E, the recovered
-S_low and scan set, hold set) is offered. In the cycle it is taken, ``o_jrestart_valid`` pulses
+``mft_rebuild_power`` is started in the cycle the spare table ends, so its header and page reads
+run while the anchor writes its record. Its superblock records are taken only once the lists have
+gone out, which keeps them behind the chain records. The generation start is offered only after
+``i_anchor_gen_done`` has pulsed, so no journal page of the new generation can be written, and no
+UPDATE sent, before an anchor record lists it. An ``i_anchor_fail`` pulse instead (the generation
+list is full) gives ``o_fatal``, and the anchor makes the LOG_FATAL entry. Once the pulse has come
+and ``mft_rebuild_power`` has raised ``o_recovered``, the generation start ``o_gen`` (the new
+generation, first page E, the recovered S_low and scan set, hold set) is offered. In the cycle it is taken, ``o_jrestart_valid`` pulses
 with J, and the records of steps 4 and 6 are let through from the next cycle on.
 
 ``mft_rebuild_power`` raises ``o_scanned`` when the scan has ended and every scan write has its
