@@ -225,6 +225,8 @@ module mft_rebuild_seq
   seq_t power_slow;
   scan_set_t power_scan_set;
   logic power_done;
+  logic power_ended_r;
+  logic events_open;
   logic power_scanned;
   logic power_error;
   seq_t power_seq_restart;
@@ -278,7 +280,8 @@ module mft_rebuild_seq
 
   assign phase_chain = phase_r == PH_EMIT_META || phase_r == PH_META;
   assign states_end = finish_given_r && !states_busy;
-  assign states_phase = phase_r == PH_POWER || phase_r == PH_STATES;
+  assign states_phase = phase_r == PH_EMIT_JOURNAL || phase_r == PH_ANCHOR_GEN
+      || phase_r == PH_ANCHOR_WAIT || phase_r == PH_POWER || phase_r == PH_STATES;
   assign order_go = states_end;
 
   // phases
@@ -343,7 +346,7 @@ module mft_rebuild_seq
           end
         end
         PH_POWER: begin
-          if (skip_power_r ? states_end : power_done) begin
+          if (skip_power_r ? states_end : power_done || power_ended_r) begin
             phase_r <= PH_STATES;
           end
         end
@@ -375,7 +378,10 @@ module mft_rebuild_seq
   assign load_start = records_start;
   assign load_clear = anchor_start;
   assign pairs_done = records_done;
-  assign power_start = phase_r == PH_ANCHOR_WAIT && i_anchor_gen_done && !skip_power_r;
+  // steps 4 to 6 start with the anchor hand-over, and the journal takes no record of theirs before
+  // the generation start
+  assign power_start = phase_r == PH_SPARES && !spares_started_r && !i_spares_busy &&
+      !i_spares_error && !load_lost && !skip_power_r;
   assign states_finish = phase_r == PH_POWER && !finish_given_r
       && (skip_power_r ? gen_taken_r : power_scanned);
 
@@ -401,6 +407,7 @@ module mft_rebuild_seq
       gen_taken_r <= 1'b0;
       records_open_r <= 1'b0;
       records_done_r <= 1'b0;
+      power_ended_r <= 1'b0;
       load_done_r <= 1'b0;
       finish_given_r <= 1'b0;
       recount_taken_r <= 1'b0;
@@ -410,6 +417,7 @@ module mft_rebuild_seq
       errors_r <= '0;
       gen_taken_r <= 1'b0;
       records_done_r <= 1'b0;
+      power_ended_r <= 1'b0;
       load_done_r <= 1'b0;
       finish_given_r <= 1'b0;
       recount_taken_r <= 1'b0;
@@ -430,6 +438,9 @@ module mft_rebuild_seq
       end
       if (records_done) begin
         records_done_r <= 1'b1;
+      end
+      if (power_done) begin
+        power_ended_r <= 1'b1;
       end
       if (load_done) begin
         load_done_r <= 1'b1;
@@ -469,11 +480,13 @@ module mft_rebuild_seq
       && anchor_load.kind == LOAD_CHAIN;
   assign journal_load_take = phase_r == PH_EMIT_JOURNAL && anchor_load_valid
       && (anchor_load.kind != LOAD_CHAIN || states_event_ready);
-  assign states_event_valid = chain_event || event_valid && !event_remap;
+  assign events_open = phase_r == PH_ANCHOR_GEN || phase_r == PH_ANCHOR_WAIT || phase_r == PH_POWER;
+  assign states_event_valid = chain_event || events_open && event_valid && !event_remap;
   assign states_event = chain_event ? {JREC_ESCAPE, JREC_OPEN, anchor_load.sb, STREAM_META, 44'd0} :
       event_word;
   assign states_event_base = chain_event ? '0 : event_base;
-  assign event_ready = event_remap ? remap_record_ready : states_event_ready && !chain_event;
+  assign event_ready = events_open &&
+      (event_remap ? remap_record_ready : states_event_ready && !chain_event);
 
   // block records go to the remap, and a whole-superblock retirement to the superblock states
   assign event_remap = event_word[59:56] == 4'(JREC_GROWN_BAD)
@@ -863,7 +876,7 @@ module mft_rebuild_seq
       .i_start           (anchor_start),
       .o_busy            (remap_busy),
       .o_error           (remap_error),
-      .i_record_valid    (event_valid && event_remap),
+      .i_record_valid    (events_open && event_valid && event_remap),
       .o_record_ready    (remap_record_ready),
       .i_record          (event_word),
       .o_mem_wr_req_valid(wr_valid[WR_REMAP]),
