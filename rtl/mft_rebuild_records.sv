@@ -292,7 +292,6 @@ module mft_rebuild_records
   assign beat_take = read_active && !hold_valid_r && !hold_pending_r &&
       beat_taken_r != beat_sent_r && arrived_r[beat_taken_r[REORDER_W-1:0]];
   assign beat_keep = beat_taken_r < beat_end_r;
-  assign beats_used = ((17'(hold_data_r[79:64]) + 17'd3) >> 2) + 17'(RECORD_BEAT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -326,20 +325,6 @@ module mft_rebuild_records
       if (page_end) begin
         beat_sent_r  <= '0;
         beat_taken_r <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_end_r <= (BEAT_W + 1)'(PAGE_BEATS);
-    end else if (page_end || state_r == RS_IDLE) begin
-      beat_end_r <= (BEAT_W + 1)'(PAGE_BEATS);
-    end else if (lane_go && hold_beat_r == BEAT_W'(1)) begin
-      if (!page_ok_r) begin
-        beat_end_r <= (BEAT_W + 1)'(RECORD_BEAT);
-      end else if (beats_used < 17'(PAGE_BEATS)) begin
-        beat_end_r <= (BEAT_W + 1)'(beats_used);
       end
     end
   end
@@ -412,6 +397,23 @@ module mft_rebuild_records
   logic [63:0] record;
   logic record_valid;
   logic pair_push;
+
+  // page length from the record count of beat 1
+  assign beats_used = ((17'(hold_data_r[79:64]) + 17'd3) >> 2) + 17'(RECORD_BEAT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_end_r <= (BEAT_W + 1)'(PAGE_BEATS);
+    end else if (page_end || state_r == RS_IDLE) begin
+      beat_end_r <= (BEAT_W + 1)'(PAGE_BEATS);
+    end else if (lane_go && hold_beat_r == BEAT_W'(1)) begin
+      if (!page_ok_r) begin
+        beat_end_r <= (BEAT_W + 1)'(RECORD_BEAT);
+      end else if (beats_used < 17'(PAGE_BEATS)) begin
+        beat_end_r <= (BEAT_W + 1)'(beats_used);
+      end
+    end
+  end
 
   assign record = hold_data_r[64*lane_r+:64];
   assign record_valid = hold_valid_r && hold_beat_r >= BEAT_W'(RECORD_BEAT) && page_ok_r &&
