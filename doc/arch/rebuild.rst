@@ -279,10 +279,12 @@ Rebuild follows the seven steps given under Units of later releases (``mft_rebui
        generation, into the journal's anchor
      - The anchor's pulse that a record holds the new generation
    * - Steps 4 and 5
-     - ``mft_rebuild_power``, with the generation start of the journal
+     - ``mft_rebuild_power``, started with the anchor hand-over, and the generation start of the
+       journal once the hand-over has ended
      - Every UPDATE of step 4 answered, every scan write answered, and the sequence restart
    * - Superblock states
-     - ``mft_rebuild_states`` restores, while ``mft_rebuild_power`` waits before step 6
+     - ``mft_rebuild_states`` counts present planes from the end of replay, side by side with the
+       scan, and restores once the scan has ended, while ``mft_rebuild_power`` waits before step 6
      - The last restore taken
    * - Step 6
      - ``mft_rebuild_power``
@@ -360,10 +362,10 @@ their ready. They are routed by range:
      - ``mft_rebuild_power``
    * - Read tags ``0x00`` to ``0x3F``
      -
-     - ``mft_rebuild_power``, then ``mft_rebuild_states``
+     - ``mft_rebuild_power``
    * - Read tags ``0x40`` to ``0x7F``
      - Chain read, then record pass
-     -
+     - ``mft_rebuild_states``
    * - Read tags ``0x80`` to ``0x9F`` and ``0xC0``
      - Anchor search
      -
@@ -466,12 +468,14 @@ Journal hand-over
 The new generation is one above the newest generation that the anchor record lists, and its
 first page is E. Once step 3 has ended, the anchor's lists go to the journal's anchor on
 ``o_anchor_load_*``, the state entry first, and the new generation follows on ``o_anchor_gen_*``.
-``mft_rebuild_power`` is started when ``i_anchor_gen_done`` pulses, so no journal page of the new
-generation can be written before an anchor record lists it. An ``i_anchor_fail`` pulse instead
-(the generation list is full) gives ``o_fatal``, and the anchor makes the LOG_FATAL entry. When
-``mft_rebuild_power`` raises
-``o_recovered``, the generation start ``o_gen`` (the new generation, first page E, the recovered
-S_low and scan set, hold set) is offered. In the cycle it is taken, ``o_jrestart_valid`` pulses
+``mft_rebuild_power`` is started in the cycle the spare table ends, so its header and page reads
+run while the anchor writes its record. Its superblock records are taken only once the lists have
+gone out, which keeps them behind the chain records. The generation start is offered only after
+``i_anchor_gen_done`` has pulsed, so no journal page of the new generation can be written, and no
+UPDATE sent, before an anchor record lists it. An ``i_anchor_fail`` pulse instead (the generation
+list is full) gives ``o_fatal``, and the anchor makes the LOG_FATAL entry. Once the pulse has come
+and ``mft_rebuild_power`` has raised ``o_recovered``, the generation start ``o_gen`` (the new
+generation, first page E, the recovered S_low and scan set, hold set) is offered. In the cycle it is taken, ``o_jrestart_valid`` pulses
 with J, and the records of steps 4 and 6 are let through from the next cycle on.
 
 ``mft_rebuild_power`` raises ``o_scanned`` when the scan has ended and every scan write has its
@@ -549,6 +553,11 @@ to the first missing number in the journal page index.
      - out
      - 1, ``seq_t``, ``scan_set_t``
      - Level, S_low and scan set of the last page header are known (held until the next start)
+   * - ``o_replayed``
+     - out
+     - 1
+     - Level, replay has ended, so every superblock record has left and DRAM holds every remap
+       entry of replay (low again once the done pulse has passed)
    * - ``i_records_open``
      - in
      - 1
@@ -620,8 +629,12 @@ takes once the page before it in that buffer has been read out. A page is starte
 its index beat, whose answer sends a READ job (class metadata, ``ctx`` the buffer) into the
 buffer. The beats of the pages whose READ has completed are read in page and beat order with up
 to 32 reads outstanding, land in a 32-beat reorder RAM addressed by the read tag, and leave it in
-order through a four-entry FIFO. Index reads go before beat reads, and a read that is not taken
-is offered again before any other.
+order through a four-entry FIFO. The header page is read to beat 1. Any other page is read on
+until its beat 1 has been parsed, and then only up to beat 1 + ceil(n / 4) for its record count
+n. Beats already requested beyond that are drained and passed over. A beat leaves the RAM only
+once the next beat of its page has been requested or its page has no more beats to request, so
+the last beat of each page is known. Index reads go before beat reads, and a read that is not
+taken is offered again before any other.
 
 Every UPDATE of steps 4 and 6 waits for ``i_records_open``, because the journal must take the new
 generation (Rebuild generations in the journal's section) before it takes any record. The
@@ -718,10 +731,19 @@ Other records change nothing. The close record holds no stamp, so the page's seq
 in for it, which is at or below the real stamp and makes the superblock look older to the
 cost-benefit policy.
 
-After ``i_finish`` the unit visits superblocks 1 to ``GEO_SUPERBLOCKS`` - 1 in order. For each it
-reads the 32 remap beats of the superblock with up to 32 outstanding, counts the present planes
-of the channels and dies in use as the beats arrive, and sends one restore to the block manager
-with the capacity (present planes x (``GEO_PAGES`` - 3) x 4) and the state below.
+The present planes are counted once the remap is final, which is when ``i_count`` (the
+``o_replayed`` level of ``mft_rebuild_power``) or ``i_finish`` is first seen, so the count runs
+side by side with the scan. For superblocks 1 to ``GEO_SUPERBLOCKS`` - 1 in order, the unit reads
+the remap beats of the channels in use (beat ``2 channel + half``, with half 1 only when more than
+four dies are in use), one a cycle. Two superblocks can be read at a time, each in a slot of its
+own named by bit 5 of the read tag, and the beats of a superblock may arrive in any order. The
+present planes of the dies in use are counted as the beats arrive, and the count of each
+superblock is written into a 1,024-entry RAM when its last beat has arrived.
+
+After ``i_finish``, and once every count is written, the unit visits superblocks 1 to
+``GEO_SUPERBLOCKS`` - 1 in order, reads the entry and the count of each in one cycle, forms the
+restore in the next, and offers it to the block manager in the cycle after, with the capacity
+(present planes x (``GEO_PAGES`` - 3) x 4) and the state below.
 
 .. list-table::
    :header-rows: 1
