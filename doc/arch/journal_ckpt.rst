@@ -15,6 +15,15 @@ copy has ended. The copy records the open
 page as J and works through one of three kinds, in round order: a table segment, the
 superblock-table snapshot, the block-remap snapshot.
 
+While ``i_pressure`` is high, a copy starts as soon as the previous one has ended, without the
+page interval. ``mft_journal_anchor`` raises it while the chain still holds a superblock loaded by
+a rebuild, or while the chain holds more than 32 superblocks. Entries loaded by a rebuild can be
+truncated only after a whole round that started after the rebuild, and a power cut before that
+adds one more superblock to the chain, so pacing by journal pages alone lets the chain grow by a
+superblock a cut when little host traffic comes between cuts. The second condition keeps the
+chain well below its 64 places when truncation lags for any other reason. ``CKPT_INTERVAL`` = 0
+still stops every copy.
+
 A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, with the page's
 place in the segment as cookie. The next walk goes only once the previous one has answered,
 because the translation engine runs one walk at a time and holds a second one at the head of its
@@ -53,6 +62,9 @@ cycles after taking it and keeps its page open until the pair is complete.
    * - ``i_run``
      - in
      - Copies may start
+   * - ``i_pressure``
+     - in
+     - Copies start without the page interval
    * - ``i_open_page``
      - in
      - The journal core's open page number (``page_open``)
@@ -136,6 +148,14 @@ entry is truncated when the chain holds at least two, the fill point has moved p
 stamp is at most the oldest live J. Entries loaded by rebuild take the first page of the new
 generation as stamp.
 
+The checkpoint pressure (``o_pressure``) is registered from a count of the chain entries loaded by
+rebuild. The load sets the count, FORMAT clears it, and each truncation lowers it by one while it
+is not zero, because the loaded entries are the oldest of the chain. The output is high while the
+count is not zero or the chain holds more than 32 superblocks. An open that finds all 64 places
+taken waits in the queue, and placement programs nothing into that superblock until a record
+names it, so the chain never holds a 65th superblock. The pressure has by then kept copies running
+back to back since the 33rd, and the next completed round lets truncation make room.
+
 ``mft_journal_anchor_trunc`` erases one truncated superblock at a time. It reads the remap beats
 of the superblock, one per channel in use (two with more than four dies), with the beat position
 in the tag, since reads return in any order. A walk over each beat sends one erase job per present
@@ -179,6 +199,9 @@ The next superblock is taken only once the queue is empty.
      - in, out
      - Metadata superblocks opened by placement, valid only, and their names once a record lists
        them, valid only and in open order
+   * - ``o_pressure``
+     - out
+     - Checkpoint pressure for ``mft_journal_ckpt``
    * - ``i_oldest_live``, ``i_open_page``
      - in
      - Oldest live J and the open page number. From a rebuild's state entry until the restart of
