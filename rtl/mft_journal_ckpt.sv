@@ -12,6 +12,7 @@ module mft_journal_ckpt
     input  logic   i_restart_valid,
     input  jpage_t i_restart_oldest,
     input  logic   i_run,
+    input  logic   i_pressure,
     input  jpage_t i_open_page,
     input  jpage_t i_durable_pages,
     output jpage_t o_oldest_live,
@@ -122,7 +123,7 @@ module mft_journal_ckpt
   logic round_durable;
 
   assign start = state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 &&
-      sealed_since_r >= jpage_t'(i_cfg.ckpt_interval);
+      (i_pressure || sealed_since_r >= jpage_t'(i_cfg.ckpt_interval));
   assign last_segment = SEGMENTS_W'(round_segment_r) + 1'b1 == segments_r;
   assign record_taken = o_rec_valid && i_rec_ready;
 
@@ -513,6 +514,10 @@ module mft_journal_ckpt
   assign unused_inputs = ^{i_cfg, i_xrsp, i_slot_done, i_mem_wr_rsp, beat_room};
 
   // checks
+  a_pressure_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 && i_pressure && !i_restart_valid
+      |=> state_r != CK_IDLE);
   a_restart_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_valid |-> state_r == CK_IDLE);
   a_walk_answer :
