@@ -588,7 +588,9 @@ Verification
        tags, handles and ``last``, snapshot beats against the table as read, no snapshot program
        before its writes have completed, failed snapshot writes, records only after every page,
        the location, J against the interval, the oldest live J, a reset in a copy, a namespace
-       with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order
+       with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order.
+       Under checkpoint pressure, two whole rounds while no page is sealed, and no copy with
+       ``CKPT_INTERVAL`` 0.
    * - ``journal_anchor``
      - Every anchor page decoded with an independent CRC-32C: magic, numbering, generation list
        against the history, chain against the opens and truncations, block and wordline order and
@@ -603,7 +605,8 @@ Verification
        limit and at 64 chain places until truncation makes room, a generation that replaces the
        newest, a 65th live generation refused, failed anchor erases and programs (the record
        again on the other block with the same number, no confirmation of a failed record) and
-       both blocks failed (failure pulse and LOG_FATAL)
+       both blocks failed (failure pulse and LOG_FATAL). The checkpoint pressure is checked at
+       every record against the loaded superblocks that the record lists and its chain length.
    * - ``place_anchor``
      - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
        OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is
@@ -646,6 +649,9 @@ Limits
 
 The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
 pages are kept for up to two rounds where one would do.
+After a rebuild whose record lists a chain, the first round runs without the page interval. At
+full geometry that is every table page walked and programmed back to back, which takes walks and
+program time from host traffic until the round ends.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back
 whole) leave whichever was written last in the index. The slot list takes one beat per trusted
