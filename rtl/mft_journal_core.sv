@@ -221,6 +221,7 @@ module mft_journal_core
   wait_state_e force_state_r;
   wait_state_e hold_state_r;
   jpage_t next_page;
+  jpage_t next_page_plus;
   logic page_is_open;
   logic take_pair_second;
   logic take_barrier;
@@ -422,6 +423,7 @@ module mft_journal_core
       .i_start_valid   (start),
       .i_start_page    (i_gen.page),
       .o_next_page     (next_page),
+      .o_next_page_plus(next_page_plus),
       .o_open          (page_is_open),
       .o_flag_next     (),
       .o_mark_barrier  (mark_barrier),
@@ -586,6 +588,7 @@ module mft_journal_core
       .i_slow              (slow_r),
       .i_open              (page_is_open),
       .i_next_page         (next_page),
+      .i_next_page_plus    (next_page_plus),
       .i_durable_pages     (durable_pages),
       .o_scan              (live_scan),
       .o_want_valid        (name_want_valid),
@@ -632,22 +635,42 @@ module mft_journal_core
 
   // pages waited for
   // Every target is at most one page past the next page, and the largest one decides what the
-  // assign stage seals.
+  // assign stage seals. Every pair is compared at once to keep a single subtract between the next
+  // page number and the register. The winner is the first candidate that no earlier one reaches
+  // and no later one passes.
+  localparam int unsigned WANTS = 4;
+
   jpage_t want_nxt;
   jpage_t idle_target;
+  jpage_t want_page[WANTS];
+  logic [WANTS-1:0] want_valid;
+  logic [WANTS-1:0] want_ahead[WANTS];
+  logic [WANTS-1:0] want_win;
 
-  assign idle_target = page_is_open || !released_r ? next_page : next_page + 1'b1;
+  assign idle_target = page_is_open || !released_r ? next_page : next_page_plus;
 
   always_comb begin
-    want_nxt = seal_want_r;
-    if (idle_want && !page_reached(want_nxt, idle_target)) begin
-      want_nxt = idle_target;
+    want_page[0] = seal_want_r;
+    want_page[1] = idle_target;
+    want_page[2] = mark_target;
+    want_page[3] = name_want;
+    want_valid   = {name_want_valid, mark_barrier || mark_force || mark_hold, idle_want, 1'b1};
+
+    for (int i = 0; i < WANTS; i++) begin
+      for (int j = 0; j < WANTS; j++) begin
+        want_ahead[i][j] = 1'b1;
+        if (j < i) begin
+          want_ahead[i][j] = !want_valid[j] || !page_reached(want_page[j], want_page[i]);
+        end else if (j > i) begin
+          want_ahead[i][j] = !want_valid[j] || page_reached(want_page[i], want_page[j]);
+        end
+      end
+      want_win[i] = want_valid[i] && &want_ahead[i];
     end
-    if ((mark_barrier || mark_force || mark_hold) && !page_reached(want_nxt, mark_target)) begin
-      want_nxt = mark_target;
-    end
-    if (name_want_valid && !page_reached(want_nxt, name_want)) begin
-      want_nxt = name_want;
+
+    want_nxt = '0;
+    for (int i = 0; i < WANTS; i++) begin
+      want_nxt = want_nxt | (want_win[i] ? want_page[i] : '0);
     end
   end
 
@@ -750,6 +773,14 @@ module mft_journal_core
   a_stage_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stage_wr_valid |-> !stage_wr.tag[MEM_TAG_W-1]);
+  a_want_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(want_win));
+  for (genvar i = 0; i < WANTS; i++) begin : g_want_check
+    a_want_largest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) want_valid[i] |-> page_reached(
+        want_nxt, want_page[i]
+    ));
+  end
   a_start_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !take_any);
 

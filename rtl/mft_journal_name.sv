@@ -32,6 +32,7 @@ module mft_journal_name
     input seq_t   i_slow,
     input logic   i_open,
     input jpage_t i_next_page,
+    input jpage_t i_next_page_plus,
     input jpage_t i_durable_pages,
 
     // scan set and the page count a naming waits for
@@ -235,7 +236,7 @@ module mft_journal_name
         N_PLACE:  if (place_free) state_r <= N_TARGET;
         N_TARGET: begin
           state_r  <= N_WAIT;
-          target_r <= i_open ? i_next_page : i_next_page + 1'b1;
+          target_r <= i_open ? i_next_page : i_next_page_plus;
         end
         N_WAIT:   if (page_reached(i_durable_pages, target_r) && !anchor_valid) state_r <= N_ANSWER;
         N_ANSWER: if (i_named_ready) state_r <= N_IDLE;
@@ -248,7 +249,7 @@ module mft_journal_name
   // place was taken, or the next page when none was open.
   assign o_want_valid = state_r == N_TARGET || (state_r == N_IDLE && req_valid &&
       list_valid_r[list_head_r] && !list_host_r[list_head_r]);
-  assign o_want_page = state_r == N_TARGET ? (i_open ? i_next_page : i_next_page + 1'b1) :
+  assign o_want_page = state_r == N_TARGET ? (i_open ? i_next_page : i_next_page_plus) :
       list_target_r[list_head_r];
 
   // A metadata superblock's name goes out as soon as its anchor is programmed, ahead of any host

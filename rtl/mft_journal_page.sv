@@ -20,6 +20,7 @@ module mft_journal_page
 
     // page state
     output jpage_t o_next_page,
+    output jpage_t o_next_page_plus,
     output logic   o_open,
     output jpage_t o_flag_next,
 
@@ -154,6 +155,7 @@ module mft_journal_page
   end
 
   assign o_next_page = next_page_r;
+  assign o_next_page_plus = next_page_plus_r;
   assign o_open = open_r;
   assign o_flag_next = flag_next_r;
 
