@@ -836,10 +836,9 @@ checkpoints.
 
 A copy starts as soon as the previous one has completed, without waiting for the interval, while
 the chain still holds a superblock that the anchor record of the last rebuild listed, or while
-the chain holds more than 32 superblocks. In that time the journal page holding the last done
-and location records of a round is sealed as soon as the round ends. Those superblocks can be
-truncated only after a round that started after the rebuild, and without this a power cut every
-few journal pages would add a superblock to the chain each time.
+the chain holds more than 32 superblocks. Those superblocks can be truncated only after a round
+that started after the rebuild, and without this a power cut every few journal pages would add a
+superblock to the chain each time.
 
 A round copies segments 0 to n - 1 in order, then writes the superblock-table snapshot (segment
 ``0xFFFF``), then the block-remap snapshot (segment ``0xFFFE``), and the next round starts again at

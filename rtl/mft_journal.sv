@@ -151,8 +151,6 @@ module mft_journal
   jpage_t oldest_live;
   jpage_t anchor_oldest;
   logic ckpt_pressure;
-  logic ckpt_seal_valid;
-  jpage_t ckpt_seal_page;
   logic restart_wait_r;
   logic [JGEN_W-1:0] generation;
   logic sub_wr_valid;
@@ -235,8 +233,6 @@ module mft_journal
       .o_anchor_done       (anchor_done),
       .i_anchor_named_valid(anchor_named_valid),
       .i_anchor_named      (anchor_named),
-      .i_ckpt_seal_valid   (ckpt_seal_valid),
-      .i_ckpt_seal_page    (ckpt_seal_page),
       .o_meta_open_valid   (meta_open_valid),
       .o_meta_open_sb      (meta_open_sb),
       .o_page_durable_valid(page_durable_valid),
@@ -275,8 +271,6 @@ module mft_journal
       .i_durable_pages   (durable_pages),
       .o_oldest_live     (oldest_live),
       .o_busy            (),
-      .o_seal_valid      (ckpt_seal_valid),
-      .o_seal_page       (ckpt_seal_page),
       .o_rec_valid       (ckpt_rec_valid),
       .i_rec_ready       (ckpt_rec_ready),
       .o_rec             (ckpt_rec),

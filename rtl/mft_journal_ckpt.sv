@@ -17,8 +17,6 @@ module mft_journal_ckpt
     input  jpage_t i_durable_pages,
     output jpage_t o_oldest_live,
     output logic   o_busy,
-    output logic   o_seal_valid,
-    output jpage_t o_seal_page,
 
     // completion records
     output logic       o_rec_valid,
@@ -121,7 +119,6 @@ module mft_journal_ckpt
   logic durable_wait_r;
   jpage_t durable_j_r;
   jpage_t durable_page_r;
-  jpage_t durable_want_r;
   jpage_t durable_margin;
   logic round_durable;
 
@@ -272,14 +269,8 @@ module mft_journal_ckpt
     end
     if (settle_r[2]) begin
       durable_page_r <= i_open_page;
-      durable_want_r <= i_open_page + 1'b1;
     end
   end
-
-  // Under pressure the page holding the last pair is sealed at once. A quiet host seals no page,
-  // and truncation would then wait past the next power cut.
-  assign o_seal_valid = durable_wait_r && i_pressure;
-  assign o_seal_page = durable_want_r;
 
   assign o_oldest_live = oldest_live_r;
   assign o_busy = state_r != CK_IDLE;

@@ -79,8 +79,6 @@ module mft_journal_core
     input  sb_t                       i_anchor_named,
     output logic                      o_meta_open_valid,
     output sb_t                       o_meta_open_sb,
-    input  logic                      i_ckpt_seal_valid,
-    input  jpage_t                    i_ckpt_seal_page,
     output logic                      o_page_durable_valid,
     output jmeta_done_t               o_page_durable,
     output logic                      o_meta_tap_valid,
@@ -640,7 +638,7 @@ module mft_journal_core
   // assign stage seals. Every pair is compared at once to keep a single subtract between the next
   // page number and the register. The winner is the first candidate that no earlier one reaches
   // and no later one passes.
-  localparam int unsigned WANTS = 5;
+  localparam int unsigned WANTS = 4;
 
   jpage_t want_nxt;
   jpage_t idle_target;
@@ -656,10 +654,7 @@ module mft_journal_core
     want_page[1] = idle_target;
     want_page[2] = mark_target;
     want_page[3] = name_want;
-    want_page[4] = i_ckpt_seal_page;
-    want_valid = {
-      i_ckpt_seal_valid, name_want_valid, mark_barrier || mark_force || mark_hold, idle_want, 1'b1
-    };
+    want_valid   = {name_want_valid, mark_barrier || mark_force || mark_hold, idle_want, 1'b1};
 
     for (int i = 0; i < WANTS; i++) begin
       for (int j = 0; j < WANTS; j++) begin

@@ -140,7 +140,6 @@ A page is sealed on demand when one of these waits for it and it holds a record:
 
 * A journal barrier or a hold release, for the page holding the last record taken before it.
 * A forced-page request, for the last page holding a deallocate or POISON record.
-* A checkpoint seal request (``ckpt_seal_*``), for the page count it gives.
 * A naming request, for the page holding its open record and the page that first lists its
   superblock in the scan set. When no page is open at that point, an empty page (header only,
   count 0) is opened and sealed at once.
@@ -279,10 +278,6 @@ reach it through these core ports:
      - Snapshot beats (tag ``0x80``) and anchor page beats (tag ``0x81``), merged in
        ``mft_journal`` with the snapshot first, then with the staging writes onto ``MC_JOURNAL``
        by round robin. Staging tags never set bit 7, and the responses are routed by the tag.
-   * - ``ckpt_seal_*``
-     - in
-     - Page count to make durable, valid only, at most one page past the next page. The page
-       below it is sealed on demand.
    * - ``anchor_named_*``, ``meta_open_*``
      - in, out
      - Metadata superblocks named by a programmed anchor, in open order, and the open records of
@@ -389,10 +384,9 @@ Verification
 
 The unit test ``journal`` runs ``mft_journal_core`` and plays the checkpoint and anchor
 sub-modules at its ports. It drives random translation results, superblock events, block manager
-events, checkpoint pairs, barriers, forced pages, checkpoint seal requests and naming requests
-with random back-pressure, answers staging writes and metadata slots from models of DRAM and
-placement, and resets the unit in mid-traffic. An independent model in the testbench checks every record of every staged
+events, checkpoint pairs, barriers, forced pages and naming requests with random back-pressure,
+answers staging writes and metadata slots from models of DRAM and placement, and resets the
+unit in mid-traffic. An independent model in the testbench checks every record of every staged
 page in order, every header, that a naming answer comes only after a durable page holding its
 open record and listing its superblock, that barriers and forced pages are answered only when
-their pages are durable and in order, that a checkpoint seal request of the open page is met
-within 100,000 cycles, and that one metadata group at a time is in flight.
+their pages are durable and in order, and that one metadata group at a time is in flight.

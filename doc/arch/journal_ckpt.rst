@@ -47,10 +47,7 @@ journal core. When the pair of the block-remap snapshot is taken, the round ends
 J becomes the J of the round's first copy only once the journal page holding that pair is durable,
 because a power loss before then leaves the newest durable records naming the previous round.
 That page is the one open three cycles after the take, because the core places the pair two
-cycles after taking it and keeps its page open until the pair is complete. Under pressure the
-unit asks the core to seal that page (``o_seal_*``, the page count one past it) until it is
-durable. Otherwise the page waits for a barrier or a full page, and after a rebuild a quiet host
-can leave it open until the next power cut, so that the round frees nothing.
+cycles after taking it and keeps its page open until the pair is complete.
 
 .. list-table:: Ports of ``mft_journal_ckpt``
    :header-rows: 1
@@ -77,9 +74,6 @@ can leave it open until the next power cut, so that the round frees nothing.
    * - ``o_oldest_live``, ``o_busy``
      - out
      - Oldest live J, and a copy in progress
-   * - ``o_seal_valid``, ``o_seal_page``
-     - out
-     - Seal request for the page holding the round's last pair, under pressure only
    * - ``o_rec_*``
      - out
      - Done and location pair (``jckpt_rec_t``), valid/ready
@@ -595,8 +589,8 @@ Verification
        before its writes have completed, failed snapshot writes, records only after every page,
        the location, J against the interval, the oldest live J, a reset in a copy, a namespace
        with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order.
-       Under checkpoint pressure, two whole rounds while no page is sealed, the seal request for
-       the last pair's page and no copy with ``CKPT_INTERVAL`` 0.
+       Under checkpoint pressure, two whole rounds while no page is sealed, and no copy with
+       ``CKPT_INTERVAL`` 0.
    * - ``journal_anchor``
      - Every anchor page decoded with an independent CRC-32C: magic, numbering, generation list
        against the history, chain against the opens and truncations, block and wordline order and

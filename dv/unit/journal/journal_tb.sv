@@ -127,14 +127,6 @@ module journal_tb;
   logic log_ready;
   log_entry_t log_entry;
 
-  // checkpoint seal requests: the open page must become durable without any other waiter
-  logic ckpt_seal_valid;
-  jpage_t ckpt_seal_page;
-  jpage_t page_open_out;
-  jpage_t durable_out;
-  longint ckpt_seal_since;
-  int ckpt_seals_done;
-
   mft_journal_core u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -195,15 +187,13 @@ module journal_tb;
       .i_anchor_named      (anchor_name_sb),
       .o_meta_open_valid   (meta_open_valid),
       .o_meta_open_sb      (meta_open_sb),
-      .i_ckpt_seal_valid   (ckpt_seal_valid),
-      .i_ckpt_seal_page    (ckpt_seal_page),
       .o_page_durable_valid(),
       .o_page_durable      (),
       .o_meta_tap_valid    (),
       .o_meta_tap          (),
       .o_page_sealed       (),
-      .o_page_open         (page_open_out),
-      .o_durable_pages     (durable_out),
+      .o_page_open         (),
+      .o_durable_pages     (),
       .o_generation        (),
       .i_sub_wr_valid      (ckpt_wr_offered),
       .o_sub_wr_ready      (sub_wr_ready),
@@ -1034,25 +1024,6 @@ module journal_tb;
       fail("output valid during reset");
   end
 
-  always @(posedge clk) begin
-    if (!rst_n || gen_valid) begin
-      ckpt_seal_valid <= 1'b0;
-    end else if (ckpt_seal_valid) begin
-      if (mft_journal_pkg::page_reached(durable_out, ckpt_seal_page)) begin
-        ckpt_seal_valid <= 1'b0;
-        ckpt_seals_done++;
-      end else if (cycle - ckpt_seal_since > 100000) begin
-        fail($sformatf("page count %0d asked for by a checkpoint seal not durable in 100,000 cycles",
-                       ckpt_seal_page));
-        ckpt_seal_valid <= 1'b0;
-      end
-    end else if (traffic_on && $urandom % 5000 == 0) begin
-      ckpt_seal_valid <= 1'b1;
-      ckpt_seal_page <= page_open_out + 1'b1;
-      ckpt_seal_since = cycle;
-    end
-  end
-
   task automatic reset_dut(input int cycles);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -1116,7 +1087,6 @@ module journal_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
-    ckpt_seals_done = 0;
     cycle = 0;
     traffic_on = 0;
     group_capacity = 12;
@@ -1219,7 +1189,7 @@ module journal_tb;
     if (log_errors_seen == 0 || log_errors_seen > log_errors_expected)
       fail($sformatf(
            "%0d error log entries for %0d error responses", log_errors_seen, log_errors_expected));
-    if (barriers_done == 0 || forces_done == 0 || names_done == 0 || ckpt_seals_done == 0)
+    if (barriers_done == 0 || forces_done == 0 || names_done == 0)
       fail("a waiter kind was never answered");
     if (ckpt_pairs == 0 || ckpt_slots_done == 0 || anchors_done == 0 || ckpt_writes_taken == 0)
       fail("a checkpoint or anchor path was never used");
@@ -1229,8 +1199,8 @@ module journal_tb;
            ckpt_writes_seen,
            ckpt_writes_taken
            ));
-    $display("journal_tb: %0d pages, %0d barriers, %0d forced, %0d names, %0d checkpoint seals",
-             pages_checked, barriers_done, forces_done, names_done, ckpt_seals_done);
+    $display("journal_tb: %0d pages, %0d barriers, %0d forced, %0d names", pages_checked,
+             barriers_done, forces_done, names_done);
     if (errors == 0) $display("journal_tb: PASS");
     else $fatal(1, "journal_tb: FAIL with %0d errors", errors);
     $finish;

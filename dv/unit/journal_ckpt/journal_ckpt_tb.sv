@@ -24,8 +24,6 @@ module journal_ckpt_tb;
   jpage_t durable_pages;
   jpage_t oldest_live;
   logic busy;
-  logic seal_valid;
-  jpage_t seal_page;
   logic rec_valid;
   logic rec_ready;
   jckpt_rec_t rec;
@@ -62,8 +60,6 @@ module journal_ckpt_tb;
       .i_durable_pages   (durable_pages),
       .o_oldest_live     (oldest_live),
       .o_busy            (busy),
-      .o_seal_valid      (seal_valid),
-      .o_seal_page       (seal_page),
       .o_rec_valid       (rec_valid),
       .i_rec_ready       (rec_ready),
       .o_rec             (rec),
@@ -134,8 +130,6 @@ module journal_ckpt_tb;
   bit oldest_waiting;
   longint waiting_j;
   longint waiting_page;
-  longint replaced_page;
-  int seal_cycles;
   int durable_cycles;
 
   // copy in progress
@@ -510,7 +504,6 @@ module journal_ckpt_tb;
             round_first = 1'b1;
             oldest_waiting = 1'b1;
             waiting_j = round_first_j;
-            replaced_page = oldest_waiting ? waiting_page : -1;
             waiting_page = longint'(open_page);
             durable_cycles = 0;
           end
@@ -539,19 +532,6 @@ module journal_ckpt_tb;
                ));
           model_oldest   = waiting_j;
           oldest_waiting = 1'b0;
-        end
-      end
-      // the page of the round's last pair is asked for only under pressure, and a round end that
-      // replaces a wait takes a few cycles to show its page
-      if (seal_valid) begin
-        seal_cycles++;
-        if (!pressure) fail("seal request without pressure");
-        if (!oldest_waiting) begin
-          fail("seal request with no round waiting");
-        end else if (longint'(seal_page) != waiting_page + 1 &&
-                     longint'(seal_page) != replaced_page + 1) begin
-          fail($sformatf("seal request for page count %0d, expected %0d", seal_page,
-                         waiting_page + 1));
         end
       end
       if (longint'(oldest_live) != model_oldest && !(oldest_waiting && durable_cycles > 0 &&
@@ -596,8 +576,6 @@ module journal_ckpt_tb;
     pressure = 1'b0;
     pressure_seen = 1'b0;
     pressured_copies = 0;
-    seal_cycles = 0;
-    replaced_page = -1;
     restart_valid = 1'b0;
     restart_oldest = '0;
     open_page = '0;
@@ -689,7 +667,6 @@ module journal_ckpt_tb;
 
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached, the rounds did not finish");
     if (failed_snapshots == 0) fail("no snapshot write failure was injected");
-    if (seal_cycles == 0) fail("no seal request under pressure");
     $display(
         "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d, copies under pressure %0d",
         records_seen, rounds_seen, table_copies, sbt_copies, remap_copies, failed_snapshots,
