@@ -836,7 +836,9 @@ checkpoints.
 
 A copy starts as soon as the previous one has completed, without waiting for the interval, while
 the chain still holds a superblock that the anchor record of the last rebuild listed, or while
-the chain holds more than 32 superblocks. Those superblocks can be truncated only after a round
+the chain holds more than 32 superblocks. This holds for one round after REBUILD or FORMAT and for
+one round after each round whose last done and location records have become durable, and copies
+in between wait for the interval. Those superblocks can be truncated only after a round
 that started after the rebuild, and without this a power cut every few journal pages would add a
 superblock to the chain each time.
 

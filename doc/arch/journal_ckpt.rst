@@ -16,8 +16,11 @@ page as J and works through one of three kinds, in round order: a table segment,
 superblock-table snapshot, the block-remap snapshot.
 
 While ``i_pressure`` is high, a copy starts as soon as the previous one has ended, without the
-page interval. ``mft_journal_anchor`` raises it while the chain still holds a superblock loaded by
-a rebuild, or while the chain holds more than 32 superblocks. Entries loaded by a rebuild can be
+page interval, for one round after each restart and after each round whose last pair has become
+durable. Later copies wait for the interval again until that pair is durable, because further
+rounds would only fill metadata superblocks that truncation cannot free before it.
+``mft_journal_anchor`` raises the pressure while the chain still holds a superblock loaded by a
+rebuild, or while the chain holds more than 32 superblocks. Entries loaded by a rebuild can be
 truncated only after a whole round that started after the rebuild, and a power cut before that
 adds one more superblock to the chain, so pacing by journal pages alone lets the chain grow by a
 superblock a cut when little host traffic comes between cuts. The second condition keeps the
@@ -589,8 +592,8 @@ Verification
        before its writes have completed, failed snapshot writes, records only after every page,
        the location, J against the interval, the oldest live J, a reset in a copy, a namespace
        with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order.
-       Under checkpoint pressure, two whole rounds while no page is sealed, and no copy with
-       ``CKPT_INTERVAL`` 0.
+       Under checkpoint pressure, a whole round while no page is sealed, no further copy until
+       its last pair is durable, another round after that, and no copy with ``CKPT_INTERVAL`` 0.
    * - ``journal_anchor``
      - Every anchor page decoded with an independent CRC-32C: magic, numbering, generation list
        against the history, chain against the opens and truncations, block and wordline order and
