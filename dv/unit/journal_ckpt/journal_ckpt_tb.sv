@@ -624,24 +624,32 @@ module journal_ckpt_tb;
     durable_hold = 1'b0;
     while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
 
-    // pressure: whole rounds while no page is sealed, so no copy can wait for the interval
+    // pressure: a whole round while no page is sealed, so no copy can wait for the interval, then
+    // no further copy until that round's last pair is durable, then another round
     // The copy running when the pressure rises may have started without it.
     begin
       int seal_before;
       int copies_before;
+      int records_before;
       seal_before = seal_pct;
       copies_before = pressured_copies;
       @(negedge clk);
       seal_pct = 0;
       pressure = 1'b1;
-      run_rounds(2);
-      @(negedge clk);
-      pressure = 1'b0;
-      seal_pct = seal_before;
-      if (pressured_copies - copies_before < 2 * (segments + 2) - 1) begin
-        fail($sformatf("%0d copies under pressure, expected two rounds",
+      run_rounds(1);
+      if (pressured_copies - copies_before < segments + 1) begin
+        fail($sformatf("%0d copies under pressure, expected a round",
                        pressured_copies - copies_before));
       end
+      records_before = records_seen;
+      repeat (3000) @(posedge clk);
+      if (busy || records_seen != records_before) begin
+        fail("a copy under pressure before the last pair of the round was durable");
+      end
+      seal_pct = seal_before;
+      run_rounds(1);
+      @(negedge clk);
+      pressure = 1'b0;
     end
 
     // checkpoints stopped even under pressure, then a namespace with no table segment
