@@ -834,14 +834,6 @@ table. Copies run one at a time. A copy starts once ``CKPT_INTERVAL`` journal pa
 sealed since the previous copy started and that copy has completed. ``CKPT_INTERVAL`` = 0 stops
 checkpoints.
 
-A copy starts as soon as the previous one has completed, without waiting for the interval, while
-the chain still holds a superblock that the anchor record of the last rebuild listed, or while
-the chain holds more than 32 superblocks. This holds for one round after REBUILD or FORMAT and for
-one round after each round whose last done and location records have become durable, and copies
-in between wait for the interval. Those superblocks can be truncated only after a round
-that started after the rebuild, and without this a power cut every few journal pages would add a
-superblock to the chain each time.
-
 A round copies segments 0 to n - 1 in order, then writes the superblock-table snapshot (segment
 ``0xFFFF``), then the block-remap snapshot (segment ``0xFFFE``), and the next round starts again at
 segment 0. The oldest live J is the J of the first copy of the last completed round. Until a round

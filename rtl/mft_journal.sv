@@ -150,7 +150,6 @@ module mft_journal
   jpage_t durable_pages;
   jpage_t oldest_live;
   jpage_t anchor_oldest;
-  logic ckpt_pressure;
   logic restart_wait_r;
   logic [JGEN_W-1:0] generation;
   logic sub_wr_valid;
@@ -266,7 +265,6 @@ module mft_journal
       .i_restart_valid   (i_format_done || i_restart_valid),
       .i_restart_oldest  (i_format_done ? '0 : i_restart_oldest),
       .i_run             (i_run),
-      .i_pressure        (ckpt_pressure),
       .i_open_page       (page_open),
       .i_durable_pages   (durable_pages),
       .o_oldest_live     (oldest_live),
@@ -330,7 +328,6 @@ module mft_journal
       .i_meta_open_sb      (meta_open_sb),
       .o_named_valid       (anchor_named_valid),
       .o_named_sb          (anchor_named),
-      .o_pressure          (ckpt_pressure),
       .i_oldest_live       (anchor_oldest),
       .i_open_page         (page_open),
       .i_page_durable_valid(page_durable_valid),

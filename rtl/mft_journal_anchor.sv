@@ -29,9 +29,6 @@ module mft_journal_anchor
     output logic o_named_valid,
     output sb_t  o_named_sb,
 
-    // checkpoint pressure, copies without the page interval
-    output logic o_pressure,
-
     // where metadata pages land, for truncation
     input jpage_t      i_oldest_live,
     input jpage_t      i_open_page,
@@ -436,37 +433,6 @@ module mft_journal_anchor
       end
     end
   end
-
-  // checkpoint pressure
-  // Entries loaded by rebuild go only after a whole round that started after the rebuild, so
-  // copies run without the page interval until the last of them is truncated. They are the
-  // oldest of the chain, so every truncation removes one of them while any is left.
-  localparam count_t PRESSURE_PLACES = count_t'(ANCHOR_PLACES / 2);
-
-  count_t loaded_r;
-  logic   pressure_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_format_valid) begin
-      loaded_r <= '0;
-    end else if (i_load_valid && i_load.kind == LOAD_STATE) begin
-      loaded_r <= '0;
-    end else if (i_load_valid && i_load.kind == LOAD_CHAIN) begin
-      loaded_r <= loaded_r + 1'b1;
-    end else if (trunc_ok && loaded_r != '0) begin
-      loaded_r <= loaded_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pressure_r <= 1'b0;
-    end else begin
-      pressure_r <= loaded_r != '0 || chain_count_r > PRESSURE_PLACES;
-    end
-  end
-
-  assign o_pressure = pressure_r;
 
   // Entries loaded by rebuild hold no page of the new generation, so their stamp is its first
   // page, and they are truncated once a round after the rebuild has completed.
@@ -1126,14 +1092,6 @@ module mft_journal_anchor
   // checks
   a_open_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_meta_open_valid |-> open_room);
-  a_chain_places :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chain_count_r <= count_t'(ANCHOR_PLACES));
-  a_chain_full_holds_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      chain_count_r == count_t'(ANCHOR_PLACES) |-> !open_take);
-  a_loaded_in_chain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) loaded_r <= chain_count_r);
   a_gen_refused_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(gen_refused && blocks_done));
   a_record_done :

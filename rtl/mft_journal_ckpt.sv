@@ -12,7 +12,6 @@ module mft_journal_ckpt
     input  logic   i_restart_valid,
     input  jpage_t i_restart_oldest,
     input  logic   i_run,
-    input  logic   i_pressure,
     input  jpage_t i_open_page,
     input  jpage_t i_durable_pages,
     output jpage_t o_oldest_live,
@@ -121,10 +120,9 @@ module mft_journal_ckpt
   jpage_t durable_page_r;
   jpage_t durable_margin;
   logic round_durable;
-  logic unpaced_r;
 
   assign start = state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 &&
-      (i_pressure && unpaced_r || sealed_since_r >= jpage_t'(i_cfg.ckpt_interval));
+      sealed_since_r >= jpage_t'(i_cfg.ckpt_interval);
   assign last_segment = SEGMENTS_W'(round_segment_r) + 1'b1 == segments_r;
   assign record_taken = o_rec_valid && i_rec_ready;
 
@@ -270,17 +268,6 @@ module mft_journal_ckpt
     end
     if (settle_r[2]) begin
       durable_page_r <= i_open_page;
-    end
-  end
-
-  // One round runs without the interval after each restart and after each durable round end.
-  // Further rounds under pressure would only fill metadata superblocks while the last pair waits
-  // for its page to be sealed.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_restart_valid || round_durable) begin
-      unpaced_r <= 1'b1;
-    end else if (round_end) begin
-      unpaced_r <= 1'b0;
     end
   end
 
@@ -526,10 +513,6 @@ module mft_journal_ckpt
   assign unused_inputs = ^{i_cfg, i_xrsp, i_slot_done, i_mem_wr_rsp, beat_room};
 
   // checks
-  a_pressure_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 && i_pressure && unpaced_r &&
-      !i_restart_valid |=> state_r != CK_IDLE);
   a_restart_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_valid |-> state_r == CK_IDLE);
   a_walk_answer :

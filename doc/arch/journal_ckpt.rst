@@ -15,18 +15,6 @@ copy has ended. The copy records the open
 page as J and works through one of three kinds, in round order: a table segment, the
 superblock-table snapshot, the block-remap snapshot.
 
-While ``i_pressure`` is high, a copy starts as soon as the previous one has ended, without the
-page interval, for one round after each restart and after each round whose last pair has become
-durable. Later copies wait for the interval again until that pair is durable, because further
-rounds would only fill metadata superblocks that truncation cannot free before it.
-``mft_journal_anchor`` raises the pressure while the chain still holds a superblock loaded by a
-rebuild, or while the chain holds more than 32 superblocks. Entries loaded by a rebuild can be
-truncated only after a whole round that started after the rebuild, and a power cut before that
-adds one more superblock to the chain, so pacing by journal pages alone lets the chain grow by a
-superblock a cut when little host traffic comes between cuts. The second condition keeps the
-chain well below its 64 places when truncation lags for any other reason. ``CKPT_INTERVAL`` = 0
-still stops every copy.
-
 A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, with the page's
 place in the segment as cookie. The next walk goes only once the previous one has answered,
 because the translation engine runs one walk at a time and holds a second one at the head of its
@@ -65,9 +53,6 @@ cycles after taking it and keeps its page open until the pair is complete.
    * - ``i_run``
      - in
      - Copies may start
-   * - ``i_pressure``
-     - in
-     - Copies start without the page interval
    * - ``i_open_page``
      - in
      - The journal core's open page number (``page_open``)
@@ -151,14 +136,6 @@ entry is truncated when the chain holds at least two, the fill point has moved p
 stamp is at most the oldest live J. Entries loaded by rebuild take the first page of the new
 generation as stamp.
 
-The checkpoint pressure (``o_pressure``) is registered from a count of the chain entries loaded by
-rebuild. The load sets the count, FORMAT clears it, and each truncation lowers it by one while it
-is not zero, because the loaded entries are the oldest of the chain. The output is high while the
-count is not zero or the chain holds more than 32 superblocks. An open that finds all 64 places
-taken waits in the queue, and placement programs nothing into that superblock until a record
-names it, so the chain never holds a 65th superblock. The pressure has by then kept copies running
-back to back since the 33rd, and the next completed round lets truncation make room.
-
 ``mft_journal_anchor_trunc`` erases one truncated superblock at a time. It reads the remap beats
 of the superblock, one per channel in use (two with more than four dies), with the beat position
 in the tag, since reads return in any order. A walk over each beat sends one erase job per present
@@ -202,9 +179,6 @@ The next superblock is taken only once the queue is empty.
      - in, out
      - Metadata superblocks opened by placement, valid only, and their names once a record lists
        them, valid only and in open order
-   * - ``o_pressure``
-     - out
-     - Checkpoint pressure for ``mft_journal_ckpt``
    * - ``i_oldest_live``, ``i_open_page``
      - in
      - Oldest live J and the open page number. From a rebuild's state entry until the restart of
@@ -591,9 +565,7 @@ Verification
        tags, handles and ``last``, snapshot beats against the table as read, no snapshot program
        before its writes have completed, failed snapshot writes, records only after every page,
        the location, J against the interval, the oldest live J, a reset in a copy, a namespace
-       with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order.
-       Under checkpoint pressure, a whole round while no page is sealed, no further copy until
-       its last pair is durable, another round after that, and no copy with ``CKPT_INTERVAL`` 0.
+       with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order
    * - ``journal_anchor``
      - Every anchor page decoded with an independent CRC-32C: magic, numbering, generation list
        against the history, chain against the opens and truncations, block and wordline order and
@@ -608,8 +580,7 @@ Verification
        limit and at 64 chain places until truncation makes room, a generation that replaces the
        newest, a 65th live generation refused, failed anchor erases and programs (the record
        again on the other block with the same number, no confirmation of a failed record) and
-       both blocks failed (failure pulse and LOG_FATAL). The checkpoint pressure is checked at
-       every record against the loaded superblocks that the record lists and its chain length.
+       both blocks failed (failure pulse and LOG_FATAL)
    * - ``place_anchor``
      - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
        OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is
@@ -652,9 +623,6 @@ Limits
 
 The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
 pages are kept for up to two rounds where one would do.
-After a rebuild whose record lists a chain, the first round runs without the page interval. At
-full geometry that is every table page walked and programmed back to back, which takes walks and
-program time from host traffic until the round ends.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back
 whole) leave whichever was written last in the index. The slot list takes one beat per trusted

@@ -33,7 +33,6 @@ module journal_anchor_tb;
   sb_t open_sb;
   logic named_valid;
   sb_t named_sb;
-  logic pressure;
   jpage_t oldest_live;
   jpage_t open_page;
   logic page_valid;
@@ -91,7 +90,6 @@ module journal_anchor_tb;
       .i_meta_open_sb      (open_sb),
       .o_named_valid       (named_valid),
       .o_named_sb          (named_sb),
-      .o_pressure          (pressure),
       .i_oldest_live       (oldest_live),
       .i_open_page         (open_page),
       .i_page_durable_valid(page_valid),
@@ -254,11 +252,6 @@ module journal_anchor_tb;
   longint last_name_cycle;
   int chain_limit;
 
-  // superblocks of the chain loaded by rebuild, and records seen under checkpoint pressure
-  bit loaded_sb[int];
-  int loaded_records;
-  int long_chain_records;
-
   function automatic int present_planes(input int sb);
     int n;
     n = 0;
@@ -312,22 +305,6 @@ module journal_anchor_tb;
       in_flight_chain.push_back(place[9:0]);
     end
     for (int k = gens; k < 64; k++) if (w[4+k] != 0) fail("unused generation entry not 0");
-
-    // No change reaches the chain while a record is built, so the pressure follows its chain:
-    // high while it lists a superblock loaded by rebuild or more than 32 superblocks.
-    begin
-      int loaded_listed;
-      bit pressure_expected;
-      loaded_listed = 0;
-      foreach (in_flight_chain[k]) if (loaded_sb.exists(in_flight_chain[k])) loaded_listed++;
-      pressure_expected = loaded_listed != 0 || chain_len > 32;
-      if (pressure !== pressure_expected) begin
-        fail($sformatf("checkpoint pressure %0b with %0d loaded of %0d chain superblocks",
-                       pressure, loaded_listed, chain_len));
-      end
-      if (loaded_listed != 0) loaded_records++;
-      if (chain_len > 32) long_chain_records++;
-    end
     for (int k = chain_len; k < 64; k++) if (w[68+k/4][16*(k%4)+:16] != 0) fail("unused place");
     if (w[3][63:42] != 0) fail("reserved bits of word 3 not 0");
     for (int n = 509; n < 512; n++) if (w[n] != 0) fail("page tail not 0");
@@ -769,7 +746,6 @@ module journal_anchor_tb;
   endtask
 
   task automatic start_format(input int generation);
-    loaded_sb.delete();
     opened.delete();
     first_live = 0;
     named_upto = 0;
@@ -934,8 +910,6 @@ module journal_anchor_tb;
     fatal_logs = 0;
     erase_logs = 0;
     slots_sent = 0;
-    loaded_records = 0;
-    long_chain_records = 0;
     do_reset();
 
     // after FORMAT: chain growth, names, truncation and block switches
@@ -963,7 +937,6 @@ module journal_anchor_tb;
       int keep[$];
       for (int k = first_live; k < opened.size(); k++) keep.push_back(opened[k]);
       @(negedge clk);
-      loaded_sb.delete();
       load_valid = 1'b1;
       load = '{
           kind: LOAD_STATE,
@@ -995,7 +968,6 @@ module journal_anchor_tb;
             sb: sb_t'(keep[k])
         };
         stamp_of[keep[k]] = next_page;
-        loaded_sb[keep[k]] = 1'b1;
         @(negedge clk);
       end
       foreach (keep[k]) begin
@@ -1207,12 +1179,8 @@ module journal_anchor_tb;
     if (gens_done != 73) fail("a generation start was not recorded");
     if (anchor_failures < 5) fail("too few anchor block failures");
     if (named_upto != opened.size()) fail("an opened superblock was never named");
-    if (loaded_records == 0) fail("no record listed a superblock loaded by rebuild");
-    if (long_chain_records == 0) fail("no record listed more than 32 superblocks");
     $display("records %0d, names %0d, truncations %0d, failed %0d, retired %0d, generations %0d",
              records, names, truncations, failures, retirements, gens_done);
-    $display("records under checkpoint pressure: %0d with loaded superblocks, %0d with a long chain",
-             loaded_records, long_chain_records);
     if (errors != 0) $fatal(1, "journal_anchor: %0d errors", errors);
     $display("journal_anchor: passed");
     $finish;

@@ -18,7 +18,6 @@ module journal_ckpt_tb;
   logic restart_valid;
   jpage_t restart_oldest;
   logic run;
-  logic pressure;
   logic page_sealed;
   jpage_t open_page;
   jpage_t durable_pages;
@@ -55,7 +54,6 @@ module journal_ckpt_tb;
       .i_restart_valid   (restart_valid),
       .i_restart_oldest  (restart_oldest),
       .i_run             (run),
-      .i_pressure        (pressure),
       .i_open_page       (open_page),
       .i_durable_pages   (durable_pages),
       .o_oldest_live     (oldest_live),
@@ -122,8 +120,6 @@ module journal_ckpt_tb;
   bit round_first;
   longint model_oldest;
   longint prev_j;
-  bit pressure_seen;
-  int pressured_copies;
 
   // journal pages
   int keep_open;
@@ -354,8 +350,6 @@ module journal_ckpt_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
-      if (pressure) pressure_seen = 1'b1;
-
       // A page that takes a record pair stays open for three more edges, as in the journal core,
       // so the pair lies in the page open at the take.
       if (page_sealed && keep_open == 0 && !(rec_valid && rec_ready)) begin
@@ -475,12 +469,8 @@ module journal_ckpt_tb;
           fail("location is not the first completed page");
         end
         if (j > copy_open_page) fail("J is above the page open at the copy's first request");
-        if (prev_j >= 0 && !pressure_seen && j < prev_j + cfg.ckpt_interval) begin
-          fail("copies closer than the interval");
-        end
-        if (pressure_seen) pressured_copies++;
+        if (prev_j >= 0 && j < prev_j + cfg.ckpt_interval) fail("copies closer than the interval");
         prev_j = j;
-        pressure_seen = pressure;
         if (round_first) begin
           round_first_j = j;
           round_first   = 1'b0;
@@ -573,9 +563,6 @@ module journal_ckpt_tb;
     cycle = 0;
     rst_n = 1'b0;
     run = 1'b0;
-    pressure = 1'b0;
-    pressure_seen = 1'b0;
-    pressured_copies = 0;
     restart_valid = 1'b0;
     restart_oldest = '0;
     open_page = '0;
@@ -624,42 +611,10 @@ module journal_ckpt_tb;
     durable_hold = 1'b0;
     while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
 
-    // pressure: a whole round while no page is sealed, so no copy can wait for the interval, then
-    // no further copy until that round's last pair is durable, then another round
-    // The copy running when the pressure rises may have started without it.
-    begin
-      int seal_before;
-      int copies_before;
-      int records_before;
-      seal_before = seal_pct;
-      copies_before = pressured_copies;
-      @(negedge clk);
-      seal_pct = 0;
-      pressure = 1'b1;
-      run_rounds(1);
-      if (pressured_copies - copies_before < segments + 1) begin
-        fail($sformatf("%0d copies under pressure, expected a round",
-                       pressured_copies - copies_before));
-      end
-      records_before = records_seen;
-      repeat (3000) @(posedge clk);
-      if (busy || records_seen != records_before) begin
-        fail("a copy under pressure before the last pair of the round was durable");
-      end
-      seal_pct = seal_before;
-      run_rounds(1);
-      @(negedge clk);
-      pressure = 1'b0;
-    end
-
-    // checkpoints stopped even under pressure, then a namespace with no table segment
-    @(negedge clk);
+    // checkpoints stopped, then a namespace with no table segment
     cfg.ckpt_interval = '0;
-    pressure = 1'b1;
     repeat (2000) @(posedge clk);
     if (busy) fail("a copy ran with CKPT_INTERVAL 0");
-    @(negedge clk);
-    pressure = 1'b0;
     run = 1'b0;
     set_geometry(0, 1000, 1);
     #1 do_reset(7);
@@ -676,9 +631,8 @@ module journal_ckpt_tb;
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached, the rounds did not finish");
     if (failed_snapshots == 0) fail("no snapshot write failure was injected");
     $display(
-        "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d, copies under pressure %0d",
-        records_seen, rounds_seen, table_copies, sbt_copies, remap_copies, failed_snapshots,
-        pressured_copies);
+        "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d",
+        records_seen, rounds_seen, table_copies, sbt_copies, remap_copies, failed_snapshots);
     if (errors != 0) $fatal(1, "journal_ckpt: %0d errors", errors);
     $display("journal_ckpt: passed");
     $finish;
