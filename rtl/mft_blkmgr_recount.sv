@@ -46,6 +46,8 @@ module mft_blkmgr_recount
   logic [WINDOW-1:0] window_r;
   logic [WINDOW-1:0] window_nxt;
   logic [$clog2(ADVANCE+1)-1:0] advance;
+  lba_t base_next;
+  lba_t base_end_next;
   logic start;
   logic flip;
   logic walk_record;
@@ -69,6 +71,19 @@ module mft_blkmgr_recount
       run   = run && window_r[index];
       if (run) begin
         advance = ($clog2(ADVANCE + 1))'(k + 1);
+      end
+    end
+  end
+
+  // Every possible next base is summed from the registers, so the advance only selects one and
+  // no carry chain follows the window lookup.
+  always_comb begin
+    base_next = base_r;
+    base_end_next = base_end_r;
+    for (int k = 1; k <= ADVANCE; k++) begin
+      if (int'(advance) == k) begin
+        base_next = base_r + lba_t'(k);
+        base_end_next = base_end_r + lba_t'(k);
       end
     end
   end
@@ -108,8 +123,8 @@ module mft_blkmgr_recount
         base_end_r <= lba_t'(WINDOW);
         window_r <= '0;
       end else if (running_r && !swap_r) begin
-        base_r <= base_r + lba_t'(advance);
-        base_end_r <= base_end_r + lba_t'(advance);
+        base_r <= base_next;
+        base_end_r <= base_end_next;
         window_r <= window_nxt;
         if (base_r >= i_cfg.max_lba) begin
           swap_r <= 1'b1;
