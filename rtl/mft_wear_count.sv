@@ -216,7 +216,7 @@ module mft_wear_count
     end
   end
 
-  assign victim_dirty = line_valid_r[victim_line] && line_dirty_r[victim_line];
+  assign victim_dirty = (victim_gnt & line_valid_r & line_dirty_r) != '0;
 
   // A miss takes a line only when its fill read can go out, its victim can be written back and
   // no write-back of its own beat is outstanding, since the read could pass that write.
@@ -414,6 +414,14 @@ module mft_wear_count
   always_ff @(posedge i_clk) begin
     if (m_alloc && victim_dirty) begin
       wb_tag_r[wb_free_slot] <= line_tag_r[victim_line];
+    end
+  end
+
+  // The request register follows the victim while no request is pending, and a dirty
+  // allocation only raises the valid bit. This keeps the allocation decision off the enable of
+  // the wide data register.
+  always_ff @(posedge i_clk) begin
+    if (!wr_req_valid_r) begin
       wr_req_r.addr <= beat_addr(base_r, line_tag_r[victim_line]);
       wr_req_r.data <= line_data_r[victim_line];
       wr_req_r.strb <= '1;
