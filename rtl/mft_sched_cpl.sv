@@ -86,8 +86,9 @@ module mft_sched_cpl
   logic [NUM_SC-1:0] unused_done_empty;
   logic [NUM_SC-1:0] unused_done_full;
   logic [NUM_CHANNELS-1:0][LOCALS-1:0] deliver_req;
-  logic [NUM_CHANNELS-1:0][LOCALS-1:0] unused_deliver_gnt;
+  logic [NUM_CHANNELS-1:0][LOCALS-1:0] deliver_gnt;
   logic [NUM_CHANNELS-1:0][LOCAL_W-1:0] deliver_local;
+  logic [NUM_CHANNELS-1:0][SC_W-1:0] local_client;
   logic [NUM_CHANNELS-1:0] channel_req;
   logic [NUM_CHANNELS-1:0] channel_gnt;
   logic [CHANNEL_W-1:0] channel_idx;
@@ -285,7 +286,7 @@ module mft_sched_cpl
         .i_rst_n  (i_rst_n),
         .i_req    (deliver_req[c]),
         .i_advance(deliver && channel_gnt[c]),
-        .o_gnt    (unused_deliver_gnt[c]),
+        .o_gnt    (deliver_gnt[c]),
         .o_gnt_idx(deliver_local[c])
     );
     assign channel_req[c] = |deliver_req[c];
@@ -302,18 +303,33 @@ module mft_sched_cpl
       .o_gnt_idx(channel_idx)
   );
 
-  assign deliver = |channel_req;
-  assign deliver_die = {channel_idx, deliver_local[channel_idx][LOCAL_W-1:3]};
-  assign deliver_slot = deliver_local[channel_idx][2:0];
-
+  // The winner's client is gathered in each channel by the slot grant and then by the channel
+  // grant, both one-hot, so no index decode follows the two arbiters.
   always_comb begin
-    deliver_client = '0;
-    for (int s = 0; s < TAG_SLOTS; s++) begin
-      if (deliver_slot == 3'(s)) begin
-        deliver_client = client_r[deliver_die][s];
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      local_client[c] = '0;
+      for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
+        for (int s = 0; s < TAG_SLOTS; s++) begin
+          local_client[c] = local_client[c]
+              | (client_r[c*DIES_PER_CHANNEL+d][s] & {SC_W{deliver_gnt[c][d*8+s]}});
+        end
       end
     end
   end
+
+  always_comb begin
+    logic [LOCAL_W-1:0] local_index;
+    local_index = '0;
+    deliver_client = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      local_index = local_index | (deliver_local[c] & {LOCAL_W{channel_gnt[c]}});
+      deliver_client = deliver_client | (local_client[c] & {SC_W{channel_gnt[c]}});
+    end
+    deliver_die = {channel_idx, local_index[LOCAL_W-1:3]};
+    deliver_slot = local_index[2:0];
+  end
+
+  assign deliver = |channel_req;
 
   mft_ram_1r1w #(
       .WIDTH($bits(bind_t)),

@@ -88,20 +88,26 @@ module mft_sched_issue
   logic stream_busy;
 
   // stage 1: one candidate per channel
+  logic [NUM_DIES-1:0][NUM_CLASSES-1:0] fits_now;
   logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] die_req;
   logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][2:0] die_cls;
-  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] unused_die_gnt;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][NUM_CLASSES-1:0] die_choice;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] die_gnt;
   logic [NUM_CHANNELS-1:0][DIE_W-1:0] die_idx;
   logic [NUM_CHANNELS-1:0] cand_valid_r;
   logic [NUM_CHANNELS-1:0][DIE_W-1:0] cand_die_r;
   logic [NUM_CHANNELS-1:0][2:0] cand_cls_r;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] cand_die_sel_r;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][NUM_CLASSES-1:0] cand_sel_r;
 
   // stage 2: one winner
   logic [NUM_CHANNELS-1:0] cand_ok;
+  logic [NUM_CHANNELS-1:0][1:0] cand_op;
+  logic [NUM_CHANNELS-1:0][4:0] cand_free;
+  logic [NUM_CHANNELS-1:0][2:0] cand_slot;
+  logic [NUM_CHANNELS-1:0] cand_program;
   logic [NUM_CHANNELS-1:0] channel_gnt;
   logic [CHANNEL_W-1:0] channel_idx;
-  logic [1:0] win_op;
-  logic [4:0] win_free;
   logic commit;
   logic commit_program;
 
@@ -136,12 +142,26 @@ module mft_sched_issue
     end
   end
 
-  assign stream_busy = |prog_active;
+  // A program commit lands on exactly one channel, so the stream flag needs no channel decode.
+  assign stream_busy = (prog_active_r != '0) || (commit_r && commit_program_r);
 
+  // room with and without a landing read, both summed from registers
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      channel_ok[c] = !prog_active[c] && (({1'b0, ch_count[c]} + {1'b0, pending_r[c]}
-          + (CH_COUNT_W + 1)'(read_landing[c])) < (CH_COUNT_W + 1)'(CH_DEPTH));
+      logic [CH_COUNT_W:0] queued;
+      queued = {1'b0, ch_count[c]} + {1'b0, pending_r[c]};
+      channel_ok[c] = !prog_active[c] && (read_landing[c] ?
+          queued < (CH_COUNT_W + 1)'(CH_DEPTH - 1) : queued < (CH_COUNT_W + 1)'(CH_DEPTH));
+    end
+  end
+
+  // heads that fit now
+  always_comb begin
+    for (int die = 0; die < NUM_DIES; die++) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        fits_now[die][k] = i_nonempty[die][k] && !i_busy[die][k] &&
+            head_fits(i_head_op[die][k], i_slot_free[die], stream_busy);
+      end
     end
   end
 
@@ -153,15 +173,15 @@ module mft_sched_issue
         logic [NUM_CLASSES-1:0] choice;
         int die;
         die = c * DIES_PER_CHANNEL + d;
-        for (int k = 0; k < NUM_CLASSES; k++) begin
-          fits[k] = i_nonempty[die][k] && !i_busy[die][k] &&
-              head_fits(i_head_op[die][k], i_slot_free[die], stream_busy);
-        end
+        fits = fits_now[die];
         choice = ((fits & i_aged[die]) != '0) ? (fits & i_aged[die]) : fits;
         die_cls[c][d] = '0;
+        die_choice[c][d] = '0;
         for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
           if (choice[k]) begin
             die_cls[c][d] = 3'(k);
+            die_choice[c][d] = '0;
+            die_choice[c][d][k] = 1'b1;
           end
         end
         die_req[c][d] = fits != '0;
@@ -177,7 +197,7 @@ module mft_sched_issue
         .i_rst_n  (i_rst_n),
         .i_req    (die_req[c]),
         .i_advance(commit && channel_gnt[c]),
-        .o_gnt    (unused_die_gnt[c]),
+        .o_gnt    (die_gnt[c]),
         .o_gnt_idx(die_idx[c])
     );
   end
@@ -192,21 +212,51 @@ module mft_sched_issue
     end
   end
 
+  // The candidate is also kept as one-hot die and list selects, so that stage 2 reads the
+  // current list state with and-or trees instead of muxes decoded from the index.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       cand_die_r[c] <= die_idx[c];
       cand_cls_r[c] <= die_cls[c][die_idx[c]];
+      cand_die_sel_r[c] <= die_gnt[c];
+      for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
+        cand_sel_r[c][d] <= die_gnt[c][d] ? die_choice[c][d] : '0;
+      end
     end
   end
 
   // stage 2: the registered candidate is checked again against current state
   always_comb begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      die_id_t die;
-      die = {CHANNEL_W'(c), cand_die_r[c]};
-      cand_ok[c] = cand_valid_r[c] && channel_ok[c] && i_nonempty[die][cand_cls_r[c]]
-          && !i_busy[die][cand_cls_r[c]]
-          && head_fits(i_head_op[die][cand_cls_r[c]], i_slot_free[die], stream_busy);
+      logic fits;
+      fits = 1'b0;
+      cand_op[c] = '0;
+      cand_free[c] = '0;
+      for (int d = 0; d < DIES_PER_CHANNEL; d++) begin
+        int die;
+        die = c * DIES_PER_CHANNEL + d;
+        fits = fits || ((fits_now[die] & cand_sel_r[c][d]) != '0);
+        for (int k = 0; k < NUM_CLASSES; k++) begin
+          cand_op[c] = cand_op[c] | (i_head_op[die][k] & {2{cand_sel_r[c][d][k]}});
+        end
+        cand_free[c] = cand_free[c] | (i_slot_free[die] & {5{cand_die_sel_r[c][d]}});
+      end
+      cand_ok[c] = cand_valid_r[c] && channel_ok[c] && fits;
+    end
+  end
+
+  // lowest free read slot, or slot 0 for a program or erase
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      cand_program[c] = cand_op[c] == NOP_PROGRAM;
+      cand_slot[c] = 3'd0;
+      if (is_read(cand_op[c])) begin
+        for (int s = 4; s >= 1; s--) begin
+          if (cand_free[c][s]) begin
+            cand_slot[c] = 3'(s);
+          end
+        end
+      end
     end
   end
 
@@ -221,25 +271,24 @@ module mft_sched_issue
       .o_gnt_idx(channel_idx)
   );
 
-  assign o_deq_valid = cand_ok != '0;
-  assign o_deq_die = {channel_idx, cand_die_r[channel_idx]};
-  assign o_deq_cls = cand_cls_r[channel_idx];
-  assign win_op = i_head_op[o_deq_die][o_deq_cls];
-  assign win_free = i_slot_free[o_deq_die];
-  assign commit = o_deq_valid && i_deq_ready;
-  assign commit_program = win_op == NOP_PROGRAM;
-
-  // lowest free read slot, or slot 0 for a program or erase
+  // winner by the one-hot grant
   always_comb begin
-    o_deq_slot = 3'd0;
-    if (is_read(win_op)) begin
-      for (int s = 4; s >= 1; s--) begin
-        if (win_free[s]) begin
-          o_deq_slot = 3'(s);
-        end
-      end
+    logic [DIE_W-1:0] die;
+    die = '0;
+    o_deq_cls = '0;
+    o_deq_slot = '0;
+    commit_program = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      die = die | (cand_die_r[c] & {DIE_W{channel_gnt[c]}});
+      o_deq_cls = o_deq_cls | (cand_cls_r[c] & {3{channel_gnt[c]}});
+      o_deq_slot = o_deq_slot | (cand_slot[c] & {3{channel_gnt[c]}});
+      commit_program = commit_program | (cand_program[c] & channel_gnt[c]);
     end
+    o_deq_die = {channel_idx, die};
   end
+
+  assign o_deq_valid = cand_ok != '0;
+  assign commit = o_deq_valid && i_deq_ready;
 
   // stage 3: bind the tag and queue the operation
   assign out_die = {i_out_job.ppa.channel, i_out_job.ppa.die};
@@ -391,6 +440,8 @@ module mft_sched_issue
   end
 
   // checks
+  a_stream_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_busy == (prog_active != '0));
   a_one_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(prog_active));
   a_stream_owner :
@@ -431,6 +482,10 @@ module mft_sched_issue
     a_pending_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         {1'b0, ch_count[c]} + {1'b0, pending_r[c]} <= (CH_COUNT_W + 1)'(CH_DEPTH));
+    a_cand_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $onehot0(cand_sel_r[c]) && (!cand_valid_r[c] || cand_sel_r[c][cand_die_r[c]][cand_cls_r[c]]
+        && cand_die_sel_r[c][cand_die_r[c]]));
     a_op_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_ch_op_valid[c] && !i_ch_op_ready[c] |=> o_ch_op_valid[c] && $stable(

@@ -114,7 +114,6 @@ module mft_sched_queue
   logic free_valid;
   logic [2:0] free_cls;
   logic free_shared;
-  logic [FILL_W-1:0] accept_count;
   logic accept_shared;
 
   // enqueue buffer
@@ -214,12 +213,33 @@ module mft_sched_queue
   assign accept_cls = class_of(i_job[client_idx].cls);
   assign recycle_pop = accept && !alloc_fresh;
 
-  // a freed descriptor leaves the shared part before the accepted one is counted
   assign free_valid = c_valid_r && !c_enq_r;
   assign free_cls = c_list_r.cls;
-  assign free_shared = free_valid && (count_r[free_cls] > RESERVE);
-  assign accept_count = count_r[accept_cls] - FILL_W'(free_valid && (free_cls == accept_cls));
-  assign accept_shared = accept && (accept_count >= RESERVE);
+
+  // The reserve compares and the counts one up and one down are taken from the registers, so
+  // the accept only selects among them.
+  logic [NUM_CLASSES-1:0] count_above;
+  logic [NUM_CLASSES-1:0] count_at_least;
+  logic [NUM_CLASSES-1:0][FILL_W-1:0] count_up;
+  logic [NUM_CLASSES-1:0][FILL_W-1:0] count_down;
+  logic [FILL_W-1:0] shared_up;
+  logic [FILL_W-1:0] shared_down;
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      count_above[k] = count_r[k] > RESERVE;
+      count_at_least[k] = count_r[k] >= RESERVE;
+      count_up[k] = count_r[k] + 1'b1;
+      count_down[k] = count_r[k] - 1'b1;
+    end
+    shared_up = shared_r + 1'b1;
+    shared_down = shared_r - 1'b1;
+  end
+
+  // a freed descriptor leaves the shared part before the accepted one is counted
+  assign free_shared = free_valid && count_above[free_cls];
+  assign accept_shared = accept && ((free_valid && (free_cls == accept_cls)) ?
+      count_above[accept_cls] : count_at_least[accept_cls]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,10 +248,21 @@ module mft_sched_queue
       fresh_r  <= '0;
     end else begin
       for (int k = 0; k < NUM_CLASSES; k++) begin
-        count_r[k] <= count_r[k] + FILL_W'(accept && (accept_cls == 3'(k)))
-                                 - FILL_W'(free_valid && (free_cls == 3'(k)));
+        logic up;
+        logic down;
+        up = accept && (accept_cls == 3'(k));
+        down = free_valid && (free_cls == 3'(k));
+        if (up && !down) begin
+          count_r[k] <= count_up[k];
+        end else if (down && !up) begin
+          count_r[k] <= count_down[k];
+        end
       end
-      shared_r <= shared_r + FILL_W'(accept_shared) - FILL_W'(free_shared);
+      if (accept_shared && !free_shared) begin
+        shared_r <= shared_up;
+      end else if (free_shared && !accept_shared) begin
+        shared_r <= shared_down;
+      end
       if (accept && alloc_fresh) begin
         fresh_r <= fresh_r + 1'b1;
       end
