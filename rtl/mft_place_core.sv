@@ -137,6 +137,7 @@ module mft_place_core
   group_t grp_id_r[NUM_STREAMS];
   fill_t grp_fill_r[NUM_STREAMS];
   fill_t grp_slots_r[NUM_STREAMS];
+  fill_t grp_fill_next[NUM_STREAMS];
   die_blocks_t grp_blocks_r[NUM_STREAMS];
   logic [PAGE_W-1:0] grp_page_r[NUM_STREAMS];
   die_id_t grp_die_r[NUM_STREAMS];
@@ -223,7 +224,8 @@ module mft_place_core
       open_ok[s] = pf_ready[s] && pool_ok[s] && pf_blocks[s].plane_mask != '0;
       seal_ok[s] = i_stage_ready && i_issue_ready &&
           (!is_host(STREAM_W'(s)) || (i_hold_ready && i_report_ready));
-      fills[s] = grp_valid_r[s] && (grp_fill_r[s] + 1'b1 == grp_slots_r[s]);
+      grp_fill_next[s] = grp_fill_r[s] + 1'b1;
+      fills[s] = grp_valid_r[s] && (grp_fill_next[s] == grp_slots_r[s]);
       slot_ok[s] = (grp_valid_r[s] || (cur_valid[s] && in_data[s] && open_ok[s])) &&
           (!fills[s] || seal_ok[s]);
       new_ok[s] = slot_ok[s] && !(grp_valid_r[s] && grp_replace_r[s]);
@@ -361,7 +363,7 @@ module mft_place_core
       seal_index = cur_index[seal_s];
     end else begin
       seal_group = grp_id_r[seal_s];
-      seal_fill = grp_fill_r[seal_s] + fill_t'(slot_en);
+      seal_fill = slot_en ? grp_fill_next[seal_s] : grp_fill_r[seal_s];
       seal_slots = grp_slots_r[seal_s];
       seal_blocks = grp_blocks_r[seal_s];
       seal_page = grp_page_r[seal_s];
@@ -383,10 +385,35 @@ module mft_place_core
   assign slot_group = (grp_valid_r[slot_s] && !anchor_en) ? grp_id_r[slot_s] : pool_head;
   assign slot_fill = (grp_valid_r[slot_s] && !anchor_en) ? grp_fill_r[slot_s] : '0;
 
+  // The sequence head steps by at most one group, so only the low bits are added late and the
+  // high part is chosen between its register and its increment.
+  logic [FILL_W:0] seq_low_sum;
+  logic [SEQ_W-FILL_W-1:0] seq_high_next;
+  seq_t seq_head_step;
+
+  assign seq_low_sum = {1'b0, seq_head_r[FILL_W-1:0]}
+      + (FILL_W + 1)'(seal_en ? seal_slots : fill_t'(1));
+  assign seq_high_next = seq_head_r[SEQ_W-1:FILL_W] + 1'b1;
+  assign seq_head_step = {seq_low_sum[FILL_W] ? seq_high_next : seq_head_r[SEQ_W-1:FILL_W],
+      seq_low_sum[FILL_W-1:0]};
+
   // group buffer writes
+  // Each stream's next slot address is formed from its registers, so the stream choice only
+  // selects one and adds nothing.
+  logic [NUM_STREAMS-1:0][SLOT_ADDR_W-1:0] stream_slot_addr;
+  logic [SLOT_ADDR_W-1:0] head_slot_addr;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      stream_slot_addr[s] = SLOT_ADDR_W'(grp_id_r[s]) * SLOT_ADDR_W'(SLOTS_PER_GROUP) +
+          SLOT_ADDR_W'(grp_fill_r[s]);
+    end
+    head_slot_addr = SLOT_ADDR_W'(pool_head) * SLOT_ADDR_W'(SLOTS_PER_GROUP);
+  end
+
   assign o_slot_wr_en = slot_en || anchor_en;
-  assign o_slot_wr_addr = SLOT_ADDR_W'(slot_group) * SLOT_ADDR_W'(SLOTS_PER_GROUP) +
-      SLOT_ADDR_W'(slot_fill);
+  assign o_slot_wr_addr = (grp_valid_r[slot_s] && !anchor_en) ? stream_slot_addr[slot_s] :
+      head_slot_addr;
   assign o_slot_wr = slot_data;
   assign o_meta_wr_en = seal_en;
   assign o_meta_wr_group = seal_group;
@@ -579,10 +606,8 @@ module mft_place_core
       // sequence head
       if (i_seq_set_valid) begin
         seq_head_r <= i_seq_set;
-      end else if (seal_en) begin
-        seq_head_r <= seq_head_r + SEQ_W'(seal_slots);
-      end else if (dealloc_en) begin
-        seq_head_r <= seq_head_r + 1'b1;
+      end else if (seal_en || dealloc_en) begin
+        seq_head_r <= seq_head_step;
       end
 
       if (o_issue_valid) begin
@@ -680,6 +705,10 @@ module mft_place_core
       i_meta_valid |-> i_meta.stream == STREAM_META);
   a_fill_in_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_en |-> slot_fill < fill_t'(SLOTS_PER_GROUP));
+  a_slot_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot_wr_en |-> o_slot_wr_addr == SLOT_ADDR_W'(slot_group) * SLOT_ADDR_W'(SLOTS_PER_GROUP)
+      + SLOT_ADDR_W'(slot_fill));
   a_host_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_host_valid && !o_host_ready |=> i_host_valid && $stable(

@@ -78,19 +78,24 @@ module mft_place_super
   logic [PAGE_W-1:0] cursor_page_r[NUM_STREAMS];
   logic [CHANNEL_W-1:0] cursor_ch_r[NUM_STREAMS];
   logic [DIE_W-1:0] cursor_die_r[NUM_STREAMS];
-  logic [PAGE_W-1:0] summary_page;
-  logic [PAGE_W-1:0] last_data_page;
+  logic [PAGE_W-1:0] summary_page_r;
+  logic [PAGE_W-1:0] last_data_page_r;
   logic [NUM_STREAMS-1:0] near_end;
 
-  assign summary_page   = i_cfg.pages - PAGE_W'(PAGES_PER_WORDLINE);
-  assign last_data_page = i_cfg.pages - PAGE_W'(2 * PAGES_PER_WORDLINE);
+  // The page limits are registered to keep the subtraction off the placement decision. The
+  // geometry registers can only be written while the block is disabled, so the cycle of delay is
+  // never seen by a placement.
+  always_ff @(posedge i_clk) begin
+    summary_page_r   <= i_cfg.pages - PAGE_W'(PAGES_PER_WORDLINE);
+    last_data_page_r <= i_cfg.pages - PAGE_W'(2 * PAGES_PER_WORDLINE);
+  end
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      o_in_data[s] = cursor_page_r[s] < summary_page;
-      o_in_summary[s] = cursor_page_r[s] == summary_page;
+      o_in_data[s] = cursor_page_r[s] < summary_page_r;
+      o_in_summary[s] = cursor_page_r[s] == summary_page_r;
       o_past_end[s] = cursor_page_r[s] == i_cfg.pages;
-      near_end[s] = cursor_page_r[s] >= last_data_page;
+      near_end[s] = cursor_page_r[s] >= last_data_page_r;
       o_cursor_page[s] = cursor_page_r[s];
       o_cursor_die[s] = {cursor_ch_r[s], cursor_die_r[s]};
     end
@@ -328,7 +333,7 @@ module mft_place_super
   ));
   a_no_group_past_summary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_open_valid |-> cursor_page_r[i_open_stream] <= summary_page);
+      i_open_valid |-> cursor_page_r[i_open_stream] <= summary_page_r);
   a_switch_has_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_switch_valid |-> cur_valid_r[i_switch_stream] && next_valid_r[i_switch_stream]);
