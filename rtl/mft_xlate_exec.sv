@@ -191,8 +191,36 @@ module mft_xlate_exec
   end
 
   // the slot's beat as it stands after this cycle's table event
-  assign w_slot_beat_nxt = (i_ev_assign && i_ev_assign_slot == w_slot_nxt) ? i_ev_beat :
-      i_slot_beat[w_slot_nxt];
+  // The beat is read for every slot that the stage can load, so the choice of the source only
+  // selects among the reads.
+  function automatic beat_t beat_after(input slot_t slot);
+    return (i_ev_assign && i_ev_assign_slot == slot) ? i_ev_beat : i_slot_beat[slot];
+  endfunction
+
+  beat_t q_beat;
+  beat_t replay_beat;
+  beat_t retire_beat;
+  beat_t fill_beat;
+  beat_t probe_beat;
+
+  assign q_beat = beat_after(i_q_slot);
+  assign replay_beat = beat_after(i_replay_slot);
+  assign retire_beat = beat_after(i_rt_slot);
+  assign fill_beat = beat_after(i_q_fill_slot);
+  assign probe_beat = beat_after(i_slot_cand);
+
+  always_comb begin
+    w_slot_beat_nxt = q_beat;
+    if (i_sel_replay) begin
+      w_slot_beat_nxt = replay_beat;
+    end else if (i_sel_retire) begin
+      w_slot_beat_nxt = retire_beat;
+    end else if (i_sel_q && i_q_action == QA_FILL) begin
+      w_slot_beat_nxt = fill_beat;
+    end else if (i_sel_q && i_q_action == QA_PROBE) begin
+      w_slot_beat_nxt = probe_beat;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -496,5 +524,8 @@ module mft_xlate_exec
       o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(
       o_mem_wr_req
   ));
+  a_slot_beat_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_slot_beat_nxt == beat_after(w_slot_nxt));
 
 endmodule

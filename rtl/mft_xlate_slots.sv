@@ -312,8 +312,6 @@ module mft_xlate_slots
   pool_t pool_first_after;
   slot_t retire_first;
   slot_t retire_first_after;
-  slot_t retire_base;
-  logic retire_base_ok;
   slot_t retire_mid;
   logic retire_mid_ok;
   logic retire_replayed;
@@ -339,35 +337,62 @@ module mft_xlate_slots
     retire_after[retire_cand_r] = 1'b0;
   end
 
+  // The searches look in groups of eight first, so that their depth grows with the log of the
+  // width rather than as one priority chain along all the bits.
+  localparam int unsigned SEARCH_W = 128;
+  localparam int unsigned SEARCH_GROUPS = SEARCH_W / 8;
+
+  function automatic logic [$clog2(SEARCH_W)-1:0] lowest_set(input logic [SEARCH_W-1:0] set);
+    logic [SEARCH_GROUPS-1:0] group_any;
+    logic [SEARCH_GROUPS-1:0][2:0] group_low;
+    logic [$clog2(SEARCH_GROUPS)-1:0] group;
+    for (int g = 0; g < SEARCH_GROUPS; g++) begin
+      group_any[g] = set[g*8+:8] != '0;
+      group_low[g] = '0;
+      for (int b = 7; b >= 0; b--) begin
+        if (set[g*8+b]) begin
+          group_low[g] = 3'(b);
+        end
+      end
+    end
+    group = '0;
+    for (int g = SEARCH_GROUPS - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group = ($clog2(SEARCH_GROUPS))'(g);
+      end
+    end
+    return {group, group_low[group]};
+  endfunction
+
+  logic [SEARCH_W-1:0] slot_free;
+  logic [SEARCH_W-1:0] slot_free_after;
+  logic [SEARCH_W-1:0] retire_set;
+  logic [SEARCH_W-1:0] retire_set_after;
+  logic [SEARCH_W-1:0] pool_set;
+  logic [SEARCH_W-1:0] pool_set_after;
+
   always_comb begin
-    slot_first = '0;
-    slot_first_after = '0;
-    retire_first = '0;
-    retire_first_after = '0;
-    for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (!slot_valid_r[i]) begin
-        slot_first = slot_t'(unsigned'(i));
-      end
-      if (!slot_busy_after[i]) begin
-        slot_first_after = slot_t'(unsigned'(i));
-      end
-      if (retire_pending_r[i]) begin
-        retire_first = slot_t'(unsigned'(i));
-      end
-      if (retire_after[i]) begin
-        retire_first_after = slot_t'(unsigned'(i));
-      end
-    end
-    pool_first = '0;
-    pool_first_after = '0;
-    for (int i = POOL - 1; i >= 0; i--) begin
-      if (pool_free_r[i]) begin
-        pool_first = pool_t'(unsigned'(i));
-      end
-      if (pool_free_after[i]) begin
-        pool_first_after = pool_t'(unsigned'(i));
-      end
-    end
+    slot_free = '0;
+    slot_free_after = '0;
+    retire_set = '0;
+    retire_set_after = '0;
+    pool_set = '0;
+    pool_set_after = '0;
+    slot_free[SLOTS-1:0] = ~slot_valid_r;
+    slot_free_after[SLOTS-1:0] = ~slot_busy_after;
+    retire_set[SLOTS-1:0] = retire_pending_r;
+    retire_set_after[SLOTS-1:0] = retire_after;
+    pool_set[POOL-1:0] = pool_free_r;
+    pool_set_after[POOL-1:0] = pool_free_after;
+  end
+
+  always_comb begin
+    slot_first = slot_t'(lowest_set(slot_free));
+    slot_first_after = slot_t'(lowest_set(slot_free_after));
+    retire_first = slot_t'(lowest_set(retire_set));
+    retire_first_after = slot_t'(lowest_set(retire_set_after));
+    pool_first = pool_t'(lowest_set(pool_set));
+    pool_first_after = pool_t'(lowest_set(pool_set_after));
   end
 
   // A fill that evicts frees and assigns its own slot, which stays valid. Any other assign
@@ -382,14 +407,31 @@ module mft_xlate_slots
 
   // The retire candidate is the slot that fires, and a slot whose write returns or whose last
   // request replays joins the pending set.
-  assign retire_base = i_rt_fire ? retire_first_after : retire_first;
-  assign retire_base_ok = i_rt_fire ? retire_after != '0 : retire_pending_r != '0;
-  assign retire_mid = (i_mem_wr_rsp_valid && (!retire_base_ok || wrsp_slot < retire_base)) ?
-      wrsp_slot : retire_base;
-  assign retire_mid_ok = retire_base_ok || i_mem_wr_rsp_valid;
+  // Both outcomes of the fire are worked out ahead, and the fire and the replay choice come last.
+  logic [1:0] retire_fired_ok;
+  slot_t [1:0] retire_fired_mid;
+  logic [1:0] retire_fired_mid_ok;
+  logic [1:0] retire_fired_replay_first;
+  logic retire_replay_first;
+
+  always_comb begin
+    for (int f = 0; f < 2; f++) begin
+      slot_t base;
+      base = (f == 1) ? retire_first_after : retire_first;
+      retire_fired_ok[f] = (f == 1) ? retire_after != '0 : retire_pending_r != '0;
+      retire_fired_mid[f] = (i_mem_wr_rsp_valid && (!retire_fired_ok[f] || wrsp_slot < base)) ?
+          wrsp_slot : base;
+      retire_fired_mid_ok[f] = retire_fired_ok[f] || i_mem_wr_rsp_valid;
+      retire_fired_replay_first[f] = !retire_fired_mid_ok[f]
+          || o_replay_slot < retire_fired_mid[f];
+    end
+  end
+
+  assign retire_mid = retire_fired_mid[i_rt_fire];
+  assign retire_mid_ok = retire_fired_mid_ok[i_rt_fire];
+  assign retire_replay_first = retire_fired_replay_first[i_rt_fire];
   assign retire_replayed = i_sel_replay && o_replay_last;
-  assign retire_cand_nxt = (retire_replayed && (!retire_mid_ok || o_replay_slot < retire_mid)) ?
-      o_replay_slot : retire_mid;
+  assign retire_cand_nxt = (retire_replayed && retire_replay_first) ? o_replay_slot : retire_mid;
   assign retire_cand_ok_nxt = retire_mid_ok || retire_replayed;
 
   assign pool_base = i_pool_take ? pool_first_after : pool_first;
@@ -446,6 +488,11 @@ module mft_xlate_slots
   assign o_replay_started = replay_started_r;
 
   // checks
+  initial begin
+    assert (SLOTS <= SEARCH_W && POOL <= SEARCH_W)
+    else $error("mft_xlate_slots: slot or pool search narrower than the table");
+  end
+
   a_read_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_rd_rsp_valid |-> 32'(rsp_slot) < SLOTS && slot_reading_r[rsp_slot]
