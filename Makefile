@@ -69,10 +69,26 @@ SIM_FLAGS := --assert -Wall -O2 -CFLAGS -O1 --x-assign unique --x-initial unique
 MODE_binary := --binary --timing
 MODE_cpp := --cc --exe --build
 
+# line and branch coverage, carried by the test builds themselves
+# With COVERAGE=1, make test builds every simulator with coverage and each run writes its own
+# coverage.dat, and make coverage then only merges and reports them.
+COVERAGE ?= 0
+COVERAGE_EXCLUDE := dv/coverage/exclusions.vlt
+COVERAGE_BINDS := $(wildcard dv/coverage/mft_cover_*.sv)
+COVERAGE_LISTS := $(filter-out rtl/mft.f,$(wildcard rtl/*.f))
+COVERAGE_MIN := 90
+ifeq ($(COVERAGE),1)
+# The constructors that register the coverage points are compiled without optimization, because
+# at -O1 they add over ten minutes to a top-level build while running only once.
+SIM_FLAGS := $(subst -CFLAGS -O1,-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1,$(SIM_FLAGS))
+SIM_FLAGS += --coverage-line --coverage-user $(COVERAGE_EXCLUDE)
+COVERAGE_RUN_ARGS = +verilator+coverage+file+$(TEST_DIR)/coverage.dat
+endif
+
 MODEL_FILES ?= $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT := 300
 
-.PHONY: all lint test elab mutants formal model synth ci clean test-report check-tools wa FORCE
+.PHONY: all lint test elab coverage mutants formal model synth ci clean test-report check-tools wa FORCE
 all: lint test
 
 lint: $(addprefix lint.,$(CHECK_ITEMS))
@@ -134,26 +150,30 @@ build-%: FORCE
 	@if [ -z "$($(T)_TOP)" ] || [ -z "$($(T)_FILES)" ] || [ -z "$(MODE_$($(T)_MODE))" ]; then \
 	  echo "$*: test.mk must set $(T)_TOP, $(T)_FILES and $(T)_MODE (binary or cpp)" | tee $(TEST_DIR)/build.log; \
 	elif $(VERILATOR) $(SIM_FLAGS) $(MODE_$($(T)_MODE)) $($(T)_VFLAGS) --Mdir $(TEST_DIR)/obj -o sim \
-	    --top-module $($(T)_TOP) $(WAIVERS) $($(T)_FILES) > $(TEST_DIR)/build.log 2>&1; then \
+	    --top-module $($(T)_TOP) $(WAIVERS) $($(T)_FILES) \
+	    $(if $(filter 1,$(COVERAGE)),$(if $(filter mft_top,$($(T)_TOP)),$(COVERAGE_BINDS))) > $(TEST_DIR)/build.log 2>&1; then \
 	  find $(TEST_DIR)/obj -name '*.o' -o -name '*.a' | xargs rm -f; \
 	  touch $(TEST_DIR)/built; \
 	fi
 
 .SECONDEXPANSION:
 test-%: build-$$(call build_of,$$*)
-	@mkdir -p $(TEST_DIR) && rm -f $(TEST_DIR)/result $(TEST_DIR)/run.log
+	@mkdir -p $(TEST_DIR) && rm -f $(TEST_DIR)/result $(TEST_DIR)/run.log $(TEST_DIR)/coverage.dat
 	@sim=$(BUILD)/test/$(call build_of,$*); \
 	if [ ! -f $$sim/built ]; then \
 	  echo "no build" > $(TEST_DIR)/result; \
 	else \
 	  timeout -k 10 $(or $($(T)_TIMEOUT),300) $$sim/obj/sim +verilator+rand+reset+2 \
-	    +verilator+seed+$(or $($(T)_SEED),1) $($(T)_ARGS) > $(TEST_DIR)/run.log 2>&1; \
+	    +verilator+seed+$(or $($(T)_SEED),1) $(COVERAGE_RUN_ARGS) $($(T)_ARGS) > $(TEST_DIR)/run.log 2>&1; \
 	  rc=$$?; \
 	  case $$rc in 0) echo pass;; 124|137) echo timeout;; 12[5-9]|1[3-9]?|2??) echo "crash $$rc";; \
 	    *) echo "fail $$rc";; esac > $(TEST_DIR)/result; \
 	fi
 	@printf '%-10s %s\n' "$$(cat $(TEST_DIR)/result)" $*
 	@[ "$$(cat $(TEST_DIR)/result)" = pass ]
+
+coverage:
+	@dv/coverage/report.sh $(BUILD) $(COVERAGE_MIN) $(COVERAGE_LISTS)
 
 mutants:
 	@dv/mutants/run.sh

@@ -6,6 +6,9 @@
 #include "Vmft_top.h"
 #include "tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 static std::string plusarg(VerilatedContext* context, const char* name, const char* fallback) {
   std::string match = std::string(name) + "=";
@@ -67,6 +70,9 @@ int main(int argc, char** argv) {
     fflush(stdout);
   }
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;
 }
