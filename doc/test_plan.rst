@@ -721,12 +721,65 @@ the expected value, updates of one entry keep arrival order, one write per beat 
 read of a beat being written). Each job states its depth. ``make model`` runs the two Murphi
 models described in Protocol models.
 
-Cover points
-============
+Coverage
+========
 
-Coverage joins CI once every unit runs at the top level. These cover points must then be hit:
-a bucket overflow into the overflow table, a miss attach to a held beat, a cache eviction of a
-dirty line, an SLVERR on a beat with several waiting requests, a FLUSH with an empty ring, a
-PAD_IDLE seal, a superblock change in each host stream, the host stream stopped at the reserve,
-an aged head promoted in the die scheduler, every completion status, a dropped completion of each
-kind, a read retire of each epoch, and a locked register write answered SLVERR.
+Line and branch coverage is collected by the test builds themselves, so no test runs twice.
+``make test COVERAGE=1`` builds every simulator with Verilator's line and user coverage and the
+exclusion file ``dv/coverage/exclusions.vlt``, and each run writes ``coverage.dat`` into its own
+test folder. ``make coverage`` then merges every ``coverage.dat`` under ``build/test`` and reports
+line and branch coverage of the RTL as a whole, of each file list of ``rtl/`` and of
+``mft_top.sv``. A line is a statement block, and a branch is one arm of an ``if`` or one item of
+a ``case``, as Verilator counts them. Testbench files are not counted. The instance path is
+dropped from every line and branch point before the runs are summed, because a unit test and a
+top-level run name different paths for the same source line. Annotated sources, with every
+missed point marked, are written to ``build/coverage/annotate``.
+
+The target fails when the whole design is below 90% of its lines or of its branches, when a
+cover point below is missed, or when no run left coverage data. The per-unit figures are
+reported without a limit. Every exclusion stands in ``dv/coverage/exclusions.vlt`` as a
+``coverage_off`` directive with its reason, and only code that no shipped build can reach may be
+excluded.
+
+Cover points
+------------
+
+The cover points are concurrent ``cover`` properties in small modules that
+``dv/coverage/mft_cover_binds.sv`` binds into the design, in the top-level builds only. Each is
+reported hit or missed under its instance and label. A completion counts under the status that
+the scheduler accepted it with.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Event
+   * - ``cp_hazard.c_overflow``
+     - A unit enters the hazard table's overflow table because both buckets are full
+   * - ``cp_xlate_decide.c_attach``
+     - A request attaches to a beat that an earlier miss holds
+   * - ``cp_xlate_exec.c_dirty_evict``
+     - A cache fill evicts a dirty line
+   * - ``cp_xlate_exec.c_slverr_waiters``
+     - An SLVERR beat is replayed to a second waiting request
+   * - ``cp_place_flush.c_flush_empty_ring``
+     - A FLUSH is taken while the S_low ring is empty
+   * - ``cp_place_core.c_pad_idle``
+     - A host group is sealed after ``PAD_IDLE`` idle cycles
+   * - ``cp_place_super.c_switch_hot``, ``c_switch_cold``
+     - The hot and the cold host stream each move to their next superblock
+   * - ``cp_place_super.c_host_at_reserve``
+     - A host stream needs a superblock while the free pool is at or below ``RESERVE``
+   * - ``cp_sched_queue.c_aged_promoted``
+     - A queue head of a class after host reads is marked aged
+   * - ``cp_sched_cpl.c_status_clean``, ``_corrected``, ``_uncorrectable``, ``_program_fail``,
+       ``_erase_fail``
+     - A completion of each status is accepted
+   * - ``cp_sched_cpl.c_drop_old_epoch``, ``c_drop_current_epoch``
+     - A completion is dropped for an earlier epoch, and for an unknown or retired tag of the
+       current epoch
+   * - ``cp_intake_done.c_retire_epoch0``, ``c_retire_epoch1``
+     - A read retires in each read epoch
+   * - ``cp_regs.c_locked_write``
+     - A write to a locked register is answered SLVERR
