@@ -504,6 +504,30 @@ module regs_tb;
     check_read(12'h014, 32'h8);
     write(12'h008, 32'h2, 4'hF, 2'b10);
 
+    // rebuild ends in the ready state with its interrupt
+    reset_block();
+    write(12'h018, 32'hF, 4'hF, 2'b00);
+    fork
+      write(12'h008, 32'h4, 4'hF, 2'b00);
+      @(posedge rebuild_start);
+    join
+    check_read(12'h00C, 32'd2);
+    write(12'h010, 32'd3, 4'hF, 2'b10);
+    write(12'h008, 32'h4, 4'hF, 2'b10);
+    check_read(12'h010, 32'd0);
+    @(negedge clk);
+    rebuild_done = 1'b1;
+    @(negedge clk);
+    rebuild_done = 1'b0;
+    check_read(12'h00C, 32'h0000_0013);
+    check_read(12'h014, 32'h4);
+    @(negedge clk);
+    if (!irq) fail("rebuild done raised no interrupt");
+    write(12'h014, 32'h4, 4'hF, 2'b00);
+    check_read(12'h014, 32'h0);
+    write(12'h008, 32'h1, 4'hF, 2'b00);
+    check_read(12'h00C, 32'h0000_0014);
+
     // reset in the middle of a read
     @(negedge clk);
     arvalid = 1'b1;
