@@ -151,7 +151,8 @@ build-%: FORCE
 	  echo "$*: test.mk must set $(T)_TOP, $(T)_FILES and $(T)_MODE (binary or cpp)" | tee $(TEST_DIR)/build.log; \
 	elif $(VERILATOR) $(SIM_FLAGS) $(MODE_$($(T)_MODE)) $($(T)_VFLAGS) --Mdir $(TEST_DIR)/obj -o sim \
 	    --top-module $($(T)_TOP) $(WAIVERS) $($(T)_FILES) \
-	    $(if $(filter 1,$(COVERAGE)),$(if $(filter mft_top,$($(T)_TOP)),$(COVERAGE_BINDS))) > $(TEST_DIR)/build.log 2>&1; then \
+	    $(if $(filter 1,$(COVERAGE)),$(if $(filter mft_top,$($(T)_TOP))$(filter rtl/mft_pkg.sv,$($(T)_FILES)),$(COVERAGE_BINDS))) \
+	    > $(TEST_DIR)/build.log 2>&1; then \
 	  find $(TEST_DIR)/obj -name '*.o' -o -name '*.a' | xargs rm -f; \
 	  touch $(TEST_DIR)/built; \
 	fi

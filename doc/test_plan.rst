@@ -731,8 +731,10 @@ test folder. ``make coverage`` then merges every ``coverage.dat`` under ``build/
 line and branch coverage of the RTL as a whole, of each file list of ``rtl/`` and of
 ``mft_top.sv``. A line is a statement block, and a branch is one arm of an ``if`` or one item of
 a ``case``, as Verilator counts them. Testbench files are not counted. The instance path is
-dropped from every line and branch point before the runs are summed, because a unit test and a
-top-level run name different paths for the same source line. Annotated sources, with every
+dropped from every line and branch point before the runs are summed, and so is the suffix that
+Verilator gives a module for each set of parameters, because a unit test and a top-level run
+name different paths and parameters for the same source line. A source line therefore counts
+once however many instances and builds contain it. Annotated sources, with every
 missed point marked, are written to ``build/coverage/annotate``.
 
 The target fails when the whole design is below 90% of its lines or of its branches, when a
@@ -745,9 +747,10 @@ Cover points
 ------------
 
 The cover points are concurrent ``cover`` properties in small modules that
-``dv/coverage/mft_cover_binds.sv`` binds into the design, in the top-level builds only. Each is
-reported hit or missed under its instance and label. A completion counts under the status that
-the scheduler accepted it with.
+``dv/coverage/mft_cover_binds.sv`` binds into the design, in the top-level builds and in every
+unit test build that compiles ``mft_pkg``. Each is reported hit or missed under its instance and
+label, summed over the runs. A completion counts under the status that the scheduler accepted it
+with.
 
 .. list-table::
    :header-rows: 1

@@ -18,11 +18,14 @@ rm -rf "$out" && mkdir -p "$out"
 verilator_coverage --write "$out/runs.dat" "${runs[@]}" || exit 1
 
 # one point per source location
-# Unit tests and top-level runs name different instance paths for the same line, so the path is
-# dropped from line and branch points before they are summed again. Cover points keep theirs.
+# Unit tests and top-level runs name different instance paths for the same line, and each set of
+# parameters gives the module a suffixed name, so both are dropped from line and branch points
+# before they are summed again. Cover points keep theirs.
 sep=$'\001'
 sep2=$'\002'
-grep -v "${sep}t${sep2}user" "$out/runs.dat" | sed "s/${sep}h${sep2}[^${sep}']*//" > "$out/flat.dat"
+grep -v "${sep}t${sep2}user" "$out/runs.dat" \
+  | sed -E "s/${sep}h${sep2}[^${sep}']*//; s/(${sep}page${sep2}v_[a-z]+\/[A-Za-z0-9]+(_[A-Za-z0-9]+)*)__[^${sep}']*/\1/" \
+  > "$out/flat.dat"
 verilator_coverage --write "$out/merged.dat" "$out/flat.dat" || exit 1
 
 # $1 name, $2 file of source names; prints line and branch percentages
