@@ -10,6 +10,9 @@
 #include <vector>
 
 #include "Vcommon_crc32c_tb.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #include "verilated.h"
 
 namespace {
@@ -123,6 +126,9 @@ int main(int argc, char** argv) {
     }
 
     top->final();
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
     std::printf("common_crc32c: %d passed, %d failed\n", checks - failures, failures);
     return failures == 0 ? 0 : 1;
 }
