@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Merges the coverage.dat files of the test runs under $1/test and reports line and branch
-# coverage of the RTL, whole and per file list, and the cover points. Fails below $2 percent
-# or on a missed cover point.
 set -u -o pipefail
 
 build=$1
@@ -28,7 +25,7 @@ grep -v "${sep}t${sep2}user" "$out/runs.dat" \
   > "$out/flat.dat"
 verilator_coverage --write "$out/merged.dat" "$out/flat.dat" || exit 1
 
-# $1 name, $2 file of source names; prints line and branch percentages
+# figures of one group of source files
 summarize() {
   local name=$1 files=$2
   {
@@ -48,6 +45,7 @@ summarize() {
     }' "$out/$name.log"
 }
 
+# whole design and each file list
 status=0
 echo "coverage of the RTL over ${#runs[@]} runs"
 for list in "$@"; do
