@@ -773,7 +773,8 @@ with.
    * - ``cp_place_super.c_switch_hot``, ``c_switch_cold``
      - The hot and the cold host stream each move to their next superblock
    * - ``cp_place_super.c_host_at_reserve``
-     - A host stream needs a superblock while the free pool is at or below ``RESERVE``
+     - A host stream needs its first or its next superblock while the free pool is at or below
+       ``RESERVE``
    * - ``cp_sched_queue.c_aged_promoted``
      - A queue head of a class after host reads is marked aged
    * - ``cp_sched_cpl.c_status_clean``, ``_corrected``, ``_uncorrectable``, ``_program_fail``,

@@ -40,7 +40,9 @@ bind mft_place_super mft_cover_place_super cp_place_super (
     .i_switch_cold    (i_switch_valid && i_switch_stream == STREAM_COLD),
     .i_host_at_reserve(i_free_count <= i_cfg.reserve
         && ((!cur_valid_r[STREAM_HOT] && i_demand[STREAM_HOT])
-        || (!cur_valid_r[STREAM_COLD] && i_demand[STREAM_COLD])))
+        || (cur_valid_r[STREAM_HOT] && !next_valid_r[STREAM_HOT] && near_end[STREAM_HOT])
+        || (!cur_valid_r[STREAM_COLD] && i_demand[STREAM_COLD])
+        || (cur_valid_r[STREAM_COLD] && !next_valid_r[STREAM_COLD] && near_end[STREAM_COLD])))
 );
 
 // Class 0 is first in priority order anyway, so only an aged head of a later class counts.
