@@ -634,8 +634,9 @@ Unit tests
      - Collector against models of the block manager, translation engine, scheduler with NAND
        contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a
        cold victim and a maintenance victim beside them, summary, staging and relocation read
-       faults, host overwrites during the checks, a victim that parks after the recount, a failed
-       erase, the erase conditions in order, every live LBA's final mapping and the pacing hold
+       faults, host overwrites during the checks, a victim that parks after the recount, a victim
+       with no live slot erased without a read, a failed erase, the erase conditions in order,
+       every live LBA's final mapping and the pacing hold
    * - ``wear``
      - Wear unit against models of the block manager, the maintenance context and DRAM: refresh
        offers in report order and ahead of wear, wear offers only for a due root and within the

@@ -52,6 +52,19 @@ in two cases:
   either fill the open relocation group or are sealed in it when that context's victim has no
   slot left, which is what lets the older copies in the same group resolve.
 
+Once a victim is eligible (its close stamp durable, or its relocation generation drained) the
+collector reads its valid count with ``SBC_READ``. A count of zero is final at that point, and the
+victim goes straight to its erase conditions (steps 2 to 4 below) without a summary read, slot
+check or seal. By then the block manager has taken every change that maps an LBA into the
+victim. A host slot commits before S_low passes the close stamp, and a copy into a relocation
+superblock is placed before the superblock closes, so its CAS belongs to the drained generation.
+A valid count can stand above the number of entries that point into its superblock (a hidden
+poisoned copy) but never below it, and the recount after a rebuild sets every count before the
+block runs. A superblock that a rebuild restored closed without summary and that holds no live
+slot is thus erased without a ``READ_OOB`` of each of its slots. The count in the victim response
+is not used for this, because a just-closed superblock can still have commits outstanding when
+it is taken.
+
 Slot checks
 ~~~~~~~~~~~
 
@@ -102,7 +115,8 @@ Erase
 
 A victim is erased only when all of the following hold, checked in this order:
 
-1. Every slot is checked and every relocation resolved.
+1. Every slot is checked and every relocation resolved, or the count read once the victim was
+   eligible was zero.
 2. The journal page holding the last record appended by then is durable. The collector asks on
    the journal barrier channel and waits for its answer.
 3. The valid count read back with ``SBC_READ`` is zero. A count above zero parks the victim
@@ -333,11 +347,13 @@ readiness and latency and responses in any order. The victims hold pads, dead sl
 copies of an LBA in the same victim, absent planes and a spare block, and the test plants
 uncorrectable and bad-CRC summary slots, failed staging beats, uncorrectable relocation reads and
 reads naming another LBA, a mapping no slot names (the victim must park after the recount), an
-erase failure (the victim must retire) and host overwrites during the checks. A maintenance
+erase failure (the victim must retire) and host overwrites during the checks. One victim holds
+no live slot and must be erased without any read of its slots. A maintenance
 victim runs beside the policy victims. The test checks each job, request and command as it
 happens (summary slot addresses and handles, no fetch beyond the data pages, CAS arguments,
 erase only of a victim with no mapping, after a drained epoch and after a barrier that followed
-the last CAS, no summary read into a staging page whose summary or beats are still pending) and,
+the last CAS, no read of a victim before its count is read once it is eligible, no summary read
+into a staging page whose summary or beats are still pending) and,
 at the end, that every LBA live in a victim maps to its copy, to POISON where its read failed, or
 to the host's value. Summary reads of every victim must have been in flight on at least two dies
 at once, relocation reads of every policy victim too, and relocation reads on all four dies at
