@@ -79,6 +79,8 @@ module mft_gc_victim
     V_ASK_WAIT,
     V_ELIGIBLE,
     V_GEN,
+    V_FIRST_COUNT,
+    V_FIRST_COUNT_WAIT,
     V_SCAN_START,
     V_SCAN,
     V_SEAL,
@@ -107,6 +109,7 @@ module mft_gc_victim
   sb_t named_r;
   logic [RETRY_W-1:0] retry_r;
   logic recounted_r;
+  logic unchecked_r;
   logic failed_r;
   logic [ERASE_W-1:0] erases_r;
   logic host_victim;
@@ -168,6 +171,7 @@ module mft_gc_victim
       state_r <= V_IDLE;
       retry_r <= '0;
       recounted_r <= 1'b0;
+      unchecked_r <= 1'b0;
       failed_r <= 1'b0;
     end else begin
       if (retry_r != '0) begin
@@ -200,7 +204,7 @@ module mft_gc_victim
         V_ELIGIBLE: begin
           if (host_victim) begin
             if (victim_r.close_stamp <= i_durable_slow) begin
-              state_r <= V_SCAN_START;
+              state_r <= V_FIRST_COUNT;
             end
           end else begin
             state_r <= V_GEN;
@@ -208,7 +212,21 @@ module mft_gc_victim
         end
         V_GEN: begin
           if (i_gen_clear) begin
-            state_r <= V_SCAN_START;
+            state_r <= V_FIRST_COUNT;
+          end
+        end
+
+        // nothing maps into the victim any more once the wait is over, so a count of zero
+        // skips the slot checks and goes on to the erase conditions
+        V_FIRST_COUNT: begin
+          if (i_cmd_ready) begin
+            state_r <= V_FIRST_COUNT_WAIT;
+          end
+        end
+        V_FIRST_COUNT_WAIT: begin
+          if (i_cmd_rsp_valid) begin
+            unchecked_r <= i_cmd_rsp.valid == '0;
+            state_r <= i_cmd_rsp.valid == '0 ? V_JBAR : V_SCAN_START;
           end
         end
         V_SCAN_START: state_r <= V_SCAN;
@@ -352,7 +370,7 @@ module mft_gc_victim
     o_cmd_valid = 1'b0;
     o_cmd = '{op: SBC_READ, sb: victim_r.sb};
     case (state_r)
-      V_COUNT: o_cmd_valid = 1'b1;
+      V_FIRST_COUNT, V_COUNT: o_cmd_valid = 1'b1;
       V_PARK: begin
         o_cmd_valid = 1'b1;
         o_cmd.op = SBC_PARK;
@@ -394,7 +412,8 @@ module mft_gc_victim
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vrsp_valid |-> state_r == V_ASK_WAIT);
   a_cmd_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_rsp_valid |-> state_r == V_COUNT_WAIT || state_r == V_PARK_WAIT ||
+      i_cmd_rsp_valid |-> state_r == V_FIRST_COUNT_WAIT || state_r == V_COUNT_WAIT ||
+      state_r == V_PARK_WAIT ||
       state_r == V_ERASING_WAIT || state_r == V_FINISH_WAIT || state_r == V_RELEASE_WAIT);
   a_gainful_taken_at_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -413,5 +432,11 @@ module mft_gc_victim
   a_erase_after_zero_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == V_COUNT_WAIT && i_cmd_rsp_valid && i_cmd_rsp.valid != '0 |=> state_r != V_EPOCH);
+  a_zero_count_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == V_COUNT_WAIT && i_cmd_rsp_valid && unchecked_r |-> i_cmd_rsp.valid == '0);
+  a_unchecked_after_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == V_FIRST_COUNT_WAIT && i_cmd_rsp_valid |=> unchecked_r == (state_r == V_JBAR));
 
 endmodule

@@ -20,7 +20,7 @@ module gc_tb;
   localparam handle_t REGION_HANDLE_BASE = 32'h8000_0000;
   localparam handle_t HAL_BASE = 32'h4000_0000;
   localparam int WATCHDOG = 1_000_000;
-  localparam int NUM_VICTIMS = 5;
+  localparam int NUM_VICTIMS = 6;
 
   logic clk;
   logic rst_n;
@@ -327,7 +327,7 @@ module gc_tb;
   endfunction
 
   task automatic make_victim(input int v, input int sb, input logic [1:0] stream,
-                             input longint stamp, input bit maint_victim);
+                             input longint stamp, input bit maint_victim, input bit dead = 1'b0);
     lba_t recent[$];
     victim_sb[v] = sb;
     victim_stream[v] = stream;
@@ -360,7 +360,7 @@ module gc_tb;
               r = $urandom_range(99);
               if (r < 8) begin
                 slot_pad[a] = 1'b1;
-              end else if (r < 13 && recent.size() > 0) begin
+              end else if (r < 13 && recent.size() > 0 && !dead) begin
                 // a later copy of an lba already in this victim takes its mapping
                 lba_t l;
                 l = recent[$urandom_range(recent.size()-1)];
@@ -372,7 +372,7 @@ module gc_tb;
                 slot_lba[a] = l;
                 recent.push_back(l);
                 if (recent.size() > 40) void'(recent.pop_front());
-                if (r < 60) begin
+                if (r < 60 && !dead) begin
                   map[l] = entry_t'(a);
                 end else begin
                   map[l] = entry_t'(next_other);
@@ -425,6 +425,9 @@ module gc_tb;
   bit park_logged[int];
   bit recount_seen[int];
   int reads_after_nonzero[int];
+  bit first_count_seen[int];
+  bit first_count_zero[int];
+  bit slot_checked[int];
 
   // scheduler model
   typedef struct {
@@ -558,6 +561,7 @@ module gc_tb;
             r.capacity = slots_t'(capacity_of(victim_sb[v]));
             r.close_stamp = seq_t'(victim_stamp[v]);
             state_of[victim_sb[v]] = 1;
+            first_count_seen[victim_sb[v]] = 1'b0;
             if (victim_req_r.kind == VR_POLICY) begin
               policy_active_sb = victim_sb[v];
               policy_active_index = v;
@@ -592,12 +596,21 @@ module gc_tb;
             fail($sformatf("command %0d for sb %0d that is no victim", cmd_r.op, sb));
           case (cmd_r.op)
             SBC_READ: begin
-              if (answered_req_time == 0 || (last_cas_resp.exists(
+              if (!first_count_seen[sb]) begin
+                // the count after the eligibility wait, before any slot of the victim is read
+                first_count_seen[sb] = 1'b1;
+                first_count_zero[sb] = count == 0;
+                if (slot_checked.exists(sb))
+                  fail($sformatf("first count of sb %0d read after its slot checks began", sb));
+                if (victim_stream[victim_of_sb[sb]] != STREAM_RELOC &&
+                    durable_slow < seq_t'(victim_stamp[victim_of_sb[sb]]))
+                  fail($sformatf("count of host victim %0d read before its stamp was durable", sb));
+              end else if (answered_req_time == 0 || (last_cas_resp.exists(
                       sb
                   ) && answered_req_time < last_cas_resp[sb]))
                 fail($sformatf(
                      "count of sb %0d read before a journal barrier after its last CAS", sb));
-              if (count == 0) zero_read_cycle[sb] = cycle;
+              else if (count == 0) zero_read_cycle[sb] = cycle;
               else reads_after_nonzero[sb]++;
               if (count != 0 && $test$plusargs("debug")) begin
                 int shown;
@@ -712,6 +725,13 @@ module gc_tb;
         if (sb < 0) fail($sformatf("job %0d at ppa %h outside every victim", job.op, job.ppa));
         else if (state_of[sb] == 0 || state_of[sb] >= 3)
           fail($sformatf("job for sb %0d in state %0d", sb, state_of[sb]));
+        if (sb >= 0 && job.op == NOP_READ) begin
+          slot_checked[sb] = 1'b1;
+          if (!first_count_seen.exists(sb) || !first_count_seen[sb])
+            fail($sformatf("sb %0d read before its count after the eligibility wait", sb));
+          else if (first_count_zero[sb])
+            fail($sformatf("sb %0d read although its count after the wait was zero", sb));
+        end
         case (job.op)
           NOP_READ: begin
             if (job.cls != CLS_RELOC) fail("read job of another class");
@@ -1267,13 +1287,14 @@ module gc_tb;
     pace_capacity = 1;
 
     // victims: a host victim with faults, a relocation victim with a failed staging beat, a
-    // victim with a hidden mapping that parks, a cold victim whose erase fails, and one
-    // maintenance victim collected beside them
+    // victim with a hidden mapping that parks, a cold victim whose erase fails, a cold victim
+    // with no live slot, and one maintenance victim collected beside them
     make_victim(0, 10, STREAM_HOT, 3000, 1'b0);
     make_victim(1, 20, STREAM_HOT, 10, 1'b1);
     make_victim(2, 11, STREAM_RELOC, 0, 1'b0);
     make_victim(3, 12, STREAM_HOT, 50, 1'b0);
     make_victim(4, 13, STREAM_COLD, 60, 1'b0);
+    make_victim(5, 14, STREAM_COLD, 70, 1'b0, 1'b1);
     for (int v = 0; v < NUM_VICTIMS; v++) state_of[victim_sb[v]] = 0;
     sum_uncorrectable[die_key(10, 8)*32+1] = 1'b1;
     sum_bad_crc[die_key(10, 1)*32+0] = 1'b1;
@@ -1350,6 +1371,8 @@ module gc_tb;
     if (erase_failed_ppa < 0) fail("erase failure never planted");
     if (state_of[13] != 5) fail("victim with a failed erase not retired");
     if (state_of[20] != 3) fail("maintenance victim not erased");
+    if (state_of[14] != 3) fail("victim with no live slot not erased");
+    if (slot_checked.exists(14)) fail("victim with no live slot read");
     if (maint_sent != 2) fail("maintenance requests not both taken");
     if (jobs.size() != 0 || xrsps.size() != 0 || copies.size() != 0) fail("work left at the end");
     if (hold_checks < 1000) fail("pacing hold hardly checked");
@@ -1363,6 +1386,7 @@ module gc_tb;
       for (int v = 0; v < NUM_VICTIMS; v++) begin
         int sb;
         sb = victim_sb[v];
+        if (sb == 14) continue;
         if (!summary_dies.exists(sb) || summary_dies[sb] < 2)
           fail($sformatf("summary reads of sb %0d never on two dies at once", sb));
         if (!victim_maint[v] && (!reloc_dies.exists(sb) || reloc_dies[sb] < 2))
