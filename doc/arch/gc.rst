@@ -248,7 +248,9 @@ kept in a RAM of ``GC_HANDLES`` entries for the read check. A good read enters t
 a failed one the failure queue, which logs it and queues its poison CAS. The copy that placement
 returns carries the handle, and a match of the handle against the pool's handles gives the
 index of its CAS. The compares are registered as the copy is taken, and the encoder of the match
-works in the next cycle.
+works in the next cycle. The pool's handles are distinct, because the allocate port never gives a
+handle twice while it is held, so at most one entry matches and each bit of the index is an OR
+over the matching entries.
 
 .. list-table:: Tables and queues
    :header-rows: 1
