@@ -99,15 +99,18 @@ module mft_gc_pool
 
   assign o_find_hit = handle_match != '0;
 
-  // The last entry is the index when no lower entry matches, since a copy always comes back with
-  // a handle of the pool. The relocation stage checks that hit.
-  always_comb begin
-    o_find_index = INDEX_W'(GC_HANDLES - 1);
-    for (int i = GC_HANDLES - 2; i >= 0; i--) begin
-      if (handle_match[i]) begin
-        o_find_index = INDEX_W'(i);
-      end
+  // The pool's handles are distinct, so at most one entry matches and each index bit is an OR
+  // over the entries that have it set, which is shallower than a priority search.
+  function automatic logic [GC_HANDLES-1:0] entries_with_bit(input int unsigned bit_index);
+    logic [GC_HANDLES-1:0] mask;
+    for (int i = 0; i < GC_HANDLES; i++) begin
+      mask[i] = 1'(i >> bit_index);
     end
+    return mask;
+  endfunction
+
+  for (genvar b = 0; b < INDEX_W; b++) begin : g_find_bit
+    assign o_find_index[b] = |(handle_match & entries_with_bit(b));
   end
 
   logic unused_index;
@@ -118,6 +121,8 @@ module mft_gc_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_return_valid |-> free_ready);
   a_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_free_valid);
+  a_one_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(handle_match));
   a_return_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_return_valid |-> FILL_W'(i_return_index) < fill_r);
