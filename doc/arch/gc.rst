@@ -34,7 +34,10 @@ for a superblock that only collection frees, so collection never waits for a hos
 for it. A victim that frees nothing is given back there too. Moving it would only shift the
 reserve into the relocation stream, so a run of such victims, as after a fill with no
 overwrite, could empty the pool until the relocation stream waits for a superblock that no
-collection can free.
+collection can free. Note that a victim with live slots still waits in state victim while the
+pool is empty and the relocation stream has no superblock, because only a truncation of the
+journal can then return one. A victim that holds no live slot needs no relocation superblock
+and is erased without its slot checks (below).
 
 The maintenance context takes one request from ``i_maint`` at a time and asks
 for ``VR_NAMED`` with its superblock. A request for a superblock that is not closed is answered
