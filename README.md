@@ -242,7 +242,8 @@ libraries exist only at the typical corner, so macro timing is not at the slow c
 
 ## Building and testing
 
-The test command is `make ci`, which runs, in order:
+The test command is `make ci`, which runs `make lint`, `make test` and `make elab` in order with `make formal` beside
+them, then `make mutants`:
 
 - `make lint`: Verilator `-Wall` and slang on each shipped build, with the waivers and their
   reasons in `rtl/lint_waivers.vlt`.
@@ -259,7 +260,8 @@ The test command is `make ci`, which runs, in order:
 - `make mutants`: one-line RTL faults from `dv/mutants/mutants.tsv`, each planted in a copy of
   the RTL and run against the test named in its row.
 
-Outside CI, `make model` runs the Murphi
+Outside CI, `make test COVERAGE=1` builds every test with line, branch and cover-point coverage and
+`make coverage` merges and reports it (`dv/coverage`), `make model` runs the Murphi
 models in `dv/murphi`, `make wa` the steady-state write-amplification run in `dv/measure`, and
 `make synth` synthesizes the full-size default build with the
 constraints in `syn/` and prints the slack table above. `.ci/run` installs what the targets need and calls `make ci`. The tools
