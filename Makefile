@@ -72,7 +72,7 @@ MODE_cpp := --cc --exe --build
 MODEL_FILES ?= $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT := 300
 
-.PHONY: all lint test elab mutants formal model synth ci clean test-report check-tools wa FORCE
+.PHONY: all lint test elab mutants formal model synth pnr ci clean test-report check-tools wa FORCE
 all: lint test
 
 lint: $(addprefix lint.,$(CHECK_ITEMS))
@@ -220,6 +220,55 @@ synth:
 	  if [ -f $(BUILD)/syn/summary.txt ]; then cat $(BUILD)/syn/summary.txt; else tail -n 20 $(BUILD)/syn/synth.log; fi; \
 	  if [ $$rc -ne 0 ]; then echo "synth: FAILED (exit $$rc)"; fi; \
 	  exit $$rc
+
+# layout of units on ASAP7 at the slow and fast corners, outside CI
+# The block is far past what one layout run takes, so each unit is synthesized and laid out on
+# its own, from one config and the block's own constraints, one unit at a time.
+PNR_UNITS ?= mft_axi mft_errh
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_THREADS ?= 4
+PNR_LIBS = $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_,$(SYN_CELL_LIBS)) \
+  $(addprefix $(ASAP7)/lib/NLDM/,$(addsuffix .lib,$(SYN_MACROS)))
+PNR_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(addprefix $(ASAP7)/lef/,$(addsuffix .lef,$(SYN_MACROS)))
+PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+PNR_REPORTS = $(PNR_DIR)/$*/flow/reports/asap7/$*/base
+PNR_LOGS = $(PNR_DIR)/$*/flow/logs/asap7/$*/base
+
+.NOTPARALLEL: pnr
+pnr: $(addprefix pnr.,$(PNR_UNITS))
+	@cat $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/result.txt)
+
+# See the RAM macros in pnr/config.mk.
+$(PNR_DIR)/lef/fakeregfile_128x64.lef: $(ASAP7)/lef/fakeregfile_128x64.lef
+	@mkdir -p $(@D)
+	@sed 's/^\( *RECT\) 0\.048 /\1 0.096 /' $< > $@
+
+pnr.%: $(PNR_DIR)/lef/fakeregfile_128x64.lef FORCE
+	@if [ -z "$(FLOW_HOME)" ]; then echo "pnr: FLOW_HOME does not name the flow scripts"; exit 1; fi
+	@for tool in $(PNR_COMMANDS); do \
+	  command -v $$tool > /dev/null || { echo "pnr: $$tool is not on PATH"; exit 1; }; \
+	done
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow
+
+	@echo "pnr: $* synthesis"
+	@$(call UNIT_SYNTH,$*,$(PNR_DIR)/$*/synth,$(PNR_LIBS),$(PNR_LEFS),$(PNR_DONT_USE),syn/mft_top.sdc,MFT_ASAP7_MACROS,syn/mft_top.f,$(PNR_THREADS)) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/synth.log; echo "pnr: $* synthesis FAILED"; exit 1; }
+
+	@echo "pnr: $* layout, log in $(PNR_DIR)/$*/flow.log"
+	@env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -C $(PNR_DIR)/$*/flow -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk PROJECT_HOME=$(CURDIR) MACRO_LEF_DIR=$(PNR_DIR)/lef UNIT=$* \
+	  UNIT_NETLIST=$(PNR_DIR)/$*/synth/$*.v WORK_HOME=$(PNR_DIR)/$*/flow NUM_CORES=$(PNR_THREADS) \
+	  $(LAYOUT_FLOW_TOOLS) > $(PNR_DIR)/$*/flow.log 2>&1 || echo "pnr: $* layout FAILED"
+
+	@echo "pnr: $* equivalence"
+	@if [ -f $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v ]; then \
+	  $(call UNIT_EQUIV,$*,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth,syn/mft_top.f,MFT_ASAP7_MACROS,$(PNR_LIBS),$(PNR_THREADS)) \
+	  || echo "pnr: $* equivalence FAILED"; \
+	else echo "pnr: $* has no routed netlist"; fi
+
+	@python3 pnr/check_reports.py $* $(PNR_REPORTS) $(PNR_LOGS) $(PNR_DIR)/$*/equivalence/result.txt \
+	  > $(PNR_DIR)/$*/result.txt; rc=$$?; cat $(PNR_DIR)/$*/result.txt; exit $$rc
 
 check-tools:
 	@for tool in $(VERILATOR) $(SLANG) $(EQY) $(TOOL_COMMANDS); do \
