@@ -1,5 +1,5 @@
 #!/bin/bash
-# usage: equiv.sh TOP WORK NETLIST STAGES FILE_LIST DEFINES THREADS LIBRARY...
+# usage: equiv.sh TOP WORK NETLIST STAGES FILE_LIST DEFINES PARAMETERS THREADS LIBRARY...
 set -euo pipefail
 
 top=$1
@@ -8,8 +8,9 @@ netlist=$3
 stages=$4
 file_list=$5
 defines=$6
-threads=$7
-shift 7
+parameters=$7
+threads=$8
+shift 8
 libraries=("$@")
 
 synth=${SYNTH:-gatesyn}
@@ -19,11 +20,14 @@ rm -rf "$work"
 mkdir -p "$work/in"
 
 # reference
-define_options=()
+rtl_options=()
 for define in $defines; do
-  define_options+=(-D "$define")
+  rtl_options+=(-D "$define")
 done
-"$synth" ref --top "$top" $(printf -- '--lib %s ' "${libraries[@]}") "${define_options[@]}" \
+for parameter in $parameters; do
+  rtl_options+=("-G$parameter")
+done
+"$synth" ref --top "$top" $(printf -- '--lib %s ' "${libraries[@]}") "${rtl_options[@]}" \
   --findings "$work/in/findings.txt" -o "$work/in/ref.v" -f "$file_list" > "$work/ref.log" 2>&1
 
 # The checker refuses inputs in its own folder and paths through links, so the inputs are

@@ -15,10 +15,11 @@ SYNTH_RUN = $(SYNTH) tools/synth.tcl
 
 # unit synthesis for layout, with the stages that the equivalence check takes as hints
 # $(1) top, $(2) output folder, $(3) libraries with the standard cells first, $(4) LEF files,
-# $(5) cells not to use, $(6) constraints, $(7) defines, $(8) file list, $(9) threads
+# $(5) cells not to use, $(6) constraints, $(7) defines, $(8) file list, $(9) threads,
+# $(10) parameters as NAME=VALUE
 UNIT_SYNTH = $(SYNTH) --top $(1) $(addprefix --lib ,$(3)) $(addprefix --lef ,$(4)) \
   $(foreach pattern,$(5),--dont-use '$(pattern)') --sdc $(6) $(addprefix -D ,$(7)) \
-  --same-polarity --threads $(9) --stages $(2)/stages -o $(2)/$(1).v -f $(8)
+  $(addprefix -G,$(10)) --same-polarity --threads $(9) --stages $(2)/stages -o $(2)/$(1).v -f $(8)
 
 # The stock layout flow runs the router in place of openroad.
 LAYOUT ?= laypnr
@@ -26,9 +27,9 @@ LAYOUT_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v $(LAYOUT))
 
 # equivalence of a routed netlist with its RTL
 # $(1) top, $(2) work folder, $(3) routed netlist, $(4) synthesis folder, $(5) file list,
-# $(6) defines, $(7) libraries, $(8) threads
+# $(6) defines, $(7) libraries, $(8) threads, $(9) parameters as NAME=VALUE
 EQUIV ?= eqcheck
 UNIT_EQUIV = SYNTH=$(SYNTH) EQUIV=$(EQUIV) tools/equiv.sh $(1) $(2) $(3) $(4)/stages $(5) \
-  '$(6)' $(8) $(7)
+  '$(6)' '$(9)' $(8) $(7)
 
 PNR_COMMANDS := $(SYNTH) $(LAYOUT) $(EQUIV)
