@@ -232,6 +232,14 @@ PNR_LIBS = $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_,$(SYN_CELL_LIBS)) \
 PNR_LEFS = $(ASAP7)/lef/asap7_tech_1x_201209.lef $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(addprefix $(ASAP7)/lef/,$(addsuffix .lef,$(SYN_MACROS)))
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# parameters that the top gives each unit in the default build
+PNR_PARAMS_mft_regs := HOT_COLD=1 READ_DISTURB=1
+PNR_PARAMS_mft_hazard := RSP_DEPTH=64
+PNR_PARAMS_mft_xlate := MAP_CACHE=1
+PNR_PARAMS_mft_place := HOT_COLD=1
+PNR_PARAMS_mft_wear := READ_DISTURB=1 SPARE_SLOTS=32
+PNR_PARAMS_mft_rebuild := SPARE_SLOTS=32 SCAN_ENTRIES=16777216
 PNR_REPORTS = $(PNR_DIR)/$*/flow/reports/asap7/$*/base
 PNR_LOGS = $(PNR_DIR)/$*/flow/logs/asap7/$*/base
 
@@ -252,7 +260,7 @@ pnr.%: $(PNR_DIR)/lef/fakeregfile_128x64.lef FORCE
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/flow
 
 	@echo "pnr: $* synthesis"
-	@$(call UNIT_SYNTH,$*,$(PNR_DIR)/$*/synth,$(PNR_LIBS),$(PNR_LEFS),$(PNR_DONT_USE),syn/mft_top.sdc,MFT_ASAP7_MACROS,syn/mft_top.f,$(PNR_THREADS)) \
+	@$(call UNIT_SYNTH,$*,$(PNR_DIR)/$*/synth,$(PNR_LIBS),$(PNR_LEFS),$(PNR_DONT_USE),syn/mft_top.sdc,MFT_ASAP7_MACROS,syn/mft_top.f,$(PNR_THREADS),$(PNR_PARAMS_$*)) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/$*/synth.log; echo "pnr: $* synthesis FAILED"; exit 1; }
 
 	@echo "pnr: $* layout, log in $(PNR_DIR)/$*/flow.log"
@@ -263,7 +271,7 @@ pnr.%: $(PNR_DIR)/lef/fakeregfile_128x64.lef FORCE
 
 	@echo "pnr: $* equivalence"
 	@if [ -f $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v ]; then \
-	  $(call UNIT_EQUIV,$*,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth,syn/mft_top.f,MFT_ASAP7_MACROS,$(PNR_LIBS),$(PNR_THREADS)) \
+	  $(call UNIT_EQUIV,$*,$(PNR_DIR)/$*/equivalence,$(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/synth,syn/mft_top.f,MFT_ASAP7_MACROS,$(PNR_LIBS),$(PNR_THREADS),$(PNR_PARAMS_$*)) \
 	  || echo "pnr: $* equivalence FAILED"; \
 	else echo "pnr: $* has no routed netlist"; fi
 
