@@ -33,3 +33,8 @@ UNIT_EQUIV = SYNTH=$(SYNTH) EQUIV=$(EQUIV) tools/equiv.sh $(1) $(2) $(3) $(4)/st
   '$(6)' '$(9)' $(8) $(7)
 
 PNR_COMMANDS := $(SYNTH) $(LAYOUT) $(EQUIV)
+
+# four-state simulation of a netlist from unknown values, with the cells' timing off
+# $(1) sources, $(2) top
+SIM ?= poppy
+GATE_SIM = $(SIM) sim -nospecify $(1) --top $(2)
