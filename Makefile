@@ -72,7 +72,7 @@ MODE_cpp := --cc --exe --build
 MODEL_FILES ?= $(wildcard dv/murphi/*.m)
 MODEL_TIMEOUT := 300
 
-.PHONY: all lint test elab mutants formal model synth pnr ci clean test-report check-tools wa FORCE
+.PHONY: all lint test elab mutants formal model synth pnr gate ci clean test-report check-tools wa FORCE
 all: lint test
 
 lint: $(addprefix lint.,$(CHECK_ITEMS))
@@ -277,6 +277,21 @@ pnr.%: $(PNR_DIR)/lef/fakeregfile_128x64.lef FORCE
 
 	@python3 pnr/check_reports.py $* $(PNR_REPORTS) $(PNR_LOGS) $(PNR_DIR)/$*/equivalence/result.txt \
 	  > $(PNR_DIR)/$*/result.txt; rc=$$?; cat $(PNR_DIR)/$*/result.txt; exit $$rc
+
+# gate-level reset check of the netlist of make synth, outside CI
+GATE_NETLIST ?= $(BUILD)/syn/mft_top.v
+GATE_CELLS = $(sort $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+GATE_MODELS = $(shell grep -v -E '^\s*([-+#/]|$$)' dv/models/asap7.f)
+
+gate: FORCE
+	@if [ ! -f $(GATE_NETLIST) ]; then echo "gate: $(GATE_NETLIST) is missing (make synth writes it)"; exit 1; fi
+	@if [ -z "$(GATE_CELLS)" ]; then echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; fi
+	@mkdir -p $(BUILD)/gate
+	@echo "gate: $(GATE_NETLIST) from unknown values, log in $(BUILD)/gate/run.log"
+	@$(call GATE_SIM,$(GATE_CELLS) $(GATE_MODELS) $(GATE_NETLIST) dv/gate/tb_gate_reset.sv,tb_gate_reset) \
+	  > $(BUILD)/gate/run.log 2>&1; rc=$$?; tail -n 8 $(BUILD)/gate/run.log; \
+	  if [ $$rc -ne 0 ] || ! grep -q '^gate: every control output known' $(BUILD)/gate/run.log; then \
+	    echo "gate: FAILED"; exit 1; fi
 
 check-tools:
 	@for tool in $(VERILATOR) $(SLANG) $(EQY) $(TOOL_COMMANDS); do \
