@@ -224,7 +224,7 @@ synth:
 # layout of units on ASAP7 at the slow and fast corners, outside CI
 # The block is far past what one layout run takes, so each unit is synthesized and laid out on
 # its own, from one config and the block's own constraints, one unit at a time.
-PNR_UNITS ?= mft_axi mft_errh
+PNR_UNITS ?= mft_axi mft_errh mft_intake mft_regs mft_wear mft_journal mft_gc
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_THREADS ?= 4
 PNR_LIBS = $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_,$(SYN_CELL_LIBS)) \

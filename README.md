@@ -135,6 +135,10 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -407.2 ps (three runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
+| Units laid out on ASAP7 at 320 MHz, slow and fast corners, every net routed, no router DRC violation | no negative setup or hold slack | met on 5 of 13 units, missed on `mft_journal` (setup and hold) and `mft_gc` (hold), 6 units not laid out (see Layout) | `make pnr` |
+| Routed netlists against their RTL | proved equal | 6 of 6 proved equal, `mft_gc` not finished | `make pnr` |
+| Synthesized netlist from unknown values through reset | every control output known | met, on a 936,173-cell netlist of `make synth` | `make gate` |
+| Synthesized netlist in a top-level test | passes | not run | |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
 | Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
 | Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | missed: 51 minutes (371 CPU-minutes) in the last fresh-clone run on 8 cores, against 65 minutes (468 CPU-minutes) before the joined assertions, the scheduler's slot indexing and the shorter scan array clear | `.ci/run` |
@@ -210,6 +214,64 @@ Worst path into each unit from `make synth` (ideal clock, slack in ps):
 Large RAMs map to the ASAP7 register-file macros through the RAM wrappers, and the macro
 libraries exist only at the typical corner, so macro timing is not at the slow corner.
 
+### Layout
+
+The whole block is far past what one layout run takes (936,173 cells in `make synth`), so `make
+pnr` lays it out unit by unit, one unit at a time. Each unit is synthesized alone from the file
+list in `syn/`, with the parameters that the top gives it in the default build, and laid out by
+the stock OpenROAD-flow-scripts flow on ASAP7 from the one config in `pnr/config.mk` and the
+block's constraints in `syn/mft_top.sdc`. Every port of a unit therefore gets the block's port
+budgets (input and output delays of 30% of the period at most and 5% at least), and the clock is
+320 MHz with 50 ps of uncertainty. Timing is signed off at the slow corner WC (SS, 0.63 V,
+100 °C) and the fast corner BC (FF, 0.77 V, 25 °C). The router's DRC count is that of the last
+detailed-routing pass, and a net counts as routed when it has wire. Each routed netlist is proved
+equal to the unit's RTL, with the RAM macros compared at their pins. `pnr/check_reports.py` reads
+the reports of each unit and fails on a missing value, a negative slack, a DRC violation, an
+unrouted net or a netlist that was not proved equal.
+
+Cells are the routed unit's standard cells without fill and tap cells, and the area is that of
+the standard cells and macros. Slacks are in ps.
+
+| Unit | Cells | Macros | Area (um²) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted | Equivalence |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `mft_axi` | 18,578 | 0 | 2,112 | +692.2 | +971.1 | +32.1 | +17.9 | 0 | 0 | equivalent |
+| `mft_errh` | 12,087 | 8 | 3,639 | +984.5 | +1096.0 | +69.9 | +11.8 | 0 | 0 | equivalent |
+| `mft_intake` | 32,947 | 16 | 8,481 | +301.3 | +743.2 | +50.4 | +11.2 | 0 | 0 | equivalent |
+| `mft_regs` | 56,718 | 0 | 7,175 | +656.4 | +987.2 | +43.3 | +18.6 | 0 | 0 | equivalent |
+| `mft_wear` | 67,660 | 16 | 12,746 | +445.3 | +1392.2 | +83.6 | +13.4 | 0 | 0 | equivalent |
+| `mft_journal` | 171,818 | 14 | 24,791 | -43.6 | +632.2 | +14.1 | -7.3 | 0 | 0 | equivalent |
+| `mft_gc` | 220,015 | 38 | 34,104 | +77.5 | +924.7 | -7.6 | -16.1 | 0 | 0 | not finished |
+
+`mft_journal` misses setup at WC by 43.6 ps on the path from the configuration input
+`i_cfg[338]` to `u_anchor.anchor_handle_r[31]`, which takes 2,522 ps inside the unit after the
+937.5 ps input budget, so the path must be cut in the RTL. It misses hold at BC by 7.3 ps
+(`u_core.u_page.f_header_r_data[313]` to `u_core.u_stage.u_header_queue.entry_r[3][313]`).
+`mft_gc` meets setup but misses hold by 7.6 ps at WC and 16.1 ps at BC, worst on
+`g_ctx[1].u_scan.u_split.u_cand_queue.entry_r[0][21]`, whose enable feeds it back its own output.
+Its equivalence check had not ended after 12 minutes when the run was stopped. In both units the
+hold repair stopped at the flow's limit of buffers (20% of the instances) after 29,796 hold
+buffers in `mft_journal` and 38,582 in `mft_gc`. The clock uncertainty of 50 ps applies to hold
+as well, so nearly every register-to-register path without logic needs hold buffers at the fast
+corner.
+
+These units were not laid out, for lack of time in the run, largest last as planned:
+`mft_rebuild` (92 register-file macros), `mft_blkmgr` (250), `mft_sched` (256), `mft_xlate`
+(294), `mft_place` (536) and `mft_hazard` (1,280). `PNR_UNITS` names the units that
+`make pnr` runs, by default those laid out above.
+
+Paths into and out of the register-file macros are timed with the same typical-corner macro
+figures at both corners. The 128x64 register file's abstract places its M4 supply rectangles
+24 nm from the corners of the signal pins beside them, where its two siblings leave 72 nm, and no
+wire onto such a pin meets the M4 corner spacing. Layout reads a copy of that abstract with the
+siblings' spacing (the supply rectangles start at 0.096 um).
+
+`make gate` runs a netlist of `make synth` from unknown values in the four-state simulator, with
+the ASAP7 cell models and the macro models of `dv/models`. It holds reset for 16 cycles with every
+input idle and known and checks that every valid and ready output is low from the second edge in
+reset, that every valid, ready and interrupt output is known in each of the 200 cycles after it,
+and that `o_axi_rready`, `o_axi_bready` and every `o_ch_cpl_ready` are high from the second
+cycle after reset. The same testbench without reset shows unknown outputs and fails.
+
 ## Building and testing
 
 The test command is `make ci`, which runs, in order:
@@ -229,7 +291,8 @@ The test command is `make ci`, which runs, in order:
 Outside CI, `make formal` runs the SymbiYosys proofs in `dv/formal`, `make model` the Murphi
 models in `dv/murphi`, `make wa` the steady-state write-amplification run in `dv/measure`, and
 `make synth` synthesizes the full-size default build with the
-constraints in `syn/` and prints the slack table above. `.ci/run` installs what the targets need and calls `make ci`. The tools
+constraints in `syn/` and prints the slack table above. `make pnr` lays out the units named in
+`PNR_UNITS` (see Layout above), and `make gate` runs the netlist of `make synth` through reset. `.ci/run` installs what the targets need and calls `make ci`. The tools
 used for synthesis, simulation and equivalence, and which step runs on which tool, are listed in
 `tools/README.rst`. `dv/README.rst` describes how tests are added.
 
