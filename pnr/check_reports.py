@@ -27,7 +27,8 @@ def main():
     equivalence_file = Path(sys.argv[4])
     problems = []
 
-    corners = read_pairs(reports / "6_corners.rpt", problems)
+    corners_file = reports / "6_corners.rpt"
+    corners = read_pairs(corners_file, problems)
     figures = {}
     for key in [f"{corner} {check} worst_slack" for corner in CORNERS for check in ("setup", "hold")] + [
         "signal_nets",
@@ -38,8 +39,11 @@ def main():
         "macro_area",
     ]:
         if key in corners:
-            figures[key] = float(corners[key])
-        elif corners:
+            try:
+                figures[key] = float(corners[key])
+            except ValueError:
+                problems.append(f"6_corners.rpt gives {key} as {corners[key]}")
+        elif corners_file.is_file():
             problems.append(f"6_corners.rpt has no {key}")
 
     route_metrics = logs / "5_2_route.json"

@@ -267,10 +267,10 @@ siblings' spacing (the supply rectangles start at 0.096 um).
 
 `make gate` runs a netlist of `make synth` from unknown values in the four-state simulator, with
 the ASAP7 cell models and the macro models of `dv/models`. It holds reset for 16 cycles with every
-input idle and known and checks that every valid and ready output is low from the second edge in
-reset, that every valid, ready and interrupt output is known in each of the 200 cycles after it,
-and that `o_axi_rready`, `o_axi_bready` and every `o_ch_cpl_ready` are high from the second
-cycle after reset. The same testbench without reset shows unknown outputs and fails.
+input idle and known and checks that every valid and ready output is low after the first clock
+edge in reset, that every valid, ready and interrupt output is known in each of the 200 cycles
+after it, and that `o_axi_rready`, `o_axi_bready` and every `o_ch_cpl_ready` are high from the
+second clock edge after reset ends. The same testbench without reset shows unknown outputs and fails.
 
 ## Building and testing
 
