@@ -41,3 +41,4 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # extraction leave it positive at the fast corner.
 export HOLD_SLACK_MARGIN = 20
 export POST_FINAL_REPORT_TCL = $(PROJECT_HOME)/pnr/corners.tcl
+export POST_CTS_TCL = $(PROJECT_HOME)/pnr/hold.tcl
