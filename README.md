@@ -135,8 +135,8 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -407.2 ps (three runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +8.4 ps | `make synth` |
 | Standard cells, macros | reported | 894,386, 2,778 | `make synth` |
-| Units laid out on ASAP7 at 320 MHz, slow and fast corners, every net routed, no router DRC violation | no negative setup or hold slack | met on 5 of 13 units, missed on `mft_journal` (setup and hold) and `mft_gc` (hold), 6 units not laid out (see Layout) | `make pnr` |
-| Routed netlists against their RTL | proved equal | 6 of 6 proved equal, `mft_gc` not finished | `make pnr` |
+| Units laid out on ASAP7 at 320 MHz, slow and fast corners, every net routed, no router DRC violation | no negative setup or hold slack | met on 7 of 13 units, 6 units not laid out (see Layout) | `make pnr` |
+| Routed netlists against their RTL | proved equal | 6 of 7 proved equal, the check of `mft_gc` not finished | `make pnr` |
 | Synthesized netlist from unknown values through reset | every control output known | met, on a 936,173-cell netlist of `make synth` | `make gate` |
 | Synthesized netlist in a top-level test | passes | not run | |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
@@ -239,20 +239,18 @@ the standard cells and macros. Slacks are in ps.
 | `mft_intake` | 32,947 | 16 | 8,481 | +301.3 | +743.2 | +50.4 | +11.2 | 0 | 0 | equivalent |
 | `mft_regs` | 56,718 | 0 | 7,175 | +656.4 | +987.2 | +43.3 | +18.6 | 0 | 0 | equivalent |
 | `mft_wear` | 67,660 | 16 | 12,746 | +445.3 | +1392.2 | +83.6 | +13.4 | 0 | 0 | equivalent |
-| `mft_journal` | 171,818 | 14 | 24,791 | -43.6 | +632.2 | +14.1 | -7.3 | 0 | 0 | equivalent |
-| `mft_gc` | 220,015 | 38 | 34,104 | +77.5 | +924.7 | -7.6 | -16.1 | 0 | 0 | not finished |
+| `mft_journal` | 185,390 | 14 | 25,709 | +142.4 | +739.4 | +40.5 | +12.7 | 0 | 0 | equivalent |
+| `mft_gc` | 244,673 | 38 | 36,271 | +44.9 | +1041.4 | +31.9 | +3.0 | 0 | 0 | not finished |
 
-`mft_journal` misses setup at WC by 43.6 ps on the path from the configuration input
-`i_cfg[338]` to `u_anchor.anchor_handle_r[31]`, which takes 2,522 ps inside the unit after the
-937.5 ps input budget, so the path must be cut in the RTL. It misses hold at BC by 7.3 ps
-(`u_core.u_page.f_header_r_data[313]` to `u_core.u_stage.u_header_queue.entry_r[3][313]`).
-`mft_gc` meets setup but misses hold by 7.6 ps at WC and 16.1 ps at BC, worst on
-`g_ctx[1].u_scan.u_split.u_cand_queue.entry_r[0][21]`, whose enable feeds it back its own output.
-Its equivalence check had not ended after 12 minutes when the run was stopped. In both units the
-hold repair stopped at the flow's limit of buffers (20% of the instances) after 29,796 hold
-buffers in `mft_journal` and 38,582 in `mft_gc`. The clock uncertainty of 50 ps applies to hold
-as well, so nearly every register-to-register path without logic needs hold buffers at the fast
-corner.
+The clock uncertainty of 50 ps applies to hold as well, so nearly every register-to-register
+path without logic needs hold buffers at the fast corner. In the larger units the flow's own hold
+repair stops at its limit of buffers (20% of the instances), so `pnr/hold.tcl` runs a second hold
+repair after clock tree synthesis with a limit of 60%. The rows of `mft_journal` and `mft_gc`
+were laid out with it, the others before it was added. Without it, `mft_journal` stopped after
+29,796 hold buffers and missed hold at BC by 7.3 ps and setup at WC by 43.6 ps, because the hold
+buffers took setup slack, and `mft_gc` missed hold by 16.1 ps at BC after 38,582 hold buffers.
+The equivalence check of `mft_gc` had not ended when the run was stopped (30 minutes on the
+layout without the second repair, 10 minutes on the layout above).
 
 These units were not laid out, for lack of time in the run, largest last as planned:
 `mft_rebuild` (92 register-file macros), `mft_blkmgr` (250), `mft_sched` (256), `mft_xlate`
