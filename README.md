@@ -135,6 +135,10 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -252.2 ps (-393.7 ps before the one-port FIFOs and folded register files; earlier runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +26.7 ps (+7 ps before) | `make synth` |
 | Standard cells, macros, area | reported | 940,273 cells and 1,798 macros in 670,403 um2, against 936,173, 2,800 and 852,949 um2 before (per unit below) | `make synth` |
+| Units laid out on ASAP7 at 320 MHz, slow and fast corners, every net routed, no router DRC violation | no negative setup or hold slack | met on 7 of 13 units, 6 units not laid out (see Layout) | `make pnr` |
+| Routed netlists against their RTL | proved equal | 6 of 7 proved equal, the check of `mft_gc` not finished | `make pnr` |
+| Synthesized netlist from unknown values through reset | every control output known | met, on a 936,173-cell netlist of `make synth` | `make gate` |
+| Synthesized netlist in a top-level test | passes | not run | |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
 | Bounded proofs of `make formal`, from reset | every property proved at its stated depth | hazard ordering with drop queries to depth 23 (66 s of CPU), relocation handle ownership to depth 20 (24 s), translation engine with response accounting to depth 15 (309 s), one-port FIFO store to depth 20 (about 60 s); with both harness runs in the simulator, 6.7 CPU-minutes and 8 minutes at a machine load of about 20 on 8 cores | `make formal` |
 | Line and branch coverage of the RTL, in the simulator's line points (one a statement block) and branch points, each source location counted once | 90% of lines and of branches, every cover point of the test plan hit | 98.5% of line points (2,033 of 2,064) and 97.8% of branch points (3,343 of 3,418), all 20 cover points hit, over the unit tests and 16 top-level tests of the default build (`top_default`, `_gc`, `_power_qd1`, `_err_program`, `_err_strays`, `_err_read`, `_err_log`, `_err_meta`, `_err_summary`, `_err_erase`, `_weak_remap_slverr`, `_refresh`, `_read_disturb`, `_wear`, `_grown_bad`, and `_wait`, which alone reaches the host stream at the reserve), without the power parts and the other builds, and before the CRC table functions were excluded (10 missed points in the figures). A coverage build simulates at about half the speed of a plain one in CPU time (`power_qd1` 6,497 against 13,225 cycles per second, `gc_fill` 6,246 against 12,522, each pair side by side at a load of about 20 on 8 cores). `make ci` runs its tests without coverage | `make test COVERAGE=1`, then `make coverage` |
@@ -240,6 +244,62 @@ banking or time-sharing scheme of its own unit before it can move to one-port SR
 Large RAMs map to the ASAP7 register-file and SRAM macros through the RAM wrappers, and the macro
 libraries exist only at the typical corner, so macro timing is not at the slow corner.
 
+### Layout
+
+The whole block is far past what one layout run takes (936,173 cells in `make synth`), so `make
+pnr` lays it out unit by unit, one unit at a time. Each unit is synthesized alone from the file
+list in `syn/`, with the parameters that the top gives it in the default build, and laid out by
+the stock OpenROAD-flow-scripts flow on ASAP7 from the one config in `pnr/config.mk` and the
+block's constraints in `syn/mft_top.sdc`. Every port of a unit therefore gets the block's port
+budgets (input and output delays of 30% of the period at most and 5% at least), and the clock is
+320 MHz with 50 ps of uncertainty. Timing is signed off at the slow corner WC (SS, 0.63 V,
+100 °C) and the fast corner BC (FF, 0.77 V, 25 °C). The router's DRC count is that of the last
+detailed-routing pass, and a net counts as routed when it has wire. Each routed netlist is proved
+equal to the unit's RTL, with the RAM macros compared at their pins. `pnr/check_reports.py` reads
+the reports of each unit and fails on a missing value, a negative slack, a DRC violation, an
+unrouted net or a netlist that was not proved equal.
+
+Cells are the routed unit's standard cells without fill and tap cells, and the area is that of
+the standard cells and macros. Slacks are in ps.
+
+| Unit | Cells | Macros | Area (um²) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted | Equivalence |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
+| `mft_axi` | 18,578 | 0 | 2,112 | +692.2 | +971.1 | +32.1 | +17.9 | 0 | 0 | equivalent |
+| `mft_errh` | 12,087 | 8 | 3,639 | +984.5 | +1096.0 | +69.9 | +11.8 | 0 | 0 | equivalent |
+| `mft_intake` | 32,947 | 16 | 8,481 | +301.3 | +743.2 | +50.4 | +11.2 | 0 | 0 | equivalent |
+| `mft_regs` | 56,718 | 0 | 7,175 | +656.4 | +987.2 | +43.3 | +18.6 | 0 | 0 | equivalent |
+| `mft_wear` | 67,660 | 16 | 12,746 | +445.3 | +1392.2 | +83.6 | +13.4 | 0 | 0 | equivalent |
+| `mft_journal` | 185,390 | 14 | 25,709 | +142.4 | +739.4 | +40.5 | +12.7 | 0 | 0 | equivalent |
+| `mft_gc` | 244,673 | 38 | 36,271 | +44.9 | +1041.4 | +31.9 | +3.0 | 0 | 0 | not finished |
+
+The clock uncertainty of 50 ps applies to hold as well, so nearly every register-to-register
+path without logic needs hold buffers at the fast corner. In the larger units the flow's own hold
+repair stops at its limit of buffers (20% of the instances), so `pnr/hold.tcl` runs a second hold
+repair after clock tree synthesis with a limit of 60%. The rows of `mft_journal` and `mft_gc`
+were laid out with it, the others before it was added. Without it, `mft_journal` stopped after
+29,796 hold buffers and missed hold at BC by 7.3 ps and setup at WC by 43.6 ps, because the hold
+buffers took setup slack, and `mft_gc` missed hold by 16.1 ps at BC after 38,582 hold buffers.
+The equivalence check of `mft_gc` had not ended when the run was stopped (30 minutes on the
+layout without the second repair, 10 minutes on the layout above).
+
+These units were not laid out, for lack of time in the run, largest last as planned:
+`mft_rebuild` (92 register-file macros), `mft_blkmgr` (250), `mft_sched` (256), `mft_xlate`
+(294), `mft_place` (536) and `mft_hazard` (1,280). `PNR_UNITS` names the units that
+`make pnr` runs, by default those laid out above.
+
+Paths into and out of the register-file macros are timed with the same typical-corner macro
+figures at both corners. The 128x64 register file's abstract places its M4 supply rectangles
+24 nm from the corners of the signal pins beside them, where its two siblings leave 72 nm, and no
+wire onto such a pin meets the M4 corner spacing. Layout reads a copy of that abstract with the
+siblings' spacing (the supply rectangles start at 0.096 um).
+
+`make gate` runs a netlist of `make synth` from unknown values in the four-state simulator, with
+the ASAP7 cell models and the macro models of `dv/models`. It holds reset for 16 cycles with every
+input idle and known and checks that every valid and ready output is low after the first clock
+edge in reset, that every valid, ready and interrupt output is known in each of the 200 cycles
+after it, and that `o_axi_rready`, `o_axi_bready` and every `o_ch_cpl_ready` are high from the
+second clock edge after reset ends. The same testbench without reset shows unknown outputs and fails.
+
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make test` and `make elab` in order with `make formal` beside
@@ -264,7 +324,8 @@ Outside CI, `make test COVERAGE=1` builds every test with line, branch and cover
 `make coverage` merges and reports it (`dv/coverage`), `make model` runs the Murphi
 models in `dv/murphi`, `make wa` the steady-state write-amplification run in `dv/measure`, and
 `make synth` synthesizes the full-size default build with the
-constraints in `syn/` and prints the slack table above. `.ci/run` installs what the targets need and calls `make ci`. The tools
+constraints in `syn/` and prints the slack table above. `make pnr` lays out the units named in
+`PNR_UNITS` (see Layout above), and `make gate` runs the netlist of `make synth` through reset. `.ci/run` installs what the targets need and calls `make ci`. The tools
 used for synthesis, simulation and equivalence, and which step runs on which tool, are listed in
 `tools/README.rst`. `dv/README.rst` describes how tests are added.
 
