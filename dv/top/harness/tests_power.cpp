@@ -1266,6 +1266,9 @@ void test_power_torn_meta(Bench& b) {
       if (slots_of_kind(job, KIND_JOURNAL) && p.generation_starts > starts) p.arm_in(b.range(1, 200));
     };
     if (!p.until_cut([&] { p.rebuild(); })) {
+      // The cut left the model with no mapping, so the block's state is read back before any
+      // traffic reads it.
+      p.verify("after a rebuild of a torn metadata group");
       p.armed = true;
       p.until_cut([&] { p.traffic(mix, [] { return false; }, 2000000, "a journal program after rebuild"); });
     }
