@@ -295,6 +295,11 @@ reach it through these core ports:
    * - ``durable_pages``
      - out
      - Every page below this number is durable
+   * - ``dealloc_floor``
+     - out
+     - One above the highest deallocate number taken in this generation, all ones while a
+       rebuild hold is active. It is cleared by a generation start, and the hold end raises it to
+       placement's S_low.
    * - ``generation``
      - out
      - Current rebuild generation

@@ -40,6 +40,16 @@ because a power loss before then leaves the newest durable records naming the pr
 That page is the one open three cycles after the take, because the core places the pair two
 cycles after taking it and keeps its page open until the pair is complete.
 
+The move also waits until the durable S_low is at or above the deallocate floor that the core gave
+when the round's first copy started (one above the highest deallocate number taken before it).
+Rebuild places every replayed deallocate at or above the recovered S_low among the host slots of
+its scan, and a scanned write older than the deallocate would otherwise be mapped again when the
+deallocate lies below the J that rebuild replays from. While a rebuild hold is active the floor
+reads as all ones, and a round that started then takes the floor again once the hold has ended.
+The deallocates that rebuild replays are not journaled again, and those of its step 6 can lie
+below the first J of the round after it. All of them are below the sequence restart, so the
+hold end raises the floor to placement's S_low.
+
 .. list-table:: Ports of ``mft_journal_ckpt``
    :header-rows: 1
 
@@ -59,6 +69,9 @@ cycles after taking it and keeps its page open until the pair is complete.
    * - ``i_durable_pages``
      - in
      - The journal core's durable page count (pages below it are durable)
+   * - ``i_durable_slow``, ``i_dealloc_floor``
+     - in
+     - The journal core's durable S_low and its deallocate floor
    * - ``o_oldest_live``, ``o_busy``
      - out
      - Oldest live J, and a copy in progress
@@ -567,7 +580,8 @@ Verification
      - Round order, walks of every table page, no table page before its walk has answered, slot
        tags, handles and ``last``, snapshot beats against the table as read, no snapshot program
        before its writes have completed, failed snapshot writes, records only after every page,
-       the location, J against the interval, the oldest live J, a reset in a copy, a namespace
+       the location, J against the interval, the oldest live J (also with the durable S_low held
+       below the deallocate floor and with a round started during a hold), a reset in a copy, a namespace
        with no segment and ``CKPT_INTERVAL`` 0, with random back-pressure and answer order
    * - ``journal_anchor``
      - Every anchor page decoded with an independent CRC-32C: magic, numbering, generation list
@@ -625,7 +639,8 @@ Limits
 ~~~~~~
 
 The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
-pages are kept for up to two rounds where one would do.
+pages are kept for up to two rounds where one would do. It also waits for the durable S_low to
+reach the deallocate floor, so a slot that holds S_low back keeps the older pages live too.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back
 whole) leave whichever was written last in the index. The slot list takes one beat per trusted

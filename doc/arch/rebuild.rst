@@ -523,8 +523,9 @@ reaches NAND.
 
 The UPDATEs of step 4 carry cookie ``XL_COOKIE_REPLAY``, and the journal takes no record of
 them. The pages they come from stay live, because the oldest live J stays at the J that rebuild
-replayed from until a checkpoint round has ended after the rebuild, and that round's copies hold
-every change of step 4. Were they journaled again, every rebuild would append all records from J
+replayed from until a checkpoint round has ended after the rebuild and the durable S_low has
+reached placement's S_low at the end of the hold (Checkpoint rounds in the journal's section). That round's copies hold every change of step 4 in the table, and
+from then on no replayed deallocate lies at or above the S_low that a later rebuild recovers. Were they journaled again, every rebuild would append all records from J
 to the new generation, including those that earlier rebuilds had appended, so a run of cuts that
 each came before the first round after a rebuild had ended would grow the live journal with every
 rebuild until the metadata superblocks took the whole free pool. The UPDATEs of step 6 are journaled, because the slots they come from are in no
