@@ -149,6 +149,7 @@ module mft_journal
   jpage_t page_open;
   jpage_t durable_pages;
   jpage_t oldest_live;
+  seq_t dealloc_floor;
   jpage_t anchor_oldest;
   logic restart_wait_r;
   logic [JGEN_W-1:0] generation;
@@ -205,6 +206,7 @@ module mft_journal
       .i_slow              (i_slow),
       .i_seq_head          (i_seq_head),
       .o_durable_slow      (o_durable_slow),
+      .o_dealloc_floor     (dealloc_floor),
       .o_meta_slot_valid   (o_meta_slot_valid),
       .i_meta_slot_ready   (i_meta_slot_ready),
       .o_meta_slot         (o_meta_slot),
@@ -267,6 +269,8 @@ module mft_journal
       .i_run             (i_run),
       .i_open_page       (page_open),
       .i_durable_pages   (durable_pages),
+      .i_durable_slow    (o_durable_slow),
+      .i_dealloc_floor   (dealloc_floor),
       .o_oldest_live     (oldest_live),
       .o_busy            (),
       .o_rec_valid       (ckpt_rec_valid),

@@ -14,6 +14,8 @@ module mft_journal_ckpt
     input  logic   i_run,
     input  jpage_t i_open_page,
     input  jpage_t i_durable_pages,
+    input  seq_t   i_durable_slow,
+    input  seq_t   i_dealloc_floor,
     output jpage_t o_oldest_live,
     output logic   o_busy,
 
@@ -94,6 +96,7 @@ module mft_journal_ckpt
   logic [SEGMENT_W-1:0] round_segment_r;
   logic round_first_r;
   jpage_t round_first_j_r;
+  seq_t round_floor_r;
   jpage_t oldest_live_r;
   jpage_t last_start_r;
   jpage_t sealed_since_r;
@@ -117,6 +120,8 @@ module mft_journal_ckpt
   logic [2:0] settle_r;
   logic durable_wait_r;
   jpage_t durable_j_r;
+  seq_t durable_floor_r;
+  logic floor_passed_r;
   jpage_t durable_page_r;
   jpage_t durable_margin;
   logic round_durable;
@@ -246,7 +251,7 @@ module mft_journal_ckpt
   assign round_end = record_taken && copy_kind_r != COPY_TABLE && copy_kind_r != COPY_SB_TABLE;
   assign durable_margin = i_durable_pages - durable_page_r;
   assign round_durable = durable_wait_r && settle_r == '0 && !durable_margin[JPAGE_W-1] &&
-      durable_margin != '0;
+      durable_margin != '0 && floor_passed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart_valid) begin
@@ -269,6 +274,25 @@ module mft_journal_ckpt
     if (settle_r[2]) begin
       durable_page_r <= i_open_page;
     end
+  end
+
+  // deallocate floor of the round
+  // A deallocate in a page below the round's first J is not replayed, yet rebuild places every
+  // replayed deallocate at or above the recovered S_low among the scanned host slots. J therefore
+  // moves only once the durable S_low is above every deallocate taken before that copy started.
+  // The core gives all ones during a rebuild hold, and the floor is taken again once it ends.
+  always_ff @(posedge i_clk) begin
+    if (start && round_first_r) begin
+      round_floor_r <= i_dealloc_floor;
+    end else if (&round_floor_r) begin
+      round_floor_r <= i_dealloc_floor;
+    end
+    if (round_end) begin
+      durable_floor_r <= round_floor_r;
+    end else if (&durable_floor_r) begin
+      durable_floor_r <= i_dealloc_floor;
+    end
+    floor_passed_r <= i_durable_slow >= durable_floor_r;
   end
 
   assign o_oldest_live = oldest_live_r;

@@ -44,6 +44,7 @@ module mft_journal_core
     input  seq_t i_slow,
     input  seq_t i_seq_head,
     output seq_t o_durable_slow,
+    output seq_t o_dealloc_floor,
 
     // metadata slots
     output logic         o_meta_slot_valid,
@@ -390,6 +391,27 @@ module mft_journal_core
       held_scan_r <= i_gen.scan;
     end
   end
+
+  // one above the highest deallocate number taken
+  // Step 6 of a rebuild takes its deallocates again during the hold, and replayed ones are not
+  // taken at all. Both lie below the sequence restart, so the hold end raises the floor to the
+  // live S_low, and the floor reads as all ones until then.
+  seq_t dealloc_floor_r;
+  seq_t dealloc_next;
+
+  assign dealloc_next = s2_item_r.key + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      dealloc_floor_r <= '0;
+    end else if (i_hold_end_valid && o_hold_end_ready) begin
+      dealloc_floor_r <= i_slow > dealloc_floor_r ? i_slow : dealloc_floor_r;
+    end else if (s2_item_r.valid && s2_item_r.dealloc && s2_item_r.key >= dealloc_floor_r) begin
+      dealloc_floor_r <= dealloc_next;
+    end
+  end
+
+  assign o_dealloc_floor = hold_r ? '1 : dealloc_floor_r;
 
   // assign and format stages
   logic mark_barrier;

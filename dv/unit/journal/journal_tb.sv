@@ -95,6 +95,7 @@ module journal_tb;
   seq_t slow;
   seq_t seq_head;
   seq_t durable_slow;
+  seq_t dealloc_floor;
   logic meta_slot_valid;
   logic meta_slot_ready;
   stream_slot_t meta_slot;
@@ -159,6 +160,7 @@ module journal_tb;
       .i_slow              (slow),
       .i_seq_head          (seq_head),
       .o_durable_slow      (durable_slow),
+      .o_dealloc_floor     (dealloc_floor),
       .o_meta_slot_valid   (meta_slot_valid),
       .i_meta_slot_ready   (meta_slot_ready),
       .o_meta_slot         (meta_slot),
@@ -236,6 +238,9 @@ module journal_tb;
   int generation;
   bit hold_active;
   seq_t held_slow;
+  longint floor_model;
+  longint floor_seen[3];
+  int floor_raises;
   int held_scan[$];
   int durable_records;
   longint flagged_taken[$];
@@ -334,6 +339,8 @@ module journal_tb;
     first_page = 0;
     generation = 0;
     hold_active = 0;
+    floor_model = 0;
+    floor_seen = '{0, 0, 0};
     durable_records = 0;
     flagged_taken.delete();
     barrier_marks.delete();
@@ -551,6 +558,10 @@ module journal_tb;
             r.word   = escape(0, {24'h0, result.lba});
             r.check  = REC_DEALLOC;
             r.number = dealloc_number;
+            if (longint'(dealloc_number) >= floor_model) begin
+              floor_model = longint'(dealloc_number) + 1;
+              floor_raises++;
+            end
             flagged_taken.push_back(rec_taken);
           end else begin
             r.word  = {result.lba, result.new_entry};
@@ -651,6 +662,7 @@ module journal_tb;
       if (hold_end_valid && hold_end_ready) begin
         if (durable_record_total() < hold_mark) fail("hold ended before its records were durable");
         hold_active = 0;
+        if (longint'(slow) > floor_model) floor_model = longint'(slow);
       end
       if (named_valid && named_ready) begin
         int s;
@@ -951,11 +963,28 @@ module journal_tb;
 
       if (u_dut.u_name.state_r == 3'd1 && !u_dut.u_name.place_free) held_for_place++;
 
+      if (gen_valid && gen_ready) floor_model = 0;
       if (gen_valid && gen_ready) gen_valid <= 1'b0;
       else if (gen_request) begin
         gen_valid <= 1'b1;
         gen_request = 0;
       end
+    end
+  end
+
+  // deallocate floor, two edges behind the take, all ones while the hold lasts
+  always @(negedge clk) begin
+    floor_seen[2] = floor_seen[1];
+    floor_seen[1] = floor_seen[0];
+    floor_seen[0] = floor_model;
+    if (rst_n && hold_active && dealloc_floor != '1) begin
+      fail($sformatf("deallocate floor %0h during the hold", dealloc_floor));
+    end
+    if (rst_n && !hold_active && (longint'(dealloc_floor) < floor_seen[2] ||
+                                  longint'(dealloc_floor) > floor_seen[0])) begin
+      fail($sformatf(
+           "deallocate floor %0h, expected %0h to %0h", dealloc_floor, floor_seen[2], floor_seen[0]
+           ));
     end
   end
 
@@ -1087,6 +1116,7 @@ module journal_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    floor_raises = 0;
     cycle = 0;
     traffic_on = 0;
     group_capacity = 12;
@@ -1199,6 +1229,7 @@ module journal_tb;
            ckpt_writes_seen,
            ckpt_writes_taken
            ));
+    if (floor_raises == 0) fail("no deallocate raised the deallocate floor");
     $display("journal_tb: %0d pages, %0d barriers, %0d forced, %0d names", pages_checked,
              barriers_done, forces_done, names_done);
     if (errors == 0) $display("journal_tb: PASS");

@@ -21,6 +21,8 @@ module journal_ckpt_tb;
   logic page_sealed;
   jpage_t open_page;
   jpage_t durable_pages;
+  seq_t durable_slow;
+  seq_t dealloc_floor;
   jpage_t oldest_live;
   logic busy;
   logic rec_valid;
@@ -56,6 +58,8 @@ module journal_ckpt_tb;
       .i_run             (run),
       .i_open_page       (open_page),
       .i_durable_pages   (durable_pages),
+      .i_durable_slow    (durable_slow),
+      .i_dealloc_floor   (dealloc_floor),
       .o_oldest_live     (oldest_live),
       .o_busy            (busy),
       .o_rec_valid       (rec_valid),
@@ -108,6 +112,12 @@ module journal_ckpt_tb;
   int error_writes;
   int durable_pct;
   bit durable_hold;
+  int floor_pct;
+  bit floor_hold;
+  bit slow_hold;
+  longint floor_value;
+  int floor_free_cycles;
+  longint slow_seen[3];
 
   // round model
   int segments;
@@ -127,6 +137,10 @@ module journal_ckpt_tb;
   longint waiting_j;
   longint waiting_page;
   int durable_cycles;
+  int floor_cycles;
+  longint round_floor_low;
+  longint waiting_floor_low;
+  int floor_waits;
 
   // copy in progress
   bit copy_open;
@@ -211,6 +225,7 @@ module journal_ckpt_tb;
     round_kind = COPY_TABLE;
     round_segment = 0;
     round_first = 1'b1;
+    round_floor_low = floor_hold ? -1 : floor_value;
     model_oldest = oldest;
     oldest_waiting = 1'b0;
     prev_j = -1;
@@ -366,6 +381,15 @@ module journal_ckpt_tb;
             open_page;
       end
 
+      // deallocates raise the floor, and the durable S_low follows it at its own pace
+      if (chance(floor_pct)) begin
+        floor_value = floor_value + $urandom_range(3, 1);
+      end
+      dealloc_floor <= floor_hold ? '1 : seq_t'(floor_value);
+      if (!slow_hold && chance(durable_pct / 4)) begin
+        durable_slow <= seq_t'(floor_value + $urandom_range(2, 0));
+      end
+
       if (xreq_valid && xreq_ready) begin
         if (!copy_open) open_copy();
         if (copy_kind != COPY_TABLE) fail("walk outside a table copy");
@@ -495,7 +519,10 @@ module journal_ckpt_tb;
             oldest_waiting = 1'b1;
             waiting_j = round_first_j;
             waiting_page = longint'(open_page);
+            waiting_floor_low = round_floor_low;
+            round_floor_low = floor_hold ? -1 : floor_value;
             durable_cycles = 0;
+            floor_cycles = 0;
           end
         endcase
         copy_open = 1'b0;
@@ -504,16 +531,36 @@ module journal_ckpt_tb;
   end
 
   // oldest live J, checked a cycle after each edge's updates
-  // It moves to the round's first J once the page holding the round's last pair is durable, and
-  // may take a few cycles to follow.
+  // It moves to the round's first J once the page holding the round's last pair is durable and
+  // the durable S_low has reached the deallocate floor of the round's first copy, and may take a
+  // few cycles to follow. That floor was sampled between the previous round's end (or the first
+  // cycle after a hold) and the first request of the copy, so the floor at the earlier time
+  // bounds it from below and the current floor from above.
   always @(negedge clk) begin
+    slow_seen[2] = slow_seen[1];
+    slow_seen[1] = slow_seen[0];
+    slow_seen[0] = longint'(durable_slow);
+    floor_free_cycles = floor_hold ? 0 : floor_free_cycles + 1;
+    if (round_floor_low < 0 && !floor_hold) round_floor_low = floor_value;
+    if (oldest_waiting && waiting_floor_low < 0 && !floor_hold) waiting_floor_low = floor_value;
     if (rst_n && !restarting) begin
+      if (oldest_waiting && longint'(oldest_live) == waiting_j && waiting_j != model_oldest &&
+          (waiting_floor_low < 0 || slow_seen[2] < waiting_floor_low)) begin
+        fail($sformatf(
+             "oldest live J moved to %0d with durable S_low %0d below the deallocate floor %0d",
+             waiting_j,
+             slow_seen[2],
+             waiting_floor_low
+             ));
+      end
       if (oldest_waiting && longint'(durable_pages) > waiting_page) begin
-        durable_cycles++;
         if (longint'(oldest_live) == waiting_j) begin
           model_oldest   = waiting_j;
           oldest_waiting = 1'b0;
-        end else if (durable_cycles > 6) begin
+          if (floor_cycles > 0) floor_waits++;
+        end else if (floor_free_cycles < 3 || slow_seen[2] < floor_value) begin
+          floor_cycles++;
+        end else if (++durable_cycles > 6) begin
           fail($sformatf(
                "oldest live J %0d did not move to %0d once page %0d was durable",
                oldest_live,
@@ -524,8 +571,7 @@ module journal_ckpt_tb;
           oldest_waiting = 1'b0;
         end
       end
-      if (longint'(oldest_live) != model_oldest && !(oldest_waiting && durable_cycles > 0 &&
-                                                     longint'(oldest_live) == waiting_j)) begin
+      if (longint'(oldest_live) != model_oldest) begin
         fail($sformatf("oldest live J %0d, expected %0d", oldest_live, model_oldest));
       end
     end
@@ -570,6 +616,15 @@ module journal_ckpt_tb;
     keep_open = 0;
     durable_pct = 50;
     durable_hold = 1'b0;
+    floor_pct = 5;
+    floor_hold = 1'b0;
+    slow_hold = 1'b0;
+    floor_value = 0;
+    floor_free_cycles = 0;
+    floor_waits = 0;
+    durable_slow = '0;
+    dealloc_floor = '0;
+    slow_seen = '{0, 0, 0};
     ppa_next = 64'h1000;
     for (int i = 0; i < 1024; i++) sb_table[i] = {$urandom, $urandom, $urandom, $urandom};
     seal_pct = 30;
@@ -611,6 +666,26 @@ module journal_ckpt_tb;
     durable_hold = 1'b0;
     while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
 
+    // a round whose pair is durable while the durable S_low is below its deallocate floor
+    slow_hold   = 1'b1;
+    floor_value = floor_value + 10;
+    run_rounds(2);
+    repeat (500) @(posedge clk);
+    if (!oldest_waiting || waiting_j == model_oldest)
+      fail("no round waits on the deallocate floor");
+    slow_hold = 1'b0;
+    while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
+
+    // a round started during a rebuild hold waits until the hold has ended
+    floor_hold = 1'b1;
+    run_rounds(2);
+    repeat (500) @(posedge clk);
+    if (!oldest_waiting || waiting_j == model_oldest) fail("no round waits on a rebuild hold");
+    floor_hold = 1'b0;
+    while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
+    if (floor_waits < 2)
+      fail($sformatf("only %0d rounds waited on the deallocate floor", floor_waits));
+
     // checkpoints stopped, then a namespace with no table segment
     cfg.ckpt_interval = '0;
     repeat (2000) @(posedge clk);
@@ -631,8 +706,9 @@ module journal_ckpt_tb;
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached, the rounds did not finish");
     if (failed_snapshots == 0) fail("no snapshot write failure was injected");
     $display(
-        "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d",
-        records_seen, rounds_seen, table_copies, sbt_copies, remap_copies, failed_snapshots);
+        "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d, floor waits %0d",
+        records_seen, rounds_seen, table_copies, sbt_copies, remap_copies, failed_snapshots,
+        floor_waits);
     if (errors != 0) $fatal(1, "journal_ckpt: %0d errors", errors);
     $display("journal_ckpt: passed");
     $finish;
