@@ -726,4 +726,10 @@ package mft_pkg;
     logic [31:0] aux;
     ppa_t        ppa;
   } jmeta_done_t;
+
+  // The open superblock scan and the sequence floor of the rebuild must use one window width,
+  // because the floor is safe only above every slot that the scan keeps.
+  function automatic int unsigned scan_window_width(input int unsigned entries);
+    return $clog2(entries) < SEQ_LOW_W - 1 ? $clog2(entries) : SEQ_LOW_W - 1;
+  endfunction
 endpackage

@@ -4,7 +4,7 @@ module mft_rebuild_scan
     parameter  int unsigned SCAN_ENTRIES = 16777216,
     parameter  int unsigned SCAN_DEPTH   = 1024,
     localparam int unsigned INDEX_W      = $clog2(SCAN_ENTRIES),
-    localparam int unsigned WINDOW_W     = INDEX_W < SEQ_LOW_W - 1 ? INDEX_W : SEQ_LOW_W - 1,
+    localparam int unsigned WINDOW_W     = scan_window_width(SCAN_ENTRIES),
     localparam int unsigned PLACE_W      = $clog2(SCAN_SET_SIZE)
 ) (
     input logic     i_clk,

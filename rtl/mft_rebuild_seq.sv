@@ -7,8 +7,7 @@ module mft_rebuild_seq
     parameter int unsigned ORDER_DEPTH = 32,
     parameter int unsigned SPARE_SLOTS = 32,
     localparam int unsigned SPARE_W = $clog2(SPARE_SLOTS),
-    localparam int unsigned WINDOW_W = $clog2(SCAN_ENTRIES) < SEQ_LOW_W - 1 ?
-        $clog2(SCAN_ENTRIES) : SEQ_LOW_W - 1
+    localparam int unsigned WINDOW_W = scan_window_width(SCAN_ENTRIES)
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
