@@ -104,24 +104,26 @@ module mft_rebuild_load_slots
     logic [ORDER_W-1:0]   order;
   } order_write_t;
 
-  // shared request registers
-  logic rq_valid_r;
+  // Requests leave through two-entry queues whose ready is a register, so that the grant of the
+  // shared ports does not reach the request selection and its wide enables.
+  logic rq_valid;
   logic rq_free;
-  logic wq_valid_r;
+  logic rq_load;
+  mem_rd_req_t rq_next;
+  logic wq_valid;
   logic wq_free;
+  logic wq_load;
+  mem_wr_req_t wq_next;
   logic [WRITES_W-1:0] writes_out_r;
-
-  assign rq_free = !rq_valid_r || i_mem_rd_req_ready;
-  assign wq_free = !wq_valid_r || i_mem_wr_req_ready;
 
   // Slots are listed as they come, and placed in the slot table only once every location is
   // known. The tag alone cannot tell which slots a durable pair will name, because the pairs
   // come after the chain read.
   phase_e phase_r;
-  logic   phase_step;
-  logic   collect_idle;
-  logic   pass_idle;
-  logic   insert_idle;
+  logic phase_step;
+  logic collect_idle;
+  logic pass_idle;
+  logic insert_idle;
 
   always_comb begin
     phase_step = 1'b0;
@@ -281,7 +283,6 @@ module mft_rebuild_load_slots
     if (!i_rst_n) begin
       p_valid_r <= 1'b0;
       pair_busy_r <= '0;
-      wq_valid_r <= 1'b0;
       sbt_location_r <= '1;
       remap_location_r <= '1;
     end else begin
@@ -291,11 +292,6 @@ module mft_rebuild_load_slots
         p_valid_r <= 1'b0;
       end
       pair_busy_r <= (pair_busy_r | pair_take_mask) & ~pair_release_mask;
-      if (lane_pop || order_pop || pair_load || append_go) begin
-        wq_valid_r <= 1'b1;
-      end else if (i_mem_wr_req_ready) begin
-        wq_valid_r <= 1'b0;
-      end
       if (i_clear) begin
         sbt_location_r   <= '1;
         remap_location_r <= '1;
@@ -314,24 +310,30 @@ module mft_rebuild_load_slots
     if (pair_load) begin
       pair_segment_r[pair_place] <= p_r.segment;
     end
+  end
+
+  // write request queue
+  assign wq_load = lane_pop || order_pop || pair_load || append_go;
+
+  always_comb begin
     if (lane_pop) begin
-      o_mem_wr_req <= place_write_req;
+      wq_next = place_write_req;
     end else if (order_pop) begin
-      o_mem_wr_req <= '{
+      wq_next = '{
           addr: i_order_base + AXI_ADDR_W'({order_head.segment[SEGMENT_W-1:3], 5'h00}),
           data: {(AXI_DATA_W / 32) {{3'b000, order_head.order}}},
           strb: AXI_STRB_W'(4'hF) << {order_head.segment[2:0], 2'b00},
           tag: ORDER_TAG
       };
     end else if (pair_load) begin
-      o_mem_wr_req <= '{
+      wq_next = '{
           addr: i_segment_base + AXI_ADDR_W'({p_r.segment[SEGMENT_W-1:3], 5'h00}),
           data: {(AXI_DATA_W / 32) {p_r.ppa}},
           strb: AXI_STRB_W'(4'hF) << {p_r.segment[2:0], 2'b00},
           tag: PAIR_TAG | MEM_TAG_W'(pair_place)
       };
-    end else if (append_go) begin
-      o_mem_wr_req <= '{
+    end else begin
+      wq_next = '{
           addr: i_list_base + AXI_ADDR_W'({list_count_r, 5'h00}),
           data: AXI_DATA_W'(a_entry_r),
           strb: '1,
@@ -340,7 +342,24 @@ module mft_rebuild_load_slots
     end
   end
 
-  assign o_mem_wr_req_valid = wq_valid_r;
+  mft_fifo #(
+      .WIDTH($bits(mem_wr_req_t)),
+      .DEPTH(2)
+  ) u_wr_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(wq_load),
+      .o_ready(wq_free),
+      .i_data (wq_next),
+      .o_valid(wq_valid),
+      .i_ready(i_mem_wr_req_ready),
+      .o_data (o_mem_wr_req),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_mem_wr_req_valid = wq_valid;
   assign o_sbt_location = sbt_location_r;
   assign o_remap_location = remap_location_r;
 
@@ -362,7 +381,7 @@ module mft_rebuild_load_slots
     end
   end
 
-  assign collect_idle = !a_valid_r && !p_valid_r && pair_busy_r == '0 && !wq_valid_r &&
+  assign collect_idle = !a_valid_r && !p_valid_r && pair_busy_r == '0 && !wq_valid &&
       writes_out_r == '0;
 
   // list reads of both passes, entries out in any order
@@ -653,8 +672,8 @@ module mft_rebuild_load_slots
   );
 
   assign pass_idle = pass_sent_r == list_count_r && list_out_r == '0 && !entry_valid &&
-      !e_valid_r && look_busy_r == '0 && !lr_valid_r && !order_valid && !rq_valid_r &&
-      !wq_valid_r && writes_out_r == '0;
+      !e_valid_r && look_busy_r == '0 && !lr_valid_r && !order_valid && !rq_valid &&
+      !wq_valid && writes_out_r == '0;
 
   // the slot table keeps the four oldest such slots of each tag
   logic place_read_valid;
@@ -687,21 +706,14 @@ module mft_rebuild_load_slots
   assign ins_pop   = ins_valid && ins_ready;
   assign read_load = place_read_valid && rq_free;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rq_valid_r <= 1'b0;
-    end else if (read_load || look_go || list_go) begin
-      rq_valid_r <= 1'b1;
-    end else if (i_mem_rd_req_ready) begin
-      rq_valid_r <= 1'b0;
-    end
-  end
+  // read request queue
+  assign rq_load   = read_load || look_go || list_go;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (read_load) begin
-      o_mem_rd_req <= place_read;
+      rq_next = place_read;
     end else if (look_go) begin
-      o_mem_rd_req <= '{
+      rq_next = '{
           addr:
           (
           phase_r == PH_LOCATE ? i_segment_base : i_order_base
@@ -712,15 +724,32 @@ module mft_rebuild_load_slots
           ),
           tag: LOOK_TAG | MEM_TAG_W'(look_place)
       };
-    end else if (list_go) begin
-      o_mem_rd_req <= '{
+    end else begin
+      rq_next = '{
           addr: i_list_base + AXI_ADDR_W'({pass_sent_r, 5'h00}),
           tag: LIST_TAG | MEM_TAG_W'(list_tag)
       };
     end
   end
 
-  assign o_mem_rd_req_valid = rq_valid_r;
+  mft_fifo #(
+      .WIDTH($bits(mem_rd_req_t)),
+      .DEPTH(2)
+  ) u_rd_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rq_load),
+      .o_ready(rq_free),
+      .i_data (rq_next),
+      .o_valid(rq_valid),
+      .i_ready(i_mem_rd_req_ready),
+      .o_data (o_mem_rd_req),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign o_mem_rd_req_valid = rq_valid;
 
   // pair places come back at their write response
   always_comb begin

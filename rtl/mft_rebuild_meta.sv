@@ -959,11 +959,12 @@ module mft_rebuild_meta
   jpage_t end_page_r;
 
   logic end_held_r;
+  logic [END_W:0] end_ahead_r;
 
-  // a read offered before the end was found is still sent
+  // A read offered before the end was found is still sent. The reads not yet taken are counted
+  // apart from the two pointers, to keep a subtraction off the grant of the shared read port.
   assign end_want = state_r == MS_END && (end_held_r || !end_found_r &&
-      end_sent_r != (INDEX_BEAT_W + 1)'(INDEX_BEATS) &&
-      end_sent_r - end_done_r < (INDEX_BEAT_W + 1)'(END_DEPTH));
+      end_sent_r != (INDEX_BEAT_W + 1)'(INDEX_BEATS) && end_ahead_r < (END_W + 1)'(END_DEPTH));
   assign end_back = state_r == MS_END && i_mem_rd_rsp_valid;
   assign end_take = state_r == MS_END && !end_found_r && end_arrived_r[end_done_r[END_W-1:0]];
   assign end_lanes = end_empty_r[end_done_r[END_W-1:0]] &
@@ -987,6 +988,7 @@ module mft_rebuild_meta
       end_found_r <= 1'b0;
       end_arrived_r <= '0;
       end_held_r <= 1'b0;
+      end_ahead_r <= '0;
       end_beat_r <= '0;
     end else if (state_r != MS_END) begin
       end_sent_r <= '0;
@@ -995,9 +997,12 @@ module mft_rebuild_meta
       end_found_r <= 1'b0;
       end_arrived_r <= '0;
       end_held_r <= 1'b0;
+      end_ahead_r <= '0;
       end_beat_r <= oldest_r[15:LANE_W];
     end else begin
       end_held_r <= end_want && !i_mem_rd_req_ready;
+      end_ahead_r <= end_ahead_r + (END_W + 1)'(end_want && i_mem_rd_req_ready) -
+          (END_W + 1)'(end_take);
       if (end_want && i_mem_rd_req_ready) begin
         end_sent_r <= end_sent_r + 1'b1;
         end_beat_r <= end_beat_r + 1'b1;
@@ -1076,6 +1081,10 @@ module mft_rebuild_meta
   a_read_tag_ours :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_rd_rsp_valid |-> i_mem_rd_rsp.tag[MEM_TAG_W-1-:2] == TAG_META);
+
+  a_end_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == MS_END |-> (INDEX_BEAT_W + 1)'(end_ahead_r) == end_sent_r - end_done_r);
 
   a_patch_in_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) patch_valid_r |-> state_r == MS_PATCH);

@@ -250,6 +250,7 @@ module mft_rebuild_records
   logic read_active;
   logic [BEAT_W:0] beat_sent_r;
   logic [BEAT_W:0] beat_taken_r;
+  logic [REORDER_W:0] beat_ahead_r;
   logic [BEAT_W:0] beat_end_r;
   logic [16:0] beats_used;
   logic beat_keep;
@@ -285,9 +286,10 @@ module mft_rebuild_records
   end
 
   // Once beat 1 has given the record count, no beat past the last record is read, and the beats
-  // already sent beyond it are taken and dropped. A beat request that waits is still sent.
+  // already sent beyond it are taken and dropped. A beat request that waits is still sent. The
+  // beats not yet taken have their own count, to keep a subtraction off the shared read grant.
   assign beat_want = read_active && (beat_sent_r < beat_end_r || beat_held_r) &&
-      beat_sent_r - beat_taken_r < (BEAT_W + 1)'(REORDER);
+      beat_ahead_r < (REORDER_W + 1)'(REORDER);
   assign beat_back = i_mem_rd_rsp_valid && !i_mem_rd_rsp.tag[REORDER_W];
   assign beat_take = read_active && !hold_valid_r && !hold_pending_r &&
       beat_taken_r != beat_sent_r && arrived_r[beat_taken_r[REORDER_W-1:0]];
@@ -297,6 +299,7 @@ module mft_rebuild_records
     if (!i_rst_n) begin
       beat_sent_r <= '0;
       beat_taken_r <= '0;
+      beat_ahead_r <= '0;
       arrived_r <= '0;
       hold_valid_r <= 1'b0;
       hold_pending_r <= 1'b0;
@@ -322,9 +325,11 @@ module mft_rebuild_records
           hold_valid_r <= 1'b0;
         end
       end
+      beat_ahead_r <= beat_ahead_r + (REORDER_W + 1)'(beat_go) - (REORDER_W + 1)'(beat_take);
       if (page_end) begin
         beat_sent_r  <= '0;
         beat_taken_r <= '0;
+        beat_ahead_r <= '0;
       end
     end
   end
@@ -526,5 +531,8 @@ module mft_rebuild_records
   a_read_tag_ours :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_rd_rsp_valid |-> i_mem_rd_rsp.tag[MEM_TAG_W-1-:2] == TAG_META);
+  a_beat_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (BEAT_W + 1)'(beat_ahead_r) == beat_sent_r - beat_taken_r);
 
 endmodule

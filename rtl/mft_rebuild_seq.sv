@@ -560,9 +560,33 @@ module mft_rebuild_seq
   end
 
   // shared read port
+  logic [RD_SOURCES-1:0] rd_queued_valid;
+  logic [RD_SOURCES-1:0] rd_queued_ready;
+  mem_rd_req_t rd_queued_req[RD_SOURCES];
   logic rd_mux_valid;
   logic rd_mux_ready;
   mem_rd_req_t rd_mux_req;
+
+  // Every source queues its reads before the grant, because the sources' request logic and
+  // address adders would otherwise run through the grant into the shared output stage.
+  for (genvar source = 0; source < RD_SOURCES; source++) begin : g_rd_in
+    mft_fifo #(
+        .WIDTH($bits(mem_rd_req_t)),
+        .DEPTH(2)
+    ) u_rd_in (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(rd_valid[source]),
+        .o_ready(rd_ready[source]),
+        .i_data (rd_req[source]),
+        .o_valid(rd_queued_valid[source]),
+        .i_ready(rd_queued_ready[source]),
+        .o_data (rd_queued_req[source]),
+        .o_count(),
+        .o_empty(),
+        .o_full ()
+    );
+  end
 
   mft_prio_mux #(
       .N    (RD_SOURCES),
@@ -570,9 +594,9 @@ module mft_rebuild_seq
   ) u_rd_mux (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(rd_valid),
-      .o_ready(rd_ready),
-      .i_data (rd_req),
+      .i_valid(rd_queued_valid),
+      .o_ready(rd_queued_ready),
+      .i_data (rd_queued_req),
       .o_valid(rd_mux_valid),
       .i_ready(rd_mux_ready),
       .o_data (rd_mux_req)

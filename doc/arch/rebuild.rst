@@ -338,7 +338,9 @@ and the floor raised to ``i_seq_head``, which is registered one cycle late. When
 skipped, it is the raised floor alone.
 
 The steps share the unit's scheduler and memory ports. A request port is granted to one
-sub-module at a time, by fixed priority, and the grant is held while the request waits. Every
+sub-module at a time, by fixed priority, and the grant is held while the request waits. The read
+requests of every sub-module pass a two-entry queue ahead of the grant and another behind it, so a
+read leaves the read port two cycles after it is offered at the earliest. Every
 completion and response is taken at once, except a completion of steps 4 to 6, which waits for
 their ready. They are routed by range:
 
