@@ -584,7 +584,14 @@ module mft_rebuild_load_walk
           fill_active_r <= 1'b0;
         end
       end
-      writes_out_r <= writes_out_r + JOBS_W'(fill_go) - JOBS_W'(i_mem_wr_rsp_valid);
+
+      // The grant of the shared write port comes late, so it selects between a count already
+      // stepped up and one stepped down instead of feeding the carry chain.
+      if (fill_go && !i_mem_wr_rsp_valid) begin
+        writes_out_r <= writes_out_r + 1'b1;
+      end else if (!fill_go && i_mem_wr_rsp_valid) begin
+        writes_out_r <= writes_out_r - 1'b1;
+      end
     end
   end
 
