@@ -55,6 +55,57 @@ three tokens, request sent, and the clear token passed for a read. Every use wri
 record at least once before it leaves, so the bits differ again at the next allocation. Reset
 clears the state records to generation 0 and fills the free list with generation 1.
 
+Record and bucket RAMs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The static record, the state record, the link and each bucket bank are read and written in the same
+cycle, yet each is built from one-port SRAM (``mft_hazard_ram``). Each RAM is split into eight
+sub-banks by the low three bits of its index (the record index, or the bucket number, whose low bits
+are hash bits), so that the read and the write of one cycle usually fall into different sub-banks.
+
+A write goes straight into its sub-bank when that sub-bank is not read in the cycle and has
+nothing waiting in the RAM's write buffer. Otherwise it is placed in the write buffer, where a
+write to an address that is already buffered replaces the buffered data, so an address is never
+buffered twice. Every sub-bank that is not read in a cycle takes one buffered write of its own. A
+read that finds its address in the buffer returns the buffered data. A read therefore returns
+every write made before its cycle, as a two-port RAM would. A write made in the cycle of the read
+is returned only when its address was already buffered, and the callers forward that write in
+either case.
+
+A buffer that could overflow before its writers stop asserts a hold. The chain engine then admits
+no event into its main pipeline, while the fast lane keeps running, and the LBA table admits
+neither an arrival nor a release. The hold is asserted while the free slots of a buffer number no
+more than the writes that can still reach it: one for the chain engine's RAMs, whose write
+follows the read by one cycle, and two for the LBA table's RAMs. Nothing is read from a held RAM,
+so each of its sub-banks drains one buffered write per cycle until the hold drops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Sub-banks at default
+     - Buffer slots
+     - Held from
+   * - Static record
+     - 8 x 2,048 x 110 bits
+     - 8
+     - 6 buffered
+   * - State record
+     - 8 x 2,048 x 71 bits
+     - 6
+     - 5 buffered
+   * - Link
+     - 8 x 2,048 x 16 bits
+     - 6
+     - 5 buffered
+   * - Bucket bank (each)
+     - 8 x 256 x 248 bits
+     - 8
+     - 6 buffered
+
+A RAM with fewer entries than eight (the small builds of the unit tests and the proof) has one
+sub-bank per entry.
+
 LBA table
 ~~~~~~~~~
 
