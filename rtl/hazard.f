@@ -1,4 +1,5 @@
 rtl/mft_hazard_pkg.sv
+rtl/mft_hazard_ram.sv
 rtl/mft_hazard_table_queue.sv
 rtl/mft_hazard_table_bank.sv
 rtl/mft_hazard_table_cam.sv

@@ -284,6 +284,7 @@ module mft_hazard_chain
   logic                     ev_poison;
   logic                     ev_epoch;
   logic                     ev_fast;
+  logic                     rec_hold;
   logic      [   IDX_W-1:0] ev_new_idx;
   logic      [STATIC_W-1:0] ev_new_static;
 
@@ -346,6 +347,7 @@ module mft_hazard_chain
       .i_emit_punit_ok     (emit_punit_ok),
       .i_emit_look_ok      (emit_look_ok),
       .i_emit_update_ok    (emit_update_ok),
+      .i_hold              (rec_hold),
       .o_rd_en             (rd_en),
       .o_rd_idx            (rd_idx),
       .o_kind              (ev_kind),
@@ -399,7 +401,8 @@ module mft_hazard_chain
       .o_dyn          (dyn_x),
       .o_next_valid   (next_x_valid),
       .o_next_idx     (next_x_idx),
-      .o_next_write   (next_x_write)
+      .o_next_write   (next_x_write),
+      .o_hold         (rec_hold)
   );
 
   // second stage: token engine

@@ -76,6 +76,9 @@ module mft_hazard_chain_pick
     input logic       i_emit_look_ok,
     input logic       i_emit_update_ok,
 
+    // record write buffers nearly full
+    input logic i_hold,
+
     // first stage reads
     output logic             o_rd_en,
     output logic [IDX_W-1:0] o_rd_idx,
@@ -253,7 +256,7 @@ module mft_hazard_chain_pick
     admit_emit_look = 1'b0;
     admit_emit_punit = 1'b0;
     admit_new = 1'b0;
-    if (i_init_valid) begin
+    if (i_init_valid || i_hold) begin
       admit_token = 1'b0;
     end else if (follow_count_r != '0 && room_release) begin
       admit_token = 1'b1;

@@ -26,7 +26,9 @@ module mft_hazard_chain_rec
     output dyn_t             o_dyn,
     output logic             o_next_valid,
     output logic [IDX_W-1:0] o_next_idx,
-    output logic             o_next_write
+    output logic             o_next_write,
+
+    output logic o_hold
 );
 
   typedef struct packed {
@@ -46,12 +48,17 @@ module mft_hazard_chain_rec
   logic last_next_valid_r;
   logic [IDX_W-1:0] last_next_addr_r;
   link_t last_next_data_r;
+  logic dyn_hold;
+  logic next_hold;
 
   assign next_wr_data = '{valid: i_next_wr_valid, idx: i_next_wr_idx, write: i_next_wr_write};
 
-  mft_ram_1r1w #(
-      .WIDTH($bits(dyn_t)),
-      .DEPTH(UNITS)
+  mft_hazard_ram #(
+      .WIDTH  ($bits(dyn_t)),
+      .DEPTH  (UNITS),
+      .BANKS  (8),
+      .SLOTS  (6),
+      .LATENCY(1)
   ) u_dyn (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -60,12 +67,16 @@ module mft_hazard_chain_rec
       .o_rd_data(dyn_rdata),
       .i_wr_en  (i_dyn_wr_en),
       .i_wr_addr(i_dyn_wr_addr),
-      .i_wr_data(i_dyn_wr_data)
+      .i_wr_data(i_dyn_wr_data),
+      .o_hold   (dyn_hold)
   );
 
-  mft_ram_1r1w #(
-      .WIDTH($bits(link_t)),
-      .DEPTH(UNITS)
+  mft_hazard_ram #(
+      .WIDTH  ($bits(link_t)),
+      .DEPTH  (UNITS),
+      .BANKS  (8),
+      .SLOTS  (6),
+      .LATENCY(1)
   ) u_next (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -74,7 +85,8 @@ module mft_hazard_chain_rec
       .o_rd_data(next_rdata),
       .i_wr_en  (i_next_wr_en),
       .i_wr_addr(i_next_wr_addr),
-      .i_wr_data(next_wr_data)
+      .i_wr_data(next_wr_data),
+      .o_hold   (next_hold)
   );
 
   // one-deep forwarding covers the write made while the read was sampled
@@ -98,6 +110,7 @@ module mft_hazard_chain_rec
   assign o_dyn = (last_dyn_valid_r && last_dyn_addr_r == i_fwd_addr) ? last_dyn_data_r : dyn_rdata;
   assign next_x = (last_next_valid_r && last_next_addr_r == i_fwd_addr) ?
       last_next_data_r : next_rdata;
+  assign o_hold = dyn_hold || next_hold;
   assign o_next_valid = next_x.valid;
   assign o_next_idx = next_x.idx;
   assign o_next_write = next_x.write;

@@ -157,6 +157,9 @@ module mft_hazard_table
   logic       [    STATIC_W-1:0]            static_wr_data;
 
   logic                                     arrive_fail;
+  logic                                     bank_hold;
+  logic                                     static_hold;
+  logic                                     ram_hold;
   logic                                     arrive_fail_full;
   logic       [             1:0]            arrivals_in_flight;
 
@@ -193,8 +196,10 @@ module mft_hazard_table
     arrivals_in_flight = 2'(ev_t1_r.kind == EV_ARRIVE) + 2'(ev_t2_r.kind == EV_ARRIVE);
   end
 
-  assign ev_release_ok = rel_valid && !i_init_valid;
-  assign ev_arrive_ok = !ev_release_ok && !i_init_valid && !blocked_r &&
+  // no event reads the banks while a write buffer is nearly full, so that the buffers drain
+  assign ram_hold = bank_hold || static_hold;
+  assign ev_release_ok = rel_valid && !i_init_valid && !ram_hold;
+  assign ev_arrive_ok = !rel_valid && !i_init_valid && !ram_hold && !blocked_r &&
       q_pending &&
       (32'(new_count) + 32'(arrivals_in_flight) < NEW_DEPTH) &&
       (32'(free_count) > 32'(arrivals_in_flight));
@@ -319,7 +324,8 @@ module mft_hazard_table
       .o_hit_way  (hit_way),
       .o_hit_bank (hit_bank),
       .o_free_way0(free_way0),
-      .o_free_way1(free_way1)
+      .o_free_way1(free_way1),
+      .o_hold     (bank_hold)
   );
 
   // overflow entries
@@ -486,7 +492,8 @@ module mft_hazard_table
       .i_static_wr_data(static_wr_data),
       .i_static_rd_en  (i_static_rd_en),
       .i_static_rd_addr(i_static_rd_addr),
-      .o_static_rd_data(o_static_rd_data)
+      .o_static_rd_data(o_static_rd_data),
+      .o_static_hold   (static_hold)
   );
 
   logic unused_new_empty;

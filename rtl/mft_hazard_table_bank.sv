@@ -33,7 +33,9 @@ module mft_hazard_table_bank
     output logic       [     1:0]           o_hit_way,
     output logic                            o_hit_bank,
     output logic       [     1:0]           o_free_way0,
-    output logic       [     1:0]           o_free_way1
+    output logic       [     1:0]           o_free_way1,
+
+    output logic o_hold
 );
 
   typedef lba_entry_t [WAYS-1:0] bucket_t;
@@ -80,12 +82,16 @@ module mft_hazard_table_bank
   logic    [1:0] last_wr_valid_r;
   logic    [1:0][BKT_W-1:0] last_wr_addr_r;
   bucket_t [1:0] last_wr_data_r;
+  logic    [1:0] bank_hold;
 
   // bucket banks
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    mft_ram_1r1w #(
-        .WIDTH(BUCKET_W),
-        .DEPTH(BUCKETS)
+    mft_hazard_ram #(
+        .WIDTH  (BUCKET_W),
+        .DEPTH  (BUCKETS),
+        .BANKS  (8),
+        .SLOTS  (8),
+        .LATENCY(2)
     ) u_ram (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -94,7 +100,8 @@ module mft_hazard_table_bank
         .o_rd_data(bank_rdata[b]),
         .i_wr_en  (i_wr_en[b]),
         .i_wr_addr(i_wr_bucket[b]),
-        .i_wr_data(i_wr_data[b])
+        .i_wr_data(i_wr_data[b]),
+        .o_hold   (bank_hold[b])
     );
 
     always_ff @(posedge i_clk) begin
@@ -128,6 +135,7 @@ module mft_hazard_table_bank
   end
 
   assign o_bucket = bank_t2;
+  assign o_hold   = bank_hold != '0;
 
   // way compare
   logic [WAYS-1:0] free0;

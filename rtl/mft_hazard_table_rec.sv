@@ -24,7 +24,8 @@ module mft_hazard_table_rec
     input  logic [STATIC_W-1:0] i_static_wr_data,
     input  logic                i_static_rd_en,
     input  logic [   IDX_W-1:0] i_static_rd_addr,
-    output logic [STATIC_W-1:0] o_static_rd_data
+    output logic [STATIC_W-1:0] o_static_rd_data,
+    output logic                o_static_hold
 );
 
   logic free_ready;
@@ -49,9 +50,12 @@ module mft_hazard_table_rec
       .o_full (unused_free_full)
   );
 
-  mft_ram_1r1w #(
-      .WIDTH(STATIC_W),
-      .DEPTH(UNITS)
+  mft_hazard_ram #(
+      .WIDTH  (STATIC_W),
+      .DEPTH  (UNITS),
+      .BANKS  (8),
+      .SLOTS  (8),
+      .LATENCY(2)
   ) u_static (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -60,7 +64,8 @@ module mft_hazard_table_rec
       .o_rd_data(o_static_rd_data),
       .i_wr_en  (i_static_wr_en),
       .i_wr_addr(o_free_head),
-      .i_wr_data(i_static_wr_data)
+      .i_wr_data(i_static_wr_data),
+      .o_hold   (o_static_hold)
   );
 
   // checks

@@ -1,0 +1,219 @@
+module mft_hazard_ram #(
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 1024,
+    parameter  int BANKS   = 8,
+    parameter  int SLOTS   = 8,
+    parameter  int LATENCY = 2,
+    localparam int ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+
+    input logic              i_wr_en,
+    input logic [ADDR_W-1:0] i_wr_addr,
+    input logic [ WIDTH-1:0] i_wr_data,
+
+    output logic o_hold
+);
+
+  localparam int USED_BANKS = (BANKS < DEPTH) ? BANKS : DEPTH;
+  localparam int BANK_W = (USED_BANKS > 1) ? $clog2(USED_BANKS) : 1;
+  localparam int BANK_SHIFT = (USED_BANKS > 1) ? BANK_W : 0;
+  localparam int BANK_DEPTH = DEPTH / USED_BANKS;
+  localparam int BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+  localparam int COUNT_W = $clog2(SLOTS + 1);
+
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
+
+  // write buffer
+  logic [  SLOTS-1:0] slot_valid_r;
+  logic [ ADDR_W-1:0] slot_addr_r  [SLOTS];
+  logic [  WIDTH-1:0] slot_data_r  [SLOTS];
+  logic [COUNT_W-1:0] slot_count;
+
+  always_comb begin
+    slot_count = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_count = slot_count + COUNT_W'(slot_valid_r[s]);
+    end
+  end
+
+  // The writer may still have LATENCY writes in flight when it sees the hold, and each of them
+  // can take a slot.
+  assign o_hold = 32'(slot_count) + LATENCY >= SLOTS;
+
+  // slot lookups
+  bank_t rd_bank;
+  bank_t wr_bank;
+  logic [SLOTS-1:0] rd_match;
+  logic [SLOTS-1:0] wr_match;
+  logic [SLOTS-1:0] slot_free;
+  logic [SLOT_W-1:0] rd_slot;
+  logic [SLOT_W-1:0] wr_slot;
+  logic [SLOT_W-1:0] free_slot;
+  logic wr_hit;
+  logic free_any;
+
+  assign rd_bank = i_rd_addr[BANK_W-1:0] & bank_t'(USED_BANKS - 1);
+  assign wr_bank = i_wr_addr[BANK_W-1:0] & bank_t'(USED_BANKS - 1);
+
+  bank_t slot_bank[SLOTS];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_bank
+    assign slot_bank[s] = slot_addr_r[s][BANK_W-1:0] & bank_t'(USED_BANKS - 1);
+  end
+
+  always_comb begin
+    rd_match  = '0;
+    wr_match  = '0;
+    rd_slot   = '0;
+    wr_slot   = '0;
+    free_slot = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      rd_match[s]  = slot_valid_r[s] && slot_addr_r[s] == i_rd_addr;
+      wr_match[s]  = slot_valid_r[s] && slot_addr_r[s] == i_wr_addr;
+      slot_free[s] = !slot_valid_r[s];
+      if (rd_match[s]) begin
+        rd_slot = SLOT_W'(s);
+      end
+      if (wr_match[s]) begin
+        wr_slot = SLOT_W'(s);
+      end
+      if (slot_free[s]) begin
+        free_slot = SLOT_W'(s);
+      end
+    end
+    wr_hit   = wr_match != '0;
+    free_any = slot_free != '0;
+  end
+
+  // bank access
+  logic [USED_BANKS-1:0] bank_read;
+  logic [USED_BANKS-1:0] bank_drain;
+  logic [USED_BANKS-1:0][SLOT_W-1:0] bank_drain_slot;
+  logic [USED_BANKS-1:0] bank_direct;
+  logic [SLOTS-1:0] slot_drain;
+  logic wr_direct;
+  logic wr_buffer;
+
+  always_comb begin
+    slot_drain = '0;
+    wr_direct  = 1'b0;
+    for (int b = 0; b < USED_BANKS; b++) begin
+      bank_read[b] = i_rd_en && rd_bank == bank_t'(b);
+      bank_drain[b] = 1'b0;
+      bank_drain_slot[b] = '0;
+      for (int s = SLOTS - 1; s >= 0; s--) begin
+        if (slot_valid_r[s] && slot_bank[s] == bank_t'(b)) begin
+          bank_drain[b] = !bank_read[b];
+          bank_drain_slot[b] = SLOT_W'(s);
+        end
+      end
+      if (bank_drain[b]) begin
+        slot_drain[bank_drain_slot[b]] = 1'b1;
+      end
+
+      // a direct write is safe only while the bank holds nothing older in the buffer
+      bank_direct[b] = i_wr_en && !wr_hit && wr_bank == bank_t'(b) && !bank_read[b] &&
+          !bank_drain[b];
+      if (bank_direct[b]) begin
+        wr_direct = 1'b1;
+      end
+    end
+    wr_buffer = i_wr_en && !wr_direct;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+    end else begin
+      slot_valid_r <= slot_valid_r & ~slot_drain;
+      if (wr_buffer) begin
+        slot_valid_r[wr_hit?wr_slot : free_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // A write that finds its address buffered overwrites that slot, even while the slot drains,
+  // so the buffer never holds two values of one address.
+  always_ff @(posedge i_clk) begin
+    if (wr_buffer) begin
+      slot_addr_r[wr_hit?wr_slot : free_slot] <= i_wr_addr;
+      slot_data_r[wr_hit?wr_slot : free_slot] <= i_wr_data;
+    end
+  end
+
+  // banks
+  logic [WIDTH-1:0] bank_rdata[USED_BANKS];
+
+  for (genvar b = 0; b < USED_BANKS; b++) begin : g_bank
+    logic                   write;
+    bank_addr_t             addr;
+    logic       [WIDTH-1:0] wdata;
+
+    assign write = bank_drain[b] || bank_direct[b];
+    logic [ADDR_W-1:0] full_addr;
+
+    assign full_addr = bank_read[b] ? i_rd_addr :
+        bank_drain[b] ? slot_addr_r[bank_drain_slot[b]] : i_wr_addr;
+    assign addr = bank_addr_t'(32'(full_addr) >> BANK_SHIFT);
+    assign wdata = bank_drain[b] ? slot_data_r[bank_drain_slot[b]] : i_wr_data;
+
+    mft_ram_sp #(
+        .WIDTH(WIDTH),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (bank_read[b] || write),
+        .i_we   (!bank_read[b]),
+        .i_addr (addr),
+        .i_wdata(wdata),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  // read data
+  bank_t rd_bank_r;
+  logic rd_hit_r;
+  logic [SLOT_W-1:0] rd_slot_r;
+
+  // A buffered slot that matched the read cannot drain in that cycle, because its bank is being
+  // read, so it still holds the address one cycle later. A write of that cycle may have updated
+  // it, which every caller forwards anyway.
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) begin
+      rd_bank_r <= rd_bank;
+      rd_hit_r  <= rd_match != '0;
+      rd_slot_r <= rd_slot;
+    end
+  end
+
+  assign o_rd_data = rd_hit_r ? slot_data_r[rd_slot_r] : bank_rdata[rd_bank_r];
+
+  // checks
+  initial begin
+    assert (DEPTH % USED_BANKS == 0 && (USED_BANKS & (USED_BANKS - 1)) == 0)
+    else $error("mft_hazard_ram: DEPTH must split evenly into a power of two of banks");
+    assert (SLOTS > LATENCY)
+    else $error("mft_hazard_ram: SLOTS must exceed LATENCY");
+  end
+
+`ifndef FORMAL
+  a_slot_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_buffer && !wr_hit |-> free_any);
+  a_one_buffered_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      wr_match
+  ) && $onehot0(
+      rd_match
+  ));
+`endif
+
+endmodule
