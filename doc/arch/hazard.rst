@@ -104,7 +104,9 @@ so each of its sub-banks drains one buffered write per cycle until the hold drop
      - 6 buffered
 
 A RAM with fewer entries than eight (the small builds of the unit tests and the proof) has one
-sub-bank per entry.
+sub-bank per entry. A reset drops the buffered writes, which is harmless because the block clears
+the bucket banks, state records and links after reset and writes a static record at each
+allocation.
 
 LBA table
 ~~~~~~~~~
@@ -408,6 +410,12 @@ holder, handle and FUA completion come only after the unit behind it has committ
 deallocate accepted after a re-place answer reaches placement only after the re-placed unit's
 program report, and that the run has both answers. The same testbench runs at default sizes as
 ``hazard_full``.
+
+The RAM test (``dv/unit/hazard_ram``) drives one banked RAM of 64 entries and five buffer slots
+as the LBA table does, with a write two cycles after each admitted read and no admission during a
+hold. Its addresses are drawn from every sub-bank, from one sub-bank or from two addresses of one
+sub-bank, and each read, with the write of its own cycle forwarded, is compared with an array
+model. The run must reach at least one hold and one read and write of one address in one cycle.
 
 The fill test (``dv/unit/hazard_fill``) offers writes of distinct random LBAs at default sizes
 to a placement model that returns one sequence report per place unit and no program report. The
