@@ -25,35 +25,38 @@ module mft_hazard_ram #(
   localparam int BANK_SHIFT = (USED_BANKS > 1) ? BANK_W : 0;
   localparam int BANK_DEPTH = DEPTH / USED_BANKS;
   localparam int BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
-  localparam int SLOT_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam int COUNT_W = $clog2(SLOTS + 1);
+  localparam bit CAN_FILL = DEPTH + LATENCY >= SLOTS;
+  localparam int USED_SLOTS = CAN_FILL ? SLOTS : DEPTH;
+  localparam int SLOT_W = (USED_SLOTS > 1) ? $clog2(USED_SLOTS) : 1;
+  localparam int COUNT_W = $clog2(USED_SLOTS + 1);
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
   // write buffer
-  logic [  SLOTS-1:0] slot_valid_r;
-  logic [ ADDR_W-1:0] slot_addr_r  [SLOTS];
-  logic [  WIDTH-1:0] slot_data_r  [SLOTS];
+  logic [USED_SLOTS-1:0] slot_valid_r;
+  logic [ADDR_W-1:0] slot_addr_r[USED_SLOTS];
+  logic [WIDTH-1:0] slot_data_r[USED_SLOTS];
   logic [COUNT_W-1:0] slot_count;
 
   always_comb begin
     slot_count = '0;
-    for (int s = 0; s < SLOTS; s++) begin
+    for (int s = 0; s < USED_SLOTS; s++) begin
       slot_count = slot_count + COUNT_W'(slot_valid_r[s]);
     end
   end
 
   // The writer may still have LATENCY writes in flight when it sees the hold, and each of them
-  // can take a slot.
-  assign o_hold = 32'(slot_count) + LATENCY >= SLOTS;
+  // can take a slot. A small RAM gets one slot per address and never holds, since an address is
+  // buffered at most once.
+  assign o_hold = CAN_FILL && 32'(slot_count) + LATENCY >= SLOTS;
 
   // slot lookups
   bank_t rd_bank;
   bank_t wr_bank;
-  logic [SLOTS-1:0] rd_match;
-  logic [SLOTS-1:0] wr_match;
-  logic [SLOTS-1:0] slot_free;
+  logic [USED_SLOTS-1:0] rd_match;
+  logic [USED_SLOTS-1:0] wr_match;
+  logic [USED_SLOTS-1:0] slot_free;
   logic [SLOT_W-1:0] rd_slot;
   logic [SLOT_W-1:0] wr_slot;
   logic [SLOT_W-1:0] free_slot;
@@ -63,9 +66,9 @@ module mft_hazard_ram #(
   assign rd_bank = i_rd_addr[BANK_W-1:0] & bank_t'(USED_BANKS - 1);
   assign wr_bank = i_wr_addr[BANK_W-1:0] & bank_t'(USED_BANKS - 1);
 
-  bank_t slot_bank[SLOTS];
+  bank_t slot_bank[USED_SLOTS];
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_bank
+  for (genvar s = 0; s < USED_SLOTS; s++) begin : g_slot_bank
     assign slot_bank[s] = slot_addr_r[s][BANK_W-1:0] & bank_t'(USED_BANKS - 1);
   end
 
@@ -75,7 +78,7 @@ module mft_hazard_ram #(
     rd_slot   = '0;
     wr_slot   = '0;
     free_slot = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
+    for (int s = USED_SLOTS - 1; s >= 0; s--) begin
       rd_match[s]  = slot_valid_r[s] && slot_addr_r[s] == i_rd_addr;
       wr_match[s]  = slot_valid_r[s] && slot_addr_r[s] == i_wr_addr;
       slot_free[s] = !slot_valid_r[s];
@@ -98,7 +101,7 @@ module mft_hazard_ram #(
   logic [USED_BANKS-1:0] bank_drain;
   logic [USED_BANKS-1:0][SLOT_W-1:0] bank_drain_slot;
   logic [USED_BANKS-1:0] bank_direct;
-  logic [SLOTS-1:0] slot_drain;
+  logic [USED_SLOTS-1:0] slot_drain;
   logic wr_direct;
   logic wr_buffer;
 
@@ -109,7 +112,7 @@ module mft_hazard_ram #(
       bank_read[b] = i_rd_en && rd_bank == bank_t'(b);
       bank_drain[b] = 1'b0;
       bank_drain_slot[b] = '0;
-      for (int s = SLOTS - 1; s >= 0; s--) begin
+      for (int s = USED_SLOTS - 1; s >= 0; s--) begin
         if (slot_valid_r[s] && slot_bank[s] == bank_t'(b)) begin
           bank_drain[b] = !bank_read[b];
           bank_drain_slot[b] = SLOT_W'(s);
