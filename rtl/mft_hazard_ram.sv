@@ -57,7 +57,6 @@ module mft_hazard_ram #(
   logic [USED_SLOTS-1:0] rd_match;
   logic [USED_SLOTS-1:0] wr_match;
   logic [USED_SLOTS-1:0] slot_free;
-  logic [SLOT_W-1:0] rd_slot;
   logic [SLOT_W-1:0] wr_slot;
   logic [SLOT_W-1:0] free_slot;
   logic wr_hit;
@@ -75,16 +74,12 @@ module mft_hazard_ram #(
   always_comb begin
     rd_match  = '0;
     wr_match  = '0;
-    rd_slot   = '0;
     wr_slot   = '0;
     free_slot = '0;
     for (int s = USED_SLOTS - 1; s >= 0; s--) begin
       rd_match[s]  = slot_valid_r[s] && slot_addr_r[s] == i_rd_addr;
       wr_match[s]  = slot_valid_r[s] && slot_addr_r[s] == i_wr_addr;
       slot_free[s] = !slot_valid_r[s];
-      if (rd_match[s]) begin
-        rd_slot = SLOT_W'(s);
-      end
       if (wr_match[s]) begin
         wr_slot = SLOT_W'(s);
       end
@@ -184,21 +179,27 @@ module mft_hazard_ram #(
 
   // read data
   bank_t rd_bank_r;
-  logic rd_hit_r;
-  logic [SLOT_W-1:0] rd_slot_r;
+  logic [USED_SLOTS-1:0] rd_match_r;
+  logic [WIDTH-1:0] rd_slot_data;
 
   // A buffered slot that matched the read cannot drain in that cycle, because its bank is being
   // read, so it still holds the address one cycle later. A write of that cycle may have updated
   // it, which every caller forwards anyway.
   always_ff @(posedge i_clk) begin
     if (i_rd_en) begin
-      rd_bank_r <= rd_bank;
-      rd_hit_r  <= rd_match != '0;
-      rd_slot_r <= rd_slot;
+      rd_bank_r  <= rd_bank;
+      rd_match_r <= rd_match;
     end
   end
 
-  assign o_rd_data = rd_hit_r ? slot_data_r[rd_slot_r] : bank_rdata[rd_bank_r];
+  always_comb begin
+    rd_slot_data = '0;
+    for (int s = 0; s < USED_SLOTS; s++) begin
+      rd_slot_data = rd_slot_data | ({WIDTH{rd_match_r[s]}} & slot_data_r[s]);
+    end
+  end
+
+  assign o_rd_data = (rd_match_r != '0) ? rd_slot_data : bank_rdata[rd_bank_r];
 
   // checks
   initial begin
