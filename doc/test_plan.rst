@@ -608,6 +608,9 @@ Unit tests
        drop answers are checked against the chain, with the holder, handle and completion
        of a dropped write only after the unit behind it has committed, and reads of poisoned
        entries, each with one log entry of its LBA
+   * - ``hazard_ram``
+     - One banked record RAM of the hazard table against an array model, driven as the LBA table
+       drives it, with reads and writes that meet in one sub-bank and on one address, and holds
    * - ``xlate``, ``xlate_nocache``
      - Miss merging, held-beat reads after writes, eviction and write-back, SLVERR and other
        errors, back-to-back requests to one beat, walks sent in back-to-back pairs, reset, and
