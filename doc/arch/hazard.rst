@@ -60,8 +60,9 @@ Record and bucket RAMs
 
 The static record, the state record, the link and each bucket bank are read and written in the same
 cycle, yet each is built from one-port SRAM (``mft_hazard_ram``). Each RAM is split into eight
-sub-banks by the low three bits of its index (the record index, or the bucket number, whose low bits
-are hash bits), so that the read and the write of one cycle usually fall into different sub-banks.
+sub-banks. The sub-bank is the index (the record index or the bucket number) folded onto three bits
+by XOR, and the row is the index above its low three bits, so that the read and the write of one
+cycle usually fall into different sub-banks, also for strided indices.
 
 A write goes straight into its sub-bank when that sub-bank is not read in the cycle and has
 nothing waiting in the RAM's write buffer. Otherwise it is placed in the write buffer, where a
