@@ -33,6 +33,18 @@ module mft_hazard_ram #(
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
+  // The bank is the whole address folded onto the bank bits, so that strided indices (such as
+  // buckets of LBAs eight apart) still spread over the banks. The row is the address above the
+  // bank bits, which keeps the mapping one to one.
+  function automatic bank_t bank_of(input logic [ADDR_W-1:0] addr);
+    bank_t bank;
+    bank = '0;
+    for (int i = 0; i < ADDR_W; i++) begin
+      bank[i%BANK_W] = bank[i%BANK_W] ^ addr[i];
+    end
+    return (USED_BANKS > 1) ? bank : '0;
+  endfunction
+
   // write buffer
   logic [USED_SLOTS-1:0] slot_valid_r;
   logic [ADDR_W-1:0] slot_addr_r[USED_SLOTS];
@@ -62,13 +74,13 @@ module mft_hazard_ram #(
   logic wr_hit;
   logic free_any;
 
-  assign rd_bank = i_rd_addr[BANK_W-1:0] & bank_t'(USED_BANKS - 1);
-  assign wr_bank = i_wr_addr[BANK_W-1:0] & bank_t'(USED_BANKS - 1);
+  assign rd_bank = bank_of(i_rd_addr);
+  assign wr_bank = bank_of(i_wr_addr);
 
   bank_t slot_bank[USED_SLOTS];
 
   for (genvar s = 0; s < USED_SLOTS; s++) begin : g_slot_bank
-    assign slot_bank[s] = slot_addr_r[s][BANK_W-1:0] & bank_t'(USED_BANKS - 1);
+    assign slot_bank[s] = bank_of(slot_addr_r[s]);
   end
 
   always_comb begin

@@ -60,11 +60,15 @@ module hazard_ram_tb;
   // Addresses are drawn from all banks, from one bank, or from two addresses of one bank, so
   // that reads and writes meet on one bank and on one address.
   int mode;
+  // A sub-bank is the address folded onto its low three bits, so row r of sub-bank b lies at
+  // r * BANKS + (b ^ r).
   function automatic logic [ADDR_W-1:0] rand_addr();
+    int row;
+    row = (mode == 1) ? int'(rand32() % (DEPTH / BANKS)) : int'(rand32() % 2);
     case (mode)
       0: return ADDR_W'(rand32() % DEPTH);
-      1: return ADDR_W'((rand32() % (DEPTH / BANKS)) * BANKS + 3);
-      default: return ADDR_W'((rand32() % 2) * BANKS + 5);
+      1: return ADDR_W'(row * BANKS + (3 ^ row));
+      default: return ADDR_W'(row * BANKS + (5 ^ row));
     endcase
   endfunction
 
