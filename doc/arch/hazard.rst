@@ -426,6 +426,6 @@ must reach placement once with its own record, and nothing may commit.
 The ordering rules are also proved at small sizes with SymbiYosys (``dv/formal/hazard``): two
 records, one bucket per bank, one overflow entry, two LBAs and three arrivals, with every placement
 and translation answer and every drop query free. The proof is bounded at 23 cycles from reset
-(about two minutes of CPU) and runs under ``make formal-hazard``. A drop answer is reached within
+(about a minute) and runs under ``make formal-hazard``. A drop answer is reached within
 that bound, but the release of a dropped handle is not. The same harness runs on random choices in
 ``make formal`` and in the unit test ``hazard_order``, where each rule is a concurrent assertion.
