@@ -132,11 +132,11 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,773,636), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
 | Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: no part lost a flushed LBA or returned stale or foreign data, and `top_default_power_2` and `top_nocache_power` passed all 50 cuts, but the other 14 parts fail at a stall or at a quiet-point check (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
-| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -603.4 ps in the scheduler's issue path in the last run, whose only change was in the hazard table (-252.2 ps in the run before, -393.7 ps before the one-port FIFOs and folded register files; earlier runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
-| The same, synthesis estimate with clock tree and placement | 0 ps or more | +7.8 ps in the last run (+26.7 ps in the run before, +7 ps before that) | `make synth` |
-| Standard cells, macros, area | reported | 993,667 cells and 1,190 macros in 697,640 um2 after the hazard table's RAMs moved to one-port SRAM, against 940,273, 1,798 and 670,403 um2 in the run before and 936,173, 2,800 and 852,949 um2 before the one-port FIFOs (per unit below) | `make synth` |
+| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -426.1 ps in the scheduler's issue path in the last run, whose only change was in the hazard table (-252.2 ps in the run before, -393.7 ps before the one-port FIFOs and folded register files; earlier runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
+| The same, synthesis estimate with clock tree and placement | 0 ps or more | +15.2 ps in the last run (+26.7 ps in the run before, +7 ps before that) | `make synth` |
+| Standard cells, macros, area | reported | 994,486 cells and 1,190 macros in 697,792 um2 after the hazard table's RAMs moved to one-port SRAM, against 940,273, 1,798 and 670,403 um2 in the run before and 936,173, 2,800 and 852,949 um2 before the one-port FIFOs (per unit below) | `make synth` |
 | Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
-| Bounded proofs of `make formal`, from reset | every property proved at its stated depth | hazard ordering with drop queries to depth 23 (101 s of CPU at a machine load of about 22, 66 s before its RAMs were banked), relocation handle ownership to depth 20 (24 s), translation engine with response accounting to depth 15 (309 s), one-port FIFO store to depth 20 (about 60 s); with both harness runs in the simulator, 6.7 CPU-minutes and 8 minutes at a machine load of about 20 on 8 cores | `make formal` |
+| Bounded proofs of `make formal`, from reset | every property proved at its stated depth | hazard ordering with drop queries to depth 23 (71 s of CPU, 66 s before its RAMs were banked), relocation handle ownership to depth 20 (24 s), translation engine with response accounting to depth 15 (309 s), one-port FIFO store to depth 20 (about 60 s); with both harness runs in the simulator, 6.7 CPU-minutes and 8 minutes at a machine load of about 20 on 8 cores | `make formal` |
 | Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
 | Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | missed: 51 minutes (371 CPU-minutes) in the last fresh-clone run on 8 cores, against 65 minutes (468 CPU-minutes) before the joined assertions, the scheduler's slot indexing and the shorter scan array clear | `.ci/run` |
 
@@ -202,8 +202,8 @@ from the last run and the others from the run before it:
 | `mft_place` | -54.5 | pool hold to the sequence head |
 | `mft_gc` | +72.0 | pool handle compare to the CAS queue |
 | `mft_regs` | +87.2 | error log valid to the log memory |
-| `mft_hazard` | +280.9 | table event to the free list's count |
 | `mft_intake` | +209.6 | completion event to the completion records |
+| `mft_hazard` | +292.7 | error handler event head to the LOOKUP response FIFO |
 | `mft_axi` | +382.5 | rebuild's scan FIFO to the write address |
 | `mft_errh` | +786.2 | scheduler completion FIFO to the event count |
 
@@ -220,7 +220,7 @@ to, which makes the cell split approximate. RF marks a `fakeregfile` macro (1R1W
 
 | Unit | Cells before | Cells after | Flops before | Flops after | Macros before | Macros after |
 |---|---:|---:|---:|---:|---|---|
-| `mft_hazard` | 68,180 | 117,900 | 10,522 | 22,696 | 1,280 RF 128x64 | 64 SRAM 2048x39, 16 SRAM 256x256 |
+| `mft_hazard` | 68,180 | 116,774 | 10,522 | 22,712 | 1,280 RF 128x64 | 64 SRAM 2048x39, 16 SRAM 256x256 |
 | `mft_place` | 105,953 | 105,296 | 21,577 | 21,563 | 438 RF 128x64, 2 RF 64x64, 96 RF 32x46 | 380 RF 128x64, 2 RF 64x64 |
 | `mft_xlate` | 98,738 | 98,567 | 16,708 | 16,707 | 294 RF 128x64 | 294 RF 128x64 |
 | `mft_sched` | 140,300 | 138,604 | 27,141 | 27,289 | 160 RF 128x64, 96 RF 32x46 | 120 RF 128x64, 48 RF 64x64, 1 SRAM 2048x39 |
@@ -234,7 +234,7 @@ to, which makes the cell split approximate. RF marks a `fakeregfile` macro (1R1W
 | `mft_regs` | 30,616 | 30,495 | 5,099 | 5,104 | none | none |
 | `mft_axi` | 11,368 | 11,287 | 2,341 | 2,341 | none | none |
 | Top level | 236 | 237 | 0 | 0 | none | none |
-| Total | 936,173 | 993,667 | 191,176 | 206,298 | 2,800 | 1,190 |
+| Total | 936,173 | 994,486 | 191,176 | 206,314 | 2,800 | 1,190 |
 
 Most of the remaining register files hold tables that are read and written in the same cycle:
 the slot tables of placement (288), the mapping cache (288) and the scheduler's descriptor and
@@ -243,8 +243,8 @@ one-port SRAM.
 
 The hazard table's static and state records, links and buckets sit in eight one-port sub-banks
 each, with a small write buffer per RAM for the reads and writes of one cycle that meet in one
-sub-bank. This took the unit from 688 macros to 80 at its full rate, but added 11,478 flip-flops
-and about 53,000 cells. The write buffers hold 5,862 of the new flip-flops. Another 5,544 are
+sub-bank. This took the unit from 688 macros to 80 at its full rate, but added 11,494 flip-flops
+and about 52,000 cells. The write buffers hold 5,862 of the new flip-flops. Another 5,544 are
 the registers in which the one-port wrapper keeps each sub-bank's last read, which the hazard
 table never uses, because it takes every read in the cycle after it.
 
