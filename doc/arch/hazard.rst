@@ -55,6 +55,60 @@ three tokens, request sent, and the clear token passed for a read. Every use wri
 record at least once before it leaves, so the bits differ again at the next allocation. Reset
 clears the state records to generation 0 and fills the free list with generation 1.
 
+Record and bucket RAMs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The static record, the state record, the link and each bucket bank are read and written in the same
+cycle, yet each is built from one-port SRAM (``mft_hazard_ram``). Each RAM is split into eight
+sub-banks. The sub-bank is the index (the record index or the bucket number) folded onto three bits
+by XOR, and the row is the index above its low three bits, so that the read and the write of one
+cycle usually fall into different sub-banks, also for strided indices.
+
+A write goes straight into its sub-bank when that sub-bank is not read in the cycle and has
+nothing waiting in the RAM's write buffer. Otherwise it is placed in the write buffer, where a
+write to an address that is already buffered replaces the buffered data, so an address is never
+buffered twice. Every sub-bank that is not read in a cycle takes one buffered write of its own. A
+read that finds its address in the buffer returns the buffered data. A read therefore returns
+every write made before its cycle, as a two-port RAM would. A write made in the cycle of the read
+is returned only when its address was already buffered, and the callers forward that write in
+either case.
+
+A buffer that could overflow before its writers stop asserts a hold. The chain engine then admits
+no event into its main pipeline, while the fast lane keeps running, and the LBA table admits
+neither an arrival nor a release. The hold is asserted while the free slots of a buffer number no
+more than the writes that can still reach it: one for the chain engine's RAMs, whose write
+follows the read by one cycle, and two for the LBA table's RAMs. Nothing is read from a held RAM,
+so each of its sub-banks drains one buffered write per cycle until the hold drops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Sub-banks at default
+     - Buffer slots
+     - Held from
+   * - Static record
+     - 8 x 2,048 x 110 bits
+     - 8
+     - 6 buffered
+   * - State record
+     - 8 x 2,048 x 71 bits
+     - 6
+     - 5 buffered
+   * - Link
+     - 8 x 2,048 x 16 bits
+     - 6
+     - 5 buffered
+   * - Bucket bank (each)
+     - 8 x 256 x 248 bits
+     - 8
+     - 6 buffered
+
+A RAM with fewer entries than eight (the small builds of the unit tests and the proof) has one
+sub-bank per entry. A reset drops the buffered writes, which is harmless because the block clears
+the bucket banks, state records and links after reset and writes a static record at each
+allocation.
+
 LBA table
 ~~~~~~~~~
 
@@ -358,6 +412,12 @@ deallocate accepted after a re-place answer reaches placement only after the re-
 program report, and that the run has both answers. The same testbench runs at default sizes as
 ``hazard_full``.
 
+The RAM test (``dv/unit/hazard_ram``) drives one banked RAM of 64 entries and five buffer slots
+as the LBA table does, with a write two cycles after each admitted read and no admission during a
+hold. Its addresses are drawn from every sub-bank, from one sub-bank or from two addresses of one
+sub-bank, and each read, with the write of its own cycle forwarded, is compared with an array
+model. The run must reach at least one hold and one read and write of one address in one cycle.
+
 The fill test (``dv/unit/hazard_fill``) offers writes of distinct random LBAs at default sizes
 to a placement model that returns one sequence report per place unit and no program report. The
 first 9,216 writes (the group-buffer slots) must be taken without a single stall cycle, each
@@ -366,6 +426,6 @@ must reach placement once with its own record, and nothing may commit.
 The ordering rules are also proved at small sizes with SymbiYosys (``dv/formal/hazard``): two
 records, one bucket per bank, one overflow entry, two LBAs and three arrivals, with every placement
 and translation answer and every drop query free. The proof is bounded at 23 cycles from reset
-(about a minute) and runs under ``make formal-hazard``. A drop answer is reached within that
-bound, but the release of a dropped handle is not. The same harness runs on random choices in
+(about a minute) and runs under ``make formal-hazard``. A drop answer is reached within
+that bound, but the release of a dropped handle is not. The same harness runs on random choices in
 ``make formal`` and in the unit test ``hazard_order``, where each rule is a concurrent assertion.
