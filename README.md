@@ -131,7 +131,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,773,636), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: no part lost a flushed LBA or returned stale or foreign data, and `top_default_power_2` and `top_nocache_power` passed all 50 cuts, but the other 14 parts fail at a stall or at a quiet-point check (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: in the last fresh-clone run of `make ci` no part lost a flushed LBA or returned stale or foreign data, and `top_default_power_2` and `top_nocache_power` passed all 50 cuts, but the other 14 parts fail at a stall or at a quiet-point check, and the parts were not run again on the shorter rebuild as a set (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_torn_meta`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -252.2 ps (-393.7 ps before the one-port FIFOs and folded register files; earlier runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +26.7 ps (+7 ps before) | `make synth` |
 | Standard cells, macros, area | reported | 940,273 cells and 1,798 macros in 670,403 um2, against 936,173, 2,800 and 852,949 um2 before (per unit below) | `make synth` |
@@ -170,6 +170,15 @@ cycles) they were split as follows.
 | Read sweeps | 96,097 | 4% |
 | Traffic up to each cut | 85,780 | 4% |
 | Bring-up and FORMAT | 65,011 | 3% |
+
+A rebuild of `top_default_power_qd1` now takes 46,560 cycles, against 69,632 before (measured
+with temporary prints, not committed). The chain read clears the journal page index while it visits
+the chain (29,983 to 19,874 cycles), the record pass and replay read a page only up to its last
+record (9,533 to 4,736 for the record pass and segment load), the superblock states count present
+planes during the scan (3,574 to 60 after it), and steps 4 to 6 start while the anchor record is
+written. The chain read and the scan are now bound by NAND read time, and the recount walk by the
+block manager's 64-LBA window (about 2.6 cycles an LBA). The longest rebuild of the first five
+cuts of `top_default_power` fell from 120,411 to 77,872 cycles.
 
 Each rebuild cleared the whole scan array at one beat a cycle, SCAN_ENTRIES / 4 beats (32,768 in
 the top-level test build). It now clears the array in steps of 256 beats only as far as the
