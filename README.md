@@ -135,7 +135,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -252.2 ps (-393.7 ps before the one-port FIFOs and folded register files; earlier runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | +26.7 ps (+7 ps before) | `make synth` |
 | Standard cells, macros, area | reported | 940,273 cells and 1,798 macros in 670,403 um2, against 936,173, 2,800 and 852,949 um2 before (per unit below) | `make synth` |
-| Mutants in CI | 30 drawn, at most 2 waived | 62 killed, 1 proved equivalent, 2 waived (65 rows run, 9 rows of units not in the run) | `make mutants` |
+| Mutants in CI | 30 drawn, at most 2 waived | 66 killed, 4 proved equivalent, 2 waived (72 rows run, 2 rows of the rebuild scan not in the run) | `make mutants` |
 | Bounded proofs of `make formal`, from reset | every property proved at its stated depth | hazard ordering with drop queries to depth 23 (66 s of CPU), relocation handle ownership to depth 20 (24 s), translation engine with response accounting to depth 15 (309 s), one-port FIFO store to depth 20 (about 60 s); with both harness runs in the simulator, 6.7 CPU-minutes and 8 minutes at a machine load of about 20 on 8 cores | `make formal` |
 | Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
 | Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | missed: 51 minutes (371 CPU-minutes) in the last fresh-clone run on 8 cores, against 65 minutes (468 CPU-minutes) before the joined assertions, the scheduler's slot indexing and the shorter scan array clear | `.ci/run` |
