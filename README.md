@@ -132,9 +132,9 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,773,636), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
 | Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: in the last fresh-clone run of `make ci` no part lost a flushed LBA or returned stale or foreign data, and `top_default_power_2` and `top_nocache_power` passed all 50 cuts, but the other 14 parts fail at a stall or at a quiet-point check, and the parts were not run again on the shorter rebuild as a set (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_torn_meta`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
-| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | -252.2 ps (-393.7 ps before the one-port FIFOs and folded register files; earlier runs on nearly the same RTL gave -414.0, -526.5 and -407.2) | `make synth` |
-| The same, synthesis estimate with clock tree and placement | 0 ps or more | +26.7 ps (+7 ps before) | `make synth` |
-| Standard cells, macros, area | reported | 940,273 cells and 1,798 macros in 670,403 um2, against 936,173, 2,800 and 852,949 um2 before (per unit below) | `make synth` |
+| Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | missed: -258.3 ps in the last run (journal anchor chain head to its list count), -125.6 ps in the run before it on the same RTL but the hazard table's banked RAMs; -393.7 ps before the timing and RAM changes, and runs on nearly the same RTL differ by up to about 300 ps on one path | `make synth` |
+| The same, synthesis estimate with clock tree and placement | 0 ps or more | missed: -97.7 ps in the last run (-32.2 ps in the run before it) | `make synth` |
+| Standard cells, flip-flops, macros | reported | 996,804 cells, 208,180 flip-flops and 1,192 macros in the last run, against 936,173, 191,176 and 2,800 before the RAM changes below (per unit below) | `make synth` |
 | Units laid out on ASAP7 at 320 MHz, slow and fast corners, every net routed, no router DRC violation | no negative setup or hold slack | met on 7 of 13 units, 6 units not laid out (see Layout) | `make pnr` |
 | Routed netlists against their RTL | proved equal | 6 of 7 proved equal, the check of `mft_gc` not finished | `make pnr` |
 | Synthesized netlist from unknown values through reset | every control output known | met, on a 936,173-cell netlist of `make synth` | `make gate` |
@@ -202,53 +202,48 @@ result moves from run to run: between two runs whose RTL differed only in the co
 pool and the rebuild's read stage, the worst paths into the journal and the scheduler moved by
 155 ps and 112 ps.
 
-Worst path into each unit from `make synth` (ideal clock, slack in ps). The hazard table's row is
-from the last run and the others from the run before it:
+Worst path into each unit from the last run of `make synth` (ideal clock, slack in ps):
 
 | Unit | Slack | Path |
 |---|---|---|
-| `mft_rebuild` | -252.2 | record pass beat count to the load's read request |
-| `mft_journal` | -247.8 | next page number to the seal request |
-| `mft_sched` | -227.1 | issue candidate die to the queue's second side |
-| `mft_wear` | -223.0 | counter line valid to the write-back request |
-| `mft_xlate` | -76.5 | retire candidate to the retire candidate |
-| `mft_blkmgr` | -63.8 | recount window end to the window base |
-| `mft_place` | -54.5 | pool hold to the sequence head |
-| `mft_gc` | +72.0 | pool handle compare to the CAS queue |
-| `mft_regs` | +87.2 | error log valid to the log memory |
-| `mft_intake` | +209.6 | completion event to the completion records |
-| `mft_hazard` | +292.7 | error handler event head to the LOOKUP response FIFO |
-| `mft_axi` | +382.5 | rebuild's scan FIFO to the write address |
-| `mft_errh` | +786.2 | scheduler completion FIFO to the event count |
+| `mft_journal` | -258.3 | anchor chain head to its list count |
+| `mft_xlate` | -139.2 | front fill slot to the slot candidate |
+| `mft_rebuild` | -54.7 | scan sequence floor to the scan index |
+| `mft_blkmgr` | +35.6 | journal sequence head to the score age difference |
+| `mft_sched` | +76.5 | rebuild phase to the queue count |
+| `mft_intake` | +78.9 | completion event to the completion records |
+| `mft_regs` | +82.5 | counter to counter |
+| `mft_place` | +99.0 | classifier stamp to the age |
+| `mft_wear` | +111.7 | counter line valid to the write-back request |
+| `mft_gc` | +121.0 | AXI read ID to the scan item queue |
+| `mft_hazard` | +199.4 | table event to the free list store |
+| `mft_axi` | +288.5 | rebuild scan FIFO to the write slot |
+| `mft_errh` | +741.9 | event head to the event RAM |
 
-Standard cells, flip-flops and macros per unit from `make synth`, before and after the deep FIFOs
-moved to one-port SRAM and the narrow 1R1W RAMs were folded into register-file rows. The hazard
-table's row and the totals are from the last run, in which the hazard table's record and bucket
-RAMs also moved to banked one-port SRAM. No other unit changed in that run, so their rows keep
-the figures of the run before it, when the hazard table had 64,736 cells, 11,218 flip-flops, 672
-RF 128x64 and 16 SRAM 2048x39. Flip-flops
-and macros are counted by instance name. The netlist is flat and most combinational cells carry
-no unit name, so each of those is counted in the unit of the nearest named cell that it connects
-to, which makes the cell split approximate. RF marks a `fakeregfile` macro (1R1W) and SRAM a
+Flip-flops and macros per unit from the last run of `make synth`, counted by instance name, beside
+the figures of the run before the deep FIFOs moved to one-port SRAM, the
+narrow 1R1W RAMs were folded into register-file rows and the hazard table's RAMs were banked. The
+netlist is flat, and 788,624 of its 996,804 cells are combinational cells without a unit name, so
+cells are given for the whole design only. RF marks a `fakeregfile` macro (1R1W) and SRAM a
 `fakeram7` macro (one port).
 
-| Unit | Cells before | Cells after | Flops before | Flops after | Macros before | Macros after |
-|---|---:|---:|---:|---:|---|---|
-| `mft_hazard` | 68,180 | 116,774 | 10,522 | 22,712 | 1,280 RF 128x64 | 64 SRAM 2048x39, 16 SRAM 256x256 |
-| `mft_place` | 105,953 | 105,296 | 21,577 | 21,563 | 438 RF 128x64, 2 RF 64x64, 96 RF 32x46 | 380 RF 128x64, 2 RF 64x64 |
-| `mft_xlate` | 98,738 | 98,567 | 16,708 | 16,707 | 294 RF 128x64 | 294 RF 128x64 |
-| `mft_sched` | 140,300 | 138,604 | 27,141 | 27,289 | 160 RF 128x64, 96 RF 32x46 | 120 RF 128x64, 48 RF 64x64, 1 SRAM 2048x39 |
-| `mft_blkmgr` | 38,237 | 38,277 | 8,545 | 8,672 | 246 RF 128x64, 4 RF 32x46 | 122 RF 128x64, 2 RF 64x64, 2 SRAM 256x32 |
-| `mft_rebuild` | 127,000 | 133,621 | 29,840 | 31,495 | 48 RF 128x64, 8 RF 64x64, 36 RF 32x46 | 22 RF 128x64, 8 RF 64x64, 36 RF 32x46, 1 SRAM 256x256, 6 SRAM 256x32 |
-| `mft_gc` | 140,949 | 139,969 | 31,222 | 31,228 | 20 RF 128x64, 18 RF 32x46 | 19 RF 128x64, 2 RF 64x64, 14 RF 32x46 |
-| `mft_intake` | 20,623 | 20,618 | 4,789 | 4,790 | 16 RF 128x64 | 12 RF 128x64 |
-| `mft_journal` | 104,676 | 106,486 | 21,907 | 22,280 | 14 RF 128x64 | 6 RF 128x64, 3 SRAM 256x32 |
-| `mft_wear` | 41,547 | 42,748 | 10,100 | 10,348 | 16 RF 128x64 | 4 SRAM 256x32 |
-| `mft_errh` | 7,750 | 9,332 | 1,385 | 1,782 | 8 RF 128x64 | 6 SRAM 256x32 |
-| `mft_regs` | 30,616 | 30,495 | 5,099 | 5,104 | none | none |
-| `mft_axi` | 11,368 | 11,287 | 2,341 | 2,341 | none | none |
-| Top level | 236 | 237 | 0 | 0 | none | none |
-| Total | 936,173 | 994,486 | 191,176 | 206,314 | 2,800 | 1,190 |
+| Unit | Flops before | Flops | Macros before | Macros |
+|---|---:|---:|---|---|
+| `mft_hazard` | 10,522 | 22,712 | 1,280 RF 128x64 | 64 SRAM 2048x39, 16 SRAM 256x256 |
+| `mft_place` | 21,577 | 21,571 | 438 RF 128x64, 2 RF 64x64, 96 RF 32x46 | 380 RF 128x64, 2 RF 64x64 |
+| `mft_xlate` | 16,708 | 16,706 | 294 RF 128x64 | 294 RF 128x64 |
+| `mft_sched` | 27,141 | 28,060 | 160 RF 128x64, 96 RF 32x46 | 120 RF 128x64, 48 RF 64x64, 1 SRAM 2048x39 |
+| `mft_blkmgr` | 8,545 | 8,671 | 246 RF 128x64, 4 RF 32x46 | 122 RF 128x64, 2 RF 64x64, 2 SRAM 256x32 |
+| `mft_rebuild` | 29,840 | 32,402 | 48 RF 128x64, 8 RF 64x64, 36 RF 32x46 | 24 RF 128x64, 8 RF 64x64, 36 RF 32x46, 1 SRAM 256x256, 6 SRAM 256x32 |
+| `mft_gc` | 31,222 | 31,223 | 20 RF 128x64, 18 RF 32x46 | 19 RF 128x64, 2 RF 64x64, 14 RF 32x46 |
+| `mft_intake` | 4,789 | 4,790 | 16 RF 128x64 | 12 RF 128x64 |
+| `mft_journal` | 21,907 | 22,453 | 14 RF 128x64 | 6 RF 128x64, 3 SRAM 256x32 |
+| `mft_wear` | 10,100 | 10,344 | 16 RF 128x64 | 4 SRAM 256x32 |
+| `mft_errh` | 1,385 | 1,782 | 8 RF 128x64 | 6 SRAM 256x32 |
+| `mft_regs` | 5,099 | 5,103 | none | none |
+| `mft_axi` | 2,341 | 2,341 | none | none |
+| Top level and stray names | 0 | 22 | none | none |
+| Total | 191,176 | 208,180 | 2,800 | 1,192 |
 
 Most of the remaining register files hold tables that are read and written in the same cycle:
 the slot tables of placement (288), the mapping cache (288) and the scheduler's descriptor and
@@ -267,7 +262,7 @@ libraries exist only at the typical corner, so macro timing is not at the slow c
 
 ### Layout
 
-The whole block is far past what one layout run takes (936,173 cells in `make synth`), so `make
+The whole block is far past what one layout run takes (about a million cells in `make synth`), so `make
 pnr` lays it out unit by unit, one unit at a time. Each unit is synthesized alone from the file
 list in `syn/`, with the parameters that the top gives it in the default build, and laid out by
 the stock OpenROAD-flow-scripts flow on ASAP7 from the one config in `pnr/config.mk` and the
@@ -279,6 +274,9 @@ detailed-routing pass, and a net counts as routed when it has wire. Each routed 
 equal to the unit's RTL, with the RAM macros compared at their pins. `pnr/check_reports.py` reads
 the reports of each unit and fails on a missing value, a negative slack, a DRC violation, an
 unrouted net or a netlist that was not proved equal.
+
+The layouts below were made from the RTL as it stood before the timing, journal and collector changes
+that are now in the design, and have not been repeated on it.
 
 Cells are the routed unit's standard cells without fill and tap cells, and the area is that of
 the standard cells and macros. Slacks are in ps.
