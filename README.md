@@ -224,26 +224,29 @@ Flip-flops and macros per unit from the last run of `make synth`, counted by ins
 the figures of the run before the deep FIFOs moved to one-port SRAM, the
 narrow 1R1W RAMs were folded into register-file rows and the hazard table's RAMs were banked. The
 netlist is flat, and 788,624 of its 996,804 cells are combinational cells without a unit name, so
-cells are given for the whole design only. RF marks a `fakeregfile` macro (1R1W) and SRAM a
+each of those is counted in the unit of the nearest named register or macro in its fan-out (a
+breadth-first walk back from every named cell), which makes the cell split approximate. Cells
+that reach no named cell, such as those that drive only the block's outputs, are not attributed. RF marks a `fakeregfile` macro (1R1W) and SRAM a
 `fakeram7` macro (one port).
 
-| Unit | Flops before | Flops | Macros before | Macros |
-|---|---:|---:|---|---|
-| `mft_hazard` | 10,522 | 22,712 | 1,280 RF 128x64 | 64 SRAM 2048x39, 16 SRAM 256x256 |
-| `mft_place` | 21,577 | 21,571 | 438 RF 128x64, 2 RF 64x64, 96 RF 32x46 | 380 RF 128x64, 2 RF 64x64 |
-| `mft_xlate` | 16,708 | 16,706 | 294 RF 128x64 | 294 RF 128x64 |
-| `mft_sched` | 27,141 | 28,060 | 160 RF 128x64, 96 RF 32x46 | 120 RF 128x64, 48 RF 64x64, 1 SRAM 2048x39 |
-| `mft_blkmgr` | 8,545 | 8,671 | 246 RF 128x64, 4 RF 32x46 | 122 RF 128x64, 2 RF 64x64, 2 SRAM 256x32 |
-| `mft_rebuild` | 29,840 | 32,402 | 48 RF 128x64, 8 RF 64x64, 36 RF 32x46 | 24 RF 128x64, 8 RF 64x64, 36 RF 32x46, 1 SRAM 256x256, 6 SRAM 256x32 |
-| `mft_gc` | 31,222 | 31,223 | 20 RF 128x64, 18 RF 32x46 | 19 RF 128x64, 2 RF 64x64, 14 RF 32x46 |
-| `mft_intake` | 4,789 | 4,790 | 16 RF 128x64 | 12 RF 128x64 |
-| `mft_journal` | 21,907 | 22,453 | 14 RF 128x64 | 6 RF 128x64, 3 SRAM 256x32 |
-| `mft_wear` | 10,100 | 10,344 | 16 RF 128x64 | 4 SRAM 256x32 |
-| `mft_errh` | 1,385 | 1,782 | 8 RF 128x64 | 6 SRAM 256x32 |
-| `mft_regs` | 5,099 | 5,103 | none | none |
-| `mft_axi` | 2,341 | 2,341 | none | none |
-| Top level and stray names | 0 | 22 | none | none |
-| Total | 191,176 | 208,180 | 2,800 | 1,192 |
+| Unit | Cells | Flops before | Flops | Macros before | Macros |
+|---|---:|---:|---:|---|---|
+| `mft_hazard` | 89,456 | 10,522 | 22,712 | 1,280 RF 128x64 | 64 SRAM 2048x39, 16 SRAM 256x256 |
+| `mft_place` | 103,103 | 21,577 | 21,571 | 438 RF 128x64, 2 RF 64x64, 96 RF 32x46 | 380 RF 128x64, 2 RF 64x64 |
+| `mft_xlate` | 105,002 | 16,708 | 16,706 | 294 RF 128x64 | 294 RF 128x64 |
+| `mft_sched` | 126,985 | 27,141 | 28,060 | 160 RF 128x64, 96 RF 32x46 | 120 RF 128x64, 48 RF 64x64, 1 SRAM 2048x39 |
+| `mft_blkmgr` | 39,207 | 8,545 | 8,671 | 246 RF 128x64, 4 RF 32x46 | 122 RF 128x64, 2 RF 64x64, 2 SRAM 256x32 |
+| `mft_rebuild` | 133,704 | 29,840 | 32,402 | 48 RF 128x64, 8 RF 64x64, 36 RF 32x46 | 24 RF 128x64, 8 RF 64x64, 36 RF 32x46, 1 SRAM 256x256, 6 SRAM 256x32 |
+| `mft_gc` | 139,050 | 31,222 | 31,223 | 20 RF 128x64, 18 RF 32x46 | 19 RF 128x64, 2 RF 64x64, 14 RF 32x46 |
+| `mft_intake` | 20,385 | 4,789 | 4,790 | 16 RF 128x64 | 12 RF 128x64 |
+| `mft_journal` | 106,100 | 21,907 | 22,453 | 14 RF 128x64 | 6 RF 128x64, 3 SRAM 256x32 |
+| `mft_wear` | 39,331 | 10,100 | 10,344 | 16 RF 128x64 | 4 SRAM 256x32 |
+| `mft_errh` | 10,017 | 1,385 | 1,782 | 8 RF 128x64 | 6 SRAM 256x32 |
+| `mft_regs` | 29,252 | 5,099 | 5,103 | none | none |
+| `mft_axi` | 13,249 | 2,341 | 2,341 | none | none |
+| Top level and stray names | 80 | 0 | 22 | none | none |
+| Not attributed | 41,883 | | | | |
+| Total | 996,804 | 191,176 | 208,180 | 2,800 | 1,192 |
 
 Most of the remaining register files hold tables that are read and written in the same cycle:
 the slot tables of placement (288), the mapping cache (288) and the scheduler's descriptor and
@@ -283,13 +286,13 @@ the standard cells and macros. Slacks are in ps.
 
 | Unit | Cells | Macros | Area (um²) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `mft_axi` | 18,578 | 0 | 2,112 | +692.2 | +971.1 | +32.1 | +17.9 | 0 | 0 | equivalent |
-| `mft_errh` | 12,087 | 8 | 3,639 | +984.5 | +1096.0 | +69.9 | +11.8 | 0 | 0 | equivalent |
-| `mft_intake` | 32,947 | 16 | 8,481 | +301.3 | +743.2 | +50.4 | +11.2 | 0 | 0 | equivalent |
-| `mft_regs` | 56,718 | 0 | 7,175 | +656.4 | +987.2 | +43.3 | +18.6 | 0 | 0 | equivalent |
-| `mft_wear` | 67,660 | 16 | 12,746 | +445.3 | +1392.2 | +83.6 | +13.4 | 0 | 0 | equivalent |
-| `mft_journal` | 185,390 | 14 | 25,709 | +142.4 | +739.4 | +40.5 | +12.7 | 0 | 0 | equivalent |
-| `mft_gc` | 244,673 | 38 | 36,271 | +44.9 | +1041.4 | +31.9 | +3.0 | 0 | 0 | not finished |
+| `mft_axi` | 13,249 | 18,578 | 0 | 2,112 | +692.2 | +971.1 | +32.1 | +17.9 | 0 | 0 | equivalent |
+| `mft_errh` | 10,017 | 12,087 | 8 | 3,639 | +984.5 | +1096.0 | +69.9 | +11.8 | 0 | 0 | equivalent |
+| `mft_intake` | 20,385 | 32,947 | 16 | 8,481 | +301.3 | +743.2 | +50.4 | +11.2 | 0 | 0 | equivalent |
+| `mft_regs` | 29,252 | 56,718 | 0 | 7,175 | +656.4 | +987.2 | +43.3 | +18.6 | 0 | 0 | equivalent |
+| `mft_wear` | 39,331 | 67,660 | 16 | 12,746 | +445.3 | +1392.2 | +83.6 | +13.4 | 0 | 0 | equivalent |
+| `mft_journal` | 106,100 | 185,390 | 14 | 25,709 | +142.4 | +739.4 | +40.5 | +12.7 | 0 | 0 | equivalent |
+| `mft_gc` | 139,050 | 244,673 | 38 | 36,271 | +44.9 | +1041.4 | +31.9 | +3.0 | 0 | 0 | not finished |
 
 The clock uncertainty of 50 ps applies to hold as well, so nearly every register-to-register
 path without logic needs hold buffers at the fast corner. In the larger units the flow's own hold
