@@ -143,7 +143,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Bounded proofs of `make formal`, from reset | every property proved at its stated depth | hazard ordering with drop queries to depth 23 (71 s of CPU), relocation handle ownership to depth 20 (24 s), translation engine with response accounting to depth 15 (309 s), one-port FIFO store to depth 20 (about 60 s); with both harness runs in the simulator, 6.7 CPU-minutes and 8 minutes at a machine load of about 20 on 8 cores | `make formal` |
 | Line and branch coverage of the RTL, in the simulator's line points (one a statement block) and branch points, each source location counted once | 90% of lines and of branches, every cover point of the test plan hit | 98.5% of line points (2,033 of 2,064) and 97.8% of branch points (3,343 of 3,418), all 20 cover points hit, over the unit tests and 16 top-level tests of the default build (`top_default`, `_gc`, `_power_qd1`, `_err_program`, `_err_strays`, `_err_read`, `_err_log`, `_err_meta`, `_err_summary`, `_err_erase`, `_weak_remap_slverr`, `_refresh`, `_read_disturb`, `_wear`, `_grown_bad`, and `_wait`, which alone reaches the host stream at the reserve), without the power parts and the other builds, and before the CRC table functions were excluded (10 missed points in the figures). A coverage build simulates at about half the speed of a plain one in CPU time (`power_qd1` 6,497 against 13,225 cycles per second, `gc_fill` 6,246 against 12,522, each pair side by side at a load of about 20 on 8 cores). `make ci` runs its tests without coverage | `make test COVERAGE=1`, then `make coverage` |
 | Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
-| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim) | missed: 51 minutes (371 CPU-minutes) in the last fresh-clone run on 8 cores, against 65 minutes (468 CPU-minutes) before the joined assertions, the scheduler's slot indexing and the shorter scan array clear | `.ci/run` |
+| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim; half an hour with coverage, proofs and mutants) | missed: 54 minutes (368 CPU-minutes) in the last fresh-clone run on 8 cores, now with the proofs of `make formal` beside the tests, the anchor's mutant rows and power parts that run all 50 cuts instead of stopping early, against 50 minutes (353 CPU-minutes) before them and 65 minutes (468 CPU-minutes) before the joined assertions, the scheduler's slot indexing and the shorter scan array clear | `.ci/run` |
 
 A profile of the power drive, in a build that names its functions by module, put about 30% of the
 simulator's time in the check, made once for
