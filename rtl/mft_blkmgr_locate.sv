@@ -196,7 +196,7 @@ module mft_blkmgr_locate
   always_ff @(posedge i_clk) begin
     if (i_result_valid && o_result_ready) begin
       res_lba_r <= i_result.lba;
-      res_walk_r <= i_result.walk && !i_result.poisoned;
+      res_walk_r <= i_result.walk;
       res_rebuild_r <= i_result.client == 3'(XC_REBUILD) && !i_result.walk;
       res_poisoned_r <= i_result.poisoned;
       res_old_r <= res_old_in;

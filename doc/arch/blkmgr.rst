@@ -398,8 +398,10 @@ The rebuild unit runs the recount as a walk: it sends a LOOKUP for every LBA bel
 in LBA order, on translation client ``XC_REBUILD``, and never sends LBA ``x`` while the lowest
 LBA whose LOOKUP has not responded is ``x - 64`` or lower. A LOOKUP of client ``XC_REBUILD``
 puts a walk record (LBA, old entry = new entry = the entry, client ``XC_REBUILD``, ``walk``
-set, ``poisoned`` low) on the result stream in application order. A record is a walk record only
-by its ``walk`` bit. The block manager keeps a second set of counts,
+set) on the result stream in application order. A record is a walk record only by its ``walk``
+bit. When the LOOKUP's table read answered SLVERR, the walk record has ``poisoned`` set and both
+entries are ``ENTRY_POISON``. It marks its LBA walked like any other walk record and counts in no
+superblock, because a poisoned entry points into none. The block manager keeps a second set of counts,
 the shadow, which is clear when the walk starts. A walk record adds one to the shadow count of
 its entry's superblock and marks its LBA walked in a 64-bit window above the lowest LBA not yet
 walked. Every other record updates the live counts as before, and the shadow counts only when

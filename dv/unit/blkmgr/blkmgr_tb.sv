@@ -634,13 +634,15 @@ module blkmgr_tb;
     res_q.push_back(r);
   endtask
 
-  task automatic walk_record(input int lba);
+  // a walk lookup whose table read answered SLVERR poisons its entry, which then counts nowhere
+  task automatic walk_record(input int lba, input bit slverr = 1'b0);
     xlate_result_t r;
+    if (slverr) m_map[lba] = ENTRY_POISON;
     r.lba = lba_t'(lba);
     r.old_entry = m_map[lba];
     r.new_entry = m_map[lba];
     r.client = 3'(XC_REBUILD);
-    r.poisoned = 1'b0;
+    r.poisoned = slverr;
     r.cookie = 16'($urandom);
     r.walk = 1'b1;
     res_q.push_back(r);
@@ -1142,7 +1144,8 @@ module blkmgr_tb;
 
   // recount walk: lookups in lba order, at most 64 ahead of the lowest unanswered one, answered
   // out of order, with host changes interleaved in application order
-  task automatic walk(input int sbs[$], input bit poison_midway, input bit host_changes = 1'b1);
+  task automatic walk(input int sbs[$], input bit poison_midway, input bit host_changes = 1'b1,
+                      input int slverr_percent = 0);
     int next;
     int outstanding[$];
     next = 0;
@@ -1157,7 +1160,7 @@ module blkmgr_tb;
       if (outstanding.size() > 0 && chance(50)) begin
         int k;
         k = $urandom % outstanding.size();
-        walk_record(outstanding[k]);
+        walk_record(outstanding[k], slverr_percent > 0 && chance(slverr_percent));
         outstanding.delete(k);
       end
       if (host_changes && chance(20))
@@ -1680,6 +1683,31 @@ module blkmgr_tb;
       for (int sb = 0; sb < SUPERBLOCKS; sb++) m_live[sb] = true_count(sb);
       repeat (QUIET) @(posedge clk);
       check_readout("recount after rebuild", 1);
+    end
+
+    // SLVERRs on the table reads of a walk: the walk still ends, the poisoned entries count
+    // nowhere, and no further recount is wanted
+    begin
+      int pulses_before;
+      pulses_before = done_pulses;
+      @(negedge clk);
+      recount_start_valid <= 1'b1;
+      #1;
+      while (!(recount_start_ready)) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      @(negedge clk);
+      recount_start_valid <= 1'b0;
+      walk('{1, 2, 3}, 0, 1, 10);
+      drain_results();
+      repeat (50) @(posedge clk);
+      if (done_pulses != pulses_before + 1) fail("walk with poisoned lookups did not end");
+      if (recount_busy) fail("walk with poisoned lookups asked for another recount");
+      for (int sb = 0; sb < SUPERBLOCKS; sb++) m_live[sb] = true_count(sb);
+      repeat (QUIET) @(posedge clk);
+      check_readout("recount with poisoned lookups", 1);
     end
 
     $display("blkmgr_tb: %0d remap reads, %0d lists checked, %0d results, %0d journal events",
