@@ -343,6 +343,7 @@ module mft_blkmgr
   logic table_update_rd;
   logic table_update_wr;
   logic readout_table_rd;
+  logic readout_claim;
   logic [ERASE_W-1:0] table_erases;
   logic [2:0] table_state;
   logic [1:0] table_stream;
@@ -435,6 +436,7 @@ module mft_blkmgr
       .o_erase_max         (o_erase_max),
       .i_sb_select         (i_sb_select),
       .i_readout_rd        (readout_table_rd),
+      .i_readout_claim     (readout_claim),
       .o_update_rd         (table_update_rd),
       .o_update_wr         (table_update_wr),
       .o_rd_erases         (table_erases),
@@ -462,7 +464,7 @@ module mft_blkmgr
   logic count_hold;
   logic recount_hold;
 
-  assign count_hold = table_hold || recount_hold;
+  assign count_hold = table_hold || recount_hold || readout_claim;
 
   // spare map and the merged reverse spare table writes
   logic spare_wr_valid;
@@ -659,6 +661,8 @@ module mft_blkmgr
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_sweep          (sweep_r),
+      .i_sb_select      (i_sb_select),
+      .o_claim          (readout_claim),
       .i_table_update_rd(table_update_rd),
       .i_table_update_wr(table_update_wr),
       .o_table_rd       (readout_table_rd),

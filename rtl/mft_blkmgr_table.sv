@@ -109,6 +109,7 @@ module mft_blkmgr_table
     // readout reads
     input  sb_t                i_sb_select,
     input  logic               i_readout_rd,
+    input  logic               i_readout_claim,
     output logic               o_update_rd,
     output logic               o_update_wr,
     output logic [ERASE_W-1:0] o_rd_erases,
@@ -330,7 +331,7 @@ module mft_blkmgr_table
   end
 
   // the leaf queue must hold the operation in its write cycle and this one
-  assign can_take = !i_sweep && 32'(leaf_count) + 32'(eng_w_r) < LEAF_DEPTH;
+  assign can_take = !i_sweep && !i_readout_claim && 32'(leaf_count) + 32'(eng_w_r) < LEAF_DEPTH;
   assign claim_open = i_victim_req_valid && !claim_busy_r && !(eng_w_r && eng_op_r == OP_CLAIM);
   assign take_event = can_take && i_sb_event_valid;
   assign take_cmd = can_take && !i_sb_event_valid && i_sb_cmd_valid && free_in_ready && jevent_room;

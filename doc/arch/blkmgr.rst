@@ -65,7 +65,7 @@ ready stays low until then.
    * - ``mft_blkmgr_recount``
      - Walked window, wanted flag, start, swap and shadow clearing of the recount
    * - ``mft_blkmgr_readout``
-     - Readout turns and registers
+     - Readout periods, read claims and registers
    * - ``mft_blkmgr_select``
      - Selection trees
 
@@ -144,18 +144,26 @@ Superblock readout
 ~~~~~~~~~~~~~~~~~~
 
 The readout registers show the entry named by ``i_sb_select`` for the superblock registers of
-the register file. A three-cycle turn visits the superblock table, the increment RAM and the
-decrement RAM of the live set, and the RAM whose turn it is gets read at the selected address
-only if neither a count update nor a table operation reads it in that cycle. Because an update
-uses its read data only in the cycle after its own read, a readout read never reaches the value
-that an update or its forwarding takes. A readout read in the cycle of a write to the same entry
-returns the old value until the next turn. At a quiet point, with no count write, table
-operation or set clearing, the outputs show the selected superblock at most five cycles after
-the select changes. Note that the leaf refreshes of the last records and the refresh sweep after
-a recount (one operation per superblock in use) are table operations, so a quiet point comes only
-after them. The outputs are zero from reset until the clearing sweep ends. A simulation
-check compares the valid count with the count model once seven quiet cycles have passed without
-a select change.
+the register file. The readout works in periods of four cycles. In each period it reads the
+superblock table once, and the increment and decrement RAMs of the live set together once, at
+the selected address. A read is made in the first cycle of the period in which no count update or
+table operation reads that RAM. A read still missing in the last cycle of the period claims that
+cycle (``o_claim``): the table takes no operation and the result stream is held at the count
+stage, so the ports are free. A new selection makes both reads due again at once. Under any
+traffic the outputs show a selection once it has been held for five cycles, and the
+assertion ``a_selection_shown`` checks this bound. With the register write before it and the
+read data stage of the register file after it, a read issued 7 cycles after the ``SB_SELECT``
+write returns the new superblock, within the interface's bound of 8.
+
+Because an update uses its read data only in the cycle after its own read, a readout read never
+reaches the value that an update or its forwarding takes. A readout read in the cycle of a write
+to the same entry returns the old value until the next period. A claim costs at most one cycle
+of table operations and count records in four, and only when no idle cycle came earlier in the
+period. The outputs are zero from reset until the clearing sweep ends. A simulation check
+compares the valid count with the count model once seven quiet cycles (no count write, table
+operation, set clearing or select change) have passed. Note that the leaf refreshes of the last
+records and the refresh sweep after a recount are table operations, so a quiet point comes only
+after them.
 
 Address to superblock
 ~~~~~~~~~~~~~~~~~~~~~

@@ -589,6 +589,7 @@ module blkmgr_tb;
   xlate_result_t res_q[$];
   int results_taken;
   bit res_taken;
+  bit res_dense;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -601,7 +602,7 @@ module blkmgr_tb;
         results_taken++;
       end
       if (!result_valid || res_taken) begin
-        if (res_q.size() > 0 && chance(80)) begin
+        if (res_q.size() > 0 && (res_dense || chance(80))) begin
           result_valid <= 1'b1;
           result <= res_q[0];
         end else begin
@@ -1099,6 +1100,48 @@ module blkmgr_tb;
     end
   endtask
 
+  // readout under a result stream without gaps, of moves between the given superblocks whose
+  // count updates and leaf markers keep the count and table ports busy. Each selection follows
+  // one of a moving superblock and must show its own state, erase count and (when it is not
+  // moving) valid count within 7 cycles.
+  task automatic check_readout_busy(input int sbs[$]);
+    $display("cycle %0d: readout check under traffic", cycle);
+    for (int i = 0; i < 4000; i++) begin
+      int l;
+      int sb;
+      l  = $urandom % NLBA;
+      sb = sbs[$urandom%sbs.size()];
+      while (sb == entry_sb(m_map[l])) sb = sbs[$urandom%sbs.size()];
+      record(l, slot_entry(sb), 0);
+    end
+    res_dense = 1;
+    repeat (20) @(posedge clk);
+    for (int sb = 0; sb < SUPERBLOCKS; sb++) begin
+      bit moving;
+      moving = 0;
+      foreach (sbs[k]) if (sbs[k] == sb) moving = 1;
+      @(negedge clk);
+      sb_select = sb_t'(sbs[sb%sbs.size()]);
+      repeat (7) @(posedge clk);
+      @(negedge clk);
+      sb_select = sb_t'(sb);
+      repeat (7) @(posedge clk);
+      #1;
+      if (res_q.size() == 0) fail("result stream ran dry during the readout check under traffic");
+      if (int'(sb_erases) != m_erases[sb])
+        fail($sformatf("under traffic: superblock %0d erases %0d, expected %0d", sb, sb_erases,
+                       m_erases[sb]));
+      if (int'(sb_state) != m_state[sb])
+        fail($sformatf("under traffic: superblock %0d state %0d, expected %0d", sb, sb_state,
+                       m_state[sb]));
+      if (!moving && int'(sb_valid) != m_live[sb])
+        fail($sformatf("under traffic: superblock %0d valid %0d, expected %0d", sb, sb_valid,
+                       m_live[sb]));
+    end
+    res_dense = 0;
+    drain_results();
+  endtask
+
   // snapshot reads of every superblock, in order, beside the readout turns
   sb_snapshot_t snap_got[$];
 
@@ -1283,6 +1326,8 @@ module blkmgr_tb;
     drain_results();
     check_readout("writes", 0);
     check_snapshot("writes");
+    check_readout_busy(sbs);
+    check_readout("writes under readout", 0);
 
     // closed superblocks join the victim set
     sb_event(1, hot, STREAM_HOT, seq_t'(700));
