@@ -97,6 +97,9 @@ module mft_journal_stage
   // writer
   // A header goes out once every beat pushed before it has gone, so the beats of a page always
   // precede its header and the header's write count covers them.
+  localparam int unsigned WRITE_SLOTS = AXI_MAX_WRITES;
+  localparam int unsigned WRITE_SLOT_W = $clog2(WRITE_SLOTS);
+
   logic [AXI_ADDR_W-1:0] ring_base_r;
   mark_t beats_issued_r;
   mark_t writes_issued_r;
@@ -111,11 +114,22 @@ module mft_journal_stage
   logic [RING_W-1:0] load_ring;
   logic [BEAT_W-1:0] load_beat;
 
+  // Every write takes a slot that keeps its page and beat until the response, because responses
+  // return out of order and the error log needs the address of the one that failed. The slot
+  // goes out in the tag.
+  logic [WRITE_SLOT_W-1:0] next_slot_r;
+  logic [WRITE_SLOTS-1:0] slot_busy_r;
+  logic slot_free;
+  logic [WRITE_SLOT_W-1:0] rsp_slot;
+
+  assign slot_free = !slot_busy_r[next_slot_r];
+  assign rsp_slot  = i_mem_wr_rsp.tag[WRITE_SLOT_W-1:0];
+
   always_ff @(posedge i_clk) begin
     ring_base_r <= i_cfg.region_base + {i_cfg.journal_page[AXI_ADDR_W-13:0], 12'h000};
   end
 
-  assign load = !wr_valid_r || i_mem_wr_req_ready;
+  assign load = (!wr_valid_r || i_mem_wr_req_ready) && slot_free;
   assign take_header = load && header_out_valid && header_out.mark == beats_issued_r;
   assign take_beat = load && !take_header && beat_out_valid;
   assign header_out_ready = take_header && header_second_r;
@@ -141,6 +155,21 @@ module mft_journal_stage
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      next_slot_r <= '0;
+      slot_busy_r <= '0;
+    end else begin
+      if (take_header || take_beat) begin
+        next_slot_r <= next_slot_r + 1'b1;
+        slot_busy_r[next_slot_r] <= 1'b1;
+      end
+      if (i_mem_wr_rsp_valid) begin
+        slot_busy_r[rsp_slot] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
       header_second_r <= 1'b0;
       beats_issued_r <= '0;
@@ -149,6 +178,8 @@ module mft_journal_stage
     end else begin
       if (load) begin
         wr_valid_r <= take_header || take_beat;
+      end else if (i_mem_wr_req_ready) begin
+        wr_valid_r <= 1'b0;
       end
       if (take_header) begin
         header_second_r <= !header_second_r;
@@ -164,7 +195,7 @@ module mft_journal_stage
       wr_req_r.addr <= ring_base_r + AXI_ADDR_W'({load_ring, load_beat, 5'b00000});
       wr_req_r.data <= take_header ? header_data : beat_out.data;
       wr_req_r.strb <= take_header ? '1 : beat_out.strb;
-      wr_req_r.tag  <= {1'b0, load_ring[MEM_TAG_W-2:0]};
+      wr_req_r.tag  <= MEM_TAG_W'(next_slot_r);
     end
   end
 
@@ -189,15 +220,49 @@ module mft_journal_stage
 
   assign o_written = writes_done_r;
 
+  // slot contents, read back with each response
+  logic [RING_W+BEAT_W-1:0] slot_rd_data;
+  logic rsp_error_r;
+  logic [RING_W-1:0] rsp_ring;
+  logic [BEAT_W-1:0] rsp_beat;
+
+  mft_ram_1r1w #(
+      .WIDTH(RING_W + BEAT_W),
+      .DEPTH(WRITE_SLOTS)
+  ) u_slots (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (i_mem_wr_rsp_valid),
+      .i_rd_addr(rsp_slot),
+      .o_rd_data(slot_rd_data),
+      .i_wr_en  (take_header || take_beat),
+      .i_wr_addr(next_slot_r),
+      .i_wr_data({load_ring, load_beat})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_error_r <= 1'b0;
+    end else begin
+      rsp_error_r <= i_mem_wr_rsp_valid && i_mem_wr_rsp.resp != AXI_RESP_OKAY;
+    end
+  end
+
+  assign {rsp_ring, rsp_beat} = slot_rd_data;
+
   // error log
   // An error that finds the log queue full is not logged, and the page is programmed anyway.
   log_entry_t log_in;
+  logic [31:0] rsp_addr;
+
+  assign rsp_addr = ring_base_r[31:0] + 32'({rsp_ring, rsp_beat, 5'b00000});
 
   always_comb begin
     log_in = '0;
     log_in.code = LOG_AXI_ERROR;
     log_in.source = SRC_JOURNAL;
-    log_in.info = 20'(i_mem_wr_rsp.tag[MEM_TAG_W-2:0]);
+    log_in.info = 20'(rsp_ring[6:0]);
+    log_in.ppa = rsp_addr;
   end
 
   mft_fifo #(
@@ -206,7 +271,7 @@ module mft_journal_stage
   ) u_log_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_mem_wr_rsp_valid && i_mem_wr_rsp.resp != AXI_RESP_OKAY),
+      .i_valid(rsp_error_r),
       .o_ready(),
       .i_data (log_in),
       .o_valid(o_log_valid),
@@ -232,6 +297,9 @@ module mft_journal_stage
   a_no_extra_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_wr_rsp_valid |-> writes_done_r != writes_issued_r);
+  a_response_of_busy_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_wr_rsp_valid |-> slot_busy_r[rsp_slot]);
   a_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(

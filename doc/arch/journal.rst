@@ -131,10 +131,12 @@ lanes filled. A sealed page then gets its two header beats:
 The header S_low and scan set come from registers at seal, so a record taken into the pipeline
 after the seal never lands in that page. Beats go to memory client ``MC_JOURNAL`` from a command
 queue of 16 entries, at ``REGION_BASE + 4096 (JOURNAL_PAGE + p mod 256) + 32 beat``. A page is
-staged when every write issued up to its second header beat has its response. A write response
-other than OKAY makes a ``LOG_AXI_ERROR`` entry (source ``SRC_JOURNAL``, the ring page modulo
-128, which is the write's tag, in the information field), and the page is still programmed. An error that finds the two-entry log
-queue full is not logged.
+staged when every write issued up to its second header beat has its response. Each write takes
+one of 64 slots in turn, which holds its ring page and beat until the response and goes out as
+the write's tag. A write waits while its slot is still busy. A write response other than OKAY
+reads its slot and makes a ``LOG_AXI_ERROR`` entry (source ``SRC_JOURNAL``) with the ring page
+modulo 128 in the information field and bits 31:0 of the write's address in the PPA word, and
+the page is still programmed. An error that finds the two-entry log queue full is not logged.
 
 A page is sealed on demand when one of these waits for it and it holds a record:
 

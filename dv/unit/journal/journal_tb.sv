@@ -287,6 +287,7 @@ module journal_tb;
   logic [63:0] page_image[512];
   int log_errors_expected;
   int log_errors_seen;
+  log_entry_t log_stage_want[$];
   int ppa_next;
 
   // checkpoint and anchor sub-modules, played by the testbench through the core's internal
@@ -691,6 +692,12 @@ module journal_tb;
         log_errors_seen++;
         if (log_entry.code != LOG_AXI_ERROR || log_entry.source != SRC_JOURNAL)
           fail("unexpected log entry");
+        // staging write errors come in response order, and one that found the log full is lost
+        while (log_stage_want.size() != 0 && log_stage_want[0] != log_entry)
+          void'(log_stage_want.pop_front());
+        if (log_stage_want.size() == 0)
+          fail($sformatf("log entry %p matches no failed staging write", log_entry));
+        else void'(log_stage_want.pop_front());
       end
 
       // dram: a write becomes visible with its response
@@ -706,6 +713,15 @@ module journal_tb;
         void'(write_due.pop_front());
         resp = chance(1) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         if (resp != AXI_RESP_OKAY) log_errors_expected++;
+        if (resp != AXI_RESP_OKAY && !w.tag[7]) begin
+          log_entry_t e;
+          e = '0;
+          e.code = LOG_AXI_ERROR;
+          e.source = SRC_JOURNAL;
+          e.info = 20'(((w.addr - REGION_BASE) >> 12) - JOURNAL_PAGE) & 20'h7F;
+          e.ppa = w.addr[31:0];
+          log_stage_want.push_back(e);
+        end
         for (int l = 0; l < 4; l++) begin
           longint address;
           address = longint'(w.addr) + 64'(8 * l);
