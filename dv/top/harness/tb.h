@@ -863,3 +863,4 @@ void churn(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, 
            size_t depth = 8);
 void add_power_tests(std::map<std::string, TestFn>& table);
 void add_weak_tests(std::map<std::string, TestFn>& table);
+void add_stop_tests(std::map<std::string, TestFn>& table);
