@@ -2,9 +2,12 @@
 #include <cstdio>
 #include <string>
 
+#include "Vmft_top.h"
 #include "tb.h"
 
 namespace {
+
+constexpr unsigned LOG_POISON = 0x02;
 
 struct Drive {
   unsigned channels = 2, dies = 2, superblocks = 16, pages = 12, spares = 2;
@@ -163,6 +166,23 @@ bool relocation_program(const Nand::Job& job) {
   return job.op == NOP_PROGRAM && Oob::from(job.ops[0].oob).stream == STREAM_RELOC;
 }
 
+// the log is taken as the block kept it, so that the counter checks at the quiet point still hold
+std::vector<Model::LogEntry> take_log(Bench& b) {
+  std::vector<Model::LogEntry> out;
+  for (;;) {
+    unsigned count = b.regs->read(reg::LOG_COUNT) & 63;
+    if (!count) break;
+    for (unsigned i = 0; i < count; ++i) {
+      uint32_t h0 = b.regs->read(reg::LOG_HEAD0), h1 = b.regs->read(reg::LOG_HEAD1), h2 = b.regs->read(reg::LOG_HEAD2);
+      b.regs->write(reg::LOG_POP, 1);
+      out.push_back(Model::LogEntry{h0 & 0xFF, h1, h2});
+    }
+  }
+  b.model->expected_log.clear();
+  b.model->log_total = b.regs->read64(reg::LOG_ENTRIES);
+  return out;
+}
+
 void final_checks(Bench& b, const char* where) {
   b.settle(true, 1000000);
   report_survey(b, survey(b));
@@ -253,9 +273,128 @@ void test_small_pool(Bench& b) {
   final_checks(b, "after collection with three relocation handles");
 }
 
+// An SLVERR on a mapping read poisons eight unmapped LBAs and starts the valid-count recount, whose
+// walk then meets their POISON entries (and one more SLVERR on their beat). The walk must end,
+// STATUS bit 6 must clear, and the commands behind it must be answered.
+void test_recount_slverr(Bench& b) {
+  Drive d;
+  d.max_lba = 2048;
+  configure(b, d);
+  b.bring_up();
+  Model& m = *b.model;
+  m.strict_poison = true;
+
+  Watch w(b, 50000, 1000000, "commands during the valid-count recount");
+  write_range(w, b, 0, 1024, 8);
+  submit(b, OPC_FLUSH, 0, 0);
+  w.idle();
+  b.settle(true, 1000000);
+
+  const uint32_t poisoned = 1024;
+  uint64_t beat = m.table_beat(poisoned);
+  size_t served = b.ddr->slverr_served.size();
+  b.ddr->slverr_read_once.insert(beat);
+  submit(b, OPC_READ, poisoned, 8);
+  w.idle();
+  bool hit = false;
+  for (size_t i = served; i < b.ddr->slverr_served.size(); ++i) hit |= b.ddr->slverr_served[i].beat == beat;
+  if (!hit) {
+    b.ddr->slverr_read_once.clear();
+    b.error("the READ of lbas %u to %u read no mapping beat, so the SLVERR could not be injected", poisoned,
+            poisoned + 7);
+    return;
+  }
+  for (uint32_t lba = poisoned; lba < poisoned + 8; ++lba)
+    if (!m.poisoned_lbas.count(lba)) b.error("lba %u was not poisoned by the SLVERR on its mapping beat", lba);
+
+  // The next read of the poisoned beat fails as well, and so do the first two reads of the
+  // unmapped beats above it, which only the walk makes.
+  uint32_t status = b.regs->read(reg::STATUS);
+  b.note("STATUS 0x%x after the poisoning READ", status);
+  b.ddr->slverr_read_once.insert(beat);
+  uint64_t start = b.cycle;
+  std::set<uint64_t> walk_beats;
+  b.each_cycle = [&] {
+    if (b.in_reset || !b.top->o_axi_arvalid || walk_beats.size() >= 2) return;
+    uint64_t at = uint64_t(b.top->o_axi_araddr) >> 5;
+    if (at <= beat || at > m.table_beat(d.max_lba - 1) || walk_beats.count(at)) return;
+    walk_beats.insert(at);
+    b.ddr->slverr_read_once.insert(at);
+  };
+
+  std::mt19937_64 trace(b.rng());
+  for (unsigned i = 0; i < 100; ++i) {
+    w.depth(16);
+    Command c;
+    unsigned r = unsigned(trace() % 100);
+    c.count = uint32_t(1 + trace() % 8);
+    if (r < 50) {
+      c.opcode = OPC_READ;
+      c.lba = uint32_t(trace() % (poisoned + 8 - c.count + 1));
+    } else if (r < 85) {
+      c.opcode = OPC_WRITE;
+      c.lba = uint32_t(trace() % (poisoned - c.count + 1));
+    } else if (r < 95) {
+      c.opcode = OPC_DEALLOCATE;
+      c.lba = uint32_t(trace() % (poisoned - c.count + 1));
+    } else {
+      c.opcode = OPC_FLUSH;
+      c.count = 0;
+    }
+    b.host->submit(c);
+  }
+  w.idle();
+
+  const uint64_t walk_limit = 200000;
+  bool ended = false;
+  while (b.cycle - start < walk_limit) {
+    if (!(b.regs->read(reg::STATUS) & (1u << 6))) {
+      ended = true;
+      break;
+    }
+    b.run(1000);
+  }
+  b.each_cycle = nullptr;
+  b.ddr->slverr_read_once.clear();
+  if (!ended) {
+    b.error("recount: STATUS bit 6 still set %llu cycles after the poisoning READ (STATUS 0x%x), the walk must end",
+            (unsigned long long)walk_limit, b.regs->read(reg::STATUS));
+    report_survey(b, survey(b));
+    return;
+  }
+  b.note("recount ended %llu cycles after the poisoning READ", (unsigned long long)(b.cycle - start));
+
+  // Poison entries name only the eight lbas and the lbas of the beats that failed in the walk.
+  // Those are written afresh, which ends any poison the walk left on them.
+  std::set<uint32_t> walk_lbas;
+  for (size_t i = served; i < b.ddr->slverr_served.size(); ++i)
+    if (walk_beats.count(b.ddr->slverr_served[i].beat))
+      for (uint32_t lba = 0; lba < d.max_lba; ++lba)
+        if (m.table_beat(lba) == b.ddr->slverr_served[i].beat) walk_lbas.insert(lba);
+  b.note("%zu reads of walk beats answered SLVERR, covering %zu lbas", walk_beats.size(), walk_lbas.size());
+  std::vector<Model::LogEntry> log = take_log(b);
+  std::set<uint32_t> named;
+  for (const Model::LogEntry& entry : log)
+    if (entry.code == LOG_POISON) {
+      named.insert(entry.lba);
+      if ((entry.lba < poisoned || entry.lba >= poisoned + 8) && !walk_lbas.count(entry.lba))
+        b.error("log entry 0x02 poisons lba %u, whose mapping beat never answered SLVERR", entry.lba);
+    }
+  for (uint32_t lba = poisoned; lba < poisoned + 8; ++lba)
+    if (!named.count(lba)) b.error("no log entry 0x02 names poisoned lba %u", lba);
+  for (uint32_t lba : walk_lbas) submit(b, OPC_WRITE, lba, 1);
+  w.idle();
+  b.settle(true, 1000000);
+  take_log(b);
+  b.check_quiescent("after the valid-count recount");
+  b.sweep_reads(0, b.cfg.max_lba, 32);
+  take_log(b);
+}
+
 }  // namespace
 
 void add_stop_tests(std::map<std::string, TestFn>& table) {
   table["close_full"] = test_close_full;
   table["small_pool"] = test_small_pool;
+  table["recount_slverr"] = test_recount_slverr;
 }
