@@ -7,7 +7,7 @@
 
 namespace {
 
-constexpr unsigned LOG_POISON = 0x02;
+constexpr unsigned LOG_POISON = 0x02, LOG_PARKED = 0x07;
 
 struct Drive {
   unsigned channels = 2, dies = 2, superblocks = 16, pages = 12, spares = 2;
@@ -162,6 +162,21 @@ void write_range(Watch& w, Bench& b, uint32_t first, uint32_t count, uint32_t pe
   w.idle();
 }
 
+void overwrite(Watch& w, Bench& b, std::mt19937_64& trace, uint64_t units) {
+  for (uint64_t done = 0; done < units;) {
+    w.depth(32);
+    uint32_t count = uint32_t(1 + trace() % 4);
+    submit(b, OPC_WRITE, uint32_t(trace() % (b.cfg.max_lba - count + 1)), count);
+    done += count;
+  }
+  w.idle();
+}
+
+bool summary_read(Bench& b, const Nand::Job& job) {
+  uint32_t base = b.cfg.region_handle_base + b.cfg.gc_page;
+  return job.op == NOP_READ && job.ops[0].handle >= base && job.ops[0].handle < base + 64;
+}
+
 bool relocation_program(const Nand::Job& job) {
   return job.op == NOP_PROGRAM && Oob::from(job.ops[0].oob).stream == STREAM_RELOC;
 }
@@ -271,6 +286,59 @@ void test_small_pool(Bench& b) {
     b.error("garbage collection: %zu victims were relocated and erased in %llu overwritten lbas, expected 2",
             victims.size(), (unsigned long long)units);
   final_checks(b, "after collection with three relocation handles");
+}
+
+// Every summary read of a victim is uncorrectable, so each victim is scanned by READ_OOB, and some
+// of those fail too. No victim may be parked, and the drive must keep going.
+void test_oob_fail(Bench& b) {
+  Drive d;
+  d.max_lba = 2048;
+  configure(b, d);
+  b.bring_up();
+
+  uint64_t summaries = 0, oob_failed = 0, corrected = 0, erases = 0;
+  b.nand->on_start = [&](const Nand::Job& job) {
+    NandFail fail;
+    if (summary_read(b, job)) {
+      fail.status = CST_UNCORRECTABLE;
+      ++summaries;
+    } else if (job.op == NOP_READ_OOB && b.chance(0.03)) {
+      fail.status = CST_UNCORRECTABLE;
+      ++oob_failed;
+    } else if (job.op == NOP_READ && b.host->hal_taken.count(job.ops[0].handle) && b.chance(0.05)) {
+      fail.status = CST_CORRECTED;
+      fail.bucket = 1;
+      ++corrected;
+    } else {
+      return;
+    }
+    b.nand->fail_read_at[job.ops[0].ppa] = fail;
+  };
+  b.nand->on_accept = [&](const Nand::Job& job) { erases += job.op == NOP_ERASE; };
+
+  std::mt19937_64 trace(b.rng());
+  Watch w(b, 50000, 2500000, "fill and random overwrites with failing summary and READ_OOB reads");
+  write_range(w, b, 0, d.max_lba, 8);
+  overwrite(w, b, trace, 4 * d.max_lba);
+  b.settle(true, 1000000);
+  b.nand->on_start = nullptr;
+  b.nand->on_accept = nullptr;
+  b.nand->fail_read_at.clear();
+  b.note("%llu summary reads and %llu READ_OOB failed, %llu relocation reads corrected, %llu erases",
+         (unsigned long long)summaries, (unsigned long long)oob_failed, (unsigned long long)corrected,
+         (unsigned long long)erases);
+  if (!summaries || !oob_failed)
+    b.error("no summary read or no READ_OOB was failed, so the case missed its phase");
+
+  std::vector<Model::LogEntry> log = take_log(b);
+  for (const Model::LogEntry& entry : log)
+    if (entry.code == LOG_PARKED)
+      b.error("garbage collection: log entry 0x07 parks superblock %u, a slot whose OOB could not be read must be "
+              "resolved so that the victim is freed",
+              entry.ppa & 0x3FF);
+  report_survey(b, survey(b));
+  b.check_quiescent("after victims scanned with failing READ_OOB");
+  b.sweep_reads(0, b.cfg.max_lba, 32);
 }
 
 // An SLVERR on a mapping read poisons eight unmapped LBAs and starts the valid-count recount, whose
@@ -391,10 +459,37 @@ void test_recount_slverr(Bench& b) {
   take_log(b);
 }
 
+// One channel of one die with superblocks of two wordlines, so that metadata superblocks are named
+// quickly and several at once. Every name must be told to the right stream.
+void test_one_die_names(Bench& b) {
+  Drive d;
+  d.channels = 1;
+  d.dies = 1;
+  d.superblocks = 8;
+  d.pages = 6;
+  d.max_lba = 256;
+  d.ckpt_interval = 64;
+  configure(b, d);
+  b.bring_up();
+
+  std::mt19937_64 trace(b.rng());
+  Watch w(b, 50000, 1000000, "one WRITE and a FLUSH per round on a one-die drive");
+  for (unsigned round = 0; round < 16; ++round) {
+    uint32_t count = uint32_t(1 + trace() % 4);
+    submit(b, OPC_WRITE, uint32_t(trace() % (d.max_lba - count + 1)), count);
+    w.idle();
+    submit(b, OPC_FLUSH, 0, 0);
+    w.idle();
+  }
+  final_checks(b, "after 16 flushed writes on a one-die drive");
+}
+
 }  // namespace
 
 void add_stop_tests(std::map<std::string, TestFn>& table) {
   table["close_full"] = test_close_full;
   table["small_pool"] = test_small_pool;
+  table["oob_fail"] = test_oob_fail;
   table["recount_slverr"] = test_recount_slverr;
+  table["one_die_names"] = test_one_die_names;
 }
