@@ -98,7 +98,7 @@ void Bench::step() {
   if (context->gotError()) {
     context->gotError(false);
     context->gotFinish(false);
-    error("assertion in the design failed (message above)");
+    error("assertion in the design failed (message above)%s", assertion_rule.c_str());
   }
   ++cycle;
 }

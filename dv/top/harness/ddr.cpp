@@ -214,6 +214,11 @@ void Ddr::update() {
       t.resp = 2;
       memset(t.data.bytes, 0xA5, 32);
     }
+    unsigned injected = read_error ? read_error(ar_addr_) : 0;
+    if (injected) {
+      t.resp = injected & 3;
+      memset(t.data.bytes, 0xA5, 32);
+    }
     reads_.push_back(t);
   }
 
@@ -227,6 +232,7 @@ void Ddr::update() {
       ++spurious_delivered;
     } else {
       read_slots_.erase(t.id & 63);
+      if (t.resp) errors_served.push_back({t.addr, t.resp, false, bench_.cycle});
       if (t.resp == 2) {
         slverr_served.push_back({t.addr >> 5, bench_.cycle});
         if (bench_.verbose) bench_.note("R id 0x%03x addr 0x%llx answered SLVERR", t.id, (unsigned long long)t.addr);
@@ -270,6 +276,7 @@ void Ddr::update() {
       ++spurious_delivered;
     } else {
       write_slots_.erase(t.id & 63);
+      if (t.resp) errors_served.push_back({t.addr, t.resp, true, bench_.cycle});
       if (in_table(t.addr)) --table_writes_[t.addr >> 5];
     }
   }
@@ -281,14 +288,18 @@ void Ddr::apply_writes() {
     WriteData d = w_.front();
     aw_.pop_front();
     w_.pop_front();
-    Beat& target = beat(a.addr >> 5);
-    for (int i = 0; i < 32; ++i)
-      if ((d.strb >> i) & 1) target.bytes[i] = uint8_t(d.data[i / 4] >> (8 * (i % 4)));
-    if (on_write) on_write(a.addr);
+    // a write answered with an error leaves memory as it was
     WriteRsp r;
     r.id = a.id;
     r.addr = a.addr;
     r.due = bench_.cycle + bench_.range(b_latency_min, b_latency_max);
+    r.resp = write_error ? write_error(a.addr) & 3 : 0;
+    if (!r.resp) {
+      Beat& target = beat(a.addr >> 5);
+      for (int i = 0; i < 32; ++i)
+        if ((d.strb >> i) & 1) target.bytes[i] = uint8_t(d.data[i / 4] >> (8 * (i % 4)));
+      if (on_write) on_write(a.addr);
+    }
     writes_.push_back(r);
   }
 }

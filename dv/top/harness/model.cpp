@@ -195,7 +195,7 @@ void Model::record(uint32_t cpl, uint64_t cycle) {
   if (on_final) on_final(*c);
   switch (cmd.opcode) {
     case OPC_READ:
-      check_read_final(*c, status, cycle);
+      if (!own_read_check || !own_read_check(*c, status)) check_read_final(*c, status, cycle);
       break;
     case OPC_WRITE:
       if (status != HST_OK) bench_.error("WRITE tag %u lba %u count %u completed with status %u", tag, cmd.lba, cmd.count, status);

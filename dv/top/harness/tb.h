@@ -228,6 +228,8 @@ class Ddr {
   // injection and settings
   std::set<uint64_t> slverr_read_beats;  // sticky
   std::set<uint64_t> slverr_read_once;
+  std::function<unsigned(uint64_t addr)> read_error;   // response of a read, 0 for OKAY
+  std::function<unsigned(uint64_t addr)> write_error;  // response of a write as its data lands
   unsigned latency = 150, jitter = 0;
   double p_arready = 1.0, p_awready = 1.0, p_wready = 1.0;
   unsigned b_latency_min = 10, b_latency_max = 60;
@@ -248,6 +250,13 @@ class Ddr {
     uint64_t cycle;
   };
   std::vector<Served> slverr_served;
+  struct Failed {
+    uint64_t addr;
+    unsigned resp;
+    bool write;
+    uint64_t cycle;
+  };
+  std::vector<Failed> errors_served;  // every response other than OKAY, as it is taken
   uint64_t table_reads = 0;
   size_t reads_in_flight_max = 0;
   std::set<uint64_t> table_beats_read;
@@ -682,6 +691,7 @@ class Model {
   void accept(const Command& command, uint64_t cycle);
   void record(uint32_t cpl, uint64_t cycle);
   std::function<void(const Cmd&)> on_final;
+  std::function<bool(const Cmd&, unsigned status)> own_read_check;  // true: the case judged this READ
   void reset();
   uint64_t table_beat(uint32_t lba) const;
   bool slverr_between(uint32_t lba, uint64_t from, uint64_t to) const;
@@ -773,6 +783,7 @@ class Bench {
   uint64_t reset_end_cycle = 0;
   unsigned state_hint = ST_IDLE;  // state the firmware expects, for the ready checks
   std::string test_name;
+  std::string assertion_rule;  // named by the error of a failed design assertion
 
   std::unique_ptr<Ddr> ddr;
   std::unique_ptr<Nand> nand;
@@ -863,3 +874,4 @@ void churn(Bench& b, std::mt19937_64& trace, const std::function<bool()>& done, 
            size_t depth = 8);
 void add_power_tests(std::map<std::string, TestFn>& table);
 void add_weak_tests(std::map<std::string, TestFn>& table);
+void add_port_tests(std::map<std::string, TestFn>& table);

@@ -622,6 +622,7 @@ const std::map<std::string, TestFn>& test_table() {
     add_err_tests(t);
     add_power_tests(t);
     add_weak_tests(t);
+    add_port_tests(t);
     return t;
   }();
   return table;
