@@ -306,6 +306,7 @@ Completion record
    * - 2
      - MEDIA_ERROR
      - Unit record of a read unit that could not be read, and the final record of its command
+       unless another unit of it ended INTERNAL_ERROR
    * - 3
      - BAD_OPCODE
      - Final record of a rejected descriptor
@@ -320,7 +321,8 @@ Completion record
      - Final record of a rejected descriptor
    * - 7
      - INTERNAL_ERROR
-     - Final record of a command that met an AXI error other than SLVERR on a mapping read
+     - Unit record of a read unit whose mapping read answered an AXI error other than SLVERR,
+       and the final record of its command
 
 Physical address and mapping entry
 ----------------------------------
@@ -546,6 +548,15 @@ Error handling seen at the ports
        LBA is rewritten or deallocated. Where the failed read hid the entry's previous value,
        the superblock of the previous copy keeps counting it in its valid count until garbage
        collection checks that superblock slot by slot.
+   * - AXI DECERR (or EXOKAY) on the read of a mapping beat
+     - One error log entry (code 0x03) for the read. A host read unit that waited on the beat gets
+       unit record INTERNAL_ERROR, its command ends INTERNAL_ERROR, and no 0x0B entry is made. A
+       commit or another UPDATE writes its new value and the valid counts are recounted, as after
+       SLVERR. A relocation CAS fails and changes nothing. No entry is poisoned.
+   * - AXI error response on the write of a mapping beat
+     - Error log entry (code 0x03) per failed write. The beat is written again, up to 3 times in a
+       row, so a commit that has been answered always reaches DRAM unless 4 writes of its beat fail
+       in a row. Only then are its changed entries undefined in DRAM.
    * - Other AXI error responses
      - Error log entry, and the operation behind it fails with its own status
    * - Program failure
@@ -1296,8 +1307,9 @@ reset value on reset.
 
 The superblock registers read the superblock table at most 8 cycles after ``SB_SELECT`` is
 written, and are meant for firmware diagnostics and the testbench's valid-count check at quiet
-points. An SLVERR that poisons a mapped entry hides the superblock of its previous copy, whose
-count then runs one above the entries that point into it. The block recounts every valid count
+points. An SLVERR that poisons a mapped entry, or any failed mapping read under an UPDATE, hides
+the superblock of its previous copy, whose count then runs one above the entries that point into
+it. The block recounts every valid count
 with a walk of the mapping table after such an event, and ``STATUS`` bit 6 is set until the
 recount has ended. Once it is clear, every valid count equals the number of mapping entries that
 point into its superblock. Write amplification is ``(HOST_SLOTS + RELOC_SLOTS + PAD_SLOTS) / HOST_SLOTS``.

@@ -262,10 +262,13 @@ holds the output FIFOs, the three deferred-send FIFOs and the translation credit
 decides whether a send goes out directly or is deferred. The event kinds and the state record
 type are shared through the package ``mft_hazard_pkg``.
 
-A LOOKUP response of UNMAPPED gives ``hz_done`` DEALLOCATED, POISON (or the poisoned flag) gives
-``hz_done`` MEDIA_ERROR and, a cycle later, a ``LOG_POISON_READ`` entry with the unit's LBA on
-``o_log``, and any other entry gives a read job (class ``CLS_HOST_READ``,
-``NOP_READ``, the entry as PPA, the unit's handle, ``ctx`` a ``read_ctx_t``).
+A LOOKUP response with ``success`` 0 (an AXI error other than SLVERR on the mapping read) gives
+``hz_done`` INTERNAL_ERROR and no log entry. Of the successful responses, UNMAPPED gives
+``hz_done`` DEALLOCATED, POISON (or the poisoned flag) gives ``hz_done`` MEDIA_ERROR and, a cycle
+later, a ``LOG_POISON_READ`` entry with the unit's LBA on ``o_log``, and any other entry gives a
+read job (class ``CLS_HOST_READ``, ``NOP_READ``, the entry as PPA, the unit's handle, ``ctx`` a
+``read_ctx_t``). An UPDATE response always has ``success`` set, because the translation engine
+writes an UPDATE's new value even after a failed read of its beat.
 
 Drop queries
 ~~~~~~~~~~~~

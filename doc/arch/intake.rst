@@ -79,7 +79,7 @@ event in flight, and a read done only when the log queue has room too, so a host
    * - Event
      - Unit record
      - Counts for
-   * - ``hz_done`` DEALLOCATED or MEDIA_ERROR
+   * - ``hz_done`` DEALLOCATED, MEDIA_ERROR or INTERNAL_ERROR
      - Yes, with that status
      - Read unit
    * - ``hz_done`` OK
@@ -106,8 +106,9 @@ LBA, the PPA from the read done, and the tag and low offset bits as information.
 also sends the read retire to the hazard table with the context's epoch bit.
 
 When the finished count reaches the command's count, the final record follows the unit record
-(if any) in the same cycle. Its status is MEDIA_ERROR for a READ with a media error and OK
-otherwise. The completion queue takes two records per cycle and gives one per cycle to the host.
+(if any) in the same cycle. Its status is INTERNAL_ERROR for a READ with an INTERNAL_ERROR unit,
+else MEDIA_ERROR for a READ with a media error, and OK otherwise. The progress table keeps one
+flag of each kind per command. The completion queue takes two records per cycle and gives one per cycle to the host.
 The final record of a valid command frees its tag when the host takes it.
 
 Ports

@@ -126,11 +126,16 @@ Responses
      - 0
      - POISON to POISON, poisoned
      - when applied
-   * - any, after DECERR or another failed read
+   * - LOOKUP or CAS, after DECERR or another failed read
      - POISON
      - 0
      - none, nothing written
      - when applied
+   * - UPDATE, after DECERR or another failed read
+     - POISON
+     - 1
+     - POISON to new, poisoned
+     - when the record is taken
    * - LOOKUP of ``XC_REBUILD``, after DECERR or another failed read
      - POISON
      - 0
@@ -143,9 +148,9 @@ Responses
      - when every owed table write has its response
 
 ``poisoned`` in a response is set exactly when ``old_entry`` is POISON. A LOOKUP with ``success``
-0 therefore marks an AXI error, which the host path reports as INTERNAL_ERROR. A record's
-``old_entry`` is POISON when the entry was poisoned by the change, because the value in DRAM is
-unknown. Records of one entry leave in acceptance order, and records of different entries in
+0 therefore marks an AXI error, which the host path reports as INTERNAL_ERROR. An UPDATE always
+succeeds. A record's ``old_entry`` is POISON, and ``poisoned`` is set, when a failed read hid the
+value that the change replaced, so the block manager recounts the valid counts. Records of one entry leave in acceptance order, and records of different entries in
 application order.
 
 A LOOKUP of client ``XC_REBUILD`` belongs to the valid-count recount, which needs one record for
@@ -260,6 +265,8 @@ which is the write-back buffer.
      - A write is outstanding
    * - read and write responses
      - The last response of each kind, for replay and logging
+   * - write retries
+     - Failed writes in a row (0 to 3)
    * - retire pending
      - A write response or the end of a replay needs a decision
    * - fill pending
@@ -290,13 +297,22 @@ other entries of the beat in DRAM are untouched. A request that arrives while th
 and needs an unknown entry waits in the slot's queue and is replayed after the beat is read again
 once the write has its response.
 
-A read answered DECERR (or EXOKAY) fails every request replayed from it, writes nothing and logs
-LOG_AXI_ERROR once with the beat address.
+A read answered DECERR (or EXOKAY) fails every LOOKUP and CAS replayed from it, which write
+nothing, and logs LOG_AXI_ERROR once with the beat address. An UPDATE replayed from it does not
+need the old value, so it writes its new value as after SLVERR and its entry becomes known. No
+LOG_POISON entry is made.
 
 A write answered SLVERR or DECERR is logged as LOG_AXI_ERROR (information bit 2 set, bits 1:0 the
-response) and is not retried. The changes it carried were already answered, and the beat's
-content in DRAM is undefined for the changed entries once the slot leaves the buffer. The slot is
-retired as after a good write, in the same cycle as the log entry enters the execute stage.
+response) and retried. The changes it carried were already answered, so they must reach DRAM. At
+the retire that follows the response every known entry of the slot is marked dirty and the slot
+is written again, with the log entry riding on that write. The slot counts its failed writes in
+a row, and a good write or a new beat clears the count. After the fourth failure the slot is
+retired as after a good write, and the beat in DRAM is undefined for the entries it carried.
+
+A retried write stays owed in the epoch of the failed write, because the walk must not answer
+before the change is in DRAM. The failed response therefore discharges nothing. If the slot was
+already dirty with a change of the other epoch, that change's debt is discharged at the retire,
+since one write now carries both.
 
 Cache
 ~~~~~
