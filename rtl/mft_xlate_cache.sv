@@ -147,8 +147,16 @@ module mft_xlate_cache
 
   assign same_set_now = i_wr_en && (i_wr_set == q_set);
 
+  // the held tag word is reset, because the tag compare and its checks run in every cycle
   always_ff @(posedge i_clk) begin
-    view_word_r <= same_set_now ? i_wr_word : view_word;
+    if (!i_rst_n) begin
+      view_word_r <= '0;
+    end else begin
+      view_word_r <= same_set_now ? i_wr_word : view_word;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int w = 0; w < WAYS; w++) begin
       view_line_r[w] <= (same_set_now && i_wr_line_en && i_wr_way == WAY_W'(w)) ? i_wr_line :
           view_line[w];

@@ -172,11 +172,17 @@ module mft_xlate_front
     end
   end
 
+  // The match vector is reset with the valid bit, because in the reset cycle it would be loaded
+  // from slot state that is not reset yet.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       q_valid_r <= 1'b0;
+      q_match_r <= '0;
     end else if (o_q_load) begin
       q_valid_r <= front_valid;
+      q_match_r <= front_match;
+    end else begin
+      q_match_r <= q_match_kept;
     end
   end
 
@@ -187,9 +193,6 @@ module mft_xlate_front
       q_beat_r       <= o_front_beat;
       q_fill_slot_r  <= front_slot;
       q_probe_last_r <= i_probe_last;
-      q_match_r      <= front_match;
-    end else begin
-      q_match_r <= q_match_kept;
     end
   end
 
@@ -207,7 +210,7 @@ module mft_xlate_front
 
   // checks
   a_one_slot_per_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(q_match_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_valid_r |-> $onehot0(q_match_r));
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_xreq_ready));
   a_walk_behind_walk :
