@@ -106,6 +106,7 @@ module mft_hazard_chain
     entry_t           entry;
     logic             unmapped;
     logic             poison;
+    logic             fail;
     logic             epoch;
     logic [IDX_W-1:0] idx;
   } look_rsp_t;
@@ -176,7 +177,7 @@ module mft_hazard_chain
 
   logic unused_rsp_bits;
 
-  assign unused_rsp_bits = ^{i_xlook_rsp.success, i_xcommit_rsp.old_entry, i_xcommit_rsp.success,
+  assign unused_rsp_bits = ^{i_xcommit_rsp.old_entry, i_xcommit_rsp.success,
       i_xcommit_rsp.poisoned, i_xcommit_rsp.cookie[XL_COOKIE_W-1:IDX_W], seq_head.seq[SEQ_W-1:SEQ_LOW_W],
       i_xlook_rsp.cookie[XL_COOKIE_W-2:IDX_W]};
 
@@ -205,10 +206,13 @@ module mft_hazard_chain
   );
 
   // marker entries are decoded on the way in to keep the pipeline short
+  // A LOOKUP without success met an AXI error other than SLVERR, and its POISON is no poison.
   always_comb begin
     look_rsp_in.entry = i_xlook_rsp.old_entry;
-    look_rsp_in.unmapped = i_xlook_rsp.old_entry == ENTRY_UNMAPPED;
-    look_rsp_in.poison = i_xlook_rsp.old_entry == ENTRY_POISON || i_xlook_rsp.poisoned;
+    look_rsp_in.unmapped = i_xlook_rsp.success && i_xlook_rsp.old_entry == ENTRY_UNMAPPED;
+    look_rsp_in.poison = i_xlook_rsp.success &&
+        (i_xlook_rsp.old_entry == ENTRY_POISON || i_xlook_rsp.poisoned);
+    look_rsp_in.fail = !i_xlook_rsp.success;
     look_rsp_in.epoch = i_xlook_rsp.cookie[XL_COOKIE_W-1];
     look_rsp_in.idx = i_xlook_rsp.cookie[IDX_W-1:0];
   end
@@ -282,6 +286,7 @@ module mft_hazard_chain
   entry_t                   ev_entry;
   logic                     ev_unmapped;
   logic                     ev_poison;
+  logic                     ev_fail;
   logic                     ev_epoch;
   logic                     ev_fast;
   logic                     rec_hold;
@@ -316,6 +321,7 @@ module mft_hazard_chain
       .i_look_rsp_entry    (look_rsp_head.entry),
       .i_look_rsp_unmapped (look_rsp_head.unmapped),
       .i_look_rsp_poison   (look_rsp_head.poison),
+      .i_look_rsp_fail     (look_rsp_head.fail),
       .i_look_rsp_epoch    (look_rsp_head.epoch),
       .i_commit_rsp_valid  (commit_rsp_valid),
       .o_commit_rsp_pop    (commit_rsp_pop),
@@ -357,6 +363,7 @@ module mft_hazard_chain
       .o_entry             (ev_entry),
       .o_unmapped          (ev_unmapped),
       .o_poison            (ev_poison),
+      .o_fail              (ev_fail),
       .o_epoch             (ev_epoch),
       .o_pred_valid        (ev_pred_valid),
       .o_pred_idx          (ev_pred_idx),
@@ -449,6 +456,7 @@ module mft_hazard_chain
       .i_entry                (ev_entry),
       .i_unmapped             (ev_unmapped),
       .i_poison               (ev_poison),
+      .i_fail                 (ev_fail),
       .i_epoch                (ev_epoch),
       .i_pred_valid           (ev_pred_valid),
       .i_pred_idx             (ev_pred_idx),
@@ -662,6 +670,10 @@ module mft_hazard_chain
   a_commit_rsp_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_xcommit_rsp_valid |-> commit_rsp_ready);
+  // an UPDATE is written in every outcome, so a commit never fails
+  a_commit_succeeds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_xcommit_rsp_valid |-> i_xcommit_rsp.success);
   a_free_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_ready);
   a_release_room :

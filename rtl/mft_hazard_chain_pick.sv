@@ -35,6 +35,7 @@ module mft_hazard_chain_pick
     input  entry_t             i_look_rsp_entry,
     input  logic               i_look_rsp_unmapped,
     input  logic               i_look_rsp_poison,
+    input  logic               i_look_rsp_fail,
     input  logic               i_look_rsp_epoch,
 
     input  logic             i_commit_rsp_valid,
@@ -91,6 +92,7 @@ module mft_hazard_chain_pick
     output entry_t                o_entry,
     output logic                  o_unmapped,
     output logic                  o_poison,
+    output logic                  o_fail,
     output logic                  o_epoch,
     output logic                  o_pred_valid,
     output logic      [IDX_W-1:0] o_pred_idx,
@@ -114,6 +116,7 @@ module mft_hazard_chain_pick
     entry_t           entry;
     logic             unmapped;
     logic             poison;
+    logic             fail;
     logic             epoch;
     logic             pred_valid;
     logic [IDX_W-1:0] pred_idx;
@@ -323,6 +326,7 @@ module mft_hazard_chain_pick
       ev_r.entry = i_look_rsp_entry;
       ev_r.unmapped = i_look_rsp_unmapped;
       ev_r.poison = i_look_rsp_poison;
+      ev_r.fail = i_look_rsp_fail;
       ev_r.epoch = i_look_rsp_epoch;
     end else if (admit_prog) begin
       ev_r.kind  = CE_PROG;
@@ -382,6 +386,7 @@ module mft_hazard_chain_pick
     ev_x_r.entry      <= ev_r.entry;
     ev_x_r.unmapped   <= ev_r.unmapped;
     ev_x_r.poison     <= ev_r.poison;
+    ev_x_r.fail       <= ev_r.fail;
     ev_x_r.epoch      <= ev_r.epoch;
     ev_x_r.pred_valid <= ev_r.pred_valid;
     ev_x_r.pred_idx   <= ev_r.pred_idx;
@@ -394,6 +399,7 @@ module mft_hazard_chain_pick
   assign o_entry = ev_x_r.entry;
   assign o_unmapped = ev_x_r.unmapped;
   assign o_poison = ev_x_r.poison;
+  assign o_fail = ev_x_r.fail;
   assign o_epoch = ev_x_r.epoch;
   assign o_pred_valid = ev_x_r.pred_valid;
   assign o_pred_idx = ev_x_r.pred_idx;

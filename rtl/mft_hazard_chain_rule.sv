@@ -22,6 +22,7 @@ module mft_hazard_chain_rule
     input entry_t                i_entry,
     input logic                  i_unmapped,
     input logic                  i_poison,
+    input logic                  i_fail,
     input logic                  i_epoch,
     input logic                  i_pred_valid,
     input logic      [IDX_W-1:0] i_pred_idx,
@@ -230,7 +231,11 @@ module mft_hazard_chain_rule
       CE_LOOK_RSP: begin
         u.resolved = 1'b1;
         u.done = 1'b1;
-        if (i_unmapped || i_poison) begin
+        if (i_fail) begin
+          o_done_push = 1'b1;
+          o_done_data.status = HST_INTERNAL_ERROR;
+          o_retire_resolved = 1'b1;
+        end else if (i_unmapped || i_poison) begin
           o_done_push = 1'b1;
           o_done_data.status = i_unmapped ? HST_DEALLOCATED : HST_MEDIA_ERROR;
           o_retire_resolved = 1'b1;

@@ -63,6 +63,7 @@ module mft_intake_done
   typedef struct packed {
     logic [COUNT_W-1:0] done;
     logic               media_error;
+    logic               internal_error;
   } progress_t;
 
   typedef struct packed {
@@ -335,6 +336,7 @@ module mft_intake_done
   logic [3:0] unit_status;
   logic       final_record;
   logic       media_error;
+  logic       internal_error;
   logic       read_event;
   logic       read_bad;
   logic       lba_ok;
@@ -350,6 +352,7 @@ module mft_intake_done
     unit_record = 1'b0;
     unit_status = HST_OK;
     media_error = 1'b0;
+    internal_error = 1'b0;
     if (read_bad) begin
       unit_record = 1'b1;
       unit_status = HST_MEDIA_ERROR;
@@ -358,9 +361,11 @@ module mft_intake_done
       unit_record = 1'b1;
       unit_status = ev_r.status;
       media_error = ev_r.status == HST_MEDIA_ERROR;
+      internal_error = ev_r.status == HST_INTERNAL_ERROR;
     end
     progress_next.done = progress.done + 1'b1;
     progress_next.media_error = progress.media_error || media_error;
+    progress_next.internal_error = progress.internal_error || internal_error;
     progress_wr_en = ev_r.valid && !is_reject;
     final_record = ev_r.valid && (is_reject || progress_next.done == cmd_rd_data.count);
   end
@@ -375,8 +380,16 @@ module mft_intake_done
   logic cpl_pop;
   logic [3:0] final_status;
 
-  assign final_status = is_reject ? ev_r.status :
-      (progress_next.media_error && cmd_rd_data.op == OPC_READ[1:0]) ? HST_MEDIA_ERROR : HST_OK;
+  always_comb begin
+    final_status = HST_OK;
+    if (is_reject) begin
+      final_status = ev_r.status;
+    end else if (cmd_rd_data.op == OPC_READ[1:0] && progress_next.internal_error) begin
+      final_status = HST_INTERNAL_ERROR;
+    end else if (cmd_rd_data.op == OPC_READ[1:0] && progress_next.media_error) begin
+      final_status = HST_MEDIA_ERROR;
+    end
+  end
 
   always_comb begin
     first_in = '0;
@@ -511,5 +524,9 @@ module mft_intake_done
   a_no_extra_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ev_r.valid && !is_reject |-> progress.done < cmd_rd_data.count);
+  // only a read unit can meet a failed mapping read
+  a_internal_error_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ev_r.valid && internal_error |-> cmd_rd_data.op == OPC_READ[1:0]);
 
 endmodule

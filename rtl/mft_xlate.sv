@@ -81,7 +81,8 @@ module mft_xlate
   logic [SLOTS-1:0] slot_fill;
   logic [SLOTS-1:0][1:0] slot_read_resp;
   logic [SLOTS-1:0][1:0] slot_write_resp;
-  logic write_rsp_epoch;
+  logic owe_dec;
+  logic owe_dec_epoch;
   slot_t slot_cand;
   logic slot_cand_ok;
   pool_t pool_cand;
@@ -157,7 +158,7 @@ module mft_xlate
   entry_t x_old;
   entry_t x_written;
   logic x_success;
-  logic x_poison_now;
+  logic x_hidden;
   logic x_rsp_at_take;
   logic x_record;
   logic x_rsp_now;
@@ -325,7 +326,8 @@ module mft_xlate
       .o_slot_fill       (slot_fill),
       .o_slot_read_resp  (slot_read_resp),
       .o_slot_write_resp (slot_write_resp),
-      .o_write_rsp_epoch (write_rsp_epoch),
+      .o_owe_dec         (owe_dec),
+      .o_owe_dec_epoch   (owe_dec_epoch),
       .o_slot_cand       (slot_cand),
       .o_slot_cand_ok    (slot_cand_ok),
       .o_pool_cand       (pool_cand),
@@ -435,7 +437,7 @@ module mft_xlate
       .o_x_old            (x_old),
       .o_x_written        (x_written),
       .o_x_success        (x_success),
-      .o_x_poison_now     (x_poison_now),
+      .o_x_hidden         (x_hidden),
       .o_x_rsp_at_take    (x_rsp_at_take),
       .o_x_record         (x_record),
       .o_x_rsp_now        (x_rsp_now),
@@ -470,7 +472,7 @@ module mft_xlate
       .i_x_old           (x_old),
       .i_x_written       (x_written),
       .i_x_success       (x_success),
-      .i_x_poison_now    (x_poison_now),
+      .i_x_hidden        (x_hidden),
       .i_x_walk_end      (x_walk_end),
       .i_owe_inc         (owe_inc),
       .o_res_fifo_ready  (res_fifo_ready),
@@ -487,8 +489,8 @@ module mft_xlate
       .o_walk_busy       (walk_busy),
       .o_walk_pending    (walk_pending),
       .o_epoch           (epoch),
-      .i_mem_wr_rsp_valid(i_mem_wr_rsp_valid),
-      .i_write_rsp_epoch (write_rsp_epoch),
+      .i_owe_dec         (owe_dec),
+      .i_owe_dec_epoch   (owe_dec_epoch),
       .o_result_valid    (o_result_valid),
       .i_result_ready    (i_result_ready),
       .o_result          (o_result),

@@ -15,6 +15,7 @@ module mft_xlate_apply
     output entry_t                     o_written,
     output logic                       o_success,
     output logic                       o_poison_now,
+    output logic                       o_hidden,
     output logic                       o_fail,
     output logic                       o_rsp_at_take
 );
@@ -24,6 +25,7 @@ module mft_xlate_apply
   logic   poison_now;
   logic   fail;
   logic   match;
+  logic   blind;
 
   assign current = i_beat[ENTRY_W*i_entry+:ENTRY_W];
   assign known = i_known[i_entry];
@@ -32,6 +34,10 @@ module mft_xlate_apply
   assign poison_now = i_read_poison && !known;
   assign fail = i_read_fail && !known && !i_read_poison;
   assign match = !poison_now && !fail && (current == i_expected);
+
+  // An UPDATE needs no old value, so it is written after any failed read. Its record says the old
+  // value was hidden, which makes the block manager recount.
+  assign blind = (poison_now || fail) && (i_op == XOP_UPDATE);
 
   always_comb begin
     o_change  = 1'b0;
@@ -44,8 +50,8 @@ module mft_xlate_apply
         o_success = !fail;
       end
       XOP_UPDATE: begin
-        o_change  = !fail;
-        o_success = !fail;
+        o_change  = 1'b1;
+        o_success = 1'b1;
       end
       XOP_CAS: begin
         o_change  = poison_now || match;
@@ -68,6 +74,7 @@ module mft_xlate_apply
 
   assign o_old_entry = (poison_now || fail) ? ENTRY_POISON : current;
   assign o_poison_now = poison_now;
+  assign o_hidden = poison_now || blind;
   assign o_fail = fail;
   assign o_rsp_at_take = o_change && ((i_op == XOP_UPDATE) || o_success);
 

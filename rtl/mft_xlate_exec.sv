@@ -79,7 +79,7 @@ module mft_xlate_exec
     output entry_t                  o_x_old,
     output entry_t                  o_x_written,
     output logic                    o_x_success,
-    output logic                    o_x_poison_now,
+    output logic                    o_x_hidden,
     output logic                    o_x_rsp_at_take,
     output logic                    o_x_record,
     output logic                    o_x_rsp_now,
@@ -261,6 +261,7 @@ module mft_xlate_exec
   logic   x_change;
   logic   x_fail;
   logic   x_read_poison;
+  logic   x_poison_now;
   logic   x_read_fail;
   logic   x_cache;
 
@@ -288,7 +289,8 @@ module mft_xlate_exec
       .o_old_entry  (o_x_old),
       .o_written    (o_x_written),
       .o_success    (o_x_success),
-      .o_poison_now (o_x_poison_now),
+      .o_poison_now (x_poison_now),
+      .o_hidden     (o_x_hidden),
       .o_fail       (x_fail),
       .o_rsp_at_take(o_x_rsp_at_take)
   );
@@ -324,7 +326,7 @@ module mft_xlate_exec
         W_APPLY, W_REPLAY: begin
           o_x_record = x_change || x_walk_record;
           o_x_rsp_now = !o_x_rsp_at_take;
-          x_log = o_x_poison_now || (x_fail && w_first_r);
+          x_log = x_poison_now || (x_fail && w_first_r);
           o_w_data_write = x_change;
           x_dirties = x_change;
           x_write = (w_kind_r == W_APPLY) && x_change && !x_writing;
@@ -429,7 +431,7 @@ module mft_xlate_exec
     log_push_data.info   = {17'd0, o_x_item.client};
     log_push_data.lba    = o_x_item.lba;
     log_push_data.ppa    = '0;
-    if (!(x_applies && o_x_poison_now)) begin
+    if (!(x_applies && x_poison_now)) begin
       log_push_data.code = LOG_AXI_ERROR;
       log_push_data.lba = '0;
       log_push_data.ppa = w_slot_addr[31:0];
@@ -502,9 +504,13 @@ module mft_xlate_exec
   // a CAS changes its entry only when the entry held the expected value
   a_cas_writes_on_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_w_fire && x_applies && o_x_item.op == XOP_CAS && x_change && !o_x_poison_now
+      o_w_fire && x_applies && o_x_item.op == XOP_CAS && x_change && !x_poison_now
       |-> x_beat[ENTRY_W*o_x_entry+:ENTRY_W] == o_x_item.expected);
   // a request is applied only to a beat whose entry is known, or to a failed read
+  // an UPDATE writes its new value in every outcome
+  a_update_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      x_applies && o_x_item.op == XOP_UPDATE |-> x_change && o_x_success);
   a_apply_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_valid_r && w_kind_r == W_APPLY |-> x_known[o_x_entry]);

@@ -6,6 +6,7 @@ package mft_xlate_pkg;
   localparam int unsigned CLIENT_W = 3;
   localparam int unsigned WAYS = 4;
   localparam int unsigned WAY_W = 2;
+  localparam logic [1:0] WRITE_RETRIES = 2'd3;
 
   typedef logic [BEAT_W-1:0] beat_t;
   typedef logic [ENTRIES-1:0] emask_t;

@@ -19,7 +19,7 @@ module mft_xlate_result
     input entry_t i_x_old,
     input entry_t i_x_written,
     input logic   i_x_success,
-    input logic   i_x_poison_now,
+    input logic   i_x_hidden,
     input logic   i_x_walk_end,
     input logic   i_owe_inc,
 
@@ -44,8 +44,8 @@ module mft_xlate_result
     output logic  o_epoch,
 
     // write responses
-    input logic i_mem_wr_rsp_valid,
-    input logic i_write_rsp_epoch,
+    input logic i_owe_dec,
+    input logic i_owe_dec_epoch,
 
     // applied changes
     output logic          o_result_valid,
@@ -67,7 +67,7 @@ module mft_xlate_result
     res_push_data.rec.old_entry = i_x_old;
     res_push_data.rec.new_entry = i_x_written;
     res_push_data.rec.client    = i_x_item.client;
-    res_push_data.rec.poisoned  = i_x_poison_now;
+    res_push_data.rec.poisoned  = i_x_hidden;
     res_push_data.rec.cookie    = i_x_item.cookie;
     res_push_data.rec.seq_low   = i_x_item.op == XOP_UPDATE ? i_x_item.expected[SEQ_LOW_W-1:0] : '0;
     res_push_data.rec.walk      = i_x_item.op == XOP_LOOKUP &&
@@ -202,18 +202,14 @@ module mft_xlate_result
   end
 
   // writes owed per epoch: a change counts from the moment it is applied until the write that
-  // carries it has its response
-  logic owe_dec;
-
-  assign owe_dec = i_mem_wr_rsp_valid;
-
+  // carries it has its good response
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
         owed_r[e] <= owed_r[e] + LEVEL_W'(i_owe_inc && epoch_r == e[0])
-            - LEVEL_W'(owe_dec && i_write_rsp_epoch == e[0]);
+            - LEVEL_W'(i_owe_dec && i_owe_dec_epoch == e[0]);
       end
     end
   end

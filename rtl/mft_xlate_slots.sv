@@ -25,7 +25,8 @@ module mft_xlate_slots
     output logic   [SLOTS-1:0]      o_slot_fill,
     output logic   [SLOTS-1:0][1:0] o_slot_read_resp,
     output logic   [SLOTS-1:0][1:0] o_slot_write_resp,
-    output logic                    o_write_rsp_epoch,
+    output logic                    o_owe_dec,
+    output logic                    o_owe_dec_epoch,
 
     // candidates for the decision stage
     output logic [SLOT_IDX_W-1:0] o_slot_cand,
@@ -105,6 +106,7 @@ module mft_xlate_slots
   logic [SLOTS-1:0] slot_write_error_r;
   logic [SLOTS-1:0] retire_pending_r;
   logic [SLOTS-1:0] slot_fill_r;
+  logic [SLOTS-1:0][1:0] slot_retries_r;
 
   // request pool
   logic [POOL-1:0] pool_free_r;
@@ -186,6 +188,28 @@ module mft_xlate_slots
   assign rsp_slot  = slot_t'(i_mem_rd_rsp.tag);
   assign wrsp_slot = slot_t'(i_mem_wr_rsp.tag);
 
+  // failed table writes
+  // A failed write is retried by marking every known entry of its slot dirty. The failed write
+  // stays owed in its own epoch, and a change made while it was out (its debt counted in the dirty
+  // epoch) is discharged instead, because the next write carries both.
+  logic   write_retry;
+  logic   exec_dirties;
+  emask_t dirty_before;
+  logic   dirty_epoch_before;
+  emask_t retry_dirty;
+
+  assign write_retry = i_mem_wr_rsp_valid && (i_mem_wr_rsp.resp != AXI_RESP_OKAY)
+      && (slot_retries_r[wrsp_slot] != WRITE_RETRIES);
+  assign exec_dirties = i_w_fire && i_w_data_write && (i_w_kind == W_APPLY || i_w_kind == W_REPLAY)
+      && (i_w_slot == wrsp_slot);
+  assign dirty_before = exec_dirties ? i_x_dirty_after : slot_dirty_r[wrsp_slot];
+  assign dirty_epoch_before = (exec_dirties && slot_dirty_r[wrsp_slot] == '0) ? i_epoch :
+      slot_dirty_epoch_r[wrsp_slot];
+  assign retry_dirty = dirty_before | slot_known_r[wrsp_slot]
+      | (exec_dirties ? emask_t'(1) << i_x_entry : '0);
+  assign o_owe_dec = i_mem_wr_rsp_valid && !(write_retry && dirty_before == '0);
+  assign o_owe_dec_epoch = write_retry ? dirty_epoch_before : slot_write_epoch_r[wrsp_slot];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
@@ -195,6 +219,7 @@ module mft_xlate_slots
       slot_write_error_r <= '0;
       retire_pending_r <= '0;
       slot_fill_r <= '0;
+      slot_retries_r <= '0;
       for (int i = 0; i < SLOTS; i++) begin
         slot_dirty_r[i] <= '0;
         slot_known_r[i] <= '0;
@@ -205,6 +230,7 @@ module mft_xlate_slots
         slot_valid_r[i_ev_free_slot] <= 1'b0;
       end
       if (i_ev_assign) begin
+        slot_retries_r[i_ev_assign_slot] <= '0;
         slot_valid_r[i_ev_assign_slot] <= 1'b1;
         slot_beat_r[i_ev_assign_slot]  <= i_ev_beat;
         slot_known_r[i_ev_assign_slot] <= '1;
@@ -272,8 +298,14 @@ module mft_xlate_slots
         slot_writing_r[wrsp_slot] <= 1'b0;
         retire_pending_r[wrsp_slot] <= 1'b1;
         slot_write_resp_r[wrsp_slot] <= i_mem_wr_rsp.resp;
+        slot_retries_r[wrsp_slot] <= '0;
         if (i_mem_wr_rsp.resp != AXI_RESP_OKAY) begin
           slot_write_error_r[wrsp_slot] <= 1'b1;
+          slot_retries_r[wrsp_slot] <= write_retry ? slot_retries_r[wrsp_slot] + 1'b1 : '0;
+        end
+        if (write_retry) begin
+          slot_dirty_r[wrsp_slot] <= retry_dirty;
+          slot_dirty_epoch_r[wrsp_slot] <= slot_write_epoch_r[wrsp_slot];
         end
       end
     end
@@ -477,7 +509,6 @@ module mft_xlate_slots
   assign o_slot_fill = slot_fill_r;
   assign o_slot_read_resp = slot_read_resp_r;
   assign o_slot_write_resp = slot_write_resp_r;
-  assign o_write_rsp_epoch = slot_write_epoch_r[wrsp_slot];
   assign o_slot_cand = slot_cand_r;
   assign o_slot_cand_ok = slot_cand_ok_r;
   assign o_pool_cand = pool_cand_r;
@@ -497,6 +528,9 @@ module mft_xlate_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_rd_rsp_valid |-> 32'(rsp_slot) < SLOTS && slot_reading_r[rsp_slot]
       && replay_fifo_ready);
+  a_retry_has_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_retry |=> slot_dirty_r[$past(wrsp_slot)] != '0);
   a_write_response_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_wr_rsp_valid |-> 32'(wrsp_slot) < SLOTS && slot_writing_r[wrsp_slot]);

@@ -319,6 +319,12 @@ module xlate_tb
   int poison_outcomes[int];
   int axi_error_logs;
   int axi_errors_expected = 0;
+
+  // failed table writes in a row per beat, and outcomes of the retries and of blind updates
+  localparam int WRITE_TRIES = 4;
+  int write_fail_run[longint];
+  int writes_retried = 0;
+  int blind_updates = 0;
   int drops_seen;
   int drops_expected = 0;
 
@@ -525,6 +531,7 @@ module xlate_tb
       bit normal;
       bit poisoned;
       bit failed;
+      bit blind;
       bit walk_lookup;
       longint beat;
       longint outcome;
@@ -570,6 +577,7 @@ module xlate_tb
       normal   = 0;
       poisoned = 0;
       failed   = 0;
+      blind    = 0;
       case (q.op)
         OP_LOOKUP: begin
           normal = q.rsp_old == v && q.rsp_success && q.rsp_poisoned == (v == ENTRY_POISON)
@@ -585,6 +593,8 @@ module xlate_tb
           poisoned = q.rsp_old == ENTRY_POISON && q.rsp_success && q.rsp_poisoned && q.has_rec
               && q.rec_old == ENTRY_POISON && q.rec_new == q.new_entry && q.rec_poisoned
               && q.rec_cycle == q.rsp_cycle;
+          // after any other failed read the new value is written all the same
+          blind = poisoned;
         end
         default: begin
           if (v == q.expected) begin
@@ -599,7 +609,7 @@ module xlate_tb
               && q.rec_old == ENTRY_POISON && q.rec_new == ENTRY_POISON && q.rec_poisoned;
         end
       endcase
-      failed = q.rsp_old == ENTRY_POISON && !q.rsp_success && q.rsp_poisoned
+      failed = q.op != OP_UPDATE && q.rsp_old == ENTRY_POISON && !q.rsp_success && q.rsp_poisoned
           && (walk_lookup ? (q.has_rec && q.rec_old == ENTRY_POISON && q.rec_new == ENTRY_POISON
           && !q.rec_poisoned) : !q.has_rec);
       if (walk_lookup && q.has_rec) begin
@@ -615,6 +625,9 @@ module xlate_tb
         model[l] = q.rec_new;
         poison_outcomes[l] = poison_outcomes.exists(l) ? poison_outcomes[l] + 1 : 1;
       end else if (failed && read_error_seen(beat, q.last_ok_read, outcome, AXI_RESP_DECERR)) begin
+      end else if (blind && read_error_seen(beat, q.last_ok_read, outcome, AXI_RESP_DECERR)) begin
+        model[l] = q.rec_new;
+        blind_updates++;
       end else begin
         fail($sformatf(
              {
@@ -785,8 +798,16 @@ module xlate_tb
           end
         end
         mem[k] = data;
+        if (write_fail_run.exists(k) && write_fail_run[k] > 0) begin
+          writes_retried++;
+        end
+        write_fail_run[k] = 0;
       end else begin
-        tainted[k-beat_key(TABLE_BASE)] = 1;
+        write_fail_run[k] = write_fail_run.exists(k) ? write_fail_run[k] + 1 : 1;
+        if (write_fail_run[k] >= WRITE_TRIES) begin
+          tainted[k-beat_key(TABLE_BASE)] = 1;
+          write_fail_run[k] = 0;
+        end
       end
       void'(w_queue.pop_front());
       void'(w_strb_queue.pop_front());
@@ -992,6 +1013,7 @@ module xlate_tb
   task automatic finish_reset(int cycles);
     // writes of the old epoch are the reset's loss, not an ordering fault
     writes_open.delete();
+    write_fail_run.delete();
     aw_queue.delete();
     aw_id_queue.delete();
     w_queue.delete();
@@ -1161,8 +1183,13 @@ module xlate_tb
     end
     $display("functional: %0d outcomes checked, %0d walk records, %0d dropped responses, %0d errors",
              checked, walk_records, drops_seen, errors);
+    $display("functional: %0d updates written after a failed read, %0d beats written again after a failed write",
+             blind_updates, writes_retried);
     if (walk_records == 0) begin
       fail("no walk record was checked");
+    end
+    if (blind_updates == 0 || writes_retried == 0) begin
+      fail("no update after a failed read or no table write retry was checked");
     end
 
     // Back-to-back requests of every kind on one beat and its entries, while its miss entry is
