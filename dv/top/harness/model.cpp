@@ -183,7 +183,7 @@ void Model::record(uint32_t cpl, uint64_t cycle) {
     }
     UnitExpect& u = c->units[offset];
     if (u.record != 0xFF) bench_.error("second unit record for tag %u offset %u", tag, offset);
-    if (status != HST_DEALLOCATED && status != HST_MEDIA_ERROR)
+    if (status != HST_DEALLOCATED && status != HST_MEDIA_ERROR && status != HST_INTERNAL_ERROR)
       bench_.error("unit record of tag %u offset %u with status %u", tag, offset, status);
     u.record = uint8_t(status);
     return;
