@@ -238,8 +238,10 @@ module mft_gc_check
   logic second_live;
   logic second_done;
 
-  assign second_live = second_r.success && !second_r.poisoned &&
-      second_r.old_entry == entry_t'(second_rec_r.ppa);
+  // A LOOKUP that met an AXI error other than SLVERR says nothing about the slot, so the slot is
+  // relocated and the CAS decides. Dropping it could leave the entry on an erased block.
+  assign second_live = !second_r.success ||
+      (!second_r.poisoned && second_r.old_entry == entry_t'(second_rec_r.ppa));
   assign second_done = second_valid_r && (!second_live || i_live_ready);
   assign first_move = first_valid_r && (!second_valid_r || second_done);
   assign lookup_rsp_pop = lookup_rsp_valid && (!first_valid_r || first_move);

@@ -86,7 +86,9 @@ which placement never programs, and a staging beat whose memory read fails, whos
 are read with ``READ_OOB``. Beats of pages at or above ``GEO_PAGES - 3`` or of two absent planes
 are never fetched, and words of absent planes are never checked.
 
-Each checked slot sends a LOOKUP of its LBA. A slot whose entry equals the slot's PPA is live. A
+Each checked slot sends a LOOKUP of its LBA. A slot whose entry equals the slot's PPA is live,
+and so is a slot whose LOOKUP failed (``success`` 0 after an AXI error other than SLVERR), since
+only the CAS can then tell whether the copy is still current. A
 live slot is read (``NOP_READ``, class relocation) into a handle from the collector's pool and
 offered to placement on the relocation stream with kind data, its LBA, the handle, and the
 victim PPA in ``aux``. When placement reports the copy programmed on the stream done port, the
