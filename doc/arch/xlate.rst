@@ -394,6 +394,11 @@ the same cache set. The beat's miss entry is allocated, replayed, held for its w
 many times under this traffic, and read errors make it wait for a second read. The outcomes are
 checked against the test's model of the table.
 
+Table reads and writes answer SLVERR or DECERR at random. The test treats a beat as undefined
+only after four failed writes of it in a row, checks every other beat in DRAM at the end, and
+fails unless at least one UPDATE was written after a failed read and one beat was written again
+after a failed write. Its first reset is a single cycle from power-up.
+
 A bounded proof with SymbiYosys (``dv/formal/xlate``, run by ``make formal-xlate``)
 checks the engine without the cache at 2 miss entries, 2 further slots and 4 pool entries, with
 three clients over two beats and a memory that answers reads in any order with any response.

@@ -1151,10 +1151,10 @@ module xlate_tb
     first_after_reset = 0;
     set_functional();
 
-    // functional traffic, cut twice by a reset
+    // functional traffic, cut twice by a reset, after a reset of a single cycle from power-up
     start_phase();
     rst_n <= 1'b0;
-    finish_reset(5);
+    finish_reset(0);
     for (int phase = 0; phase < 3; phase++) begin
       traffic_on = 1;
       wait_cycles(functional_cycles);
