@@ -270,10 +270,12 @@ module hazard_harness
       commit_rsp <= '0;
     end else begin
       look_rsp_valid <= in_look_go && look_open_r[in_look_idx];
+      look_rsp.success <= 1'b1;
       look_rsp.cookie <= XL_COOKIE_W'(in_look_idx);
       look_rsp.old_entry <= in_look_kind == 2'd1 ? ENTRY_UNMAPPED :
           in_look_kind == 2'd2 ? ENTRY_POISON : entry_t'(32'(in_look_idx));
       commit_rsp_valid <= in_commit_go && commit_open_r[in_commit_idx];
+      commit_rsp.success <= 1'b1;
       commit_rsp.cookie <= XL_COOKIE_W'(in_commit_idx);
     end
   end

@@ -280,7 +280,12 @@ module hazard_tb #(
     int id;
     entry_t entry;
     logic [XL_COOKIE_W-1:0] cookie;
+    bit failed;
   } xrsp_t;
+
+  // lookups answered as failed (an AXI error other than SLVERR), per lba, until their done
+  int failed_due[int];
+  int failed_reads;
 
   xrsp_t look_pending[$];
   xrsp_t commit_pending[$];
@@ -355,6 +360,7 @@ module hazard_tb #(
       last_commit_cycle[l] = -1000;
     end
     poison_due.delete();
+    failed_due.delete();
     look_pending.delete();
     commit_pending.delete();
     placed.delete();
@@ -540,7 +546,8 @@ module hazard_tb #(
       due = look_due_lba[l] + 1;
     end
     look_due_lba[l] = due;
-    look_pending.push_back('{due: due, l: l, id: -1, entry: map[l], cookie: xlook.cookie});
+    look_pending.push_back('{due: due, l: l, id: -1, entry: map[l], cookie: xlook.cookie,
+                             failed: rnd(50) == 0});
     key_lba[next_read_key%MAX_IDS] = l;
     key_state[next_read_key%MAX_IDS] = 1;
     cookie_key[int'(xlook.cookie)%UNITS] = next_read_key;
@@ -601,7 +608,8 @@ module hazard_tb #(
       due = commit_due_lba[l] + 1;
     end
     commit_due_lba[l] = due;
-    commit_pending.push_back('{due: due, l: l, id: id, entry: want, cookie: xcommit.cookie});
+    commit_pending.push_back('{due: due, l: l, id: id, entry: want, cookie: xcommit.cookie,
+                               failed: 1'b0});
   endtask
 
   task automatic on_done();
@@ -613,7 +621,15 @@ module hazard_tb #(
       fail($sformatf("unit %0d completed twice", id));
       return;
     end
-    if (models[id].op == OP_READ) begin
+    if (models[id].op == OP_READ && done.status == HST_INTERNAL_ERROR) begin
+      if (!failed_due.exists(lba_index(models[id].lba)) || failed_due[lba_index(models[id].lba)] == 0)
+      begin
+        fail($sformatf("read %0d done INTERNAL_ERROR without a failed lookup", id));
+      end else begin
+        failed_due[lba_index(models[id].lba)]--;
+        failed_reads++;
+      end
+    end else if (models[id].op == OP_READ) begin
       want = expected_entry(id);
       if (!((want == ENTRY_UNMAPPED && done.status == HST_DEALLOCATED) ||
             (want == ENTRY_POISON && done.status == HST_MEDIA_ERROR))) begin
@@ -713,15 +729,20 @@ module hazard_tb #(
     end
     if (pick >= 0) begin
       xlook_rsp_valid <= 1'b1;
+      // a failed lookup carries POISON and the poisoned flag, as the translation engine sends it
       xlook_rsp <= '{
-          old_entry: look_pending[pick].entry,
-          success: 1'b1,
-          poisoned: 1'b0,
+          old_entry: look_pending[pick].failed ? ENTRY_POISON : look_pending[pick].entry,
+          success: !look_pending[pick].failed,
+          poisoned: look_pending[pick].failed,
           cookie: look_pending[pick].cookie
       };
       lookups_answered[look_pending[pick].l]++;
-      if (look_pending[pick].entry == ENTRY_UNMAPPED || look_pending[pick].entry == ENTRY_POISON)
-      begin
+      if (look_pending[pick].failed) begin
+        failed_due[look_pending[pick].l] = failed_due.exists(look_pending[pick].l) ?
+            failed_due[look_pending[pick].l] + 1 : 1;
+      end
+      if (look_pending[pick].failed || look_pending[pick].entry == ENTRY_UNMAPPED
+          || look_pending[pick].entry == ENTRY_POISON) begin
         drop_outstanding(cookie_key[int'(look_pending[pick].cookie)%UNITS]);
       end else begin
         key_state[cookie_key[int'(look_pending[pick].cookie)%UNITS]%MAX_IDS] = 2;
@@ -1214,6 +1235,16 @@ module hazard_tb #(
     if (poison_logs == 0) begin
       fail("no poisoned read logged");
     end
+    foreach (failed_due[l]) begin
+      if (failed_due[l] != 0) begin
+        fail($sformatf("lba index %0d: %0d failed lookups without an INTERNAL_ERROR done", l,
+                       failed_due[l]));
+      end
+    end
+    if (failed_reads == 0) begin
+      fail("no failed lookup was answered INTERNAL_ERROR");
+    end
+    $display("hazard: %0d reads done INTERNAL_ERROR after a failed lookup", failed_reads);
     if (drops == 0 || replacements == 0) begin
       fail($sformatf("program failures gave %0d drops and %0d re-placements", drops,
                      replacements));
