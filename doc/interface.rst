@@ -558,6 +558,11 @@ Error handling seen at the ports
        truncation alike, and the superblock returns to the free pool. A superblock left with no
        block stays out of the free pool until the next FORMAT, with one error log entry (code
        0x0E), and a rebuild restores it retired.
+   * - ``READ_OOB`` of a victim's slot completing UNCORRECTABLE, or with an OOB that fails its
+       CRC and is not all ones
+     - The slot is read again, up to three reads in all. When every read fails, error log entry
+       0x09 with the slot's PPA, and the slot is taken as unwritten. If an LBA still maps into it,
+       the superblock is parked (0x07) and stays out of the free pool until the next FORMAT.
    * - Channel completion with an unknown, retired or other-epoch tag
      - Dropped, ``DROPPED_CPL`` counted, error log entry when its epoch is current (Error log)
    * - AXI response with an other-epoch or unused ID
@@ -1340,7 +1345,8 @@ lost. Entries made in one cycle by several units are kept in the order of their 
      - Uncorrectable relocation read
      - LBA, PPA
    * - 0x09
-     - Slot skipped by the rebuild scan because it could not be read
+     - Slot skipped by the rebuild scan, or by the OOB scan of a collection victim, because it
+       could not be read
      - 0, PPA
    * - 0x0A
      - Rebuild ended with errors (a step saw a failed read, a bad page or an AXI error)
@@ -1419,7 +1425,7 @@ The source field names the unit that made the entry:
      - 0x03
    * - 5
      - Garbage collection
-     - 0x05, 0x07, 0x08
+     - 0x05, 0x07, 0x08, 0x09
    * - 6
      - Wear and refresh
      - 0x03

@@ -654,7 +654,7 @@ Unit tests
      - Collector against models of the block manager, translation engine, scheduler with NAND
        contents, staging DRAM, relocation stream, epochs and barriers: a host, a relocation and a
        cold victim and a maintenance victim beside them, summary, staging and relocation read
-       faults, host overwrites during the checks, a victim that parks after the recount, a victim
+       faults, ``READ_OOB`` faults that a retry clears and one that never clears, host overwrites during the checks, a victim that parks after the recount, a victim
        with no live slot erased without a read, a failed erase, the erase conditions in order,
        every live LBA's final mapping and the pacing hold
    * - ``wear``

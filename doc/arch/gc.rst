@@ -86,6 +86,15 @@ which placement never programs, and a staging beat whose memory read fails, whos
 are read with ``READ_OOB``. Beats of pages at or above ``GEO_PAGES - 3`` or of two absent planes
 are never fetched, and words of absent planes are never checked.
 
+A ``READ_OOB`` fails when it completes uncorrectable, or completes clean or corrected with an OOB
+that fails its CRC and is not all ones. A failed ``READ_OOB`` is issued again for the same slot,
+ahead of the scan's next slots, up to ``OOB_RETRIES`` (2) times, so a slot is read at most three
+times. An OOB of all ones is an erased slot and is not read again. When the last read also
+fails, the slot is logged as ``LOG_SCAN_SKIP`` with its PPA and treated as holding no LBA. If an
+LBA still maps into that slot, the victim's valid count stays above zero after the recount and
+the victim is parked (erase condition 3), so the only copy of that LBA is never erased. The
+parked superblock stays out of the free pool until the next FORMAT.
+
 Each checked slot sends a LOOKUP of its LBA. A slot whose entry equals the slot's PPA is live. A
 live slot is read (``NOP_READ``, class relocation) into a handle from the collector's pool and
 offered to placement on the relocation stream with kind data, its LBA, the handle, and the
@@ -170,8 +179,8 @@ other channels that both contexts use.
        count and result, one per context
    * - ``mft_gc_scan``
      - Walk over summary slots and dies: block lists, summary reads into the staging ring,
-       interleaved staging fetch, ``READ_OOB`` fallback, and in erase mode one ERASE job per
-       present block, one per context
+       interleaved staging fetch, ``READ_OOB`` fallback with its retries and unreadable slots,
+       and in erase mode one ERASE job per present block, one per context
    * - ``mft_gc_split``
      - Beat queue, splitting of staging beats into slots, ``READ_OOB`` result queue and the
        merge of both into the slots to check
@@ -229,7 +238,8 @@ Every response on a valid-only channel has a place reserved before its request g
    * - Staging beat
      - Beats in flight plus queued stay below the beat queue depth (16 per context)
    * - ``READ_OOB`` completion
-     - Reads in flight plus queued results stay below the result queue depth (8 per context)
+     - Reads in flight plus queued results, retries and unreadable slots stay below the result
+       queue depth (8 per context). The retry and unreadable slot queues hold 8 each.
    * - Block list
      - One request per context outstanding
    * - Victim, command
@@ -278,6 +288,8 @@ over the matching entries.
      - flops, 32 x 67
    * - LOOKUP responses, CAS responses, free check tags
      - FIFOs of 64, 256 and 64
+   * - ``READ_OOB`` retries (attempt, PPA) and unreadable slots (PPA) of each context
+     - FIFOs of 8
 
 .. list-table:: Encodings
    :header-rows: 1
@@ -286,7 +298,8 @@ over the matching entries.
      - Content
    * - Job ``ctx``
      - bits 31:30 kind (0 summary, 1 ``READ_OOB``, 2 relocation read, 3 erase), bit 29 context,
-       bits 17:8 the victim of an erase, bits 7:0 staging ring page or pool index
+       bits 17:8 the victim of an erase, bits 7:0 staging ring page, pool index or, for
+       ``READ_OOB``, the number of earlier reads of the slot
    * - Translation cookie
      - bit 15 CAS, bits 7:0 check tag (LOOKUP) or pool index (CAS)
    * - Memory read tag
@@ -350,17 +363,20 @@ NAND contents of five victims, DRAM staging, placement's relocation stream (a co
 only once its group of 12 is full or sealed), read epochs and journal barriers, all with random
 readiness and latency and responses in any order. The victims hold pads, dead slots and later
 copies of an LBA in the same victim, absent planes and a spare block, and the test plants
-uncorrectable and bad-CRC summary slots, failed staging beats, uncorrectable relocation reads and
+uncorrectable and bad-CRC summary slots, failed staging beats, ``READ_OOB`` reads that fail
+once, twice (uncorrectable, then a bad CRC) and on every read, uncorrectable relocation reads and
 reads naming another LBA, a mapping no slot names (the victim must park after the recount), an
 erase failure (the victim must retire) and host overwrites during the checks. One victim holds
 no live slot and must be erased without any read of its slots. A maintenance
 victim runs beside the policy victims. The test checks each job, request and command as it
 happens (summary slot addresses and handles, no fetch beyond the data pages, CAS arguments,
 erase only of a victim with no mapping, after a drained epoch and after a barrier that followed
-the last CAS, no read of a victim before its count is read once it is eligible, no summary read
+the last CAS, the attempt number of each ``READ_OOB`` and no read of a slot after a good read or
+a third failed one, no read of a victim before its count is read once it is eligible, no summary read
 into a staging page whose summary or beats are still pending) and,
 at the end, that every LBA live in a victim maps to its copy, to POISON where its read failed, or
-to the host's value. Summary reads of every victim must have been in flight on at least two dies
+to the host's value. The LBA of the slot that never reads keeps its mapping, the slot is logged
+once with ``LOG_SCAN_SKIP``, and its victim parks. Summary reads of every victim must have been in flight on at least two dies
 at once, relocation reads of every policy victim too, and relocation reads on all four dies at
 once at least once in the run. The pacing hold must equal the model's window test
 whenever that has held still for 20 cycles. A victim given back with ``SBC_RELEASE`` must be the
@@ -438,4 +454,4 @@ Ports
      - Maintenance victims (``maint_req_t``, valid/ready)
    * - ``o_log_*``
      - out
-     - Error log source ``SRC_GC``
+     - Error log source ``SRC_GC`` (codes 0x05, 0x07, 0x08 and 0x09)
