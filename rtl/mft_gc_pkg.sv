@@ -18,6 +18,10 @@ package mft_gc_pkg;
   localparam int unsigned INDEX_W = 8;
   typedef logic [INDEX_W-1:0] index_t;
 
+  // further reads of a slot whose READ_OOB completed uncorrectable
+  localparam int unsigned OOB_RETRIES = 2;
+  localparam int unsigned OOB_TRY_W = 2;
+
   // kind of a collector job, carried in the scheduler context
   typedef enum logic [1:0] {
     JOB_SUMMARY = 2'd0,
@@ -71,6 +75,12 @@ package mft_gc_pkg;
     die_id_t                                die_id;
     logic [PLANES_PER_DIE-1:0][BLOCK_W-1:0] block;
   } gc_scan_item_t;
+
+  // READ_OOB to issue again, with the number of the next read
+  typedef struct packed {
+    logic [OOB_TRY_W-1:0] attempt;
+    ppa_t                 ppa;
+  } gc_retry_t;
 
   // relocation after its read
   typedef struct packed {

@@ -36,9 +36,16 @@ module mft_gc_scan
     input logic [SUM_W-1:0] i_sum_done_slot,
     input logic             i_sum_done_ok,
     input logic             i_oob_done_valid,
-    input logic             i_oob_done_ok,
-    input oob_t             i_oob_done,
-    input ppa_t             i_oob_done_ppa,
+    input logic                 i_oob_done_ok,
+    input logic                 i_oob_done_failed,
+    input logic [OOB_TRY_W-1:0] i_oob_done_attempt,
+    input oob_t                 i_oob_done,
+    input ppa_t                 i_oob_done_ppa,
+
+    // slots whose oob stayed unreadable
+    output logic o_skip_valid,
+    input  logic i_skip_ready,
+    output ppa_t o_skip_ppa,
 
     // staging reads
     output logic        o_mem_rd_req_valid,
@@ -603,10 +610,14 @@ module mft_gc_scan
   logic [PLANE_W:0] oob_next;
   logic [CREDIT_W-1:0] oob_credit_r;
   ppa_t oob_ppa;
+  logic retry_valid;
+  logic retry_go;
+  gc_retry_t retry_head;
 
   assign item_pop = item_valid && !oob_active_r;
   assign oob_next = next_plane(oob_mask_r, oob_plane_r);
-  assign oob_go = oob_active_r && oob_credit_r != '0 && job_room && !sum_go && !erase_go;
+  assign oob_go = oob_active_r && oob_credit_r != '0 && job_room && !sum_go && !erase_go &&
+      !retry_valid;
   assign oob_ppa = '{
           channel: oob_die_r[DIE_ID_W-1-:CHANNEL_W],
           die: oob_die_r[DIE_W-1:0],
@@ -650,18 +661,68 @@ module mft_gc_scan
   // oob results, with a place kept for each read in flight
   logic oob_good;
   logic oob_pop;
+  logic oob_retry;
+  logic oob_skip;
+  logic skip_pop;
+  logic [CREDIT_W-1:0] retry_count;
+  logic [CREDIT_W-1:0] skip_count;
 
   assign oob_good = i_oob_done_valid && i_oob_done_ok && i_oob_done.kind == KIND_DATA &&
       i_oob_done.lba < i_cfg.max_lba;
+  assign oob_retry = i_oob_done_valid && i_oob_done_failed &&
+      i_oob_done_attempt < OOB_TRY_W'(OOB_RETRIES);
+  assign oob_skip = i_oob_done_valid && i_oob_done_failed &&
+      i_oob_done_attempt >= OOB_TRY_W'(OOB_RETRIES);
+  assign skip_pop = o_skip_valid && i_skip_ready;
 
+  // A retried or skipped slot keeps its credit until it leaves its queue, so both queues of
+  // OOB_DEPTH always have room.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       oob_credit_r <= CREDIT_W'(OOB_DEPTH);
     end else begin
       oob_credit_r <= oob_credit_r - CREDIT_W'(oob_go) +
-          CREDIT_W'(i_oob_done_valid && !oob_good) + CREDIT_W'(oob_pop);
+          CREDIT_W'(i_oob_done_valid && !oob_good && !oob_retry && !oob_skip) +
+          CREDIT_W'(oob_pop) + CREDIT_W'(skip_pop);
     end
   end
+
+  // uncorrectable reads go out again ahead of new slots
+  mft_fifo #(
+      .WIDTH($bits(gc_retry_t)),
+      .DEPTH(OOB_DEPTH)
+  ) u_retry_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(oob_retry),
+      .o_ready(),
+      .i_data (gc_retry_t'{attempt: i_oob_done_attempt + 1'b1, ppa: i_oob_done_ppa}),
+      .o_valid(retry_valid),
+      .i_ready(retry_go),
+      .o_data (retry_head),
+      .o_count(retry_count),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign retry_go = retry_valid && job_room && !sum_go && !erase_go;
+
+  mft_fifo #(
+      .WIDTH($bits(ppa_t)),
+      .DEPTH(OOB_DEPTH)
+  ) u_skip_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(oob_skip),
+      .o_ready(),
+      .i_data (i_oob_done_ppa),
+      .o_valid(o_skip_valid),
+      .i_ready(i_skip_ready),
+      .o_data (o_skip_ppa),
+      .o_count(skip_count),
+      .o_empty(),
+      .o_full ()
+  );
 
   // jobs
   always_comb begin
@@ -694,6 +755,15 @@ module mft_gc_scan
           reserved: '0,
           index: INDEX_W'(alloc_page)
       };
+    end else if (retry_go) begin
+      job_in.op  = NOP_READ_OOB;
+      job_in.ppa = retry_head.ppa;
+      job_in.ctx = gc_job_ctx_t'{
+          kind: JOB_OOB,
+          ctx: CONTEXT,
+          reserved: '0,
+          index: INDEX_W'(retry_head.attempt)
+      };
     end else begin
       job_in.op  = NOP_READ_OOB;
       job_in.ppa = oob_ppa;
@@ -701,7 +771,7 @@ module mft_gc_scan
     end
   end
 
-  assign job_push = erase_go || sum_go || oob_go;
+  assign job_push = erase_go || sum_go || oob_go || retry_go;
 
   mft_fifo #(
       .WIDTH($bits(sched_job_t)),
@@ -783,5 +853,22 @@ module mft_gc_scan
   a_mem_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       address_valid_r |-> mem_count < MEM_COUNT_W'(MEM_DEPTH));
+  a_oob_attempt_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_oob_done_valid |-> i_oob_done_attempt <= OOB_TRY_W'(OOB_RETRIES));
+  a_oob_failed_unchecked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_oob_done_valid && i_oob_done_failed |-> !oob_good && (oob_retry ^ oob_skip));
+  a_retry_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      oob_retry |-> retry_count < CREDIT_W'(OOB_DEPTH));
+  a_skip_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      oob_skip |-> skip_count < CREDIT_W'(OOB_DEPTH));
+  a_retry_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) oob_go |-> !retry_valid);
+  a_retry_attempt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retry_go |-> retry_head.attempt != '0 && retry_head.attempt <= OOB_TRY_W'(OOB_RETRIES));
 
 endmodule

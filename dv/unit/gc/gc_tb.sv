@@ -254,6 +254,14 @@ module gc_tb;
   // faults of summary reads and staging beats
   bit sum_uncorrectable[int];  // key (sb * 256 + die_id) * 32 + k
   bit sum_bad_crc[int];
+
+  // READ_OOB faults planted on live slots as they are first read, key ppa
+  int oob_fail_left[int];
+  int oob_attempts[int];
+  int oob_failed[int];
+  lba_t unreadable_lba[int];
+  int oob_recovered;
+  int skips_logged;
   bit beat_slverr[int];  // key (sb * 256 + die_id) * 32 * 128 + k * 128 + beat
   int erase_fail_key;
 
@@ -809,6 +817,29 @@ module gc_tb;
             if (c.kind != JOB_OOB || job.cls != CLS_RELOC)
               fail("oob read with a wrong kind or class");
             if (int'(job.ppa.page) >= DATA_PAGES) fail("oob read beyond the data pages");
+
+            // retries: the attempt number follows the failed reads of the slot
+            if (!oob_attempts.exists(job.ppa)) oob_attempts[job.ppa] = 0;
+            if (!oob_failed.exists(job.ppa)) oob_failed[job.ppa] = 0;
+            if (int'(c.index) != oob_attempts[job.ppa])
+              fail($sformatf("oob read of %h as attempt %0d after %0d reads", job.ppa, c.index,
+                             oob_attempts[job.ppa]));
+            if (oob_attempts[job.ppa] > oob_failed[job.ppa])
+              fail($sformatf("oob read of %h again after a good read", job.ppa));
+            if (oob_attempts[job.ppa] > OOB_RETRIES)
+              fail($sformatf("oob read of %h more than %0d times", job.ppa, OOB_RETRIES + 1));
+            oob_attempts[job.ppa]++;
+
+            // plant faults on the first live slots read: two that recover, one that never does
+            if (c.index == 0 && slot_lba.exists(job.ppa) && !reloc_fault.exists(job.ppa) &&
+                map[slot_lba[job.ppa]] == entry_t'(job.ppa)) begin
+              if (sb == 10 && oob_fail_left.size() < 2) begin
+                oob_fail_left[job.ppa] = oob_fail_left.size() + 1;
+              end else if (sb == 12 && unreadable_lba.size() == 0) begin
+                oob_fail_left[job.ppa] = OOB_RETRIES + 1;
+                unreadable_lba[job.ppa] = slot_lba[job.ppa];
+              end
+            end
           end
           NOP_ERASE: begin
             if (c.kind != JOB_ERASE || job.cls != CLS_ERASE)
@@ -875,6 +906,19 @@ module gc_tb;
                 if (slot_lba.exists(j.ppa)) d.oob = make_oob(slot_lba[j.ppa], KIND_DATA, 2'd0);
                 else if (slot_pad.exists(j.ppa)) d.oob = make_oob(32'hFFFF_FFFF, KIND_PAD, 2'd0);
                 else d.oob = '1;
+                if (oob_fail_left.exists(j.ppa) && oob_fail_left[j.ppa] > 0) begin
+                  // the second read of a slot returns clean with a broken crc
+                  if (oob_fail_left[j.ppa] == 2) begin
+                    d.oob.crc = d.oob.crc ^ (32'h1 << $urandom_range(31));
+                  end else begin
+                    d.status = CST_UNCORRECTABLE;
+                    d.oob = {$urandom, $urandom, $urandom, $urandom};
+                  end
+                  oob_fail_left[j.ppa]--;
+                  oob_failed[j.ppa]++;
+                end else if (oob_failed.exists(j.ppa) && oob_failed[j.ppa] > 0) begin
+                  oob_recovered++;
+                end
               end
               default: begin
                 if (erase_fail_key >= 0 && die_key(
@@ -1115,6 +1159,12 @@ module gc_tb;
           LOG_ERASE_FAIL: begin
             if (int'(log_entry.ppa) != erase_failed_ppa) fail("erase failure log with another ppa");
           end
+          LOG_SCAN_SKIP: begin
+            skips_logged++;
+            if (!unreadable_lba.exists(log_entry.ppa) || oob_failed[log_entry.ppa] != OOB_RETRIES + 1)
+              fail($sformatf("unreadable slot log of %h without its failed reads", log_entry.ppa));
+            if (log_entry.lba != '0) fail("unreadable slot log with an lba");
+          end
           LOG_PARKED: begin
             park_logged[int'(log_entry.ppa)] = 1'b1;
             if (!state_of.exists(int'(log_entry.ppa)) || state_of[int'(log_entry.ppa)] != 4)
@@ -1299,6 +1349,7 @@ module gc_tb;
     sum_uncorrectable[die_key(10, 8)*32+1] = 1'b1;
     sum_bad_crc[die_key(10, 1)*32+0] = 1'b1;
     sum_uncorrectable[die_key(20, 0)*32+0] = 1'b1;
+    sum_uncorrectable[die_key(12, 0)*32+0] = 1'b1;
     beat_slverr[die_key(11, 0)*32*128+10] = 1'b1;
     beat_slverr[die_key(11, 9)*32*128+128+3] = 1'b1;
     erase_fail_key = die_key(13, 0);
@@ -1358,6 +1409,7 @@ module gc_tb;
       entry_t want;
       v = live_victim[l];
       if (host_changed.exists(l)) continue;
+      if (unreadable_lba.exists(map[l]) && unreadable_lba[map[l]] == l) continue;
       want = poison_planted.exists(l) ? ENTRY_POISON : copy_of[l];
       if (!copy_of.exists(l) && !poison_planted.exists(l))
         fail($sformatf("lba %h never relocated", l));
@@ -1368,6 +1420,13 @@ module gc_tb;
         fail($sformatf("lba %h not poisoned", l));
     end
     if (!park_logged.exists(12)) fail("parked victim not logged");
+    if (oob_recovered != 2) fail($sformatf("%0d slots read after failed oob reads, expected 2", oob_recovered));
+    if (unreadable_lba.size() != 1 || skips_logged != 1)
+      fail("unreadable slot not planted or not logged once");
+    foreach (unreadable_lba[a]) begin
+      if (!host_changed.exists(unreadable_lba[a]) && map[unreadable_lba[a]] != entry_t'(a))
+        fail($sformatf("lba %h of an unreadable slot moved", unreadable_lba[a]));
+    end
     if (erase_failed_ppa < 0) fail("erase failure never planted");
     if (state_of[13] != 5) fail("victim with a failed erase not retired");
     if (state_of[20] != 3) fail("maintenance victim not erased");
