@@ -585,6 +585,55 @@ are the cases ``power_second_cut`` (REBUILD_HOLDS_SLOW), ``power_reloc_open``
 (RELOC_OPEN_DURABLE), ``power_drop_ring`` (DROP_KEEPS_RING), ``power_unreadable``
 (SCAN_SKIPS_FAILED) and ``power_torn_meta`` (REBUILD_GENERATION).
 
+Progress tests
+--------------
+
+These cases check that the block keeps answering commands on small drives and under faults that
+leave few resources. Unless a row says otherwise, the drive has 2 channels of 2 dies, 16
+superblocks of 12 pages, ``GEO_SPARES`` 2, ``MAX_LBA`` 2,048, NAND times of 40 (read), 200
+(program) and 150 (erase) cycles, DRAM latency of 10 to 60 cycles, ``CKPT_INTERVAL`` 4 and every
+other policy register at its reset value. Traffic keeps at most 32 commands in flight. A case
+fails when no final record and no NAND job is seen for the quiet limit of its row while commands
+are in progress, and then reports every superblock's state, a superblock whose pages are all
+programmed while it reads open, any parked superblock, and ``STATUS`` bit 6. Each case ends with
+the quiet-point checks and a read of every LBA.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - What it does
+   * - ``top_default_close_full``, ``top_nocache_close_full``
+     - ``close_full``
+     - 2 channels of one die, 12 superblocks, ``MAX_LBA`` 1,024, ``CKPT_INTERVAL`` 64. 600 random
+       commands: 35 parts READ, 45 WRITE of 1 to 8 LBAs (one in ten with FUA), 8 DEALLOCATE and
+       4 FLUSH. Quiet limit 50,000 cycles. A full host superblock must close although the free
+       count is at ``RESERVE``.
+   * - ``top_default_small_pool``
+     - ``small_pool``
+     - The front end offers three handles on the allocate port in all. A fill, then random
+       overwrites of 1 to 4 LBAs until two victims have been relocated and erased, at most eight
+       times ``MAX_LBA`` LBAs. Quiet limit 100,000 cycles.
+   * - ``top_default_oob_fail``
+     - ``oob_fail``
+     - Every summary read of a victim answers UNCORRECTABLE, 3% of ``READ_OOB`` jobs answer
+       UNCORRECTABLE and 5% of relocation reads CORRECTED (bucket 1). A fill, then random overwrites
+       of four times ``MAX_LBA`` LBAs. Quiet limit 50,000 cycles. No superblock may be parked and
+       no entry of code 0x07 may be logged.
+   * - ``top_default_recount_slverr``, ``top_nocache_recount_slverr``
+     - ``recount_slverr``
+     - LBAs 0 to 1,023 written and flushed. A READ of LBAs 1,024 to 1,031 meets SLVERR on its
+       mapping beat. The next read of that beat and the first two reads of the unmapped beats above
+       it answer SLVERR too, while 100 random commands run below LBA 1,032. ``STATUS`` bit 6 must
+       clear within 200,000 cycles, and the entries of code 0x02 must name every LBA of the first
+       beat and no LBA outside the failed beats. The LBAs of the walk's failed beats are then
+       written afresh.
+   * - ``top_default_one_die_names``
+     - ``one_die_names``
+     - One channel of one die, 8 superblocks of 6 pages, ``MAX_LBA`` 256, ``CKPT_INTERVAL`` 64.
+       16 rounds of one WRITE of 1 to 4 LBAs followed by a FLUSH. Quiet limit 50,000 cycles.
+
 Unit tests
 ==========
 
