@@ -560,7 +560,7 @@ Error handling seen at the ports
        0x0E), and a rebuild restores it retired.
    * - ``READ_OOB`` of a victim's slot completing UNCORRECTABLE, or with an OOB that fails its
        CRC and is not all ones
-     - The slot is read again, up to three reads in all. When every read fails, error log entry
+     - The slot is read again, up to eight reads in all. When every read fails, error log entry
        0x09 with the slot's PPA, and the slot is taken as unwritten. If an LBA still maps into it,
        the superblock is parked (0x07) and stays out of the free pool until the next FORMAT.
    * - Channel completion with an unknown, retired or other-epoch tag

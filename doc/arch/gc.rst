@@ -88,8 +88,9 @@ are never fetched, and words of absent planes are never checked.
 
 A ``READ_OOB`` fails when it completes uncorrectable, or completes clean or corrected with an OOB
 that fails its CRC and is not all ones. A failed ``READ_OOB`` is issued again for the same slot,
-ahead of the scan's next slots, up to ``OOB_RETRIES`` (2) times, so a slot is read at most three
-times. An OOB of all ones is an erased slot and is not read again. When the last read also
+ahead of the scan's next slots, up to ``OOB_RETRIES`` (7) times, so a slot is read at most eight
+times. A transient fault that hits 3% of reads thus leaves a slot unread with a chance below
+10\ :sup:`-12`. An OOB of all ones is an erased slot and is not read again. When the last read also
 fails, the slot is logged as ``LOG_SCAN_SKIP`` with its PPA and treated as holding no LBA. If an
 LBA still maps into that slot, the victim's valid count stays above zero after the recount and
 the victim is parked (erase condition 3), so the only copy of that LBA is never erased. The
@@ -372,7 +373,7 @@ victim runs beside the policy victims. The test checks each job, request and com
 happens (summary slot addresses and handles, no fetch beyond the data pages, CAS arguments,
 erase only of a victim with no mapping, after a drained epoch and after a barrier that followed
 the last CAS, the attempt number of each ``READ_OOB`` and no read of a slot after a good read or
-a third failed one, no read of a victim before its count is read once it is eligible, no summary read
+an eighth failed one, no read of a victim before its count is read once it is eligible, no summary read
 into a staging page whose summary or beats are still pending) and,
 at the end, that every LBA live in a victim maps to its copy, to POISON where its read failed, or
 to the host's value. The LBA of the slot that never reads keeps its mapping, the slot is logged
