@@ -19,8 +19,8 @@ package mft_gc_pkg;
   typedef logic [INDEX_W-1:0] index_t;
 
   // further reads of a slot whose READ_OOB completed uncorrectable
-  localparam int unsigned OOB_RETRIES = 2;
-  localparam int unsigned OOB_TRY_W = 2;
+  localparam int unsigned OOB_RETRIES = 7;
+  localparam int unsigned OOB_TRY_W = 4;
 
   // kind of a collector job, carried in the scheduler context
   typedef enum logic [1:0] {
