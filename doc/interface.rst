@@ -632,7 +632,10 @@ filled stripe by stripe (wordline ``w`` of every die before wordline ``w + 1``),
 stripe die by die with the channel changing fastest, so every block is programmed in page order.
 The last wordline of each die's blocks holds that die's summary, the LBA of every earlier slot
 (``0xFFFF_FFFF`` for pad slots), programmed from DRAM summary staging with slot kind summary. In a
-metadata superblock the last wordline is never programmed.
+metadata superblock the last wordline is never programmed. A superblock is closed (``SB_STATE`` 2,
+or 3 for metadata) once its last group has been placed, whether or not its stream has been given
+its next superblock, so a full host superblock can be collected while the free count is at
+``RESERVE``.
 
 Sequence numbers come from one 48-bit counter shared by all streams, starting at 1 after FORMAT.
 A group's slots take consecutive numbers when it is sealed, in the order of their operations. A

@@ -124,6 +124,7 @@ module mft_place_core
 
   // stream state
   logic [NUM_STREAMS-1:0] cur_valid;
+  logic [NUM_STREAMS-1:0] cur_closed;
   logic [NUM_STREAMS-1:0] next_valid;
   sb_t [NUM_STREAMS-1:0] cur_sb;
   open_index_t [NUM_STREAMS-1:0] cur_index;
@@ -233,7 +234,8 @@ module mft_place_core
       m_seal[s] = seal_req_r[s] && grp_valid_r[s] && seal_ok[s];
       m_summary[s] = cur_valid[s] && in_summary[s] && !grp_valid_r[s] && open_ok[s] &&
           i_stage_ready && !meta_in_summary[s];
-      m_switch[s] = cur_valid[s] && past_end[s] && next_valid[s] && event_ready;
+      m_switch[s] = cur_valid[s] && past_end[s] &&
+          (cur_closed[s] ? next_valid[s] : event_ready);
       m_skip[s] = cur_valid[s] && (in_data[s] || in_summary[s]) && !grp_valid_r[s] && pf_ready[s] &&
           (pf_blocks[s].plane_mask == '0 || meta_in_summary[s]);
     end
@@ -518,6 +520,7 @@ module mft_place_core
       .i_seq_head          (seq_head_r),
       .o_event_ready       (event_ready),
       .o_cur_valid         (cur_valid),
+      .o_cur_closed        (cur_closed),
       .o_next_valid        (next_valid),
       .o_cur_sb            (cur_sb),
       .o_cur_index         (cur_index),
@@ -724,6 +727,9 @@ module mft_place_core
       i_meta_valid && !o_meta_ready |=> i_meta_valid && $stable(
       i_meta
   ));
+  a_close_needs_no_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cur_valid & past_end & ~cur_closed & ~m_switch & {NUM_STREAMS{event_ready}}) == '0);
   a_meta_no_summary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seal_summary |-> seal_s != STREAM_META);
   a_seal_reset_value :

@@ -22,7 +22,7 @@ module mft_place_super
     output logic    [NUM_STREAMS-1:0]             o_in_summary,
     output logic    [NUM_STREAMS-1:0]             o_past_end,
 
-    // change to the next superblock, with its close event
+    // close of a full superblock, and the change to the next one
     input  logic                i_switch_valid,
     input  logic [STREAM_W-1:0] i_switch_stream,
     input  seq_t                i_seq_head,
@@ -30,6 +30,7 @@ module mft_place_super
 
     // superblocks of each stream
     output logic        [NUM_STREAMS-1:0] o_cur_valid,
+    output logic        [NUM_STREAMS-1:0] o_cur_closed,
     output logic        [NUM_STREAMS-1:0] o_next_valid,
     output sb_t         [NUM_STREAMS-1:0] o_cur_sb,
     output open_index_t [NUM_STREAMS-1:0] o_cur_index,
@@ -66,6 +67,7 @@ module mft_place_super
   } sb_event_t;
 
   logic [NUM_STREAMS-1:0] cur_valid_r;
+  logic [NUM_STREAMS-1:0] cur_closed_r;
   logic [NUM_STREAMS-1:0] next_valid_r;
   sb_t cur_sb_r[NUM_STREAMS];
   sb_t next_sb_r[NUM_STREAMS];
@@ -164,7 +166,15 @@ module mft_place_super
   end
 
   // open and close events
-  assign event_push = i_switch_valid || alloc_take;
+  // The close goes out as soon as the cursor has passed the end, without waiting for the next
+  // superblock. A host stream at RESERVE gets no next one, and only a closed superblock can
+  // become the victim that frees one.
+  logic close_push;
+  logic switch_take;
+
+  assign close_push = i_switch_valid && !cur_closed_r[i_switch_stream];
+  assign switch_take = i_switch_valid && next_valid_r[i_switch_stream];
+  assign event_push = close_push || alloc_take;
   assign event_in = i_switch_valid ?
       '{
           close: 1'b1,
@@ -242,6 +252,7 @@ module mft_place_super
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_valid_r  <= '0;
+      cur_closed_r <= '0;
       next_valid_r <= '0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         open_count_r[s]  <= '0;
@@ -269,6 +280,7 @@ module mft_place_super
         open_count_r[alloc_stream_r] <= open_count_r[alloc_stream_r] + 1'b1;
         if (!cur_valid_r[alloc_stream_r]) begin
           cur_valid_r[alloc_stream_r]   <= 1'b1;
+          cur_closed_r[alloc_stream_r]  <= 1'b0;
           cursor_page_r[alloc_stream_r] <= '0;
           cursor_ch_r[alloc_stream_r]   <= '0;
           cursor_die_r[alloc_stream_r]  <= '0;
@@ -276,7 +288,11 @@ module mft_place_super
           next_valid_r[alloc_stream_r] <= 1'b1;
         end
       end
-      if (i_switch_valid) begin
+      if (close_push) begin
+        cur_closed_r[i_switch_stream] <= 1'b1;
+      end
+      if (switch_take) begin
+        cur_closed_r[i_switch_stream]  <= 1'b0;
         next_valid_r[i_switch_stream]  <= 1'b0;
         cursor_page_r[i_switch_stream] <= '0;
         cursor_ch_r[i_switch_stream]   <= '0;
@@ -300,13 +316,14 @@ module mft_place_super
         next_index_r[alloc_stream_r] <= open_count_r[alloc_stream_r];
       end
     end
-    if (i_switch_valid) begin
+    if (switch_take) begin
       cur_sb_r[i_switch_stream] <= next_sb_r[i_switch_stream];
       cur_index_r[i_switch_stream] <= next_index_r[i_switch_stream];
     end
   end
 
   assign o_cur_valid  = cur_valid_r;
+  assign o_cur_closed = cur_closed_r;
   assign o_next_valid = next_valid_r;
 
   always_comb begin
@@ -334,8 +351,14 @@ module mft_place_super
   a_no_group_past_summary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_open_valid |-> cursor_page_r[i_open_stream] <= summary_page_r);
-  a_switch_has_next :
+  a_switch_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_switch_valid |-> cur_valid_r[i_switch_stream] && next_valid_r[i_switch_stream]);
+      i_switch_valid |-> cur_valid_r[i_switch_stream] && o_past_end[i_switch_stream] &&
+      (next_valid_r[i_switch_stream] || !cur_closed_r[i_switch_stream]));
+  a_close_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_push |-> event_ready);
+  a_next_after_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      switch_take |-> cur_closed_r[i_switch_stream] || close_push);
 
 endmodule

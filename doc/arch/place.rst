@@ -98,7 +98,8 @@ Wordlines 0 to ``GEO_PAGES``/3 - 2 hold data and the last one holds the summary.
 Every cycle the core runs one event, picked in this order:
 
 1. A stream event, lowest stream first: a requested seal of its open group, the next summary
-   group of its summary stripe, a die passed over, or the change to its next superblock.
+   group of its summary stripe, a die passed over, or the close of its full superblock and the
+   change to its next one.
 2. A re-placed slot of a failed group (see ``mft_errh``).
 3. A slot from the metadata port.
 4. A host unit from the classifier or a slot from the relocation port, alternating when both can
@@ -130,12 +131,16 @@ cursor moves on without opening a group, in the summary stripe too.
 
 When the cursor reaches the summary stripe and the stream has no open group, the core makes one
 summary group per die, one per cycle, each opened and sealed at once with no data slots. After
-the last one it changes to the next superblock and sends the close event (stamp: the sequence
-head). The metadata stream passes over every die of its summary stripe instead, so a metadata
+the last one it sends the close event (stamp: the sequence head) as soon as the event queue has
+room, whether or not the stream holds its next superblock, and changes to the next superblock
+once it has one. A host stream at ``RESERVE`` gets no next superblock, and its full superblock
+must still close, because only a closed superblock can become the victim whose collection lets
+the stream go on. The metadata stream passes over every die of its summary stripe instead, so a metadata
 superblock is closed without summary. No unit reads a metadata summary, and its program would
 wait behind the summary groups of the other streams, where journal truncation could erase the
 superblock first. A stream asks blkmgr for its next superblock when the cursor enters the last data stripe,
-so the data stream does not wait at the change. The first superblock of a stream is taken when
+so the data stream does not wait at the change, and keeps asking after the close until it has
+one. The first superblock of a stream is taken when
 its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
 and blkmgr refuses it otherwise, so host placement stops at the reserve. The relocation and
 metadata streams ask only while the pool is not empty. One allocation is in progress at a time,
