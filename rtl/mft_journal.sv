@@ -30,6 +30,7 @@ module mft_journal
     output logic o_named_valid,
     input  logic i_named_ready,
     output sb_t  o_named,
+    output logic o_named_meta,
 
     // barriers and forced pages
     input  logic i_jbar_valid,
@@ -196,6 +197,7 @@ module mft_journal
       .o_named_valid       (o_named_valid),
       .i_named_ready       (i_named_ready),
       .o_named             (o_named),
+      .o_named_meta        (o_named_meta),
       .i_jbar_valid        (i_jbar_valid),
       .o_jbar_ready        (o_jbar_ready),
       .o_jbar_done_valid   (o_jbar_done_valid),

@@ -30,6 +30,7 @@ module mft_journal_core
     output logic o_named_valid,
     input  logic i_named_ready,
     output sb_t  o_named,
+    output logic o_named_meta,
 
     // barriers and forced pages
     input  logic i_jbar_valid,
@@ -598,6 +599,7 @@ module mft_journal_core
       .o_named_valid       (o_named_valid),
       .i_named_ready       (i_named_ready),
       .o_named             (o_named),
+      .o_named_meta        (o_named_meta),
       .i_open_push         (open_push),
       .i_open_sb           (open_sb),
       .i_open_host         (open_host),

@@ -14,6 +14,7 @@ module mft_journal_name
     output logic o_named_valid,
     input  logic i_named_ready,
     output sb_t  o_named,
+    output logic o_named_meta,
 
     // open and close records as they are placed in pages
     input logic   i_open_push,
@@ -257,6 +258,7 @@ module mft_journal_name
   assign anchor_pop = anchor_valid && state_r != N_ANSWER && i_named_ready;
   assign o_named_valid = state_r == N_ANSWER || anchor_valid;
   assign o_named = state_r == N_ANSWER ? req_sb : anchor_sb;
+  assign o_named_meta = state_r != N_ANSWER;
   assign o_open_count = list_count_r;
   assign o_place_released = place_release != '0;
 

@@ -112,6 +112,7 @@ module mft_place
     input  logic i_sb_named_valid,
     output logic o_sb_named_ready,
     input  sb_t  i_sb_named,
+    input  logic i_sb_named_meta,
 
     // die scheduler
     output logic        o_prog_job_valid,
@@ -302,6 +303,7 @@ module mft_place
       .i_sb_named_valid     (i_sb_named_valid),
       .o_sb_named_ready     (o_sb_named_ready),
       .i_sb_named           (i_sb_named),
+      .i_sb_named_meta      (i_sb_named_meta),
       .o_named_count        (named_count),
       .i_free_count         (i_free_count),
       .o_blk_req_valid      (o_blk_req_valid),

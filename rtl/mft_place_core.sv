@@ -102,6 +102,7 @@ module mft_place_core
     input  logic                          i_sb_named_valid,
     output logic                          o_sb_named_ready,
     input  sb_t                           i_sb_named,
+    input  logic                          i_sb_named_meta,
     output open_index_t [NUM_STREAMS-1:0] o_named_count,
     input  logic        [         SB_W:0] i_free_count,
 
@@ -549,6 +550,7 @@ module mft_place_core
       .i_sb_named_valid    (i_sb_named_valid),
       .o_sb_named_ready    (o_sb_named_ready),
       .i_sb_named          (i_sb_named),
+      .i_sb_named_meta     (i_sb_named_meta),
       .o_named_count       (o_named_count)
   );
 

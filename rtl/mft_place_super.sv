@@ -54,6 +54,7 @@ module mft_place_super
     input  logic                          i_sb_named_valid,
     output logic                          o_sb_named_ready,
     input  sb_t                           i_sb_named,
+    input  logic                          i_sb_named_meta,
     output open_index_t [NUM_STREAMS-1:0] o_named_count
 );
 
@@ -209,10 +210,10 @@ module mft_place_super
   // superblock names: host and relocation ones answered in request order, metadata ones sent by
   // the journal unasked once an anchor lists them, because a journal page waited for by an
   // earlier request can only be programmed into a named metadata superblock
+  // The journal marks a metadata name itself. An anchor can name a metadata superblock that the
+  // stream has already left, so a match with its current or next superblock is not enough.
   assign name_push = alloc_take && alloc_stream_r != STREAM_W'(STREAM_META);
-  assign meta_named = i_sb_named_valid && (
-      (cur_valid_r[STREAM_META] && i_sb_named == cur_sb_r[STREAM_META]) ||
-      (next_valid_r[STREAM_META] && i_sb_named == next_sb_r[STREAM_META]));
+  assign meta_named = i_sb_named_valid && i_sb_named_meta;
   mft_fifo #(
       .WIDTH(SB_W),
       .DEPTH(2)
@@ -335,11 +336,16 @@ module mft_place_super
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^i_cfg;
+  assign unused_inputs = ^{i_cfg, i_sb_named};
 
   // checks
   a_named_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_named_valid && !meta_named |-> pend_valid);
+  a_name_not_anchor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_named_valid |-> i_sb_named != '0);
+  a_meta_named_opened :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      meta_named |-> named_count_r[STREAM_META] != open_count_r[STREAM_META]);
   a_alloc_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sb_alloc_rsp_valid |-> alloc_busy_r && !alloc_req_r);

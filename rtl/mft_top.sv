@@ -286,6 +286,7 @@ module mft_top
   logic sb_named_valid;
   logic sb_named_ready;
   sb_t sb_named;
+  logic sb_named_meta;
   logic jforce_valid;
   logic jforce_ready;
   seq_t jforce_seq;
@@ -665,6 +666,7 @@ module mft_top
       .i_sb_named_valid      (sb_named_valid),
       .o_sb_named_ready      (sb_named_ready),
       .i_sb_named            (sb_named),
+      .i_sb_named_meta       (sb_named_meta),
       .o_prog_job_valid      (job_valid[SC_PLACE]),
       .i_prog_job_ready      (job_ready[SC_PLACE]),
       .o_prog_job            (job[SC_PLACE]),
@@ -1121,6 +1123,7 @@ module mft_top
       .o_named_valid          (sb_named_valid),
       .i_named_ready          (sb_named_ready),
       .o_named                (sb_named),
+      .o_named_meta           (sb_named_meta),
       .i_jbar_valid           (jbar_valid),
       .o_jbar_ready           (jbar_ready),
       .o_jbar_done_valid      (jbar_done_valid),

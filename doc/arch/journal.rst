@@ -312,7 +312,8 @@ journal passes each name from the anchor sub-module, in open order, as soon as a
 that superblock is programmed, ahead of any host or relocation answer. A request answered in
 order would deadlock, because the first metadata superblock is opened only for the journal page
 that an earlier host naming waits for. A metadata name needs no scan-set place and no durable
-page.
+page. It leaves with ``o_named_meta`` set, and a host or relocation answer with it clear, because
+an anchor can name a metadata superblock that placement has already closed and left.
 The anchor's error log entries and the core's share the ``SRC_JOURNAL`` port, the anchor's first.
 
 The checkpoint sub-module keeps the oldest live J and the page range of each metadata superblock
@@ -342,7 +343,7 @@ Besides the channels of the unit list, ``mft_journal`` has these ports.
        plane, block), valid/ready
    * - ``i_name_req_*``, ``o_named_*``
      - in, out
-     - Superblock naming, valid/ready both ways
+     - Superblock naming, valid/ready both ways. ``o_named_meta`` marks a metadata name.
    * - ``i_jbar_*``, ``o_jbar_done_*``
      - in, out
      - Journal barrier of the collector, valid/ready both ways

@@ -248,8 +248,11 @@ and goes ahead of them, as described with the journal's anchor. A queue head may
 superblock allocations and the names returned, and a group carries the open index of its
 superblock. The journal answers host and relocation requests in request order and names a
 metadata superblock unasked once an anchor lists it, because the journal page that an earlier
-request waits for can only be programmed into a named metadata superblock. Placement counts a name
-for the metadata stream when it matches that stream's current or next superblock. A summary group also waits until every data
+request waits for can only be programmed into a named metadata superblock. The journal marks each
+metadata name (``i_sb_named_meta``), and placement counts a marked name for the metadata stream and
+any other for the stream at the head of its naming record. A match with the metadata stream's
+current or next superblock cannot serve instead, because an anchor can name a metadata superblock
+that the stream has already closed and left. A summary group also waits until every data
 group its stream sealed before it has gone, so each die's blocks see their pages in order. A
 round-robin arbiter over the five heads fills the program job register: class by stream, op
 PROGRAM, PPA of the group's first slot, group index in ``group`` and ``ctx``.
@@ -325,6 +328,9 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``o_seq_head``, ``o_slow``
      - out
      - Sequence head and S_low
+   * - ``i_sb_named_meta``
+     - in
+     - Marks a name on ``i_sb_named`` as that of a metadata superblock
    * - ``i_free_count``
      - in
      - Free superblocks, from blkmgr

@@ -86,6 +86,7 @@ module journal_tb;
   logic named_valid;
   logic named_ready;
   sb_t named;
+  logic named_meta;
   logic jbar_valid;
   logic jbar_ready;
   logic jbar_done_valid;
@@ -150,6 +151,7 @@ module journal_tb;
       .o_named_valid       (named_valid),
       .i_named_ready       (named_ready),
       .o_named             (named),
+      .o_named_meta        (named_meta),
       .i_jbar_valid        (jbar_valid),
       .o_jbar_ready        (jbar_ready),
       .o_jbar_done_valid   (jbar_done_valid),
@@ -671,9 +673,13 @@ module journal_tb;
         if (sb_stream[s] == STREAM_META && sb_state[s] != SB_FREE && !sb_named[s] &&
             anchor_named_out.size() != 0 && anchor_named_out[0] == s) begin
           void'(anchor_named_out.pop_front());
+          if (!named_meta) fail($sformatf("metadata superblock %0d named as a host one", s));
         end else if (name_wait.size() == 0 || name_wait[0] != s)
           fail($sformatf("superblock %0d named out of request order", s));
-        else void'(name_wait.pop_front());
+        else begin
+          void'(name_wait.pop_front());
+          if (named_meta) fail($sformatf("superblock %0d named as a metadata one", s));
+        end
         if (!named_durably(s))
           fail($sformatf("superblock %0d named before a durable page holds and lists it", s));
         sb_named[s] = 1;

@@ -146,6 +146,7 @@ module place_tb;
   logic named_valid;
   logic named_ready;
   sb_t named;
+  logic named_meta;
   logic job_valid;
   logic job_ready;
   sched_job_t job;
@@ -296,6 +297,7 @@ module place_tb;
       .i_sb_named_valid      (named_valid),
       .o_sb_named_ready      (named_ready),
       .i_sb_named            (named),
+      .i_sb_named_meta       (named_meta),
       .o_prog_job_valid      (job_valid),
       .i_prog_job_ready      (job_ready),
       .o_prog_job            (job),
@@ -600,6 +602,7 @@ module place_tb;
   xlate_rsp_t xrsp_q[$];
   longint unsigned xrsp_due[$];
   sb_t named_q[$];
+  bit named_meta_q[$];
   stream_e alloc_stream_q[$];
   longint unsigned named_due[$];
   mem_wr_req_t mem_q[$];
@@ -719,6 +722,7 @@ module place_tb;
     xrsp_q.delete();
     xrsp_due.delete();
     named_q.delete();
+    named_meta_q.delete();
     alloc_stream_q.delete();
     named_due.delete();
     mem_q.delete();
@@ -1168,11 +1172,14 @@ module place_tb;
 
       named_valid <= 1'b0;
       named <= noise();
+      named_meta <= 1'($urandom);
       if (named_q.size() > 0 && named_due[0] <= cycle) begin
         named_valid <= 1'b1;
         named <= named_q[0];
+        named_meta <= named_meta_q[0];
         sb_named[int'(named_q[0])] = 1;
         named_q.pop_front();
+        named_meta_q.pop_front();
         named_due.pop_front();
       end
 
@@ -1426,6 +1433,7 @@ module place_tb;
       end
       if (name_req_valid && name_req_ready) begin
         named_q.push_back(name_req);
+        named_meta_q.push_back(1'b0);
         named_due.push_back(cycle + 1 + ($urandom % 40));
       end
       if (alloc_rsp_valid && alloc_rsp_ready) begin
@@ -1440,6 +1448,7 @@ module place_tb;
       if (alloc_rsp_valid && alloc_rsp_ready && alloc_stream_q.size() > 0) begin
         if (alloc_stream_q.pop_front() == STREAM_META) begin
           named_q.push_back(alloc_rsp);
+          named_meta_q.push_back(1'b1);
           named_due.push_back(cycle + 50 + ($urandom % 200));
         end
       end

@@ -148,6 +148,7 @@ module place_anchor_tb;
       .i_sb_named_valid      (named_valid),
       .o_sb_named_ready      (),
       .i_sb_named            (named),
+      .i_sb_named_meta       (1'b1),
       .o_prog_job_valid      (job_valid),
       .i_prog_job_ready      (job_ready),
       .o_prog_job            (job),
