@@ -505,7 +505,9 @@ Handles
 -------
 
 The block takes buffer handles for its relocation pool on the allocate port (``i_hal_*``) when
-enabled. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
+enabled. The front end may offer any number of them, one or more, and the block keeps up to 256.
+Fewer handles only slow relocation. With fewer than 48 each relocation group is programmed with
+as many data slots as there are handles, and pads fill the rest. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
 until the block releases it on ``o_hfree_*``, which happens exactly once per write unit, after
 its slot has been programmed successfully, or, when a failed program of it is dropped because a
 later write or deallocate of its LBA follows it, after that later unit has committed (see Error

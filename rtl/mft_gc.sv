@@ -66,6 +66,7 @@ module mft_gc
     output logic         o_stream_done_ready,
     input  stream_done_t i_stream_done,
     output logic         o_seal_reloc,
+    output logic         o_reloc_starved,
 
     // relocation handles
     input  logic    i_hal_valid,
@@ -367,6 +368,7 @@ module mft_gc
       .i_stream_slot_ready(i_stream_slot_ready),
       .o_stream_slot      (o_stream_slot),
       .o_policy_offered   (policy_offered),
+      .o_starved          (o_reloc_starved),
       .i_stream_done_valid(i_stream_done_valid),
       .o_stream_done_ready(o_stream_done_ready),
       .i_stream_done      (i_stream_done),
@@ -593,12 +595,5 @@ module mft_gc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_hold |-> $past(
       active[CTX_POLICY]
   ));
-
-  // A relocation group seals only when full or when a victim has no slot left, so the pool must
-  // hold more handles than a group has slots, or the open group could hold them all.
-  initial begin
-    assert (GC_HANDLES > SLOTS_PER_GROUP)
-    else $error("mft_gc: GC_HANDLES must exceed the slots of a group");
-  end
 
 endmodule

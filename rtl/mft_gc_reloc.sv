@@ -35,6 +35,7 @@ module mft_gc_reloc
     input  logic         i_stream_slot_ready,
     output stream_slot_t o_stream_slot,
     output logic         o_policy_offered,
+    output logic         o_starved,
     input  logic         i_stream_done_valid,
     output logic         o_stream_done_ready,
     input  stream_done_t i_stream_done,
@@ -447,6 +448,28 @@ module mft_gc_reloc
     end
   end
 
+  // starved: a live slot waits for an entry and every taken entry sits in placement
+  // The front end may offer fewer handles than a group has slots. Placement then seals its open
+  // relocation group on this signal, because nothing else would bring an entry back.
+  logic [HELD_W-1:0] in_place_r;
+  logic [HELD_W-1:0] unresolved_sum;
+  logic starved_r;
+
+  assign unresolved_sum = unresolved_r[CTX_POLICY] + unresolved_r[CTX_MAINT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_place_r <= '0;
+      starved_r  <= 1'b0;
+    end else begin
+      in_place_r <= in_place_r + HELD_W'(offered) - HELD_W'(find_load);
+      starved_r  <= i_live_valid && !free_valid && in_place_r == unresolved_sum &&
+          in_place_r != '0;
+    end
+  end
+
+  assign o_starved = starved_r;
+
   // generation waits: a waiting context flips the generation once the older one has drained,
   // then waits for the generation it closed
   logic [NUM_CTX-1:0] gen_armed_r;
@@ -513,6 +536,8 @@ module mft_gc_reloc
   a_resolved_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cas_done_valid |-> unresolved_r[done_ctx] != '0);
+  a_in_place_resolved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_place_r <= unresolved_sum);
   a_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stream_slot_valid && !i_stream_slot_ready |=> o_stream_slot_valid && $stable(

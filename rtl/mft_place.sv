@@ -31,6 +31,7 @@ module mft_place
     input  logic                           i_stream_done_ready,
     output stream_done_t                   o_stream_done,
     input  logic         [NUM_STREAMS-1:0] i_seal_req,
+    input  logic                           i_reloc_starved,
 
     // flush
     input  logic i_flush_valid,
@@ -249,6 +250,7 @@ module mft_place
       .o_replace_ready      (replace_ready),
       .i_replace            (replace),
       .i_seal_req           (i_seal_req),
+      .i_reloc_starved      (i_reloc_starved),
       .i_seal_host          (seal_host),
       .o_seal_pending       (seal_pending),
       .i_seq_set_valid      (i_seq_set_valid),

@@ -34,6 +34,7 @@ module mft_place_core
 
     // seal requests
     input  logic [NUM_STREAMS-1:0] i_seal_req,
+    input  logic                   i_reloc_starved,
     input  logic                   i_seal_host,
     output logic [            1:0] o_seal_pending,
 
@@ -122,6 +123,7 @@ module mft_place_core
   logic pool_pop;
   group_t pool_head;
   logic [NUM_STREAMS-1:0] pool_ok;
+  logic reloc_held_one;
 
   // stream state
   logic [NUM_STREAMS-1:0] cur_valid;
@@ -586,6 +588,7 @@ module mft_place_core
       .i_open_stream        (open_s),
       .o_head               (pool_head),
       .o_open_ok            (pool_ok),
+      .o_reloc_held_one     (reloc_held_one),
       .o_init               (init_r),
       .i_done_release_valid (i_done_release_valid),
       .i_done_release       (i_done_release),
@@ -636,6 +639,13 @@ module mft_place_core
       if (replace_en && i_replace.last && !fills[replace_s]) begin
         seal_req_r[replace_s] <= 1'b1;
       end
+
+      // A starved collector holds every handle in placement. Once no earlier relocation group is
+      // left to return handles, the open one is sealed partial, or collection would stop.
+      if (i_reloc_starved && grp_valid_r[STREAM_RELOC] && reloc_held_one) begin
+        seal_req_r[STREAM_RELOC] <= 1'b1;
+      end
+
       for (int s = 0; s < 2; s++) begin
         if (slot_en && slot_s == STREAM_W'(s) || !grp_valid_r[s]) begin
           idle_r[s] <= '0;
@@ -732,6 +742,10 @@ module mft_place_core
   a_close_needs_no_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (cur_valid & past_end & ~cur_closed & ~m_switch & {NUM_STREAMS{event_ready}}) == '0);
+  a_starved_sealed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reloc_starved && grp_valid_r[STREAM_RELOC] && reloc_held_one |=>
+      seal_req_r[STREAM_RELOC] || !grp_valid_r[STREAM_RELOC]);
   a_meta_no_summary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seal_summary |-> seal_s != STREAM_META);
   a_seal_reset_value :

@@ -14,6 +14,7 @@ module mft_place_pool
     input  logic   [   STREAM_W-1:0] i_open_stream,
     output group_t                   o_head,
     output logic   [NUM_STREAMS-1:0] o_open_ok,
+    output logic                     o_reloc_held_one,
     output logic                     o_init,
 
     // buffer releases by its two owners
@@ -140,6 +141,9 @@ module mft_place_pool
           (held_r[s] < HELD_W'(GROUP_RESERVE) || pool_count > others);
     end
   end
+
+  // the relocation stream holds its open group and nothing sealed
+  assign o_reloc_held_one = held_r[STREAM_RELOC] == HELD_W'(1);
 
   // checks
   a_pool_on_open :

@@ -303,6 +303,7 @@ module mft_top
   logic reloc_done_valid;
   logic reloc_done_ready;
   logic seal_reloc;
+  logic reloc_starved;
   logic host_hold;
   logic host_placed;
   logic epoch_flip;
@@ -599,6 +600,7 @@ module mft_top
       .i_stream_done_ready   (stream_done_ready),
       .o_stream_done         (stream_done),
       .i_seal_req            ({seal_meta, seal_reloc, 2'b00}),
+      .i_reloc_starved       (reloc_starved),
       .i_flush_valid         (flush_valid),
       .o_flush_ready         (flush_ready),
       .i_flush               (flush_tag),
@@ -1054,6 +1056,7 @@ module mft_top
       .o_stream_done_ready(reloc_done_ready),
       .i_stream_done      (stream_done),
       .o_seal_reloc       (seal_reloc),
+      .o_reloc_starved    (reloc_starved),
       .i_hal_valid        (i_hal_valid),
       .o_hal_ready        (hal_ready_unit),
       .i_hal_handle       (i_hal_handle),

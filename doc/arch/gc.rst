@@ -102,7 +102,10 @@ a slot over every die, so the summary reads of all dies are issued together and 
 interleaved. LOOKUPs, relocation reads and CASes of every die overlap, and the relocation stream
 is fed at one slot per cycle when the pacing asks for it. When a victim has no slot left to
 offer, the collector pulses ``o_seal_reloc`` so that placement seals and pads the open
-relocation group and the last copies resolve.
+relocation group and the last copies resolve. While a live slot waits for a free handle and every
+handle taken from the pool sits in placement (offered and not yet back on the stream done port),
+the collector holds ``o_reloc_starved`` high, and placement seals its open relocation group once
+no earlier relocation group is still in flight.
 
 Handle pool
 ~~~~~~~~~~~
@@ -307,11 +310,11 @@ maintenance slot offered while a policy slot waits needs ``256 - MAINT_SHARE`` a
 While no policy slot waits, maintenance slots go freely, because holding them would keep their
 handles from the pool that the policy context needs.
 
-A relocation group seals only when it is full or when a victim has no slot left to offer, so
-``GC_HANDLES`` must exceed the 48 slots of a group. Otherwise the open group could hold every
-handle while the victim's checks wait for one. A handle is held for the relocation read, the fill
-of its group and the group's program, so the default of 256 keeps about five groups in flight,
-which the reads on every die of a victim need to stay busy.
+A handle is held for the relocation read, the fill of its group and the group's program, so the
+default of 256 keeps about five groups in flight, which the reads on every die of a victim need to
+stay busy. The front end may offer fewer. With fewer than 48 the open relocation group could hold
+every handle while the victim's checks wait for one, and it is then sealed partial on
+``o_reloc_starved``, so relocation goes on with groups of as many slots as there are handles.
 
 The pacing products are split into 12-bit chunks, each multiplied by the low 6 and the high 5
 bits of the 11-bit factor apart, and summed in four stages, so a change of the free count shows
@@ -418,6 +421,9 @@ Ports
    * - ``o_seal_reloc``
      - out
      - Pulse that seals the open relocation group
+   * - ``o_reloc_starved``
+     - out
+     - A live slot waits for a handle and every taken handle sits in placement
    * - ``i_hal_*``
      - in
      - Buffer-handle allocate port of the block

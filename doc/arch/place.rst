@@ -124,7 +124,12 @@ operation order: data slots first, then pads. The seal writes the group record, 
 staging work, queues the program job (data groups) and, for a host group, allocates an S_low
 holder and queues its sequence reports. A group is sealed when it is full, when the flush
 sequencer or the ``i_seal_req`` port asks, or after ``PAD_IDLE`` cycles without a new slot in a
-host stream. A group never spans two superblocks, so no seal is needed at a superblock change.
+host stream. The open relocation group is also sealed while ``i_reloc_starved`` is high and the
+relocation stream holds no other group buffer. The collector raises it when a live slot waits for
+a handle and every handle it has taken sits in placement, which happens when the front end has
+offered fewer handles than a group has slots. Without the seal those handles would stay in the
+open group for good. A group never spans two superblocks, so no seal is needed at a superblock
+change.
 
 A die whose block list has no good plane (every block absent or grown bad) is passed over: the
 cursor moves on without opening a group, in the summary stripe too.
@@ -316,6 +321,9 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``i_seal_req``
      - in
      - One pulse per stream seals its open group
+   * - ``i_reloc_starved``
+     - in
+     - The collector waits for a handle and placement holds every handle it has taken
    * - ``i_host_hold``, ``o_host_placed``
      - in, out
      - Hold of host writes, and one pulse per host write taken

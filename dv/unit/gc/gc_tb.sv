@@ -139,6 +139,7 @@ module gc_tb;
   logic copy_ready;
   stream_done_t copy;
   logic seal_reloc;
+  logic reloc_starved;
   logic hal_valid;
   logic hal_ready;
   handle_t hal_handle;
@@ -204,6 +205,7 @@ module gc_tb;
       .o_stream_done_ready(copy_ready),
       .i_stream_done      (copy),
       .o_seal_reloc       (seal_reloc),
+      .o_reloc_starved    (reloc_starved),
       .i_hal_valid        (hal_valid),
       .o_hal_ready        (hal_ready),
       .i_hal_handle       (hal_handle),
@@ -1031,7 +1033,22 @@ module gc_tb;
         if (ppa_sb(ppa_t'(slot.aux)) == policy_active_sb) pace_delta -= pace_capacity - pace_valid;
       end
       slot_ready <= $urandom_range(3) != 0;
-      if (open_group.size() == 12 || (seal_reloc && open_group.size() > 0)) begin
+
+      // a starved collector has no handle outside the relocation stream
+      if (reloc_starved) begin
+        foreach (handle_busy[h]) begin
+          bit found;
+          found = 0;
+          foreach (open_group[k]) if (open_group[k].handle == h) found = 1;
+          foreach (copies[k]) if (copies[k].copy.handle == h) found = 1;
+          if (handle_busy[h] && !found)
+            fail($sformatf("starved while handle %h is outside the relocation stream", h));
+        end
+      end
+
+      // placement seals its open group when the collector is starved and nothing is in flight
+      if (open_group.size() == 12 || (seal_reloc && open_group.size() > 0) ||
+          (reloc_starved && copies.size() == 0 && open_group.size() > 0)) begin
         longint due;
         if (seal_reloc) seals++;
         due = cycle + 50 + $urandom_range(200);

@@ -230,6 +230,7 @@ module place_tb;
       .i_stream_done_ready   (1'b1),
       .o_stream_done         (stream_done),
       .i_seal_req            ({meta_seal, 3'b000}),
+      .i_reloc_starved       (1'b0),
       .i_flush_valid         (flush_valid),
       .o_flush_ready         (flush_ready),
       .i_flush               (flush_tag),

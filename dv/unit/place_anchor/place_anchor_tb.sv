@@ -81,6 +81,7 @@ module place_anchor_tb;
       .i_stream_done_ready   (1'b1),
       .o_stream_done         (sdone),
       .i_seal_req            (seal_req),
+      .i_reloc_starved       (1'b0),
       .i_flush_valid         (1'b0),
       .o_flush_ready         (),
       .i_flush               ('0),
