@@ -657,6 +657,10 @@ Unit tests
        faults, host overwrites during the checks, a victim that parks after the recount, a victim
        with no live slot erased without a read, a failed erase, the erase conditions in order,
        every live LBA's final mapping and the pacing hold
+   * - ``gc_small_pool``
+     - The ``gc`` case with 3 handles offered on the allocate port: relocation groups sealed
+       partial on ``o_reloc_starved``, and no handle outside the relocation stream while it is
+       high
    * - ``wear``
      - Wear unit against models of the block manager, the maintenance context and DRAM: refresh
        offers in report order and ahead of wear, wear offers only for a due root and within the

@@ -505,6 +505,8 @@ module gc_tb;
   int summary_reads;
   int host_overwrites;
   int seals;
+  int starved_seals;
+  int pool_limit;
   int logs_reloc;
   int victims_done;
   int maint_sent;
@@ -1051,6 +1053,7 @@ module gc_tb;
           (reloc_starved && copies.size() == 0 && open_group.size() > 0)) begin
         longint due;
         if (seal_reloc) seals++;
+        else if (open_group.size() < 12) starved_seals++;
         due = cycle + 50 + $urandom_range(200);
         while (open_group.size() > 0) copies.push_back('{copy: open_group.pop_front(), due: due});
       end
@@ -1070,7 +1073,7 @@ module gc_tb;
         pool_handles.push_back(hal_handle);
         if (!running) fail("handle taken while not running");
       end
-      hal_valid  <= pool_handles.size() < HANDLES + 4 && $urandom_range(1) != 0;
+      hal_valid  <= pool_handles.size() < pool_limit && $urandom_range(1) != 0;
       hal_handle <= HAL_BASE + handle_t'(pool_handles.size() * 3);
 
       // read epochs
@@ -1239,6 +1242,9 @@ module gc_tb;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // the front end may offer fewer handles than a group has slots
+    if (!$value$plusargs("pool=%d", pool_limit)) pool_limit = HANDLES + 4;
+    starved_seals = 0;
     void'($urandom(seed));
     begin
       logic [31:0] c;
@@ -1394,6 +1400,7 @@ module gc_tb;
     if (jobs.size() != 0 || xrsps.size() != 0 || copies.size() != 0) fail("work left at the end");
     if (hold_checks < 1000) fail("pacing hold hardly checked");
     if (seals == 0) fail("relocation group never sealed by the collector");
+    if (pool_limit < 12 && starved_seals == 0) fail("no group sealed while the collector starved");
     if (oob_reads == 0 || logs_reloc == 0) fail("fallback or relocation faults not exercised");
 
     // dies of a victim read side by side
@@ -1412,12 +1419,14 @@ module gc_tb;
         $display("gc_tb: sb %0d read on up to %0d dies (summary) and %0d dies (relocation)", sb,
                  summary_dies[sb], reloc_dies[sb]);
       end
-      if (most != CHANNELS * DIES) fail("relocation reads never on every die at once");
+      // a pool smaller than the die count cannot read on every die at once
+      if (most != CHANNELS * DIES && pool_limit >= CHANNELS * DIES)
+        fail("relocation reads never on every die at once");
     end
 
     $display(
-        "gc_tb: %0d lookups, %0d relocations, %0d CAS, %0d oob reads, %0d summary reads, %0d host overwrites, %0d seals, %0d hold checks",
-        lookups, relocations, cas_count, oob_reads, summary_reads, host_overwrites, seals,
+        "gc_tb: %0d lookups, %0d relocations, %0d CAS, %0d oob reads, %0d summary reads, %0d host overwrites, %0d seals, %0d starved seals, %0d hold checks",
+        lookups, relocations, cas_count, oob_reads, summary_reads, host_overwrites, seals, starved_seals,
         hold_checks);
     if (errors == 0) $display("gc_tb: PASS");
     else $fatal(1, "gc_tb: FAIL with %0d errors", errors);
