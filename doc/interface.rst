@@ -506,8 +506,9 @@ Handles
 
 The block takes buffer handles for its relocation pool on the allocate port (``i_hal_*``) when
 enabled. The front end may offer any number of them, one or more, and the block keeps up to 256.
-Fewer handles only slow relocation. With fewer than 48 each relocation group is programmed with
-as many data slots as there are handles, and pads fill the rest. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
+With fewer than 48 a relocation group is programmed with at most as many data slots as there are
+handles and pads fill the rest, so relocation is slower and takes more free superblocks per
+relocated slot than with a full pool. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
 until the block releases it on ``o_hfree_*``, which happens exactly once per write unit, after
 its slot has been programmed successfully, or, when a failed program of it is dropped because a
 later write or deallocate of its LBA follows it, after that later unit has committed (see Error
@@ -634,9 +635,9 @@ filled stripe by stripe (wordline ``w`` of every die before wordline ``w + 1``),
 stripe die by die with the channel changing fastest, so every block is programmed in page order.
 The last wordline of each die's blocks holds that die's summary, the LBA of every earlier slot
 (``0xFFFF_FFFF`` for pad slots), programmed from DRAM summary staging with slot kind summary. In a
-metadata superblock the last wordline is never programmed. A superblock is closed (``SB_STATE`` 2,
-or 3 for metadata) once its last group has been placed, whether or not its stream has been given
-its next superblock, so a full host superblock can be collected while the free count is at
+metadata superblock the last wordline is never programmed. A superblock is closed (``SB_STATE``
+reads closed) once its last group has been placed, whether or not its stream has been given its
+next superblock, so a full host superblock can be collected while the free count is at
 ``RESERVE``.
 
 Sequence numbers come from one 48-bit counter shared by all streams, starting at 1 after FORMAT.
