@@ -31,6 +31,7 @@ module mft_place
     input  logic                           i_stream_done_ready,
     output stream_done_t                   o_stream_done,
     input  logic         [NUM_STREAMS-1:0] i_seal_req,
+    input  logic                           i_reloc_starved,
 
     // flush
     input  logic i_flush_valid,
@@ -112,6 +113,7 @@ module mft_place
     input  logic i_sb_named_valid,
     output logic o_sb_named_ready,
     input  sb_t  i_sb_named,
+    input  logic i_sb_named_meta,
 
     // die scheduler
     output logic        o_prog_job_valid,
@@ -248,6 +250,7 @@ module mft_place
       .o_replace_ready      (replace_ready),
       .i_replace            (replace),
       .i_seal_req           (i_seal_req),
+      .i_reloc_starved      (i_reloc_starved),
       .i_seal_host          (seal_host),
       .o_seal_pending       (seal_pending),
       .i_seq_set_valid      (i_seq_set_valid),
@@ -302,6 +305,7 @@ module mft_place
       .i_sb_named_valid     (i_sb_named_valid),
       .o_sb_named_ready     (o_sb_named_ready),
       .i_sb_named           (i_sb_named),
+      .i_sb_named_meta      (i_sb_named_meta),
       .o_named_count        (named_count),
       .i_free_count         (i_free_count),
       .o_blk_req_valid      (o_blk_req_valid),

@@ -34,6 +34,7 @@ module mft_place_core
 
     // seal requests
     input  logic [NUM_STREAMS-1:0] i_seal_req,
+    input  logic                   i_reloc_starved,
     input  logic                   i_seal_host,
     output logic [            1:0] o_seal_pending,
 
@@ -102,6 +103,7 @@ module mft_place_core
     input  logic                          i_sb_named_valid,
     output logic                          o_sb_named_ready,
     input  sb_t                           i_sb_named,
+    input  logic                          i_sb_named_meta,
     output open_index_t [NUM_STREAMS-1:0] o_named_count,
     input  logic        [         SB_W:0] i_free_count,
 
@@ -121,9 +123,11 @@ module mft_place_core
   logic pool_pop;
   group_t pool_head;
   logic [NUM_STREAMS-1:0] pool_ok;
+  logic reloc_held_one;
 
   // stream state
   logic [NUM_STREAMS-1:0] cur_valid;
+  logic [NUM_STREAMS-1:0] cur_closed;
   logic [NUM_STREAMS-1:0] next_valid;
   sb_t [NUM_STREAMS-1:0] cur_sb;
   open_index_t [NUM_STREAMS-1:0] cur_index;
@@ -233,7 +237,8 @@ module mft_place_core
       m_seal[s] = seal_req_r[s] && grp_valid_r[s] && seal_ok[s];
       m_summary[s] = cur_valid[s] && in_summary[s] && !grp_valid_r[s] && open_ok[s] &&
           i_stage_ready && !meta_in_summary[s];
-      m_switch[s] = cur_valid[s] && past_end[s] && next_valid[s] && event_ready;
+      m_switch[s] = cur_valid[s] && past_end[s] &&
+          (cur_closed[s] ? next_valid[s] : event_ready);
       m_skip[s] = cur_valid[s] && (in_data[s] || in_summary[s]) && !grp_valid_r[s] && pf_ready[s] &&
           (pf_blocks[s].plane_mask == '0 || meta_in_summary[s]);
     end
@@ -518,6 +523,7 @@ module mft_place_core
       .i_seq_head          (seq_head_r),
       .o_event_ready       (event_ready),
       .o_cur_valid         (cur_valid),
+      .o_cur_closed        (cur_closed),
       .o_next_valid        (next_valid),
       .o_cur_sb            (cur_sb),
       .o_cur_index         (cur_index),
@@ -546,6 +552,7 @@ module mft_place_core
       .i_sb_named_valid    (i_sb_named_valid),
       .o_sb_named_ready    (o_sb_named_ready),
       .i_sb_named          (i_sb_named),
+      .i_sb_named_meta     (i_sb_named_meta),
       .o_named_count       (o_named_count)
   );
 
@@ -581,6 +588,7 @@ module mft_place_core
       .i_open_stream        (open_s),
       .o_head               (pool_head),
       .o_open_ok            (pool_ok),
+      .o_reloc_held_one     (reloc_held_one),
       .o_init               (init_r),
       .i_done_release_valid (i_done_release_valid),
       .i_done_release       (i_done_release),
@@ -631,6 +639,13 @@ module mft_place_core
       if (replace_en && i_replace.last && !fills[replace_s]) begin
         seal_req_r[replace_s] <= 1'b1;
       end
+
+      // A starved collector holds every handle in placement. Once no earlier relocation group is
+      // left to return handles, the open one is sealed partial, or collection would stop.
+      if (i_reloc_starved && grp_valid_r[STREAM_RELOC] && reloc_held_one) begin
+        seal_req_r[STREAM_RELOC] <= 1'b1;
+      end
+
       for (int s = 0; s < 2; s++) begin
         if (slot_en && slot_s == STREAM_W'(s) || !grp_valid_r[s]) begin
           idle_r[s] <= '0;
@@ -724,6 +739,13 @@ module mft_place_core
       i_meta_valid && !o_meta_ready |=> i_meta_valid && $stable(
       i_meta
   ));
+  a_close_needs_no_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cur_valid & past_end & ~cur_closed & ~m_switch & {NUM_STREAMS{event_ready}}) == '0);
+  a_starved_sealed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reloc_starved && grp_valid_r[STREAM_RELOC] && reloc_held_one |=>
+      seal_req_r[STREAM_RELOC] || !grp_valid_r[STREAM_RELOC]);
   a_meta_no_summary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) seal_summary |-> seal_s != STREAM_META);
   a_seal_reset_value :

@@ -286,6 +286,7 @@ module mft_top
   logic sb_named_valid;
   logic sb_named_ready;
   sb_t sb_named;
+  logic sb_named_meta;
   logic jforce_valid;
   logic jforce_ready;
   seq_t jforce_seq;
@@ -302,6 +303,7 @@ module mft_top
   logic reloc_done_valid;
   logic reloc_done_ready;
   logic seal_reloc;
+  logic reloc_starved;
   logic host_hold;
   logic host_placed;
   logic epoch_flip;
@@ -598,6 +600,7 @@ module mft_top
       .i_stream_done_ready   (stream_done_ready),
       .o_stream_done         (stream_done),
       .i_seal_req            ({seal_meta, seal_reloc, 2'b00}),
+      .i_reloc_starved       (reloc_starved),
       .i_flush_valid         (flush_valid),
       .o_flush_ready         (flush_ready),
       .i_flush               (flush_tag),
@@ -665,6 +668,7 @@ module mft_top
       .i_sb_named_valid      (sb_named_valid),
       .o_sb_named_ready      (sb_named_ready),
       .i_sb_named            (sb_named),
+      .i_sb_named_meta       (sb_named_meta),
       .o_prog_job_valid      (job_valid[SC_PLACE]),
       .i_prog_job_ready      (job_ready[SC_PLACE]),
       .o_prog_job            (job[SC_PLACE]),
@@ -1052,6 +1056,7 @@ module mft_top
       .o_stream_done_ready(reloc_done_ready),
       .i_stream_done      (stream_done),
       .o_seal_reloc       (seal_reloc),
+      .o_reloc_starved    (reloc_starved),
       .i_hal_valid        (i_hal_valid),
       .o_hal_ready        (hal_ready_unit),
       .i_hal_handle       (i_hal_handle),
@@ -1121,6 +1126,7 @@ module mft_top
       .o_named_valid          (sb_named_valid),
       .i_named_ready          (sb_named_ready),
       .o_named                (sb_named),
+      .o_named_meta           (sb_named_meta),
       .i_jbar_valid           (jbar_valid),
       .o_jbar_ready           (jbar_ready),
       .o_jbar_done_valid      (jbar_done_valid),

@@ -98,7 +98,8 @@ Wordlines 0 to ``GEO_PAGES``/3 - 2 hold data and the last one holds the summary.
 Every cycle the core runs one event, picked in this order:
 
 1. A stream event, lowest stream first: a requested seal of its open group, the next summary
-   group of its summary stripe, a die passed over, or the change to its next superblock.
+   group of its summary stripe, a die passed over, or the close of its full superblock and the
+   change to its next one.
 2. A re-placed slot of a failed group (see ``mft_errh``).
 3. A slot from the metadata port.
 4. A host unit from the classifier or a slot from the relocation port, alternating when both can
@@ -123,19 +124,28 @@ operation order: data slots first, then pads. The seal writes the group record, 
 staging work, queues the program job (data groups) and, for a host group, allocates an S_low
 holder and queues its sequence reports. A group is sealed when it is full, when the flush
 sequencer or the ``i_seal_req`` port asks, or after ``PAD_IDLE`` cycles without a new slot in a
-host stream. A group never spans two superblocks, so no seal is needed at a superblock change.
+host stream. The open relocation group is also sealed while ``i_reloc_starved`` is high and the
+relocation stream holds no other group buffer. The collector raises it when a live slot waits for
+a handle and every handle it has taken sits in placement, which happens when the front end has
+offered fewer handles than a group has slots. Without the seal those handles would stay in the
+open group for good. A group never spans two superblocks, so no seal is needed at a superblock
+change.
 
 A die whose block list has no good plane (every block absent or grown bad) is passed over: the
 cursor moves on without opening a group, in the summary stripe too.
 
 When the cursor reaches the summary stripe and the stream has no open group, the core makes one
 summary group per die, one per cycle, each opened and sealed at once with no data slots. After
-the last one it changes to the next superblock and sends the close event (stamp: the sequence
-head). The metadata stream passes over every die of its summary stripe instead, so a metadata
+the last one it sends the close event (stamp: the sequence head) as soon as the event queue has
+room, whether or not the stream holds its next superblock, and changes to the next superblock
+once it has one. A host stream at ``RESERVE`` gets no next superblock, and its full superblock
+must still close, because only a closed superblock can become the victim whose collection lets
+the stream go on. The metadata stream passes over every die of its summary stripe instead, so a metadata
 superblock is closed without summary. No unit reads a metadata summary, and its program would
 wait behind the summary groups of the other streams, where journal truncation could erase the
 superblock first. A stream asks blkmgr for its next superblock when the cursor enters the last data stripe,
-so the data stream does not wait at the change. The first superblock of a stream is taken when
+so the data stream does not wait at the change, and keeps asking after the close until it has
+one. The first superblock of a stream is taken when
 its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
 and blkmgr refuses it otherwise, so host placement stops at the reserve. The relocation and
 metadata streams ask only while the pool is not empty. One allocation is in progress at a time,
@@ -243,8 +253,11 @@ and goes ahead of them, as described with the journal's anchor. A queue head may
 superblock allocations and the names returned, and a group carries the open index of its
 superblock. The journal answers host and relocation requests in request order and names a
 metadata superblock unasked once an anchor lists it, because the journal page that an earlier
-request waits for can only be programmed into a named metadata superblock. Placement counts a name
-for the metadata stream when it matches that stream's current or next superblock. A summary group also waits until every data
+request waits for can only be programmed into a named metadata superblock. The journal marks each
+metadata name (``i_sb_named_meta``), and placement counts a marked name for the metadata stream and
+any other for the stream at the head of its naming record. A match with the metadata stream's
+current or next superblock cannot serve instead, because an anchor can name a metadata superblock
+that the stream has already closed and left. A summary group also waits until every data
 group its stream sealed before it has gone, so each die's blocks see their pages in order. A
 round-robin arbiter over the five heads fills the program job register: class by stream, op
 PROGRAM, PPA of the group's first slot, group index in ``group`` and ``ctx``.
@@ -308,6 +321,9 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``i_seal_req``
      - in
      - One pulse per stream seals its open group
+   * - ``i_reloc_starved``
+     - in
+     - The collector waits for a handle and placement holds every handle it has taken
    * - ``i_host_hold``, ``o_host_placed``
      - in, out
      - Hold of host writes, and one pulse per host write taken
@@ -320,6 +336,9 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``o_seq_head``, ``o_slow``
      - out
      - Sequence head and S_low
+   * - ``i_sb_named_meta``
+     - in
+     - Marks a name on ``i_sb_named`` as that of a metadata superblock
    * - ``i_free_count``
      - in
      - Free superblocks, from blkmgr
