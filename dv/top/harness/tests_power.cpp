@@ -1534,6 +1534,141 @@ void test_power_truncation(Bench& b) {
   p.report("power_truncation");
 }
 
+// A cut after the anchor record that drops a truncated metadata superblock and before its erase
+// ends. The next rebuild must not hand that superblock out before it is erased again.
+void test_power_truncation_cut(Bench& b) {
+  PowerGeometry g;
+  g.superblocks = 16;
+  g.max_lba = 1024;
+  g.ckpt_interval = 1;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.hot = g.max_lba;
+  mix.flush = 0.1;
+  mix.read = 0.15;
+  unsigned hits = 0;
+  for (unsigned round = 0; round < 3; ++round) {
+    // a cut just after the first program into a newly named metadata superblock
+    std::set<unsigned> known;
+    for (auto& kv : p.meta_pages) known.insert(kv.first);
+    unsigned target = 0xFFFF;
+    p.armed = true;
+    p.accept_hook = [&](const Nand::Job& job) {
+      if (job.op != NOP_PROGRAM || p.cut_at || p.in_rebuild || !slots_of_kind(job, KIND_JOURNAL)) return;
+      unsigned sb = b.model->superblock_of(Ppa::from(job.ops[0].ppa));
+      if (sb == 0 || sb == 0xFFFF || known.count(sb)) return;
+      target = sb;
+      p.arm_in(b.range(1, g.t_program));
+    };
+    bool cut = p.until_cut([&] { p.traffic(mix, nullptr, 4000000, "a program into a new metadata superblock"); });
+    p.accept_hook = nullptr;
+    if (!cut) break;
+    p.recover("after a cut in a new metadata superblock");
+
+    // a cut after the anchor record that drops it, before its erase ends
+    p.armed = true;
+    p.accept_hook = [&](const Nand::Job& job) {
+      if (job.op != NOP_ERASE || p.cut_at || p.in_rebuild) return;
+      if (b.model->superblock_of(Ppa::from(job.ops[0].ppa)) != target) return;
+      ++hits;
+      p.cut_at = b.cycle + b.range(1, 30);
+    };
+    b.note("round %u: metadata superblock %u named before the first cut", round, target);
+    cut = p.until_cut([&] { p.traffic(mix, nullptr, 4000000, "the truncation erase"); });
+    p.accept_hook = nullptr;
+    if (!cut) continue;
+    p.recover("after a cut before a truncation erase");
+    p.traffic(mix, nullptr, 100000, "traffic after the rebuild");
+    p.quiet("truncation cut");
+  }
+  p.report("power_truncation_cut");
+  p.hits = hits;
+  p.require_hits("power_truncation_cut", 3, "a cut at the first erase of a truncated metadata superblock");
+}
+
+// Erase failures of FORMAT are repaired from the spares. Every replacement must stay in the block
+// remap across the rebuilds after quiet-point cuts, and no failed block may be used again.
+void test_power_format_spares(Bench& b) {
+  PowerGeometry g;
+  g.superblocks = 16;
+  g.max_lba = 1536;
+  g.ckpt_interval = 4;
+  Power p(b, g);
+  std::vector<std::pair<unsigned, Ppa>> failed;  // superblock and block
+  b.nand->fail_erase = [&](const Nand::Job& job) {
+    Ppa q = Ppa::from(job.ops[0].ppa);
+    unsigned owner = b.model->superblock_of(q);
+    if (failed.size() >= 5 || owner == 0 || owner == 0xFFFF || q.block >= 1024 - b.cfg.spares) return false;
+    if (!b.chance(0.05)) return false;
+    failed.push_back({owner, q});
+    return true;
+  };
+  p.bring_up();
+  b.nand->fail_erase = nullptr;
+  if (failed.empty()) {
+    b.error("no FORMAT erase failed");
+    return;
+  }
+
+  auto plane_of = [](const Ppa& q) { return 4 * (q.channel * 8 + q.die) + q.plane; };
+  auto remap_entry = [&](unsigned n, unsigned plane) {
+    uint16_t value = 0xFFFF;
+    b.ddr->read_bytes(b.cfg.region_base + 4096ull * b.cfg.remap_page + 2ull * (512ull * n + plane),
+                      reinterpret_cast<uint8_t*>(&value), 2);
+    return value;
+  };
+  std::vector<uint16_t> replaced;
+  for (auto& f : failed) {
+    replaced.push_back(remap_entry(f.first, plane_of(f.second)));
+    b.note("FORMAT erase of %s in superblock %u failed, remap entry 0x%04x", f.second.str().c_str(), f.first,
+           replaced.back());
+    if (replaced.back() == f.second.block)
+      b.error("superblock %u still names failed block %s", f.first, f.second.str().c_str());
+  }
+
+  // no PROGRAM or ERASE may reach a failed block again
+  unsigned shown = 0;
+  p.accept_hook = [&](const Nand::Job& job) {
+    if (job.op != NOP_PROGRAM && job.op != NOP_ERASE) return;
+    for (const ChOp& op : job.ops) {
+      Ppa q = Ppa::from(op.ppa);
+      for (auto& f : failed)
+        if (q.channel == f.second.channel && q.die == f.second.die && q.plane == f.second.plane &&
+            q.block == f.second.block && shown++ < 4)
+          b.error("%s of %s, a block whose erase failed during FORMAT", job.op == NOP_PROGRAM ? "PROGRAM" : "ERASE",
+                  q.str().c_str());
+    }
+  };
+
+  Mix mix;
+  mix.hot = g.max_lba;
+  mix.read = 0.15;
+  mix.flush = 0.05;
+  const std::set<unsigned> format_log = {0x05};
+  for (unsigned round = 0; round < 2; ++round) {
+    // the first cut comes soon after the first truncation, which drops the pages that hold
+    // FORMAT's records
+    if (round == 0)
+      p.traffic(mix, [&] { return p.metadata_erases > 0; }, 4000000, "a truncation of the journal");
+    else
+      p.traffic(mix, nullptr, 300000, "traffic");
+    p.quiet("format spares", round == 0 ? format_log : std::set<unsigned>{});
+    p.cut();
+    p.recover("after a cut with FORMAT's spares in use");
+    for (size_t i = 0; i < failed.size(); ++i) {
+      uint16_t now = remap_entry(failed[i].first, plane_of(failed[i].second));
+      if (now != replaced[i])
+        b.error("after rebuild %u the remap entry of superblock %u plane %u reads 0x%04x, FORMAT wrote 0x%04x",
+                round + 1, failed[i].first, plane_of(failed[i].second), now, replaced[i]);
+    }
+  }
+  p.traffic(mix, nullptr, 300000, "traffic");
+  p.quiet("format spares");
+  p.accept_hook = nullptr;
+  p.report("power_format_spares");
+}
+
 // DR-01: a long run with collection and checkpoint rounds, then a cut. Every metadata erase is
 // checked against the durable checkpoint records.
 void test_power_anchor_chain(Bench& b) {
@@ -1868,6 +2003,8 @@ void add_power_tests(std::map<std::string, TestFn>& table) {
   table["power_slow_die"] = test_power_slow_die;
   table["power_victim_erase"] = test_power_victim_erase;
   table["power_truncation"] = test_power_truncation;
+  table["power_truncation_cut"] = test_power_truncation_cut;
+  table["power_format_spares"] = test_power_format_spares;
   table["power_anchor_chain"] = test_power_anchor_chain;
   table["power_flush_edge"] = test_power_flush_edge;
   table["power_drop_ring"] = test_power_drop_ring;
