@@ -17,7 +17,7 @@ Clock, reset and build options
 
 The block has one clock, ``i_clk`` (320 MHz in the reference flow), and one synchronous
 active-low reset, ``i_rst_n``. Every input is sampled and every output is driven on the rising
-edge of ``i_clk``.
+edge of ``i_clk``. ``i_rst_n`` low at one rising edge of ``i_clk`` resets the block.
 
 .. list-table:: Build parameters of ``mft_top``
    :header-rows: 1
