@@ -576,9 +576,9 @@ Error handling seen at the ports
        0x0E), and a rebuild restores it retired.
    * - ``READ_OOB`` of a victim's slot completing UNCORRECTABLE, or with an OOB that fails its
        CRC and is not all ones
-     - The slot is read again, up to eight reads in all. When every read fails, error log entry
-       0x09 with the slot's PPA, and the slot is taken as unwritten. If an LBA still maps into it,
-       the superblock is parked (0x07) and stays out of the free pool until the next FORMAT.
+     - The slot is read again, up to eight reads in all. When every read fails, the slot is taken
+       as unwritten, with no log entry of its own. If an LBA still maps into it, the superblock is
+       parked (0x07) and stays out of the free pool until the next FORMAT.
    * - Channel completion with an unknown, retired or other-epoch tag
      - Dropped, ``DROPPED_CPL`` counted, error log entry when its epoch is current (Error log)
    * - AXI response with an other-epoch or unused ID
@@ -1365,8 +1365,7 @@ lost. Entries made in one cycle by several units are kept in the order of their 
      - Uncorrectable relocation read
      - LBA, PPA
    * - 0x09
-     - Slot skipped by the rebuild scan, or by the OOB scan of a collection victim, because it
-       could not be read
+     - Slot skipped by the rebuild scan because it could not be read
      - 0, PPA
    * - 0x0A
      - Rebuild ended with errors (a step saw a failed read, a bad page or an AXI error). A slot

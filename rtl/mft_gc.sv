@@ -146,9 +146,6 @@ module mft_gc
   logic [NUM_CTX-1:0] mem_req_ready;
   mem_rd_req_t [NUM_CTX-1:0] mem_req;
   logic [NUM_CTX-1:0] mem_rsp_valid;
-  logic [NUM_CTX-1:0] skip_valid;
-  logic [NUM_CTX-1:0] skip_ready;
-  ppa_t [NUM_CTX-1:0] skip_ppa;
   logic [NUM_CTX-1:0] cand_valid;
   logic [NUM_CTX-1:0] cand_ready;
   gc_cand_t [NUM_CTX-1:0] cand;
@@ -245,9 +242,6 @@ module mft_gc
         .i_oob_done_attempt(done_ctx.index[OOB_TRY_W-1:0]),
         .i_oob_done        (done_r.oob),
         .i_oob_done_ppa    (done_r.ppa),
-        .o_skip_valid      (skip_valid[c]),
-        .i_skip_ready      (skip_ready[c]),
-        .o_skip_ppa        (skip_ppa[c]),
         .o_mem_rd_req_valid(mem_req_valid[c]),
         .i_mem_rd_req_ready(mem_req_ready[c]),
         .o_mem_rd_req      (mem_req[c]),
@@ -556,7 +550,6 @@ module mft_gc
   logic log_push;
   log_entry_t log_in;
   logic erase_log;
-  logic park_log;
 
   assign erase_log = done_valid_r && done_erase && !done_status_good;
   assign erase_log_ready = log_room;
@@ -564,11 +557,7 @@ module mft_gc
   assign park_log_ready[CTX_POLICY] = log_room && !erase_log && !reloc_log_valid;
   assign park_log_ready[CTX_MAINT] = log_room && !erase_log && !reloc_log_valid &&
       !park_log_valid[CTX_POLICY];
-  assign park_log = park_log_valid != '0;
-  assign skip_ready[CTX_POLICY] = log_room && !erase_log && !reloc_log_valid && !park_log;
-  assign skip_ready[CTX_MAINT] = log_room && !erase_log && !reloc_log_valid && !park_log &&
-      !skip_valid[CTX_POLICY];
-  assign log_push = log_room && (erase_log || reloc_log_valid || park_log || skip_valid != '0);
+  assign log_push = log_room && (erase_log || reloc_log_valid || park_log_valid != '0);
 
   always_comb begin
     log_in = '0;
@@ -580,12 +569,9 @@ module mft_gc
       log_in.code = LOG_RELOC_UNCORRECTABLE;
       log_in.lba  = reloc_log_lba;
       log_in.ppa  = reloc_log_ppa;
-    end else if (park_log) begin
+    end else begin
       log_in.code = LOG_PARKED;
       log_in.ppa  = 32'(park_log_valid[CTX_POLICY] ? victim[CTX_POLICY].sb : victim[CTX_MAINT].sb);
-    end else begin
-      log_in.code = LOG_SCAN_SKIP;
-      log_in.ppa  = skip_valid[CTX_POLICY] ? skip_ppa[CTX_POLICY] : skip_ppa[CTX_MAINT];
     end
   end
 

@@ -42,11 +42,6 @@ module mft_gc_scan
     input oob_t                 i_oob_done,
     input ppa_t                 i_oob_done_ppa,
 
-    // slots whose oob stayed unreadable
-    output logic o_skip_valid,
-    input  logic i_skip_ready,
-    output ppa_t o_skip_ppa,
-
     // staging reads
     output logic        o_mem_rd_req_valid,
     input  logic        i_mem_rd_req_ready,
@@ -663,9 +658,7 @@ module mft_gc_scan
   logic oob_pop;
   logic oob_retry;
   logic oob_skip;
-  logic skip_pop;
   logic [CREDIT_W-1:0] retry_count;
-  logic [CREDIT_W-1:0] skip_count;
 
   assign oob_good = i_oob_done_valid && i_oob_done_ok && i_oob_done.kind == KIND_DATA &&
       i_oob_done.lba < i_cfg.max_lba;
@@ -673,17 +666,15 @@ module mft_gc_scan
       i_oob_done_attempt < OOB_TRY_W'(OOB_RETRIES);
   assign oob_skip = i_oob_done_valid && i_oob_done_failed &&
       i_oob_done_attempt >= OOB_TRY_W'(OOB_RETRIES);
-  assign skip_pop = o_skip_valid && i_skip_ready;
 
-  // A retried or skipped slot keeps its credit until it leaves its queue, so both queues of
-  // OOB_DEPTH always have room.
+  // A retried slot keeps its credit until it leaves the retry queue, so that queue of OOB_DEPTH
+  // always has room. A slot past its last retry gives its credit back at once.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       oob_credit_r <= CREDIT_W'(OOB_DEPTH);
     end else begin
       oob_credit_r <= oob_credit_r - CREDIT_W'(oob_go) +
-          CREDIT_W'(i_oob_done_valid && !oob_good && !oob_retry && !oob_skip) +
-          CREDIT_W'(oob_pop) + CREDIT_W'(skip_pop);
+          CREDIT_W'(i_oob_done_valid && !oob_good && !oob_retry) + CREDIT_W'(oob_pop);
     end
   end
 
@@ -706,23 +697,6 @@ module mft_gc_scan
   );
 
   assign retry_go = retry_valid && job_room && !sum_go && !erase_go;
-
-  mft_fifo #(
-      .WIDTH($bits(ppa_t)),
-      .DEPTH(OOB_DEPTH)
-  ) u_skip_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(oob_skip),
-      .o_ready(),
-      .i_data (i_oob_done_ppa),
-      .o_valid(o_skip_valid),
-      .i_ready(i_skip_ready),
-      .o_data (o_skip_ppa),
-      .o_count(skip_count),
-      .o_empty(),
-      .o_full ()
-  );
 
   // jobs
   always_comb begin
@@ -862,9 +836,6 @@ module mft_gc_scan
   a_retry_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       oob_retry |-> retry_count < CREDIT_W'(OOB_DEPTH));
-  a_skip_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      oob_skip |-> skip_count < CREDIT_W'(OOB_DEPTH));
   a_retry_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) oob_go |-> !retry_valid);
   a_retry_attempt :

@@ -91,7 +91,8 @@ that fails its CRC and is not all ones. A failed ``READ_OOB`` is issued again fo
 ahead of the scan's next slots, up to ``OOB_RETRIES`` (7) times, so a slot is read at most eight
 times. A transient fault that hits 3% of reads thus leaves a slot unread with a chance below
 10\ :sup:`-12`. An OOB of all ones is an erased slot and is not read again. When the last read also
-fails, the slot is logged as ``LOG_SCAN_SKIP`` with its PPA and treated as holding no LBA. If an
+fails, the slot is treated as holding no LBA, with no log entry of its own, because a page of a
+failed or torn program gives such a slot in every scan of its victim. If an
 LBA still maps into that slot, the victim's valid count stays above zero after the recount and
 the victim is parked (erase condition 3), so the only copy of that LBA is never erased. The
 parked superblock stays out of the free pool until the next FORMAT.
@@ -381,8 +382,8 @@ the last CAS, the attempt number of each ``READ_OOB`` and no read of a slot afte
 an eighth failed one, no read of a victim before its count is read once it is eligible, no summary read
 into a staging page whose summary or beats are still pending) and,
 at the end, that every LBA live in a victim maps to its copy, to POISON where its read failed, or
-to the host's value. The LBA of the slot that never reads keeps its mapping, the slot is logged
-once with ``LOG_SCAN_SKIP``, and its victim parks. Summary reads of every victim must have been in flight on at least two dies
+to the host's value. The LBA of the slot that never reads keeps its mapping after exactly eight
+reads, and its victim parks. Summary reads of every victim must have been in flight on at least two dies
 at once, relocation reads of every policy victim too, and relocation reads on all four dies at
 once at least once in the run. The pacing hold must equal the model's window test
 whenever that has held still for 20 cycles. A victim given back with ``SBC_RELEASE`` must be the
@@ -463,4 +464,4 @@ Ports
      - Maintenance victims (``maint_req_t``, valid/ready)
    * - ``o_log_*``
      - out
-     - Error log source ``SRC_GC`` (codes 0x05, 0x07, 0x08 and 0x09)
+     - Error log source ``SRC_GC`` (codes 0x05, 0x07 and 0x08)

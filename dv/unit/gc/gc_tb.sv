@@ -263,7 +263,6 @@ module gc_tb;
   int oob_failed[int];
   lba_t unreadable_lba[int];
   int oob_recovered;
-  int skips_logged;
   bit beat_slverr[int];  // key (sb * 256 + die_id) * 32 * 128 + k * 128 + beat
   int erase_fail_key;
 
@@ -1179,12 +1178,6 @@ module gc_tb;
           LOG_ERASE_FAIL: begin
             if (int'(log_entry.ppa) != erase_failed_ppa) fail("erase failure log with another ppa");
           end
-          LOG_SCAN_SKIP: begin
-            skips_logged++;
-            if (!unreadable_lba.exists(log_entry.ppa) || oob_failed[log_entry.ppa] != OOB_RETRIES + 1)
-              fail($sformatf("unreadable slot log of %h without its failed reads", log_entry.ppa));
-            if (log_entry.lba != '0) fail("unreadable slot log with an lba");
-          end
           LOG_PARKED: begin
             park_logged[int'(log_entry.ppa)] = 1'b1;
             if (!state_of.exists(int'(log_entry.ppa)) || state_of[int'(log_entry.ppa)] != 4)
@@ -1444,8 +1437,11 @@ module gc_tb;
     end
     if (!park_logged.exists(12)) fail("parked victim not logged");
     if (oob_recovered != 2) fail($sformatf("%0d slots read after failed oob reads, expected 2", oob_recovered));
-    if (unreadable_lba.size() != 1 || skips_logged != 1)
-      fail("unreadable slot not planted or not logged once");
+    if (unreadable_lba.size() != 1) fail("unreadable slot not planted");
+    foreach (unreadable_lba[a]) begin
+      if (oob_failed[a] != OOB_RETRIES + 1)
+        fail($sformatf("unreadable slot %h read %0d times, expected %0d", a, oob_failed[a], OOB_RETRIES + 1));
+    end
     foreach (unreadable_lba[a]) begin
       if (!host_changed.exists(unreadable_lba[a]) && map[unreadable_lba[a]] != entry_t'(a))
         fail($sformatf("lba %h of an unreadable slot moved", unreadable_lba[a]));
