@@ -1080,7 +1080,7 @@ reset value on reset.
      - MAX_LBA
      - RW locked
      - 0
-     - Number of LBAs exported, at most ``0xF000_0000``
+     - 31:0 number of LBAs exported, at most ``0xF000_0000``
    * - 0x040
      - REGION_BASE_LO
      - RW locked
@@ -1095,32 +1095,32 @@ reset value on reset.
      - REGION_HANDLE_BASE
      - RW locked
      - 0
-     - Handle of region page 0
+     - 31:0 handle of region page 0
    * - 0x04C
      - TABLE_PAGE
      - RW locked
      - 0
-     - Region page of the mapping table
+     - 31:0 region page of the mapping table
    * - 0x050
      - SUMMARY_PAGE
      - RW locked
      - 0
-     - Region page of summary staging
+     - 31:0 region page of summary staging
    * - 0x054
      - JOURNAL_PAGE
      - RW locked
      - 0
-     - Region page of journal staging
+     - 31:0 region page of journal staging
    * - 0x058
      - REBUILD_PAGE
      - RW locked
      - 0
-     - Region page of the rebuild arrays
+     - 31:0 region page of the rebuild arrays
    * - 0x05C
      - REMAP_PAGE
      - RW locked
      - 0
-     - Region page of the block remap
+     - 31:0 region page of the block remap
    * - 0x060
      - SB_SELECT
      - RW
@@ -1146,12 +1146,12 @@ reset value on reset.
      - GC_PAGE
      - RW locked
      - 0
-     - Region page of garbage collection staging
+     - 31:0 region page of garbage collection staging
    * - 0x074
      - WEAR_PAGE
      - RW locked
      - 0
-     - Region page of the read counters
+     - 31:0 region page of the read counters
    * - 0x080
      - GC_POLICY
      - RW
@@ -1177,12 +1177,12 @@ reset value on reset.
      - PAD_IDLE
      - RW
      - 4096
-     - Cycles without a new slot after which a partial host group is sealed
+     - 31:0 cycles without a new slot after which a partial host group is sealed
    * - 0x090
      - HOT_WINDOW_LO
      - RW
      - 0x0001_0000
-     - Bits 31:0 of the hot window in sequence numbers
+     - 31:0 bits 31:0 of the hot window in sequence numbers
    * - 0x094
      - HOT_WINDOW_HI
      - RW
@@ -1202,7 +1202,7 @@ reset value on reset.
      - RD_LIMIT
      - RW
      - 100000
-     - Reads of one block that flag it for refresh
+     - 31:0 reads of one block that flag it for refresh
    * - 0x0A4
      - CKPT_INTERVAL
      - RW
@@ -1212,7 +1212,7 @@ reset value on reset.
      - AGE_LIMIT
      - RW
      - 65536
-     - Cycles after which a queued NAND job is promoted
+     - 31:0 cycles after which a queued NAND job is promoted
    * - 0x0AC
      - MAINT_SHARE
      - RW
