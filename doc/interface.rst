@@ -487,7 +487,9 @@ up to one unit per cycle across all commands. Records of one command leave in th
   their data is in the unit's buffer when the final record is sent.
 * WRITE without FUA: the final record OK when every unit is acknowledged. A unit is acknowledged
   when placement has put it into a group and holds its handle.
-* WRITE with FUA: the final record OK when every unit is committed.
+* WRITE with FUA: the final record OK when every unit is committed. FUA does not seal a unit's
+  group, so the record waits until that group has been filled, or sealed by FLUSH or
+  ``PAD_IDLE``, and programmed.
 * DEALLOCATE: the final record OK when every unit is committed.
 * FLUSH: the final record OK as described under Flush.
 
