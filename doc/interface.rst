@@ -1345,7 +1345,8 @@ lost. Entries made in one cycle by several units are kept in the order of their 
      - Slot skipped by the rebuild scan because it could not be read
      - 0, PPA
    * - 0x0A
-     - Rebuild ended with errors (a step saw a failed read, a bad page or an AXI error)
+     - Rebuild ended with errors (a step saw a failed read, a bad page or an AXI error). A slot
+       skipped by the scan is reported by its 0x09 entry only and sets no bit of the mask.
      - Mask of the steps that saw one (bit n for step n), 0
    * - 0x0B
      - Host read unit answered MEDIA_ERROR because its mapping entry is POISON
