@@ -286,13 +286,13 @@ the standard cells and macros. Slacks are in ps.
 
 | Unit | Cells | Macros | Area (um²) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted | Equivalence |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| `mft_axi` | 13,249 | 18,578 | 0 | 2,112 | +692.2 | +971.1 | +32.1 | +17.9 | 0 | 0 | equivalent |
-| `mft_errh` | 10,017 | 12,087 | 8 | 3,639 | +984.5 | +1096.0 | +69.9 | +11.8 | 0 | 0 | equivalent |
-| `mft_intake` | 20,385 | 32,947 | 16 | 8,481 | +301.3 | +743.2 | +50.4 | +11.2 | 0 | 0 | equivalent |
-| `mft_regs` | 29,252 | 56,718 | 0 | 7,175 | +656.4 | +987.2 | +43.3 | +18.6 | 0 | 0 | equivalent |
-| `mft_wear` | 39,331 | 67,660 | 16 | 12,746 | +445.3 | +1392.2 | +83.6 | +13.4 | 0 | 0 | equivalent |
-| `mft_journal` | 106,100 | 185,390 | 14 | 25,709 | +142.4 | +739.4 | +40.5 | +12.7 | 0 | 0 | equivalent |
-| `mft_gc` | 139,050 | 244,673 | 38 | 36,271 | +44.9 | +1041.4 | +31.9 | +3.0 | 0 | 0 | not finished |
+| `mft_axi` | 18,578 | 0 | 2,112 | +692.2 | +971.1 | +32.1 | +17.9 | 0 | 0 | equivalent |
+| `mft_errh` | 12,087 | 8 | 3,639 | +984.5 | +1096.0 | +69.9 | +11.8 | 0 | 0 | equivalent |
+| `mft_intake` | 32,947 | 16 | 8,481 | +301.3 | +743.2 | +50.4 | +11.2 | 0 | 0 | equivalent |
+| `mft_regs` | 56,718 | 0 | 7,175 | +656.4 | +987.2 | +43.3 | +18.6 | 0 | 0 | equivalent |
+| `mft_wear` | 67,660 | 16 | 12,746 | +445.3 | +1392.2 | +83.6 | +13.4 | 0 | 0 | equivalent |
+| `mft_journal` | 185,390 | 14 | 25,709 | +142.4 | +739.4 | +40.5 | +12.7 | 0 | 0 | equivalent |
+| `mft_gc` | 244,673 | 38 | 36,271 | +44.9 | +1041.4 | +31.9 | +3.0 | 0 | 0 | not finished |
 
 The clock uncertainty of 50 ps applies to hold as well, so nearly every register-to-register
 path without logic needs hold buffers at the fast corner. In the larger units the flow's own hold
