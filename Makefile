@@ -123,23 +123,7 @@ test:
 	@$(MAKE) --no-print-directory test-report
 
 test-report:
-	@pass=0; fail=0; known=0; \
-	for t in $(TESTS); do \
-	  r=$$(cat $(BUILD)/test/$$t/result 2>/dev/null || echo "not run"); \
-	  why=$$(awk -v t=$$t '$$1 == t { $$1 = ""; sub(/^ +/, ""); print; exit }' $(KNOWN_ISSUES) 2>/dev/null); \
-	  if [ "$$r" = pass ]; then \
-	    pass=$$((pass + 1)); \
-	    if [ -n "$$why" ]; then echo "note: $$t passes but is listed in $(KNOWN_ISSUES)"; fi; \
-	  elif [ -n "$$why" ]; then \
-	    known=$$((known + 1)); echo "known issue: $$t ($$r): $$why"; \
-	  else \
-	    fail=$$((fail + 1)); echo "FAILED: $$t ($$r), logs in $(BUILD)/test/$$t"; \
-	  fi; \
-	done; \
-	if [ -z "$(TESTS)" ]; then echo "no test found under dv/unit or dv/top"; fi; \
-	echo "known issues failing: $$known"; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
+	@dv/test_report.sh $(BUILD) $(KNOWN_ISSUES) $(TESTS)
 
 # A test folder may set <NAME>_REUSE to another test's name to run that test's simulator, so that
 # several cases of one slow build can be reported apart.
