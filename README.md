@@ -128,10 +128,10 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | not measured on the 1,000-superblock drive: after the fill (done at cycle 18,685,084, 41 minutes) a host write waits past the run's 500,000-cycle watchdog early in the warm-up (cycle 20,358,170) with no NAND job outstanding | `make wa` |
 | Reference model alone on the same drive and trace, steady run's window against the next four | one steady state (within 1.5%) | 10.648 against 10.653 (0.05%), and 10.652 over the whole second pass | `make test` (test `top_default_wa_model`) |
 | The same over the first 0.05 pass after the fill on 144 superblocks, not steady state | within 3% of the reference model | missed: 20.895 against 5.994 (248.62%), the block relocating 138,065 slots and padding 53,362 where the model relocates 43,680 and pads 4,368 (4,302,166 cycles, 486 seconds) | `make test` (test `top_default_wa`) |
-| Write amplification, 80/20 trace, with and without the stream split | lower with the split | 6.962 with, 6.583 without: missed (reference model 7.285 and 6.451) | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
+| Write amplification, 80/20 trace, with and without the stream split | lower with the split | missed: without the split 10.587 (reference model 6.688), while the run with the split stops at its watchdog before the last overwrites end (cycle 2,887,912); 6.962 with and 6.583 without before the journal was connected | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
-| Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,773,636), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: no part lost a flushed LBA or returned stale or foreign data in the fresh-clone run of `make ci` before the shorter rebuild, in which `top_default_power_2` and `top_nocache_power` passed all 50 cuts; with the shorter rebuild, the eight parts of seeds 1 and 2 ran all 50 cuts with no LBA lost, stale or foreign and without the metadata slot stall, but each failed a quiet-point check with a victim holding mapped slots at an empty pool (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_torn_meta`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
+| Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,523,956), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: every one of the 16 parts of 50 cuts runs all 50 cuts with no LBA lost, stale or foreign, and each fails the quiet-point check with a victim holding mapped slots at an empty pool (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_torn_meta`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | missed: -258.3 ps in the last run (journal anchor chain head to its list count), -125.6 ps in the run before it on the same RTL but the hazard table's banked RAMs; -393.7 ps before the timing and RAM changes, and runs on nearly the same RTL differ by up to about 300 ps on one path | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | missed: -97.7 ps in the last run (-32.2 ps in the run before it) | `make synth` |
 | Standard cells, flip-flops, macros | reported | 996,804 cells, 208,180 flip-flops and 1,192 macros in the last run, against 936,173, 191,176 and 2,800 before the RAM changes below (per unit below) | `make synth` |
@@ -330,7 +330,8 @@ them, then `make mutants`:
 - `make lint`: Verilator `-Wall` and slang on each shipped build, with the waivers and their
   reasons in `rtl/lint_waivers.vlt`.
 - `make test`: every unit and top-level test, on fixed seeds. It ends with a line
-  `N passed, N failed`. Tests in the known-issues list run and are reported without failing.
+  `N passed, N failed`. A test in the known-issues list runs, and its failure is waived only when every
+  failure line of its log matches a failure that its line names (see `dv/README.rst`).
   The longest runs start first, and each build's 200 power cuts run as four tests of 50 cuts
   with seeds 1 to 4 (`top_<build>_power`, `_power_2`, `_power_3` and `_power_4`), so that
   `make -j` spreads them over the cores.
@@ -354,4 +355,10 @@ used for synthesis, simulation and equivalence, and which step runs on which too
 ## Known issues
 
 The known-issues list is `dv/known_issues.txt`: features not built yet, missed targets and
-failing tests, a line and a reason each.
+failing tests, a line and a reason each, and for each failing test the failures it is known for.
+
+Three listed tests are regressions from a passing state. `top_default_power_2` and
+`top_nocache_power` passed all 50 cuts before the shorter rebuild, and now run all 50 cuts with no
+LBA lost, stale or foreign but fail the quiet-point check with a victim holding mapped slots.
+`top_nord_err_random` passed before the shorter rebuild, and now logs a fatal error (0x80) in its
+first round and stops at its host-queue watchdog.
