@@ -119,7 +119,7 @@ elab.%: FORCE
 
 # every test runs, then the result files are read
 test:
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(filter-out $(RUN_BY_OTHER_TESTS),$(TESTS))) || true
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(TESTS)) || true
 	@$(MAKE) --no-print-directory test-report
 
 test-report:

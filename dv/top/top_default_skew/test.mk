@@ -5,14 +5,10 @@ TOP_DEFAULT_SKEW_MODE    := cpp
 TOP_DEFAULT_SKEW_ARGS    := +test=wa_skew +seed=1 +map_cache=1 +hot_cold=1 +read_disturb=1 +compare=build/test/top_nohotcold_skew/run.log
 TOP_DEFAULT_SKEW_TIMEOUT := 1500
 
-# The figure of the build without the split comes from its own run of the same trace, which runs
-# first whatever its result, so that this test reports its own failure when that figure is missing.
-# The old result is removed so that a skipped run is never read as a pass.
+# The figure of the build without the split comes from its own run of the same trace, which must
+# pass first. The old result is removed so that a skipped run is never read as a pass.
 top_default_skew_goal := $(.DEFAULT_GOAL)
-RUN_BY_OTHER_TESTS += top_nohotcold_skew
-test-top_default_skew: top_default_skew-clear top_nohotcold_skew-ended
+test-top_default_skew: top_default_skew-clear test-top_nohotcold_skew
 top_default_skew-clear: FORCE
 	@rm -f $(BUILD)/test/top_default_skew/result
-top_nohotcold_skew-ended: FORCE
-	-@$(MAKE) --no-print-directory test-top_nohotcold_skew
 .DEFAULT_GOAL := $(top_default_skew_goal)
