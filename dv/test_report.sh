@@ -31,13 +31,15 @@ for test in "$@"; do
   fi
 
   # named failures: one or more /pattern/ fields after the test name
-  rest=${line#"$test"}
-  named=$(printf '%s\n' "$rest" | sed -E 's/^ +//' | grep -o -E '^(/[^/]+/ +)+' | grep -o -E '/[^/]+/' \
+  rest=$(printf '%s\n' "${line#"$test"}" | sed -E 's/^ +//')
+  named=$(printf '%s\n' "$rest" | grep -o -E '^(/[^/]+/( +|$))+' | grep -o -E '/[^/]+/' \
     | sed -E 's:^/::; s:/$::')
-  reason=$(printf '%s\n' "$rest" | sed -E 's/^ +//; s:^(/[^/]+/ +)+::')
+  reason=$(printf '%s\n' "$rest" | sed -E 's:^(/[^/]+/( +|$))+::')
   why=""
   if [ -z "$named" ]; then
     why="its line in $known names no failure"
+  elif [ -z "$reason" ]; then
+    why="its line in $known gives no reason"
   elif [[ "$result" != fail* ]]; then
     why="a listed test is waived only when it fails a check, not on '$result'"
   else
