@@ -15,9 +15,12 @@ normative. Bit 0 is the least significant bit of every field.
 Clock, reset and build options
 ==============================
 
-The block has one clock, ``i_clk`` (320 MHz in the reference flow), and one synchronous
-active-low reset, ``i_rst_n``. Every input is sampled and every output is driven on the rising
-edge of ``i_clk``. ``i_rst_n`` low at one rising edge of ``i_clk`` resets the block.
+The block has one clock, ``i_clk`` (320 MHz in the reference flow), and two synchronous
+active-low resets. ``i_rst_n`` resets the block. ``i_axi_rst_n`` resets only the address and
+write data channels of the AXI4 manager. It must be low whenever the DRAM controller's port is
+reset, and at power-on, and it may be low only while ``i_rst_n`` is low. Every input is sampled
+and every output is driven on the rising edge of ``i_clk``. A reset input low at one rising edge
+of ``i_clk`` performs its reset.
 
 .. list-table:: Build parameters of ``mft_top``
    :header-rows: 1
@@ -124,6 +127,10 @@ Ports
      - Dir
      - Width
      - Description
+   * - ``i_axi_rst_n``
+     - in
+     - 1
+     - Reset of the AR, AW and W channels, low while the DRAM controller's port is reset
    * - ``o_axi_ar*``
      - out
      - 
@@ -1481,7 +1488,14 @@ Modes and reset
 ===============
 
 Reset loses all on-chip state and is treated as a power cut. While ``i_rst_n`` is low every
-valid and ready output is low. From the first cycle after reset ends, the AXI4-Lite port, the
+valid and ready output is low, with one exception for a reset of the block alone. While
+``i_axi_rst_n`` stays high, a transfer that the block offered on AR, AW or W before the reset
+stays offered with the same payload and ID until the DRAM controller takes it, and no other
+transfer is offered on that channel before then. AXI4 pairs W beats with addresses in order, so
+a write whose address or data alone was taken before the reset is completed with its own data
+and address, and every later write lands at its own address. While ``i_axi_rst_n`` is low,
+``o_axi_arvalid``, ``o_axi_awvalid`` and ``o_axi_wvalid`` are low and nothing is held. From the
+first cycle after reset ends, the AXI4-Lite port, the
 channel completion ports and the AXI R and B channels accept transfers, and ``o_axi_rready``,
 ``o_axi_bready`` and every ``o_ch_cpl_ready`` stay high until the next reset. The host command
 port and the handle allocate port raise ready only in the running state.
@@ -1523,7 +1537,8 @@ running state stops the host port from accepting descriptors, lets commands in p
 and returns to the ready state.
 
 Channel completions and AXI responses of operations issued before a reset carry the old epoch
-in their tag or ID and are dropped and counted once firmware has set a new epoch.
+in their tag or ID and are dropped and counted once firmware has set a new epoch. This includes
+the responses of transfers held through the reset.
 
 Test conditions
 ===============

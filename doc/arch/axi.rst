@@ -31,8 +31,16 @@ client and the tag. The ID is ``{EPOCH, slot}``.
 A read goes into one AR register. A write loads the AW and W registers together, and each
 drops its valid on its own handshake, so a subordinate that waits for both before accepting
 either still makes progress, and W beats follow AW order because a new pair is loaded only when
-both have gone. ``o_axi_rready`` and ``o_axi_bready`` follow the reset input, so they are high
-from the first cycle after reset, and the valid outputs are low while the reset input is low.
+both have gone. ``o_axi_rready`` and ``o_axi_bready`` follow ``i_rst_n``, so they are high from
+the first cycle after reset.
+
+The AR, AW and W valid registers and their payloads, including the ID formed when the request
+was granted, are reset by ``i_axi_rst_n`` alone, and the valid outputs are low while it is low.
+A reset of the block alone therefore leaves a transfer offered until the subordinate takes it,
+and a write with one half taken is finished with the address and data it was granted with.
+Requests are granted only while ``i_rst_n`` is high, and a new write still needs both registers
+free, so nothing new is offered before the held transfers have gone. The busy bitmaps are reset
+by ``i_rst_n``, so the responses of held transfers find no outstanding slot and are dropped.
 
 R and B beats are registered and then matched. A response whose epoch differs from ``EPOCH``,
 or whose slot is not outstanding, is dropped and pulses ``o_ev_dropped_axi``. A read and a write
