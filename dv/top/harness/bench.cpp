@@ -67,8 +67,10 @@ void Bench::step() {
   check_reset_outputs();
 
   // payload held while valid waits for ready
-  if (in_reset) {
-    for (auto& s : stable_) s.held = false;
+  // The DRAM controller is not reset with the block alone, so an AXI transfer offered before
+  // such a reset must stay offered through it.
+  if (in_reset && !block_reset_only) {
+    for (unsigned i = 0; i < 3; ++i) stable_[i].held = false;
   } else {
     uint32_t ar[3] = {uint32_t(top->o_axi_araddr), uint32_t(top->o_axi_araddr >> 32), top->o_axi_arid};
     check_stable(0, top->o_axi_arvalid, top->i_axi_arready, ar, 3, "AR");
@@ -79,6 +81,10 @@ void Bench::step() {
     w[8] = top->o_axi_wstrb;
     w[9] = top->o_axi_wlast;
     check_stable(2, top->o_axi_wvalid, top->i_axi_wready, w, 10, "W");
+  }
+  if (in_reset) {
+    for (unsigned i = 8; i < 8 + NUM_CHANNELS; ++i) stable_[i].held = false;
+  } else {
     for (unsigned c = 0; c < NUM_CHANNELS; ++c) {
       uint32_t op[7];
       for (unsigned i = 0; i < 7; ++i)
@@ -127,8 +133,15 @@ void Bench::check_reset_outputs() {
               {"o_ch_cpl_ready", top->o_ch_cpl_ready}, {"o_axil_awready", top->o_axil_awready},
               {"o_axil_wready", top->o_axil_wready},   {"o_axil_bvalid", top->o_axil_bvalid},
               {"o_axil_arready", top->o_axil_arready}, {"o_axil_rvalid", top->o_axil_rvalid}};
-  for (auto& o : outs)
+  for (auto& o : outs) {
+    // only an AXI transfer offered before a reset of the block alone may stay offered in it
+    unsigned held = std::string(o.name) == "o_axi_arvalid"   ? 0
+                    : std::string(o.name) == "o_axi_awvalid" ? 1
+                    : std::string(o.name) == "o_axi_wvalid"  ? 2
+                                                             : 3;
+    if (held < 3 && block_reset_only && stable_[held].held) continue;
     if (o.value) error("%s is 0x%llx while i_rst_n is low", o.name, (unsigned long long)o.value);
+  }
 }
 
 void Bench::run(uint64_t cycles) {
@@ -148,6 +161,7 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const c
 
 void Bench::reset_block(unsigned cycles, const std::function<void()>& before_release) {
   in_reset = true;
+  block_reset_only = true;
   reset_edges = 0;
   ddr->block_reset();
   nand->block_reset();
@@ -158,6 +172,7 @@ void Bench::reset_block(unsigned cycles, const std::function<void()>& before_rel
   run(cycles);
   if (before_release) before_release();
   in_reset = false;
+  block_reset_only = false;
   reset_end_cycle = cycle;
   stale_cpl_base = nand->stale_delivered + nand->spurious_delivered;
   stale_axi_base = ddr->stale_delivered + ddr->spurious_delivered;

@@ -145,6 +145,9 @@ void Ddr::sample(Vmft_top* top) {
   if (live && (!top->o_axi_rready || !top->o_axi_bready))
     bench_.error("o_axi_rready %d o_axi_bready %d out of reset, both must be high",
                  top->o_axi_rready, top->o_axi_bready);
+  track_offer(ar_offer_, top->o_axi_arvalid, arready_);
+  track_offer(aw_offer_, top->o_axi_awvalid, awready_);
+  track_offer(w_offer_, top->o_axi_wvalid, wready_);
   ar_fire_ = top->o_axi_arvalid && arready_;
   aw_fire_ = top->o_axi_awvalid && awready_;
   w_fire_ = top->o_axi_wvalid && wready_;
@@ -168,14 +171,36 @@ void Ddr::sample(Vmft_top* top) {
     for (int i = 0; i < 8; ++i) w_now_.data[i] = top->o_axi_wdata[i];
     w_now_.strb = top->o_axi_wstrb;
     w_now_.last = top->o_axi_wlast;
+    w_now_.generation = w_offer_.generation;
   }
   saw_arvalid_ = top->o_axi_arvalid;
+}
+
+void Ddr::track_offer(Offer& offer, bool valid, bool ready) {
+  if (valid && !offer.held) {
+    offer.generation = generation_;
+    offer.epoch = bench_.cfg.epoch;
+  }
+  offer.held = valid && !ready;
 }
 
 void Ddr::update() {
   const unsigned epoch = bench_.cfg.epoch;
 
-  if (ar_fire_) {
+  if (ar_fire_ && offered_before_reset(ar_offer_)) {
+    // a read offered before a block reset is answered under its old id and dropped by the block
+    if ((ar_id_ >> 6) != ar_offer_.epoch)
+      bench_.error("AR id 0x%x offered before the block reset carries epoch %u, EPOCH was %u", ar_id_, ar_id_ >> 6,
+                   ar_offer_.epoch);
+    check_area(ar_addr_, "read");
+    ReadTxn t;
+    t.id = ar_id_;
+    t.addr = ar_addr_;
+    t.due = bench_.cycle + latency;
+    t.stale = true;
+    t.data = beat(ar_addr_ >> 5);
+    reads_.push_back(t);
+  } else if (ar_fire_) {
     ++reads_accepted;
     if (ar_addr_ & 31) bench_.error("AR address 0x%llx not 32-byte aligned", (unsigned long long)ar_addr_);
     check_area(ar_addr_, "read");
@@ -240,7 +265,13 @@ void Ddr::update() {
     }
   }
 
-  if (aw_fire_) {
+  if (aw_fire_ && offered_before_reset(aw_offer_)) {
+    if ((aw_id_ >> 6) != aw_offer_.epoch)
+      bench_.error("AW id 0x%x offered before the block reset carries epoch %u, EPOCH was %u", aw_id_, aw_id_ >> 6,
+                   aw_offer_.epoch);
+    check_area(aw_addr_, "write");
+    aw_.push_back({aw_id_, aw_addr_, aw_offer_.generation});
+  } else if (aw_fire_) {
     if (aw_addr_ & 31) bench_.error("AW address 0x%llx not 32-byte aligned", (unsigned long long)aw_addr_);
     check_area(aw_addr_, "write");
     if ((aw_id_ >> 6) != epoch) bench_.error("AW id 0x%x carries epoch %u, EPOCH is %u", aw_id_, aw_id_ >> 6, epoch);
@@ -259,7 +290,7 @@ void Ddr::update() {
       if (n > 0) bench_.error("second write of mapping beat 0x%llx while one is outstanding", (unsigned long long)aw_addr_);
       ++n;
     }
-    aw_.push_back({aw_id_, aw_addr_});
+    aw_.push_back({aw_id_, aw_addr_, generation_});
   }
   if (w_fire_) {
     if (!w_now_.last) bench_.error("W beat without wlast");
@@ -288,12 +319,23 @@ void Ddr::apply_writes() {
     WriteData d = w_.front();
     aw_.pop_front();
     w_.pop_front();
+
+    // AXI4 pairs W beats with addresses in order, so a beat that crossed a block reset on one
+    // side only lands at another write's address.
+    if (a.generation != d.generation)
+      bench_.error("W beat offered %s the block reset paired with AW id 0x%x at 0x%llx offered %s it, so the write "
+                   "is misdirected (each W must complete with its own AW across a reset)",
+                   d.generation < a.generation ? "before" : "after", a.id, (unsigned long long)a.addr,
+                   d.generation < a.generation ? "after" : "before");
+
     // a write answered with an error leaves memory as it was
     WriteRsp r;
     r.id = a.id;
     r.addr = a.addr;
     r.due = bench_.cycle + bench_.range(b_latency_min, b_latency_max);
     r.resp = write_error ? write_error(a.addr) & 3 : 0;
+    r.stale = a.generation != generation_;
+    held_over_writes += r.stale;
     if (!r.resp) {
       Beat& target = beat(a.addr >> 5);
       for (int i = 0; i < 32; ++i)
@@ -305,11 +347,11 @@ void Ddr::apply_writes() {
 }
 
 void Ddr::block_reset() {
-  // Writes whose data never came are dropped, and everything issued keeps its old id.
+  // A write with only its address or only its data taken waits for the other half, and
+  // everything issued keeps its old id.
+  ++generation_;
   for (auto& t : reads_) t.stale = true;
   for (auto& t : writes_) t.stale = true;
-  aw_.clear();
-  w_.clear();
   read_slots_.clear();
   write_slots_.clear();
   table_writes_.clear();
@@ -352,6 +394,8 @@ void Ddr::power_cut() {
   table_writes_.clear();
   hold_stale = false;
   first_cycle_stale = false;
+  ++generation_;
+  ar_offer_ = aw_offer_ = w_offer_ = Offer{};
 }
 
 size_t Ddr::stale_pending() const {

@@ -210,7 +210,7 @@ class Ddr {
   void drive(Vmft_top* top);
   void sample(Vmft_top* top);
   void update();
-  void block_reset();  // the block alone is reset: memory and outstanding work stay
+  void block_reset();  // the block alone is reset: memory, outstanding work and half writes stay
   void power_cut();    // memory content is lost
 
   // backdoor
@@ -263,6 +263,9 @@ class Ddr {
   uint64_t reads_accepted = 0;
   bool idle() const;
   size_t outstanding_reads() const { return reads_.size(); }
+  bool address_without_data() const { return aw_fire_ && !aw_.empty(); }  // in the last cycle
+  bool data_without_address() const { return w_fire_ && !w_.empty(); }
+  uint64_t held_over_writes = 0;  // writes offered before a block reset and completed after it
 
  private:
   Bench& bench_;
@@ -282,14 +285,18 @@ class Ddr {
     unsigned resp = 0;
     Beat data;
   };
+  // Each offer on AR, AW and W is tagged with the count of block resets before it, so that a
+  // beat is paired only with an address offered between the same two resets.
   struct WriteAddr {
     uint16_t id;
     uint64_t addr;
+    unsigned generation;
   };
   struct WriteData {
     uint32_t data[8];
     uint32_t strb;
     bool last;
+    unsigned generation;
   };
   struct WriteRsp {
     uint16_t id;
@@ -313,6 +320,17 @@ class Ddr {
   uint16_t ar_id_ = 0, aw_id_ = 0;
   WriteData w_now_{};
   bool saw_arvalid_ = false;
+
+  // offers waiting for ready
+  unsigned generation_ = 0;
+  struct Offer {
+    bool held = false;
+    unsigned generation = 0;
+    unsigned epoch = 0;
+  };
+  Offer ar_offer_, aw_offer_, w_offer_;
+  void track_offer(Offer& offer, bool valid, bool ready);
+  bool offered_before_reset(const Offer& offer) const { return offer.generation != generation_; }
 
   void check_area(uint64_t addr, const char* what);
   bool in_table(uint64_t addr) const;
@@ -779,6 +797,7 @@ class Bench {
   std::mt19937_64 rng;
   uint64_t cycle = 0;
   bool in_reset = true;
+  bool block_reset_only = false;  // the DRAM controller and the sequencers run through the reset
   unsigned reset_edges = 0;  // edges seen with reset low
   uint64_t reset_end_cycle = 0;
   unsigned state_hint = ST_IDLE;  // state the firmware expects, for the ready checks

@@ -788,7 +788,7 @@ class Power {
   }
 
   // a reset of the block alone, which rebuild treats as a power cut while NAND and DRAM go on
-  void reset_cut() {
+  void reset_cut(unsigned cycles = 6) {
     armed = false;
     cut_at = 0;
     ++cuts;
@@ -803,7 +803,7 @@ class Power {
     rebuild_programs.clear();
 
     // programs of the old epoch land after the reset too, so the deallocates stay until ENABLE
-    b.reset_block(6);
+    b.reset_block(cycles);
     check_scan_set();
   }
 
@@ -1842,6 +1842,41 @@ void test_power_reset_stale(Bench& b) {
   p.require_hits("power_reset_stale", rounds, "completions and responses of the old epoch delivered during rebuild");
 }
 
+// a block reset of 1 to 3 cycles in the cycle after the DRAM controller took the address of a
+// write and not its data, or the data and not the address
+void test_power_reset_half_write(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  const unsigned rounds = 6;
+  for (unsigned round = 0; round < rounds; ++round) {
+    bool address_first = round % 2 == 0;
+    b.ddr->p_awready = address_first ? 1.0 : 0.2;
+    b.ddr->p_wready = address_first ? 0.2 : 1.0;
+    p.traffic(mix, nullptr, b.range(5000, 30000), "traffic");
+    p.traffic(mix,
+              [&] { return address_first ? b.ddr->address_without_data() : b.ddr->data_without_address(); },
+              200000, address_first ? "an address taken without its data" : "data taken without its address");
+    uint64_t held_over = b.ddr->held_over_writes;
+    unsigned cycles = unsigned(b.range(1, 3));
+    b.note("round %u: block reset of %u cycles after %s", round, cycles,
+           address_first ? "an AW was taken without its W" : "a W was taken without its AW");
+    p.reset_cut(cycles);
+    p.on_rebuild_start = [&] {
+      p.seq_floor = std::max(p.seq_floor, p.landed_host_seq());
+      b.nand->hold_stale = false;
+      b.ddr->hold_stale = false;
+    };
+    p.recover("after a block reset with half a write taken");
+    p.on_rebuild_start = nullptr;
+    if (b.ddr->held_over_writes == held_over)
+      b.error("round %u: the write taken in half before the reset was never completed", round);
+    p.quiet("half writes across a block reset");
+  }
+  p.report("power_reset_half_write");
+}
+
 // A block grows bad after the last completed checkpoint round, by an erase failure (first round)
 // or a program failure (second round), and the journal page holding its record can be replayed at
 // the cut. After the rebuild the superblock that held the block is used again. No PROGRAM may reach
@@ -2010,5 +2045,6 @@ void add_power_tests(std::map<std::string, TestFn>& table) {
   table["power_drop_ring"] = test_power_drop_ring;
   table["power_qd1"] = test_power_qd1;
   table["power_reset_stale"] = test_power_reset_stale;
+  table["power_reset_half_write"] = test_power_reset_half_write;
   table["power_grown_bad"] = test_power_grown_bad;
 }
