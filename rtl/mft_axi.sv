@@ -9,6 +9,7 @@ module mft_axi
 ) (
     input logic     i_clk,
     input logic     i_rst_n,
+    input logic     i_axi_rst_n,
     input mft_cfg_t i_cfg,
     input logic     i_active,
 
@@ -92,11 +93,11 @@ module mft_axi
   // address channel registers
   logic ar_valid_r;
   logic [AXI_ADDR_W-1:0] ar_addr_r;
-  slot_t ar_slot_r;
+  logic [AXI_ID_W-1:0] ar_id_r;
   logic aw_valid_r;
   logic w_valid_r;
   logic [AXI_ADDR_W-1:0] aw_addr_r;
-  slot_t aw_slot_r;
+  logic [AXI_ID_W-1:0] aw_id_r;
   logic [AXI_DATA_W-1:0] w_data_r;
   logic [AXI_STRB_W-1:0] w_strb_r;
 
@@ -137,7 +138,7 @@ module mft_axi
   );
 
   assign ar_free = !ar_valid_r || i_axi_arready;
-  assign rd_take = ar_free && rd_free_any_r && (rd_eligible != '0);
+  assign rd_take = i_rst_n && ar_free && rd_free_any_r && (rd_eligible != '0);
   assign o_mem_rd_req_ready = rd_take ? rd_gnt : '0;
   assign rd_sel = i_mem_rd_req[rd_gnt_idx];
 
@@ -169,7 +170,7 @@ module mft_axi
   // AW and W are offered together and each drops on its own handshake, so a subordinate
   // that waits for both before accepting either still makes progress.
   assign wr_stage_free = (!aw_valid_r || i_axi_awready) && (!w_valid_r || i_axi_wready);
-  assign wr_take = wr_stage_free && wr_free_any_r && (wr_eligible != '0);
+  assign wr_take = i_rst_n && wr_stage_free && wr_free_any_r && (wr_eligible != '0);
   assign o_mem_wr_req_ready = wr_take ? wr_gnt : '0;
   assign wr_sel = i_mem_wr_req[wr_gnt_idx];
 
@@ -284,8 +285,10 @@ module mft_axi
   end
 
   // address and data channels
+  // These registers ignore i_rst_n. The subordinate pairs W beats with addresses in order, so a
+  // write with one half taken must be finished through a reset of the block alone.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_axi_rst_n) begin
       ar_valid_r <= 1'b0;
       aw_valid_r <= 1'b0;
       w_valid_r  <= 1'b0;
@@ -312,35 +315,34 @@ module mft_axi
   always_ff @(posedge i_clk) begin
     if (rd_take) begin
       ar_addr_r <= rd_sel.addr;
-      ar_slot_r <= rd_free_slot_r;
+      ar_id_r   <= {i_cfg.epoch, rd_free_slot_r};
     end
     if (wr_take) begin
       aw_addr_r <= wr_sel.addr;
-      aw_slot_r <= wr_free_slot_r;
+      aw_id_r   <= {i_cfg.epoch, wr_free_slot_r};
       w_data_r  <= wr_sel.data;
       w_strb_r  <= wr_sel.strb;
     end
   end
 
-  assign o_axi_arvalid = ar_valid_r && i_rst_n;
+  assign o_axi_arvalid = ar_valid_r && i_axi_rst_n;
   assign o_axi_araddr  = ar_addr_r;
-  assign o_axi_arid    = {i_cfg.epoch, ar_slot_r};
+  assign o_axi_arid    = ar_id_r;
   assign o_axi_arlen   = 8'd0;
   assign o_axi_arsize  = BEAT_SIZE;
   assign o_axi_arburst = BURST_INCR;
-  assign o_axi_awvalid = aw_valid_r && i_rst_n;
+  assign o_axi_awvalid = aw_valid_r && i_axi_rst_n;
   assign o_axi_awaddr  = aw_addr_r;
-  assign o_axi_awid    = {i_cfg.epoch, aw_slot_r};
+  assign o_axi_awid    = aw_id_r;
   assign o_axi_awlen   = 8'd0;
   assign o_axi_awsize  = BEAT_SIZE;
   assign o_axi_awburst = BURST_INCR;
-  assign o_axi_wvalid  = w_valid_r && i_rst_n;
+  assign o_axi_wvalid  = w_valid_r && i_axi_rst_n;
   assign o_axi_wdata   = w_data_r;
   assign o_axi_wstrb   = w_strb_r;
   assign o_axi_wlast   = 1'b1;
 
-  // Valid and ready outputs are low while the reset input is, and responses are taken from the
-  // first cycle after reset, so these outputs follow the reset input as well as the registers.
+  // Responses are taken from the first cycle after reset, so the readies follow the reset input.
   assign o_axi_rready  = i_rst_n;
   assign o_axi_bready  = i_rst_n;
 
@@ -457,17 +459,17 @@ module mft_axi
   end
 
   a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
       o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable(
       {o_axi_araddr, o_axi_arid}
   ));
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
       o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(
       {o_axi_awaddr, o_axi_awid}
   ));
   a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
       o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       {o_axi_wdata, o_axi_wstrb}
   ));

@@ -9,6 +9,7 @@ module mft_top
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
+    input  logic                                   i_axi_rst_n,
 
     // host commands and completions
     input  logic                                   i_cmd_valid,
@@ -1376,6 +1377,7 @@ module mft_top
   mft_axi u_axi (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_axi_rst_n     (i_axi_rst_n),
       .i_cfg             (cfg),
       .i_active          (active),
       .i_mem_rd_req_valid(mem_rd_req_valid),

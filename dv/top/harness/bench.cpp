@@ -54,6 +54,7 @@ void Bench::step() {
   if (each_cycle) each_cycle();
   top->i_clk = 0;
   top->i_rst_n = !in_reset;
+  top->i_axi_rst_n = !in_reset || block_reset_only;
   ddr->drive(top);
   nand->drive(top);
   host->drive(top);

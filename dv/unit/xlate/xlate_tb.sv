@@ -148,6 +148,7 @@ module xlate_tb
   mft_axi u_axi (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_axi_rst_n       (rst_n),
       .i_cfg             (cfg),
       .i_active          (1'b1),
       .i_mem_rd_req_valid(mem_rd_req_valid),
