@@ -1489,8 +1489,8 @@ Modes and reset
 
 Reset loses all on-chip state and is treated as a power cut. While ``i_rst_n`` is low every
 valid and ready output is low, with one exception for a reset of the block alone. While
-``i_axi_rst_n`` stays high, a transfer that the block offered on AR, AW or W before the reset
-stays offered with the same payload and ID until the DRAM controller takes it, and no other
+``i_axi_rst_n`` stays high, a transfer that the block granted on AR, AW or W before the reset
+is offered, or stays offered, with the same payload and ID until the DRAM controller takes it, and no other
 transfer is offered on that channel before then. AXI4 pairs W beats with addresses in order, so
 a write whose address or data alone was taken before the reset is completed with its own data
 and address, and every later write lands at its own address. While ``i_axi_rst_n`` is low,

@@ -473,6 +473,16 @@ module mft_axi
       o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid && $stable(
       {o_axi_wdata, o_axi_wstrb}
   ));
+  // a transfer is offered afresh only when it was granted out of reset
+  a_ar_fresh_out_of_reset :
+  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
+      o_axi_arvalid && !$past(o_axi_arvalid && !i_axi_arready) |-> $past(i_rst_n));
+  a_aw_fresh_out_of_reset :
+  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
+      o_axi_awvalid && !$past(o_axi_awvalid && !i_axi_awready) |-> $past(i_rst_n));
+  a_w_fresh_out_of_reset :
+  assert property (@(posedge i_clk) disable iff (!i_axi_rst_n)
+      o_axi_wvalid && !$past(o_axi_wvalid && !i_axi_wready) |-> $past(i_rst_n));
   a_w_follows_aw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_take |-> (!aw_valid_r || i_axi_awready) && (!w_valid_r || i_axi_wready));

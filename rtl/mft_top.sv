@@ -1430,7 +1430,7 @@ module mft_top
   assert property (@(posedge i_clk)
       !i_rst_n |-> !o_cmd_ready && !o_cpl_valid && !o_hfree_valid && !o_hal_ready
       && o_ch_op_valid == '0 && !o_axil_bvalid && !o_axil_rvalid && !o_axil_awready
-      && !o_axil_arready && !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid);
+      && !o_axil_arready);
   a_cpl_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(

@@ -177,8 +177,9 @@ void Ddr::sample(Vmft_top* top) {
 }
 
 void Ddr::track_offer(Offer& offer, bool valid, bool ready) {
+  // a transfer first shown in a reset of the block alone was granted before it
   if (valid && !offer.held) {
-    offer.generation = generation_;
+    offer.generation = bench_.in_reset && bench_.block_reset_only ? generation_ - 1 : generation_;
     offer.epoch = bench_.cfg.epoch;
   }
   offer.held = valid && !ready;
