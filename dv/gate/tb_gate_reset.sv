@@ -31,6 +31,7 @@ module tb_gate_reset;
   mft_top dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_axi_rst_n   (rst_n),
       .i_cmd_valid   (1'b0),
       .o_cmd_ready   (cmd_ready),
       .i_cmd         ('0),
