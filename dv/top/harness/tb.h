@@ -876,3 +876,4 @@ void add_power_tests(std::map<std::string, TestFn>& table);
 void add_weak_tests(std::map<std::string, TestFn>& table);
 void add_stop_tests(std::map<std::string, TestFn>& table);
 void add_port_tests(std::map<std::string, TestFn>& table);
+void add_cut_tests(std::map<std::string, TestFn>& table);
