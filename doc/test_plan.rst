@@ -310,6 +310,12 @@ names.
        every LBA of the group programmed again outside it, its handles released only after that,
        at most one later group of the superblock and die on the failed plane, and every LBA read
        back.
+   * - ``top_default_cut_grown_bad_sealed``
+     - ``cut_grown_bad_sealed``
+     - The same drive and fill as ``err_program_ack``, with the sixth host program job that uses
+       plane 1 failing there, so that placement still holds groups sealed for that die and
+       superblock. No PROGRAM may reach the failed block until an ERASE of it has been accepted,
+       and the quiet-point checks and a read of every LBA follow.
    * - ``top_default_err_program``
      - ``err_program_flush``
      - DR-06 without the power cut. A group of acknowledged writes fails on two planes while a
@@ -575,6 +581,34 @@ names.
        Every rebuild must end ready with every LBA read back and no rebuild error entry, and the
        programs after each cut, rebuild's own included, must carry sequence numbers above every
        readable slot on NAND other than pads and anchor records.
+
+Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - What it does
+   * - ``top_default_cut_anchor_move``
+     - ``cut_anchor_move``
+     - A write of every LBA and 96 overwrites with a FLUSH every 16 commands, a quiet point and a
+       cut. The REBUILD's first ERASE of an anchor block fails, and that block fails every later
+       erase. A second cut falls 1 to 100 cycles after the clean erase of the other anchor block
+       completes, before any anchor program completes. A readable anchor record (magic, CRC and
+       trusted OOB) must be on NAND at the second cut, the next REBUILD must end ready, and every
+       LBA must read its flushed version.
+   * - ``top_default_cut_reset_anchor``
+     - ``cut_reset_anchor``
+     - Each die programs in 600 to 1,200 cycles, drawn again at every start. Right after FORMAT
+       and ENABLE a WRITE of 4 LBAs, and a reset of the block alone 0 to 20 cycles after the
+       sequencer accepts the first anchor program, which completes under the old epoch. REBUILD
+       starts 300 cycles after the reset and must end ready. Then a write of every LBA, 96
+       overwrites, a quiet point, a cut and REBUILD. At the quiet point and after the last read
+       sweep no two trusted slots on NAND may hold one sequence number, no two readable anchor
+       records may hold one anchor number with different chains, and every LBA must read its
+       flushed version. The run log says whether the old record landed before or after the
+       REBUILD read its slot.
 
 In the cases named ``weak_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its
