@@ -608,7 +608,12 @@ Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
        sweep no two trusted slots on NAND may hold one sequence number, no two readable anchor
        records may hold one anchor number with different chains, and every LBA must read its
        flushed version. The run log says whether the old record landed before or after the
-       REBUILD read its slot.
+       first read of its slot completed.
+   * - ``top_default_cut_reset_anchor``
+     - ``cut_reset_anchor_held``
+     - The same, with the sequencer holding the old anchor program in its die queue until a read
+       of the record's slot has completed after the reset, since it may complete the jobs of one
+       die in any order.
 
 In the cases named ``weak_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its

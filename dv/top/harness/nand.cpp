@@ -193,7 +193,9 @@ void Nand::start(unsigned channel, unsigned d) {
   Die& die = channels_[channel].dies[d];
 
   // reads pass queued programs and erases, so jobs of one die complete out of order
-  auto held = [&](const std::shared_ptr<Job>& j) { return !j->stale && hold_start && hold_start(*j); };
+  auto held = [&](const std::shared_ptr<Job>& j) {
+    return j->stale ? hold_stale_start && hold_stale_start(*j) : hold_start && hold_start(*j);
+  };
   auto pick = die.queue.end();
   for (auto it = die.queue.begin(); it != die.queue.end(); ++it)
     if (((*it)->op == NOP_READ || (*it)->op == NOP_READ_OOB) && !held(*it)) {

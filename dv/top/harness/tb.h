@@ -380,6 +380,7 @@ class Nand {
   // steering: a job waits in its die queue while hold_start is true, and its completion waits
   // while hold_completion is true
   std::function<bool(const Job&)> hold_start, hold_completion;
+  std::function<bool(const Job&)> hold_stale_start;  // the same for a job of an older epoch
   std::function<void(const Job&)> on_accept, on_complete, on_start;
   std::function<void(const Job&, size_t op)> on_landed;  // a slot written whole, also by a torn program
   std::function<unsigned(const Job&)> fail_program;  // plane mask to fail, or 0

@@ -396,8 +396,10 @@ void test_cut_anchor_move(Bench& b) {
 
 // Right after FORMAT and ENABLE a WRITE of 4 LBAs makes the block name its first metadata
 // superblock. The block alone is reset 0 to 20 cycles after the sequencer takes that anchor
-// record's program, which then completes on NAND under the old epoch while the REBUILD runs.
-void test_cut_reset_anchor(Bench& b) {
+// record's program, which then completes on NAND under the old epoch while the REBUILD runs. In
+// the held variant the sequencer starts that program only once the REBUILD has read the record's
+// slot, as it may, since it completes the jobs of a die in any order.
+void reset_anchor_case(Bench& b, bool held) {
   standard_drive(b);
 
   // program times of 600 to 1,200 cycles, drawn again at every start on the die
@@ -409,26 +411,31 @@ void test_cut_reset_anchor(Bench& b) {
   };
   format(b);
 
-  uint64_t taken_at = 0;
+  uint64_t taken_at = 0, anchor_id = 0;
   uint32_t number = 0, record_ppa = 0;
   b.nand->on_accept = [&](const Nand::Job& job) {
     uint32_t n = 0;
     if (!taken_at && anchor_job(job, &n)) {
       taken_at = b.cycle;
+      anchor_id = job.id;
       number = n;
       for (const ChOp& op : job.ops)
         if (!op.pad && Oob::from(op.oob).kind == KIND_ANCHOR) record_ppa = op.ppa;
     }
   };
+
+  // when the old record lands, and when a read of its slot first completes after the reset
+  uint64_t landed_at = 0, read_at = 0;
+  auto holding = [&](const Nand::Job& job) { return held && job.id == anchor_id && !read_at; };
+  b.nand->hold_start = holding;
+  b.nand->hold_stale_start = holding;
+  b.nand->on_complete = [&](const Nand::Job& job) {
+    bool read = job.op == NOP_READ || job.op == NOP_READ_OOB;
+    if (read && !read_at && record_ppa && job.ops[0].ppa == record_ppa) read_at = b.cycle;
+  };
   submit(b, OPC_WRITE, 0, 4);
   b.run_until([&] { return taken_at != 0; }, IDLE_WAIT, "an anchor program after the first WRITE");
-
-  // when the old record lands, and when the REBUILD first reads its slot
-  uint64_t landed_at = 0, read_at = 0;
-  b.nand->on_accept = [&](const Nand::Job& job) {
-    if (job.op != NOP_READ || read_at || !record_ppa) return;
-    if (job.ops[0].ppa == record_ppa) read_at = b.cycle;
-  };
+  b.nand->on_accept = nullptr;
   b.nand->on_landed = [&](const Nand::Job& job, size_t op) {
     Oob o = Oob::from(job.ops[op].oob);
     if (job.stale && !job.ops[op].pad && o.kind == KIND_ANCHOR && !landed_at) landed_at = b.cycle;
@@ -452,15 +459,17 @@ void test_cut_reset_anchor(Bench& b) {
     b.error("REBUILD after a reset of the block alone ended in state %u, expected ready", state);
     return;
   }
-  b.nand->on_accept = nullptr;
+  b.nand->on_complete = nullptr;
   b.nand->on_landed = nullptr;
+  b.nand->hold_start = nullptr;
+  b.nand->hold_stale_start = nullptr;
   if (!landed_at)
     b.note("the old anchor record never landed");
   else if (!read_at)
-    b.note("the old anchor record landed at cycle %llu and the REBUILD did not read its slot",
+    b.note("the old anchor record landed at cycle %llu and no read of its slot completed",
            (unsigned long long)landed_at);
   else
-    b.note("the old anchor record landed at cycle %llu, the REBUILD read its slot at cycle %llu (%s)",
+    b.note("the old anchor record landed at cycle %llu, the first read of its slot completed at cycle %llu (%s)",
            (unsigned long long)landed_at, (unsigned long long)read_at, read_at < landed_at ? "before" : "after");
   check_anchor_numbers(b, "after the REBUILD");
 
@@ -486,6 +495,9 @@ void test_cut_reset_anchor(Bench& b) {
   check_unique_numbers(b, "after the sweep");
   b.nand->on_start = nullptr;
 }
+
+void test_cut_reset_anchor(Bench& b) { reset_anchor_case(b, false); }
+void test_cut_reset_anchor_held(Bench& b) { reset_anchor_case(b, true); }
 
 // One plane of a host group fails its program while placement holds further groups sealed for
 // the same die and superblock. No group may program the failed block again before it is erased.
@@ -556,5 +568,6 @@ void test_cut_grown_bad_sealed(Bench& b) {
 void add_cut_tests(std::map<std::string, TestFn>& table) {
   table["cut_anchor_move"] = test_cut_anchor_move;
   table["cut_reset_anchor"] = test_cut_reset_anchor;
+  table["cut_reset_anchor_held"] = test_cut_reset_anchor_held;
   table["cut_grown_bad_sealed"] = test_cut_grown_bad_sealed;
 }
