@@ -574,6 +574,7 @@ void Nand::execute(Job& job) {
       if (job.op == NOP_READ) {
         int64_t page = region_page(first.handle);
         if (page >= 0) {
+          if (fail.status == CST_UNCORRECTABLE && fail.keep_buffer) break;
           std::vector<uint8_t> bytes(4096);
           if (content.bytes) {
             bytes = *content.bytes;

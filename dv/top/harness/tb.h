@@ -326,6 +326,7 @@ struct NandFail {
   unsigned bucket = 0;
   unsigned plane_mask = 0;
   bool corrupt_oob = false;
+  bool keep_buffer = false;  // an uncorrectable read leaves the region page as it was
 };
 
 class Nand {
@@ -876,3 +877,4 @@ void add_power_tests(std::map<std::string, TestFn>& table);
 void add_weak_tests(std::map<std::string, TestFn>& table);
 void add_stop_tests(std::map<std::string, TestFn>& table);
 void add_port_tests(std::map<std::string, TestFn>& table);
+void add_loss_tests(std::map<std::string, TestFn>& table);

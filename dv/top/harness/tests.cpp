@@ -624,6 +624,7 @@ const std::map<std::string, TestFn>& test_table() {
     add_weak_tests(t);
     add_stop_tests(t);
     add_port_tests(t);
+    add_loss_tests(t);
     return t;
   }();
   return table;
