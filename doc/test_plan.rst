@@ -575,8 +575,31 @@ names.
        Every rebuild must end ready with every LBA read back and no rebuild error entry, and the
        programs after each cut, rebuild's own included, must carry sequence numbers above every
        readable slot on NAND other than pads and anchor records.
+   * - ``top_default_loss_faults``
+     - ``loss_faults``
+     - ``MAX_LBA`` 1,536 on the drive of the progress tests, ``PAD_IDLE`` 4,096. During a write of
+       every LBA and 500 random commands, 1% of programs and erases fail, 1% of non-host reads
+       answer UNCORRECTABLE and 5% CORRECTED, and 1% of host reads return an OOB with one bit
+       flipped. The faults then stop for a FLUSH, a quiet point, a cut and REBUILD, which must end
+       ready. An LBA poisoned by a failed relocation read may read MEDIA_ERROR. Four rounds.
+   * - ``top_default_loss_anchor``
+     - ``loss_anchor``
+     - ``MAX_LBA`` 1,024 on the same drive. Random commands with FLUSH until the third anchor
+       record is programmed and a deallocate record has landed in the superblock that only that
+       record names. After a quiet point and a cut, every read of that record's slot answers
+       UNCORRECTABLE during REBUILD, which must end ready. No record may take the number of a
+       record that stays on NAND. Then 300 random commands, a second quiet-point cut and REBUILD.
+   * - ``top_default_loss_journal_read``
+     - ``loss_journal_read``
+     - ``MAX_LBA`` 1,024 on the same drive. Three rounds of 400 random commands, a quiet point and
+       a cut, where the first one, two and three READs of journal slots during REBUILD answer
+       UNCORRECTABLE and leave their staging pages untouched. REBUILD must end ready with a 0x0A
+       entry of source 8, or failed with a LOG_FATAL entry (then FORMAT). After a ready end the
+       LBAs are read without judging their versions, and 200 random commands follow. No block may
+       be programmed before its erase, no trusted sequence number taken again and no DRAM address
+       outside the areas used.
 
-In the cases named ``weak_``, power is cut only at a quiet point after a FLUSH, or at queue
+In the cases named ``weak_`` and ``loss_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its
 flushed version, or the version of the one write in flight at the cut.
 

@@ -161,8 +161,26 @@ class Flushed {
     std::set<uint64_t> ids;
     std::unordered_map<uint32_t, uint32_t> read_at;
     unsigned before = lost + wrong + media, shown = 0;
+    // The collector can move an lba between the slot its sweep read came from and the final
+    // record, so the model follows every copy programmed meanwhile.
+    std::map<uint64_t, std::vector<std::pair<ChOp, Nand::Buffer>>> copies;
+    std::map<std::pair<uint64_t, uint32_t>, uint32_t> moved;
     b.nand->on_accept = [&](const Nand::Job& job) {
       if (job.op == NOP_READ) read_at[job.ops[0].handle] = job.ops[0].ppa;
+      if (job.op != NOP_PROGRAM) return;
+      for (const ChOp& op : job.ops) {
+        const Nand::Buffer* buffer = b.nand->buffer(op.handle);
+        if (!op.pad && Oob::from(op.oob).stream == STREAM_RELOC && buffer) copies[job.id].push_back({op, *buffer});
+      }
+    };
+    b.nand->on_complete = [&](const Nand::Job& job) {
+      auto it = copies.find(job.id);
+      if (it == copies.end()) return;
+      for (auto& copy : it->second) {
+        bool failed = job.cpl.status == CST_PROGRAM_FAIL && ((job.cpl.plane_mask >> Ppa::from(copy.first.ppa).plane) & 1);
+        if (!failed) moved[{copy.second.content.token, copy.second.source}] = copy.first.ppa;
+      }
+      copies.erase(it);
     };
     b.model->on_final = [&](const Model::Cmd& done) {
       if (!ids.count(done.command.id)) return;
@@ -201,6 +219,8 @@ class Flushed {
           Model::WriteUnit w = unit->second;
           auto at = read_at.find(handle);
           if (at != read_at.end()) w.ppa = at->second;
+          for (auto next = moved.find({got, w.ppa}); next != moved.end(); next = moved.find({got, w.ppa}))
+            w.ppa = next->second;
           w.programmed = w.freed = w.durable = true;
           b.model->writes[got] = w;
           b.model->block_tokens[Model::block_key(Ppa::from(w.ppa))].insert(got);
@@ -212,6 +232,7 @@ class Flushed {
     b.run_until([&] { return b.host->idle(); }, 2000000, "read sweep after REBUILD");
     b.model->on_final = nullptr;
     b.nand->on_accept = nullptr;
+    b.nand->on_complete = nullptr;
     unsigned bad = lost + wrong + media - before;
     b.note("%s: %u of %u lbas read other than their flushed version (%u lost, %u other data, %u media errors in all)",
            where, bad, b.cfg.max_lba, lost, wrong, media);
@@ -255,7 +276,7 @@ std::string chain_text(const std::vector<unsigned>& chain) {
 
 // Program, erase and read failures during the fill and random traffic, then none. After a FLUSH
 // and a quiet point, a cut and REBUILD must bring back every flushed lba. An lba whose relocation
-// read failed is poisoned by the collector, so it may read MEDIA_ERROR.
+// read failed is poisoned by the collector, so it may read MEDIA_ERROR. The drive runs four rounds.
 void test_loss_faults(Bench& b) {
   loss_drive(b, 1536);
   b.bring_up();
@@ -338,30 +359,40 @@ void test_loss_faults(Bench& b) {
     return true;
   };
 
+  std::function<void(const Nand::Job&)> inject = b.nand->on_start, count = b.nand->on_complete;
   fill(b);
-  random_commands(b, 500);
-  b.nand->p_program_fail = 0;
-  b.nand->p_erase_fail = 0;
-  b.nand->on_start = nullptr;
-  b.nand->on_complete = nullptr;
-  b.note("%u program and %u erase failures, %u non-host reads uncorrectable (%u relocation reads, %zu lbas "
-         "poisoned), %u host reads with a wrong OOB",
-         programs_failed, erases_failed, nonhost_failed, reloc_reads_failed, reloc_failed.size(), host_oob);
+  for (unsigned round = 0; round < 4; ++round) {
+    if (round) {
+      b.nand->p_program_fail = 0.01;
+      b.nand->p_erase_fail = 0.01;
+      b.nand->on_start = inject;
+      b.nand->on_complete = count;
+    }
+    random_commands(b, 500);
+    b.nand->p_program_fail = 0;
+    b.nand->p_erase_fail = 0;
+    b.nand->on_start = nullptr;
+    b.nand->on_complete = nullptr;
+    b.note("round %u: %u program and %u erase failures, %u non-host reads uncorrectable (%u relocation reads, %zu "
+           "lbas poisoned), %u host reads with a wrong OOB so far",
+           round, programs_failed, erases_failed, nonhost_failed, reloc_reads_failed, reloc_failed.size(), host_oob);
+
+    b.settle();
+    drain_log(b, "quiet point before the cut");
+    Flushed flushed;
+    flushed.take(b);
+    unsigned state = cut_and_rebuild(b);
+    if (state != ST_READY) {
+      drain_log(b, "after REBUILD");
+      b.error("REBUILD ended in state %u after the faults had stopped, expected ready", state);
+      return;
+    }
+    flushed.check(b, "after the cut");
+    drain_log(b, "after REBUILD");
+  }
+  b.model->own_read_check = nullptr;
   if (!programs_failed || !erases_failed || !nonhost_failed || !host_oob)
     b.error("a fault class was never injected, so the case shows less than it should");
-
-  b.settle();
-  drain_log(b, "quiet point before the cut");
-  b.model->own_read_check = nullptr;
-  Flushed flushed;
-  flushed.take(b);
-  unsigned state = cut_and_rebuild(b);
-  drain_log(b, "after REBUILD");
-  if (state != ST_READY) {
-    b.error("REBUILD ended in state %u after the faults had stopped, expected ready", state);
-    return;
-  }
-  flushed.check(b, "after the cut");
 }
 
 // The newest anchor record is unreadable at every read during REBUILD. The record before it must
@@ -448,10 +479,10 @@ void test_loss_anchor(Bench& b) {
   rebuilding = false;
   b.nand->on_start = nullptr;
   b.nand->on_complete = nullptr;
-  std::vector<LogLine> log = drain_log(b, "after REBUILD");
   if (!failed_reads) b.error("REBUILD never read the newest anchor record, so the case missed its phase");
   b.note("%u reads of the newest anchor record answered UNCORRECTABLE", failed_reads);
   if (state != ST_READY) {
+    drain_log(b, "after REBUILD");
     b.error("REBUILD ended in state %u with one anchor record unreadable, expected ready", state);
     return;
   }
@@ -463,6 +494,7 @@ void test_loss_anchor(Bench& b) {
       b.error("REBUILD wrote anchor record %u at %s while record %u stays on NAND at %s", record.number,
               Ppa::from(record.ppa).str().c_str(), newest.number, Ppa::from(newest.ppa).str().c_str());
   flushed.check(b, "after the cut with the newest anchor record unreadable");
+  drain_log(b, "after REBUILD");
 
   // more traffic, so that metadata superblocks are named again and programmed, then a clean cut
   random_commands(b, 300);
@@ -471,12 +503,13 @@ void test_loss_anchor(Bench& b) {
   flushed.media_allowed.clear();
   flushed.take(b);
   state = cut_and_rebuild(b);
-  drain_log(b, "after the second REBUILD");
   if (state != ST_READY) {
+    drain_log(b, "after the second REBUILD");
     b.error("the second REBUILD ended in state %u, expected ready", state);
     return;
   }
   flushed.check(b, "after the second cut");
+  drain_log(b, "after the second REBUILD");
 }
 
 // The first one to three READs of journal slots during REBUILD answer UNCORRECTABLE and leave
