@@ -305,21 +305,23 @@ void test_loss_faults(Bench& b) {
     }
     b.nand->fail_read_at[ppa] = fail;
 
-    // The collector poisons the lba of a relocation read that fails, so from here on the model
-    // expects MEDIA_ERROR for it unless the host writes it again. The poison also ends the copy's
-    // place in the lba's history, so the victim may be erased before a later write is programmed.
+    // The collector poisons the lba of a relocation read that fails while the copy is still
+    // mapped, so the model expects MEDIA_ERROR for it until the host writes it again. The poison
+    // goes into the lba's history right after the copy, ahead of any write not yet programmed,
+    // because the victim may be erased before that write commits.
     const Nand::Slot* slot = b.nand->slot_at(ppa);
     if (fail.status != CST_UNCORRECTABLE || job.op != NOP_READ || !b.host->hal_taken.count(handle) || !slot) return;
     Oob oob = Oob::from(slot->oob);
     if (!oob.crc_ok() || oob.kind != KIND_DATA || oob.lba >= b.cfg.max_lba) return;
     ++reloc_reads_failed;
-    Model::LbaState now = b.model->state(oob.lba);
-    auto w = b.model->writes.find(now.token);
-    if (now.kind == 1 && w != b.model->writes.end() && w->second.ppa == ppa) {
-      reloc_failed[oob.lba] = now.token;
-      b.model->lbas[oob.lba] = Model::LbaState{2, 0};
-      b.model->history[oob.lba].push_back(0);
-    }
+    uint64_t mapped = b.model->mapped_token(oob.lba);
+    auto w = b.model->writes.find(mapped);
+    if (!mapped || w == b.model->writes.end() || w->second.ppa != ppa) return;
+    b.note("lba %u poisoned by a failed relocation read of %s", oob.lba, Ppa::from(ppa).str().c_str());
+    reloc_failed[oob.lba] = mapped;
+    std::vector<uint64_t>& versions = b.model->history[oob.lba];
+    versions.insert(std::find(versions.begin(), versions.end(), mapped) + 1, 0);
+    if (b.model->state(oob.lba).token == mapped) b.model->lbas[oob.lba] = Model::LbaState{2, 0};
   };
   b.nand->on_complete = [&](const Nand::Job& job) {
     programs_failed += job.op == NOP_PROGRAM && job.cpl.status == CST_PROGRAM_FAIL;
