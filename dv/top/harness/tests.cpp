@@ -625,6 +625,7 @@ const std::map<std::string, TestFn>& test_table() {
     add_stop_tests(t);
     add_port_tests(t);
     add_cut_tests(t);
+    add_loss_tests(t);
     return t;
   }();
   return table;
