@@ -266,10 +266,12 @@ page it was programmed from), and takes its records once the page can be replaye
 of each new rebuild generation must carry the number of the first page missing on NAND at the
 cut, since rebuild indexes every page to the end of the chain (a block reset lets pages of the
 old epoch land while rebuild reads, which widens this to the numbers missing at the cut and at
-the start of rebuild). The harness keeps the newest replayable checkpoint done and location
-records per segment. An ERASE of a
-metadata superblock fails the test when that superblock holds a journal page at or above the
-smallest start page J of those records, or the newest copy of a segment. Pages of an older
+the start of rebuild). A torn program can leave that first page unreadable and land a later page
+of the same generation, so the harness takes the start below the first page that lands, across
+every page of the generation that a program carried. The harness keeps the newest replayable
+checkpoint done and location records per segment. An ERASE of a metadata superblock fails the
+test when that superblock holds a journal page at or above the smallest start page J of those
+records, or the newest copy of a segment. Pages of an older
 rebuild generation at or above the start of a newer one are dead and not counted. A segment
 whose copy has not been seen makes this bound looser than the block's own, never tighter.
 

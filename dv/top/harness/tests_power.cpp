@@ -85,6 +85,7 @@ class Power {
   uint64_t remap_snapshots = 0;                                                // replayed block-remap snapshot pairs
   std::vector<uint64_t> remap_records;                                         // replayed grown bad and retired records
   uint32_t newest_generation = 0;
+  std::set<std::pair<uint32_t, uint32_t>> programmed_pages;                   // (generation, page) sent to NAND
   std::set<unsigned> erase_reported;
 
   // Journal pages of the newest generation that reached NAND, by page number. Rebuild replays
@@ -198,6 +199,7 @@ class Power {
     generation_starts = 0;
     seq_floor = 0;
     newest_generation = 0;
+    programmed_pages.clear();
     erase_reported.clear();
     b.bring_up();
     enabled();
@@ -364,7 +366,15 @@ class Power {
   // journal programs of rebuild that hold mapping deltas or deallocates, which steps 4 and 6 alone
   // write before ENABLE
   void job_started(const Nand::Job& job) {
-    if (job.op != NOP_PROGRAM || !in_rebuild) return;
+    if (job.op != NOP_PROGRAM) return;
+    for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
+      const auto& bytes = job.source[i].bytes;
+      if (job.ops[i].pad || Oob::from(job.ops[i].oob).kind != KIND_JOURNAL || !bytes || bytes->size() < 4096 ||
+          le64(*bytes, 0) != JOURNAL_MAGIC)
+        continue;
+      programmed_pages.insert({uint32_t(le64(*bytes, 8) >> 32), uint32_t(le64(*bytes, 8))});
+    }
+    if (!in_rebuild) return;
     for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
       const auto& bytes = job.source[i].bytes;
       if (job.ops[i].pad || Oob::from(job.ops[i].oob).kind != KIND_JOURNAL || !bytes || bytes->size() < 4096) continue;
@@ -415,21 +425,28 @@ class Power {
       // A new generation starts at the first page number missing at rebuild. Pages of older
       // generations from there on are dead for replay, and every page below was replayed.
       // After a block reset, programs of the old epoch can still land while rebuild reads.
+      // A torn program can leave the first pages of a generation unreadable and still land a later
+      // one, so the start is taken below this page across every page of the generation that was
+      // programmed.
       uint32_t lowest = std::min(replay_end, replay_end_at_rebuild);
-      if (generation > newest_generation && (number < lowest || number > replay_end))
+      uint32_t start = number;
+      while (start > lowest && programmed_pages.count({generation, start - 1})) --start;
+      if (generation > newest_generation && (start < lowest || start > replay_end))
         b.error("generation %u starts at journal page %u, but the pages on NAND run without a gap from page %u to page %u",
-                generation, number, lowest, replay_end ? replay_end - 1 : 0);
+                generation, start, lowest, replay_end ? replay_end - 1 : 0);
       replay_end_at_rebuild = ~0u;
       newest_generation = generation;
       ++generation_starts;
       for (auto& kv : meta_pages)
         kv.second.erase(std::remove_if(kv.second.begin(), kv.second.end(),
                                        [&](const std::pair<uint32_t, uint32_t>& page) {
-                                         return page.first < generation && page.second >= number;
+                                         return page.first < generation && page.second >= start;
                                        }),
                         kv.second.end());
+      for (auto it = programmed_pages.begin(); it != programmed_pages.end() && it->first < generation;)
+        it = programmed_pages.erase(it);
       landed_pages.clear();
-      replay_end = number;
+      replay_end = start;
     }
     meta_pages[b.model->superblock_of(p)].push_back({generation, number});
 
