@@ -1017,7 +1017,11 @@ A metadata superblock is truncated when it is not the newest of the chain and ev
 programmed into it completed while the open journal page number was below the oldest live J.
 Only the oldest superblock of the chain is truncated, and only one at a time. A record without
 it is programmed first, then its blocks are erased and it returns to the free pool. Truncation
-never relocates, and metadata superblocks never enter the collector's selection trees.
+never relocates, and metadata superblocks never enter the collector's selection trees. A
+superblock that the chain of the newest record does not list but that was last opened by the
+metadata stream may hold pages after a power cut during its truncation. REBUILD therefore
+restores it closed without summary (``SB_STATE`` 3) with no valid slot, and the collector erases
+it before it is used again.
 
 Registers
 =========
@@ -1196,7 +1200,8 @@ reset value on reset.
      - 10:0 free superblocks kept for relocation and metadata. A host stream opens a superblock
        only while the free count is above it. The relocation and metadata streams open one
        whenever the pool is not empty, so at ``RESERVE`` they share the reserve, and metadata
-       superblocks return to the pool only by truncation.
+       superblocks return to the pool only by truncation, or through the collector after a
+       power cut during their truncation (Truncation).
    * - 0x08C
      - PAD_IDLE
      - RW

@@ -435,7 +435,9 @@ module mft_journal_anchor
   end
 
   // Entries loaded by rebuild hold no page of the new generation, so their stamp is its first
-  // page, and they are truncated once a round after the rebuild has completed.
+  // page, and they are truncated once a round after the rebuild has completed. When that page
+  // equals the J of the rebuild the stamp is one above it, so that no loaded superblock is
+  // truncated before the snapshot of such a round names it.
 
   always_ff @(posedge i_clk) begin
     if (i_load_valid && i_load.kind == LOAD_STATE) begin
@@ -471,7 +473,8 @@ module mft_journal_anchor
       chain_stamp_r[chain_tail] <= '0;
     end
     if (i_load_valid && i_load.kind == LOAD_CHAIN) begin
-      chain_stamp_r[chain_tail] <= load_stamp_r;
+      chain_stamp_r[chain_tail] <= load_stamp_r > i_oldest_live ? load_stamp_r :
+          i_oldest_live + 1'b1;
     end
   end
 

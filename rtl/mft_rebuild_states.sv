@@ -437,7 +437,9 @@ module mft_rebuild_states
   // the one erase of FORMAT, or retired with none when it has no plane. A chain superblock stays
   // metadata over any later record, because replay can hold the erase of its previous life while
   // the open record of its current one was never durable. Any other superblock without a plane
-  // comes back retired, so that no erase of the collector returns it to the pool.
+  // comes back retired, so that no erase of the collector returns it to the pool. A metadata
+  // superblock outside the chain was dropped by truncation, whose erase may not have run, so it
+  // comes back closed without summary in the relocation stream and the collector erases it.
   always_ff @(posedge i_clk) begin
     if (state_r == STATES_LOAD) begin
       restore_r.sb <= index_r;
@@ -458,6 +460,10 @@ module mft_rebuild_states
         restore_r.no_summary <= 1'b1;
       end else if (planes_rd_data == '0) begin
         restore_r.state <= SBS_RESERVED;
+      end else if (rd_data.stream == STREAM_META && rd_data.state != SBS_FREE) begin
+        restore_r.state <= SBS_CLOSED_NO_SUM;
+        restore_r.stream <= STREAM_RELOC;
+        restore_r.no_summary <= 1'b1;
       end else begin
         case (rd_data.state)
           SBS_OPEN, SBS_ERASING: begin

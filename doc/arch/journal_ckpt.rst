@@ -147,7 +147,9 @@ The fill point is the chain entry receiving pages, and a completion on a block b
 blocks count for the fill entry, which can only make its stamp larger than the truth. The oldest
 entry is truncated when the chain holds at least two, the fill point has moved past it and its
 stamp is at most the oldest live J. Entries loaded by rebuild take the first page of the new
-generation as stamp.
+generation as stamp, or one above the J that rebuild replays from when that page equals it. The
+J of the rebuild stays the oldest live J until a round after the rebuild has completed, so a
+loaded entry is never truncated before the snapshot of such a round has named it.
 
 ``mft_journal_anchor_trunc`` erases one truncated superblock at a time. It reads the remap beats
 of the superblock, one per channel in use (two with more than four dies), with the beat position

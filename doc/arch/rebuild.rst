@@ -757,6 +757,8 @@ restore in the next, and offers it to the block manager in the cycle after, with
      - closed without summary, metadata stream
    * - Any other known entry with no plane present
      - retired, so that the collector never takes it and no erase returns it to the free pool
+   * - Metadata stream, in any state other than free
+     - closed without summary, relocation stream
    * - Open or erasing
      - closed without summary
    * - Victim
@@ -769,6 +771,14 @@ restore in the next, and offers it to the block manager in the cycle after, with
 An unknown superblock can only be one that FORMAT left free and nothing has touched since, because
 the snapshot of a completed round names every superblock. It comes back with erase count 1, the
 erase of FORMAT, or 0 when it is retired. A remap read other than OKAY sets ``o_error``.
+
+A metadata superblock that no chain record names has been dropped from the chain by an anchor
+record, and power may have been cut before its truncation erase ended, so some of its blocks can
+still hold pages. It is therefore restored as a victim in the relocation stream. The recount
+gives it a valid count of 0, so the collector erases it without a slot scan before it enters the
+free pool. Such a superblock is never unknown, because a chain superblock loaded by a rebuild is
+truncated only after a checkpoint round has completed after that rebuild (Anchor, in the
+journal's checkpoint section), and the snapshot of that round names it in the metadata stream.
 
 Errors
 ~~~~~~

@@ -967,7 +967,7 @@ module journal_anchor_tb;
             block: 1'b0,
             sb: sb_t'(keep[k])
         };
-        stamp_of[keep[k]] = next_page;
+        stamp_of[keep[k]] = next_page > oldest_live ? next_page : longint'(oldest_live) + 1;
         @(negedge clk);
       end
       foreach (keep[k]) begin

@@ -907,6 +907,11 @@ module rebuild_seq_tb;
       else if (present_planes(sb) == 0) begin
         // no block left, so nothing may return it to the pool whatever replay says
         expected_restore[sb].state = SBS_RESERVED;
+      end else if (expected_restore[sb].stream == STREAM_META && expected_restore[sb].state != SBS_FREE) begin
+        // a metadata superblock outside the chain goes to the collector for its erase
+        expected_restore[sb].state = SBS_CLOSED_NO_SUM;
+        expected_restore[sb].stream = STREAM_RELOC;
+        expected_restore[sb].no_summary = 1;
       end else if (expected_restore[sb].state == SBS_OPEN || expected_restore[sb].state == SBS_RESERVED) begin
         expected_restore[sb].state = SBS_CLOSED_NO_SUM;
         expected_restore[sb].no_summary = 1;

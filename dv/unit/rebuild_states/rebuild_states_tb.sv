@@ -179,6 +179,11 @@ module rebuild_states_tb;
         end else if (capacity(sb) == 0) begin
           // no block left, so nothing may return it to the pool
           want_state = SBS_RESERVED;
+        end else if (m_stream[sb] == STREAM_META && m_state[sb] != SBS_FREE) begin
+          // truncated before its erase, so the collector must erase it
+          want_state = SBS_CLOSED_NO_SUM;
+          want_stream = STREAM_RELOC;
+          want_nosum = 1;
         end else if (m_state[sb] == SBS_OPEN || m_state[sb] == SBS_ERASING) begin
           want_state = SBS_CLOSED_NO_SUM;
           want_nosum = 1;
