@@ -300,8 +300,10 @@ module mft_rebuild_meta
             error_r <= 1'b0;
           end
         end
+        // the FIFO shows an entry at its output only three cycles after the push, while its
+        // count rises in the next cycle, so the count decides when the last entry has gone
         MS_PATCH: begin
-          if (!list_valid && !patch_valid_r && wr_pending_r == '0) begin
+          if (list_count == '0 && !patch_valid_r && wr_pending_r == '0) begin
             state_r <= MS_REMAP;
           end
         end

@@ -267,7 +267,8 @@ Metadata chain read of rebuild
 replaced-plane entry over the block remap, one beat with a two-byte strobe at byte
 ``2 (512 superblock + plane)``, with the superblock of its chain place, and waits for every
 response before the first remap read. The entries are kept in a 1,024-entry FIFO as they are
-loaded. Because DRAM holds nothing useful after a power cut, the journal page index (pages 0 to 63
+loaded, and the writes end only when the FIFO's count is zero, because the start can follow the
+last load by one cycle while the FIFO shows an entry three cycles after it is pushed. Because DRAM holds nothing useful after a power cut, the journal page index (pages 0 to 63
 of ``REBUILD_PAGE``, 8,192 beats) is then written with all ones, one beat a cycle, while the chain
 is visited. The clear and the index entries share a write tag, so no index entry is written, and
 the index is not searched, before every write of the clear has its response. With an empty chain

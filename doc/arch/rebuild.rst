@@ -391,7 +391,10 @@ checkpoint section). Without such a round the remap stays as firmware wrote it. 
 then applies every grown bad block and block retired record from J on, in journal order, which
 gives the remap as it stood at the last durable page. Every remap change after the snapshot's
 J is such a record, and a change that the snapshot already holds is written again with the same
-value.
+value. The replacements of FORMAT are journaled in the first journal page and are held by every
+block-remap snapshot, so they come back by replay until the first round has completed and by the
+snapshot after it. Both depend on the chain read finding every durable page, which it can only do
+when every replaced-plane entry of the anchor record is written over the remap first.
 
 .. list-table:: Records applied by replay
    :header-rows: 1

@@ -237,6 +237,8 @@ module rebuild_meta_tb;
   // one image: a chain, a generation list and pages around the first missing number
   int unsigned end_expected;
 
+  bit single_replaced;
+
   task automatic build_image(input int chain_len, input int span);
     int first_gen;
     int unsigned base;
@@ -262,6 +264,16 @@ module rebuild_meta_tb;
       sb = 1 + $urandom % (SUPERBLOCKS - 1);
       if (!(sb inside {chain})) chain.push_back(sb);
     end
+    if (single_replaced) begin
+      foreach (chain[k]) begin
+        for (int c = 0; c < channels_used; c++) begin
+          for (int d = 0; d < dies_used; d++) begin
+            for (int p = 0; p < 4; p++) remap[place(chain[k], c, d, p)] = 16'(chain[k]);
+          end
+        end
+      end
+      remap[place(chain[0], channels_used - 1, 0, 0)] = 16'(984 + chain[0]);
+    end
     dram_remap = remap;
     foreach (chain[k]) begin
       for (int c = 0; c < channels_used; c++) begin
@@ -269,7 +281,7 @@ module rebuild_meta_tb;
           for (int p = 0; p < 4; p++) begin
             logic [15:0] e;
             e = remap[place(chain[k], c, d, p)];
-            if (e[15:14] != 2'b10 && e != 16'(chain[k]) && chance(60)) begin
+            if (e[15:14] != 2'b10 && e != 16'(chain[k]) && (single_replaced || chance(60))) begin
               dram_remap[place(chain[k], c, d, p)] = 16'(chain[k]);
             end
           end
@@ -673,7 +685,8 @@ module rebuild_meta_tb;
     fetches.delete();
     compute_expected();
     send_lists();
-    @(negedge clk);
+    // half the runs start in the cycle after the last entry was taken, as rebuild does
+    if (!single_replaced && chance(50)) @(negedge clk);
     start  = 1'b1;
     oldest = j_page;
     @(negedge clk);
@@ -807,8 +820,9 @@ module rebuild_meta_tb;
     #1 rst_n = 1'b1;
 
     // three fixed cases, three random ones, an empty chain, a reset in a read, then a remap read
-    // and an index write answered SLVERR, and a clean read after them
-    for (int t = 0; t < 12; t++) begin
+    // and an index write answered SLVERR, a clean read after them, and a chain with one replaced
+    // plane, whose only entry is loaded just before the start
+    for (int t = 0; t < 13; t++) begin
       int chain_len;
       int span;
       string name;
@@ -821,6 +835,8 @@ module rebuild_meta_tb;
       name = t == 5 ? "empty chain" :
           t == 6 ? "cut" : t == 7 ? "after reset" : $sformatf("case %0d", t);
       if (t == 9 || t == 10) name = t == 9 ? "remap error" : "write error";
+      if (t == 12) name = "one replaced plane";
+      single_replaced = t == 12;
       fault_remap = t == 9;
       fault_write = t == 10;
       fault_expected = t == 9 || t == 10;
