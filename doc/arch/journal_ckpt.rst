@@ -147,7 +147,9 @@ The fill point is the chain entry receiving pages, and a completion on a block b
 blocks count for the fill entry, which can only make its stamp larger than the truth. The oldest
 entry is truncated when the chain holds at least two, the fill point has moved past it and its
 stamp is at most the oldest live J. Entries loaded by rebuild take the first page of the new
-generation as stamp.
+generation as stamp, or one above the J that rebuild replays from when that page equals it. The
+J of the rebuild stays the oldest live J until a round after the rebuild has completed, so a
+loaded entry is never truncated before the snapshot of such a round has named it.
 
 ``mft_journal_anchor_trunc`` erases one truncated superblock at a time. It reads the remap beats
 of the superblock, one per channel in use (two with more than four dies), with the beat position
@@ -265,7 +267,8 @@ Metadata chain read of rebuild
 replaced-plane entry over the block remap, one beat with a two-byte strobe at byte
 ``2 (512 superblock + plane)``, with the superblock of its chain place, and waits for every
 response before the first remap read. The entries are kept in a 1,024-entry FIFO as they are
-loaded. Because DRAM holds nothing useful after a power cut, the journal page index (pages 0 to 63
+loaded, and the writes end only when the FIFO's count is zero, because the start can follow the
+last load by one cycle while the FIFO shows an entry three cycles after it is pushed. Because DRAM holds nothing useful after a power cut, the journal page index (pages 0 to 63
 of ``REBUILD_PAGE``, 8,192 beats) is then written with all ones, one beat a cycle, while the chain
 is visited. The clear and the index entries share a write tag, so no index entry is written, and
 the index is not searched, before every write of the clear has its response. With an empty chain
