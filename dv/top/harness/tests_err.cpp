@@ -614,14 +614,16 @@ void expect_log(Bench& b, unsigned code, uint32_t lba, uint32_t ppa) {
   ++b.model->log_total;
 }
 
-// overwrites of every lba of a superblock but one, so that greedy takes it next
-void empty_superblock(Bench& b, unsigned sb) {
+// overwrites of every lba of a superblock but one, so that greedy takes it next; returns the lba
+// left live
+uint32_t empty_superblock(Bench& b, unsigned sb) {
   std::vector<uint32_t> live = live_lbas(b, sb);
   for (size_t i = 1; i < live.size(); ++i) {
     wait_depth(b, 16, DEPTH_WAIT);
     submit(b, OPC_WRITE, live[i], 1);
   }
   wait_idle(b, IDLE_WAIT);
+  return live.empty() ? b.cfg.max_lba : live[0];
 }
 
 // The summary group of a closing host superblock fails on its first plane. The collector must
@@ -657,10 +659,30 @@ void test_err_program_summary(Bench& b) {
     if (job.op == NOP_READ_OOB && b.model->superblock_of(Ppa::from(job.ops[0].ppa)) == failed_sb) ++oob_reads;
   };
   uint64_t erased_before = b.model->erased_superblocks[failed_sb];
-  empty_superblock(b, failed_sb);
+  uint32_t kept = empty_superblock(b, failed_sb);
+  if (kept >= b.cfg.max_lba) {
+    b.error("superblock %u holds no live lba before its collection", failed_sb);
+    return;
+  }
+
+  // The overwrites spare the kept lba. With it overwritten as well the victim's valid count reads
+  // zero, and the collector erases the victim without reading any of its slots.
+  const char* what = "collection of the superblock whose summary failed";
+  const uint64_t limit = 3000000;
   std::mt19937_64 trace(b.rng());
-  churn(b, trace, [&] { return b.model->erased_superblocks[failed_sb] > erased_before; }, 3000000,
-        "collection of the superblock whose summary failed");
+  uint64_t start = b.cycle;
+  while (b.model->erased_superblocks[failed_sb] == erased_before) {
+    if (b.cycle - start > limit) {
+      b.error("watchdog: %s did not happen within %llu cycles of overwrites", what, (unsigned long long)limit);
+      b.note("NAND activity: %s", b.nand->activity().c_str());
+      throw TestAbort{std::string("watchdog: ") + what};
+    }
+    if (b.host->queue.size() + b.host->in_flight() < 8) {
+      uint32_t lba = uint32_t(trace() % (b.cfg.max_lba - 1));
+      submit(b, OPC_WRITE, lba < kept ? lba : lba + 1, 1);
+    }
+    b.step();
+  }
   b.nand->on_accept = nullptr;
   b.note("superblock %u collected after %u READ_OOB jobs on it", failed_sb, oob_reads);
   if (!oob_reads) b.error("superblock %u was collected without READ_OOB of the slots its failed summary covers", failed_sb);
