@@ -178,7 +178,8 @@ Channels between units
      - place, blkmgr
      - stream / ``sb_t``
      - valid/ready request and response. A host stream is answered only while the free count
-       is above ``RESERVE``.
+       is above ``RESERVE``. Placement keeps the last free superblock for the metadata
+       stream unless that stream has room.
    * - superblock events
      - place, blkmgr and journal
      - open or close, superblock, stream, stamp

@@ -1194,9 +1194,11 @@ reset value on reset.
      - RW
      - 4
      - 10:0 free superblocks kept for relocation and metadata. A host stream opens a superblock
-       only while the free count is above it. The relocation and metadata streams open one
-       whenever the pool is not empty, so at ``RESERVE`` they share the reserve, and metadata
-       superblocks return to the pool only by truncation.
+       only while the free count is above it. The metadata stream opens one whenever the pool
+       is not empty, and the relocation stream too, except that it takes the last free
+       superblock only while the metadata stream holds a superblock with a data stripe still
+       unplaced. At or below ``RESERVE`` the metadata stream takes its next superblock only once
+       its current one is full. Metadata superblocks return to the pool only by truncation.
    * - 0x08C
      - PAD_IDLE
      - RW

@@ -125,11 +125,27 @@ module mft_place_super
 
   // A request is made only when blkmgr can answer it and its name request has room, so that an
   // allocation never holds the single request slot while the metadata stream needs a superblock.
+  // The last free superblock goes to relocation only while the metadata stream still has a data
+  // stripe ahead, and at or below RESERVE the metadata stream asks for its next one only once it
+  // has passed its end. Truncation, which alone returns a metadata superblock, needs journal
+  // pages, and those need a superblock to land in.
+  logic [NUM_STREAMS-1:0] level_ok;
+  logic at_reserve;
+
+  assign at_reserve = i_free_count <= i_cfg.reserve;
+
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (STREAM_W'(s) == STREAM_W'(STREAM_META)) begin
+        level_ok[s] = i_free_count != '0 && (!at_reserve || !cur_valid_r[s] || o_past_end[s]);
+      end else if (is_host(STREAM_W'(s))) begin
+        level_ok[s] = !at_reserve;
+      end else begin
+        level_ok[s] = i_free_count > (SB_W + 1)'(1) || (i_free_count != '0 &&
+            cur_valid_r[STREAM_META] && !near_end[STREAM_META]);
+      end
       want_sb[s] = ((!cur_valid_r[s] && i_demand[s]) ||
-          (cur_valid_r[s] && !next_valid_r[s] && near_end[s])) &&
-          (is_host(STREAM_W'(s)) ? i_free_count > i_cfg.reserve : i_free_count != '0) &&
+          (cur_valid_r[s] && !next_valid_r[s] && near_end[s])) && level_ok[s] &&
           (STREAM_W'(s) == STREAM_W'(STREAM_META) || (name_ready && pend_ready));
     end
     alloc_pick = '0;

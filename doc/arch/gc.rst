@@ -35,8 +35,9 @@ for it. A victim that frees nothing is given back there too. Moving it would onl
 reserve into the relocation stream, so a run of such victims, as after a fill with no
 overwrite, could empty the pool until the relocation stream waits for a superblock that no
 collection can free. Note that a victim with live slots still waits in state victim while the
-pool is empty and the relocation stream has no superblock, because only a truncation of the
-journal can then return one. A victim that holds no live slot needs no relocation superblock
+pool is empty, or holds only the superblock that placement keeps for the metadata stream, and
+the relocation stream has no superblock, because only a truncation of the journal can then
+return one. A victim that holds no live slot needs no relocation superblock
 and is erased without its slot checks (below).
 
 The maintenance context takes one request from ``i_maint`` at a time and asks

@@ -147,14 +147,29 @@ superblock first. A stream asks blkmgr for its next superblock when the cursor e
 so the data stream does not wait at the change, and keeps asking after the close until it has
 one. The first superblock of a stream is taken when
 its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
-and blkmgr refuses it otherwise, so host placement stops at the reserve. The relocation and
-metadata streams ask only while the pool is not empty. One allocation is in progress at a time,
+and blkmgr refuses it otherwise, so host placement stops at the reserve. The metadata stream
+asks while the pool is not empty. The relocation stream asks while the free count is above 1,
+or for the last free superblock while the metadata stream's current superblock has its cursor
+before the last data stripe. At or below ``RESERVE`` the metadata stream asks for its next
+superblock only once its cursor has passed the end of its current one, not at its last data
+stripe.
+One allocation is in progress at a time,
 so a request is made only when blkmgr can answer it and, for a host or relocation stream, when
 the naming queue has room for its request. The naming queue has eight places, the length of the
 journal's list of open records, so no open event in the event queue waits for the journal. An allocation waiting on the journal for naming room
 would otherwise keep the metadata stream from the superblock that the journal needs. On every
 allocation the core sends the open event (stamp: the sequence head) and, for a host or
 relocation stream, a naming request to the journal.
+
+The last free superblock is kept for the metadata stream because truncation alone returns a
+metadata superblock, and truncation moves only as journal pages are programmed. Relocation may
+still take it while the metadata stream has a stripe of room, because the collector's barriers
+and the naming of the relocation superblock need only a few journal pages, and the erase of its
+victim then refills the pool. A metadata superblock taken a stripe ahead at the reserve would
+instead keep a superblock from the collector with no page to place in it. A journal page can
+wait at the change for one allocation, which is short. After a power cut the metadata stream
+starts without a superblock, and the rebuild waits for its journal pages to be durable, so the
+last free superblock matters most there.
 
 The sequence counter starts at 1 after reset and is loaded by ``i_seq_set`` (format or rebuild).
 
