@@ -855,8 +855,13 @@ Checkpoint rounds
 A copy records J, the number of the journal page open in staging when it starts. Every change
 applied before then is in a page below J, so replay from J onwards on top of the copy gives the
 table. Copies run one at a time. A copy starts once ``CKPT_INTERVAL`` journal pages have been
-sealed since the previous copy started and that copy has completed. ``CKPT_INTERVAL`` = 0 stops
-checkpoints.
+sealed since the previous copy started and that copy has completed. While the free count is at
+or below ``RESERVE`` one sealed page is enough. ``CKPT_INTERVAL`` = 0 stops checkpoints.
+
+The shorter interval bounds the metadata chain. Truncation frees a metadata superblock only once
+the oldest live J has passed its pages, which takes two rounds of copies. A FLUSH seals a journal
+page into a padded metadata group, so with ``CKPT_INTERVAL`` at its reset value two rounds can
+take more metadata superblocks than a small drive has.
 
 A round copies segments 0 to n - 1 in order, then writes the superblock-table snapshot (segment
 ``0xFFFF``), then the block-remap snapshot (segment ``0xFFFE``), and the next round starts again at
@@ -1233,7 +1238,8 @@ reset value on reset.
      - CKPT_INTERVAL
      - RW
      - 64
-     - 15:0 journal pages between checkpoint segment copies
+     - 15:0 journal pages between checkpoint segment copies while the free count is above
+       ``RESERVE``
    * - 0x0A8
      - AGE_LIMIT
      - RW

@@ -46,6 +46,9 @@ module mft_journal
     input  seq_t i_seq_head,
     output seq_t o_durable_slow,
 
+    // free pool level
+    input logic [SB_W:0] i_free_count,
+
     // metadata slots
     output logic         o_meta_slot_valid,
     input  logic         i_meta_slot_ready,
@@ -269,6 +272,7 @@ module mft_journal
       .i_restart_valid   (i_format_done || i_restart_valid),
       .i_restart_oldest  (i_format_done ? '0 : i_restart_oldest),
       .i_run             (i_run),
+      .i_pool_low        (i_free_count <= i_cfg.reserve),
       .i_open_page       (page_open),
       .i_durable_pages   (durable_pages),
       .i_durable_slow    (o_durable_slow),

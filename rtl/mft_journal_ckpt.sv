@@ -12,6 +12,7 @@ module mft_journal_ckpt
     input  logic   i_restart_valid,
     input  jpage_t i_restart_oldest,
     input  logic   i_run,
+    input  logic   i_pool_low,
     input  jpage_t i_open_page,
     input  jpage_t i_durable_pages,
     input  seq_t   i_durable_slow,
@@ -126,8 +127,10 @@ module mft_journal_ckpt
   jpage_t durable_margin;
   logic round_durable;
 
+  // While the pool is low a copy starts at every sealed page, so that truncation keeps the chain
+  // short. A sealed page is still needed, so an idle drive runs no copies.
   assign start = state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 &&
-      sealed_since_r >= jpage_t'(i_cfg.ckpt_interval);
+      (sealed_since_r >= jpage_t'(i_cfg.ckpt_interval) || (i_pool_low && sealed_since_r != '0));
   assign last_segment = SEGMENTS_W'(round_segment_r) + 1'b1 == segments_r;
   assign record_taken = o_rec_valid && i_rec_ready;
 

@@ -1137,6 +1137,7 @@ module mft_top
       .i_slow                 (slow),
       .i_seq_head             (seq_head),
       .o_durable_slow         (durable_slow),
+      .i_free_count           (free_count),
       .o_meta_slot_valid      (meta_slot_valid),
       .i_meta_slot_ready      (meta_slot_ready),
       .o_meta_slot            (meta_slot),

@@ -359,6 +359,9 @@ Besides the channels of the unit list, ``mft_journal`` has these ports.
      - out
      - S_low of the last durable page (0 after reset, the S_low of a generation start after
        rebuild)
+   * - ``i_free_count``
+     - in
+     - Free pool level of the block manager, compared with ``RESERVE`` for the checkpoint interval
    * - ``o_meta_slot_*``, ``i_meta_done_*``
      - out, in
      - Metadata slots (``stream_slot_t``) and their completions (``stream_done_t``),

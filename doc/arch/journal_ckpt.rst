@@ -11,7 +11,9 @@ Checkpoint rounds
 
 ``mft_journal_ckpt`` starts a copy once the journal core's open page number has moved
 ``CKPT_INTERVAL`` pages past its value at the previous start (one page per sealed page) and that
-copy has ended. The copy records the open
+copy has ended. While ``i_pool_low`` is set (free count at or below ``RESERVE``) a move of one
+page is enough. A sealed page is still needed, so a drive with no record traffic starts no copy
+however low the pool is. The copy records the open
 page as J and works through one of three kinds, in round order: a table segment, the
 superblock-table snapshot, the block-remap snapshot.
 
@@ -63,6 +65,9 @@ hold end raises the floor to placement's S_low.
    * - ``i_run``
      - in
      - Copies may start
+   * - ``i_pool_low``
+     - in
+     - Free count at or below ``RESERVE``. Copies start at every sealed page.
    * - ``i_open_page``
      - in
      - The journal core's open page number (``page_open``)

@@ -56,6 +56,7 @@ module journal_ckpt_tb;
       .i_restart_valid   (restart_valid),
       .i_restart_oldest  (restart_oldest),
       .i_run             (run),
+      .i_pool_low        (1'b0),
       .i_open_page       (open_page),
       .i_durable_pages   (durable_pages),
       .i_durable_slow    (durable_slow),
