@@ -862,8 +862,13 @@ Checkpoint rounds
 A copy records J, the number of the journal page open in staging when it starts. Every change
 applied before then is in a page below J, so replay from J onwards on top of the copy gives the
 table. Copies run one at a time. A copy starts once ``CKPT_INTERVAL`` journal pages have been
-sealed since the previous copy started and that copy has completed. ``CKPT_INTERVAL`` = 0 stops
-checkpoints.
+sealed since the previous copy started and that copy has completed. While the free count is at
+or below ``RESERVE`` one sealed page is enough. ``CKPT_INTERVAL`` = 0 stops checkpoints.
+
+The shorter interval bounds the metadata chain. Truncation frees a metadata superblock only once
+the oldest live J has passed its pages, which takes two rounds of copies. A FLUSH seals a journal
+page into a padded metadata group, so with ``CKPT_INTERVAL`` at its reset value two rounds can
+take more metadata superblocks than a small drive has.
 
 A round copies segments 0 to n - 1 in order, then writes the superblock-table snapshot (segment
 ``0xFFFF``), then the block-remap snapshot (segment ``0xFFFE``), and the next round starts again at
@@ -1205,10 +1210,12 @@ reset value on reset.
      - RW
      - 4
      - 10:0 free superblocks kept for relocation and metadata. A host stream opens a superblock
-       only while the free count is above it. The relocation and metadata streams open one
-       whenever the pool is not empty, so at ``RESERVE`` they share the reserve, and metadata
-       superblocks return to the pool only by truncation, or through the collector after a
-       power cut during their truncation (Truncation).
+       only while the free count is above it. The metadata stream opens one whenever the pool
+       is not empty, and the relocation stream too, except that it takes the last free
+       superblock only while the metadata stream holds a superblock with a data stripe still
+       unplaced. At or below ``RESERVE`` the metadata stream takes its next superblock only once
+       its current one is full. Metadata superblocks return to the pool only by truncation, or
+       through the collector after a power cut during their truncation (Truncation).
    * - 0x08C
      - PAD_IDLE
      - RW
@@ -1243,7 +1250,8 @@ reset value on reset.
      - CKPT_INTERVAL
      - RW
      - 64
-     - 15:0 journal pages between checkpoint segment copies
+     - 15:0 journal pages between checkpoint segment copies while the free count is above
+       ``RESERVE``
    * - 0x0A8
      - AGE_LIMIT
      - RW
