@@ -176,10 +176,11 @@ Channels between units
      - valid/ready. One per committed host unit, naming its S_low holder.
    * - superblock allocate
      - place, blkmgr
-     - stream / ``sb_t``
+     - stream and re-placement mark / ``sb_t``
      - valid/ready request and response. A host stream is answered only while the free count
-       is above ``RESERVE``. Placement keeps the last free superblock for the metadata
-       stream unless that stream has room.
+       is above ``RESERVE``, unless the request is marked as one for re-placed units of a
+       failed program. Placement keeps the last free superblock for the metadata stream
+       unless that stream has room.
    * - superblock events
      - place, blkmgr and journal
      - open or close, superblock, stream, stamp

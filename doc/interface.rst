@@ -574,7 +574,8 @@ Error handling seen at the ports
    * - Program failure
      - Handled inside the block (Error handler). Every acknowledged write still reads back, or is
        superseded by the later write or deallocate of its LBA that follows it, in which case its
-       handle is released and its command completes when that later unit commits.
+       handle is released and its command completes when that later unit commits. Units placed
+       again can take a superblock from the reserve (``RESERVE``).
    * - Erase failure
      - Error log entry. The block is retired and replaced from the plane's spares, or left out of
        its superblock when the plane has none left, in FORMAT, garbage collection and journal
@@ -1209,12 +1210,15 @@ reset value on reset.
      - RESERVE
      - RW
      - 4
-     - 10:0 free superblocks kept for relocation and metadata. A host stream opens a superblock
-       only while the free count is above it. The metadata stream opens one whenever the pool
-       is not empty, and the relocation stream too, except that it takes the last free
-       superblock only while the metadata stream holds a superblock with a data stripe still
-       unplaced. At or below ``RESERVE`` the metadata stream takes its next superblock only once
-       its current one is full. Metadata superblocks return to the pool only by truncation, or
+     - 10:0 free superblocks kept for relocation, metadata and the re-placement of failed
+       programs. A host stream opens a superblock only while the free count is above it, or
+       when units of a failed program wait to be placed again on that stream and its current
+       superblock is full (or it has none). The metadata stream opens one whenever the pool is
+       not empty. The relocation stream, and a host stream in the re-placement case, open one
+       whenever the pool is not empty too, except that they take the last free superblock only
+       while the metadata stream holds a superblock with a data stripe still unplaced. At or
+       below ``RESERVE`` the metadata stream takes its next superblock only once its current one
+       is full. Metadata superblocks return to the pool only by truncation, or
        through the collector after a power cut during their truncation (Truncation).
    * - 0x08C
      - PAD_IDLE

@@ -101,8 +101,9 @@ Free pool and allocation
 A free push of FORMAT and an ``SBC_ERASED`` command append the superblock to the pool, set its
 state to free and add one to its erase count. An allocation request pops the oldest free
 superblock, has its block list loaded and then answers. A request of a host stream is taken only
-while the free count is above ``RESERVE``, and a relocation or metadata request whenever the
-pool is not empty. One allocation is in progress at a time. ``o_free_count`` gives the pool
+while the free count is above ``RESERVE``, unless it is marked as a re-placement request
+(``i_sb_alloc_replace``). A marked request, and a relocation or metadata request, is taken
+whenever the pool is not empty. One allocation is in progress at a time. ``o_free_count`` gives the pool
 level two cycles after a push is taken. An open event sets state open, the stream, the open
 stamp and the capacity of the loaded list, and a close event sets state closed and the close
 stamp and releases the list.
@@ -454,6 +455,9 @@ Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
    * - Port
      - Dir
      - Meaning
+   * - ``i_sb_alloc_replace``
+     - in
+     - Marks an allocation request of a host stream as one for re-placed units
    * - ``i_sb_event_close``, ``_sb``, ``_stream``, ``_stamp``
      - in
      - Superblock event fields

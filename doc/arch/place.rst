@@ -150,7 +150,18 @@ its first slot arrives. A host stream asks only while the free count is above ``
 and blkmgr refuses it otherwise, so host placement stops at the reserve. The metadata stream
 asks while the pool is not empty. The relocation stream asks while the free count is above 1,
 or for the last free superblock while the metadata stream's current superblock has its cursor
-before the last data stripe. At or below ``RESERVE`` the metadata stream asks for its next
+before the last data stripe.
+
+A host stream that has passed the end of its superblock (or has none) while a re-placed slot
+waits for it asks under the relocation stream's rule instead, and marks the request
+(``o_sb_alloc_replace``) so that blkmgr takes it as it takes a relocation request. The re-placed
+host units still count against the failed group's S_low holder, which keeps S_low below the
+close stamp of every host superblock closed after that group was sealed, and the collector takes
+a host victim only once the durable S_low has passed its close stamp. At the reserve only that
+collection could free a superblock for the stream, so without the exception the collector and
+the stream would wait for each other. New host units follow the re-placement group into the
+superblock, so the stream goes below the reserve by at most one superblock each time its
+re-placed units find it full. At or below ``RESERVE`` the metadata stream asks for its next
 superblock only once its cursor has passed the end of its current one, not at its last data
 stripe.
 One allocation is in progress at a time,
@@ -357,6 +368,9 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``i_free_count``
      - in
      - Free superblocks, from blkmgr
+   * - ``o_sb_alloc_replace``
+     - out
+     - Marks a host stream's allocation request as one for re-placed units, held with the request
    * - ``o_sb_event_close``, ``_sb``, ``_stream``, ``_stamp``
      - out
      - Superblock event fields
