@@ -20,6 +20,7 @@ module mft_blkmgr_table
     input  logic    i_sb_alloc_req_valid,
     output logic    o_sb_alloc_req_ready,
     input  stream_e i_sb_alloc_req,
+    input  logic    i_sb_alloc_replace,
     output logic    o_sb_alloc_rsp_valid,
     input  logic    i_sb_alloc_rsp_ready,
     output sb_t     o_sb_alloc_rsp,
@@ -195,8 +196,8 @@ module mft_blkmgr_table
   sb_t alloc_sb_r;
   logic alloc_allowed;
 
-  assign alloc_allowed = (i_sb_alloc_req == STREAM_RELOC || i_sb_alloc_req == STREAM_META) ?
-      1'b1 : (free_count > i_cfg.reserve);
+  assign alloc_allowed = i_sb_alloc_req == STREAM_RELOC || i_sb_alloc_req == STREAM_META ||
+      i_sb_alloc_replace || free_count > i_cfg.reserve;
   assign o_sb_alloc_req_ready = !i_sweep && alloc_state_r == ALLOC_IDLE && free_out_valid &&
       alloc_allowed;
   assign free_out_pop = i_sb_alloc_req_valid && o_sb_alloc_req_ready;
@@ -840,8 +841,8 @@ module mft_blkmgr_table
   ));
   a_no_alloc_below_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_out_pop && (i_sb_alloc_req == STREAM_HOT || i_sb_alloc_req == STREAM_COLD)
-      |-> free_count > i_cfg.reserve);
+      free_out_pop && (i_sb_alloc_req == STREAM_HOT || i_sb_alloc_req == STREAM_COLD) &&
+      !i_sb_alloc_replace |-> free_count > i_cfg.reserve);
   a_restore_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restore_valid && !o_restore_ready |=> i_restore_valid && $stable(

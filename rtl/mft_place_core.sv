@@ -88,6 +88,7 @@ module mft_place_core
     output logic                          o_sb_alloc_req_valid,
     input  logic                          i_sb_alloc_req_ready,
     output stream_e                       o_sb_alloc_req,
+    output logic                          o_sb_alloc_replace,
     input  logic                          i_sb_alloc_rsp_valid,
     output logic                          o_sb_alloc_rsp_ready,
     input  sb_t                           i_sb_alloc_rsp,
@@ -494,9 +495,11 @@ module mft_place_core
 
   // superblocks, names and events
   logic [NUM_STREAMS-1:0] demand;
+  logic [NUM_STREAMS-1:0] replace_demand;
 
   always_comb begin
     demand = '0;
+    replace_demand = '0;
     if (i_host_valid && !host_dealloc) begin
       demand[host_stream] = 1'b1;
     end
@@ -508,6 +511,7 @@ module mft_place_core
     end
     if (i_replace_valid) begin
       demand[replace_s] = 1'b1;
+      replace_demand[replace_s] = 1'b1;
     end
   end
 
@@ -517,6 +521,7 @@ module mft_place_core
       .i_init              (init_r),
       .i_cfg               (i_cfg),
       .i_demand            (demand),
+      .i_replace_demand    (replace_demand),
       .i_free_count        (i_free_count),
       .i_switch_valid      (switch_en),
       .i_switch_stream     (maint_s),
@@ -537,6 +542,7 @@ module mft_place_core
       .o_sb_alloc_req_valid(o_sb_alloc_req_valid),
       .i_sb_alloc_req_ready(i_sb_alloc_req_ready),
       .o_sb_alloc_req      (o_sb_alloc_req),
+      .o_sb_alloc_replace  (o_sb_alloc_replace),
       .i_sb_alloc_rsp_valid(i_sb_alloc_rsp_valid),
       .o_sb_alloc_rsp_ready(o_sb_alloc_rsp_ready),
       .i_sb_alloc_rsp      (i_sb_alloc_rsp),

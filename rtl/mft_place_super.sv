@@ -11,6 +11,7 @@ module mft_place_super
 
     // superblock needs of the streams
     input logic [NUM_STREAMS-1:0] i_demand,
+    input logic [NUM_STREAMS-1:0] i_replace_demand,
     input logic [         SB_W:0] i_free_count,
 
     // cursor, moved on at every group open
@@ -39,6 +40,7 @@ module mft_place_super
     output logic                          o_sb_alloc_req_valid,
     input  logic                          i_sb_alloc_req_ready,
     output stream_e                       o_sb_alloc_req,
+    output logic                          o_sb_alloc_replace,
     input  logic                          i_sb_alloc_rsp_valid,
     output logic                          o_sb_alloc_rsp_ready,
     input  sb_t                           i_sb_alloc_rsp,
@@ -108,6 +110,7 @@ module mft_place_super
   logic alloc_busy_r;
   logic alloc_req_r;
   logic [STREAM_W-1:0] alloc_stream_r;
+  logic alloc_replace_r;
   logic [NUM_STREAMS-1:0] want_sb;
   logic alloc_take;
   logic alloc_load;
@@ -129,20 +132,28 @@ module mft_place_super
   // stripe ahead, and at or below RESERVE the metadata stream asks for its next one only once it
   // has passed its end. Truncation, which alone returns a metadata superblock, needs journal
   // pages, and those need a superblock to land in.
+  // A host stream whose re-placed units find it full takes a superblock under the relocation
+  // rule, even at RESERVE. Those units hold S_low below the close stamp of its full superblock,
+  // and the collector takes that superblock only once the durable S_low has passed the stamp.
   logic [NUM_STREAMS-1:0] level_ok;
+  logic [NUM_STREAMS-1:0] replace_full;
   logic at_reserve;
+  logic reloc_level_ok;
 
   assign at_reserve = i_free_count <= i_cfg.reserve;
+  assign reloc_level_ok = i_free_count > (SB_W + 1)'(1) || (i_free_count != '0 &&
+      cur_valid_r[STREAM_META] && !near_end[STREAM_META]);
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      replace_full[s] = i_replace_demand[s] && is_host(STREAM_W'(s)) &&
+          (!cur_valid_r[s] || o_past_end[s]);
       if (STREAM_W'(s) == STREAM_W'(STREAM_META)) begin
         level_ok[s] = i_free_count != '0 && (!at_reserve || !cur_valid_r[s] || o_past_end[s]);
       end else if (is_host(STREAM_W'(s))) begin
-        level_ok[s] = !at_reserve;
+        level_ok[s] = !at_reserve || (replace_full[s] && reloc_level_ok);
       end else begin
-        level_ok[s] = i_free_count > (SB_W + 1)'(1) || (i_free_count != '0 &&
-            cur_valid_r[STREAM_META] && !near_end[STREAM_META]);
+        level_ok[s] = reloc_level_ok;
       end
       want_sb[s] = ((!cur_valid_r[s] && i_demand[s]) ||
           (cur_valid_r[s] && !next_valid_r[s] && near_end[s])) && level_ok[s] &&
@@ -159,6 +170,7 @@ module mft_place_super
   assign alloc_load = !alloc_busy_r && want_sb != '0 && !i_init;
   assign o_sb_alloc_req_valid = alloc_req_r;
   assign o_sb_alloc_req = stream_e'(alloc_stream_r);
+  assign o_sb_alloc_replace = alloc_replace_r;
   assign o_sb_alloc_rsp_ready = alloc_busy_r && !alloc_req_r && event_ready &&
       (alloc_stream_r == STREAM_W'(STREAM_META) || (name_ready && pend_ready)) && !i_switch_valid;
   assign alloc_take = i_sb_alloc_rsp_valid && o_sb_alloc_rsp_ready;
@@ -168,11 +180,13 @@ module mft_place_super
       alloc_busy_r <= 1'b0;
       alloc_req_r <= 1'b0;
       alloc_stream_r <= '0;
+      alloc_replace_r <= 1'b0;
     end else begin
       if (alloc_load) begin
         alloc_busy_r <= 1'b1;
         alloc_req_r <= 1'b1;
         alloc_stream_r <= alloc_pick;
+        alloc_replace_r <= replace_full[alloc_pick];
       end else if (alloc_take) begin
         alloc_busy_r <= 1'b0;
       end
@@ -369,7 +383,12 @@ module mft_place_super
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sb_alloc_req_valid && !i_sb_alloc_req_ready |=> o_sb_alloc_req_valid && $stable(
       o_sb_alloc_req
+  ) && $stable(
+      o_sb_alloc_replace
   ));
+  a_replace_host_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sb_alloc_req_valid && o_sb_alloc_replace |-> is_host(alloc_stream_r));
   a_no_group_past_summary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_open_valid |-> cursor_page_r[i_open_stream] <= summary_page_r);

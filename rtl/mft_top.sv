@@ -237,6 +237,7 @@ module mft_top
   logic sb_alloc_req_valid;
   logic sb_alloc_req_ready;
   stream_e sb_alloc_req;
+  logic sb_alloc_replace;
   logic sb_alloc_rsp_valid;
   logic sb_alloc_rsp_ready;
   sb_t sb_alloc_rsp;
@@ -642,6 +643,7 @@ module mft_top
       .o_sb_alloc_req_valid  (sb_alloc_req_valid),
       .i_sb_alloc_req_ready  (sb_alloc_req_ready),
       .o_sb_alloc_req        (sb_alloc_req),
+      .o_sb_alloc_replace    (sb_alloc_replace),
       .i_sb_alloc_rsp_valid  (sb_alloc_rsp_valid),
       .o_sb_alloc_rsp_ready  (sb_alloc_rsp_ready),
       .i_sb_alloc_rsp        (sb_alloc_rsp),
@@ -832,6 +834,7 @@ module mft_top
       .i_sb_alloc_req_valid (sb_alloc_req_valid),
       .o_sb_alloc_req_ready (sb_alloc_req_ready),
       .i_sb_alloc_req       (sb_alloc_req),
+      .i_sb_alloc_replace   (sb_alloc_replace),
       .o_sb_alloc_rsp_valid (sb_alloc_rsp_valid),
       .i_sb_alloc_rsp_ready (sb_alloc_rsp_ready),
       .o_sb_alloc_rsp       (sb_alloc_rsp),

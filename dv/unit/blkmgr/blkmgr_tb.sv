@@ -223,6 +223,7 @@ module blkmgr_tb;
       .i_sb_alloc_req_valid (alloc_req_valid),
       .o_sb_alloc_req_ready (alloc_req_ready),
       .i_sb_alloc_req       (alloc_req),
+      .i_sb_alloc_replace   (1'b0),
       .o_sb_alloc_rsp_valid (alloc_rsp_valid),
       .i_sb_alloc_rsp_ready (alloc_rsp_ready),
       .o_sb_alloc_rsp       (alloc_rsp),

@@ -119,6 +119,7 @@ module place_tb;
   logic alloc_req_valid;
   logic alloc_req_ready;
   stream_e alloc_req;
+  logic alloc_replace;
   logic alloc_rsp_valid;
   logic alloc_rsp_ready;
   sb_t alloc_rsp;
@@ -271,6 +272,7 @@ module place_tb;
       .o_sb_alloc_req_valid  (alloc_req_valid),
       .i_sb_alloc_req_ready  (alloc_req_ready),
       .o_sb_alloc_req        (alloc_req),
+      .o_sb_alloc_replace    (alloc_replace),
       .i_sb_alloc_rsp_valid  (alloc_rsp_valid),
       .o_sb_alloc_rsp_ready  (alloc_rsp_ready),
       .i_sb_alloc_rsp        (alloc_rsp),
@@ -390,6 +392,7 @@ module place_tb;
       .i_sb_alloc_req_valid   (alloc_req_valid),
       .o_sb_alloc_req_ready   (alloc_req_ready),
       .i_sb_alloc_req         (alloc_req),
+      .i_sb_alloc_replace     (alloc_replace),
       .o_sb_alloc_rsp_valid   (alloc_rsp_valid),
       .i_sb_alloc_rsp_ready   (alloc_rsp_ready),
       .o_sb_alloc_rsp         (alloc_rsp),
@@ -1441,8 +1444,11 @@ module place_tb;
         if (alloc_req_valid) fail("allocation answered while a request is pending");
       end
       if (alloc_req_valid && alloc_req_ready) begin
-        if ((alloc_req == STREAM_HOT || alloc_req == STREAM_COLD) && free_count <= cfg.reserve)
+        if ((alloc_req == STREAM_HOT || alloc_req == STREAM_COLD) && free_count <= cfg.reserve &&
+            !alloc_replace)
           fail("host stream got a superblock at the reserve");
+        if (alloc_replace && alloc_req != STREAM_HOT && alloc_req != STREAM_COLD)
+          fail("re-placement allocation for a stream other than a host stream");
         alloc_stream_q.push_back(alloc_req);
       end
       // a metadata superblock is named unasked, as the journal does once its anchor is written

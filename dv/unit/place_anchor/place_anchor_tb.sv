@@ -24,6 +24,7 @@ module place_anchor_tb;
   logic alloc_req_valid;
   logic alloc_req_ready;
   stream_e alloc_req;
+  logic alloc_replace;
   logic alloc_rsp_valid;
   logic alloc_rsp_ready;
   sb_t alloc_rsp;
@@ -122,6 +123,7 @@ module place_anchor_tb;
       .o_sb_alloc_req_valid  (alloc_req_valid),
       .i_sb_alloc_req_ready  (alloc_req_ready),
       .o_sb_alloc_req        (alloc_req),
+      .o_sb_alloc_replace    (alloc_replace),
       .i_sb_alloc_rsp_valid  (alloc_rsp_valid),
       .o_sb_alloc_rsp_ready  (alloc_rsp_ready),
       .i_sb_alloc_rsp        (alloc_rsp),
@@ -362,7 +364,7 @@ module place_anchor_tb;
       if (slot_in_valid && slot_in_ready) slot_taken = 1'b1;
       if (done_valid && done_ready) done_taken = 1'b1;
       if (alloc_req_valid && alloc_req_ready) begin
-        if (alloc_req != STREAM_META) fail("allocation for another stream");
+        if (alloc_req != STREAM_META || alloc_replace) fail("allocation for another stream");
         alloc_q.push_back(sb_t'(next_sb));
         // a metadata superblock is named unasked, as the journal does once its anchor is written
         name_hold_q.push_back(sb_t'(next_sb));
