@@ -132,9 +132,6 @@ module mft_place_super
   // stripe ahead, and at or below RESERVE the metadata stream asks for its next one only once it
   // has passed its end. Truncation, which alone returns a metadata superblock, needs journal
   // pages, and those need a superblock to land in.
-  // A host stream whose re-placed units find it full takes a superblock under the relocation
-  // rule, even at RESERVE. Those units hold S_low below the close stamp of its full superblock,
-  // and the collector takes that superblock only once the durable S_low has passed the stamp.
   logic [NUM_STREAMS-1:0] level_ok;
   logic [NUM_STREAMS-1:0] replace_full;
   logic at_reserve;
@@ -146,6 +143,9 @@ module mft_place_super
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      // Re-placed units that find their host stream full take a superblock under the relocation
+      // rule, even at RESERVE. They hold S_low below the close stamp of the full superblock, and
+      // the collector waits for the durable S_low to pass that stamp before it can free one.
       replace_full[s] = i_replace_demand[s] && is_host(STREAM_W'(s)) &&
           (!cur_valid_r[s] || o_past_end[s]);
       if (STREAM_W'(s) == STREAM_W'(STREAM_META)) begin

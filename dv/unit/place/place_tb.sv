@@ -684,6 +684,8 @@ module place_tb;
   int stream_of_sb[int];
   bit group_out[int];
   bit write_only;
+  bit hot_only;
+  int replace_allocs;
   int fail_id;
   int chosen_id;
   int failed_groups;
@@ -766,6 +768,8 @@ module place_tb;
     stream_of_sb.delete();
     group_out.delete();
     write_only = 0;
+    hot_only = 0;
+    replace_allocs = 0;
     fail_id = -1;
     exp_host = 0;
     exp_pad = 0;
@@ -810,7 +814,7 @@ module place_tb;
     u.lba = 32'(lba);
     u.dealloc = chance(10) && !write_only;
     u.fua = !u.dealloc && chance(10);
-    u.hot_hint = !u.dealloc && chance(25);
+    u.hot_hint = !u.dealloc && (hot_only || chance(25));
     u.first_write = !u.dealloc && !lba_written[lba];
     u.handle = 32'h1000_0000 + 32'(u.id);
     u.acked = 0;
@@ -1449,6 +1453,7 @@ module place_tb;
           fail("host stream got a superblock at the reserve");
         if (alloc_replace && alloc_req != STREAM_HOT && alloc_req != STREAM_COLD)
           fail("re-placement allocation for a stream other than a host stream");
+        if (alloc_replace) replace_allocs++;
         alloc_stream_q.push_back(alloc_req);
       end
       // a metadata superblock is named unasked, as the journal does once its anchor is written
@@ -1969,6 +1974,46 @@ module place_tb;
     check_readout("spares");
   endtask
 
+  // The hot stream fills its superblock at RESERVE, and a write of its last data group fails. The
+  // failed group's holder keeps S_low down, so only a superblock from the reserve lets its units,
+  // and the flush behind them, finish.
+  task automatic reserve_phase();
+    int sent;
+    rst_n   = 1'b0;
+    running = 0;
+    repeat (3) @(posedge clk);
+    rst_n   = 1'b1;
+    running = 1;
+    start_phase(0, 0);
+    write_only = 1;
+    hot_only = 1;
+    failed_groups = 0;
+    while (free_next < SUPERBLOCKS) @(posedge clk);
+    repeat (10) @(posedge clk);
+    cfg.reserve = 11'(free_count - 1);
+
+    sent = 0;
+    do begin
+      units_to_send = 1;
+      while (units_to_send > 0 || have_unit) @(posedge clk);
+      sent++;
+      while (placed_count < sent) @(posedge clk);
+      @(posedge clk);
+    end while (!u_place.u_core.u_super.cur_valid_r[STREAM_HOT] ||
+               u_place.u_core.u_super.o_in_data[STREAM_HOT]);
+    fail_id   = cur_id;
+    chosen_id = cur_id;
+    while (failed_groups == 0) @(posedge clk);
+    flush_pending = 1;
+    wait_settled("reserve");
+    final_checks("reserve");
+    if (unit_tab[chosen_id].fails != 1) fail("chosen write at the reserve did not fail once");
+    if (replace_allocs != 1)
+      fail($sformatf("%0d re-placement allocations at the reserve, expected 1", replace_allocs));
+    $display("reserve: %0d writes, free count %0d, RESERVE %0d", sent, free_count, cfg.reserve);
+    cfg.reserve = 11'd2;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -2079,6 +2124,8 @@ module place_tb;
     meta_superblock();
 
     spare_phase();
+
+    reserve_phase();
 
     if (errors == 0) $display("place_tb: PASS");
     else $fatal(1, "place_tb: FAIL with %0d errors", errors);
