@@ -739,7 +739,9 @@ Unit tests
        entry and one grown bad mark per failure, grown bad planes left out from the second group
        after the mark, dies without a good plane passed over, no group but an anchor programmed
        before its superblock is named, a metadata superblock filled one slot a group and closed
-       with no summary group, and (``place_meta_fail``) failed metadata groups whose
+       with no summary group, a failed last data group of a hot superblock filled at ``RESERVE``
+       whose units and the FLUSH behind them finish only through one marked allocation from the
+       reserve, and (``place_meta_fail``) failed metadata groups whose
        anchor slots come back failed and whose journal slots come back from a second program
    * - ``blkmgr``
      - Block manager with its selection trees against a remap and superblock model: block lists
@@ -960,6 +962,9 @@ with.
      - The hot and the cold host stream each move to their next superblock
    * - ``cp_place_super.c_host_at_reserve``
      - A host stream needs its first or its next superblock while the free pool is at or below
+       ``RESERVE``
+   * - ``cp_place_super.c_replace_at_reserve``
+     - A host stream asks for a superblock for re-placed units while the free pool is at or below
        ``RESERVE``
    * - ``cp_sched_queue.c_aged_promoted``
      - A queue head of a class after host reads is marked aged

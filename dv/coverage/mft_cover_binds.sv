@@ -42,7 +42,8 @@ bind mft_place_super mft_cover_place_super cp_place_super (
         && ((!cur_valid_r[STREAM_HOT] && i_demand[STREAM_HOT])
         || (cur_valid_r[STREAM_HOT] && !next_valid_r[STREAM_HOT] && near_end[STREAM_HOT])
         || (!cur_valid_r[STREAM_COLD] && i_demand[STREAM_COLD])
-        || (cur_valid_r[STREAM_COLD] && !next_valid_r[STREAM_COLD] && near_end[STREAM_COLD])))
+        || (cur_valid_r[STREAM_COLD] && !next_valid_r[STREAM_COLD] && near_end[STREAM_COLD]))),
+    .i_replace_at_reserve(alloc_load && replace_full[alloc_pick] && i_free_count <= i_cfg.reserve)
 );
 
 // Class 0 is first in priority order anyway, so only an aged head of a later class counts.

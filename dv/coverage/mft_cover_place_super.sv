@@ -3,7 +3,8 @@ module mft_cover_place_super (
     input logic i_rst_n,
     input logic i_switch_hot,
     input logic i_switch_cold,
-    input logic i_host_at_reserve
+    input logic i_host_at_reserve,
+    input logic i_replace_at_reserve
 );
 
   c_switch_hot :
@@ -12,5 +13,7 @@ module mft_cover_place_super (
   cover property (@(posedge i_clk) i_rst_n && i_switch_cold);
   c_host_at_reserve :
   cover property (@(posedge i_clk) i_rst_n && i_host_at_reserve);
+  c_replace_at_reserve :
+  cover property (@(posedge i_clk) i_rst_n && i_replace_at_reserve);
 
 endmodule
