@@ -103,8 +103,8 @@ state to free and add one to its erase count. An allocation request pops the old
 superblock, has its block list loaded and then answers. A request of a host stream is taken only
 while the free count is above ``RESERVE``, unless it is marked as a re-placement request
 (``i_sb_alloc_replace``). A marked request, and a relocation or metadata request, is taken
-whenever the pool is not empty. One allocation is in progress at a time. ``o_free_count`` gives the pool
-level two cycles after a push is taken. An open event sets state open, the stream, the open
+whenever the pool is not empty. One allocation is in progress at a time. ``o_free_count`` gives
+the pool level two cycles after a push is taken. An open event sets state open, the stream, the open
 stamp and the capacity of the loaded list, and a close event sets state closed and the close
 stamp and releases the list.
 

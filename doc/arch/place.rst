@@ -150,7 +150,16 @@ its first slot arrives. A host stream asks only while the free count is above ``
 and blkmgr refuses it otherwise, so host placement stops at the reserve. The metadata stream
 asks while the pool is not empty. The relocation stream asks while the free count is above 1,
 or for the last free superblock while the metadata stream's current superblock has its cursor
-before the last data stripe.
+before the last data stripe. At or below ``RESERVE`` the metadata stream asks for its next
+superblock only once its cursor has passed the end of its current one, not at its last data
+stripe.
+One allocation is in progress at a time,
+so a request is made only when blkmgr can answer it and, for a host or relocation stream, when
+the naming queue has room for its request. The naming queue has eight places, the length of the
+journal's list of open records, so no open event in the event queue waits for the journal. An allocation waiting on the journal for naming room
+would otherwise keep the metadata stream from the superblock that the journal needs. On every
+allocation the core sends the open event (stamp: the sequence head) and, for a host or
+relocation stream, a naming request to the journal.
 
 A host stream that has passed the end of its superblock (or has none) while a re-placed slot
 waits for it asks under the relocation stream's rule instead, and marks the request
@@ -161,16 +170,7 @@ a host victim only once the durable S_low has passed its close stamp. At the res
 collection could free a superblock for the stream, so without the exception the collector and
 the stream would wait for each other. New host units follow the re-placement group into the
 superblock, so the stream goes below the reserve by at most one superblock each time its
-re-placed units find it full. At or below ``RESERVE`` the metadata stream asks for its next
-superblock only once its cursor has passed the end of its current one, not at its last data
-stripe.
-One allocation is in progress at a time,
-so a request is made only when blkmgr can answer it and, for a host or relocation stream, when
-the naming queue has room for its request. The naming queue has eight places, the length of the
-journal's list of open records, so no open event in the event queue waits for the journal. An allocation waiting on the journal for naming room
-would otherwise keep the metadata stream from the superblock that the journal needs. On every
-allocation the core sends the open event (stamp: the sequence head) and, for a host or
-relocation stream, a naming request to the journal.
+re-placed units find it full.
 
 The last free superblock is kept for the metadata stream because truncation alone returns a
 metadata superblock, and truncation moves only as journal pages are programmed. Relocation may
