@@ -1545,6 +1545,15 @@ other copies of the same pages, and when a read of the loaded block remap is ans
 OKAY while the reverse spare table is written from it, because a spare named in that beat would
 have no reverse entry and could be claimed twice.
 
+REBUILD also ends in the failed state when a journal page cannot be read (a READ answered other
+than clean or corrected) although its slot holds a trusted metadata OOB of kind journal. This
+holds for every read of such a page, in the index of the metadata chain, in the pass over its
+records and in the replay. The page may hold records of writes that were acknowledged as durable,
+and a later page may name superblocks that already hold data, so the replay can neither end at it
+as at a torn page nor pass over it. The buffer of a failed read is never parsed, and no slot is
+scanned after such a failure. When the failure comes in the replay, the anchor record of the new
+generation has already been written, and a later REBUILD reads the same pages again.
+
 Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,
 and returns to the ready state.

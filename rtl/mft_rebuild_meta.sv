@@ -16,6 +16,7 @@ module mft_rebuild_meta
     input  jpage_t i_oldest,
     output logic   o_done,
     output logic   o_error,
+    output logic   o_lost,
     output jpage_t o_end_page,
     output seq_t   o_seq_high,
 
@@ -638,6 +639,23 @@ module mft_rebuild_meta
   assign is_journal = done_r && done_oob && oob_trusted && done_data_r.oob.kind == KIND_JOURNAL;
   assign is_ckpt = done_r && done_oob && oob_trusted && done_data_r.oob.kind == KIND_CHECKPOINT;
   assign is_header = done_r && !done_oob && read_ok;
+
+  // A trusted journal slot whose page cannot be read may hold records that the host was told are
+  // durable, and a later page may name superblocks in use, so the rebuild cannot end the index
+  // at it as at a torn page.
+  logic lost_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_r <= 1'b0;
+    end else if (state_r == MS_IDLE && i_start) begin
+      lost_r <= 1'b0;
+    end else if (done_r && !done_oob && !read_ok) begin
+      lost_r <= 1'b1;
+    end
+  end
+
+  assign o_lost = lost_r;
 
   // highest number of a trusted metadata group
   seq_t seq_high_r;

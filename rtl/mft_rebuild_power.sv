@@ -23,6 +23,7 @@ module mft_rebuild_power
     input  logic      i_order_go,
     output logic      o_done,
     output logic      o_error,
+    output logic      o_lost,
     output seq_t      o_seq_restart,
 
     // page index, page buffer, remap and scan array reads
@@ -88,6 +89,7 @@ module mft_rebuild_power
   scan_set_t scan_set_r;
   logic replay_busy;
   logic replay_error;
+  logic replay_lost;
   logic replay_recovered;
   seq_t replay_slow;
   seq_t replay_head;
@@ -182,9 +184,12 @@ module mft_rebuild_power
             phase_r <= PHASE_END;
           end
         end
+        // the scan set and S_low may come from the page that was lost, so nothing is scanned
         PHASE_REPLAY: begin
           if (scan_start) begin
             phase_r <= PHASE_SCAN;
+          end else if (replay_lost && !replay_busy) begin
+            phase_r <= PHASE_END;
           end
         end
         PHASE_SCAN: begin
@@ -235,6 +240,7 @@ module mft_rebuild_power
       .i_end_page        (i_end_page),
       .o_busy            (replay_busy),
       .o_error           (replay_error),
+      .o_lost            (replay_lost),
       .o_recovered       (replay_recovered),
       .o_slow            (replay_slow),
       .o_head            (replay_head),
@@ -266,7 +272,7 @@ module mft_rebuild_power
 
   // replay owns the read, job and update ports until it ends
   assign replay_active = phase_r == PHASE_HEADER || phase_r == PHASE_REPLAY;
-  assign scan_start = (phase_r == PHASE_REPLAY) && !replay_busy && !scan_busy;
+  assign scan_start = (phase_r == PHASE_REPLAY) && !replay_busy && !scan_busy && !replay_lost;
 
   assign o_job_valid = replay_active ? replay_job_valid : scan_job_valid;
   assign o_job = replay_active ? replay_job : scan_job;
@@ -446,8 +452,9 @@ module mft_rebuild_power
 
   // result
   assign o_recovered = recovered_r;
-  assign o_replayed = phase_r == PHASE_SCAN || phase_r == PHASE_DRAIN || phase_r == PHASE_ORDER
-      || phase_r == PHASE_END;
+  assign o_lost = replay_lost;
+  assign o_replayed = (phase_r == PHASE_SCAN || phase_r == PHASE_DRAIN || phase_r == PHASE_ORDER
+      || phase_r == PHASE_END) && !replay_lost;
   assign o_slow = slow_r;
   assign o_scan_set = scan_set_r;
 

@@ -12,6 +12,7 @@ module mft_rebuild_records
     input  jpage_t i_end_page,
     output logic   o_done,
     output logic   o_error,
+    output logic   o_lost,
     output seq_t   o_slow,
 
     // checkpoint done and location pairs
@@ -84,6 +85,7 @@ module mft_rebuild_records
   jpage_t read_k_r;
   jpage_t read_page_r;
   logic error_r;
+  logic lost_r;
   logic [BUFFERS-1:0] slot_ready_r;
   logic [BUFFERS-1:0] slot_failed_r;
   logic [INDEX_LANE_W-1:0] slot_lane_r[BUFFERS];
@@ -98,12 +100,14 @@ module mft_rebuild_records
     if (!i_rst_n) begin
       state_r <= RS_IDLE;
       error_r <= 1'b0;
+      lost_r  <= 1'b0;
     end else begin
       case (state_r)
         RS_IDLE: begin
           if (i_start) begin
             state_r <= RS_RUN;
             error_r <= 1'b0;
+            lost_r  <= 1'b0;
           end
         end
         RS_RUN: begin
@@ -124,6 +128,9 @@ module mft_rebuild_records
       end
       if (header_bad) begin
         error_r <= 1'b1;
+      end
+      if (i_done_valid && i_done.status != CST_CLEAN && i_done.status != CST_CORRECTED) begin
+        lost_r <= 1'b1;
       end
     end
   end
@@ -507,6 +514,7 @@ module mft_rebuild_records
 
   assign o_done  = state_r == RS_DONE;
   assign o_error = error_r;
+  assign o_lost  = lost_r;
   assign o_slow  = slow_r;
 
   logic unused_inputs;

@@ -16,6 +16,7 @@ module mft_rebuild_replay
     input  jpage_t    i_end_page,
     output logic      o_busy,
     output logic      o_error,
+    output logic      o_lost,
     output logic      o_recovered,
     output seq_t      o_slow,
     output seq_t      o_head,
@@ -75,6 +76,8 @@ module mft_rebuild_replay
   // run
   logic busy_r;
   logic error_r;
+  logic lost_r;
+  logic header_bad;
   logic [31:0] page_count_r;
   logic [AXI_ADDR_W-1:0] index_base_r;
   logic [AXI_ADDR_W-1:0] buffer_base_r;
@@ -227,8 +230,9 @@ module mft_rebuild_replay
       slot_end_r[issue_slot] <= (issued_r == '0) ? (BEAT_W + 1)'(2) : (BEAT_W + 1)'(PAGE_BEATS);
     end
     if (beat_pop && beat_info.beat == BEAT_W'(1) && !beat_info.header_only &&
-        beats_used < 17'(PAGE_BEATS)) begin
-      slot_end_r[parse_page_r[BUFFER_W-1:0]] <= (BEAT_W + 1)'(beats_used);
+        (lost_r || beats_used < 17'(PAGE_BEATS))) begin
+      slot_end_r[parse_page_r[BUFFER_W-1:0]] <=
+          lost_r ? (BEAT_W + 1)'(2) : (BEAT_W + 1)'(beats_used);
     end
     if (read_close) begin
       slot_sent_r[read_slot] <= read_beat_r;
@@ -427,12 +431,29 @@ module mft_rebuild_replay
   // header words and records of each beat
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      beat_mask[i] = !beat_info.header_only && beat_info.beat >= BEAT_W'(2)
+      beat_mask[i] = !lost_r && !beat_info.header_only && beat_info.beat >= BEAT_W'(2)
           && 16'({beat_info.beat - BEAT_W'(2), LANE_W'(i)}) < record_count_r;
     end
   end
 
   assign beat_pop = beat_valid && (mask_left == '0);
+
+  // Nothing is parsed once a page READ has failed, because its buffer still holds whatever was
+  // there before. The failed page completes before any of its beats is read, so the flag is set
+  // in time.
+  assign header_bad = beat_data[63:0] != JOURNAL_MAGIC || beat_data[95:64] != expect_page_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_r <= 1'b0;
+    end else if (i_start) begin
+      lost_r <= 1'b0;
+    end else if (i_done_valid && done_bad) begin
+      lost_r <= 1'b1;
+    end
+  end
+
+  assign o_lost = lost_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -445,8 +466,7 @@ module mft_rebuild_replay
       if (beat_pop && beat_info.last_beat) begin
         parse_page_r <= parse_page_r + 1'b1;
       end
-      if (beat_pop && beat_info.beat == '0 && (beat_data[63:0] != JOURNAL_MAGIC
-          || beat_data[95:64] != expect_page_r)) begin
+      if (beat_pop && beat_info.beat == '0 && header_bad) begin
         error_r <= 1'b1;
       end
       if (i_done_valid && done_bad) begin
@@ -469,13 +489,13 @@ module mft_rebuild_replay
   always_ff @(posedge i_clk) begin
     if (beat_pop && beat_info.beat == '0) begin
       seq_base_r <= beat_data[128+:SEQ_W];
-      if (beat_info.header_only) begin
+      if (beat_info.header_only && !lost_r) begin
         o_slow <= beat_data[192+:SEQ_W];
       end
     end
     if (beat_pop && beat_info.beat == BEAT_W'(1)) begin
       record_count_r <= beat_data[64+:16];
-      if (beat_info.header_only) begin
+      if (beat_info.header_only && !lost_r) begin
         o_head <= beat_data[0+:SEQ_W];
         o_scan_set <= beat_data[128+:128];
       end
@@ -489,7 +509,7 @@ module mft_rebuild_replay
     if (!i_rst_n) begin
       o_recovered <= 1'b0;
     end else begin
-      o_recovered <= beat_pop && beat_info.header_only && beat_info.beat == BEAT_W'(1);
+      o_recovered <= beat_pop && beat_info.header_only && beat_info.beat == BEAT_W'(1) && !lost_r;
     end
   end
 

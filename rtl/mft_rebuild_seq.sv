@@ -183,6 +183,7 @@ module mft_rebuild_seq
   logic meta_load_ready;
   logic meta_done;
   logic meta_error;
+  logic meta_lost;
   jpage_t meta_end_page;
   seq_t meta_seq_high;
   seq_t anchor_seq_top_r;
@@ -201,6 +202,7 @@ module mft_rebuild_seq
   logic records_start;
   logic records_done;
   logic records_error;
+  logic records_lost;
   logic pair_valid;
   logic pair_ready;
   ckpt_pair_t pair;
@@ -228,6 +230,7 @@ module mft_rebuild_seq
   logic events_open;
   logic power_scanned;
   logic power_error;
+  logic power_lost;
   seq_t power_seq_restart;
   logic power_done_ready;
   logic power_log_valid;
@@ -309,9 +312,11 @@ module mft_rebuild_seq
             phase_r <= PH_META;
           end
         end
+        // a journal page that was indexed by its OOB but could not be read leaves a gap that no
+        // later step can fill, so the rebuild ends in the failed state
         PH_META: begin
           if (meta_done) begin
-            phase_r <= PH_SEGMENTS;
+            phase_r <= meta_lost ? PH_FATAL : PH_SEGMENTS;
           end
         end
         PH_SEGMENTS: begin
@@ -325,8 +330,8 @@ module mft_rebuild_seq
         // so either ends the rebuild in the failed state.
         PH_SPARES: begin
           if (!spares_started_r && !i_spares_busy) begin
-            phase_r <= i_spares_error || load_lost ? PH_FATAL : PH_EMIT_JOURNAL;
-            emit_started_r <= !i_spares_error && !load_lost;
+            phase_r <= i_spares_error || load_lost || records_lost ? PH_FATAL : PH_EMIT_JOURNAL;
+            emit_started_r <= !i_spares_error && !load_lost && !records_lost;
           end
         end
         PH_EMIT_JOURNAL: begin
@@ -346,7 +351,7 @@ module mft_rebuild_seq
         end
         PH_POWER: begin
           if (skip_power_r ? states_end : power_done || power_ended_r) begin
-            phase_r <= PH_STATES;
+            phase_r <= !skip_power_r && power_lost ? PH_FATAL : PH_STATES;
           end
         end
         PH_STATES: begin
@@ -373,14 +378,14 @@ module mft_rebuild_seq
   assign anchor_emit = emit_started_r;
   assign o_spares_start = spares_started_r;
   assign meta_start = phase_r == PH_EMIT_META && !emit_started_r && !anchor_emit_busy;
-  assign records_start = phase_r == PH_META && meta_done;
+  assign records_start = phase_r == PH_META && meta_done && !meta_lost;
   assign load_start = records_start;
   assign load_clear = anchor_start;
   assign pairs_done = records_done;
   // steps 4 to 6 start with the anchor hand-over, and the journal takes no record of theirs before
   // the generation start
   assign power_start = phase_r == PH_SPARES && !spares_started_r && !i_spares_busy &&
-      !i_spares_error && !load_lost && !skip_power_r;
+      !i_spares_error && !load_lost && !records_lost && !skip_power_r;
   assign states_finish = phase_r == PH_POWER && !finish_given_r
       && (skip_power_r ? gen_taken_r : power_scanned);
 
@@ -744,6 +749,7 @@ module mft_rebuild_seq
       .i_oldest          (oldest_r),
       .o_done            (meta_done),
       .o_error           (meta_error),
+      .o_lost            (meta_lost),
       .o_end_page        (meta_end_page),
       .o_seq_high        (meta_seq_high),
       .o_ckpt_valid      (meta_ckpt_valid),
@@ -778,6 +784,7 @@ module mft_rebuild_seq
       .i_end_page        (meta_end_page),
       .o_done            (records_done),
       .o_error           (records_error),
+      .o_lost            (records_lost),
       .o_slow            (records_slow),
       .o_pair_valid      (pair_valid),
       .i_pair_ready      (pair_ready),
@@ -857,6 +864,7 @@ module mft_rebuild_seq
       .i_order_go        (order_go),
       .o_done            (power_done),
       .o_error           (power_error),
+      .o_lost            (power_lost),
       .o_seq_restart     (power_seq_restart),
       .o_mem_rd_req_valid(rd_valid[RD_POWER]),
       .i_mem_rd_req_ready(rd_ready[RD_POWER]),

@@ -298,6 +298,10 @@ the clear is the only write.
      - out
      - 1, ``jpage_t``, 1
      - Done pulse with the first missing page number, error flag held until the next start
+   * - ``o_lost``
+     - out
+     - 1
+     - A trusted journal slot whose page READ failed, held until the next start
    * - ``o_seq_high``
      - out
      - ``seq_t``
@@ -358,7 +362,9 @@ A journal page whose READ completes clean or corrected has beat 0 of its buffer 
 hold the journal magic and gives the page number p and generation g. The page is indexed only if
 g is listed, p is at or above the first page of g and below the first page of the next listed
 generation, and p - J is below 65,536. Its PPA is then written at byte ``4 (p mod 65,536)`` of the index with a four-byte strobe.
-A page that fails its READ returns its buffer at once.
+A page that fails its READ returns its buffer at once, is not indexed and raises ``o_lost``.
+Its OOB shows that it was programmed, and it may have been durable, so rebuild ends in the failed
+state after the chain read instead of taking it as the first missing page.
 
 Once every job has completed and every buffer is back, the index is read from the beat of J up,
 up to 16 beats outstanding, and the beats are taken in order through a map of their empty lanes.
@@ -387,7 +393,8 @@ number, and beat 1 gives the record count n. The records of later beats are look
 up to the count, and a pair is offered when a location record follows a done record in the same
 page. Once beat 1 has been looked at, no beat above beat 1 + ceil(n / 4) is requested (above beat
 1 when the header does not match), and beats already requested beyond that are taken and dropped. A page whose READ fails, whose index beat is answered other than OKAY or whose header
-does not match is passed over and raises ``o_error``. ``o_done`` pulses once every page has been
+does not match is passed over and raises ``o_error``. A page whose READ fails also raises
+``o_lost``, and rebuild then ends in the failed state once the spare table has been written. ``o_done`` pulses once every page has been
 read and every pair has been taken.
 
 .. list-table:: Ports of ``mft_rebuild_records``
@@ -401,10 +408,10 @@ read and every pair has been taken.
      - in
      - 1, ``jpage_t``, ``jpage_t``
      - Start pulse with J and the first missing page number
-   * - ``o_done``, ``o_error``
+   * - ``o_done``, ``o_error``, ``o_lost``
      - out
-     - 1, 1
-     - Done pulse, error flag held until the next start
+     - 1, 1, 1
+     - Done pulse, error flag and lost page flag, the flags held until the next start
    * - ``o_pair_valid``, ``i_pair_ready``, ``o_pair``
      - out, in, out
      - 1, 1, ``ckpt_pair_t``

@@ -526,6 +526,31 @@ reverse spare table entry, so a spare it names could be claimed a second time. T
 to its end, and the rebuild stops before the anchor hand-over, so nothing of the new generation
 reaches NAND.
 
+A journal page whose slot holds a trusted OOB but whose READ fails also ends the rebuild in the
+failed state, because the page may hold durable records and a later page may name superblocks that
+already hold data. The ``o_lost`` flag of each reader gives it, and the rebuild stops at the end
+of that step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Flag
+     - Rebuild stops
+   * - 2
+     - ``o_lost`` of ``mft_rebuild_meta``
+     - After the chain read, before step 3
+   * - 3
+     - ``o_lost`` of ``mft_rebuild_records``
+     - After the reverse spare table rewrite, before the anchor hand-over
+   * - 4
+     - ``o_lost`` of ``mft_rebuild_power``
+     - At the done pulse of ``mft_rebuild_power``, which comes once replay has ended, with no
+       scan and no step 6
+
+A failure in step 4 comes after the anchor hand-over, so the new generation is on NAND with no
+page of its own. A later rebuild reads the same pages from J again.
+
 The UPDATEs of step 4 carry cookie ``XL_COOKIE_REPLAY``, and the journal takes no record of
 them. The pages they come from stay live, because the oldest live J stays at the J that rebuild
 replayed from until a checkpoint round has ended after the rebuild and the durable S_low has
@@ -563,7 +588,7 @@ to the first missing number in the journal page index.
      - out
      - 1
      - Level, replay has ended, so every superblock record has left and DRAM holds every remap
-       entry of replay (low again once the done pulse has passed)
+       entry of replay (low again once the done pulse has passed, and never high with ``o_lost``)
    * - ``i_records_open``
      - in
      - 1
@@ -578,6 +603,10 @@ to the first missing number in the journal page index.
      - out
      - 1, 1, ``seq_t``
      - Done pulse, with the error flag and the restart value valid in that cycle
+   * - ``o_lost``
+     - out
+     - 1
+     - Level, a page READ of replay failed (low again at the next start)
    * - ``o_mem_rd_req_*``, ``o_mem_wr_req_*``
      -
      - ``mem_rd_req_t``, ``mem_wr_req_t``
@@ -700,6 +729,11 @@ sequence number (S_low plus the index), from which the journal rebuilds the numb
 deallocate record. Because the engine applies the requests of one entry in the order
 it takes them, the last change of each LBA is its write or deallocate with the highest sequence
 number. The step ends when every UPDATE has its response.
+
+A page READ that completes other than clean or corrected raises ``o_lost``. Its buffer still holds
+what was there before, so from then on no beat is parsed: no record leaves, ``o_recovered`` does
+not rise when it is the header page, and every later page is read only to beat 1. Once replay
+has ended with ``o_lost`` high, the scan and step 6 are skipped and the done pulse follows.
 
 ``o_seq_restart`` is the larger of the page's sequence head and one above the highest sequence
 number found. Any DRAM response other than OKAY, a page read that is not clean or corrected, a

@@ -26,6 +26,7 @@ module rebuild_meta_tb;
   jpage_t oldest;
   logic done;
   logic error;
+  logic lost;
   jpage_t end_page;
   seq_t seq_high;
   logic ckpt_valid;
@@ -60,6 +61,7 @@ module rebuild_meta_tb;
       .i_oldest          (oldest),
       .o_done            (done),
       .o_error           (error),
+      .o_lost            (lost),
       .o_end_page        (end_page),
       .o_seq_high        (seq_high),
       .o_ckpt_valid      (ckpt_valid),
@@ -236,6 +238,8 @@ module rebuild_meta_tb;
 
   // one image: a chain, a generation list and pages around the first missing number
   int unsigned end_expected;
+  bit unreadable;
+  bit lost_expected;
 
   bit single_replaced;
 
@@ -243,6 +247,7 @@ module rebuild_meta_tb;
     int first_gen;
     int unsigned base;
     image.delete();
+    unreadable = chance(50);
     chain.delete();
     gen_number.delete();
     gen_first.delete();
@@ -310,7 +315,7 @@ module rebuild_meta_tb;
       k = (p - gen_first[2]) < 32'h8000_0000 ? 2 : (p - gen_first[1]) < 32'h8000_0000 ? 1 : 0;
       put_journal(gen_number[k], p, 1'b1, chance(10) ? CST_CORRECTED : CST_CLEAN, 1'b0);
       if (chance(8)) put_journal(gen_number[k], p, 1'b1, CST_UNCORRECTABLE, 1'b0);
-      if (chance(8)) begin
+      if (unreadable && chance(8)) begin
         put_journal(gen_number[k], p, 1'b1, CST_CLEAN, 1'b0);
         image[last_slot].data_bad = 1'b1;
       end
@@ -333,8 +338,10 @@ module rebuild_meta_tb;
     put_journal(gen_number[2], end_expected, 1'b0, CST_CLEAN, 1'b0);
     put_journal(gen_number[2], end_expected, 1'b1, CST_UNCORRECTABLE, 1'b0);
     put_journal(gen_number[2], end_expected, 1'b1, CST_CLEAN, 1'b1);
-    put_journal(gen_number[2], end_expected, 1'b1, CST_CLEAN, 1'b0);
-    image[last_slot].data_bad = 1'b1;
+    if (unreadable) begin
+      put_journal(gen_number[2], end_expected, 1'b1, CST_CLEAN, 1'b0);
+      image[last_slot].data_bad = 1'b1;
+    end
 
     // later pages past a hole still go into the index
     for (int unsigned p = end_expected + 1; p != end_expected + 4; p++) begin
@@ -364,9 +371,11 @@ module rebuild_meta_tb;
   task automatic compute_expected();
     expect_index.delete();
     expect_ckpt.delete();
+    lost_expected = 1'b0;
     foreach (image[a]) begin
       slot_t s;
       s = image[a];
+      if (trusted(s) && s.data_bad && s.oob.kind == KIND_JOURNAL) lost_expected = 1'b1;
       if (!trusted(s) || s.data_bad) continue;
       if (s.oob.kind == KIND_CHECKPOINT) expect_ckpt[a] = s.oob.lba;
       if (s.oob.kind != KIND_JOURNAL || !s.magic_good) continue;
@@ -708,6 +717,9 @@ module rebuild_meta_tb;
       return;
     end
     if (error) fail($sformatf("%s: error reported", name));
+    if (lost != lost_expected) begin
+      fail($sformatf("%s: lost page flag %0b, expected %0b", name, lost, lost_expected));
+    end
     if (end_page != end_expected) begin
       fail($sformatf("%s: first missing page %0d, expected %0d", name, end_page, end_expected));
     end
@@ -788,8 +800,8 @@ module rebuild_meta_tb;
     if (job_latency > 1000 && oob_out_max != 512) begin
       fail($sformatf("%s: at most %0d READ_OOB jobs outstanding, expected 512", name, oob_out_max));
     end
-    $display("%s: %0d pages indexed, end %0d, %0d checkpoint slots, %0d cycles", name,
-             expect_index.size(), end_page, ckpt_seen.size(), cycle - t0);
+    $display("%s: %0d pages indexed, end %0d, %0d checkpoint slots, lost %0b, %0d cycles", name,
+             expect_index.size(), end_page, ckpt_seen.size(), lost, cycle - t0);
   endtask
 
   initial begin

@@ -50,6 +50,7 @@ module rebuild_power_tb;
   logic [SCAN_SET_SIZE-1:0][15:0] scan_set;
   logic done_pulse;
   logic dut_error;
+  logic dut_lost;
   seq_t seq_restart;
 
   // memory clients, 0 the rebuild and 1 the translation engine
@@ -110,6 +111,7 @@ module rebuild_power_tb;
       .i_order_go        (1'b1),
       .o_done            (done_pulse),
       .o_error           (dut_error),
+      .o_lost            (dut_lost),
       .o_seq_restart     (seq_restart),
       .o_mem_rd_req_valid(rd_valid[0]),
       .i_mem_rd_req_ready(rd_ready[0]),
@@ -921,6 +923,40 @@ module rebuild_power_tb;
              name, jobs_taken, max_outstanding, xreqs_taken, logs_seen, best_seq.num(), waited, seq_restart);
   endtask
 
+  // A failed page READ leaves its buffer as it was, so nothing from that page on may be parsed,
+  // and the scan set of the header page cannot be trusted, so nothing is scanned.
+  task automatic finish_lost(input string name, input int failed_page);
+    int records_before;
+    int events_before;
+    int k;
+    while (!done_pulse) @(posedge clk);
+    repeat (20) @(posedge clk);
+    records_before = 0;
+    events_before = 0;
+    k = 0;
+    for (int pg = 0; pg < page_records.size(); pg++) begin
+      for (int j = 0; j < page_records[pg]; j++) begin
+        if (pg < failed_page) begin
+          records_before++;
+          events_before += is_event(journal[k+j]);
+        end
+      end
+      k += page_records[pg];
+    end
+    if (!dut_lost) fail($sformatf("%s: lost page flag not raised", name));
+    if (!dut_error) fail($sformatf("%s: error flag not raised", name));
+    if (done_count != 1) fail($sformatf("%s: %0d done pulses", name, done_count));
+    if (jobs_taken != 0) fail($sformatf("%s: %0d scan jobs after a lost page", name, jobs_taken));
+    if (xreqs_taken > records_before)
+      fail($sformatf("%s: %0d updates, but the pages before the lost one hold %0d records", name,
+                     xreqs_taken, records_before));
+    if (events_seen > events_before)
+      fail($sformatf("%s: %0d superblock records, but the pages before the lost one hold %0d", name,
+                     events_seen, events_before));
+    $display("%s: %0d updates and %0d superblock records before the lost page", name, xreqs_taken,
+             events_seen);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1018,7 +1054,7 @@ module rebuild_power_tb;
     if (slverr_pending) fail("no scan array read met the injected error");
     skip_table = 0;
 
-    // an uncorrectable journal page read ends the rebuild with the error flag
+    // an uncorrectable journal page read stops the parse and the scan, and raises the lost flag
     do_reset();
     build_image(0, 5);
     build_journal(1000000);
@@ -1027,7 +1063,7 @@ module rebuild_power_tb;
     spoil_array();
     page_fail_pending = 1;
     start_run();
-    finish_run("uncorrectable page read", 1);
+    finish_lost("uncorrectable page read", 2);
     if (page_fail_pending) fail("no page read met the injected failure");
 
     // an empty scan set and a single journal page of deltas

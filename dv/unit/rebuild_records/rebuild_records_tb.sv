@@ -19,6 +19,7 @@ module rebuild_records_tb;
   jpage_t end_page;
   logic done;
   logic error;
+  logic lost;
   seq_t slow;
   seq_t slow_expected;
   logic pair_valid;
@@ -44,6 +45,7 @@ module rebuild_records_tb;
       .i_end_page        (end_page),
       .o_done            (done),
       .o_error           (error),
+      .o_lost            (lost),
       .o_slow            (slow),
       .o_pair_valid      (pair_valid),
       .i_pair_ready      (pair_ready),
@@ -307,6 +309,9 @@ module rebuild_records_tb;
     if (!done) begin
       fail($sformatf("%s: record pass did not end", name));
       return;
+    end
+    if (lost != (unreadable.size() != 0)) begin
+      fail($sformatf("%s: lost page flag %0d, expected %0d", name, lost, unreadable.size() != 0));
     end
     if (error != error_expected) begin
       fail($sformatf("%s: error flag %0d, expected %0d", name, error, error_expected));
