@@ -792,7 +792,8 @@ Unit tests
        ``rebuild_meta``, ``rebuild_records``, ``rebuild_load``
      - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the
        rebuild's anchor search, metadata chain read, record pass and segment load, each against a model of its own (see the checkpoint and anchor
-       sub-modules of the journal)
+       sub-modules of the journal). The chain read and the record pass also check the lost page
+       flag against the unreadable journal pages of each image
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``
@@ -817,7 +818,8 @@ Unit tests
        out-of-range LBAs, DRAM garbage in the scan array, out-of-order completions and responses
        with backpressure, resets during replay and during the scan, UPDATEs held until the journal
        takes the new generation, a second rebuild over the rebuilt table, a slot beyond the array, a
-       page without the magic, an uncorrectable page read, an SLVERR on a scan array read, and an
+       page without the magic, an uncorrectable page read (the lost flag raised, no record of that
+       page or a later one applied and nothing scanned), an SLVERR on a scan array read, and an
        empty scan set with a single journal page
    * - ``rebuild_seq``
      - A whole rebuild at ``mft_rebuild``'s ports with the translation engine, against a model of
