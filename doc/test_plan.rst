@@ -606,6 +606,14 @@ names.
        LBAs are read without judging their versions, and 200 random commands follow. No block may
        be programmed before its erase, no trusted sequence number taken again and no DRAM address
        outside the areas used.
+   * - ``top_default_loss_journal_late_read``
+     - ``loss_journal_late_read``
+     - ``MAX_LBA`` 1,024 on the same drive. Two rounds of 400 random commands, a quiet point and a
+       cut. During REBUILD the first journal slot read for the second time (the record pass) in
+       round one, and for the third time (replay) in round two, answers UNCORRECTABLE and leaves
+       its staging page untouched. REBUILD must end failed with a LOG_FATAL entry of source 8. A
+       second cut and a REBUILD without the fault must then end ready with every LBA reading its
+       flushed version.
 
 Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
 

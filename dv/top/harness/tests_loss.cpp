@@ -572,10 +572,67 @@ void test_loss_journal_read(Bench& b) {
   drain_log(b, "quiet point at the end");
 }
 
+// A journal page reads clean in the chain read and then answers UNCORRECTABLE at its second read
+// (the record pass) or its third (replay), leaving the staging page as it was. REBUILD must end
+// failed with a LOG_FATAL entry, and a REBUILD without the fault must then bring back every
+// flushed write.
+void test_loss_journal_late_read(Bench& b) {
+  loss_drive(b, 1024);
+  b.bring_up();
+  for (unsigned nth = 2; nth <= 3; ++nth) {
+    random_commands(b, 400);
+    b.settle();
+    drain_log(b, "quiet point before the cut");
+    Flushed flushed;
+    flushed.take(b);
+
+    std::map<uint32_t, unsigned> reads;
+    uint32_t failed_at = 0;
+    bool failed = false;
+    b.nand->on_start = [&](const Nand::Job& job) {
+      if (job.op != NOP_READ || failed) return;
+      const Nand::Slot* slot = b.nand->slot_at(job.ops[0].ppa);
+      if (!slot || slot->state != 1 || Oob::from(slot->oob).kind != KIND_JOURNAL) return;
+      if (++reads[job.ops[0].ppa] < nth) return;
+      NandFail fail;
+      fail.status = CST_UNCORRECTABLE;
+      fail.keep_buffer = true;
+      b.nand->fail_read_at[job.ops[0].ppa] = fail;
+      failed_at = job.ops[0].ppa;
+      failed = true;
+    };
+    unsigned state = cut_and_rebuild(b);
+    b.nand->on_start = nullptr;
+    std::vector<LogLine> log = drain_log(b, "after REBUILD");
+    if (!failed) {
+      b.error("no journal slot was read %u times during REBUILD, so the case missed its phase", nth);
+      return;
+    }
+    b.note("read %u of journal slot %s answered UNCORRECTABLE", nth, Ppa::from(failed_at).str().c_str());
+    if (state != ST_FAILED) {
+      b.error("REBUILD ended in state %u after read %u of a journal slot failed, expected failed", state, nth);
+      return;
+    }
+    if (!logged(log, LOG_FATAL, SOURCE_REBUILD))
+      b.error("REBUILD ended failed after read %u of a journal slot failed without a LOG_FATAL entry", nth);
+
+    state = cut_and_rebuild(b);
+    drain_log(b, "after the REBUILD without the fault");
+    if (state != ST_READY) {
+      b.error("the REBUILD without the fault ended in state %u, expected ready", state);
+      return;
+    }
+    flushed.check(b, "after the REBUILD without the fault");
+  }
+  b.settle();
+  drain_log(b, "quiet point at the end");
+}
+
 }  // namespace
 
 void add_loss_tests(std::map<std::string, TestFn>& table) {
   table["loss_faults"] = test_loss_faults;
   table["loss_anchor"] = test_loss_anchor;
   table["loss_journal_read"] = test_loss_journal_read;
+  table["loss_journal_late_read"] = test_loss_journal_late_read;
 }
