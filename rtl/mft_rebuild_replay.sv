@@ -438,11 +438,11 @@ module mft_rebuild_replay
 
   assign beat_pop = beat_valid && (mask_left == '0);
 
+  assign header_bad = beat_data[63:0] != JOURNAL_MAGIC || beat_data[95:64] != expect_page_r;
+
   // Nothing is parsed once a page READ has failed, because its buffer still holds whatever was
   // there before. The failed page completes before any of its beats is read, so the flag is set
   // in time.
-  assign header_bad = beat_data[63:0] != JOURNAL_MAGIC || beat_data[95:64] != expect_page_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lost_r <= 1'b0;
@@ -658,5 +658,8 @@ module mft_rebuild_replay
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
   a_pages_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_end_page != i_first_page);
+  a_nothing_after_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_pop && lost_r |=> mask_r == '0 && !o_recovered);
 
 endmodule
