@@ -665,21 +665,23 @@ reads closed) once its last group has been placed, whether or not its stream has
 next superblock, so a full host superblock can be collected while the free count is at
 ``RESERVE``.
 
-Sequence numbers come from one 48-bit counter shared by all streams, starting at 1 after FORMAT.
-A group's slots take consecutive numbers when it is sealed, in the order of their operations. A
+Sequence numbers come from one 48-bit counter shared by all streams, starting at 1 after FORMAT. A
+group's slots take consecutive numbers when it is sealed, in the order of their operations. A
 deallocate takes the next number when it becomes eligible. Per LBA, sequence numbers follow
-acceptance order. After a REBUILD the counter restarts above every sequence number in a trusted
-OOB that the rebuild read on NAND (anchor slots, every slot of the metadata chain, including the
-groups of torn journal pages after the last durable page, and the scanned slots), and at or above
-the sequence head of the last durable journal page. The 11 pads of an anchor group carry the 11
-numbers after that of its record slot, and they count as read with it. The anchor record and the
+acceptance order. After a REBUILD the counter restarts above every sequence number in a trusted OOB
+that the rebuild read on NAND (anchor slots, every slot of the metadata chain, including the groups
+of torn journal pages after the last durable page, and the scanned slots), and at or above the
+sequence head of the last durable journal page. The 11 pads of an anchor group carry the 11 numbers
+after that of its record slot. Every trusted anchor or pad slot that the rebuild reads in the anchor
+blocks counts as read together with the 11 numbers after its own, so a pad that a torn record
+program left readable counts even when its record slot is not trusted. The anchor record and the
 journal pages that the rebuild writes before the restart are programmed before the scan, so they
 take numbers from a floor instead. The floor is one above every number in a trusted anchor or
 metadata chain OOB, and at least the S_low of the last durable journal page plus the scan window
-(``SCAN_ENTRIES``, or 2^23 when that is larger). A host slot of the scan set at or above that
-bound already ends the rebuild with an error. The restart lies above the numbers taken from the
-floor too. The rebuild reads no slot of an open relocation superblock, so its numbers stay below
-the restart only while they lie below the floor.
+(``SCAN_ENTRIES``, or 2^23 when that is larger). A host slot of the scan set at or above that bound
+already ends the rebuild with an error. The restart lies above the numbers taken from the floor too.
+The rebuild reads no slot of an open relocation superblock, so its numbers stay below the restart
+only while they lie below the floor.
 
 DRAM layout
 ===========
@@ -928,13 +930,13 @@ is erased and written from wordline 0, so the newest record of the old block sta
 block holds one. Each record takes the next anchor number, starting at 1 after FORMAT and at one
 above the newest record after a rebuild.
 
-Rebuild finds the newest record by reading slot 0 of page ``3w`` of every wordline of both blocks:
-the newest is the trusted anchor slot with the highest anchor number whose page has the magic and
-a good CRC. A torn or failed record is skipped, and the next lower one stands. A rebuild from the
-record of FORMAT finds no journal page, so afterwards every LBA reads as deallocated and every
-superblock other than superblock 0 that has a block is free. A REBUILD that finds no record at
-all ends in the failed state, because the drive was never formatted or power was cut before
-FORMAT ended.
+Rebuild reads slot 0 of every page of both blocks and finds the newest record among the slots of
+pages ``3w``. It is the trusted anchor slot with the highest anchor number whose page has the magic
+and a good CRC. A torn or failed record is skipped, and the next lower one stands. A rebuild from
+the record of FORMAT finds no journal page, so afterwards every LBA reads as deallocated and every
+superblock other than superblock 0 that has a block is free. A REBUILD that finds no record at all
+ends in the failed state, because the drive was never formatted or power was cut before FORMAT
+ended.
 
 .. list-table:: Anchor page (little-endian 64-bit words)
    :header-rows: 1

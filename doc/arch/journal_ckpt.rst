@@ -246,18 +246,20 @@ Anchor search of rebuild
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``mft_rebuild_anchor`` is step 1 of rebuild, instantiated by ``mft_rebuild``. It reads the remap
-beat of superblock 0 for the two anchor blocks, then sends a READ_OOB of slot 0 of page ``3w`` for
-every wordline of block A and then block B on ``SC_REBUILD`` (class metadata, ``ctx`` bits 31:30
-``10``, bit 12 set, bit 11 the block, bits 10:0 the page), one a cycle as the scheduler takes
-them. Each completion is registered before its OOB CRC is checked, and the best candidate is the
-trusted anchor slot with the highest number below the current limit. The chosen record is read
-into the anchor staging page (READ, bit 12 clear) and its 32 beats are read from DRAM, in any
-order, into a 128-beat buffer. The beats are read in four rounds of 32, each round waiting for
-its last response, so the beat number within the round fits the tag (``0x80`` to ``0x9F``, ``0xC0``
-for the remap beat). The buffer is then read in order through the CRC. A record that fails its read, its
-magic, its number, its CRC or its counts becomes the limit, and the scan runs again below it.
-``o_done`` rises with ``o_found`` low when no record is left. ``o_seq_high`` gives the highest
-sequence number of every trusted anchor slot the scans have read.
+beat of superblock 0 for the two anchor blocks, then sends a READ_OOB of slot 0 of every page of
+block A and then block B on ``SC_REBUILD`` (class metadata, ``ctx`` bits 31:30 ``10``, bit 12 set,
+bit 11 the block, bits 10:0 the page), one a cycle as the scheduler takes them. Each completion is
+registered before its OOB CRC is checked, and the best candidate is the trusted anchor slot with the
+highest number below the current limit. The chosen record is read into the anchor staging page
+(READ, bit 12 clear) and its 32 beats are read from DRAM, in any order, into a 128-beat buffer. The
+beats are read in four rounds of 32, each round waiting for its last response, so the beat number
+within the round fits the tag (``0x80`` to ``0x9F``, ``0xC0`` for the remap beat). The buffer is
+then read in order through the CRC. A record that fails its read, its magic, its number, its CRC or
+its counts becomes the limit, and the scan runs again below it. ``o_done`` rises with ``o_found``
+low when no record is left. ``o_seq_high`` gives the highest sequence number of every trusted anchor
+or pad slot (stream metadata) the scans have read. The pages ``3w + 1`` and ``3w + 2`` are read only
+for their pads, because a torn record program can leave one of them readable while the record page
+is not.
 
 On ``i_emit`` the record's lists leave as ``anchor_load_t`` entries, one a cycle: the state (with
 ``i_emit_page`` as the first page of the new generation), every generation, every chain place and

@@ -319,17 +319,19 @@ the scan set is empty. No host group can be on NAND then, because a host superbl
 after a durable page.
 
 Anchor groups and the metadata groups of journal pages that never became durable can lie on NAND
-with numbers above everything that steps 4 to 6 see, because the chain read takes such a page's
-slot but not its records. The anchor search reads only the record slot of an anchor group, and its
-11 pads carry the next 11 numbers. The open superblocks of the scan set are read only after the
-hand-over, and their numbers can lie above all of these. The floor is therefore the largest of 12
-above the highest number in a trusted anchor OOB, one above the highest number in a trusted OOB
-that the chain read of step 2 has read (0 when it read none), and the scan window above the S_low
-of the last page (that page's header as the record pass of step 3 read it). The window is
-``SCAN_ENTRIES``, but at most 2^23, because the records of the hold are kept within 24 bits of the
-recovered S_low. A scanned host slot above the window sets ``o_error``, so no slot that the
-rebuild keeps can carry a number from the floor up. When steps 4 to 6 are skipped, the window
-term is 0. The floor is registered while step 3 and the spare table run.
+with numbers above everything that steps 4 to 6 see, because the chain read takes such a page's slot
+but not its records. The anchor search reads slot 0 of each page of an anchor group, and the 11 pads
+carry the 11 numbers after the record slot. A torn record program can leave the record page
+unreadable and a later page of the wordline readable, so pads count as well. The open superblocks of
+the scan set are read only after the hand-over, and their numbers can lie above all of these. The
+floor is therefore the largest of 12 above the highest number in a trusted anchor or pad OOB of the
+anchor blocks, one above the highest number in a trusted OOB that the chain read of step 2 has read
+(0 when it read none), and the scan window above the S_low of the last page (that page's header as
+the record pass of step 3 read it). The window is ``SCAN_ENTRIES``, but at most 2^23, because the
+records of the hold are kept within 24 bits of the recovered S_low. A scanned host slot above the
+window sets ``o_error``, so no slot that the rebuild keeps can carry a number from the floor up.
+When steps 4 to 6 are skipped, the window term is 0. The floor is registered while step 3 and the
+spare table run.
 
 The anchor hand-over record and the journal pages of step 4 are sealed before the restart. In
 the cycle the journal hand-over ends, ``o_seq_set_valid`` therefore pulses with the floor, and
