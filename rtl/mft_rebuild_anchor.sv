@@ -78,7 +78,8 @@ module mft_rebuild_anchor
   logic best_block_r;
   logic [PAGE_W-1:0] best_page_r;
 
-  // OOB scan of slot 0 of every wordline of both blocks
+  // A torn record program can leave a later page of its wordline readable while the record page is
+  // not, so slot 0 of every page is read and a trusted pad counts for the sequence floor.
   logic scan_block_r;
   logic [PAGE_W-1:0] scan_page_r;
   logic [WORDLINE_W:0] scan_sent_r;
@@ -87,7 +88,7 @@ module mft_rebuild_anchor
   logic scan_go;
   logic scan_last;
 
-  assign scan_last = 12'(scan_page_r) + 12'd3 >= 12'(i_cfg.pages);
+  assign scan_last = 12'(scan_page_r) + 12'd1 >= 12'(i_cfg.pages);
 
   // fetch of the best record into the anchor staging page
   logic fetch_sent_r;
@@ -108,6 +109,7 @@ module mft_rebuild_anchor
   sched_done_t done_data_r;
   logic [31:0] oob_crc;
   logic oob_trusted;
+  logic pad_trusted;
   logic oob_better;
 
   always_ff @(posedge i_clk) begin
@@ -134,6 +136,9 @@ module mft_rebuild_anchor
 
   assign oob_trusted = (done_data_r.status == CST_CLEAN || done_data_r.status == CST_CORRECTED) &&
       oob_crc == done_data_r.oob.crc && done_data_r.oob.kind == KIND_ANCHOR &&
+      done_data_r.oob.stream == STREAM_META;
+  assign pad_trusted = (done_data_r.status == CST_CLEAN || done_data_r.status == CST_CORRECTED) &&
+      oob_crc == done_data_r.oob.crc && done_data_r.oob.kind == KIND_PAD &&
       done_data_r.oob.stream == STREAM_META;
   assign oob_better = oob_trusted && done_data_r.oob.lba < limit_r &&
       (!best_valid_r || done_data_r.oob.lba > best_number_r);
@@ -183,7 +188,7 @@ module mft_rebuild_anchor
               scan_block_r <= 1'b1;
               scan_all_r   <= scan_block_r;
             end else begin
-              scan_page_r <= scan_page_r + PAGE_W'(PAGES_PER_WORDLINE);
+              scan_page_r <= scan_page_r + 1'b1;
             end
           end
           if (done_r && done_oob_r) begin
@@ -247,7 +252,7 @@ module mft_rebuild_anchor
     end
   end
 
-  // highest number of a trusted anchor group
+  // highest number of a trusted anchor or pad slot
   seq_t seq_high_r;
 
   always_ff @(posedge i_clk) begin
@@ -255,7 +260,7 @@ module mft_rebuild_anchor
       seq_high_r <= '0;
     end else if (state_r == AR_IDLE && i_start) begin
       seq_high_r <= '0;
-    end else if (state_r == AR_SCAN && done_r && done_oob_r && oob_trusted &&
+    end else if (state_r == AR_SCAN && done_r && done_oob_r && (oob_trusted || pad_trusted) &&
                  done_data_r.oob.seq > seq_high_r) begin
       seq_high_r <= done_data_r.oob.seq;
     end

@@ -115,6 +115,11 @@ module rebuild_anchor_tb;
   // NAND: per anchor block and wordline, the index of the record there
   int at[2][WORDLINES];
 
+  // a pad page that a torn record program left readable, at page 3w + 1 of its wordline
+  int pad_plane;
+  int pad_wordline;
+  int pad_number;
+
   function automatic oob_t anchor_oob(input int n);
     oob_t o;
     logic [31:0] crc;
@@ -123,6 +128,20 @@ module rebuild_anchor_tb;
     o.seq = seq_t'(1000 + n);
     o.stream = STREAM_META;
     o.kind = KIND_ANCHOR;
+    crc = 32'hFFFF_FFFF;
+    for (int b = 0; b < 12; b++) crc = crc_bits(crc, o[8*b+:8]);
+    o.crc = ~crc;
+    return o;
+  endfunction
+
+  function automatic oob_t pad_oob(input int n, input int index);
+    oob_t o;
+    logic [31:0] crc;
+    o = '0;
+    o.lba = 32'hFFFF_FFFF;
+    o.seq = seq_t'(1000 + n + index);
+    o.stream = STREAM_META;
+    o.kind = KIND_PAD;
     crc = 32'hFFFF_FFFF;
     for (int b = 0; b < 12; b++) crc = crc_bits(crc, o[8*b+:8]);
     o.crc = ~crc;
@@ -224,11 +243,15 @@ module rebuild_anchor_tb;
         sched_job_t j;
         sched_done_t d;
         int idx;
+        bit pad;
         j = job_q[pick];
         idx = (j.ppa.plane < 2 && j.ppa.page % 3 == 0 && j.ppa.page / 3 < WORDLINES) ?
             at[j.ppa.plane][j.ppa.page/3] : -1;
         d = '{status: CST_CLEAN, bucket: '0, plane_mask: '0, oob: '1, ppa: j.ppa, ctx: j.ctx};
-        if (idx < 0) begin
+        pad = int'(j.ppa.plane) == pad_plane && int'(j.ppa.page) == 3 * pad_wordline + 1;
+        if (idx < 0 && pad) begin
+          d.oob = pad_oob(pad_number, 4);
+        end else if (idx < 0) begin
           d.oob = '1;
         end else if (records[idx].unreadable) begin
           d.status = CST_UNCORRECTABLE;
@@ -411,6 +434,9 @@ module rebuild_anchor_tb;
     start = 1'b0;
     emit = 1'b0;
     emit_page = '0;
+    pad_plane = -1;
+    pad_wordline = 0;
+    pad_number = 0;
     cfg = '0;
     cfg.pages = 11'(PAGES);
     cfg.region_base = REGION_BASE;
@@ -454,6 +480,22 @@ module rebuild_anchor_tb;
     rd_due_q.delete();
     rst_n = 1'b1;
     run_search("after reset");
+
+    // The newest record page reads with a bad OOB, but its second page was written, so its pads
+    // must raise the highest number. A reset comes first, because the highest number is kept from
+    // earlier searches until then.
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    write_anchor(6, 0, 0, 0);
+    records[5].oob_good = 1'b0;
+    pad_plane = records[5].plane;
+    pad_wordline = records[5].page / 3;
+    pad_number = records[5].number;
+    expected_index = 4;
+    run_search("torn record with a readable pad page");
+    if (longint'(seq_high) < 1000 + longint'(pad_number) + 4)
+      fail($sformatf("pad page: highest number %0d is below the pad's", seq_high));
 
     if (errors != 0) $fatal(1, "rebuild_anchor: %0d errors", errors);
     $display("rebuild_anchor: passed");

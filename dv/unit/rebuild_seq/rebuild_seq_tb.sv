@@ -1214,6 +1214,19 @@ module rebuild_seq_tb;
               nand_status.exists(p) && nand_status[p] == CST_CLEAN && longint'(nand_oob[p].seq) > high)
             high = longint'(nand_oob[p].seq);
         end
+        // slot 0 of every anchor page is read, and it counts with the 11 numbers after its own
+        foreach (nand_oob[p]) begin
+          ppa_t at;
+          logic [15:0] entry;
+          at = ppa_t'(p);
+          entry = remap_entry(0, int'(at.plane));
+          if (at.channel == 0 && at.die == 0 && at.plane < 2 && at.slot == 0 &&
+              at.block == entry[9:0] && nand_oob[p].stream == STREAM_META &&
+              (nand_oob[p].kind == KIND_ANCHOR || nand_oob[p].kind == KIND_PAD) &&
+              nand_oob[p].crc == oob_crc(nand_oob[p][95:0]) && nand_status.exists(p) &&
+              nand_status[p] == CST_CLEAN && longint'(nand_oob[p].seq) + 11 > high)
+            high = longint'(nand_oob[p].seq) + 11;
+        end
         if (floor_sets == 0 && seq_sets == 0 && anchor_gens == 0) begin
           floor_sets++;
           // and above the scan window of the last page, which the hand-over cannot wait for
