@@ -377,7 +377,8 @@ names.
      - ``err_bad_spare``
      - The same on plane 1 of channel 0, die 0, whose spare block 1,023 is factory bad and whose
        other spare replaced a factory bad block at FORMAT. The first failure must write ``0xFFFF``
-       with no operation on the bad spare.
+       with no operation on the bad spare. Anchor block B is on this plane, so erases of
+       superblock 0 are not failed.
    * - ``top_default_err_strays``
      - ``err_strays``
      - In a quiet state, an unknown completion, a retired tag, a completion on an unused channel,

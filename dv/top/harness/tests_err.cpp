@@ -839,8 +839,13 @@ void spares_case(Bench& b, bool bad_blocks, unsigned channel, unsigned die, unsi
   unsigned good_spares = 0;
   for (unsigned k = 0; k < b.cfg.spares; ++k)
     good_spares += !b.cfg.factory_bad.count({plane, 1023 - k}) && !b.cfg.remap_reverse.count({plane, 1023 - k});
+  // Anchor block B is on plane 1 of channel 0, die 0, and a failed anchor erase takes no spare.
+  // Only erases outside superblock 0 are failed, or the remap entry would never change.
   ChosenEraseFault fault;
-  fault.pick = [&](const Nand::Job& job) { return plane_index(Ppa::from(job.ops[0].ppa)) == plane; };
+  fault.pick = [&](const Nand::Job& job) {
+    Ppa p = Ppa::from(job.ops[0].ppa);
+    return plane_index(p) == plane && b.model->superblock_of(p) != 0;
+  };
   fault.install(b);
   unsigned absent_sb = 0;
   for (unsigned round = 0; round <= good_spares; ++round) {
