@@ -52,20 +52,26 @@ the durable S_low out).
   on a fast lane, so the table takes one unit per cycle while sequence reports arrive.
 - Translation engine with LOOKUP, UPDATE and CAS, 48 misses in flight with requests merged per
   DRAM beat, a write-hold buffer, SLVERR poisoning and an optional 64K-entry 4-way write-back cache.
+  Any other AXI error on a mapping read ends its command with INTERNAL_ERROR, and a failed write
+  of a table beat is written again up to three times in a row.
 - Placement over four streams (host hot, host cold, relocation, metadata) with 192 group buffers,
   one-shot TLC wordline groups filled stripe by stripe, sequence numbers, OOB with CRC-32C,
   per-die summary wordlines from DRAM staging, padding on FLUSH and idle, the S_low ring and a
-  hot/cold classifier by the age of the replaced copy.
+  hot/cold classifier by the age of the replaced copy. A full superblock is closed at once,
+  whether or not its stream has its next one. At or below `RESERVE` the metadata stream takes its
+  next superblock only once its current one is full, and the relocation stream leaves the last
+  free superblock to it while it has a data stripe still unplaced.
 - Block manager with the superblock table, free pool and reserve, valid and erase counts from
   the translation result stream, block lists loaded from the block remap in DRAM with spares and
   absent planes, the reverse spare table, pipelined selection trees (greedy or cost-benefit with
   round-robin rescoring, and lowest erase count), victim claims and superblock commands for the
   collector, an exact valid-count recount after a poisoned entry, and a register readout.
 - Garbage collector with a policy and a maintenance context, summary fetch through DRAM staging
-  with an OOB-only fallback, slot checks by LOOKUP, relocation through a private handle pool and
-  the relocation stream with many slots in flight, installation by CAS, poisoning of
-  uncorrectable copies, pacing of host writes by free-pool level, and an erase that waits for
-  the journal barrier, a zero valid count and the read epoch to drain. Above `RESERVE` a policy
+  with an OOB-only fallback (each failed READ_OOB retried up to seven times), slot checks by
+  LOOKUP, relocation through a private handle pool and the relocation stream with many slots in
+  flight, installation by CAS, poisoning of uncorrectable copies, pacing of host writes by
+  free-pool level, and an erase that waits for the journal barrier, a zero valid count and the
+  read epoch to drain. Above `RESERVE` a policy
   victim that frees less than one group (four with the host idle) is given back, so a
   `GC_START` that the pool cannot reach pauses collection instead of moving the same data round,
   and at or below it one that frees no slot, so full victims do not drain the reserve.
@@ -78,6 +84,9 @@ the durable S_low out).
 - Die scheduler with per-die queues in a 4,096-entry descriptor RAM, class priority with aging,
   per-die limits, and op tags carrying a generation bit and the reset epoch.
 - AXI4 manager with per-client quotas, 64 reads and 64 writes outstanding, and epoch-tagged IDs.
+  Its channel registers have a reset of their own (`i_axi_rst_n`, low with the DRAM controller's
+  port reset and at power-on), so a write with one half taken is finished through a reset of the
+  block alone.
 - Register file with geometry, windows, policies, 64-bit counters, an error log and an interrupt.
 - Error handler: every data slot of a failed program group is placed again in a group of its
   stream sealed at once, with the failed group's S_low holder kept until its units commit. A host
@@ -93,7 +102,8 @@ the durable S_low out).
   FORMAT. The rebuild unit also runs the valid-count recount walk.
 - Journal with records in application order in 4 KiB staging pages, page headers with S_low and
   the host scan set, metadata groups one at a time, superblock naming after a durable page,
-  barriers and forced pages, checkpoint rounds behind clean walks, snapshots, the anchor and
+  barriers and forced pages, checkpoint rounds behind clean walks (a copy at every sealed page
+  while the free count is at or below `RESERVE`), snapshots, the anchor and
   truncation of metadata superblocks. The anchor record lists every plane of a chain superblock
   whose block is not its own, so rebuild reads the chain from NAND alone. A failed anchor erase
   or program moves the record to the other anchor block, and with both blocks failed the block
@@ -127,11 +137,11 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Fill and three overwrite passes with collection, default build, invariants checked | reported | 16,002 slots relocated, 2,200 block erases | `make test` (test `top_default_gc`) |
 | Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | not measured on the 1,000-superblock drive: after the fill (done at cycle 18,685,084, 41 minutes) a host write waits past the run's 500,000-cycle watchdog early in the warm-up (cycle 20,358,170) with no NAND job outstanding | `make wa` |
 | Reference model alone on the same drive and trace, steady run's window against the next four | one steady state (within 1.5%) | 10.648 against 10.653 (0.05%), and 10.652 over the whole second pass | `make test` (test `top_default_wa_model`) |
-| The same over the first 0.05 pass after the fill on 144 superblocks, not steady state | within 3% of the reference model | missed: 20.895 against 5.994 (248.62%), the block relocating 138,065 slots and padding 53,362 where the model relocates 43,680 and pads 4,368 (4,302,166 cycles, 486 seconds) | `make test` (test `top_default_wa`) |
+| The same over the first 0.05 pass after the fill on 144 superblocks, not steady state | within 3% of the reference model | not measured: a host write waits past the case's 500,000-cycle watchdog early in the window (cycle 3,204,369); in the last full run before the present repairs 20.036 against 5.994 (234.28%) | `make test` (test `top_default_wa`) |
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | missed: without the split 10.587 (reference model 6.688), while the run with the split stops at its watchdog before the last overwrites end (cycle 2,887,912); 6.962 with and 6.583 without before the journal was connected | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,523,956), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: every one of the 16 parts of 50 cuts runs all 50 cuts with no LBA lost, stale or foreign, and each fails the quiet-point check with a victim holding mapped slots at an empty pool (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_torn_meta`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: every one of the 16 parts of 50 cuts runs all 50 cuts with no LBA lost, stale or foreign, and each fails the quiet-point check with a victim holding mapped slots at an empty pool (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, `_format_spares`, `_reset_half_write`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | missed: -258.3 ps in the last run (journal anchor chain head to its list count), -125.6 ps in the run before it on the same RTL but the hazard table's banked RAMs; -393.7 ps before the timing and RAM changes, and runs on nearly the same RTL differ by up to about 300 ps on one path | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | missed: -97.7 ps in the last run (-32.2 ps in the run before it) | `make synth` |
 | Standard cells, flip-flops, macros | reported | 996,804 cells, 208,180 flip-flops and 1,192 macros in the last run, against 936,173, 191,176 and 2,800 before the RAM changes below (per unit below) | `make synth` |
@@ -143,7 +153,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Bounded proofs of `make formal`, from reset | every property proved at its stated depth | hazard ordering with drop queries to depth 23 (71 s of CPU), relocation handle ownership to depth 20 (24 s), translation engine with response accounting to depth 15 (309 s), one-port FIFO store to depth 20 (about 60 s); with both harness runs in the simulator, 6.7 CPU-minutes and 8 minutes at a machine load of about 20 on 8 cores | `make formal` |
 | Line and branch coverage of the RTL, in the simulator's line points (one a statement block) and branch points, each source location counted once | 90% of lines and of branches, every cover point of the test plan hit | 98.5% of line points (2,033 of 2,064) and 97.8% of branch points (3,343 of 3,418), all 20 cover points hit, over the unit tests and 16 top-level tests of the default build (`top_default`, `_gc`, `_power_qd1`, `_err_program`, `_err_strays`, `_err_read`, `_err_log`, `_err_meta`, `_err_summary`, `_err_erase`, `_weak_remap_slverr`, `_refresh`, `_read_disturb`, `_wear`, `_grown_bad`, and `_wait`, which alone reaches the host stream at the reserve), without the power parts and the other builds, and before the CRC table functions were excluded (10 missed points in the figures). A coverage build simulates at about half the speed of a plain one in CPU time (`power_qd1` 6,497 against 13,225 cycles per second, `gc_fill` 6,246 against 12,522, each pair side by side at a load of about 20 on 8 cores). `make ci` runs its tests without coverage | `make test COVERAGE=1`, then `make coverage` |
 | Top-level simulator speed, default build, in cycles per second of the run's own CPU time | reported | before and after the joined assertions and the scheduler's direct slot indexing, each pair run side by side at a machine load of 11 to 12 on 8 cores: power drive (`power_qd1`, 307,887 cycles) 6,410 before and 7,810 after; collector fill (`gc_fill`, 973,819 cycles) 6,980 before and 8,400 after; first five cuts of a power part (`power_cuts`, seed 1, 962,362 cycles), run apart at a load of about 17: 7,250 before and 8,610 after. Single runs vary by up to a third with the load | simulator of `make build-top_default` run with the arguments of tests `top_default_power_qd1`, `top_default_gc` and `top_default_power` (with `+cuts=5`) |
-| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim; half an hour with coverage, proofs and mutants) | missed: 54 minutes (368 CPU-minutes) in the last fresh-clone run on 8 cores, now with the proofs of `make formal` beside the tests, the anchor's mutant rows and power parts that run all 50 cuts instead of stopping early, against 50 minutes (353 CPU-minutes) before them and 65 minutes (468 CPU-minutes) before the joined assertions, the scheduler's slot indexing and the shorter scan array clear | `.ci/run` |
+| Time of `make ci` on 8 cores, from a fresh clone | 10 minutes (aim; half an hour with coverage, proofs and mutants) | missed: 62 minutes (3,729 s) in the last fresh-clone run on 8 cores, which had 23 more top-level tests than the run before it (54 minutes) and preceded the last rebuild and placement repairs | `.ci/run` |
 
 A profile of the power drive, in a build that names its functions by module, put about 30% of the
 simulator's time in the check, made once for
@@ -360,5 +370,5 @@ failing tests, a line and a reason each, and for each failing test the failures 
 Three listed tests are regressions from a passing state. `top_default_power_2` and
 `top_nocache_power` passed all 50 cuts before the shorter rebuild, and now run all 50 cuts with no
 LBA lost, stale or foreign but fail the quiet-point check with a victim holding mapped slots.
-`top_nord_err_random` passed before the shorter rebuild, and now logs a fatal error (0x80) in its
-first round and stops at its host-queue watchdog.
+`top_default_power_torn_meta` reaches its phase in every round with no LBA lost, stale or foreign,
+and now fails the same quiet-point check after its last round, with the free pool empty.
