@@ -108,6 +108,7 @@ module mft_rebuild_anchor
   logic done_oob_r;
   sched_done_t done_data_r;
   logic [31:0] oob_crc;
+  logic oob_clean;
   logic oob_trusted;
   logic pad_trusted;
   logic oob_better;
@@ -134,12 +135,10 @@ module mft_rebuild_anchor
       .o_crc (oob_crc)
   );
 
-  assign oob_trusted = (done_data_r.status == CST_CLEAN || done_data_r.status == CST_CORRECTED) &&
-      oob_crc == done_data_r.oob.crc && done_data_r.oob.kind == KIND_ANCHOR &&
-      done_data_r.oob.stream == STREAM_META;
-  assign pad_trusted = (done_data_r.status == CST_CLEAN || done_data_r.status == CST_CORRECTED) &&
-      oob_crc == done_data_r.oob.crc && done_data_r.oob.kind == KIND_PAD &&
-      done_data_r.oob.stream == STREAM_META;
+  assign oob_clean = (done_data_r.status == CST_CLEAN || done_data_r.status == CST_CORRECTED) &&
+      oob_crc == done_data_r.oob.crc && done_data_r.oob.stream == STREAM_META;
+  assign oob_trusted = oob_clean && done_data_r.oob.kind == KIND_ANCHOR;
+  assign pad_trusted = oob_clean && done_data_r.oob.kind == KIND_PAD;
   assign oob_better = oob_trusted && done_data_r.oob.lba < limit_r &&
       (!best_valid_r || done_data_r.oob.lba > best_number_r);
   assign fetch_back = done_r && !done_oob_r;

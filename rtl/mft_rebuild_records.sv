@@ -86,6 +86,7 @@ module mft_rebuild_records
   jpage_t read_page_r;
   logic error_r;
   logic lost_r;
+  logic done_failed;
   logic [BUFFERS-1:0] slot_ready_r;
   logic [BUFFERS-1:0] slot_failed_r;
   logic [INDEX_LANE_W-1:0] slot_lane_r[BUFFERS];
@@ -129,7 +130,7 @@ module mft_rebuild_records
       if (header_bad) begin
         error_r <= 1'b1;
       end
-      if (i_done_valid && i_done.status != CST_CLEAN && i_done.status != CST_CORRECTED) begin
+      if (i_done_valid && done_failed) begin
         lost_r <= 1'b1;
       end
     end
@@ -224,14 +225,15 @@ module mft_rebuild_records
   logic [BUFFERS-1:0] failed_set;
   logic [BUFFERS-1:0] ready_clear;
 
+  assign done_failed = i_done.status != CST_CLEAN && i_done.status != CST_CORRECTED;
+
   always_comb begin
     ready_set   = '0;
     failed_set  = '0;
     ready_clear = '0;
     if (i_done_valid) begin
       ready_set[i_done.ctx[BUF_W-1:0]] = 1'b1;
-      failed_set[i_done.ctx[BUF_W-1:0]] = i_done.status != CST_CLEAN &&
-          i_done.status != CST_CORRECTED;
+      failed_set[i_done.ctx[BUF_W-1:0]] = done_failed;
     end
     if (index_back && i_mem_rd_rsp.resp != AXI_RESP_OKAY) begin
       ready_set[index_buffer]  = 1'b1;

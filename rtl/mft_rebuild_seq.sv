@@ -214,6 +214,7 @@ module mft_rebuild_seq
   logic load_done;
   logic load_error;
   logic load_lost;
+  logic steps_failed;
   logic snap_valid;
   logic snap_ready;
   sb_t snap_sb;
@@ -330,8 +331,8 @@ module mft_rebuild_seq
         // so either ends the rebuild in the failed state.
         PH_SPARES: begin
           if (!spares_started_r && !i_spares_busy) begin
-            phase_r <= i_spares_error || load_lost || records_lost ? PH_FATAL : PH_EMIT_JOURNAL;
-            emit_started_r <= !i_spares_error && !load_lost && !records_lost;
+            phase_r <= steps_failed ? PH_FATAL : PH_EMIT_JOURNAL;
+            emit_started_r <= !steps_failed;
           end
         end
         PH_EMIT_JOURNAL: begin
@@ -382,10 +383,11 @@ module mft_rebuild_seq
   assign load_start = records_start;
   assign load_clear = anchor_start;
   assign pairs_done = records_done;
+  assign steps_failed = i_spares_error || load_lost || records_lost;
   // steps 4 to 6 start with the anchor hand-over, and the journal takes no record of theirs before
   // the generation start
   assign power_start = phase_r == PH_SPARES && !spares_started_r && !i_spares_busy &&
-      !i_spares_error && !load_lost && !records_lost && !skip_power_r;
+      !steps_failed && !skip_power_r;
   assign states_finish = phase_r == PH_POWER && !finish_given_r
       && (skip_power_r ? gen_taken_r : power_scanned);
 
