@@ -460,7 +460,7 @@ The block holds at most one PROGRAM or ERASE job and at most four READ or READ_O
 outstanding per die. It programs every block in page order, programs a block only after it has
 been erased, never erases a block while a read of it is outstanding, and never erases a
 superblock that holds a valid mapping. The sequencer may complete the jobs of one die in any
-order. A program that reports PROGRAM_FAIL leaves the slots of the failed planes untrusted.
+order, except across a reset (Modes and reset). A program that reports PROGRAM_FAIL leaves the slots of the failed planes untrusted.
 
 Host commands
 =============
@@ -516,10 +516,11 @@ Handles
 -------
 
 The block takes buffer handles for its relocation pool on the allocate port (``i_hal_*``) when
-enabled. The front end may offer any number of them, one or more, and the block keeps up to 256.
-With fewer than 48 a relocation group is programmed with at most as many data slots as there are
-handles and pads fill the rest, so relocation is slower and takes more free superblocks per
-relocated slot than with a full pool. A host write's handle belongs to the block from the acceptance of the WRITE descriptor
+enabled. The front end must offer at least 48 of them, the data slots of one relocation group,
+and the block keeps up to 256. A one-shot group programs all of its slots at once and the block
+holds no data, so every data slot of a relocation group needs a handle. With fewer than 48 every
+relocation group is padded, relocation can take more space than it frees, and the block may stop.
+A host write's handle belongs to the block from the acceptance of the WRITE descriptor
 until the block releases it on ``o_hfree_*``, which happens exactly once per write unit, after
 its slot has been programmed successfully, or, when a failed program of it is dropped because a
 later write or deallocate of its LBA follows it, after that later unit has committed (see Error
@@ -1226,7 +1227,8 @@ reset value on reset.
      - PAD_IDLE
      - RW
      - 4096
-     - 31:0 cycles without a new slot after which a partial host group is sealed
+     - 31:0 cycles without a new slot after which a partial host group is sealed. The group is
+       sealed ``PAD_IDLE`` + 2 cycles after its last slot, so 0 seals it two cycles after
    * - 0x090
      - HOT_WINDOW_LO
      - RW
@@ -1471,7 +1473,7 @@ The source field names the unit that made the entry:
      - 0x03
    * - 5
      - Garbage collection
-     - 0x05, 0x07, 0x08, 0x09
+     - 0x05, 0x07, 0x08
    * - 6
      - Wear and refresh
      - 0x03
@@ -1567,6 +1569,16 @@ and returns to the ready state.
 Channel completions and AXI responses of operations issued before a reset carry the old epoch
 in their tag or ID and are dropped and counted once firmware has set a new epoch. This includes
 the responses of transfers held through the reset.
+
+After a reset of the block alone the DRAM controller and the sequencers may go on with work
+issued before it, also while FORMAT or REBUILD runs, and the block keeps no count of that work.
+Two rules of the neighbours keep it from mixing with the new work. The DRAM controller lets a
+read or write of a beat see every write of that beat that it accepted earlier, whatever the IDs.
+A sequencer starts no job of a die while a job of another epoch that it took for the same die
+has not ended, so every NAND operation after the reset finds the outcome of the older jobs on its
+die. A program job whose last operation was not taken before the reset is never completed: the
+sequencer drops it when an operation with another tag arrives on that channel, and programs none
+of its slots.
 
 Test conditions
 ===============

@@ -330,9 +330,9 @@ handles from the pool that the policy context needs.
 
 A handle is held for the relocation read, the fill of its group and the group's program, so the
 default of 256 keeps about five groups in flight, which the reads on every die of a victim need to
-stay busy. The front end may offer fewer. With fewer than 48 the open relocation group could hold
-every handle while the victim's checks wait for one, and it is then sealed partial on
-``o_reloc_starved``, so relocation goes on with groups of as many slots as there are handles.
+stay busy. The front end must offer at least 48, the data slots of one relocation group. A group
+whose victim checks wait for a handle while the open relocation group holds every handle of the
+pool is sealed partial on ``o_reloc_starved``, so relocation goes on.
 
 The pacing products are split into 12-bit chunks, each multiplied by the low 6 and the high 5
 bits of the 11-bit factor apart, and summed in four stages, so a change of the free count shows

@@ -126,9 +126,8 @@ holder and queues its sequence reports. A group is sealed when it is full, when 
 sequencer or the ``i_seal_req`` port asks, or after ``PAD_IDLE`` cycles without a new slot in a
 host stream. The open relocation group is also sealed while ``i_reloc_starved`` is high and the
 relocation stream holds no other group buffer. The collector raises it when a live slot waits for
-a handle and every handle it has taken sits in placement, which happens when the front end has
-offered fewer handles than a group has slots. Without the seal those handles would stay in the
-open group for good. A group never spans two superblocks, so no seal is needed at a superblock
+a handle and every handle it has taken sits in placement, which a small handle pool allows.
+Without the seal those handles would stay in the open group for good. A group never spans two superblocks, so no seal is needed at a superblock
 change.
 
 A die whose block list has no good plane (every block absent or grown bad) is passed over: the
