@@ -685,7 +685,7 @@ the quiet-point checks and a read of every LBA.
        count is at ``RESERVE``.
    * - ``top_default_small_pool``
      - ``small_pool``
-     - The front end offers three handles on the allocate port in all. A fill, then random
+     - The front end offers 48 handles on the allocate port in all, the least it may offer. A fill, then random
        overwrites of 1 to 4 LBAs until two victims have been relocated and erased, at most eight
        times ``MAX_LBA`` LBAs. Quiet limit 100,000 cycles.
    * - ``top_default_oob_fail``

@@ -241,13 +241,13 @@ void test_close_full(Bench& b) {
   final_checks(b, "after random commands on a one-die drive");
 }
 
-// The front end gives the relocation pool only three handles. Collection must still progress,
-// however slowly, until two victims have been relocated and erased.
+// The front end gives the relocation pool 48 handles, the least the handle port allows. Collection
+// must progress until two victims have been relocated and erased.
 void test_small_pool(Bench& b) {
   Drive d;
   d.max_lba = 2048;
   configure(b, d);
-  b.host->hal_pool = 3;
+  b.host->hal_pool = 48;
   b.bring_up();
 
   uint64_t relocations = 0;
@@ -261,7 +261,7 @@ void test_small_pool(Bench& b) {
       if (sources.erase(sb)) victims.insert(sb);
     }
   };
-  Watch w(b, 100000, 3000000, "fill and random overwrites with three relocation handles");
+  Watch w(b, 100000, 3000000, "fill and random overwrites with 48 relocation handles");
   w.diagnose = [&](const Survey& s) {
     if (relocations) return;
     b.error("garbage collection: the %u relocation handles of the pool were read into %llu times and never "
@@ -285,7 +285,7 @@ void test_small_pool(Bench& b) {
   if (victims.size() < 2)
     b.error("garbage collection: %zu victims were relocated and erased in %llu overwritten lbas, expected 2",
             victims.size(), (unsigned long long)units);
-  final_checks(b, "after collection with three relocation handles");
+  final_checks(b, "after collection with 48 relocation handles");
 }
 
 // Every summary read of a victim is uncorrectable, so each victim is scanned by READ_OOB, and some
