@@ -460,7 +460,7 @@ The block holds at most one PROGRAM or ERASE job and at most four READ or READ_O
 outstanding per die. It programs every block in page order, programs a block only after it has
 been erased, never erases a block while a read of it is outstanding, and never erases a
 superblock that holds a valid mapping. The sequencer may complete the jobs of one die in any
-order, except across a reset (Modes and reset). A program that reports PROGRAM_FAIL leaves the slots of the failed planes untrusted.
+order, and may run them in any order except across a reset (Modes and reset). A program that reports PROGRAM_FAIL leaves the slots of the failed planes untrusted.
 
 Host commands
 =============
@@ -1573,7 +1573,8 @@ the responses of transfers held through the reset.
 After a reset of the block alone the DRAM controller and the sequencers may go on with work
 issued before it, also while FORMAT or REBUILD runs, and the block keeps no count of that work.
 Two rules of the neighbours keep it from mixing with the new work. The DRAM controller lets a
-read or write of a beat see every write of that beat that it accepted earlier, whatever the IDs.
+read or write of a beat see every write of that beat whose address and data it took earlier,
+whatever the IDs.
 A sequencer starts no job of a die while a job of another epoch that it took for the same die
 has not ended, so every NAND operation after the reset finds the outcome of the older jobs on its
 die. A program job whose last operation was not taken before the reset is never completed: the
