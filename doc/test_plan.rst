@@ -14,16 +14,20 @@ Top-level harness
 
 The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
 
-* a DDR model with a 150-cycle read latency, out-of-order responses across IDs, random ready
-  backpressure, SLVERR injection on chosen addresses, stale responses of an older epoch, loss of
-  its contents and of every transaction in flight at a power cut, and a backdoor for checks;
+* a DDR model with a 150-cycle read latency, out-of-order responses across IDs, writes and reads
+  of one beat in acceptance order whatever their IDs and epochs, random ready backpressure,
+  SLVERR injection on chosen addresses, stale responses of an older epoch, loss of its contents
+  and of every transaction in flight at a power cut, and a backdoor for checks;
 * a sequencer and NAND model per channel that stores a token per slot, rejects a program out of
   page order or without an erase, refuses every operation on a factory bad block, models read,
   program and erase times, returns OOB on reads, keeps the data that a relocation read puts in
   one of the block's own handles, injects seeded failures (program fail with a plane mask, erase
   fail, uncorrectable, corrected buckets, OOB corruption), tears the operation in progress at a
   power cut, slows the programs of a chosen die, and can hold the start or the completion of
-  chosen jobs to steer a case;
+  chosen jobs to steer a case. Within one epoch a read can pass the programs and erases queued
+  for its die. After a reset of the block alone every job of the old epoch on a die starts and
+  ends before any job of the new one, also while a case holds it, and a program job whose last
+  operation was not taken is dropped unprogrammed;
 * a host driver with completion backpressure, a handle allocator and a release checker (no
   handle released twice, before its program, or never);
 * a register driver on AXI4-Lite;
@@ -641,13 +645,13 @@ Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
        overwrites, a quiet point, a cut and REBUILD. At the quiet point and after the last read
        sweep no two trusted slots on NAND may hold one sequence number, no two readable anchor
        records may hold one anchor number with different chains, and every LBA must read its
-       flushed version. The run log says whether the old record landed before or after the
+       flushed version. The run log gives the cycles at which the old record landed and the
        first read of its slot completed.
    * - ``top_default_cut_reset_anchor``
      - ``cut_reset_anchor_held``
-     - The same, with the sequencer holding the old anchor program in its die queue until a read
-       of the record's slot has completed after the reset, since it may complete the jobs of one
-       die in any order.
+     - The same, with the sequencer holding the old anchor program in its die queue, and the jobs
+       of the new epoch for that die behind it, until it has taken the REBUILD's read of the
+       record's slot or no job has come to that die for 2,000 cycles.
 
 In the cases named ``weak_`` and ``loss_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its

@@ -230,6 +230,7 @@ void Ddr::update() {
     if (bench_.verbose && in_table(ar_addr_))
       bench_.note("AR id 0x%03x mapping beat 0x%llx (lba %llu)", ar_id_, (unsigned long long)ar_addr_,
                   (unsigned long long)((ar_addr_ - bench_.cfg.region_base - 4096ull * bench_.cfg.table_page) / 4));
+    // the read sees every write of its beat taken whole before this cycle, whatever the ids or epochs
     ReadTxn t;
     t.id = ar_id_;
     t.addr = ar_addr_;
@@ -314,6 +315,8 @@ void Ddr::update() {
   }
 }
 
+// A write lands in the cycle that its address and data are both taken, so writes of one beat land
+// in acceptance order, whatever their ids or epochs.
 void Ddr::apply_writes() {
   while (!aw_.empty() && !w_.empty()) {
     WriteAddr a = aw_.front();

@@ -192,8 +192,12 @@ void Nand::update() {
 void Nand::start(unsigned channel, unsigned d) {
   Die& die = channels_[channel].dies[d];
 
-  // reads pass queued programs and erases, so jobs of one die complete out of order
+  // A job of an older epoch starts before every job of a later one on its die, also while a case
+  // holds it. Within one epoch reads pass queued programs and erases.
+  uint64_t oldest = die.queue.front()->resets_before;
+  for (const auto& j : die.queue) oldest = std::min(oldest, j->resets_before);
   auto held = [&](const std::shared_ptr<Job>& j) {
+    if (j->resets_before != oldest) return true;
     return j->stale ? hold_stale_start && hold_stale_start(*j) : hold_start && hold_start(*j);
   };
   auto pick = die.queue.end();
@@ -347,6 +351,7 @@ void Nand::accept_op(unsigned channel, const ChOp& op) {
   job->channel = channel;
   job->die = p.die;
   job->accept_cycle = bench_.cycle;
+  job->resets_before = block_resets_;
   if (op.op == NOP_PROGRAM) {
     job->ops.swap(ch.assembling);
   } else {
@@ -622,9 +627,11 @@ void Nand::execute(Job& job) {
 }
 
 void Nand::block_reset() {
-  // A program job cut short never reached the array. Started work runs on with its old tag, and a
-  // queued program keeps the data its buffers held at the reset, before the front end takes the
-  // buffers of the block back.
+  // A program job whose last operation was not taken is dropped unprogrammed. It is dropped here,
+  // because the first operation after the reset carries the new epoch in its tag. Taken jobs run
+  // on with their old tags, and a queued program keeps the data its buffers held at the reset,
+  // before the front end takes the buffers of the block back.
+  ++block_resets_;
   for (auto& ch : channels_) {
     ch.assembling.clear();
     for (auto& die : ch.dies) {

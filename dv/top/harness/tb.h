@@ -392,6 +392,7 @@ class Nand {
     std::vector<ChOp> ops;
     bool stale = false;
     uint64_t accept_cycle = 0;
+    uint64_t resets_before = 0;  // block resets seen when taken, lower is an older epoch
     ChCpl cpl;
     std::vector<Content> source;  // program data, taken when the array operation starts
   };
@@ -399,7 +400,7 @@ class Nand {
   // steering: a job waits in its die queue while hold_start is true, and its completion waits
   // while hold_completion is true
   std::function<bool(const Job&)> hold_start, hold_completion;
-  std::function<bool(const Job&)> hold_stale_start;  // the same for a job of an older epoch
+  std::function<bool(const Job&)> hold_stale_start;  // the same for a job of an older epoch, which also holds its die
   std::function<void(const Job&)> on_accept, on_complete, on_start;
   std::function<void(const Job&, size_t op)> on_landed;  // a slot written whole, also by a torn program
   std::function<unsigned(const Job&)> fail_program;  // plane mask to fail, or 0
@@ -470,6 +471,7 @@ class Nand {
   std::map<uint16_t, std::shared_ptr<Job>> jobs_;  // current epoch, outstanding
   std::deque<uint16_t> retired_;
   uint64_t next_job_ = 1;
+  uint64_t block_resets_ = 0;
   uint16_t presented_tags_[NUM_CHANNELS];
   bool presented_valid_[NUM_CHANNELS];
 

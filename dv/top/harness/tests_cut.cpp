@@ -397,8 +397,9 @@ void test_cut_anchor_move(Bench& b) {
 // Right after FORMAT and ENABLE a WRITE of 4 LBAs makes the block name its first metadata
 // superblock. The block alone is reset 0 to 20 cycles after the sequencer takes that anchor
 // record's program, which then completes on NAND under the old epoch while the REBUILD runs. In
-// the held variant the sequencer starts that program only once the REBUILD has read the record's
-// slot, as it may, since it completes the jobs of a die in any order.
+// the held variant the sequencer starts that program as late as it may, with the jobs of the new
+// epoch on its die waiting behind it, until it has taken the REBUILD's read of the record's slot
+// or no job has come to that die for 2,000 cycles.
 void reset_anchor_case(Bench& b, bool held) {
   standard_drive(b);
 
@@ -413,20 +414,28 @@ void reset_anchor_case(Bench& b, bool held) {
 
   uint64_t taken_at = 0, anchor_id = 0;
   uint32_t number = 0, record_ppa = 0;
+  unsigned anchor_channel = 0, anchor_die = 0;
   b.nand->on_accept = [&](const Nand::Job& job) {
     uint32_t n = 0;
     if (!taken_at && anchor_job(job, &n)) {
       taken_at = b.cycle;
       anchor_id = job.id;
+      anchor_channel = job.channel;
+      anchor_die = job.die;
       number = n;
       for (const ChOp& op : job.ops)
         if (!op.pad && Oob::from(op.oob).kind == KIND_ANCHOR) record_ppa = op.ppa;
     }
   };
 
-  // when the old record lands, and when a read of its slot first completes after the reset
-  uint64_t landed_at = 0, read_at = 0;
-  auto holding = [&](const Nand::Job& job) { return held && job.id == anchor_id && !read_at; };
+  // when the old record lands, and when a read of its slot is first taken and completed after the
+  // reset
+  uint64_t landed_at = 0, read_taken_at = 0, read_at = 0, die_taken_at = 0;
+  unsigned die_jobs = 0;
+  auto holding = [&](const Nand::Job& job) {
+    bool quiet = die_taken_at && b.cycle >= die_taken_at + 2000;
+    return held && job.id == anchor_id && !read_taken_at && !quiet;
+  };
   b.nand->hold_start = holding;
   b.nand->hold_stale_start = holding;
   b.nand->on_complete = [&](const Nand::Job& job) {
@@ -446,6 +455,13 @@ void reset_anchor_case(Bench& b, bool held) {
 
   uint64_t reset_at = b.cycle;
   b.reset_block(2);
+  b.nand->on_accept = [&](const Nand::Job& job) {
+    if (job.channel != anchor_channel || job.die != anchor_die) return;
+    ++die_jobs;
+    die_taken_at = b.cycle;
+    bool read = job.op == NOP_READ || job.op == NOP_READ_OOB;
+    if (read && !read_taken_at && job.ops[0].ppa == record_ppa) read_taken_at = b.cycle;
+  };
   reconfigure(b);
   if (b.cycle < reset_at + 300) b.run(reset_at + 300 - b.cycle);
   b.nand->hold_stale = false;
@@ -461,8 +477,13 @@ void reset_anchor_case(Bench& b, bool held) {
   }
   b.nand->on_complete = nullptr;
   b.nand->on_landed = nullptr;
+  b.nand->on_accept = nullptr;
   b.nand->hold_start = nullptr;
   b.nand->hold_stale_start = nullptr;
+  if (held)
+    b.note("%u jobs of the new epoch taken for ch%u die%u during the REBUILD, the read of the record's slot %s",
+           die_jobs, anchor_channel, anchor_die,
+           read_taken_at ? ("taken at cycle " + std::to_string(read_taken_at)).c_str() : "never taken");
   if (!landed_at)
     b.note("the old anchor record never landed");
   else if (!read_at)
