@@ -1574,10 +1574,9 @@ After a reset of the block alone the DRAM controller and the sequencers may go o
 issued before it, also while FORMAT or REBUILD runs, and the block keeps no count of that work.
 Two rules of the neighbours keep it from mixing with the new work. The DRAM controller lets a
 read or write of a beat see every write of that beat whose address and data it took earlier,
-whatever the IDs.
-A sequencer starts no job of a die while a job of another epoch that it took for the same die
-has not ended, so every NAND operation after the reset finds the outcome of the older jobs on its
-die. A program job whose last operation was not taken before the reset is never completed: the
+whatever the IDs. A sequencer starts no job of a die while a job of another epoch that it took
+for the same die has not ended, so every NAND operation after the reset finds the outcome of the
+older jobs on its die. A program job whose last operation was not taken before the reset is never completed: the
 sequencer drops it when an operation with another tag arrives on that channel, and programs none
 of its slots.
 
