@@ -649,6 +649,39 @@ Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
        of the record's slot has completed after the reset, since it may complete the jobs of one
        die in any order.
 
+Three cases check what the block does with blocks that failed and superblocks left with none, on
+the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its reset value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - What it does
+   * - ``top_default_trunc_grown_bad``, ``top_nocache_trunc_grown_bad``
+     - ``trunc_grown_bad``
+     - 30 writes of 1 to 8 LBAs and a FLUSH. The next journal program on channel 0 die 1 fails on
+       planes 0 and 2, and 700 random commands follow (WRITE with FUA one time in five), with up
+       to four host or relocation programs failing on one plane. Writes go on until truncation
+       erases that superblock, and then come a FLUSH and a quiet point. Every block that the
+       block remap gives a superblock, grown bad blocks included, must be erased whole when the
+       superblock reads free (between commands and at the quiet point) and when the sequencer
+       accepts the first PROGRAM of a new life of the superblock. A read of every LBA follows.
+   * - ``top_default_format_retired``, ``top_nocache_format_retired``
+     - ``format_retired``
+     - ``GEO_SPARES`` 0, and every block of superblock 5 factory bad. ``SB_STATE`` of superblock 5
+       must read retired (7) right after FORMAT, 2,500 cycles later, during a fill and 400
+       random commands, at the quiet point and after a cut and REBUILD, and no operation may
+       reach one of its blocks. Every LBA must read its flushed version after the REBUILD.
+   * - ``top_default_cut_empty_victim``, ``top_nocache_cut_empty_victim``
+     - ``cut_empty_victim``
+     - ``GEO_SPARES`` 0 and ``GC_START`` 12. Six rounds, each from a new FORMAT: a fill, then
+       overwrites of 1 to 4 LBAs while every erase of the first, second or third collected
+       superblock fails, a FLUSH, a quiet point and a cut. That superblock must read retired (7)
+       with one LOG_SB_LOST entry at the quiet point, each REBUILD must end ready within 400,000
+       cycles, the superblock must read retired after it, and every LBA must read its flushed
+       version.
+
 In the cases named ``weak_`` and ``loss_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its
 flushed version, or the version of the one write in flight at the cut.

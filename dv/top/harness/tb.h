@@ -899,3 +899,4 @@ void add_stop_tests(std::map<std::string, TestFn>& table);
 void add_port_tests(std::map<std::string, TestFn>& table);
 void add_cut_tests(std::map<std::string, TestFn>& table);
 void add_loss_tests(std::map<std::string, TestFn>& table);
+void add_retire_tests(std::map<std::string, TestFn>& table);

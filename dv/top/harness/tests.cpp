@@ -626,6 +626,7 @@ const std::map<std::string, TestFn>& test_table() {
     add_port_tests(t);
     add_cut_tests(t);
     add_loss_tests(t);
+    add_retire_tests(t);
     return t;
   }();
   return table;
