@@ -677,7 +677,7 @@ the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its r
        must read retired (7) right after FORMAT, 2,500 cycles later, during a fill and 400
        random commands, at the quiet point and after a cut and REBUILD, and no operation may
        reach one of its blocks. Every LBA must read its flushed version after the REBUILD.
-   * - ``top_default_cut_empty_victim``, ``top_nocache_cut_empty_victim``
+   * - ``top_default_cut_empty_victim``
      - ``cut_empty_victim``
      - ``GEO_SPARES`` 0 and ``GC_START`` 12. Six rounds, each from a new FORMAT: a fill, then
        overwrites of 1 to 4 LBAs while every erase of the first, second or third collected
