@@ -1220,8 +1220,10 @@ reset value on reset.
        not empty. The relocation stream, and a host stream in the re-placement case, open one
        whenever the pool is not empty too, except that they take the last free superblock only
        while the metadata stream holds a superblock with a data stripe still unplaced. At or
-       below ``RESERVE`` the metadata stream takes its next superblock only once its current one
-       is full. Metadata superblocks return to the pool only by truncation, or
+       below ``RESERVE`` the metadata and relocation streams take their next superblock only once
+       their current one is full, and a host write whose stream has no data stripe left is placed
+       in the other host stream's superblock while that one has a data stripe left. Metadata
+       superblocks return to the pool only by truncation, or
        through the collector after a power cut during their truncation (Truncation).
    * - 0x08C
      - PAD_IDLE

@@ -58,9 +58,10 @@ the durable S_low out).
   one-shot TLC wordline groups filled stripe by stripe, sequence numbers, OOB with CRC-32C,
   per-die summary wordlines from DRAM staging, padding on FLUSH and idle, the S_low ring and a
   hot/cold classifier by the age of the replaced copy. A full superblock is closed at once,
-  whether or not its stream has its next one. At or below `RESERVE` the metadata stream takes its
-  next superblock only once its current one is full, and the relocation stream leaves the last
-  free superblock to it while it has a data stripe still unplaced.
+  whether or not its stream has its next one. At or below `RESERVE` the metadata and relocation
+  streams take their next superblock only once their current one is full, a host write whose
+  stream is full goes to the other host stream's superblock, and the relocation stream leaves the
+  last free superblock to the metadata stream while that one has a data stripe still unplaced.
 - Block manager with the superblock table, free pool and reserve, valid and erase counts from
   the translation result stream, block lists loaded from the block remap in DRAM with spares and
   absent planes, the reverse spare table, pipelined selection trees (greedy or cost-benefit with
