@@ -1207,8 +1207,10 @@ reset value on reset.
      - 8
      - 10:0 free superblocks below which garbage collection runs. Above ``RESERVE`` a policy
        victim that frees fewer than 48 slots (capacity minus valid count), or fewer than 192 with
-       no host write placed since the previous policy victim was taken, is not collected, and at
-       or below ``RESERVE`` one that frees no slot
+       no host write placed since the previous policy victim was taken, is not collected. At or
+       below ``RESERVE`` one that frees no slot is not collected, nor one that frees fewer than 48
+       slots while no host write waits for placement and none was placed since the previous
+       policy victim was taken
    * - 0x088
      - RESERVE
      - RW

@@ -16,6 +16,7 @@ module mft_place_core
     input  class_unit_t i_host,
     input  logic        i_host_hold,
     output logic        o_host_placed,
+    output logic        o_host_waiting,
 
     // relocation slots
     input  logic         i_reloc_valid,
@@ -306,6 +307,14 @@ module mft_place_core
       meta_en ? STREAM_W'(STREAM_META) : host_stream;
   assign o_host_ready = host_en;
   assign o_host_placed = host_en && !host_dealloc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_host_waiting <= 1'b0;
+    end else begin
+      o_host_waiting <= i_host_valid && !host_dealloc && !host_en;
+    end
+  end
 
   assign o_reloc_ready = reloc_en;
   assign o_meta_ready = meta_en;

@@ -210,7 +210,9 @@ Host pacing
 While ``i_host_hold`` is high the core takes no host write. A write at the head of the
 classifier output waits there, and a deallocate at the head is still taken. ``o_host_placed``
 pulses in the cycle the core takes a host write, one pulse per write. The hold is an input of
-the event choice only and adds no register.
+the event choice only and adds no register. ``o_host_waiting`` is high in the cycle after one in
+which a host write at the head of the classifier output was not taken, for any reason. The
+collector's victim rule at the reserve reads it.
 
 Hot/cold classifier
 ~~~~~~~~~~~~~~~~~~~
@@ -361,6 +363,9 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``i_host_hold``, ``o_host_placed``
      - in, out
      - Hold of host writes, and one pulse per host write taken
+   * - ``o_host_waiting``
+     - out
+     - A host write waited at the head of the classifier output in the cycle before
    * - ``o_jforce_*``
      - out
      - Flush journal hook, valid/ready, payload the recorded head H

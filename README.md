@@ -74,8 +74,10 @@ the durable S_low out).
   free-pool level, and an erase that waits for the journal barrier, a zero valid count and the
   read epoch to drain. Above `RESERVE` a policy
   victim that frees less than one group (four with the host idle) is given back, so a
-  `GC_START` that the pool cannot reach pauses collection instead of moving the same data round,
-  and at or below it one that frees no slot, so full victims do not drain the reserve.
+  `GC_START` that the pool cannot reach pauses collection instead of moving the same data round.
+  At or below it a victim that frees no slot is given back, so full victims do not drain the
+  reserve, and with no host write waiting one that frees less than one group, so the collector
+  comes to rest.
 - Wear unit that offers the collector's maintenance context refresh victims (reads with a high
   corrected bucket, flagged in the superblock table) ahead of wear victims (the lowest erase
   count once the spread exceeds `WL_SPREAD`), and, with `READ_DISTURB`, per-block read counters
