@@ -194,7 +194,10 @@ entry in the next cycle and decodes it in the cycle after.
    * - 1,024 - ``SPARE_SLOTS`` to 1,023, other than n
      - that spare block
      - plane, index 1,023 - block, used, superblock n
-   * - ``0xFFFF``, a grown bad block (``0x8000`` plus the block) or any other value
+   * - ``0x8000`` plus a block of 1,024 - ``SPARE_SLOTS`` to 1,023 (a grown bad spare)
+     - none (plane absent)
+     - plane, index 1,023 - block, used, superblock n
+   * - ``0xFFFF``, ``0x8000`` plus n, or any other value
      - none (plane absent)
      - none
 
