@@ -576,7 +576,10 @@ Error handling seen at the ports
      - Handled inside the block (Error handler). Every acknowledged write still reads back, or is
        superseded by the later write or deallocate of its LBA that follows it, in which case its
        handle is released and its command completes when that later unit commits. Units placed
-       again can take a superblock from the reserve (``RESERVE``).
+       again can take a superblock from the reserve (``RESERVE``). The failed planes are never
+       programmed again before their blocks are erased. A group of that die and superblock sealed
+       before the failure is programmed without them, in pads only, or not at all when it keeps
+       no plane, and its units are placed again with no log entry of their own.
    * - Erase failure
      - Error log entry. The block is retired and replaced from the plane's spares, or left out of
        its superblock when the plane has none left, in FORMAT, garbage collection and journal
@@ -1557,7 +1560,8 @@ only in the idle state, so exactly one of them runs after each reset. FORMAT wri
 UNMAPPED to every table entry below ``MAX_LBA``, erases every block that the block remap names
 for superblocks 1 to ``GEO_SUPERBLOCKS`` - 1, replaces every block whose erase failed as the
 error handler does (Error handler), fills the free pool with the superblocks that have at least
-one block, and then writes the first anchor record (Anchor). It ends in the ready state with
+one block, sets every superblock without a block retired (``SB_STATE`` 7), and then writes the
+first anchor record (Anchor). It ends in the ready state with
 ``format done`` set once every replacement is written and that record has been programmed, so a
 REBUILD after a power cut at any later point finds the record. FORMAT ends in the failed state
 with a LOG_FATAL entry when the block remap does not name both anchor blocks, or when neither
