@@ -419,21 +419,6 @@ module mft_place
   );
 
   // program jobs and slot operations
-  // completion handler side of the issuer
-  logic judged_valid;
-  group_t judged_group;
-  logic [1:0] judged_stream;
-  die_id_t judged_die;
-  sb_t judged_sb;
-  logic [PLANES_PER_DIE-1:0] judged_failed;
-  logic [PLANES_PER_DIE-1:0] skipped[GROUPS];
-  logic cancel_valid;
-  logic cancel_ready;
-  group_t cancel_group;
-  logic done_valid;
-  logic done_ready;
-  sched_done_t done_in;
-
   mft_place_issue #(
       .GROUPS(GROUPS)
   ) u_issue (
@@ -459,16 +444,6 @@ module mft_place
       .o_prog_job_valid(o_prog_job_valid),
       .i_prog_job_ready(i_prog_job_ready),
       .o_prog_job      (o_prog_job),
-      .i_judged_valid  (judged_valid),
-      .i_judged_group  (judged_group),
-      .i_judged_stream (judged_stream),
-      .i_judged_die    (judged_die),
-      .i_judged_sb     (judged_sb),
-      .i_judged_failed (judged_failed),
-      .o_skipped       (skipped),
-      .o_cancel_valid  (cancel_valid),
-      .i_cancel_ready  (cancel_ready),
-      .o_cancel_group  (cancel_group),
       .i_grp_req_valid (i_grp_req_valid),
       .o_grp_req_ready (o_grp_req_ready),
       .i_grp_req       (i_grp_req),
@@ -477,18 +452,7 @@ module mft_place
       .o_slot          (o_slot)
   );
 
-  // program completions, a group left unprogrammed ahead of the scheduler's
-  assign done_valid = cancel_valid || i_prog_done_valid;
-  assign cancel_ready = done_ready;
-  assign o_prog_done_ready = done_ready && !cancel_valid;
-  assign done_in = cancel_valid ? '{
-          status: CST_CLEAN,
-          bucket: '0,
-          plane_mask: '0,
-          oob: '0,
-          ppa: '0,
-          ctx: SCHED_CTX_W'(cancel_group)
-      } : i_prog_done;
+  // program completions
 
   mft_place_done #(
       .GROUPS(GROUPS)
@@ -502,16 +466,9 @@ module mft_place
       .i_meta_wr_en         (meta_wr_en),
       .i_meta_wr_group      (meta_wr_group),
       .i_meta_wr            (meta_wr),
-      .i_prog_done_valid    (done_valid),
-      .o_prog_done_ready    (done_ready),
-      .i_prog_done          (done_in),
-      .i_skipped            (skipped),
-      .o_judged_valid       (judged_valid),
-      .o_judged_group       (judged_group),
-      .o_judged_stream      (judged_stream),
-      .o_judged_die         (judged_die),
-      .o_judged_sb          (judged_sb),
-      .o_judged_failed      (judged_failed),
+      .i_prog_done_valid    (i_prog_done_valid),
+      .o_prog_done_ready    (o_prog_done_ready),
+      .i_prog_done          (i_prog_done),
       .o_prog_report_valid  (o_prog_report_valid),
       .i_prog_report_ready  (i_prog_report_ready),
       .o_prog_report        (o_prog_report),

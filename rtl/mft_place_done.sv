@@ -21,17 +21,6 @@ module mft_place_done
     output logic        o_prog_done_ready,
     input  sched_done_t i_prog_done,
 
-    // planes left out of each skipped group
-    input logic [PLANES_PER_DIE-1:0] i_skipped[GROUPS],
-
-    // each completion once it is judged
-    output logic                      o_judged_valid,
-    output group_t                    o_judged_group,
-    output logic [               1:0] o_judged_stream,
-    output die_id_t                   o_judged_die,
-    output sb_t                       o_judged_sb,
-    output logic [PLANES_PER_DIE-1:0] o_judged_failed,
-
     output logic         o_prog_report_valid,
     input  logic         i_prog_report_ready,
     output prog_report_t o_prog_report,
@@ -87,9 +76,6 @@ module mft_place_done
   state_e state_r;
   group_t group_r;
   logic success_r;
-  logic [PLANES_PER_DIE-1:0] skip_mask_r;
-  logic skipped;
-  logic [PLANES_PER_DIE-1:0] walk_mask;
   group_meta_t meta;
   logic accept;
   fill_t index;
@@ -138,9 +124,9 @@ module mft_place_done
     end else begin
       case (state_r)
         IDLE: if (accept) state_r <= META;
-        META: state_r <= success_r && walk_mask != '0 ? WALK : FAIL;
-        WALK: if (op_issue && last) state_r <= skipped ? FAIL : FINISH;
-        FAIL: if (i_fail_ready || success_r) state_r <= meta.summary ? FINISH : IDLE;
+        META: state_r <= success_r ? WALK : FAIL;
+        WALK: if (op_issue && last) state_r <= FINISH;
+        FAIL: if (i_fail_ready) state_r <= meta.summary ? FINISH : IDLE;
         default: state_r <= IDLE;
       endcase
     end
@@ -150,22 +136,16 @@ module mft_place_done
     if (accept) begin
       group_r     <= i_prog_done.ctx[GROUP_W-1:0];
       success_r   <= i_prog_done.status == CST_CLEAN || i_prog_done.status == CST_CORRECTED;
-      skip_mask_r <= i_skipped[i_prog_done.ctx[$clog2(GROUPS)-1:0]];
       fail_mask_r <= i_prog_done.status == CST_PROGRAM_FAIL ? i_prog_done.plane_mask : '0;
     end
   end
-
-  // A skipped group was programmed with pads only on the planes it kept. They are counted, and
-  // the group is then placed again as a failed one, with no notice.
-  assign skipped = skip_mask_r != '0;
-  assign walk_mask = meta.blocks.plane_mask & ~skip_mask_r;
 
   mft_place_walk u_walk (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(state_r == META),
-      .i_mask (walk_mask),
-      .i_slots(skipped ? group_slots(walk_mask) : meta.slots),
+      .i_mask (meta.blocks.plane_mask),
+      .i_slots(meta.slots),
       .i_step (op_issue),
       .o_index(index),
       .o_page (page),
@@ -175,7 +155,7 @@ module mft_place_done
   );
 
   // one slot a cycle while its outputs have room
-  assign op_data = index < meta.fill && !skipped;
+  assign op_data = index < meta.fill;
   assign op_host = meta.stream == STREAM_HOT || meta.stream == STREAM_COLD;
   assign op_stream = !op_host;
   // the walk counts a waiting handle of a dropped write, which keeps the merge off its issue timing
@@ -227,7 +207,7 @@ module mft_place_done
   always_ff @(posedge i_clk) begin
     if (op_issue) begin
       op_data_r <= op_data;
-      op_summary_r <= meta.summary && PAGE_W'(index) < summary_pages && !skipped;
+      op_summary_r <= meta.summary && PAGE_W'(index) < summary_pages;
       op_ppa_r <= '{
           channel: meta.die_id[DIE_ID_W-1-:CHANNEL_W],
           die: meta.die_id[DIE_W-1:0],
@@ -342,7 +322,7 @@ module mft_place_done
           page: meta.page_base,
           slot: '0
       };
-  assign o_fail_valid = state_r == FAIL && !success_r;
+  assign o_fail_valid = state_r == FAIL;
   assign o_fail = '{
           stream: meta.stream,
           summary: meta.summary,
@@ -354,13 +334,6 @@ module mft_place_done
           blocks: meta.blocks
       };
 
-  assign o_judged_valid = state_r == META;
-  assign o_judged_group = group_r;
-  assign o_judged_stream = meta.stream;
-  assign o_judged_die = meta.die_id;
-  assign o_judged_sb = meta.sb;
-  assign o_judged_failed = fail_mask_r & meta.blocks.plane_mask;
-
   // failed data groups, one place for every buffer
   logic failed_push;
   failed_group_t failed_in;
@@ -369,7 +342,7 @@ module mft_place_done
   failed_group_t failed_head;
   logic failed_ready;
 
-  assign failed_push = state_r == FAIL && (i_fail_ready || success_r) && !meta.summary;
+  assign failed_push = state_r == FAIL && i_fail_ready && !meta.summary;
   assign failed_in   = '{group: group_r, stream: meta.stream, fill: meta.fill};
 
   mft_fifo_ram #(

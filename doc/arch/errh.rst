@@ -52,10 +52,8 @@ The copies of a failed group on the planes that did not fail are never reference
 staging area keeps the LBA of each such position, which the collector rejects because the
 mapping entry no longer names that slot.
 
-Groups already sealed for the same die and superblock never program the failed planes again.
-Placement programs them without those planes and places their data slots again in the same way,
-with no notice of their own (see ``mft_place``, Program jobs and slot operations). A later
-failure of one of them is handled in the same way.
+Groups already sealed for the same die and superblock are programmed as sealed. A later failure
+of one of them is handled in the same way.
 
 Dropped host slots
 ~~~~~~~~~~~~~~~~~~

@@ -298,26 +298,6 @@ group its stream sealed before it has gone, so each die's blocks see their pages
 round-robin arbiter over the five heads fills the program job register: class by stream, op
 PROGRAM, PPA of the group's first slot, group index in ``group`` and ``ctx``.
 
-Groups of one stream and die are programmed in seal order, and a block whose program failed must
-not be programmed again, also by groups sealed before the failure. The issuer therefore lets a
-queue head go only when the completion of the previous group of its (stream, die) pair has been
-judged by the completion handler (``pending``, one bit per pair). Each judged completion with
-failed planes stores them with the group's superblock for its pair (a 512-entry RAM). When a
-group is loaded into the job register, the issuer reads the superblock and plane mask of the group
-(a RAM written at seal) and the stored planes of its pair, and a group of the same superblock
-whose mask holds stored planes is skipped on them:
-
-* If it keeps at least one plane, it is programmed on the kept planes, in pads only, so each of
-  their blocks still sees its pages in order.
-* If it keeps none, no program job is sent. The group goes straight to the completion handler as
-  a clean completion, ahead of the scheduler's completions.
-
-A skipped group keeps its skipped planes until its completion, which treats it as a failed group
-without a notice (see Program completions). Its skipped planes are stored for its pair again when
-it is judged, so later groups are skipped as well. The block manager's grown bad mark keeps the
-planes out of every group opened after it. Anchor groups are neither held nor skipped, because
-the anchor writer leaves a failed anchor block by itself.
-
 When sched names a group on the group stream, the streamer reads its record and then sends one
 slot operation per cycle in operation order (page, then plane over the good planes, then slot),
 with ``last`` on the final one. The operation's OOB holds the LBA (``0xFFFF_FFFF`` for pad and
@@ -337,9 +317,7 @@ a pad. Each host data slot sends a program report (hazard entry and PPA) and rel
 on the handle free port. A relocation or metadata data slot leaves on the stream done port
 instead. The group buffer then returns to the pool, and a summary group frees its staging area.
 
-A clean completion of a skipped group walks only its kept planes and counts their pads, and then
-queues the group for re-placement with no notice, as a failed group. Any other status sends a
-program failure notice to the error handler and queues the group for
+Any other status sends a program failure notice to the error handler and queues the group for
 re-placement (see ``mft_errh``). The failed group sends no report and releases no handle, and
 its S_low holder stays taken until its host units commit from their new locations or are
 dropped and replaced by a committed later unit.
