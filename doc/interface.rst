@@ -920,32 +920,21 @@ Anchor
 The anchor names the live metadata superblocks and the rebuild generations. It lives in two
 blocks of superblock 0: block A on plane 0 and block B on plane 1 of channel 0, die 0, as the
 block remap names them for superblock 0 (so a factory-bad block is replaced by a spare). The
-remap must name both. An anchor record is programmed as two copies on two wordlines in a row of
-one block. Each copy is one metadata group of one plane: wordline w of the block (pages ``3w`` to
-``3w + 2``), with the record in slot 0 of page ``3w`` and pads in the other 11 slots. Its OOB has
-stream metadata, kind anchor and the anchor number in ``lba``. A record counts as programmed once
-both copies have completed, so a record whose program completed can be read while either of its
-two record pages reads.
+remap must name both. An anchor record is one metadata group of one plane: wordline w of the
+block (pages ``3w`` to ``3w + 2``), with the record in slot 0 of page ``3w`` and pads in the other
+11 slots. Its OOB has stream metadata, kind anchor and the anchor number in ``lba``.
 
 Records go to the wordlines of one block in order. The first record after FORMAT is written by
 FORMAT itself, after its last erase and replacement. It erases block A, goes to its wordline 0,
 and lists generation 0 with first page 0, oldest live J 0 and an empty chain. When the block in
-use has fewer than two erased wordlines left, and for the first record after a rebuild, the other
-block is erased and written from wordline 0, so the newest record of the old block stands until
-the new block holds one. Each record takes the next anchor number, starting at 1 after FORMAT.
-After a rebuild it starts one above the highest anchor number in a trusted OOB that the rebuild
-read, plus one for every record page (slot 0 of a page ``3w``) that read neither erased nor
-trusted, so the new record takes no number of a record that the rebuild could not read.
+use is full (``GEO_PAGES / 3`` records), and for the first record after a rebuild, the other block
+is erased and written from wordline 0, so the newest record of the old block stands until the new
+block holds one. Each record takes the next anchor number, starting at 1 after FORMAT and at one
+above the newest record after a rebuild.
 
 Rebuild reads slot 0 of every page of both blocks and finds the newest record among the slots of
-pages ``3w``. The trusted anchor slots are ranked by anchor number, then block, then page, and the
-first whose page has the magic, a good CRC and the same number is taken, so the other copy of a
-record is tried before any lower number. A record of which no copy reads is skipped, and the next
-lower one stands. This is safe for a record torn by a power cut during its program, because
-nothing that a record names is used before both copies have been programmed. A record of which
-neither copy reads after both were programmed is a double fault, which the rebuild does not
-recover: the record before it is taken, and a superblock that only the lost record names can be
-taken as free. A rebuild from
+pages ``3w``. It is the trusted anchor slot with the highest anchor number whose page has the magic
+and a good CRC. A torn or failed record is skipped, and the next lower one stands. A rebuild from
 the record of FORMAT finds no journal page, so afterwards every LBA reads as deallocated and every
 superblock other than superblock 0 that has a block is free. A REBUILD that finds no record at all
 ends in the failed state, because the drive was never formatted or power was cut before FORMAT
@@ -1013,20 +1002,14 @@ completed.
 An anchor block whose erase or record program fails is not used again until the next FORMAT or
 REBUILD. The journal logs the erase failure (LOG_ERASE_FAIL, superblock 0), and the error handler
 takes the program failure as it takes that of any other group (LOG_PROGRAM_FAIL and a grown bad
-entry of superblock 0 on that plane). The record is then written again, both copies and with the
-same anchor number, to the other block. For the first record after a rebuild, that other block is
-the block of the newest record, and the record goes to its next wordline without an erase when the
-rebuild read that block without a fault, found its written pages followed by erased ones with the
-last written page ending a wordline, and found two erased wordlines left. In every other case the
-other block is erased first and written from wordline 0. While one block has failed, the block in
-use is erased again and written from wordline 0 when it is full. A block whose remap entry carries
-the grown bad mark (``0x8000`` plus the block) counts as failed from the start. Outside FORMAT
-the block that is erased holds the newest record only while the other block has failed, and until
-the new record has been programmed no record is then on NAND, so a power cut in that time makes
-the next REBUILD end in the failed state. Note that a record program torn by a power cut can
-leave its wordline reading as erased, and a later record at that wordline is then out of order.
-When both anchor blocks have failed, the journal logs LOG_FATAL and the block enters the failed
-state.
+entry of superblock 0 on that plane). The record is then written with the same anchor number to
+the other block, which is erased first and written from wordline 0. While one block has failed,
+the block in use is erased again and written from wordline 0 when it is full. A block whose remap
+entry carries the grown bad mark (``0x8000`` plus the block) counts as failed from the start.
+Outside FORMAT the block that is erased may hold the newest record, and until the new record has
+been programmed no record is on NAND, so a power cut in that time makes the next REBUILD end in the
+failed state. When both anchor blocks have failed, the journal logs LOG_FATAL and the block enters
+the failed state.
 
 The replaced-plane list lets rebuild find every block of the chain without the block remap that
 the block wrote since FORMAT. For every superblock of the chain, oldest first and in plane order,

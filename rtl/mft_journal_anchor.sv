@@ -136,7 +136,6 @@ module mft_journal_anchor
   logic [BLOCK_W-1:0] block_r[2];
   logic block_index_r;
   logic [PAGE_W-1:0] page_r;
-  logic copy_r;
   logic need_erase_r;
   logic [31:0] number_r;
   logic [1:0] block_failed_r;
@@ -145,11 +144,6 @@ module mft_journal_anchor
   logic dead_r;
 
   assign other_failed = block_failed_r[!block_index_r];
-
-  // After a rebuild the block of the newest record can take the first record at the wordline after
-  // its last written page, so a failed erase of the other block needs no erase of this one.
-  logic [PAGE_W-1:0] resume_page_r;
-  logic resume_ok_r;
 
   // changes waiting for a record, and what the record in flight will confirm
   logic dirty_r;
@@ -194,7 +188,6 @@ module mft_journal_anchor
   logic   prune;
   logic   record_start;
   logic   record_done;
-  logic   copy_done;
   logic   write_done;
   logic   erase_done;
   logic   erase_failed;
@@ -230,7 +223,7 @@ module mft_journal_anchor
       gen_page_r[gen_second] <= i_oldest_live && !gen_take && !(trunc_ok || open_take);
   assign record_start = state_r == AN_IDLE && dirty_r && !row_busy_r && !gen_take && !open_take &&
       !trunc_ok && !prune;
-  assign wl_last = 12'(page_r) + 12'd9 > 12'(i_cfg.pages);
+  assign wl_last = 12'(page_r) + 12'd6 > 12'(i_cfg.pages);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,9 +235,7 @@ module mft_journal_anchor
       fill_r <= '0;
       block_index_r <= 1'b0;
       page_r <= '0;
-      copy_r <= 1'b0;
       need_erase_r <= 1'b1;
-      resume_ok_r <= 1'b0;
       number_r <= '0;
       block_failed_r <= '0;
       dirty_r <= 1'b0;
@@ -297,7 +288,6 @@ module mft_journal_anchor
             gen_count_r <= gen_count_r - 1'b1;
           end else if (record_start) begin
             state_r <= need_erase_r ? AN_ERASE : AN_WRITE;
-            copy_r <= 1'b0;
             dirty_r <= 1'b0;
             gen_in_record_r <= gen_pending_r;
             gen_pending_r <= 1'b0;
@@ -313,14 +303,10 @@ module mft_journal_anchor
             need_erase_r <= 1'b0;
           end else if (erase_done) begin
             block_failed_r[block_index_r] <= 1'b1;
-            block_index_r <= !block_index_r;
             if (other_failed) begin
               state_r <= AN_OFF;
-            end else if (resume_ok_r) begin
-              state_r <= AN_WRITE;
-              page_r <= resume_page_r;
-              need_erase_r <= 1'b0;
-              resume_ok_r <= 1'b0;
+            end else begin
+              block_index_r <= !block_index_r;
             end
           end
         end
@@ -335,13 +321,8 @@ module mft_journal_anchor
           end
         end
         AN_PROGRAM: begin
-          if (copy_done && !copy_r) begin
-            state_r <= AN_SLOT;
-            copy_r <= 1'b1;
-            page_r <= page_r + PAGE_W'(PAGES_PER_WORDLINE);
-          end else if (record_done) begin
+          if (record_done) begin
             state_r <= AN_NOTIFY;
-            resume_ok_r <= 1'b0;
             number_r <= number_r + 1'b1;
             named_end_r <= record_tail_r;
             if (trunc_in_record_r) begin
@@ -356,19 +337,13 @@ module mft_journal_anchor
             end
           end else if (record_failed) begin
             block_failed_r[block_index_r] <= 1'b1;
-            block_index_r <= !block_index_r;
-            copy_r <= 1'b0;
             page_r <= '0;
             need_erase_r <= 1'b1;
             if (other_failed) begin
               state_r <= AN_OFF;
-            end else if (resume_ok_r) begin
-              state_r <= AN_WRITE;
-              page_r <= resume_page_r;
-              need_erase_r <= 1'b0;
-              resume_ok_r <= 1'b0;
             end else begin
               state_r <= AN_ERASE;
+              block_index_r <= !block_index_r;
             end
           end
         end
@@ -407,9 +382,7 @@ module mft_journal_anchor
         fill_r <= '0;
         block_index_r <= 1'b0;
         page_r <= '0;
-        copy_r <= 1'b0;
         need_erase_r <= 1'b1;
-        resume_ok_r <= 1'b0;
         number_r <= '0;
         block_failed_r <= '0;
         dirty_r <= 1'b1;
@@ -432,10 +405,7 @@ module mft_journal_anchor
             fill_r <= '0;
             block_index_r <= !i_load.block;
             page_r <= '0;
-            copy_r <= 1'b0;
             need_erase_r <= 1'b1;
-            resume_page_r <= i_load.resume;
-            resume_ok_r <= 12'(i_load.resume) + 12'd6 <= 12'(i_cfg.pages);
             number_r <= i_load.number;
             block_failed_r <= '0;
             dirty_r <= 1'b0;
@@ -994,8 +964,7 @@ module mft_journal_anchor
           tag: ANCHOR_WR_TAG
       };
 
-  // Each record is programmed twice, on two wordlines in a row, so a record whose program
-  // completed stays readable while one of its two record pages reads. It counts once both are done.
+  // the record, one metadata group of one plane
   assign o_slot_valid = state_r == AN_SLOT;
   assign o_slot = '{
           stream: STREAM_META,
@@ -1004,8 +973,7 @@ module mft_journal_anchor
           handle: anchor_handle_r,
           aux: record_ppa
       };
-  assign copy_done = state_r == AN_PROGRAM && i_slot_done_valid && !i_slot_done.failed;
-  assign record_done = copy_done && copy_r;
+  assign record_done = state_r == AN_PROGRAM && i_slot_done_valid && !i_slot_done.failed;
   assign record_failed = state_r == AN_PROGRAM && i_slot_done_valid && i_slot_done.failed;
 
   // truncation engine

@@ -57,7 +57,6 @@ package mft_journal_ckpt_pkg;
     jpage_t            page;
     logic [31:0]       number;
     logic              block;
-    logic [PAGE_W-1:0] resume;
     sb_t               sb;
   } anchor_load_t;
 

@@ -48,8 +48,6 @@ module mft_rebuild_anchor
   localparam int unsigned LOAD_DEPTH = 4;
   localparam logic [MEM_TAG_W-1:0] REMAP_TAG = 8'hC0;
   localparam logic [1:0] CTX_ANCHOR = 2'b10;
-  localparam int unsigned KEY_W = 32 + 1 + PAGE_W;
-  localparam int unsigned UNREAD_W = PAGE_W + 1;
 
   typedef enum logic [2:0] {
     AR_IDLE,
@@ -73,10 +71,8 @@ module mft_rebuild_anchor
     page_handle_r <= i_cfg.region_handle_base + i_cfg.journal_page + ANCHOR_PAGE;
   end
 
-  // Best candidate of the OOB scan, below the last record page that failed its check. Pages are
-  // ranked by number, then block and page, so every copy of a number is tried before a lower one.
-  logic [KEY_W-1:0] limit_r;
-  logic [KEY_W-1:0] done_key;
+  // best candidate of the OOB scan, below the number of the last record that failed its check
+  logic [31:0] limit_r;
   logic best_valid_r;
   logic [31:0] best_number_r;
   logic best_block_r;
@@ -86,7 +82,6 @@ module mft_rebuild_anchor
   // not, so slot 0 of every page is read and a trusted pad counts for the sequence floor.
   logic scan_block_r;
   logic [PAGE_W-1:0] scan_page_r;
-  logic [1:0] scan_phase_r;
   logic [WORDLINE_W:0] scan_sent_r;
   logic [WORDLINE_W:0] scan_back_r;
   logic scan_all_r;
@@ -144,9 +139,8 @@ module mft_rebuild_anchor
       oob_crc == done_data_r.oob.crc && done_data_r.oob.stream == STREAM_META;
   assign oob_trusted = oob_clean && done_data_r.oob.kind == KIND_ANCHOR;
   assign pad_trusted = oob_clean && done_data_r.oob.kind == KIND_PAD;
-  assign done_key = {done_data_r.oob.lba, done_data_r.ctx[WORDLINE_W], done_data_r.ppa.page};
-  assign oob_better = oob_trusted && done_key < limit_r &&
-      (!best_valid_r || done_key > {best_number_r, best_block_r, best_page_r});
+  assign oob_better = oob_trusted && done_data_r.oob.lba < limit_r &&
+      (!best_valid_r || done_data_r.oob.lba > best_number_r);
   assign fetch_back = done_r && !done_oob_r;
   assign fetch_failed = done_data_r.status != CST_CLEAN && done_data_r.status != CST_CORRECTED;
 
@@ -157,7 +151,6 @@ module mft_rebuild_anchor
       best_valid_r <= 1'b0;
       scan_block_r <= 1'b0;
       scan_page_r <= '0;
-      scan_phase_r <= '0;
       scan_sent_r <= '0;
       scan_back_r <= '0;
       fetch_sent_r <= 1'b0;
@@ -181,7 +174,6 @@ module mft_rebuild_anchor
             best_valid_r <= 1'b0;
             scan_block_r <= 1'b0;
             scan_page_r <= '0;
-            scan_phase_r <= '0;
             scan_sent_r <= '0;
             scan_back_r <= '0;
             scan_all_r <= 1'b0;
@@ -190,10 +182,8 @@ module mft_rebuild_anchor
         AR_SCAN: begin
           if (scan_go) begin
             scan_sent_r <= scan_sent_r + 1'b1;
-            scan_phase_r <= scan_phase_r == 2'd2 ? 2'd0 : scan_phase_r + 1'b1;
             if (scan_last) begin
               scan_page_r  <= '0;
-              scan_phase_r <= '0;
               scan_block_r <= 1'b1;
               scan_all_r   <= scan_block_r;
             end else begin
@@ -226,13 +216,12 @@ module mft_rebuild_anchor
             if (check_ok) begin
               state_r <= AR_DONE;
             end else begin
-              // a torn or failed record page gives way to the next lower page of the ranking
+              // a torn or failed record gives way to the next lower number
               state_r <= AR_SCAN;
-              limit_r <= {best_number_r, best_block_r, best_page_r};
+              limit_r <= best_number_r;
               best_valid_r <= 1'b0;
               scan_block_r <= 1'b0;
               scan_page_r <= '0;
-              scan_phase_r <= '0;
               scan_sent_r <= '0;
               scan_back_r <= '0;
               scan_all_r <= 1'b0;
@@ -278,71 +267,6 @@ module mft_rebuild_anchor
 
   assign o_seq_high = seq_high_r;
 
-  // Written end of each block, taken from the pass that chose the record. A block whose pages are
-  // not written pages then erased ones, ending on a whole wordline, and read without a fault, can
-  // take no record without an erase, because its next page is not known.
-  logic scan_start;
-  logic done_scan;
-  logic done_block;
-  logic done_erased;
-  logic [1:0] done_phase;
-  logic [PAGE_W-1:0] used_end_r[2];
-  logic [PAGE_W-1:0] erased_low_r[2];
-  logic [1:0] used_aligned_r;
-  logic [1:0] doubt_r;
-  logic [31:0] number_high_r;
-  logic [UNREAD_W-1:0] unread_r;
-  logic [PAGE_W-1:0] resume_page;
-
-  assign scan_start = blocks_back || state_r == AR_CHECK && check_done && !check_ok;
-  assign done_scan = state_r == AR_SCAN && done_r && done_oob_r;
-  assign done_block = done_data_r.ctx[WORDLINE_W];
-  assign done_phase = done_data_r.ctx[WORDLINE_W+3-:2];
-  assign done_erased = !fetch_failed && done_data_r.oob == '1;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      doubt_r <= '0;
-      unread_r <= '0;
-      number_high_r <= '0;
-      used_aligned_r <= '1;
-      for (int b = 0; b < 2; b++) begin
-        used_end_r[b] <= '0;
-        erased_low_r[b] <= '1;
-      end
-    end else if (scan_start) begin
-      doubt_r <= '0;
-      unread_r <= '0;
-      number_high_r <= '0;
-      used_aligned_r <= '1;
-      for (int b = 0; b < 2; b++) begin
-        used_end_r[b] <= '0;
-        erased_low_r[b] <= '1;
-      end
-    end else if (done_scan) begin
-      if (fetch_failed) begin
-        doubt_r[done_block] <= 1'b1;
-      end
-      if (done_erased && done_data_r.ppa.page < erased_low_r[done_block]) begin
-        erased_low_r[done_block] <= done_data_r.ppa.page;
-      end
-      if (!done_erased && done_data_r.ppa.page >= used_end_r[done_block]) begin
-        used_end_r[done_block] <= done_data_r.ppa.page + 1'b1;
-        used_aligned_r[done_block] <= done_phase == 2'd2;
-      end
-      if (done_phase == '0 && !done_erased && !oob_trusted) begin
-        unread_r <= unread_r + 1'b1;
-      end
-      if (oob_trusted && done_data_r.oob.lba > number_high_r) begin
-        number_high_r <= done_data_r.oob.lba;
-      end
-    end
-  end
-
-  assign resume_page = !doubt_r[best_block_r] && used_aligned_r[best_block_r] &&
-      used_end_r[best_block_r] <= erased_low_r[best_block_r] ? used_end_r[best_block_r] :
-      i_cfg.pages;
-
   // jobs: the scan's READ_OOB, then one READ of the chosen record
   ppa_t scan_ppa;
   ppa_t fetch_ppa;
@@ -376,9 +300,7 @@ module mft_rebuild_anchor
           ctx: {
           CTX_ANCHOR
           ,
-          {(SCHED_CTX_W - WORDLINE_W - 6) {1'b0}}
-          ,
-          scan_phase_r
+          {(SCHED_CTX_W - WORDLINE_W - 4) {1'b0}}
           ,
           1'b1
           ,
@@ -660,9 +582,8 @@ module mft_rebuild_anchor
     if (emit_r == EM_STATE && !emit_valid_r) begin
       load_in.kind   = LOAD_STATE;
       load_in.page   = emit_page_r;
-      load_in.number = number_high_r + 32'(unread_r);
+      load_in.number = number_r;
       load_in.block  = best_block_r;
-      load_in.resume = resume_page;
     end else if (emit_list_r) begin
       load_in.kind   = LOAD_REPLACED;
       load_in.number = buf_rd_data[32*emit_lane_r[2:0]+:32];

@@ -129,21 +129,17 @@ previous block is full. It then builds the anchor page a beat a cycle into a fou
 queue, all 128 beats, with the CRC-32C carried from beat to beat by a 256-bit step
 (``mft_journal_anchor_crc``) and placed in beat 127. A beat of the replaced-plane list first
 gathers its eight entries from the list RAM, one a cycle. Once every write has its response, the record
-goes to placement as a stream slot of kind anchor with the PPA in ``aux``, and once that copy has
-completed, the same page goes again as the second copy at the next wordline. The completion of the
-second copy confirms every change the record holds: each metadata superblock it added is announced on ``o_named_*``,
+goes to placement as a stream slot of kind anchor with the PPA in ``aux``. Its completion confirms
+every change the record holds: each metadata superblock it added is announced on ``o_named_*``,
 a new generation on ``o_gen_done``, and a removed superblock is handed to the truncation engine.
 That hand-off is valid/ready and is held until the engine takes it.
 A write answered other than OKAY builds the page again.
 
 Each anchor block has a failed flag, cleared by FORMAT and by rebuild's load and set by the remap
 read when the entry carries the grown bad mark. A failed erase (logged as ``LOG_ERASE_FAIL``) or a
-completion of either copy marked failed sets the flag of its block. The record then keeps its
-lists and anchor number, moves to wordline 0 of the other block, erases it and programs both copies
-again. Rebuild's load gives a resume page for the block of the newest record, and until the first
-record after the load has completed, a move to that block goes to the resume page without an
-erase when two wordlines are left there. When the block in use is full and the other block has
-failed, the same block is erased again. When
+record completion marked failed sets the flag of its block. The record then keeps its lists and
+anchor number, moves to wordline 0 of the other block, erases it and programs the page again. When
+the block in use is full and the other block has failed, the same block is erased again. When
 both flags are set, the unit logs ``LOG_FATAL``, pulses ``o_fail`` and writes no record until the
 next FORMAT or load. Rebuild turns that pulse into the fatal state in every mode, so a FORMAT
 waiting for its record ends there.
@@ -256,25 +252,16 @@ beat of superblock 0 for the two anchor blocks, then sends a READ_OOB of slot 0 
 block A and then block B on ``SC_REBUILD`` (class metadata, ``ctx`` bits 31:30 ``10``, bit 12 set,
 bit 11 the block, bits 10:0 the page), one a cycle as the scheduler takes them. Each completion is
 registered before its OOB CRC is checked, and the best candidate is the trusted anchor slot with the
-highest key (anchor number, block, page) below the current limit. The chosen record is read into the anchor staging page
+highest number below the current limit. The chosen record is read into the anchor staging page
 (READ, bit 12 clear) and its 32 beats are read from DRAM, in any order, into a 128-beat buffer. The
 beats are read in four rounds of 32, each round waiting for its last response, so the beat number
 within the round fits the tag (``0x80`` to ``0x9F``, ``0xC0`` for the remap beat). The buffer is
 then read in order through the CRC. A record that fails its read, its magic, its number, its CRC or
-its counts gives its key as the limit, and the scan runs again below it, so the second copy of a
-record is tried before a lower number. ``o_done`` rises with ``o_found``
+its counts becomes the limit, and the scan runs again below it. ``o_done`` rises with ``o_found``
 low when no record is left. ``o_seq_high`` gives the highest sequence number of every trusted anchor
 or pad slot (stream metadata) the scans have read. The pages ``3w + 1`` and ``3w + 2`` are read only
 for their pads, because a torn record program can leave one of them readable while the record page
 is not.
-
-The scan that chose the record also keeps, for each block, the end of its last written page, the
-lowest erased page, whether the last written page ends a wordline (``ctx`` bits 14:13 carry the
-page's place in its wordline) and whether any read failed, together with the highest trusted anchor
-number and the count of record pages that read neither erased nor trusted. An erased page reads
-clean with an OOB of all ones. The state entry carries that number plus that count, and as resume
-page the end of the written pages of the record's block, or ``GEO_PAGES`` when a read there failed,
-an erased page lies below a written one or the written pages do not end a wordline.
 
 On ``i_emit`` the record's lists leave as ``anchor_load_t`` entries, one a cycle: the state (with
 ``i_emit_page`` as the first page of the new generation), every generation, every chain place and

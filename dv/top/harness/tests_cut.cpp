@@ -324,10 +324,9 @@ void check_unique_numbers(Bench& b, const char* where) {
 }
 
 // A quiet point after flushed writes, a cut, and a REBUILD in which the erase of the anchor block
-// not in use fails. The record then goes to the other block, which holds every older record. A
-// second cut falls before the record is programmed there: after that block's erase when it is
-// erased, or else during the record's first program in it. A readable record must survive, and
-// the next REBUILD must bring back every flushed LBA.
+// not in use fails. The record then goes to the other block, which holds every older record and
+// is erased first. A second cut falls after that erase and before the record is programmed. A
+// readable record must survive, and the next REBUILD must bring back every flushed LBA.
 void test_cut_anchor_move(Bench& b) {
   standard_drive(b);
   format(b);
@@ -343,7 +342,7 @@ void test_cut_anchor_move(Bench& b) {
   // the first anchor erase of the REBUILD fails, and that block stays bad
   bool rebuilding = false;
   int failed_plane = -1;
-  uint64_t erased_at = 0, refused_at = 0, cut_at = ~0ull, programmed_at = 0;
+  uint64_t erased_at = 0, cut_at = ~0ull, programmed_at = 0;
   b.nand->fail_erase = [&](const Nand::Job& job) {
     Ppa p = Ppa::from(job.ops[0].ppa);
     if (!is_anchor_block(b, p)) return false;
@@ -357,39 +356,29 @@ void test_cut_anchor_move(Bench& b) {
       erased_at = b.cycle;
       cut_at = b.cycle + b.range(1, 100);
     }
-    if (job.op == NOP_ERASE && failed_plane >= 0 && is_anchor_block(b, p) && int(p.plane) == failed_plane &&
-        !refused_at)
-      refused_at = b.cycle;
-    if (anchor_job(job) && (erased_at || refused_at) && !programmed_at) programmed_at = b.cycle;
-  };
-  b.nand->on_start = [&](const Nand::Job& job) {
-    if (refused_at && !erased_at && cut_at == ~0ull && anchor_job(job))
-      cut_at = b.cycle + b.range(1, b.cfg.t_program - 1);
+    if (anchor_job(job) && erased_at && !programmed_at) programmed_at = b.cycle;
   };
 
   reconfigure(b);
   rebuilding = true;
   start_rebuild(b);
   b.run_until([&] { return b.cycle >= cut_at || programmed_at; }, MODE_WAIT,
-              "the cut while the anchor record moves to the other block");
+              "an erase of the second anchor block after the first failed");
   if (programmed_at) {
     b.error("the anchor record was programmed at cycle %llu, before the cut at %llu, so the case missed its phase",
             (unsigned long long)programmed_at, (unsigned long long)cut_at);
     b.nand->fail_erase = nullptr;
     b.nand->on_complete = nullptr;
-    b.nand->on_start = nullptr;
     return;
   }
-  b.note("anchor block of plane %d failed its erase at cycle %llu, plane %d erased at cycle %llu, cut at cycle %llu",
-         failed_plane, (unsigned long long)refused_at, 1 - failed_plane, (unsigned long long)erased_at,
-         (unsigned long long)b.cycle);
+  b.note("anchor block of plane %d failed its erase, plane %d erased at cycle %llu, cut at cycle %llu", failed_plane,
+         1 - failed_plane, (unsigned long long)erased_at, (unsigned long long)b.cycle);
   std::vector<Record> surviving = anchor_records(b);
   if (surviving.empty())
     b.error("at the second cut (cycle %llu) neither anchor block holds a readable record",
             (unsigned long long)b.cycle);
   b.power_cut(8);
   b.nand->on_complete = nullptr;
-  b.nand->on_start = nullptr;
 
   reconfigure(b);
   start_rebuild(b);

@@ -241,7 +241,6 @@ module journal_anchor_tb;
   bit open_request;
   int record_plane;
   bit slot_taken;
-  bit copy_next;
   int current_sb;
   int next_sb_number;
   longint next_page;
@@ -621,12 +620,7 @@ module journal_anchor_tb;
         beats_since_slot  = 0;
         errors_since_slot = 0;
         page_kept = 1'b0;
-        begin
-          longint first_copy;
-          first_copy = in_flight_number;
-          decode_record(slot);
-          if (copy_next && in_flight_number != first_copy) fail("copies of one record differ");
-        end
+        decode_record(slot);
         slot_taken = 1'b1;
         prog_q.push_back(slot);
         prog_due_q.push_back(cycle + 3 + longint'($urandom % delay_max));
@@ -642,14 +636,8 @@ module journal_anchor_tb;
         block_failed[slot_done.ppa.plane[0]] = 1'b1;
         anchor_failures++;
         slot_taken = 1'b0;
-        copy_next = 1'b0;
-        page_kept = 1'b1;
-      end else if (slot_done_valid && !copy_next) begin
-        // the first copy confirms nothing, and the second is programmed from the same page
-        copy_next = 1'b1;
         page_kept = 1'b1;
       end else if (slot_done_valid) begin
-        copy_next = 1'b0;
         have_record = 1'b1;
         record_number = in_flight_number;
         record_chain = in_flight_chain;
@@ -745,7 +733,6 @@ module journal_anchor_tb;
     erasing.delete();
     failure_q.delete();
     slot_taken = 1'b0;
-    copy_next = 1'b0;
     page_kept = 1'b0;
   endtask
 
@@ -957,7 +944,6 @@ module journal_anchor_tb;
           page: jpage_t'(next_page),
           number: 32'(record_number),
           block: 1'(record_plane),
-          resume: '1,
           sb: '0
       };
       @(negedge clk);
@@ -968,7 +954,6 @@ module journal_anchor_tb;
             page: jpage_t'(gen_hist_page[k]),
             number: '0,
             block: 1'b0,
-            resume: '0,
             sb: '0
         };
         @(negedge clk);
@@ -980,7 +965,6 @@ module journal_anchor_tb;
             page: '0,
             number: '0,
             block: 1'b0,
-            resume: '0,
             sb: sb_t'(keep[k])
         };
         stamp_of[keep[k]] = next_page > oldest_live ? next_page : longint'(oldest_live) + 1;
@@ -997,7 +981,6 @@ module journal_anchor_tb;
                 page: '0,
                 number: {1'b1, 6'(k), 9'(plane), e},
                 block: 1'b0,
-                resume: '0,
                 sb: '0
             };
             @(negedge clk);

@@ -1,7 +1,6 @@
-// The testbench writes anchor records, each as two copies on two wordlines in a row, into both
-// anchor blocks of a NAND model with its own encoder, tears and corrupts some copies, and checks
-// that the search returns the newest record of which a copy reads back whole, with its
-// generations and chain, against the list it wrote, and the number and resume page it hands on.
+// The testbench writes anchor records into both anchor blocks of a NAND model with its own
+// encoder, tears and corrupts some of them, and checks that the search returns the newest record
+// that reads back whole, with its generations and chain, against the list it wrote.
 module rebuild_anchor_tb;
   import mft_pkg::*;
   import mft_journal_ckpt_pkg::*;
@@ -93,7 +92,7 @@ module rebuild_anchor_tb;
     return crc;
   endfunction
 
-  // record copies as written: page words, lists and where they sit
+  // records as written: page words, lists and where they sit
   typedef struct {
     int number;
     int plane;
@@ -113,7 +112,7 @@ module rebuild_anchor_tb;
   logic [15:0] remap_b;
   logic [AXI_DATA_W-1:0] dram[longint];
 
-  // NAND: per anchor block and wordline, the index of the copy there
+  // NAND: per anchor block and wordline, the index of the record there
   int at[2][WORDLINES];
 
   // a pad page that a torn record program left readable, at page 3w + 1 of its wordline
@@ -179,7 +178,7 @@ module rebuild_anchor_tb;
     r.words[508] = 64'(~crc);
   endtask
 
-  // the expected result: the highest good number of which a copy also reads good
+  // the expected result: the highest good number whose page also reads good
   int expected_index;
 
   task automatic write_anchor(input int count, input int torn_pct, input int bad_oob_pct,
@@ -192,27 +191,22 @@ module rebuild_anchor_tb;
     wl = 0;
     for (int n = 1; n <= count; n++) begin
       record_t r;
-      if (wl + 2 > WORDLINES) begin
+      if (wl == WORDLINES) begin
         plane = 1 - plane;
         wl = 0;
         for (int w = 0; w < WORDLINES; w++) at[plane][w] = -1;
       end
       make_record(n + 40, plane, 3 * wl, r);
-      for (int copy = 0; copy < 2; copy++) begin
-        record_t c;
-        c = r;
-        c.page = 3 * wl;
-        if (chance(torn_pct)) begin
-          c.page_good = 1'b0;
-          c.words[5+$urandom%100] ^= 64'(1) << ($urandom % 64);
-        end
-        if (chance(bad_oob_pct)) c.oob_good = 1'b0;
-        if (chance(unreadable_pct)) c.unreadable = 1'b1;
-        if (chance(unreadable_pct)) c.data_unreadable = 1'b1;
-        records.push_back(c);
-        at[plane][wl] = records.size() - 1;
-        wl++;
+      if (chance(torn_pct)) begin
+        r.page_good = 1'b0;
+        r.words[5+$urandom%100] ^= 64'(1) << ($urandom % 64);
       end
+      if (chance(bad_oob_pct)) r.oob_good = 1'b0;
+      if (chance(unreadable_pct)) r.unreadable = 1'b1;
+      if (chance(unreadable_pct)) r.data_unreadable = 1'b1;
+      records.push_back(r);
+      at[plane][wl] = records.size() - 1;
+      wl++;
     end
     expected_index = -1;
     foreach (records[i]) begin
@@ -249,22 +243,14 @@ module rebuild_anchor_tb;
         sched_job_t j;
         sched_done_t d;
         int idx;
-        int written;
         bit pad;
         j = job_q[pick];
-        written = j.ppa.plane < 2 && j.ppa.page / 3 < WORDLINES ?
+        idx = (j.ppa.plane < 2 && j.ppa.page % 3 == 0 && j.ppa.page / 3 < WORDLINES) ?
             at[j.ppa.plane][j.ppa.page/3] : -1;
-        idx = j.ppa.page % 3 == 0 ? written : -1;
         d = '{status: CST_CLEAN, bucket: '0, plane_mask: '0, oob: '1, ppa: j.ppa, ctx: j.ctx};
         pad = int'(j.ppa.plane) == pad_plane && int'(j.ppa.page) == 3 * pad_wordline + 1;
         if (idx < 0 && pad) begin
           d.oob = pad_oob(pad_number, 4);
-        end else if (idx < 0 && written >= 0) begin
-          // the pad pages of a torn copy read with a bad OOB
-          if (records[written].unreadable) d.status = CST_UNCORRECTABLE;
-          else if (records[written].oob_good)
-            d.oob = pad_oob(records[written].number, 4 * (j.ppa.page % 3));
-          else d.oob = '0;
         end else if (idx < 0) begin
           d.oob = '1;
         end else if (records[idx].unreadable) begin
@@ -355,38 +341,6 @@ module rebuild_anchor_tb;
     load_ready <= rst_n && chance(60);
   end
 
-  // The next record must lie above every number on NAND, so each record page that reads neither
-  // erased nor trusted adds one to the highest trusted number.
-  function automatic int expected_number();
-    int high;
-    int unread;
-    high = 0;
-    unread = 0;
-    foreach (records[i]) begin
-      if (at[records[i].plane][records[i].page/3] != i) continue;
-      if (records[i].oob_good && !records[i].unreadable) begin
-        if (records[i].number > high) high = records[i].number;
-      end else begin
-        unread++;
-      end
-    end
-    return high + unread;
-  endfunction
-
-  // the wordline after the last written one of the record's block, or none after a read fault
-  function automatic int expected_resume();
-    int plane;
-    int resume;
-    plane = records[expected_index].plane;
-    resume = 0;
-    for (int w = 0; w < WORDLINES; w++) begin
-      if (at[plane][w] < 0) continue;
-      if (records[at[plane][w]].unreadable) return PAGES;
-      resume = 3 * w + 3;
-    end
-    return resume;
-  endfunction
-
   task automatic check_loads(input jpage_t page);
     record_t r;
     int k;
@@ -396,11 +350,9 @@ module rebuild_anchor_tb;
                      1 + r.gens + r.chain + r.listed));
       return;
     end
-    if (loads[0].kind != LOAD_STATE || loads[0].number != 32'(expected_number()) ||
-        loads[0].block != 1'(r.plane) || loads[0].page != page ||
-        loads[0].resume != 11'(expected_resume())) begin
-      fail($sformatf("load state entry: number %0d resume %0d, expected %0d and %0d",
-                     loads[0].number, loads[0].resume, expected_number(), expected_resume()));
+    if (loads[0].kind != LOAD_STATE || loads[0].number != 32'(r.number) ||
+        loads[0].block != 1'(r.plane) || loads[0].page != page) begin
+      fail("load state entry");
     end
     for (k = 0; k < r.gens; k++) begin
       if (loads[1+k].kind != LOAD_GENERATION || loads[1+k].generation != r.words[4+k][63:32] ||
@@ -506,23 +458,11 @@ module rebuild_anchor_tb;
       run_search($sformatf("torn %0d", t));
     end
 
-    // one copy of the newest record is torn or unreadable, so the other copy stands
+    // the newest record is torn, so the one before it stands
     write_anchor(6, 0, 0, 0);
-    records[11].page_good = 1'b0;
-    records[11].words[80] ^= 64'h10;
-    expected_index = 10;
-    run_search("newest with its second copy torn");
-    write_anchor(6, 0, 0, 0);
-    records[10].unreadable = 1'b1;
-    expected_index = 11;
-    run_search("newest with its first copy unreadable");
-
-    // both copies of the newest record are torn, so the one before it stands
-    write_anchor(6, 0, 0, 0);
-    records[10].page_good = 1'b0;
-    records[10].words[80] ^= 64'h10;
-    records[11].data_unreadable = 1'b1;
-    expected_index = 9;
+    records[5].page_good = 1'b0;
+    records[5].words[80] ^= 64'h10;
+    expected_index = 4;
     run_search("newest torn");
 
     // a reset in the middle of a search, then a search from the start
@@ -548,12 +488,11 @@ module rebuild_anchor_tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     write_anchor(6, 0, 0, 0);
-    records[10].oob_good = 1'b0;
-    records[11].oob_good = 1'b0;
-    pad_plane = records[10].plane;
-    pad_wordline = records[10].page / 3;
-    pad_number = records[10].number;
-    expected_index = 9;
+    records[5].oob_good = 1'b0;
+    pad_plane = records[5].plane;
+    pad_wordline = records[5].page / 3;
+    pad_number = records[5].number;
+    expected_index = 4;
     run_search("torn record with a readable pad page");
     if (longint'(seq_high) < 1000 + longint'(pad_number) + 4)
       fail($sformatf("pad page: highest number %0d is below the pad's", seq_high));

@@ -106,15 +106,11 @@ the durable S_low out).
 - Journal with records in application order in 4 KiB staging pages, page headers with S_low and
   the host scan set, metadata groups one at a time, superblock naming after a durable page,
   barriers and forced pages, checkpoint rounds behind clean walks (a copy at every sealed page
-  while the free count is at or below `RESERVE`, and rounds without a sealed page while a low
-  pool waits on the oldest chain superblock), snapshots, the anchor and truncation of metadata
+  while the free count is at or below `RESERVE`), snapshots, the anchor and truncation of metadata
   superblocks, which erases every block of the superblock, grown bad ones included. The anchor
   record lists every plane of a chain superblock whose block is not its own, so rebuild reads the
-  chain from NAND alone, and is written as two copies on two wordlines in a row, so one
-  unreadable copy loses no record. A failed anchor erase or program moves the record to the other
-  anchor block, a REBUILD whose erase of the other block fails writes its record after the
-  newest record in that record's block, and with both blocks failed the block ends in the failed
-  state.
+  chain from NAND alone. A failed anchor erase or program moves the record to the other anchor
+  block, and with both blocks failed the block ends in the failed state.
 - Power-loss rebuild in seven steps, run in order by one sequencer that hands the new generation
   to the journal. Replay applies the grown bad block and block retired records over the
   block-remap snapshot, so replaced blocks stay out of use after a rebuild. Replay's own
@@ -374,6 +370,8 @@ used for synthesis, simulation and equivalence, and which step runs on which too
 The known-issues list is `dv/known_issues.txt`: features not built yet, missed targets and
 failing tests, a line and a reason each, and for each failing test the failures it is known for.
 
-Two listed tests are regressions from a passing state. `top_default_power_2` and
+Three listed tests are regressions from a passing state. `top_default_power_2` and
 `top_nocache_power` passed all 50 cuts before the shorter rebuild, and now run all 50 cuts with no
 LBA lost, stale or foreign but fail the quiet-point check with a victim holding mapped slots.
+`top_default_power_torn_meta` reaches its phase in every round with no LBA lost, stale or foreign,
+and has failed the same quiet-point check after its last round, with the free pool empty.
