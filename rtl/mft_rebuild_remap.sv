@@ -131,7 +131,6 @@ module mft_rebuild_remap
   ppa_t s2_ppa_r;
   logic [ENTRY_BITS-1:0] s2_entry_r;
   logic [ENTRY_IDX_W-1:0] s1_entry_idx;
-  logic s2_grown;
   logic s2_good;
   logic s2_spare;
   logic s2_present;
@@ -382,12 +381,11 @@ module mft_rebuild_remap
 
   // Decode stage: the superblock's own block, a spare, or absent. A spare row erases nothing, and
   // 0xFFFF there marks its spare factory bad, which is then written as used so that it is never
-  // claimed. A grown bad spare is written as used too, but is neither erased nor counted.
-  assign s2_grown = s2_entry_r[ENTRY_BITS-1:BLOCK_W] == REMAP_GROWN[ENTRY_BITS-1:BLOCK_W];
+  // claimed.
   assign s2_good = s2_entry_r == ENTRY_BITS'(s2_sb_r);
-  assign s2_spare = !s2_good && (s2_entry_r[ENTRY_BITS-1:BLOCK_W] == '0 || s2_grown)
+  assign s2_spare = !s2_good && s2_entry_r[ENTRY_BITS-1:BLOCK_W] == '0
       && s2_entry_r[BLOCK_W-1:0] >= FIRST_SPARE;
-  assign s2_present = s2_valid_r && !s2_spare_row_r && (s2_good || (s2_spare && !s2_grown));
+  assign s2_present = s2_valid_r && !s2_spare_row_r && (s2_good || s2_spare);
   assign s2_bad_spare = s2_spare_row_r && s2_entry_r == 16'hFFFF;
 
   always_comb begin

@@ -101,16 +101,16 @@ the durable S_low out).
   returns to the free pool. A superblock left with no block stays out of the pool with a log
   entry. Every remap entry the block writes is sent as a journal event.
 - FORMAT: table initialisation, a read of the block remap, erase of every present block,
-  reverse spare table fill, free-pool fill (a superblock with no block is set retired) and the
-  first anchor record, whose program ends FORMAT. The rebuild unit also runs the valid-count recount walk.
+  reverse spare table fill, free-pool fill and the first anchor record, whose program ends
+  FORMAT. The rebuild unit also runs the valid-count recount walk.
 - Journal with records in application order in 4 KiB staging pages, page headers with S_low and
   the host scan set, metadata groups one at a time, superblock naming after a durable page,
   barriers and forced pages, checkpoint rounds behind clean walks (a copy at every sealed page
-  while the free count is at or below `RESERVE`), snapshots, the anchor and truncation of metadata
-  superblocks, which erases every block of the superblock, grown bad ones included. The anchor
-  record lists every plane of a chain superblock whose block is not its own, so rebuild reads the
-  chain from NAND alone. A failed anchor erase or program moves the record to the other anchor
-  block, and with both blocks failed the block ends in the failed state.
+  while the free count is at or below `RESERVE`), snapshots, the anchor and
+  truncation of metadata superblocks. The anchor record lists every plane of a chain superblock
+  whose block is not its own, so rebuild reads the chain from NAND alone. A failed anchor erase
+  or program moves the record to the other anchor block, and with both blocks failed the block
+  ends in the failed state.
 - Power-loss rebuild in seven steps, run in order by one sequencer that hands the new generation
   to the journal. Replay applies the grown bad block and block retired records over the
   block-remap snapshot, so replaced blocks stay out of use after a rebuild. Replay's own
@@ -374,4 +374,4 @@ Three listed tests are regressions from a passing state. `top_default_power_2` a
 `top_nocache_power` passed all 50 cuts before the shorter rebuild, and now run all 50 cuts with no
 LBA lost, stale or foreign but fail the quiet-point check with a victim holding mapped slots.
 `top_default_power_torn_meta` reaches its phase in every round with no LBA lost, stale or foreign,
-and has failed the same quiet-point check after its last round, with the free pool empty.
+and now fails the same quiet-point check after its last round, with the free pool empty.
