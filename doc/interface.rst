@@ -1207,10 +1207,8 @@ reset value on reset.
      - 8
      - 10:0 free superblocks below which garbage collection runs. Above ``RESERVE`` a policy
        victim that frees fewer than 48 slots (capacity minus valid count), or fewer than 192 with
-       no host write placed since the previous policy victim was taken, is not collected. At or
-       below ``RESERVE`` one that frees no slot is not collected, nor one that frees fewer than 48
-       slots while no host write waits for placement and none was placed since the previous
-       policy victim was taken
+       no host write placed since the previous policy victim was taken, is not collected, and at
+       or below ``RESERVE`` one that frees no slot
    * - 0x088
      - RESERVE
      - RW
@@ -1222,10 +1220,8 @@ reset value on reset.
        not empty. The relocation stream, and a host stream in the re-placement case, open one
        whenever the pool is not empty too, except that they take the last free superblock only
        while the metadata stream holds a superblock with a data stripe still unplaced. At or
-       below ``RESERVE`` the metadata and relocation streams take their next superblock only once
-       their current one is full, and a host write whose stream has no data stripe left is placed
-       in the other host stream's superblock while that one has a data stripe left. Metadata
-       superblocks return to the pool only by truncation, or
+       below ``RESERVE`` the metadata stream takes its next superblock only once its current one
+       is full. Metadata superblocks return to the pool only by truncation, or
        through the collector after a power cut during their truncation (Truncation).
    * - 0x08C
      - PAD_IDLE

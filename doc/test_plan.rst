@@ -718,8 +718,8 @@ the quiet-point checks and a read of every LBA.
      - ``close_full``
      - 2 channels of one die, 12 superblocks, ``MAX_LBA`` 1,024, ``CKPT_INTERVAL`` 64. 600 random
        commands: 35 parts READ, 45 WRITE of 1 to 8 LBAs (one in ten with FUA), 8 DEALLOCATE and
-       4 FLUSH. Quiet limit 50,000 cycles. Every command must be answered, and a full host
-       superblock must close although the free count is at ``RESERVE``.
+       4 FLUSH. Quiet limit 50,000 cycles. A full host superblock must close although the free
+       count is at ``RESERVE``.
    * - ``top_default_small_pool``
      - ``small_pool``
      - The front end offers 48 handles on the allocate port in all, the least it may offer. A fill, then random

@@ -86,7 +86,6 @@ module mft_gc
 
     // host pacing
     input  logic i_host_placed,
-    input  logic i_host_waiting,
     output logic o_host_hold,
 
     // maintenance victims
@@ -172,7 +171,6 @@ module mft_gc
         .i_running      (i_running),
         .i_free_count   (i_free_count),
         .i_host_placed  (i_host_placed),
-        .i_host_waiting (i_host_waiting),
         .i_recount_busy (i_recount_busy),
         .i_durable_slow (i_durable_slow),
         .i_maint_valid  (i_maint_valid),

@@ -12,7 +12,6 @@ module mft_gc_victim
     input logic              i_recount_busy,
     input seq_t              i_durable_slow,
     input logic              i_host_placed,
-    input logic              i_host_waiting,
 
     // maintenance requests, maintenance context only
     input  logic       i_maint_valid,
@@ -130,16 +129,12 @@ module mft_gc_victim
     // Above the reserve a victim must free a group, because the pad of its last relocation
     // group can take as many slots, and with the host idle four groups, because its barrier and
     // naming cost metadata groups too. Otherwise moving it can keep the pool below GC_START. At
-    // the reserve one slot is enough while host writes wait, because they wait for this
-    // collection and the journal pages it makes move truncation on. With the host idle there a
-    // victim must still free a group, so the collector comes to rest.
+    // the reserve one that frees nothing is given back too, because moving it would only shift
+    // the reserve into the relocation stream.
     slots_t least_gain;
-    logic at_reserve;
     logic [SB_W:0] gave_back_free_r;
 
-    assign at_reserve = i_free_count <= i_cfg.reserve;
-    assign least_gain = at_reserve ?
-        (host_seen_r || i_host_waiting ? slots_t'(1) : slots_t'(LEAST_GAIN)) :
+    assign least_gain = i_free_count <= i_cfg.reserve ? slots_t'(1) :
         host_seen_r ? slots_t'(LEAST_GAIN) : slots_t'(LEAST_GAIN_IDLE);
     assign low_gain = i_vrsp.valid >= i_vrsp.capacity || i_vrsp.capacity - i_vrsp.valid < least_gain;
 
@@ -150,7 +145,7 @@ module mft_gc_victim
         gave_back_r <= 1'b0;
       end else begin
         host_seen_r <= i_host_placed || (host_seen_r && !o_taken);
-        if (i_host_placed || (i_host_waiting && at_reserve)) begin
+        if (i_host_placed) begin
           gave_back_r <= 1'b0;
         end else if (state_r == V_RELEASE_WAIT && i_cmd_rsp_valid) begin
           gave_back_r <= 1'b1;
@@ -410,9 +405,7 @@ module mft_gc_victim
   assign o_active = state_r > V_ASK_WAIT && state_r < V_RELEASE;
 
   logic unused_inputs;
-  assign unused_inputs = ^{
-      i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp, i_host_placed, i_host_waiting
-  };
+  assign unused_inputs = ^{i_cfg, i_free_count, i_maint, i_maint_valid, i_cmd_rsp, i_host_placed};
 
   // checks
   a_vrsp_expected :
@@ -425,9 +418,7 @@ module mft_gc_victim
   a_gainful_taken_at_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == V_ASK_WAIT && i_vrsp_valid && i_vrsp.found && i_free_count <= i_cfg.reserve &&
-      i_vrsp.valid < i_vrsp.capacity &&
-      (i_host_waiting || i_vrsp.capacity - i_vrsp.valid >= slots_t'(LEAST_GAIN)) |=>
-      state_r == V_ELIGIBLE);
+      i_vrsp.valid < i_vrsp.capacity |=> state_r == V_ELIGIBLE);
   a_cmd_rsp_victim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_rsp_valid |-> i_cmd_rsp.sb == victim_r.sb);

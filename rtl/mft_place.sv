@@ -19,7 +19,6 @@ module mft_place
     // host pacing
     input  logic i_host_hold,
     output logic o_host_placed,
-    output logic o_host_waiting,
 
     // relocation and metadata slots
     input  logic                           i_reloc_slot_valid,
@@ -241,7 +240,6 @@ module mft_place
       .o_host_ready         (host_ready),
       .i_host_hold          (i_host_hold),
       .o_host_placed        (o_host_placed),
-      .o_host_waiting       (o_host_waiting),
       .i_host               (host_unit),
       .i_reloc_valid        (i_reloc_slot_valid),
       .o_reloc_ready        (o_reloc_slot_ready),

@@ -16,7 +16,6 @@ module mft_place_core
     input  class_unit_t i_host,
     input  logic        i_host_hold,
     output logic        o_host_placed,
-    output logic        o_host_waiting,
 
     // relocation slots
     input  logic         i_reloc_valid,
@@ -178,12 +177,7 @@ module mft_place_core
   logic maint_en;
   logic [STREAM_W-1:0] maint_s;
   logic host_dealloc;
-  logic [STREAM_W-1:0] class_stream;
-  logic [STREAM_W-1:0] other_stream;
   logic [STREAM_W-1:0] host_stream;
-  logic [NUM_STREAMS-1:0] room;
-  logic at_reserve_r;
-  logic share_host;
   logic host_go;
   logic reloc_go;
   logic meta_go;
@@ -263,28 +257,7 @@ module mft_place_core
   end
 
   assign host_dealloc = i_host.unit.dealloc;
-  assign class_stream = i_host.cold ? STREAM_W'(STREAM_COLD) : STREAM_W'(STREAM_HOT);
-  assign other_stream = i_host.cold ? STREAM_W'(STREAM_HOT) : STREAM_W'(STREAM_COLD);
-
-  // At or below RESERVE neither host stream can open a superblock, so a write whose own stream
-  // has no data stripe left goes to the other host stream while that one has room. Otherwise a
-  // nearly empty superblock of one stream would sit open while the other waits for collection.
-  always_comb begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      room[s] = grp_valid_r[s] || (cur_valid[s] && in_data[s]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      at_reserve_r <= 1'b0;
-    end else begin
-      at_reserve_r <= i_free_count <= i_cfg.reserve;
-    end
-  end
-
-  assign share_host = at_reserve_r && !room[class_stream] && room[other_stream];
-  assign host_stream = share_host ? other_stream : class_stream;
+  assign host_stream = i_host.cold ? STREAM_W'(STREAM_COLD) : STREAM_W'(STREAM_HOT);
   assign host_go = i_host_valid && !init_r && (host_dealloc ? (i_hold_ready && i_report_ready) :
       (!i_host_hold && new_ok[host_stream] && (i_host.unit.fua || ack_ready)));
   assign reloc_go = i_reloc_valid && !init_r && new_ok[STREAM_RELOC];
@@ -307,15 +280,6 @@ module mft_place_core
       meta_en ? STREAM_W'(STREAM_META) : host_stream;
   assign o_host_ready = host_en;
   assign o_host_placed = host_en && !host_dealloc;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_host_waiting <= 1'b0;
-    end else begin
-      o_host_waiting <= i_host_valid && !host_dealloc && !host_en;
-    end
-  end
-
   assign o_reloc_ready = reloc_en;
   assign o_meta_ready = meta_en;
   assign o_replace_ready = replace_en;
@@ -537,7 +501,7 @@ module mft_place_core
     demand = '0;
     replace_demand = '0;
     if (i_host_valid && !host_dealloc) begin
-      demand[class_stream] = 1'b1;
+      demand[host_stream] = 1'b1;
     end
     if (i_reloc_valid) begin
       demand[STREAM_RELOC] = 1'b1;

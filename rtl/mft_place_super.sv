@@ -129,10 +129,9 @@ module mft_place_super
   // A request is made only when blkmgr can answer it and its name request has room, so that an
   // allocation never holds the single request slot while the metadata stream needs a superblock.
   // The last free superblock goes to relocation only while the metadata stream still has a data
-  // stripe ahead, and at or below RESERVE the metadata and relocation streams ask for their next
-  // one only once they have passed their end. Truncation, which alone returns a metadata
-  // superblock, needs journal pages, and those need a superblock to land in. A superblock taken
-  // a stripe ahead at the reserve keeps the free count from rising above it.
+  // stripe ahead, and at or below RESERVE the metadata stream asks for its next one only once it
+  // has passed its end. Truncation, which alone returns a metadata superblock, needs journal
+  // pages, and those need a superblock to land in.
   logic [NUM_STREAMS-1:0] level_ok;
   logic [NUM_STREAMS-1:0] replace_full;
   logic at_reserve;
@@ -154,7 +153,7 @@ module mft_place_super
       end else if (is_host(STREAM_W'(s))) begin
         level_ok[s] = !at_reserve || (replace_full[s] && reloc_level_ok);
       end else begin
-        level_ok[s] = reloc_level_ok && (!at_reserve || !cur_valid_r[s] || o_past_end[s]);
+        level_ok[s] = reloc_level_ok;
       end
       want_sb[s] = ((!cur_valid_r[s] && i_demand[s]) ||
           (cur_valid_r[s] && !next_valid_r[s] && near_end[s])) && level_ok[s] &&

@@ -308,7 +308,6 @@ module mft_top
   logic reloc_starved;
   logic host_hold;
   logic host_placed;
-  logic host_waiting;
   logic epoch_flip;
   logic epoch_drained;
   logic jbar_valid;
@@ -593,7 +592,6 @@ module mft_top
       .i_punit               (punit),
       .i_host_hold           (host_hold),
       .o_host_placed         (host_placed),
-      .o_host_waiting        (host_waiting),
       .i_reloc_slot_valid    (reloc_slot_valid),
       .o_reloc_slot_ready    (reloc_slot_ready),
       .i_reloc_slot          (reloc_slot),
@@ -1074,7 +1072,6 @@ module mft_top
       .o_jbar_done_ready  (jbar_done_ready),
       .i_durable_slow     (durable_slow),
       .i_host_placed      (host_placed),
-      .i_host_waiting     (host_waiting),
       .o_host_hold        (host_hold),
       .i_maint_valid      (maint_valid),
       .o_maint_ready      (maint_ready),

@@ -19,24 +19,19 @@ after 256 cycles.
 A policy victim must free at least a minimum number of slots, counted as its capacity minus its
 valid count. While the free count is above ``RESERVE`` the minimum is one group
 (``SLOTS_PER_GROUP``, 48) when a host write was placed since the previous policy victim was
-taken, and four groups (192) when none was. At or below ``RESERVE`` it is one slot when a host
-write was placed since then or ``i_host_waiting`` is high, and one group otherwise. A victim that
+taken, and four groups (192) when none was. At or below ``RESERVE`` it is one slot. A victim that
 frees less is given back with ``SBC_RELEASE``. The context then asks again after 256 cycles, and
-only once a host write has been placed, the free count has changed or, at the reserve,
-``i_host_waiting`` is high, so an idle drive shows no victim state.
+only once a host write has been placed or the free count has changed, so an idle drive shows no
+victim state.
 
 The rule keeps the collector from moving the same data round without end when ``GC_START`` is
 more than the free pool can reach, for example because the streams hold their current and next
 superblocks and metadata superblocks of the journal are live. A victim's last relocation group
 is padded and can take as many slots as a nearly full victim frees, and with the host idle its
 barrier and the naming of relocation superblocks each take a metadata group as well. At or
-below ``RESERVE`` every victim that frees a slot is collected while host writes wait, because
-they wait there for a superblock that only collection frees, so collection never waits for a
-host that waits for it. Such a victim can cost its whole capacity in relocation and pad, but its
-barrier and naming pages move the checkpoint rounds on, and truncation then returns metadata
-superblocks to the pool. With the host idle at the reserve a victim must free a group, so the
-collector comes to rest once every closed superblock is nearly full. A victim that frees nothing
-is given back there too. Moving it would only shift the
+below ``RESERVE`` every victim that frees a slot is collected, because host writes wait there
+for a superblock that only collection frees, so collection never waits for a host that waits
+for it. A victim that frees nothing is given back there too. Moving it would only shift the
 reserve into the relocation stream, so a run of such victims, as after a fill with no
 overwrite, could empty the pool until the relocation stream waits for a superblock that no
 collection can free. Note that a victim with live slots still waits in state victim while the
@@ -394,10 +389,8 @@ at once, relocation reads of every policy victim too, and relocation reads on al
 once at least once in the run. The pacing hold must equal the model's window test
 whenever that has held still for 20 cycles. A victim given back with ``SBC_RELEASE`` must be the
 policy victim of that moment and meet the model's own test of the give-back rule, and it is
-offered again later. ``i_host_waiting`` is high in one of every three spells of 3,000 cycles, so
-victims meet the rule at the reserve both with and without a waiting host write. The rule itself is
-covered at the top level by ``wear_level`` and ``err_random``, whose quiet points follow a FLUSH
-with the free count below ``GC_START``, and at the reserve by ``close_full``.
+offered again later. The rule itself is covered at the top level by ``wear_level`` and
+``err_random``, whose quiet points follow a FLUSH with the free count below ``GC_START``.
 
 The relocation stage (``mft_gc_reloc`` with its handle pool) is also proved with SymbiYosys
 (``dv/formal/reloc``) at a pool of two entries, bounded at 20 cycles from reset, against
@@ -467,9 +460,6 @@ Ports
    * - ``i_host_placed``, ``o_host_hold``
      - in, out
      - One pulse per host write taken by placement, hold of host writes
-   * - ``i_host_waiting``
-     - in
-     - A host write waits at placement (placement's ``o_host_waiting``)
    * - ``i_maint_*``
      - in
      - Maintenance victims (``maint_req_t``, valid/ready)

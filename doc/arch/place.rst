@@ -118,13 +118,6 @@ long as buffers, block lists and superblocks are ready. A host write that is not
 acknowledged when it is placed. A deallocate takes the next sequence number at once, joins the
 S_low ring and is reported, and is not placed.
 
-While the free count was at or below ``RESERVE`` in the cycle before, a host write whose own
-stream has no open group and no data stripe left goes to the other host stream, if that one has
-either. Neither host stream can open a superblock there, and without the rule a nearly empty
-superblock of one stream could stay open while the other stream waits for collection. The
-write's own stream still asks for a superblock, and takes one once the free count is above the
-reserve.
-
 Sealing a group sets its sequence base to the sequence head and adds the group's operation
 count (12 per good plane) to the head, so the group's operations take consecutive numbers in
 operation order: data slots first, then pads. The seal writes the group record, queues the
@@ -153,14 +146,12 @@ superblock first. A stream asks blkmgr for its next superblock when the cursor e
 so the data stream does not wait at the change, and keeps asking after the close until it has
 one. The first superblock of a stream is taken when
 its first slot arrives. A host stream asks only while the free count is above ``RESERVE``,
-and blkmgr refuses it otherwise, so no host stream opens a superblock at the reserve. The metadata stream
+and blkmgr refuses it otherwise, so host placement stops at the reserve. The metadata stream
 asks while the pool is not empty. The relocation stream asks while the free count is above 1,
 or for the last free superblock while the metadata stream's current superblock has its cursor
-before the last data stripe. At or below ``RESERVE`` the metadata and relocation streams ask for
-their next superblock only once their cursor has passed the end of the current one, not at its
-last data stripe. A superblock taken a stripe ahead there is one more that collection must free
-before a host stream can open one, and on a drive of a dozen superblocks that can keep the free
-count at the reserve for good.
+before the last data stripe. At or below ``RESERVE`` the metadata stream asks for its next
+superblock only once its cursor has passed the end of its current one, not at its last data
+stripe.
 One allocation is in progress at a time,
 so a request is made only when blkmgr can answer it and, for a host or relocation stream, when
 the naming queue has room for its request. The naming queue has eight places, the length of the
@@ -210,9 +201,7 @@ Host pacing
 While ``i_host_hold`` is high the core takes no host write. A write at the head of the
 classifier output waits there, and a deallocate at the head is still taken. ``o_host_placed``
 pulses in the cycle the core takes a host write, one pulse per write. The hold is an input of
-the event choice only and adds no register. ``o_host_waiting`` is high in the cycle after one in
-which a host write at the head of the classifier output was not taken, for any reason. The
-collector's victim rule at the reserve reads it.
+the event choice only and adds no register.
 
 Hot/cold classifier
 ~~~~~~~~~~~~~~~~~~~
@@ -363,9 +352,6 @@ Besides the channels of the unit list, ``mft_place`` has these ports.
    * - ``i_host_hold``, ``o_host_placed``
      - in, out
      - Hold of host writes, and one pulse per host write taken
-   * - ``o_host_waiting``
-     - out
-     - A host write waited at the head of the classifier output in the cycle before
    * - ``o_jforce_*``
      - out
      - Flush journal hook, valid/ready, payload the recorded head H

@@ -151,7 +151,6 @@ module gc_tb;
   logic jbar_done_ready;
   seq_t durable_slow;
   logic host_placed;
-  logic host_waiting;
   logic host_hold;
   logic maint_valid;
   logic maint_ready;
@@ -218,7 +217,6 @@ module gc_tb;
       .o_jbar_done_ready  (jbar_done_ready),
       .i_durable_slow     (durable_slow),
       .i_host_placed      (host_placed),
-      .i_host_waiting     (host_waiting),
       .o_host_hold        (host_hold),
       .i_maint_valid      (maint_valid),
       .o_maint_ready      (maint_ready),
@@ -426,7 +424,6 @@ module gc_tb;
   die_id_t blk_die_r;
   int policy_active_sb;
   bit host_since_policy;
-  bit host_waiting_next;
   bit policy_low_gain;
   int policy_active_index;
   longint zero_read_cycle[int];
@@ -540,10 +537,6 @@ module gc_tb;
       victim_req_wait <= 0;
     end else begin
       cycle++;
-      // a host write waits in placement in long spells, so that victims are taken at the
-      // reserve both with and without one
-      host_waiting_next = (cycle / 3000) % 3 == 1;
-      host_waiting <= host_waiting_next;
 
       // victim channel
       if (victim_req_valid && victim_req_ready) begin
@@ -584,8 +577,7 @@ module gc_tb;
               policy_active_sb = victim_sb[v];
               policy_active_index = v;
               policy_low_gain = longint'(r.capacity) - longint'(r.valid) <
-                  (longint'(free_count) <= RESERVE ? (host_since_policy || host_waiting_next ? 1 : 48) :
-                  host_since_policy ? 48 : 192);
+                  (longint'(free_count) <= RESERVE ? 1 : host_since_policy ? 48 : 192);
               if (!policy_low_gain) host_since_policy = 1'b0;
               pace_clear = !policy_low_gain;
               pace_valid = r.valid;
@@ -1339,7 +1331,6 @@ module gc_tb;
     jbar_ready = 1'b0;
     jbar_done_valid = 1'b0;
     host_placed = 1'b0;
-    host_waiting = 1'b0;
     maint_valid = 1'b0;
     maint = '0;
     log_ready = 1'b0;

@@ -221,7 +221,6 @@ module place_tb;
       .i_punit               (punit),
       .i_host_hold           (host_hold),
       .o_host_placed         (host_placed),
-      .o_host_waiting        (),
       .i_reloc_slot_valid    (1'b0),
       .o_reloc_slot_ready    (),
       .i_reloc_slot          (stream_slot),

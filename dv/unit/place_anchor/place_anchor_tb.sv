@@ -72,7 +72,6 @@ module place_anchor_tb;
       .i_punit               ('0),
       .i_host_hold           (1'b0),
       .o_host_placed         (),
-      .o_host_waiting        (),
       .i_reloc_slot_valid    (1'b0),
       .o_reloc_slot_ready    (),
       .i_reloc_slot          ('0),

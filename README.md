@@ -58,10 +58,9 @@ the durable S_low out).
   one-shot TLC wordline groups filled stripe by stripe, sequence numbers, OOB with CRC-32C,
   per-die summary wordlines from DRAM staging, padding on FLUSH and idle, the S_low ring and a
   hot/cold classifier by the age of the replaced copy. A full superblock is closed at once,
-  whether or not its stream has its next one. At or below `RESERVE` the metadata and relocation
-  streams take their next superblock only once their current one is full, a host write whose
-  stream is full goes to the other host stream's superblock, and the relocation stream leaves the
-  last free superblock to the metadata stream while that one has a data stripe still unplaced.
+  whether or not its stream has its next one. At or below `RESERVE` the metadata stream takes its
+  next superblock only once its current one is full, and the relocation stream leaves the last
+  free superblock to it while it has a data stripe still unplaced.
 - Block manager with the superblock table, free pool and reserve, valid and erase counts from
   the translation result stream, block lists loaded from the block remap in DRAM with spares and
   absent planes, the reverse spare table, pipelined selection trees (greedy or cost-benefit with
@@ -74,10 +73,8 @@ the durable S_low out).
   free-pool level, and an erase that waits for the journal barrier, a zero valid count and the
   read epoch to drain. Above `RESERVE` a policy
   victim that frees less than one group (four with the host idle) is given back, so a
-  `GC_START` that the pool cannot reach pauses collection instead of moving the same data round.
-  At or below it a victim that frees no slot is given back, so full victims do not drain the
-  reserve, and with no host write waiting one that frees less than one group, so the collector
-  comes to rest.
+  `GC_START` that the pool cannot reach pauses collection instead of moving the same data round,
+  and at or below it one that frees no slot, so full victims do not drain the reserve.
 - Wear unit that offers the collector's maintenance context refresh victims (reads with a high
   corrected bucket, flagged in the superblock table) ahead of wear victims (the lowest erase
   count once the spread exceeds `WL_SPREAD`), and, with `READ_DISTURB`, per-block read counters
