@@ -1527,7 +1527,8 @@ only in the idle state, so exactly one of them runs after each reset. FORMAT wri
 UNMAPPED to every table entry below ``MAX_LBA``, erases every block that the block remap names
 for superblocks 1 to ``GEO_SUPERBLOCKS`` - 1, replaces every block whose erase failed as the
 error handler does (Error handler), fills the free pool with the superblocks that have at least
-one block, and then writes the first anchor record (Anchor). It ends in the ready state with
+one block, sets every superblock without a block retired (``SB_STATE`` 7), and then writes the
+first anchor record (Anchor). It ends in the ready state with
 ``format done`` set once every replacement is written and that record has been programmed, so a
 REBUILD after a power cut at any later point finds the record. FORMAT ends in the failed state
 with a LOG_FATAL entry when the block remap does not name both anchor blocks, or when neither

@@ -181,6 +181,7 @@ module mft_rebuild
 
   // free pool pushes and retirements
   typedef struct packed {
+    logic absent;
     logic retire;
     logic erased;
     sb_t  sb;
@@ -195,6 +196,9 @@ module mft_rebuild
   finished_t finished_head;
   logic fail_valid_r;
   erase_report_t fail_r;
+  logic seq_restore_valid;
+  sb_restore_t seq_restore;
+  logic absent_valid;
 
   // recount
   logic recount_start_r;
@@ -397,11 +401,11 @@ module mft_rebuild
         count_old.left - ((BLOCKS_W + 1)'(1));
   end
 
-  // A superblock without a present block is finished at its post but never enters the pool. One
-  // with a failed erase is retired to the error handler, which returns it to the pool once its
-  // failed blocks are replaced.
+  // A superblock without a present block is finished at its post and set retired instead of
+  // entering the pool. One with a failed erase is retired to the error handler, which returns it
+  // to the pool once its failed blocks are replaced.
   assign sb_complete = m_valid_r && count_new.posted && count_new.left == '0;
-  assign sb_push = sb_complete && !(m_post_r && m_blocks_r == '0);
+  assign sb_push = sb_complete;
 
   always_comb begin
     count_we = 1'b0;
@@ -446,7 +450,12 @@ module mft_rebuild
     end
   end
 
-  assign finished_in = '{retire: count_new.failed, erased: count_new.erased, sb: m_sb_r};
+  assign finished_in = '{
+          absent: m_post_r && m_blocks_r == '0,
+          retire: count_new.failed,
+          erased: count_new.erased,
+          sb: m_sb_r
+      };
 
   mft_fifo #(
       .WIDTH($bits(finished_t)),
@@ -465,8 +474,21 @@ module mft_rebuild
       .o_full (unused_free_full)
   );
 
-  assign o_free_push_valid = finished_valid && !finished_head.retire;
+  assign o_free_push_valid = finished_valid && !finished_head.absent && !finished_head.retire;
   assign o_free_push = finished_head.sb;
+
+  // retired state of a superblock without a block, on the port that rebuild uses for its states
+  assign absent_valid = finished_valid && finished_head.absent;
+  assign o_restore_valid = seq_restore_valid || absent_valid;
+  assign o_restore = seq_restore_valid ? seq_restore : '{
+          sb: finished_head.sb,
+          state: SBS_RESERVED,
+          stream: '0,
+          no_summary: 1'b0,
+          erases: '0,
+          capacity: '0,
+          close_stamp: '0
+      };
 
   // Each failed erase is reported as it is taken. A retirement leaves only after the failures
   // ahead of it, which the error handler must see first.
@@ -509,14 +531,16 @@ module mft_rebuild
 
   assign o_spare_busy = spare_walk || spare_busy_r != '0;
 
-  assign o_report_valid = fail_valid_r || (finished_valid && finished_head.retire);
+  assign o_report_valid = fail_valid_r ||
+      (finished_valid && !finished_head.absent && finished_head.retire);
   assign o_report = fail_valid_r ? fail_r : '{
           retire: 1'b1,
           sb: finished_head.sb,
           plane: '0,
           erased: finished_head.erased
       };
-  assign finished_pop = finished_valid && (finished_head.retire ?
+  assign finished_pop = finished_valid && (finished_head.absent ?
+      (!seq_restore_valid && i_restore_ready) : finished_head.retire ?
       (!fail_valid_r && i_report_ready) : i_free_push_ready);
 
   // done once every table write is answered and every superblock is finished
@@ -627,9 +651,9 @@ module mft_rebuild
       .o_recount_valid        (seq_recount_valid),
       .i_recount_taken        (walk_start),
       .i_recount_done         (i_recount_done),
-      .o_restore_valid        (o_restore_valid),
+      .o_restore_valid        (seq_restore_valid),
       .i_restore_ready        (i_restore_ready),
-      .o_restore              (o_restore),
+      .o_restore              (seq_restore),
       .o_seq_set_valid        (o_seq_set_valid),
       .o_seq_set              (o_seq_set),
       .i_seq_head             (i_seq_head),
@@ -758,6 +782,8 @@ module mft_rebuild
   a_log_free_on_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (finish && end_error) |-> !log_valid_r || i_log_ready);
+  a_restore_one_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(seq_restore_valid && absent_valid));
   a_one_spare_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(remap_spare_valid && seq_spare_valid));
 

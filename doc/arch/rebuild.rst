@@ -76,7 +76,8 @@ new generation to the journal.
    * - ``o_restore_valid``, ``i_restore_ready``, ``o_restore``
      - out, in, out
      - 1, 1, ``sb_restore_t``
-     - Superblock states restored by rebuild into the block manager
+     - Superblock states restored by rebuild, and the retired state of a superblock without a
+       block after FORMAT, into the block manager
    * - ``o_seq_set_valid``, ``o_seq_set``
      - out
      - 1, ``seq_t``
@@ -214,11 +215,13 @@ sent. Posts and erase completions share one read-modify-write, posts first: a re
 a write of the updated value in the next, with the value written in the previous cycle forwarded
 when both name one superblock. Because erases of a superblock can finish before its post, the
 count may go below zero until the post arrives. A superblock is finished when it is posted and
-the count is zero. A finished superblock with at least one present block is pushed into a
-four-entry FIFO, marked as a retirement when one of its erases failed. A superblock with no
-present block is finished at its post and never pushed. Posts and completions are taken only while
-that FIFO has room for two more. An entry of the FIFO leaves on ``o_free_push_*`` towards the
-free pool, or as a retirement on ``o_report_*``.
+the count is zero. A finished superblock is pushed into a four-entry FIFO, marked as a
+retirement when one of its erases failed, and as absent when it has no present block, in which
+case it is finished at its post. Posts and completions are taken only while that FIFO has room for
+two more. An entry of the FIFO leaves on ``o_free_push_*`` towards the free pool, as a retirement
+on ``o_report_*``, or, when absent, as a restore on ``o_restore_*`` that sets the superblock
+retired (state 7) with no erase, capacity or stamp. The rebuild sequencer drives the same port,
+but only one of FORMAT and REBUILD runs after each reset.
 
 Each erase completion other than clean or corrected is logged and reported on ``o_report_*``
 with its superblock and plane. The report waits in a register, and completions are taken only

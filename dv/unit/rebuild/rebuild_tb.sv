@@ -45,6 +45,9 @@ module rebuild_tb;
   logic push_valid;
   logic push_ready;
   sb_t push;
+  logic restore_valid;
+  logic restore_ready;
+  sb_restore_t restore;
   logic spare_valid;
   logic [DIE_ID_W+PLANE_W-1:0] spare_plane;
   logic [4:0] spare_index;
@@ -121,9 +124,9 @@ module rebuild_tb;
       .o_xreq               (xreq),
       .i_xrsp_valid         (xrsp_valid),
       .i_xrsp               (xrsp),
-      .o_restore_valid      (),
-      .i_restore_ready      (1'b0),
-      .o_restore            (),
+      .o_restore_valid      (restore_valid),
+      .i_restore_ready      (restore_ready),
+      .o_restore            (restore),
       .o_seq_set_valid      (),
       .o_seq_set            (),
       .i_seq_head           ('0),
@@ -191,6 +194,7 @@ module rebuild_tb;
   int erased[int];
   bit failed_sb[int];
   int pushed[int];
+  int restored[int];
   int spares_seen[int];
   int fail_logs;
   int failed_erases;
@@ -394,6 +398,18 @@ module rebuild_tb;
           fail($sformatf("superblock %0d pushed despite a failed erase", sb));
       end
 
+      // a superblock without a block is set retired instead
+      if (restore_valid && restore_ready) begin
+        int sb;
+        sb = int'(restore.sb);
+        if (restored.exists(sb)) fail($sformatf("superblock %0d restored twice", sb));
+        restored[sb] = 1;
+        if (present_blocks(sb) != 0)
+          fail($sformatf("superblock %0d with %0d blocks set retired", sb, present_blocks(sb)));
+        if (restore.state != 3'd7) fail($sformatf("superblock %0d restored in state %0d", sb,
+                                                  restore.state));
+      end
+
       // Each failed erase is reported to the error handler in completion order, and its
       // superblock is retired after its last erase and its last failure. Done waits until the
       // error handler, played here by a busy time after each report, has finished.
@@ -548,6 +564,7 @@ module rebuild_tb;
     wr_ready = ($urandom % 4) != 0;
     job_ready = int'($urandom % 100) < job_ready_pct;
     push_ready = ($urandom % 3) != 0;
+    restore_ready = ($urandom % 3) != 0;
     report_ready = ($urandom % 3) != 0;
     repair_busy = repair_left > 0;
     log_ready = ($urandom % 2) != 0;
@@ -620,6 +637,7 @@ module rebuild_tb;
     erased.delete();
     failed_sb.delete();
     pushed.delete();
+    restored.delete();
     spares_seen.delete();
     bad_spares_seen.delete();
     fail_logs = 0;
@@ -748,6 +766,7 @@ module rebuild_tb;
       if (present_blocks(sb) == 0) begin
         empty_count++;
         if (pushed.exists(sb)) fail($sformatf("superblock %0d without blocks pushed", sb));
+        if (!restored.exists(sb)) fail($sformatf("superblock %0d without blocks not retired", sb));
       end else if (failed_sb.exists(sb)) begin
         failed_count++;
         if (!retired_sb.exists(sb)) fail($sformatf("superblock %0d never retired", sb));
