@@ -581,8 +581,8 @@ Error handling seen at the ports
      - Error log entry. The block is retired and replaced from the plane's spares, or left out of
        its superblock when the plane has none left, in FORMAT, garbage collection and journal
        truncation alike, and the superblock returns to the free pool. A superblock left with no
-       block stays out of the free pool until the next FORMAT, with one error log entry (code
-       0x0E), and a rebuild restores it retired.
+       block reads retired (``SB_STATE`` 7) and stays out of the free pool until the next FORMAT,
+       with one error log entry (code 0x0E), and a rebuild restores it retired.
    * - ``READ_OOB`` of a victim's slot completing UNCORRECTABLE, or with an OOB that fails its
        CRC and is not all ones
      - The slot is read again, up to eight reads in all. When every read fails, the slot is taken

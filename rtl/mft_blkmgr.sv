@@ -114,6 +114,11 @@ module mft_blkmgr
     output logic        o_restore_ready,
     input  sb_restore_t i_restore,
 
+    // superblocks left with no block
+    input  logic        i_lost_valid,
+    output logic        o_lost_ready,
+    input  sb_t         i_lost_sb,
+
     // translation results
     input  logic          i_result_valid,
     output logic          o_result_ready,
@@ -388,6 +393,9 @@ module mft_blkmgr
       .i_restore_valid     (i_restore_valid),
       .o_restore_ready     (o_restore_ready),
       .i_restore           (i_restore),
+      .i_lost_valid        (i_lost_valid),
+      .o_lost_ready        (o_lost_ready),
+      .i_lost_sb           (i_lost_sb),
       .i_victim_req_valid  (i_victim_req_valid),
       .o_victim_req_ready  (o_victim_req_ready),
       .i_victim_req        (i_victim_req),

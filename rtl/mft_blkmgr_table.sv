@@ -44,6 +44,11 @@ module mft_blkmgr_table
     output logic        o_restore_ready,
     input  sb_restore_t i_restore,
 
+    // superblocks left with no block by the error handler
+    input  logic i_lost_valid,
+    output logic o_lost_ready,
+    input  sb_t  i_lost_sb,
+
     // victim claims
     input  logic        i_victim_req_valid,
     output logic        o_victim_req_ready,
@@ -140,7 +145,7 @@ module mft_blkmgr_table
     seq_t               close_stamp;
   } sb_entry_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     OP_OPEN,
     OP_CLOSE,
     OP_FREE,
@@ -148,7 +153,8 @@ module mft_blkmgr_table
     OP_CMD,
     OP_REFRESH,
     OP_MARK,
-    OP_RESTORE
+    OP_RESTORE,
+    OP_LOST
   } op_e;
 
   function automatic logic is_member(input logic [2:0] state, input logic [1:0] stream,
@@ -291,6 +297,7 @@ module mft_blkmgr_table
   logic take_free;
   logic take_mark;
   logic take_restore;
+  logic take_lost;
   sb_restore_t eng_restore_r;
   logic take_marker;
   logic take_refresh;
@@ -343,12 +350,15 @@ module mft_blkmgr_table
       !i_free_push_valid && i_mark_valid;
   assign take_restore = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
       !i_free_push_valid && !i_mark_valid && i_restore_valid && free_in_ready;
+  assign take_lost = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
+      !i_free_push_valid && !i_mark_valid && !i_restore_valid && i_lost_valid;
   assign take_marker = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
-      !i_free_push_valid && !i_mark_valid && !i_restore_valid && marker_valid;
+      !i_free_push_valid && !i_mark_valid && !i_restore_valid && !i_lost_valid && marker_valid;
   assign take_refresh = can_take && !i_sb_event_valid && !i_sb_cmd_valid && !claim_open &&
-      !i_free_push_valid && !i_mark_valid && !i_restore_valid && !marker_valid && refresh_r;
+      !i_free_push_valid && !i_mark_valid && !i_restore_valid && !i_lost_valid && !marker_valid &&
+      refresh_r;
   assign take = take_event || take_cmd || take_claim || take_free || take_mark || take_restore ||
-      take_marker || take_refresh;
+      take_lost || take_marker || take_refresh;
 
   always_comb begin
     take_op = OP_REFRESH;
@@ -371,6 +381,9 @@ module mft_blkmgr_table
     end else if (take_restore) begin
       take_op = OP_RESTORE;
       take_sb = i_restore.sb;
+    end else if (take_lost) begin
+      take_op = OP_LOST;
+      take_sb = i_lost_sb;
     end else if (take_marker) begin
       take_sb = (marker_head.old_valid && !marker_old_done_r) ? marker_head.old_sb :
           marker_head.new_sb;
@@ -384,6 +397,7 @@ module mft_blkmgr_table
   assign o_free_push_ready = take_free;
   assign o_mark_ready = take_mark;
   assign o_restore_ready = take_restore;
+  assign o_lost_ready = take_lost;
   assign marker_pop = take_marker &&
       (!marker_head.old_valid || !marker_head.new_valid || marker_old_done_r);
 
@@ -476,6 +490,11 @@ module mft_blkmgr_table
         wr_entry.close_stamp = eng_restore_r.close_stamp;
         changed = 1'b1;
         pool_push = eng_restore_r.state == SBS_FREE;
+      end
+      OP_LOST: begin
+        wr_entry.state = SBS_RESERVED;
+        wr_entry.refresh = 1'b0;
+        changed = 1'b1;
       end
       OP_CLAIM: begin
         if (eng_root_ok_r && is_member(rd_entry.state, rd_entry.stream, eng_sb_r)) begin
@@ -847,6 +866,11 @@ module mft_blkmgr_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restore_valid && !o_restore_ready |=> i_restore_valid && $stable(
       i_restore
+  ));
+  a_lost_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lost_valid && !o_lost_ready |=> i_lost_valid && $stable(
+      i_lost_sb
   ));
   a_restore_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

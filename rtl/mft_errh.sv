@@ -40,6 +40,9 @@ module mft_errh
     output logic      o_free_push_valid,
     input  logic      i_free_push_ready,
     output sb_t       o_free_push,
+    output logic      o_lost_valid,
+    input  logic      i_lost_ready,
+    output sb_t       o_lost,
 
     // spares of the block manager
     output logic                        o_spare_query_valid,
@@ -83,7 +86,7 @@ module mft_errh
   log_entry_t lost_log_entry;
 
   assign take = i_prog_fail_valid && log_room && grown_room && mark_mask_r == '0 && !spare_log &&
-      !lost_log;
+      !o_lost_valid;
   assign o_prog_fail_ready = take;
   assign grown_push = take && i_prog_fail.plane_mask != '0;
 
@@ -411,7 +414,12 @@ module mft_errh
       (i_erase_done.status == CST_CLEAN || i_erase_done.status == CST_CORRECTED);
   assign spare_mapped = state_r == E_MAP && event_valid && i_remap_wr_ready && spare_found_r;
   assign head_lost = event_head.retire && !event_head.erased && !kept_r[event_head.sb];
-  assign lost_log = event_valid && state_r == E_IDLE && head_lost && log_room;
+
+  // The block manager sets the lost superblock retired in the same cycle as its entry is logged.
+  // A program failure is held meanwhile, so that the log room seen here stays.
+  assign o_lost_valid = event_valid && state_r == E_IDLE && head_lost && log_room;
+  assign o_lost = event_head.sb;
+  assign lost_log = o_lost_valid && i_lost_ready;
   assign lost_log_entry = '{
           code: LOG_SB_LOST,
           source: SRC_ERRH,
@@ -478,6 +486,11 @@ module mft_errh
   a_lost_not_pushed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_free_push_valid |-> event_head.erased || kept_r[event_head.sb]);
+  a_lost_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lost_valid && !i_lost_ready |=> o_lost_valid && $stable(
+      o_lost
+  ));
   a_round_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_round_valid && i_erase_done_valid && i_round_sb == erase_sb));

@@ -718,6 +718,9 @@ module mft_top
   logic errh_push_valid;
   logic errh_push_ready;
   sb_t errh_push;
+  logic lost_valid;
+  logic lost_ready;
+  sb_t lost_sb;
   logic spare_query_valid;
   logic spare_query_ready;
   logic [DIE_ID_W+PLANE_W-1:0] spare_query_plane;
@@ -769,6 +772,9 @@ module mft_top
       .o_free_push_valid      (errh_push_valid),
       .i_free_push_ready      (errh_push_ready),
       .o_free_push            (errh_push),
+      .o_lost_valid           (lost_valid),
+      .i_lost_ready           (lost_ready),
+      .o_lost                 (lost_sb),
       .o_spare_query_valid    (spare_query_valid),
       .i_spare_query_ready    (spare_query_ready),
       .o_spare_query_plane    (spare_query_plane),
@@ -925,6 +931,9 @@ module mft_top
       .i_restore_valid      (rb_restore_valid),
       .o_restore_ready      (rb_restore_ready),
       .i_restore            (rb_restore),
+      .i_lost_valid         (lost_valid),
+      .o_lost_ready         (lost_ready),
+      .i_lost_sb            (lost_sb),
       .i_result_valid       (bm_result_valid),
       .o_result_ready       (bm_result_ready),
       .i_result             (result),

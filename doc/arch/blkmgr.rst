@@ -77,8 +77,8 @@ the table entry and the live valid count of its superblock in the cycle it is ta
 the entry in the next cycle, and one operation can be taken every cycle. An operation on the
 superblock that the previous one writes takes the entry from that write. Operations
 are taken in this order of priority: placement's open and close events, superblock commands,
-victim claims, free pushes of FORMAT, refresh marks of the wear unit, restores of rebuild, leaf
-refreshes from the leaf queue, and the refresh sweep after a recount. The count RAMs have one read
+victim claims, free pushes of FORMAT, refresh marks of the wear unit, restores of rebuild,
+superblocks lost by the error handler, leaf refreshes from the leaf queue, and the refresh sweep after a recount. The count RAMs have one read
 port, so the result stream waits in the cycle an
 operation is taken.
 
@@ -114,6 +114,11 @@ state free also appends the superblock to the pool, so the pool takes the free s
 restore order. A restore is taken only while the pool has room, may name no superblock 0, and may
 not give the states open, victim or erasing. It leaves the open stamp and the valid counts as they
 are, since the recount after rebuild sets the counts.
+
+A superblock that the error handler reports on ``i_lost_*`` is set retired (state 7) from any
+state, with its refresh flag cleared and every other field kept, and it sends its leaf update.
+It is not appended to the pool and is journaled by no record, because its remap names no present
+plane and a rebuild restores it retired from that.
 
 Valid counts
 ~~~~~~~~~~~~
@@ -500,6 +505,9 @@ Besides the channels of the unit list, ``mft_blkmgr`` has these ports.
    * - ``i_restore_valid``, ``o_restore_ready``, ``i_restore``
      - in, out, in
      - Superblock entry restored by rebuild (``sb_restore_t``), valid/ready
+   * - ``i_lost_valid``, ``o_lost_ready``, ``i_lost_sb``
+     - in, out, in
+     - Superblock left with no block by the error handler, set retired, valid/ready
    * - ``o_free_count``
      - out
      - Superblocks in the free pool

@@ -177,11 +177,12 @@ A superblock whose erase round left no present block is never pushed into the fr
 placement would open it and find no plane to program. This happens when no erase of the round
 completed clean or corrected and every failure of the round found no spare. The error handler
 instead logs ``LOG_SB_LOST`` (code 0x0E) with source ``SRC_ERRH``, the superblock in the
-information field and 0 in the LBA and PPA words, and drops the retirement. The superblock stays
-out of the pool until the next FORMAT. A superblock that the collector retired keeps the retired
-state (7) that ``SBC_RETIRE`` set, and one that FORMAT retired keeps the free state of the reset
-sweep without being in the pool. Each such superblock gives exactly one entry, which is counted
-in ``LOG_ENTRIES`` like any other, and no counter of its own.
+information field and 0 in the LBA and PPA words, and drops the retirement. In the cycle the
+entry is logged, the block manager takes the superblock on ``o_lost_*`` and sets it retired
+(state 7), whichever of the collector, FORMAT and truncation retired it. A program failure is not
+taken while that write waits. The superblock stays out of the pool until the next FORMAT. Each
+such superblock gives exactly one entry, which is counted in ``LOG_ENTRIES`` like any other, and
+no counter of its own.
 
 The error handler keeps a kept bit per superblock (``NUM_SUPERBLOCKS`` bits, cleared at reset)
 for the collector's rounds and for repairs:
@@ -278,6 +279,10 @@ Ports
      - out, in, out
      - ``sb_t``
      - Retired superblocks into the free pool, after FORMAT's pushes at the top
+   * - ``o_lost_valid``, ``i_lost_ready``, ``o_lost``
+     - out, in, out
+     - ``sb_t``
+     - Superblock left with no block, set retired by the block manager
    * - ``o_spare_query_*``, ``i_spare_query_rsp_*``
      - out, in
      - plane / found, slot

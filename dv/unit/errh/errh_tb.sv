@@ -120,6 +120,10 @@ module errh_tb;
   logic [16:0] sb_valid;
   logic [19:0] sb_erases;
   logic [2:0] sb_state;
+  sb_t sb_select;
+  logic lost_valid;
+  logic lost_ready;
+  sb_t lost_sb;
   logic [1:0] sb_stream;
 
   // error handler ports
@@ -201,6 +205,9 @@ module errh_tb;
       .o_free_push_valid      (errh_push_valid),
       .i_free_push_ready      (errh_push_ready),
       .o_free_push            (errh_push),
+      .o_lost_valid           (lost_valid),
+      .i_lost_ready           (lost_ready),
+      .o_lost                 (lost_sb),
       .o_spare_query_valid    (spare_query_valid),
       .i_spare_query_ready    (spare_query_ready),
       .o_spare_query_plane    (spare_query_plane),
@@ -322,7 +329,7 @@ module errh_tb;
       .i_spare_wr_sb          ('0),
       .o_free_count           (free_count),
       .o_init_done            (init_done),
-      .i_sb_select            ('0),
+      .i_sb_select            (sb_select),
       .o_sb_valid             (sb_valid),
       .o_sb_erases            (sb_erases),
       .o_sb_state             (sb_state),
@@ -344,6 +351,9 @@ module errh_tb;
       .i_restore_valid        (1'b0),
       .o_restore_ready        (),
       .i_restore              ('0),
+      .i_lost_valid           (lost_valid),
+      .o_lost_ready           (lost_ready),
+      .i_lost_sb              (lost_sb),
       .i_snap_req_valid       (1'b0),
       .o_snap_req_ready       (),
       .i_snap_req_sb          ('0),
@@ -717,9 +727,22 @@ module errh_tb;
       lost_sbs++;
       if (lost_seen.size() != 1 || lost_seen[0] != int'(sb))
         fail($sformatf("superblock %0d left with no block, lost entries %p", sb, lost_seen));
+      sb_select = sb;
+      repeat (16) @(posedge clk);
+      if (sb_state != 3'(SBS_RESERVED))
+        fail($sformatf("superblock %0d left with no block reads state %0d, expected retired", sb,
+                       sb_state));
     end
     lost_seen.delete();
   endtask
+
+  function automatic bit spares_gone(input sb_t sb);
+    for (int p = 0; p < NUM_PLANES; p++)
+      if ((p / PLANES_PER_DIE) % 8 < DIES && p / (PLANES_PER_DIE * 8) < CHANNELS &&
+          model[sb][p][15:10] == '0)
+        for (int i = 0; i < SPARES; i++) if (!spare_used[p][i]) return 0;
+    return 1;
+  endfunction
 
   // Erase failures of FORMAT or truncation on their report channel: each failed plane, then the
   // retirement, after which the error handler alone returns the superblock to the pool.
@@ -741,7 +764,7 @@ module errh_tb;
     format_report_valid = 1'b0;
   endtask
 
-  task automatic report_failures(input bit trunc, input sb_t sb);
+  task automatic report_failures(input bit trunc, input sb_t sb, input bit fail_all = 0);
     int order[$];
     int count;
     int spare_erases_before;
@@ -751,7 +774,7 @@ module errh_tb;
           model[sb][p][15:10] == '0)
         order.push_back(p);
     order.shuffle();
-    count = 1 + $urandom % 3;
+    count = fail_all ? order.size() : 1 + $urandom % 3;
     // FORMAT's spare table writes may still be on their way while its first reports arrive
     if (!trunc) spare_hold = 1'b1;
     for (int k = 0; k < count && k < order.size(); k++) begin
@@ -775,6 +798,8 @@ module errh_tb;
   initial begin
     sb_t sb;
     int  present;
+    int  held[$];
+    sb_select = '0;
     alloc_req_valid = 0;
     alloc_rsp_ready = 0;
     event_valid = 0;
@@ -848,6 +873,7 @@ module errh_tb;
             fail($sformatf("allocation gave superblock %0d, expected %0d", sb, pool[0]));
           void'(pool.pop_front());
           send_event(1'b0, sb);
+          held.push_back(int'(sb));
         end
       end
       handshake_alloc(sb);
@@ -892,6 +918,22 @@ module errh_tb;
     if (pool.size() != 0) fail("the superblock failing every erase never ran out of spares");
     repeat (200) @(posedge clk);
     if (free_count != '0) fail($sformatf("free count %0d after the last superblock was lost", free_count));
+
+    // With the spares gone, truncation and then FORMAT see every erase of a superblock fail. Each
+    // superblock must read retired, as the collector's does.
+    begin
+      int bare[$];
+      int lost_before;
+      foreach (held[k]) if (spares_gone(sb_t'(held[k]))) bare.push_back(held[k]);
+      lost_before = lost_sbs;
+      if (bare.size() < 2) fail($sformatf("%0d held superblocks without spares, two needed", bare.size()));
+      else begin
+        report_failures(1'b1, sb_t'(bare[0]), 1'b1);
+        report_failures(1'b0, sb_t'(bare[1]), 1'b1);
+        if (lost_sbs != lost_before + 2)
+          fail($sformatf("%0d of the two superblocks failing every erase lost", lost_sbs - lost_before));
+      end
+    end
 
     // every failed block is absent in DRAM, and nothing else changed
     repeat (3000) @(posedge clk);

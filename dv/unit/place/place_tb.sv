@@ -363,6 +363,9 @@ module place_tb;
       .o_free_push_valid      (),
       .i_free_push_ready      (1'b0),
       .o_free_push            (),
+      .o_lost_valid           (),
+      .i_lost_ready           (1'b0),
+      .o_lost                 (),
       .o_spare_query_valid    (),
       .i_spare_query_ready    (1'b0),
       .o_spare_query_plane    (),
@@ -502,7 +505,10 @@ module place_tb;
       .o_snap_rsp             (),
       .i_restore_valid        (1'b0),
       .o_restore_ready        (),
-      .i_restore              ('0)
+      .i_restore              ('0),
+      .i_lost_valid           (1'b0),
+      .o_lost_ready           (),
+      .i_lost_sb              ('0)
   );
 
   // reference helpers
