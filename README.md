@@ -95,8 +95,8 @@ the durable S_low out).
   planes are left out of placement for the rest of the superblock and marked grown bad in the
   block remap. A block whose erase fails during FORMAT, collection or journal truncation is
   replaced by an erased spare of its plane, or made absent when none is left, and its superblock
-  returns to the free pool. A superblock left with no block stays out of the pool with a log
-  entry. Every remap entry the block writes is sent as a journal event.
+  returns to the free pool. A superblock left with no block reads retired and stays out of the
+  pool with a log entry. Every remap entry the block writes is sent as a journal event.
 - FORMAT: table initialisation, a read of the block remap, erase of every present block,
   reverse spare table fill, free-pool fill and the first anchor record, whose program ends
   FORMAT. The rebuild unit also runs the valid-count recount walk.
