@@ -653,7 +653,7 @@ Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
        of the new epoch for that die behind it, until it has taken the REBUILD's read of the
        record's slot or no job has come to that die for 2,000 cycles.
 
-Three cases check what the block does with blocks that failed and superblocks left with none, on
+These cases check what the block does with blocks that failed and superblocks left with none, on
 the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its reset value.
 
 .. list-table::
@@ -691,6 +691,15 @@ the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its r
        with one LOG_SB_LOST entry at the quiet point, each REBUILD must end ready within 400,000
        cycles, the superblock must read retired after it, and every LBA must read its flushed
        version.
+   * - ``top_default_format_erase_retired``, ``top_nocache_format_erase_retired``
+     - ``format_erase_retired``
+     - ``GEO_SPARES`` 0, and every FORMAT erase of superblock 6 fails. Right after FORMAT the
+       superblock must read retired (7), every remap entry of its row must be ``0xFFFF``, and the
+       log must hold one LOG_ERASE_FAIL entry per failed block and one LOG_SB_LOST entry (source
+       error handler, superblock 6). A fill, 500 random commands with FLUSH, a quiet point, a read
+       of every LBA, a cut and REBUILD follow. The superblock must read retired throughout and
+       after the REBUILD, no PROGRAM or ERASE may reach its blocks, and every LBA must read its
+       flushed version.
 
 In the cases named ``weak_`` and ``loss_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its

@@ -1,0 +1,313 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+#include "tb.h"
+
+namespace {
+
+constexpr unsigned LOG_ERASE_FAIL = 0x05, LOG_SB_LOST = 0x0E;
+constexpr unsigned SRC_ERRH = 10;
+constexpr unsigned SB_RETIRED = 7;
+constexpr uint64_t DEPTH_WAIT = 1000000, IDLE_WAIT = 2000000, STATE_WAIT = 400000;
+
+// two channels of two dies, 16 superblocks of 12 pages, no spares, fast NAND
+void small_drive(Bench& b) {
+  Config& cfg = b.cfg;
+  cfg.channels = 2;
+  cfg.dies = 2;
+  cfg.superblocks = 16;
+  cfg.pages = 12;
+  cfg.spares = 0;
+  cfg.max_lba = 1024;
+  cfg.reserve = 4;
+  cfg.gc_start = 8;
+  cfg.gc_policy = 0;
+  cfg.pad_idle = 4096;
+  cfg.ckpt_interval = 4;
+  cfg.t_read = 40;
+  cfg.t_program = 200;
+  cfg.t_erase = 150;
+  cfg.build_remap();
+  cfg.layout();
+  b.ddr->latency = 10;
+  b.ddr->jitter = 50;
+}
+
+unsigned planes_present(const Bench& b) { return b.cfg.channels * b.cfg.dies * PLANES; }
+
+// firmware steps
+
+void power_on(Bench& b) {
+  b.in_reset = true;
+  b.reset_edges = 0;
+  b.run(8);
+  b.in_reset = false;
+  b.reset_end_cycle = b.cycle;
+  b.setup_registers();
+}
+
+unsigned wait_state(Bench& b, unsigned busy, const char* what) {
+  uint64_t start = b.cycle;
+  for (;;) {
+    unsigned state = b.state();
+    if (state != busy) return state;
+    if (b.cycle - start > STATE_WAIT) {
+      b.error("watchdog: %s still in state %u after %llu cycles, STATUS 0x%02x, %zu NAND jobs and %zu DRAM reads "
+              "outstanding",
+              what, busy, (unsigned long long)STATE_WAIT, b.regs->read(reg::STATUS), b.nand->outstanding(),
+              b.ddr->outstanding_reads());
+      return busy;
+    }
+    b.run(200);
+  }
+}
+
+void enable(Bench& b, uint32_t irq_bit) {
+  b.regs->write(reg::IRQ_STATUS, irq_bit);
+  b.state_hint = ST_RUNNING;
+  if (b.regs->write(reg::CONTROL, 1) != 0) b.error("ENABLE refused");
+  if ((b.regs->read(reg::STATUS) & 7) != ST_RUNNING) b.error("not running after ENABLE");
+}
+
+bool format(Bench& b) {
+  b.model->format();
+  b.state_hint = ST_FORMATTING;
+  if (b.regs->write(reg::CONTROL, 1u << 1) != 0) b.error("FORMAT start refused");
+  unsigned state = wait_state(b, ST_FORMATTING, "FORMAT");
+  if (state != ST_READY) b.error("FORMAT ended in state %u, expected ready", state);
+  return state == ST_READY;
+}
+
+unsigned cut_and_rebuild(Bench& b) {
+  b.power_cut(8);
+  b.cfg.epoch = b.cfg.epoch % 15 + 1;
+  b.setup_registers();
+  b.state_hint = ST_REBUILDING;
+  if (b.regs->write(reg::CONTROL, 1u << 2) != 0) b.error("REBUILD start refused");
+  unsigned state = wait_state(b, ST_REBUILDING, "REBUILD");
+  if (state == ST_READY) enable(b, 4);
+  return state;
+}
+
+uint16_t remap_entry(Bench& b, unsigned sb, unsigned plane) {
+  uint16_t value = 0;
+  b.ddr->read_bytes(b.cfg.region_base + 4096ull * b.cfg.remap_page + 2ull * (512ull * sb + plane),
+                    reinterpret_cast<uint8_t*>(&value), 2);
+  return value;
+}
+
+void random_command(Bench& b) {
+  wait_depth(b, 16, DEPTH_WAIT);
+  unsigned pick = unsigned(b.range(0, 99));
+  uint32_t count = uint32_t(b.range(1, 8));
+  uint32_t lba = uint32_t(b.range(0, b.cfg.max_lba - count));
+  if (pick < 35) submit(b, OPC_READ, lba, count);
+  else if (pick < 85) submit(b, OPC_WRITE, lba, count, b.chance(0.1));
+  else if (pick < 93) submit(b, OPC_DEALLOCATE, lba, count);
+  else submit(b, OPC_FLUSH, 0, 0);
+}
+
+void fill(Bench& b) {
+  for (uint32_t lba = 0; lba < b.cfg.max_lba; lba += 8) {
+    wait_depth(b, 16, DEPTH_WAIT);
+    submit(b, OPC_WRITE, lba, 8);
+  }
+}
+
+// The superblock that loses every block, and what the interface promises about it once the last
+// of its erases has failed.
+class LostSuperblock {
+ public:
+  explicit LostSuperblock(Bench& b) : b_(b) {}
+
+  unsigned sb = 0;
+  bool armed = false, retired = false;
+  std::set<uint32_t> failed;  // PPAs of the failed erases
+  uint64_t last_failure = 0;
+  unsigned programs_after = 0, erases_after = 0;
+
+  // erases fail only while armed, and every one of the superblock fails
+  bool fail(const Nand::Job& job) {
+    if (!armed || Ppa::from(job.ops[0].ppa).block != sb) return false;
+    failed.insert(job.ops[0].ppa);
+    last_failure = b_.cycle;
+    if (failed.size() == planes_present(b_)) {
+      retired = true;
+      armed = false;
+    }
+    return true;
+  }
+
+  // a superblock with no block is never handed out again
+  void watch(const Nand::Job& job) {
+    if (!retired || (job.op != NOP_PROGRAM && job.op != NOP_ERASE)) return;
+    for (const ChOp& op : job.ops) {
+      Ppa p = Ppa::from(op.ppa);
+      if (p.block != sb) continue;
+      if (job.op == NOP_PROGRAM) {
+        if (programs_after++ == 0)
+          b_.error("superblock %u, left with no block, takes a PROGRAM of %s", sb, p.str().c_str());
+      } else if (erases_after++ == 0) {
+        b_.error("superblock %u, left with no block, takes an ERASE of %s", sb, p.str().c_str());
+      }
+      return;
+    }
+  }
+
+  void expect_retired(const char* when) {
+    uint32_t state = sb_state(b_, sb);
+    if ((state & 7) != SB_RETIRED && wrong_.insert(when).second)
+      b_.error("superblock %u, whose every erase failed with no spare, reads SB_STATE 0x%x %s, expected retired (7)",
+               sb, state, when);
+  }
+
+  // every plane's remap entry names no block
+  void expect_remap() {
+    unsigned wrong = 0;
+    for (unsigned channel = 0; channel < b_.cfg.channels; ++channel)
+      for (unsigned die = 0; die < b_.cfg.dies; ++die)
+        for (unsigned plane = 0; plane < PLANES; ++plane) {
+          unsigned index = 4 * (channel * 8 + die) + plane;
+          uint16_t entry = remap_entry(b_, sb, index);
+          if (entry != 0xFFFF && wrong++ == 0)
+            b_.error("superblock %u: remap entry of plane %u is 0x%04x after its erase failed with no spare, "
+                     "expected 0xffff",
+                     sb, index, entry);
+        }
+  }
+
+  // One LOG_ERASE_FAIL per failed block and one LOG_SB_LOST from the error handler. Entries of
+  // other codes are not expected in these drives.
+  void check_log(const char* where) {
+    std::set<uint32_t> erase_entries;
+    unsigned lost = 0, others = 0;
+    for (unsigned count; (count = b_.regs->read(reg::LOG_COUNT) & 63) != 0;)
+      for (unsigned i = 0; i < count; ++i) {
+        uint32_t h0 = b_.regs->read(reg::LOG_HEAD0), h1 = b_.regs->read(reg::LOG_HEAD1);
+        uint32_t h2 = b_.regs->read(reg::LOG_HEAD2);
+        b_.regs->write(reg::LOG_POP, 1);
+        unsigned code = h0 & 0xFF, source = (h0 >> 8) & 15, info = h0 >> 12;
+        if (code == LOG_ERASE_FAIL && h1 == 0 && failed.count(h2)) {
+          if (!erase_entries.insert(h2).second)
+            b_.error("%s: second LOG_ERASE_FAIL entry for the block at 0x%08x", where, h2);
+        } else if (code == LOG_SB_LOST) {
+          ++lost;
+          if (source != SRC_ERRH || info != sb || h1 || h2)
+            b_.error("%s: LOG_SB_LOST entry 0x%08x 0x%08x 0x%08x, expected source %u, superblock %u, LBA and PPA 0",
+                     where, h0, h1, h2, SRC_ERRH, sb);
+        } else if (others++ < 4) {
+          b_.error("%s: unexpected error log entry 0x%08x 0x%08x 0x%08x", where, h0, h1, h2);
+        }
+      }
+    b_.model->expected_log.clear();
+    b_.note("%s: %zu LOG_ERASE_FAIL entries for %zu failed erases, %u LOG_SB_LOST", where, erase_entries.size(),
+            failed.size(), lost);
+    if (erase_entries.size() != failed.size())
+      b_.error("%s: %zu LOG_ERASE_FAIL entries for the %zu failed erases of superblock %u", where,
+               erase_entries.size(), failed.size(), sb);
+    if (lost != 1) b_.error("%s: %u LOG_SB_LOST entries for superblock %u, expected one", where, lost, sb);
+    if (b_.regs->read64(reg::LOG_LOST) != 0) b_.error("%s: LOG_LOST is not 0", where);
+  }
+
+ private:
+  Bench& b_;
+  std::set<std::string> wrong_;
+};
+
+// Flushed versions at a quiet point, and a read sweep after the next REBUILD that must return them.
+class Flushed {
+ public:
+  void take(Bench& b) {
+    expected_.clear();
+    for (uint32_t lba = 0; lba < b.cfg.max_lba; ++lba) {
+      Model::LbaState st = b.model->state(lba);
+      expected_[lba] = st.kind == 1 ? st.token : 0;
+    }
+  }
+
+  void check(Bench& b, const char* where) {
+    std::set<uint64_t> ids;
+    unsigned bad = 0;
+    b.model->own_read_check = [&](const Model::Cmd& c, unsigned) {
+      if (!ids.count(c.command.id)) return false;
+      for (uint32_t i = 0; i < c.command.count; ++i) {
+        uint32_t lba = c.command.lba + i;
+        // a unit that returns data has no unit record
+        uint8_t record = c.units[i].record;
+        HandleInfo* info = record == 0xFF ? b.host->handle(uint32_t(c.command.handle) + i) : nullptr;
+        uint64_t token = info ? info->token : 0;
+        bool good = record == 0xFF ? token && token == expected_[lba] : record == HST_DEALLOCATED && !expected_[lba];
+        if (!good && bad++ < 6)
+          b.error("%s: lba %u reads record %u token 0x%llx, its flushed version is token 0x%llx", where, lba, record,
+                  (unsigned long long)token, (unsigned long long)expected_[lba]);
+      }
+      return true;
+    };
+    for (uint32_t lba = 0; lba < b.cfg.max_lba; lba += 32)
+      ids.insert(submit(b, OPC_READ, lba, std::min<uint32_t>(32, b.cfg.max_lba - lba)));
+    b.run_until([&] { return b.host->idle(); }, IDLE_WAIT, "read sweep after REBUILD");
+    b.model->own_read_check = nullptr;
+    b.note("%s: %u of %u lbas read other than their flushed version", where, bad, b.cfg.max_lba);
+  }
+
+ private:
+  std::unordered_map<uint32_t, uint64_t> expected_;
+};
+
+// After the quiet point the superblock stays retired through a cut, and REBUILD returns every
+// flushed lba.
+void cut_and_check(Bench& b, LostSuperblock& lost) {
+  Flushed flushed;
+  flushed.take(b);
+  unsigned state = cut_and_rebuild(b);
+  if (state != ST_READY) {
+    b.error("REBUILD after a cut with superblock %u retired ended in state %u, expected ready", lost.sb, state);
+    return;
+  }
+  lost.expect_retired("after REBUILD");
+  flushed.check(b, "after REBUILD");
+}
+
+// GEO_SPARES 0, and every FORMAT erase of superblock 6 fails.
+void test_format_erase_retired(Bench& b) {
+  small_drive(b);
+  power_on(b);
+  LostSuperblock lost(b);
+  lost.sb = 6;
+  lost.armed = true;
+  b.nand->fail_erase = [&](const Nand::Job& job) { return lost.fail(job); };
+  b.nand->on_accept = [&](const Nand::Job& job) { lost.watch(job); };
+  bool formatted = format(b);
+  b.note("FORMAT: %zu erases of superblock %u failed", lost.failed.size(), lost.sb);
+  if (!formatted) return;
+  if (!lost.retired)
+    b.error("FORMAT ended with %zu of %u erases of superblock %u seen", lost.failed.size(), planes_present(b),
+            lost.sb);
+  lost.retired = true;
+  lost.armed = false;
+
+  lost.expect_retired("right after FORMAT");
+  lost.expect_remap();
+  lost.check_log("after FORMAT");
+  enable(b, 2);
+
+  fill(b);
+  lost.expect_retired("after the fill");
+  for (unsigned i = 0; i < 500; ++i) {
+    random_command(b);
+    if (i % 50 == 49) lost.expect_retired("during random commands");
+  }
+  b.settle(true, 1000000);
+  lost.expect_retired("at the quiet point");
+  b.sweep_reads(0, b.cfg.max_lba, 32);
+  cut_and_check(b, lost);
+  b.nand->fail_erase = nullptr;
+  b.nand->on_accept = nullptr;
+}
+
+}  // namespace
+
+void add_lost_blocks_tests(std::map<std::string, TestFn>& table) {
+  table["format_erase_retired"] = test_format_erase_retired;
+}
