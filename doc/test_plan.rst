@@ -700,6 +700,14 @@ the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its r
        of every LBA, a cut and REBUILD follow. The superblock must read retired throughout and
        after the REBUILD, no PROGRAM or ERASE may reach its blocks, and every LBA must read its
        flushed version.
+   * - ``top_default_trunc_erase_retired``, ``top_nocache_trunc_erase_retired``
+     - ``trunc_erase_retired``
+     - ``GEO_SPARES`` 0. After a fill, random commands run until truncation has erased the first
+       metadata superblock that an anchor record drops from the chain, and every erase of it
+       fails. The superblock must read retired (7) 20,000 cycles after its last failed erase,
+       during 400 more random commands and at the quiet point. The checks of
+       ``format_erase_retired`` on the remap row, the log, later operations, the cut and the
+       REBUILD follow.
 
 In the cases named ``weak_`` and ``loss_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its

@@ -10,6 +10,7 @@ constexpr unsigned LOG_ERASE_FAIL = 0x05, LOG_SB_LOST = 0x0E;
 constexpr unsigned SRC_ERRH = 10;
 constexpr unsigned SB_RETIRED = 7;
 constexpr uint64_t DEPTH_WAIT = 1000000, IDLE_WAIT = 2000000, STATE_WAIT = 400000;
+constexpr uint64_t ANCHOR_MAGIC = 0x4D4654414E430002ull;
 
 // two channels of two dies, 16 superblocks of 12 pages, no spares, fast NAND
 void small_drive(Bench& b) {
@@ -306,8 +307,97 @@ void test_format_erase_retired(Bench& b) {
   b.nand->on_accept = nullptr;
 }
 
+// Chain members of each anchor record as it lands. A superblock that a record drops is truncated
+// next.
+class ChainWatch {
+ public:
+  std::set<unsigned> members;
+  unsigned records = 0;
+  std::function<void(unsigned sb)> on_drop;
+
+  void landed(Bench& b, const Nand::Job& job, size_t index) {
+    const ChOp& op = job.ops[index];
+    if (op.pad || Oob::from(op.oob).kind != KIND_ANCHOR || index >= job.source.size()) return;
+    const Content& content = job.source[index];
+    if (!content.bytes || content.bytes->size() < 4096) return;
+    auto word = [&](unsigned k) {
+      uint64_t value;
+      memcpy(&value, content.bytes->data() + 8 * k, 8);
+      return value;
+    };
+    if (word(0) != ANCHOR_MAGIC) {
+      b.error("anchor record at %s has magic 0x%016llx", Ppa::from(op.ppa).str().c_str(),
+              (unsigned long long)word(0));
+      return;
+    }
+    unsigned length = unsigned(word(2) >> 48) & 0xFF;
+    std::set<unsigned> now;
+    for (unsigned k = 0; k < length && k < 64; ++k) {
+      unsigned place = unsigned(word(68 + k / 4) >> (16 * (k % 4))) & 0xFFFF;
+      if (place & 0x8000) now.insert(place & 0x3FF);
+    }
+    ++records;
+    for (unsigned sb : members)
+      if (!now.count(sb) && on_drop) on_drop(sb);
+    members = now;
+  }
+};
+
+// GEO_SPARES 0, and every erase of the first metadata superblock that truncation frees fails.
+void test_trunc_erase_retired(Bench& b) {
+  small_drive(b);
+  power_on(b);
+  LostSuperblock lost(b);
+  ChainWatch chain;
+  bool chosen = false;
+  chain.on_drop = [&](unsigned sb) {
+    if (chosen) return;
+    chosen = true;
+    lost.sb = sb;
+    lost.armed = true;
+    b.note("anchor record %u drops superblock %u from the chain, its erases will fail", chain.records, sb);
+  };
+  b.nand->on_landed = [&](const Nand::Job& job, size_t index) { chain.landed(b, job, index); };
+  b.nand->fail_erase = [&](const Nand::Job& job) { return lost.fail(job); };
+  b.nand->on_accept = [&](const Nand::Job& job) { lost.watch(job); };
+  if (!format(b)) return;
+  enable(b, 2);
+
+  fill(b);
+  uint64_t from = b.cycle;
+  while (!lost.retired) {
+    if (b.cycle - from > 1500000) {
+      b.error("%s within 1,500,000 cycles of random commands after the fill (%zu erases failed)",
+              chosen ? "the dropped superblock's erases did not all fail" : "no anchor record dropped a superblock",
+              lost.failed.size());
+      break;
+    }
+    random_command(b);
+  }
+  b.note("superblock %u: %zu erases failed, the last at cycle %llu", lost.sb, lost.failed.size(),
+         (unsigned long long)lost.last_failure);
+  if (lost.retired) {
+    b.run(20000);
+    lost.expect_retired("20,000 cycles after its last erase failed");
+    for (unsigned i = 0; i < 400; ++i) {
+      random_command(b);
+      if (i % 50 == 49) lost.expect_retired("during random commands");
+    }
+  }
+  b.settle(true, 1000000);
+  lost.expect_retired("at the quiet point");
+  lost.expect_remap();
+  lost.check_log("at the quiet point");
+  b.sweep_reads(0, b.cfg.max_lba, 32);
+  cut_and_check(b, lost);
+  b.nand->on_landed = nullptr;
+  b.nand->fail_erase = nullptr;
+  b.nand->on_accept = nullptr;
+}
+
 }  // namespace
 
 void add_lost_blocks_tests(std::map<std::string, TestFn>& table) {
   table["format_erase_retired"] = test_format_erase_retired;
+  table["trunc_erase_retired"] = test_trunc_erase_retired;
 }
