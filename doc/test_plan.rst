@@ -708,6 +708,13 @@ the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its r
        during 400 more random commands and at the quiet point. The checks of
        ``format_erase_retired`` on the remap row, the log, later operations, the cut and the
        REBUILD follow.
+   * - ``top_default_gc_erase_retired``, ``top_nocache_gc_erase_retired``
+     - ``gc_erase_retired``
+     - ``GEO_SPARES`` 0 and ``GC_START`` 8. After a fill, random commands run until every erase
+       of the first policy victim has failed. The victim must read retired (7) 20,000 cycles after
+       its last failed erase, during 400 more random commands and at the quiet point, and the
+       checks of ``format_erase_retired`` follow. A victim is told by the streams of the slots
+       programmed into it since its last erase (host or relocation, never metadata).
 
 In the cases named ``weak_`` and ``loss_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its

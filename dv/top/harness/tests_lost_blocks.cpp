@@ -395,9 +395,70 @@ void test_trunc_erase_retired(Bench& b) {
   b.nand->on_accept = nullptr;
 }
 
+// GEO_SPARES 0, and every erase of the first policy victim fails. A victim is told by its
+// programs since its last erase: host or relocation slots and no metadata slot.
+void test_gc_erase_retired(Bench& b) {
+  small_drive(b);
+  power_on(b);
+  LostSuperblock lost(b);
+  bool chosen = false;
+  std::map<unsigned, std::set<unsigned>> streams;
+  b.nand->on_accept = [&](const Nand::Job& job) {
+    lost.watch(job);
+    unsigned sb = Ppa::from(job.ops[0].ppa).block;
+    if (sb == 0 || sb >= b.cfg.superblocks) return;
+    if (job.op == NOP_PROGRAM) {
+      for (const ChOp& op : job.ops)
+        if (!op.pad) streams[sb].insert(Oob::from(op.oob).stream);
+      return;
+    }
+    if (job.op != NOP_ERASE) return;
+    bool collected = !streams[sb].empty() && !streams[sb].count(STREAM_META);
+    streams.erase(sb);
+    if (chosen || !collected) return;
+    chosen = true;
+    lost.sb = sb;
+    lost.armed = true;
+    b.note("first erase of victim superblock %u taken, its erases will fail", sb);
+  };
+  b.nand->fail_erase = [&](const Nand::Job& job) { return lost.fail(job); };
+  if (!format(b)) return;
+  enable(b, 2);
+
+  fill(b);
+  uint64_t from = b.cycle;
+  while (!lost.retired) {
+    if (b.cycle - from > 1500000) {
+      b.error("%s within 1,500,000 cycles of random commands after the fill (%zu erases failed)",
+              chosen ? "the victim's erases did not all fail" : "no victim was erased", lost.failed.size());
+      break;
+    }
+    random_command(b);
+  }
+  b.note("superblock %u: %zu erases failed, the last at cycle %llu", lost.sb, lost.failed.size(),
+         (unsigned long long)lost.last_failure);
+  if (lost.retired) {
+    b.run(20000);
+    lost.expect_retired("20,000 cycles after its last erase failed");
+    for (unsigned i = 0; i < 400; ++i) {
+      random_command(b);
+      if (i % 50 == 49) lost.expect_retired("during random commands");
+    }
+  }
+  b.settle(true, 1000000);
+  lost.expect_retired("at the quiet point");
+  lost.expect_remap();
+  lost.check_log("at the quiet point");
+  b.sweep_reads(0, b.cfg.max_lba, 32);
+  cut_and_check(b, lost);
+  b.nand->fail_erase = nullptr;
+  b.nand->on_accept = nullptr;
+}
+
 }  // namespace
 
 void add_lost_blocks_tests(std::map<std::string, TestFn>& table) {
   table["format_erase_retired"] = test_format_erase_retired;
   table["trunc_erase_retired"] = test_trunc_erase_retired;
+  table["gc_erase_retired"] = test_gc_erase_retired;
 }
