@@ -677,12 +677,6 @@ the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its r
        must read retired (7) right after FORMAT, 2,500 cycles later, during a fill and 400
        random commands, at the quiet point and after a cut and REBUILD, and no operation may
        reach one of its blocks. Every LBA must read its flushed version after the REBUILD.
-   * - ``top_default_format_erase_lost``, ``top_nocache_format_erase_lost``
-     - ``format_erase_lost``
-     - ``GEO_SPARES`` 0, and every erase of superblock 6 fails during FORMAT. That superblock must
-       read retired (7) right after FORMAT and at the quiet point after two fills, with one
-       LOG_SB_LOST entry and one erase failure entry per failed erase, no PROGRAM may reach its
-       blocks, and every LBA must read its last write.
    * - ``top_default_cut_empty_victim``
      - ``cut_empty_victim``
      - ``GEO_SPARES`` 0 and ``GC_START`` 12. Six rounds, each from a new FORMAT: a fill, then

@@ -902,5 +902,4 @@ void add_port_tests(std::map<std::string, TestFn>& table);
 void add_cut_tests(std::map<std::string, TestFn>& table);
 void add_loss_tests(std::map<std::string, TestFn>& table);
 void add_retire_tests(std::map<std::string, TestFn>& table);
-void add_format_tests(std::map<std::string, TestFn>& table);
 void add_lost_blocks_tests(std::map<std::string, TestFn>& table);

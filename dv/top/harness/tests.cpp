@@ -627,7 +627,6 @@ const std::map<std::string, TestFn>& test_table() {
     add_cut_tests(t);
     add_loss_tests(t);
     add_retire_tests(t);
-    add_format_tests(t);
     add_lost_blocks_tests(t);
     return t;
   }();

@@ -367,8 +367,6 @@ used for synthesis, simulation and equivalence, and which step runs on which too
 The known-issues list is `dv/known_issues.txt`: features not built yet, missed targets and
 failing tests, a line and a reason each, and for each failing test the failures it is known for.
 
-Three listed tests are regressions from a passing state. `top_default_power_2` and
+Two listed tests are regressions from a passing state. `top_default_power_2` and
 `top_nocache_power` passed all 50 cuts before the shorter rebuild, and now run all 50 cuts with no
 LBA lost, stale or foreign but fail the quiet-point check with a victim holding mapped slots.
-`top_default_power_torn_meta` reaches its phase in every round with no LBA lost, stale or foreign,
-and now fails the same quiet-point check after its last round, with the free pool empty.
