@@ -862,6 +862,7 @@ class Bench {
 uint64_t submit(Bench& b, unsigned opcode, uint32_t lba, uint32_t count, bool fua = false, int tag = -1);
 void wait_depth(Bench& b, size_t depth, uint64_t limit);
 void wait_idle(Bench& b, uint64_t limit);
+void power_on(Bench& b);
 
 // tests
 

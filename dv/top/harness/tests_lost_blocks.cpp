@@ -39,15 +39,6 @@ unsigned planes_present(const Bench& b) { return b.cfg.channels * b.cfg.dies * P
 
 // firmware steps
 
-void power_on(Bench& b) {
-  b.in_reset = true;
-  b.reset_edges = 0;
-  b.run(8);
-  b.in_reset = false;
-  b.reset_end_cycle = b.cycle;
-  b.setup_registers();
-}
-
 unsigned wait_state(Bench& b, unsigned busy, const char* what) {
   uint64_t start = b.cycle;
   for (;;) {
@@ -270,6 +261,38 @@ void cut_and_check(Bench& b, LostSuperblock& lost) {
   flushed.check(b, "after REBUILD");
 }
 
+// A fill, then random commands until every erase of the chosen superblock has failed. It must
+// then stay retired through more commands, the quiet point, a cut and REBUILD.
+void run_until_lost(Bench& b, LostSuperblock& lost, const bool& chosen, const char* not_all_failed,
+                    const char* none_chosen) {
+  fill(b);
+  uint64_t from = b.cycle;
+  while (!lost.retired) {
+    if (b.cycle - from > 1500000) {
+      b.error("%s within 1,500,000 cycles of random commands after the fill (%zu erases failed)",
+              chosen ? not_all_failed : none_chosen, lost.failed.size());
+      break;
+    }
+    random_command(b);
+  }
+  b.note("superblock %u: %zu erases failed, the last at cycle %llu", lost.sb, lost.failed.size(),
+         (unsigned long long)lost.last_failure);
+  if (lost.retired) {
+    b.run(20000);
+    lost.expect_retired("20,000 cycles after its last erase failed");
+    for (unsigned i = 0; i < 400; ++i) {
+      random_command(b);
+      if (i % 50 == 49) lost.expect_retired("during random commands");
+    }
+  }
+  b.settle(true, 1000000);
+  lost.expect_retired("at the quiet point");
+  lost.expect_remap();
+  lost.check_log("at the quiet point");
+  b.sweep_reads(0, b.cfg.max_lba, 32);
+  cut_and_check(b, lost);
+}
+
 // GEO_SPARES 0, and every FORMAT erase of superblock 6 fails.
 void test_format_erase_retired(Bench& b) {
   small_drive(b);
@@ -363,33 +386,8 @@ void test_trunc_erase_retired(Bench& b) {
   if (!format(b)) return;
   enable(b, 2);
 
-  fill(b);
-  uint64_t from = b.cycle;
-  while (!lost.retired) {
-    if (b.cycle - from > 1500000) {
-      b.error("%s within 1,500,000 cycles of random commands after the fill (%zu erases failed)",
-              chosen ? "the dropped superblock's erases did not all fail" : "no anchor record dropped a superblock",
-              lost.failed.size());
-      break;
-    }
-    random_command(b);
-  }
-  b.note("superblock %u: %zu erases failed, the last at cycle %llu", lost.sb, lost.failed.size(),
-         (unsigned long long)lost.last_failure);
-  if (lost.retired) {
-    b.run(20000);
-    lost.expect_retired("20,000 cycles after its last erase failed");
-    for (unsigned i = 0; i < 400; ++i) {
-      random_command(b);
-      if (i % 50 == 49) lost.expect_retired("during random commands");
-    }
-  }
-  b.settle(true, 1000000);
-  lost.expect_retired("at the quiet point");
-  lost.expect_remap();
-  lost.check_log("at the quiet point");
-  b.sweep_reads(0, b.cfg.max_lba, 32);
-  cut_and_check(b, lost);
+  run_until_lost(b, lost, chosen, "the dropped superblock's erases did not all fail",
+                 "no anchor record dropped a superblock");
   b.nand->on_landed = nullptr;
   b.nand->fail_erase = nullptr;
   b.nand->on_accept = nullptr;
@@ -425,32 +423,7 @@ void test_gc_erase_retired(Bench& b) {
   if (!format(b)) return;
   enable(b, 2);
 
-  fill(b);
-  uint64_t from = b.cycle;
-  while (!lost.retired) {
-    if (b.cycle - from > 1500000) {
-      b.error("%s within 1,500,000 cycles of random commands after the fill (%zu erases failed)",
-              chosen ? "the victim's erases did not all fail" : "no victim was erased", lost.failed.size());
-      break;
-    }
-    random_command(b);
-  }
-  b.note("superblock %u: %zu erases failed, the last at cycle %llu", lost.sb, lost.failed.size(),
-         (unsigned long long)lost.last_failure);
-  if (lost.retired) {
-    b.run(20000);
-    lost.expect_retired("20,000 cycles after its last erase failed");
-    for (unsigned i = 0; i < 400; ++i) {
-      random_command(b);
-      if (i % 50 == 49) lost.expect_retired("during random commands");
-    }
-  }
-  b.settle(true, 1000000);
-  lost.expect_retired("at the quiet point");
-  lost.expect_remap();
-  lost.check_log("at the quiet point");
-  b.sweep_reads(0, b.cfg.max_lba, 32);
-  cut_and_check(b, lost);
+  run_until_lost(b, lost, chosen, "the victim's erases did not all fail", "no victim was erased");
   b.nand->fail_erase = nullptr;
   b.nand->on_accept = nullptr;
 }

@@ -76,15 +76,6 @@ uint32_t lba_location(Bench& b, uint32_t lba) {
 
 // modes
 
-void power_on(Bench& b) {
-  b.in_reset = true;
-  b.reset_edges = 0;
-  b.run(8);
-  b.in_reset = false;
-  b.reset_end_cycle = b.cycle;
-  b.setup_registers();
-}
-
 unsigned wait_state(Bench& b, unsigned busy, uint64_t limit, const char* what) {
   uint64_t start = b.cycle;
   for (;;) {

@@ -188,3 +188,13 @@ void wait_depth(Bench& b, size_t depth, uint64_t limit) {
 }
 
 void wait_idle(Bench& b, uint64_t limit) { b.run_until([&] { return b.host->idle(); }, limit, "host commands"); }
+
+// power-on reset and configuration
+void power_on(Bench& b) {
+  b.in_reset = true;
+  b.reset_edges = 0;
+  b.run(8);
+  b.in_reset = false;
+  b.reset_end_cycle = b.cycle;
+  b.setup_registers();
+}
