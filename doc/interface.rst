@@ -417,7 +417,9 @@ Channel operation and completion
      - PROGRAM only: the OOB to program with the slot
    * - 177:146
      - ``handle``
-     - READ: destination buffer. PROGRAM: source buffer. Otherwise 0.
+     - READ: destination buffer. PROGRAM: source buffer, which the sequencer may read at any
+       time from taking the operation until it completes the job; the block changes no byte of it
+       in that time. Otherwise 0.
    * - 209:178
      - ``ppa``
      - Slot address. ERASE: the block, with page and slot 0.
