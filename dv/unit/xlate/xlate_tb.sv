@@ -225,9 +225,12 @@ module xlate_tb
   int p_decerr_read = 1;
   int p_error_write = 1;
   int jitter = 40;
+  int write_latency = WRITE_LATENCY;
   int limit[NUM_XC];
   int rebuild_lookups = 15;
-  int lba_mode = 0;  // 0 dense collisions, 1 fresh beats in order, 2 sparse random, 3 one beat
+  // 0 dense collisions, 1 fresh beats in order, 2 sparse random, 3 one beat, 4 fresh beats over
+  // sixteen sets with some returns to recent ones
+  int lba_mode = 0;
   int unsigned burst_beat = 5;
   int unsigned fresh_next;
   bit walks_on = 1'b1;
@@ -363,6 +366,15 @@ module xlate_tb
         return FRESH_LBA + (fresh_next << 3) + (rnd() % 8);
       end
       2: return (rnd() % (1 << 24)) + 32'h0100_0000;
+      4: begin
+        if (fresh_next < 32 || chance(75)) begin
+          fresh_next++;
+          beat = fresh_next;
+        end else begin
+          beat = fresh_next - rnd() % 32;
+        end
+        return FRESH_LBA + (((beat << 11) | (beat % 16)) << 3) + (rnd() % 8);
+      end
       default: begin
         // mostly one beat and one entry of it, beside beats of its cache set that push it out
         beat = burst_beat;
@@ -812,7 +824,7 @@ module xlate_tb
       end
       void'(w_queue.pop_front());
       void'(w_strb_queue.pop_front());
-      p.due = cycle + WRITE_LATENCY + ((jitter > 0) ? longint'(rnd() % jitter) : 0);
+      p.due = cycle + write_latency + ((jitter > 0) ? longint'(rnd() % jitter) : 0);
       writes.push_back(p);
     end
 
@@ -1026,6 +1038,18 @@ module xlate_tb
     first_after_reset <= 1'b1;
   endtask
 
+  task automatic report_stuck();
+    int shown;
+    shown = 0;
+    foreach (reqs[i]) begin
+      if (!reqs[i].has_rsp && shown < 4) begin
+        $display("stuck: request %0d client %0d cookie %0d op %0d LBA %0h accepted at cycle %0d",
+                 i, reqs[i].client, reqs[i].cookie, reqs[i].op, reqs[i].lba, reqs[i].accepted);
+        shown++;
+      end
+    end
+  endtask
+
   task automatic drain(string what);
     longint start;
     traffic_on = 0;
@@ -1041,6 +1065,7 @@ module xlate_tb
         break;
       end
       if (cycle - start > 200000) begin
+        report_stuck();
         $fatal(1, "watchdog: %s did not drain, %0d requests outstanding", what, busy);
       end
     end
@@ -1120,6 +1145,45 @@ module xlate_tb
     walks_on = 0;
   endtask
 
+  // Table writes answer after 1,000 cycles, so UPDATEs to new beats and to beats still being
+  // written take every slot while later misses wait for one. The slots then queue their fills,
+  // which must get past the miss that waits in the decision stage.
+  task automatic run_slots_full();
+    int slots_checked;
+    set_measured();
+    write_latency = 1000;
+    jitter = 40;
+    start_phase();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    finish_reset(2);
+    wait_cycles(2);
+    lba_mode = 4;
+    p_issue[XC_COMMIT] = 100;
+    limit[XC_COMMIT] = 64;
+    p_issue[XC_HOST_READ] = 30;
+    limit[XC_HOST_READ] = 16;
+    p_issue[XC_GC] = 20;
+    limit[XC_GC] = 8;
+    p_result_ready = 90;
+    slots_checked = checked;
+    traffic_on = 1;
+    wait_cycles(60000);
+    drain("traffic with every slot held");
+    check_phase(1);
+    final_dram_check();
+    $display("slots full: %0d outcomes checked, %0d cycles with every slot taken and a fill behind a miss, %0d errors",
+             checked - slots_checked, slots_full_cycles, errors);
+    if (MAP_CACHE && slots_full_cycles == 0) begin
+      fail("no fill waited behind a miss with every slot taken");
+    end
+    if (errors != 0) begin
+      $fatal(1, "FAILED: %0d errors", errors);
+    end
+    $display("PASSED at cycle %0d", cycle);
+    $finish;
+  endtask
+
   int  seed;
   int  functional_cycles;
   int  burst_checked;
@@ -1151,6 +1215,10 @@ module xlate_tb
     drops_seen = 0;
     first_after_reset = 0;
     set_functional();
+
+    if ($test$plusargs("slots_full")) begin
+      run_slots_full();
+    end
 
     // functional traffic, cut twice by a reset, after a reset of a single cycle from power-up
     start_phase();
@@ -1276,6 +1344,18 @@ module xlate_tb
     $finish;
   end
 
+  // cycles in which every slot is taken, a fill waits and the decision stage holds a miss
+  longint slots_full_cycles;
+
+  always @(posedge clk) begin
+    if (cycle == 0) begin
+      slots_full_cycles <= 0;
+    end else if (rst_n && u_xlate.slot_valid == '1 && u_xlate.fill_valid && u_xlate.q_valid
+        && u_xlate.q_action == mft_xlate_pkg::QA_MISS) begin
+      slots_full_cycles <= slots_full_cycles + 1;
+    end
+  end
+
   // watchdog on progress under traffic
   always @(posedge clk) begin
     int busy;
@@ -1286,6 +1366,7 @@ module xlate_tb
     if (busy == 0) begin
       last_progress <= cycle;
     end else if (cycle - last_progress > 50000) begin
+      report_stuck();
       $fatal(1, "watchdog: no response for 50000 cycles with %0d outstanding", busy);
     end
   end
