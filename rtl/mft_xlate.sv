@@ -105,6 +105,7 @@ module mft_xlate
   beat_t front_beat;
   logic q_load;
   logic q_take;
+  logic q_displace;
   logic q_valid;
   front_e q_kind;
   item_t q_item;
@@ -221,6 +222,7 @@ module mft_xlate
       .o_front_beat    (front_beat),
       .o_q_load        (q_load),
       .i_q_take        (q_take),
+      .i_q_displace    (q_displace),
       .o_q_valid       (q_valid),
       .o_q_kind        (q_kind),
       .o_q_item        (q_item),
@@ -248,6 +250,7 @@ module mft_xlate
       .i_q_match         (q_match),
       .i_q_addr          (q_addr),
       .o_q_take          (q_take),
+      .o_q_displace      (q_displace),
       .i_slot_valid      (slot_valid),
       .i_slot_beat       (slot_beat),
       .i_slot_reading    (slot_reading),

@@ -23,6 +23,7 @@ module mft_xlate_decide
     input  logic   [     SLOTS-1:0] i_q_match,
     input  logic   [AXI_ADDR_W-1:0] i_q_addr,
     output logic                    o_q_take,
+    output logic                    o_q_displace,
 
     // slot table
     input logic   [SLOTS-1:0] i_slot_valid,
@@ -246,6 +247,14 @@ module mft_xlate_decide
   assign o_rt_fire = o_sel_retire || rt_light_fire;
   assign o_q_take = o_sel_q;
 
+  // A queued fill takes the decision register from a front item that waits for a free slot,
+  // and the front puts that item aside. With the cache a clean slot is freed only when its fill
+  // passes this register, so the item would otherwise wait for good once every slot holds a fill.
+  logic q_needs_slot;
+
+  assign q_needs_slot   = (o_q_action == QA_MISS) || (o_q_action == QA_PROBE && i_probe_dirty);
+  assign o_q_displace   = i_q_valid && q_needs_slot && !i_slot_cand_ok && o_fill_valid;
+
   // slot table events
   assign o_fill_install = o_sel_q && (o_q_action == QA_FILL) && fill_ok;
 
@@ -376,6 +385,13 @@ module mft_xlate_decide
   a_fill_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_q_valid && i_q_kind == F_FILL |-> i_slot_fill[i_q_fill_slot]);
+  a_displace_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_displace |-> !o_sel_q);
+  // progress: a fill never waits behind an item that waits for a slot
+  a_fill_passes_slot_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_q_valid && i_q_kind != F_FILL && o_fill_valid && !i_slot_cand_ok && !o_sel_q
+      |-> o_q_displace || !q_needs_slot);
   a_rd_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_rd_req_valid && !i_mem_rd_req_ready |=> o_mem_rd_req_valid && $stable(

@@ -40,6 +40,7 @@ module mft_xlate_front
     output beat_t                   o_front_beat,
     output logic                    o_q_load,
     input  logic                    i_q_take,
+    input  logic                    i_q_displace,
     output logic                    o_q_valid,
     output front_e                  o_q_kind,
     output item_t                   o_q_item,
@@ -104,24 +105,40 @@ module mft_xlate_front
       .o_full ()
   );
 
-  // front mux: client requests, cache fills and walk probes
+  // item put aside by a fill
+  logic   park_valid_r;
+  front_e park_kind_r;
+  item_t  park_item_r;
+  beat_t  park_beat_r;
+  logic   park_probe_last_r;
+  logic   park_take;
+
+  // front mux: cache fills, the item put aside, walk probes and client requests
   logic   front_valid;
   front_e front_kind;
   item_t  front_item;
   slot_t  front_slot;
+  logic   front_probe_last;
   logic   front_take;
   logic   walk_waits;
 
   always_comb begin
-    front_valid  = 1'b0;
-    front_kind   = F_REQUEST;
-    front_item   = in_head;
-    o_front_beat = in_head.lba[LBA_W-1:3];
-    front_slot   = i_fill_slot;
+    front_valid      = 1'b0;
+    front_kind       = F_REQUEST;
+    front_item       = in_head;
+    o_front_beat     = in_head.lba[LBA_W-1:3];
+    front_slot       = i_fill_slot;
+    front_probe_last = i_probe_last;
     if (i_fill_valid) begin
       front_valid  = 1'b1;
       front_kind   = F_FILL;
       o_front_beat = i_slot_beat[i_fill_slot];
+    end else if (park_valid_r) begin
+      front_valid      = 1'b1;
+      front_kind       = park_kind_r;
+      front_item       = park_item_r;
+      o_front_beat     = park_beat_r;
+      front_probe_last = park_probe_last_r;
     end else if (i_probe_valid) begin
       front_valid  = 1'b1;
       front_kind   = F_PROBE;
@@ -131,9 +148,10 @@ module mft_xlate_front
     end
   end
 
-  assign in_pop = front_take && !i_fill_valid && !i_probe_valid;
+  assign in_pop = front_take && !i_fill_valid && !park_valid_r && !i_probe_valid;
   assign o_fill_pop = front_take && i_fill_valid;
-  assign o_probe_take = front_take && !i_fill_valid && i_probe_valid;
+  assign park_take = front_take && !i_fill_valid && park_valid_r;
+  assign o_probe_take = front_take && !i_fill_valid && !park_valid_r && i_probe_valid;
 
   // decision stage input register
   logic q_valid_r;
@@ -144,8 +162,29 @@ module mft_xlate_front
   logic q_probe_last_r;
   logic [SLOTS-1:0] q_match_r;
 
-  assign o_q_load   = !q_valid_r || i_q_take;
+  assign o_q_load   = !q_valid_r || i_q_take || i_q_displace;
   assign front_take = front_valid && o_q_load;
+
+  // The item put aside goes back in ahead of later probes and requests, so neither the order of
+  // requests nor the end of a walk moves. Its match vector and set are read again on the way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_valid_r <= 1'b0;
+    end else if (i_q_displace) begin
+      park_valid_r <= 1'b1;
+    end else if (park_take) begin
+      park_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_q_displace) begin
+      park_kind_r       <= q_kind_r;
+      park_item_r       <= q_item_r;
+      park_beat_r       <= q_beat_r;
+      park_probe_last_r <= q_probe_last_r;
+    end
+  end
 
   // A later walk stays in the input FIFO while a walk runs or sits in the decision stage,
   // because the running walk's probes come through this stage and must find it free.
@@ -192,7 +231,7 @@ module mft_xlate_front
       q_item_r       <= front_item;
       q_beat_r       <= o_front_beat;
       q_fill_slot_r  <= front_slot;
-      q_probe_last_r <= i_probe_last;
+      q_probe_last_r <= front_probe_last;
     end
   end
 
@@ -219,7 +258,14 @@ module mft_xlate_front
       !(q_valid_r && q_kind_r == F_REQUEST && q_item_r.op == XOP_WALK));
   a_front_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {in_pop, o_fill_pop, o_probe_take}
+      {in_pop, o_fill_pop, park_take, o_probe_take}
   ));
+  a_displace_by_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_q_displace |-> i_fill_valid && q_valid_r && q_kind_r != F_FILL && !park_valid_r);
+  // an item put aside waits only behind fills
+  a_park_behind_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_valid_r |-> q_valid_r && q_kind_r == F_FILL);
 
 endmodule
