@@ -8,9 +8,10 @@ bind mft_hazard_table mft_cover_hazard cp_hazard (
 );
 
 bind mft_xlate_decide mft_cover_xlate_decide cp_xlate_decide (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_attach(o_sel_q && o_q_action == QA_ATTACH)
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_attach  (o_sel_q && o_q_action == QA_ATTACH),
+    .i_displace(o_q_displace)
 );
 
 bind mft_xlate_exec mft_cover_xlate_exec cp_xlate_exec (
