@@ -799,6 +799,10 @@ Unit tests
        errors, back-to-back requests to one beat, walks sent in back-to-back pairs, reset, and
        the translation and commit rates, with no stray entry from the AXI manager for the
        old-epoch responses after a reset
+   * - ``xlate_slots_full``, ``xlate_nocache_slots_full``
+     - Table writes that answer after 1,000 cycles, so that every slot is held while a miss
+       waits in the decision stage and, with the cache, every slot's fill is queued behind it.
+       Each request must be answered with the model's value
    * - ``place``
      - Placement, block manager and error handler: stripe and page order, sequence numbers, OOB
        and CRC, acks, reports, handle release, FLUSH, summary staging, valid counts, the readout,
@@ -1023,6 +1027,8 @@ with.
      - A unit enters the hazard table's overflow table because both buckets are full
    * - ``cp_xlate_decide.c_attach``
      - A request attaches to a beat that an earlier miss holds
+   * - ``cp_xlate_decide.c_displace``
+     - A queued fill takes the decision register from a front item that waits for a free slot
    * - ``cp_xlate_exec.c_dirty_evict``
      - A cache fill evicts a dirty line
    * - ``cp_xlate_exec.c_slverr_waiters``

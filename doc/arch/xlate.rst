@@ -170,7 +170,8 @@ The engine has four stages, and no request owns a state machine.
 
 1. The input arbiter grants one client per cycle round-robin and pushes the request into a
    two-entry FIFO. Acceptance into this FIFO is the arrival order.
-2. The front stage takes, in this priority, a cache fill, a walk probe or the next request. It
+2. The front stage takes, in this priority, a cache fill, an item put aside by a fill, a walk
+   probe or the next request. It
    compares the beat with every slot of the beat buffer and, with the cache, reads the set's
    tags and four lines. The compare result is kept exact while the item waits, because every
    slot that is freed or assigned in the same cycle is laid over it.
@@ -186,6 +187,16 @@ The engine has four stages, and no request owns a state machine.
 
 A beat written by the execute stage in the cycle that the decision stage reads it is forwarded
 into the execute stage, so back-to-back requests on one beat see each other's change.
+
+With the cache, a clean slot is freed only when its fill passes the decision stage. A miss, or a
+walk probe that finds a dirty line, needs a free slot, and while it waits in the decision stage
+no fill can enter. If every slot then holds a queued fill, neither can move. Therefore, when the
+front item needs a free slot, none is free and a fill is queued, the fill takes the decision
+register and the item is put aside in a one-entry register of the front stage. The item goes
+back in once no fill is queued, ahead of any probe or request, and its beat is compared with the
+slots and its cache set is read again on the way. Requests thus pass the decision stage in
+acceptance order, and the last probe of a walk still comes last. Because the item goes
+back in before anything but a fill, the register is empty whenever another item could need it.
 
 Sub-modules
 ~~~~~~~~~~~
@@ -377,8 +388,10 @@ Checks
 The assertions of the sub-modules cover the handshakes of the outputs, one slot per beat, exact
 match vectors, one outstanding write per beat, no read of a slot being written, the miss limit,
 the pool and slot candidates, that a CAS changes its entry only when it held the expected value,
-and that a direct apply never passes a queued request. ``mft_xlate`` checks that every valid slot
-is held by a read, a queue, a write, a pending retire or fill, or the execute stage.
+that a direct apply never passes a queued request, that an item waits aside only behind a fill,
+and that a queued fill never waits behind an item that waits for a slot. ``mft_xlate`` checks
+that every valid slot is held by a read, a queue, a write, a pending retire or fill, or the
+execute stage.
 
 The order of one entry is checked in simulation by ``mft_xlate_result``. It tracks one entry at
 a time, taken from a request accepted while no other request of the same 256-entry bucket (the
@@ -398,6 +411,13 @@ Table reads and writes answer SLVERR or DECERR at random. The test treats a beat
 only after four failed writes of it in a row, checks every other beat in DRAM at the end, and
 fails unless at least one UPDATE was written after a failed read and one beat was written again
 after a failed write. Its first reset is a single cycle from power-up.
+
+The cases ``xlate_slots_full`` and ``xlate_nocache_slots_full`` run the same bench with table
+writes that answer after 1,000 cycles. UPDATEs to new beats, and to beats still being written,
+then take all 112 slots while a miss waits in the decision stage, and with the cache the slots
+queue their fills behind it. Every outcome and the table in DRAM are checked against the model.
+With the cache the case fails unless that state is reached, and its watchdogs name the oldest
+unanswered requests.
 
 A bounded proof with SymbiYosys (``dv/formal/xlate``, run by ``make formal-xlate``)
 checks the engine without the cache at 2 miss entries, 2 further slots and 4 pool entries, with
