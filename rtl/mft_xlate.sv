@@ -582,6 +582,14 @@ module mft_xlate
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slot_unheld == '0 || (w_valid && slot_unheld == SLOTS'(1) << w_slot));
 
+  // progress: a queued fill enters the decision stage in the cycle after it finds an item there
+  // that waits for a free slot
+  a_fill_passes_slot_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      q_valid && !slot_cand_ok && fill_valid
+      && (q_action == QA_MISS || (q_action == QA_PROBE && probe_dirty))
+      |=> q_valid && q_kind == F_FILL);
+
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && !i_result_ready |=> o_result_valid && $stable(

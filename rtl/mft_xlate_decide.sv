@@ -387,11 +387,6 @@ module mft_xlate_decide
       i_q_valid && i_q_kind == F_FILL |-> i_slot_fill[i_q_fill_slot]);
   a_displace_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_q_displace |-> !o_sel_q);
-  // progress: a fill never waits behind an item that waits for a slot
-  a_fill_passes_slot_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_q_valid && i_q_kind != F_FILL && o_fill_valid && !i_slot_cand_ok && !o_sel_q
-      |-> o_q_displace || !q_needs_slot);
   a_rd_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_rd_req_valid && !i_mem_rd_req_ready |=> o_mem_rd_req_valid && $stable(
