@@ -388,10 +388,10 @@ Checks
 The assertions of the sub-modules cover the handshakes of the outputs, one slot per beat, exact
 match vectors, one outstanding write per beat, no read of a slot being written, the miss limit,
 the pool and slot candidates, that a CAS changes its entry only when it held the expected value,
-that a direct apply never passes a queued request, that an item waits aside only behind a fill,
-and that a queued fill never waits behind an item that waits for a slot. ``mft_xlate`` checks
-that every valid slot is held by a read, a queue, a write, a pending retire or fill, or the
-execute stage.
+that a direct apply never passes a queued request, and that an item waits aside only behind a
+fill. ``mft_xlate`` checks that every valid slot is held by a read, a queue, a write, a pending
+retire or fill, or the execute stage, and that a queued fill is in the decision register in the
+cycle after it meets an item there that waits for a free slot.
 
 The order of one entry is checked in simulation by ``mft_xlate_result``. It tracks one entry at
 a time, taken from a request accepted while no other request of the same 256-entry bucket (the
