@@ -206,8 +206,8 @@ Types and encodings shared between them (the request item, the stage kinds and a
 and pseudo-LRU functions) are in ``mft_xlate_pkg``.
 
 ``mft_xlate_front`` is the intake. It holds the round-robin arbiter and the input FIFO, the
-front mux and the decision stage input register with its match vector, which it keeps exact
-across the slot table events of each cycle.
+front mux, the register of an item put aside by a fill, and the decision stage input register
+with its match vector, which it keeps exact across the slot table events of each cycle.
 
 ``mft_xlate_decide`` is the decision stage. It chooses the action of the front item and of the
 retire candidate, selects between replay, retire and front, and raises the slot table events
