@@ -105,6 +105,7 @@ module mft_xlate
   beat_t front_beat;
   logic q_load;
   logic q_take;
+  logic q_displace;
   logic q_valid;
   front_e q_kind;
   item_t q_item;
@@ -221,6 +222,7 @@ module mft_xlate
       .o_front_beat    (front_beat),
       .o_q_load        (q_load),
       .i_q_take        (q_take),
+      .i_q_displace    (q_displace),
       .o_q_valid       (q_valid),
       .o_q_kind        (q_kind),
       .o_q_item        (q_item),
@@ -248,6 +250,7 @@ module mft_xlate
       .i_q_match         (q_match),
       .i_q_addr          (q_addr),
       .o_q_take          (q_take),
+      .o_q_displace      (q_displace),
       .i_slot_valid      (slot_valid),
       .i_slot_beat       (slot_beat),
       .i_slot_reading    (slot_reading),
@@ -578,6 +581,14 @@ module mft_xlate
   a_slot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       slot_unheld == '0 || (w_valid && slot_unheld == SLOTS'(1) << w_slot));
+
+  // progress: a queued fill enters the decision stage in the cycle after it finds an item there
+  // that waits for a free slot
+  a_fill_passes_slot_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      q_valid && !slot_cand_ok && fill_valid
+      && (q_action == QA_MISS || (q_action == QA_PROBE && probe_dirty))
+      |=> q_valid && q_kind == F_FILL);
 
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
