@@ -17,7 +17,9 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
 * a DDR model with a 150-cycle read latency, out-of-order responses across IDs, writes and reads
   of one beat in acceptance order whatever their IDs and epochs, random ready backpressure,
   SLVERR injection on chosen addresses, stale responses of an older epoch, loss of its contents
-  and of every transaction in flight at a power cut, and a backdoor for checks;
+  and of every transaction in flight at a power cut, and a backdoor for checks. Set per case, it
+  answers writes after 1 to 600 cycles, lands a write only when it is answered, and holds each
+  ready low for 1,250 to 2,500 cycles at random;
 * a sequencer and NAND model per channel that stores a token per slot, rejects a program out of
   page order or without an erase, refuses every operation on a factory bad block, models read,
   program and erase times, returns OOB on reads, keeps the data that a relocation read puts in
@@ -27,7 +29,8 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
   chosen jobs to steer a case. Within one epoch a read can pass the programs and erases queued
   for its die. After a reset of the block alone every job of the old epoch on a die starts and
   ends before any job of the new one, also while a case holds it, and a program job whose last
-  operation was not taken is dropped unprogrammed;
+  operation was not taken is dropped unprogrammed. Set per case, it reads the sources of a program
+  when the job is taken rather than when it starts;
 * a host driver with completion backpressure, a handle allocator and a release checker (no
   handle released twice, before its program, or never);
 * a register driver on AXI4-Lite;

@@ -76,9 +76,9 @@ void Ddr::check_area(uint64_t addr, const char* what) {
 void Ddr::drive(Vmft_top* top) {
   bool live = !bench_.in_reset;
   bool first = live && bench_.cycle == bench_.reset_end_cycle;
-  arready_ = live && bench_.chance(p_arready);
-  awready_ = live && bench_.chance(p_awready);
-  wready_ = live && bench_.chance(p_wready);
+  arready_ = live && ready_now(0, p_arready);
+  awready_ = live && ready_now(1, p_awready);
+  wready_ = live && ready_now(2, p_wready);
   top->i_axi_arready = arready_;
   top->i_axi_awready = awready_;
   top->i_axi_wready = wready_;
@@ -138,6 +138,18 @@ void Ddr::drive(Vmft_top* top) {
   top->i_axi_bvalid = b_pick_ >= 0;
   top->i_axi_bid = b_pick_ >= 0 ? writes_[b_pick_].id : uint16_t(bench_.rng() & 0x3FF);
   top->i_axi_bresp = b_pick_ >= 0 ? writes_[b_pick_].resp : 0;
+}
+
+// Without stalls this draws from the random stream exactly as a plain chance does.
+bool Ddr::ready_now(unsigned channel, double p) {
+  if (p_stall > 0) {
+    if (bench_.cycle < stall_until_[channel]) return false;
+    if (bench_.chance(p_stall)) {
+      stall_until_[channel] = bench_.cycle + bench_.range(stall_min, stall_max);
+      return false;
+    }
+  }
+  return bench_.chance(p);
 }
 
 void Ddr::sample(Vmft_top* top) {
@@ -293,6 +305,8 @@ void Ddr::update() {
       ++n;
     }
     aw_.push_back({aw_id_, aw_addr_, generation_});
+    unanswered_[aw_addr_ >> 12].push_back({aw_addr_, aw_id_, bench_.cycle});
+    if (on_write_taken) on_write_taken(aw_addr_, aw_id_);
   }
   if (w_fire_) {
     if (!w_now_.last) bench_.error("W beat without wlast");
@@ -303,6 +317,7 @@ void Ddr::update() {
   if (b_fire_) {
     WriteRsp t = writes_[b_pick_];
     writes_.erase(writes_.begin() + b_pick_);
+    if (t.data) land(t.addr, *t.data);
     if (t.stale) {
       ++stale_delivered;
     } else if (t.spurious) {
@@ -311,6 +326,16 @@ void Ddr::update() {
       write_slots_.erase(t.id & 63);
       if (t.resp) errors_served.push_back({t.addr, t.resp, true, bench_.cycle});
       if (in_table(t.addr)) --table_writes_[t.addr >> 5];
+      auto page = unanswered_.find(t.addr >> 12);
+      if (page != unanswered_.end()) {
+        auto& list = page->second;
+        for (auto it = list.begin(); it != list.end(); ++it)
+          if (it->id == t.id && it->addr == t.addr) {
+            list.erase(it);
+            break;
+          }
+        if (list.empty()) unanswered_.erase(page);
+      }
     }
   }
 }
@@ -340,14 +365,22 @@ void Ddr::apply_writes() {
     r.resp = write_error ? write_error(a.addr) & 3 : 0;
     r.stale = a.generation != generation_;
     held_over_writes += r.stale;
-    if (!r.resp) {
-      Beat& target = beat(a.addr >> 5);
-      for (int i = 0; i < 32; ++i)
-        if ((d.strb >> i) & 1) target.bytes[i] = uint8_t(d.data[i / 4] >> (8 * (i % 4)));
-      if (on_write) on_write(a.addr);
-    }
+    if (!r.resp && land_on_response && !r.stale) r.data = std::make_shared<WriteData>(d);
+    else if (!r.resp) land(a.addr, d);
     writes_.push_back(r);
   }
+}
+
+void Ddr::land(uint64_t addr, const WriteData& data) {
+  Beat& target = beat(addr >> 5);
+  for (int i = 0; i < 32; ++i)
+    if ((data.strb >> i) & 1) target.bytes[i] = uint8_t(data.data[i / 4] >> (8 * (i % 4)));
+  if (on_write) on_write(addr);
+}
+
+const Ddr::Unanswered* Ddr::unanswered(uint64_t page_addr) const {
+  auto it = unanswered_.find(page_addr >> 12);
+  return it == unanswered_.end() || it->second.empty() ? nullptr : &it->second.front();
 }
 
 void Ddr::block_reset() {
@@ -359,6 +392,7 @@ void Ddr::block_reset() {
   read_slots_.clear();
   write_slots_.clear();
   table_writes_.clear();
+  unanswered_.clear();
   unsigned old = bench_.cfg.epoch;
   bool have_r = false, have_b = false;
   for (auto& t : reads_) have_r |= t.stale && !t.spurious;
@@ -396,6 +430,8 @@ void Ddr::power_cut() {
   read_slots_.clear();
   write_slots_.clear();
   table_writes_.clear();
+  unanswered_.clear();
+  for (auto& until : stall_until_) until = 0;
   hold_stale = false;
   first_cycle_stale = false;
   ++generation_;

@@ -166,6 +166,7 @@ void Nand::update() {
         if (job.op == NOP_ERASE && item.cpl.status == CST_CLEAN) ++erases_done;
         last_activity = bench_.cycle;
         if (on_complete) on_complete(job);
+        if (on_retire) on_retire(job);
       }
     }
   }
@@ -312,6 +313,7 @@ void Nand::check_summary(const Job& job, const ChOp& op, const std::vector<uint8
 }
 
 void Nand::accept_op(unsigned channel, const ChOp& op) {
+  if (on_op) on_op(channel, op);
   Channel& ch = channels_[channel];
   Ppa p = Ppa::from(op.ppa);
   const Config& cfg = bench_.cfg;
@@ -438,6 +440,7 @@ void Nand::accept_job(unsigned channel, std::shared_ptr<Job> job) {
       bench_.model->erase_op(p);
       break;
   }
+  if (source_at_take && job->op == NOP_PROGRAM) take_sources(*job);
   jobs_[job->tag] = job;
   channels_[channel].dies[job->die].queue.push_back(job);
   last_activity = bench_.cycle;

@@ -235,6 +235,12 @@ class Ddr {
   unsigned b_latency_min = 10, b_latency_max = 60;
   bool in_order = false;
 
+  // Stalls of each ready, started at random while p_stall is set. With land_on_response a write
+  // changes memory only when it is answered, since the controller need not make it visible before.
+  double p_stall = 0;
+  unsigned stall_min = 1250, stall_max = 2500;
+  bool land_on_response = false;
+
   // stale traffic after a block reset
   bool hold_stale = false;
   bool first_cycle_stale = false;
@@ -266,6 +272,16 @@ class Ddr {
   bool address_without_data() const { return aw_fire_ && !aw_.empty(); }  // in the last cycle
   bool data_without_address() const { return w_fire_ && !w_.empty(); }
   uint64_t held_over_writes = 0;  // writes offered before a block reset and completed after it
+
+  // writes of this epoch whose address was taken and that are not answered yet
+  struct Unanswered {
+    uint64_t addr;
+    uint16_t id;
+    uint64_t cycle;
+  };
+  const Unanswered* unanswered(uint64_t page_addr) const;  // the oldest into that 4 KiB page
+  std::function<void(uint64_t addr, uint16_t id)> on_write_taken;
+  unsigned generation() const { return generation_; }
 
  private:
   Bench& bench_;
@@ -304,6 +320,7 @@ class Ddr {
     uint64_t due;
     bool stale = false, spurious = false;
     unsigned resp = 0;
+    std::shared_ptr<WriteData> data;  // with land_on_response, until it is answered
   };
   std::vector<ReadTxn> reads_;
   std::deque<WriteAddr> aw_;
@@ -311,6 +328,10 @@ class Ddr {
   std::vector<WriteRsp> writes_;
   std::set<unsigned> read_slots_, write_slots_;
   std::map<uint64_t, int> table_writes_;  // outstanding writes per table beat
+  std::map<uint64_t, std::vector<Unanswered>> unanswered_;  // by 4 KiB page
+  uint64_t stall_until_[3] = {0, 0, 0};
+  bool ready_now(unsigned channel, double p);
+  void land(uint64_t addr, const WriteData& data);
 
   // this cycle
   bool arready_ = false, awready_ = false, wready_ = false;
@@ -403,6 +424,11 @@ class Nand {
   std::function<bool(const Job&)> hold_stale_start;  // the same for a job of an older epoch, which also holds its die
   std::function<void(const Job&)> on_accept, on_complete, on_start;
   std::function<void(const Job&, size_t op)> on_landed;  // a slot written whole, also by a torn program
+  std::function<void(unsigned channel, const ChOp& op)> on_op;  // every operation as it is taken
+  std::function<void(const Job&)> on_retire;                    // beside on_complete, for standing checks
+
+  // the sequencer reads the sources of a program as its job is taken rather than when it starts
+  bool source_at_take = false;
   std::function<unsigned(const Job&)> fail_program;  // plane mask to fail, or 0
   std::function<bool(const Job&)> fail_erase;        // the erase fails
 
@@ -855,6 +881,35 @@ class Bench {
   Stable stable_[8 + NUM_CHANNELS];
   void check_stable(unsigned which, bool valid, bool ready, const uint32_t* words, unsigned count,
                     const char* what);
+};
+
+// The sequencer may read the source buffer of a PROGRAM from the take of its operation until its
+// job completes, so every write of a region page must be answered before a PROGRAM from it is
+// taken, and none may be taken while that job is outstanding.
+class SourceGuard {
+ public:
+  explicit SourceGuard(Bench& bench);
+  ~SourceGuard();
+  void report(const char* name) const;
+  uint64_t programs = 0, taken_early = 0, written_while_held = 0;
+  uint64_t copies = 0, copies_taken_early = 0, copies_written = 0;  // table and remap pages
+
+ private:
+  Bench& b_;
+  struct Hold {
+    uint32_t handle;
+    uint16_t tag;
+    unsigned channel;
+    uint64_t cycle;
+    unsigned generation;
+  };
+  std::map<uint32_t, std::vector<Hold>> held_;  // by region page
+  unsigned shown_ = 0;
+  int region_page(uint32_t handle) const;
+  const char* area(uint32_t page) const;
+  void taken(unsigned channel, const ChOp& op);
+  void written(uint64_t addr, uint16_t id);
+  void retired(const Nand::Job& job);
 };
 
 // host commands of the directed cases, each wait failing the case past its limit in cycles
