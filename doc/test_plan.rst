@@ -622,6 +622,20 @@ names.
        its staging page untouched. REBUILD must end failed with a LOG_FATAL entry of source 8. A
        second cut and a REBUILD without the fault must then end ready with every LBA reading its
        flushed version.
+   * - ``top_default_axi_wr_reorder``, ``top_nocache_axi_wr_reorder``
+     - ``axi_wr_reorder``
+     - 16 superblocks, ``MAX_LBA`` 1,536, ``GC_START`` 8, ``RESERVE`` 4 and NAND times of 200,
+       1,500 and 1,000 cycles. The DDR model answers reads and writes after 1 to 600 cycles in any
+       order across IDs and lands each write only when it is answered. Each of ``arready``,
+       ``awready`` and ``wready`` is high in 40% of cycles, and is held low for 1,250 to 2,500
+       cycles from about one cycle in 3,000. The sequencer reads program sources when the job is
+       taken. After a write of every LBA in commands of 32, three rounds of 400 random commands at
+       64 in flight (40% READ, 50% WRITE of 1 to 16 LBAs with 10% FUA, 8% DEALLOCATE, 2% commands
+       that must complete with an error), a FLUSH, a cut, REBUILD and a read of every LBA. When a
+       PROGRAM from a region page is taken, every DRAM write to that page taken before must have
+       been answered, and no write to it may be taken until the job completes. Pages of the
+       mapping table and the block remap are only counted in the run log, because checkpoint
+       copies program them as they stand.
 
 Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
 

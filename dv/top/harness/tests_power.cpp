@@ -2039,10 +2039,94 @@ void test_power_grown_bad(Bench& b) {
   p.require_hits("power_grown_bad", rounds, "a grown bad block recorded after the last block-remap snapshot");
 }
 
+// DRAM that answers writes of different ids out of order after 1 to 600 cycles, lands each write
+// only when it is answered, and drops every ready for long stretches. The sequencer reads program
+// sources as soon as the job is taken.
+void reorder_dram(Bench& b) {
+  Ddr& d = *b.ddr;
+  d.latency = 1;
+  d.jitter = 599;
+  d.b_latency_min = 1;
+  d.b_latency_max = 600;
+  d.p_arready = d.p_awready = d.p_wready = 0.4;
+  d.p_stall = 1.0 / 3000;
+  d.stall_min = 1250;
+  d.stall_max = 2500;
+  d.land_on_response = true;
+  b.nand->source_at_take = true;
+}
+
+// 40% READ, 50% WRITE with 10% FUA, 8% DEALLOCATE of 1 to 16 lbas, and 2% commands that must
+// complete with an error
+void reorder_command(Power& p, Bench& b) {
+  unsigned pick = unsigned(b.range(0, 99));
+  uint32_t count = uint32_t(b.range(1, 16));
+  uint32_t lba = uint32_t(b.range(0, b.cfg.max_lba - count));
+  if (pick < 40) {
+    p.submit(OPC_READ, lba, count);
+  } else if (pick < 90) {
+    p.submit(OPC_WRITE, lba, count, b.chance(0.1));
+  } else if (pick < 98) {
+    p.submit(OPC_DEALLOCATE, lba, count);
+  } else {
+    Command c;
+    c.opcode = OPC_WRITE;
+    c.lba = lba;
+    c.count = count;
+    switch (b.range(0, 2)) {
+      case 0: c.opcode = 7; break;
+      case 1: c.count = 0; break;
+      default: c.lba = b.cfg.max_lba - count + uint32_t(b.range(1, count)); break;
+    }
+    b.host->submit(c);
+  }
+}
+
+// Journal writes answered out of order must all be answered before the program of their page is
+// taken. Each round ends with a FLUSH and a cut, so that a torn journal page loses flushed data.
+void test_axi_wr_reorder(Bench& b) {
+  PowerGeometry g;
+  g.superblocks = 16;
+  g.max_lba = 1536;
+  g.gc_start = 8;
+  g.reserve = 4;
+  g.t_read = 200;
+  g.t_program = 1500;
+  g.t_erase = 1000;
+  Power p(b, g);
+  SourceGuard guard(b);
+  reorder_dram(b);
+  p.bring_up();
+  const uint64_t depth_wait = 2000000;
+  for (uint32_t lba = 0; lba < g.max_lba; lba += 32) {
+    wait_depth(b, 64, depth_wait);
+    p.submit(OPC_WRITE, lba, 32);
+  }
+  const unsigned rounds = 3;
+  for (unsigned round = 0; round < rounds; ++round) {
+    for (unsigned n = 0; n < 400; ++n) {
+      wait_depth(b, 64, depth_wait);
+      reorder_command(p, b);
+    }
+    wait_idle(b, depth_wait);
+    p.submit(OPC_FLUSH, 0, 0);
+    wait_idle(b, depth_wait);
+    b.note("round %u: FLUSH answered, power cut", round);
+    p.armed = true;
+    p.cut_at = b.cycle + 1;
+    p.until_cut([&] { b.run(10); });
+    p.recover("after a FLUSH with out-of-order DRAM writes");
+  }
+  p.quiet("after out-of-order DRAM writes");
+  p.report("axi_wr_reorder");
+  guard.report("axi_wr_reorder");
+}
+
 }  // namespace
 
 void add_power_tests(std::map<std::string, TestFn>& table) {
   table["power_cuts"] = test_power_cuts;
+  table["axi_wr_reorder"] = test_axi_wr_reorder;
   table["power_ckpt_start"] = test_power_ckpt_start;
   table["power_ckpt_walk"] = test_power_ckpt_walk;
   table["power_ckpt_pages"] = test_power_ckpt_pages;
