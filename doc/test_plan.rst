@@ -726,6 +726,16 @@ the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its r
        its last failed erase, during 400 more random commands and at the quiet point, and the
        checks of ``format_erase_retired`` follow. A victim is told by the streams of the slots
        programmed into it since its last erase (host or relocation, never metadata).
+   * - ``top_default_rebuild_xlate_stall``, ``top_nocache_rebuild_xlate_stall``
+     - ``rebuild_xlate_stall``
+     - ``GEO_SPARES`` 0, ``GC_START`` 10 and ``MAX_LBA`` 1,536. A write of every LBA in commands
+       of 32, then rounds of 60 random commands at 32 in flight (15% READ, 80% WRITE of 1 to 16
+       LBAs with 10% FUA, 2% DEALLOCATE, 3% FLUSH) until every erase of the first policy victim
+       has failed, and the remap and log checks of ``format_erase_retired``. Then 2,000 cycles
+       without NAND work, a FLUSH, and a cut with nothing outstanding on any port. The REBUILD
+       must end ready within 400,000 cycles, and every LBA must read its flushed version. Whether
+       the table updates of the replay meet a full translation engine depends on timing, so the
+       case runs on seed 2, on which the REBUILD was seen to stop (seeds 1 and 3 to 10 did not).
 
 In the cases named ``weak_`` and ``loss_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its

@@ -393,39 +393,130 @@ void test_trunc_erase_retired(Bench& b) {
   b.nand->on_accept = nullptr;
 }
 
-// GEO_SPARES 0, and every erase of the first policy victim fails. A victim is told by its
-// programs since its last erase: host or relocation slots and no metadata slot.
+// Every erase of the first policy victim fails. A victim is told by its programs since its last
+// erase: host or relocation slots and no metadata slot.
+class FirstVictim {
+ public:
+  bool chosen = false;
+
+  void install(Bench& b, LostSuperblock& lost) {
+    b.nand->on_accept = [&b, &lost, this](const Nand::Job& job) {
+      lost.watch(job);
+      unsigned sb = Ppa::from(job.ops[0].ppa).block;
+      if (sb == 0 || sb >= b.cfg.superblocks) return;
+      if (job.op == NOP_PROGRAM) {
+        for (const ChOp& op : job.ops)
+          if (!op.pad) streams_[sb].insert(Oob::from(op.oob).stream);
+        return;
+      }
+      if (job.op != NOP_ERASE) return;
+      bool collected = !streams_[sb].empty() && !streams_[sb].count(STREAM_META);
+      streams_.erase(sb);
+      if (chosen || !collected) return;
+      chosen = true;
+      lost.sb = sb;
+      lost.armed = true;
+      b.note("first erase of victim superblock %u taken, its erases will fail", sb);
+    };
+    b.nand->fail_erase = [&lost](const Nand::Job& job) { return lost.fail(job); };
+  }
+
+  static void remove(Bench& b) {
+    b.nand->fail_erase = nullptr;
+    b.nand->on_accept = nullptr;
+  }
+
+ private:
+  std::map<unsigned, std::set<unsigned>> streams_;
+};
+
+// GEO_SPARES 0, and every erase of the first policy victim fails.
 void test_gc_erase_retired(Bench& b) {
   small_drive(b);
   power_on(b);
   LostSuperblock lost(b);
-  bool chosen = false;
-  std::map<unsigned, std::set<unsigned>> streams;
-  b.nand->on_accept = [&](const Nand::Job& job) {
-    lost.watch(job);
-    unsigned sb = Ppa::from(job.ops[0].ppa).block;
-    if (sb == 0 || sb >= b.cfg.superblocks) return;
-    if (job.op == NOP_PROGRAM) {
-      for (const ChOp& op : job.ops)
-        if (!op.pad) streams[sb].insert(Oob::from(op.oob).stream);
-      return;
-    }
-    if (job.op != NOP_ERASE) return;
-    bool collected = !streams[sb].empty() && !streams[sb].count(STREAM_META);
-    streams.erase(sb);
-    if (chosen || !collected) return;
-    chosen = true;
-    lost.sb = sb;
-    lost.armed = true;
-    b.note("first erase of victim superblock %u taken, its erases will fail", sb);
-  };
-  b.nand->fail_erase = [&](const Nand::Job& job) { return lost.fail(job); };
+  FirstVictim victim;
+  victim.install(b, lost);
   if (!format(b)) return;
   enable(b, 2);
 
-  run_until_lost(b, lost, chosen, "the victim's erases did not all fail", "no victim was erased");
-  b.nand->fail_erase = nullptr;
-  b.nand->on_accept = nullptr;
+  run_until_lost(b, lost, victim.chosen, "the victim's erases did not all fail", "no victim was erased");
+  FirstVictim::remove(b);
+}
+
+// 15% READ, 80% WRITE with 10% FUA, 2% DEALLOCATE of 1 to 16 lbas, and 3% FLUSH
+void write_heavy_command(Bench& b) {
+  unsigned pick = unsigned(b.range(0, 99));
+  uint32_t count = uint32_t(b.range(1, 16));
+  uint32_t lba = uint32_t(b.range(0, b.cfg.max_lba - count));
+  if (pick < 15) submit(b, OPC_READ, lba, count);
+  else if (pick < 95) submit(b, OPC_WRITE, lba, count, b.chance(0.1));
+  else if (pick < 97) submit(b, OPC_DEALLOCATE, lba, count);
+  else submit(b, OPC_FLUSH, 0, 0);
+}
+
+// The first policy victim loses every block, then every command is answered, 2,000 cycles pass
+// without NAND work, and a FLUSH and a cut with nothing outstanding on any port follow. On this
+// drive the replay's table updates once met a translation engine whose every slot held a fill
+// waiting behind a miss that needed a free slot.
+void test_rebuild_xlate_stall(Bench& b) {
+  small_drive(b);
+  b.cfg.max_lba = 1536;
+  b.cfg.gc_start = 10;
+  b.cfg.layout();
+  power_on(b);
+  LostSuperblock lost(b);
+  FirstVictim victim;
+  victim.install(b, lost);
+  if (!format(b)) return;
+  enable(b, 2);
+
+  for (uint32_t lba = 0; lba < b.cfg.max_lba; lba += 32) {
+    wait_depth(b, 32, DEPTH_WAIT);
+    submit(b, OPC_WRITE, lba, 32);
+  }
+  uint64_t from = b.cycle;
+  while (!lost.retired && b.cycle - from <= 1500000)
+    for (unsigned n = 0; n < 60; ++n) {
+      wait_depth(b, 32, DEPTH_WAIT);
+      write_heavy_command(b);
+    }
+  if (!lost.retired) {
+    b.error("%s within 1,500,000 cycles of random commands after the fill (%zu erases failed)",
+            victim.chosen ? "the victim's erases did not all fail" : "no victim was erased", lost.failed.size());
+    FirstVictim::remove(b);
+    return;
+  }
+  b.note("superblock %u: %zu erases failed, the last at cycle %llu", lost.sb, lost.failed.size(),
+         (unsigned long long)lost.last_failure);
+  wait_idle(b, IDLE_WAIT);
+  lost.expect_remap();
+  lost.check_log("after the last failed erase");
+
+  b.run_until([&] { return b.nand->idle() && b.cycle >= b.nand->last_activity + 2000; }, IDLE_WAIT,
+              "2,000 cycles without NAND work");
+  submit(b, OPC_FLUSH, 0, 0);
+  wait_idle(b, IDLE_WAIT);
+  b.run_until([&] { return b.nand->idle() && b.ddr->idle() && !b.regs->busy(); }, IDLE_WAIT,
+              "nothing outstanding on any port");
+  b.note("power cut with nothing outstanding");
+
+  // what the REBUILD did at the ports, to tell where it stopped
+  uint64_t jobs = b.nand->jobs_issued, region_reads = b.nand->region_reads, table_writes = 0, last_table_write = 0;
+  uint64_t table_start = b.cfg.region_base + 4096ull * b.cfg.table_page;
+  b.ddr->on_write = [&](uint64_t addr) {
+    if (addr < table_start || addr >= table_start + 4ull * b.cfg.max_lba) return;
+    ++table_writes;
+    last_table_write = b.cycle;
+  };
+  cut_and_check(b, lost);
+  b.ddr->on_write = nullptr;
+  b.note("since the cut: %llu NAND jobs (%llu reads into the region), the last taken or ended at cycle %llu, and %llu "
+         "mapping-table writes, the last at cycle %llu",
+         (unsigned long long)(b.nand->jobs_issued - jobs), (unsigned long long)(b.nand->region_reads - region_reads),
+         (unsigned long long)b.nand->last_activity, (unsigned long long)table_writes,
+         (unsigned long long)last_table_write);
+  FirstVictim::remove(b);
 }
 
 }  // namespace
@@ -434,4 +525,5 @@ void add_lost_blocks_tests(std::map<std::string, TestFn>& table) {
   table["format_erase_retired"] = test_format_erase_retired;
   table["trunc_erase_retired"] = test_trunc_erase_retired;
   table["gc_erase_retired"] = test_gc_erase_retired;
+  table["rebuild_xlate_stall"] = test_rebuild_xlate_stall;
 }
