@@ -17,7 +17,9 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
 * a DDR model with a 150-cycle read latency, out-of-order responses across IDs, writes and reads
   of one beat in acceptance order whatever their IDs and epochs, random ready backpressure,
   SLVERR injection on chosen addresses, stale responses of an older epoch, loss of its contents
-  and of every transaction in flight at a power cut, and a backdoor for checks;
+  and of every transaction in flight at a power cut, and a backdoor for checks. Set per case, it
+  answers writes after 1 to 600 cycles, lands a write only when it is answered, and holds each
+  ready low for 1,250 to 2,500 cycles at random;
 * a sequencer and NAND model per channel that stores a token per slot, rejects a program out of
   page order or without an erase, refuses every operation on a factory bad block, models read,
   program and erase times, returns OOB on reads, keeps the data that a relocation read puts in
@@ -27,7 +29,8 @@ The harness (``dv/top/harness``) is C++ on Verilator. Its models are:
   chosen jobs to steer a case. Within one epoch a read can pass the programs and erases queued
   for its die. After a reset of the block alone every job of the old epoch on a die starts and
   ends before any job of the new one, also while a case holds it, and a program job whose last
-  operation was not taken is dropped unprogrammed;
+  operation was not taken is dropped unprogrammed. Set per case, it reads the sources of a program
+  when the job is taken rather than when it starts;
 * a host driver with completion backpressure, a handle allocator and a release checker (no
   handle released twice, before its program, or never);
 * a register driver on AXI4-Lite;
@@ -619,6 +622,20 @@ names.
        its staging page untouched. REBUILD must end failed with a LOG_FATAL entry of source 8. A
        second cut and a REBUILD without the fault must then end ready with every LBA reading its
        flushed version.
+   * - ``top_default_axi_wr_reorder``, ``top_nocache_axi_wr_reorder``
+     - ``axi_wr_reorder``
+     - 16 superblocks, ``MAX_LBA`` 1,536, ``GC_START`` 8, ``RESERVE`` 4 and NAND times of 200,
+       1,500 and 1,000 cycles. The DDR model answers reads and writes after 1 to 600 cycles in any
+       order across IDs and lands each write only when it is answered. Each of ``arready``,
+       ``awready`` and ``wready`` is high in 40% of cycles, and is held low for 1,250 to 2,500
+       cycles from about one cycle in 3,000. The sequencer reads program sources when the job is
+       taken. After a write of every LBA in commands of 32, three rounds of 400 random commands at
+       64 in flight (40% READ, 50% WRITE of 1 to 16 LBAs with 10% FUA, 8% DEALLOCATE, 2% commands
+       that must complete with an error), a FLUSH, a cut, REBUILD and a read of every LBA. When a
+       PROGRAM from a region page is taken, every DRAM write to that page taken before must have
+       been answered, and no write to it may be taken until the job completes. Pages of the
+       mapping table and the block remap are only counted in the run log, because checkpoint
+       copies program them as they stand.
 
 Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
 
@@ -709,6 +726,16 @@ the drive of the progress tests with ``MAX_LBA`` 1,024 and ``PAD_IDLE`` at its r
        its last failed erase, during 400 more random commands and at the quiet point, and the
        checks of ``format_erase_retired`` follow. A victim is told by the streams of the slots
        programmed into it since its last erase (host or relocation, never metadata).
+   * - ``top_default_rebuild_xlate_stall``, ``top_nocache_rebuild_xlate_stall``
+     - ``rebuild_xlate_stall``
+     - ``GEO_SPARES`` 0, ``GC_START`` 10 and ``MAX_LBA`` 1,536. A write of every LBA in commands
+       of 32, then rounds of 60 random commands at 32 in flight (15% READ, 80% WRITE of 1 to 16
+       LBAs with 10% FUA, 2% DEALLOCATE, 3% FLUSH) until every erase of the first policy victim
+       has failed, and the remap and log checks of ``format_erase_retired``. Then 2,000 cycles
+       without NAND work, a FLUSH, and a cut with nothing outstanding on any port. The REBUILD
+       must end ready within 400,000 cycles, and every LBA must read its flushed version. Whether
+       the table updates of the replay meet a full translation engine depends on timing, so the
+       case runs on seed 2, on which the REBUILD was seen to stop (seeds 1 and 3 to 10 did not).
 
 In the cases named ``weak_`` and ``loss_``, power is cut only at a quiet point after a FLUSH, or at queue
 depth one with a FLUSH after every write, so after REBUILD every LBA must read exactly its
