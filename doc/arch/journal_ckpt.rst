@@ -159,7 +159,9 @@ loaded entry is never truncated before the snapshot of such a round has named it
 ``mft_journal_anchor_trunc`` erases one truncated superblock at a time. It reads the remap beats
 of the superblock, one per channel in use (two with more than four dies), with the beat position
 in the tag, since reads return in any order. A walk over each beat sends one erase job per present
-plane of a die in use on ``SC_JOURNAL`` (``ctx`` the superblock, bit 31 clear). When every job has
+plane of a die in use on ``SC_JOURNAL`` (``ctx`` the superblock, bit 31 clear). A plane is present
+when bits 15:10 of its entry are zero or hold the grown bad mark (``0x8000`` plus the block),
+because a block whose program failed still holds pages of the superblock. When every job has
 completed without failure, the superblock is pushed into the free pool.
 
 A failed erase goes into a queue of ``NUM_PLANES`` entries (512), which has room for every job of
