@@ -419,7 +419,8 @@ Channel operation and completion
      - ``handle``
      - READ: destination buffer. PROGRAM: source buffer, which the sequencer may read at any
        time from taking the operation until it completes the job; the block changes no byte of it
-       in that time. Otherwise 0.
+       in that time, except in the table and block-remap pages of a checkpoint copy (Checkpoint
+       copies). Otherwise 0.
    * - 209:178
      - ``ppa``
      - Slot address. ERASE: the block, with page and slot 0.
@@ -827,8 +828,10 @@ at most 61,440, and segment numbers ``0xFFFE`` and ``0xFFFF`` never name table p
 
 A copy of a segment writes each of its table pages into one metadata slot of kind checkpoint,
 straight from the mapping table in DRAM (handle ``REGION_HANDLE_BASE + TABLE_PAGE + page``).
-The slot holds the 4 KiB table page as it stands in DRAM, and its OOB ``lba`` field holds the
-slot's tag:
+The slot holds the 4 KiB table page as it stands in DRAM. The block goes on updating the table
+while the copy's programs run, so each entry of the slot is the one that stood in DRAM at some
+time between the take of its operation and the end of its job, and replay from the round's J sets
+the same table either way. The slot's OOB ``lba`` field holds the slot's tag:
 
 .. list-table:: Checkpoint slot tag (OOB ``lba``)
    :header-rows: 1
