@@ -919,6 +919,16 @@ void wait_depth(Bench& b, size_t depth, uint64_t limit);
 void wait_idle(Bench& b, uint64_t limit);
 void power_on(Bench& b);
 
+// A random host command: READ, WRITE (10% FUA) and DEALLOCATE of 1 to max_count lbas by the given
+// percentages, FLUSH for the rest.
+struct CommandMix {
+  unsigned read;
+  unsigned write;
+  unsigned deallocate;
+  uint32_t max_count;
+};
+void mixed_command(Bench& b, const CommandMix& mix);
+
 // tests
 
 using TestFn = std::function<void(Bench&)>;

@@ -53,13 +53,7 @@ void fill(Bench& b) {
 void random_commands(Bench& b, unsigned commands) {
   for (unsigned i = 0; i < commands; ++i) {
     wait_depth(b, 16, DEPTH_WAIT);
-    unsigned pick = unsigned(b.range(0, 99));
-    uint32_t count = uint32_t(b.range(1, 8));
-    uint32_t lba = uint32_t(b.range(0, b.cfg.max_lba - count));
-    if (pick < 35) submit(b, OPC_READ, lba, count);
-    else if (pick < 80) submit(b, OPC_WRITE, lba, count, b.chance(0.1));
-    else if (pick < 88) submit(b, OPC_DEALLOCATE, lba, count);
-    else submit(b, OPC_FLUSH, 0, 0);
+    mixed_command(b, {35, 45, 8, 8});
   }
   wait_idle(b, IDLE_WAIT);
 }

@@ -91,13 +91,7 @@ uint16_t remap_entry(Bench& b, unsigned sb, unsigned plane) {
 
 void random_command(Bench& b) {
   wait_depth(b, 16, DEPTH_WAIT);
-  unsigned pick = unsigned(b.range(0, 99));
-  uint32_t count = uint32_t(b.range(1, 8));
-  uint32_t lba = uint32_t(b.range(0, b.cfg.max_lba - count));
-  if (pick < 35) submit(b, OPC_READ, lba, count);
-  else if (pick < 85) submit(b, OPC_WRITE, lba, count, b.chance(0.1));
-  else if (pick < 93) submit(b, OPC_DEALLOCATE, lba, count);
-  else submit(b, OPC_FLUSH, 0, 0);
+  mixed_command(b, {35, 50, 8, 8});
 }
 
 void fill(Bench& b) {
@@ -444,17 +438,6 @@ void test_gc_erase_retired(Bench& b) {
   FirstVictim::remove(b);
 }
 
-// 15% READ, 80% WRITE with 10% FUA, 2% DEALLOCATE of 1 to 16 lbas, and 3% FLUSH
-void write_heavy_command(Bench& b) {
-  unsigned pick = unsigned(b.range(0, 99));
-  uint32_t count = uint32_t(b.range(1, 16));
-  uint32_t lba = uint32_t(b.range(0, b.cfg.max_lba - count));
-  if (pick < 15) submit(b, OPC_READ, lba, count);
-  else if (pick < 95) submit(b, OPC_WRITE, lba, count, b.chance(0.1));
-  else if (pick < 97) submit(b, OPC_DEALLOCATE, lba, count);
-  else submit(b, OPC_FLUSH, 0, 0);
-}
-
 // The first policy victim loses every block, then every command is answered, 2,000 cycles pass
 // without NAND work, and a FLUSH and a cut with nothing outstanding on any port follow. On this
 // drive the replay's table updates once met a translation engine whose every slot held a fill
@@ -479,7 +462,7 @@ void test_rebuild_xlate_stall(Bench& b) {
   while (!lost.retired && b.cycle - from <= 1500000)
     for (unsigned n = 0; n < 60; ++n) {
       wait_depth(b, 32, DEPTH_WAIT);
-      write_heavy_command(b);
+      mixed_command(b, {15, 80, 2, 16});
     }
   if (!lost.retired) {
     b.error("%s within 1,500,000 cycles of random commands after the fill (%zu erases failed)",

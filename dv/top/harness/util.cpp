@@ -189,6 +189,16 @@ void wait_depth(Bench& b, size_t depth, uint64_t limit) {
 
 void wait_idle(Bench& b, uint64_t limit) { b.run_until([&] { return b.host->idle(); }, limit, "host commands"); }
 
+void mixed_command(Bench& b, const CommandMix& mix) {
+  unsigned pick = unsigned(b.range(0, 99));
+  uint32_t count = uint32_t(b.range(1, mix.max_count));
+  uint32_t lba = uint32_t(b.range(0, b.cfg.max_lba - count));
+  if (pick < mix.read) submit(b, OPC_READ, lba, count);
+  else if (pick < mix.read + mix.write) submit(b, OPC_WRITE, lba, count, b.chance(0.1));
+  else if (pick < mix.read + mix.write + mix.deallocate) submit(b, OPC_DEALLOCATE, lba, count);
+  else submit(b, OPC_FLUSH, 0, 0);
+}
+
 // power-on reset and configuration
 void power_on(Bench& b) {
   b.in_reset = true;
