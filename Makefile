@@ -53,7 +53,8 @@ ALL_TESTS := $(notdir $(patsubst %/test.mk,%,$(TEST_MKS)))
 POWER_PARTS := $(foreach part,power power_2 power_3 power_4,$(foreach build,$(BUILDS),top_$(build)_$(part)))
 LONG_TESTS := $(POWER_PARTS) top_default_power_flush_edge top_default_power_reloc_open \
   top_default_power_victim_erase top_default_wait top_default_power_reset_stale top_default_wa \
-  $(foreach build,$(BUILDS),top_$(build)_err_random) top_nohotcold_skew top_default_skew \
+  $(foreach build,$(BUILDS),top_$(build)_err_random) top_default_axi_wr_reorder top_nocache_axi_wr_reorder \
+  top_nohotcold_skew top_default_skew \
   $(foreach build,$(BUILDS),top_$(build)_gc) top_default_corner top_default_grown_bad \
   top_default_power_anchor_chain top_default_power_truncation
 TESTS := $(filter $(ALL_TESTS),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(ALL_TESTS))

@@ -131,7 +131,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Read translation, no cache hits, 150-cycle DRAM, default build | 1 per 4 cycles | 1 per 3.23 cycles | `make test` (test `top_default`, case `xlate_rate`) |
 | Read translation, build without the cache | 1 per 4 cycles | 1 per 3.24 cycles | `make test` (test `top_nocache`, case `xlate_rate`) |
 | Read translation at the unit, default / without cache | 1 per 4 cycles | 1 per 3.30 / 3.28 cycles | `make test` (tests `xlate`, `xlate_nocache`) |
-| Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.130 / 0.132 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
+| Commit rate beside it at the unit (DR-15), default / without cache | reported | 0.128 / 0.132 per cycle | `make test` (tests `xlate`, `xlate_nocache`) |
 | Hazard table unit rate with one sequence report per write | 1 unit per cycle | 9,216 writes in 9,215 cycles, no stall | `make test` (test `hazard_fill`) |
 | Uncommitted random-LBA writes the hazard table holds before it fills | 9,216 (all group-buffer slots) | 11,701 | `make test` (test `hazard_fill`) |
 | Fill and three overwrite passes with collection, default build, invariants checked | reported | 16,002 slots relocated, 2,200 block erases | `make test` (test `top_default_gc`) |
