@@ -171,10 +171,9 @@ The engine has four stages, and no request owns a state machine.
 1. The input arbiter grants one client per cycle round-robin and pushes the request into a
    two-entry FIFO. Acceptance into this FIFO is the arrival order.
 2. The front stage takes, in this priority, a cache fill, an item put aside by a fill, a walk
-   probe or the next request. It
-   compares the beat with every slot of the beat buffer and, with the cache, reads the set's
-   tags and four lines. The compare result is kept exact while the item waits, because every
-   slot that is freed or assigned in the same cycle is laid over it.
+   probe or the next request. It compares the beat with every slot of the beat buffer and, with
+   the cache, reads the set's tags and four lines. The compare result is kept exact while the
+   item waits, because every slot that is freed or assigned in the same cycle is laid over it.
 3. The decision stage picks one action per cycle: replay the next request waiting on a returned
    beat, handle a retire, or act on the front item. A miss or an attach can go alongside a
    replay. Freeing a clean slot, queueing its fill and dropping a stale retire also go
