@@ -315,10 +315,9 @@ module mft_blkmgr_lists
     for (int e = 0; e < BEAT_ENTRIES; e++) begin
       logic [ENTRY_BITS-1:0] entry;
       entry = i_mem_rd_rsp.data[ENTRY_BITS*e+:ENTRY_BITS];
-      beat_entry[e].present = rsp_ok && (entry[ENTRY_BITS-1:BLOCK_W] == '0 ||
-          entry[ENTRY_BITS-1:BLOCK_W] == REMAP_GROWN[ENTRY_BITS-1:BLOCK_W]);
+      beat_entry[e].present = rsp_ok && remap_present(entry[ENTRY_BITS-1:BLOCK_W]);
       beat_entry[e].block = entry[BLOCK_W-1:0];
-      beat_grown[e] = rsp_ok && entry[ENTRY_BITS-1:BLOCK_W] == REMAP_GROWN[ENTRY_BITS-1:BLOCK_W];
+      beat_grown[e] = rsp_ok && remap_grown(entry[ENTRY_BITS-1:BLOCK_W]);
     end
   end
 
@@ -472,8 +471,7 @@ module mft_blkmgr_lists
   logic remap_wr_grown;
   logic remap_wr_absent;
 
-  assign remap_wr_grown = i_remap_wr.entry[ENTRY_BITS-1:BLOCK_W] ==
-      REMAP_GROWN[ENTRY_BITS-1:BLOCK_W];
+  assign remap_wr_grown = remap_grown(i_remap_wr.entry[ENTRY_BITS-1:BLOCK_W]);
   assign remap_wr_absent = i_remap_wr.entry == 16'hFFFF;
 
   always_ff @(posedge i_clk) begin

@@ -198,8 +198,7 @@ module mft_journal_anchor_trunc
 
   assign entry = beat.data[ENTRY_BITS*entry_r+:ENTRY_BITS];
   assign entry_die = {beat.half, entry_r[ENTRY_IDX_W-1-:2]};
-  assign entry_present = !beat.failed && (entry[ENTRY_BITS-1:BLOCK_W] == '0 ||
-      entry[ENTRY_BITS-1:BLOCK_W] == REMAP_GROWN[ENTRY_BITS-1:BLOCK_W]) &&
+  assign entry_present = !beat.failed && remap_present(entry[ENTRY_BITS-1:BLOCK_W]) &&
       {1'b0, entry_die} < i_cfg.dies;
   assign walk_go = beat_valid && (!job_valid_r || i_job_ready);
   assign beat_pop = walk_go && entry_r == '1;

@@ -536,6 +536,16 @@ package mft_pkg;
   // its superblock but never programmed again.
   localparam logic [15:0] REMAP_GROWN = 16'h8000;
 
+  // marks of a remap entry (bits 15:10)
+  // Present is a block that its superblock reads and erases: its own, a spare or a grown bad one.
+  function automatic logic remap_present(input logic [15-BLOCK_W:0] mark);
+    return mark == '0 || mark == REMAP_GROWN[15:BLOCK_W];
+  endfunction
+
+  function automatic logic remap_grown(input logic [15-BLOCK_W:0] mark);
+    return mark == REMAP_GROWN[15:BLOCK_W];
+  endfunction
+
   // block remap entry write, error handler to block manager
   typedef struct packed {
     sb_t                         sb;
