@@ -117,12 +117,20 @@ module mft_journal_stage
   // Every write takes a slot that keeps its page and beat until the response, because responses
   // return out of order and the error log needs the address of the one that failed. The slot
   // goes out in the tag.
-  logic [WRITE_SLOT_W-1:0] next_slot_r;
+  // The answered count passes the slots in issue order, each once its own response is in, so a
+  // page is never staged while a write up to its header is outstanding. A slot is reused only
+  // after the count has passed it.
+  logic [WRITE_SLOT_W-1:0] next_slot;
+  logic [WRITE_SLOT_W-1:0] done_slot;
   logic [WRITE_SLOTS-1:0] slot_busy_r;
   logic slot_free;
+  logic slot_pass;
   logic [WRITE_SLOT_W-1:0] rsp_slot;
 
-  assign slot_free = !slot_busy_r[next_slot_r];
+  assign next_slot = writes_issued_r[WRITE_SLOT_W-1:0];
+  assign done_slot = writes_done_r[WRITE_SLOT_W-1:0];
+  assign slot_free = next_slot != done_slot || writes_issued_r == writes_done_r;
+  assign slot_pass = writes_done_r != writes_issued_r && !slot_busy_r[done_slot];
   assign rsp_slot  = i_mem_wr_rsp.tag[WRITE_SLOT_W-1:0];
 
   always_ff @(posedge i_clk) begin
@@ -155,12 +163,10 @@ module mft_journal_stage
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_slot_r <= '0;
       slot_busy_r <= '0;
     end else begin
       if (take_header || take_beat) begin
-        next_slot_r <= next_slot_r + 1'b1;
-        slot_busy_r[next_slot_r] <= 1'b1;
+        slot_busy_r[next_slot] <= 1'b1;
       end
       if (i_mem_wr_rsp_valid) begin
         slot_busy_r[rsp_slot] <= 1'b0;
@@ -186,7 +192,7 @@ module mft_journal_stage
       end
       beats_issued_r  <= beats_issued_r + mark_t'(take_beat);
       writes_issued_r <= writes_issued_r + mark_t'(take_header || take_beat);
-      writes_done_r   <= writes_done_r + mark_t'(i_mem_wr_rsp_valid);
+      writes_done_r   <= writes_done_r + mark_t'(slot_pass);
     end
   end
 
@@ -195,7 +201,7 @@ module mft_journal_stage
       wr_req_r.addr <= ring_base_r + AXI_ADDR_W'({load_ring, load_beat, 5'b00000});
       wr_req_r.data <= take_header ? header_data : beat_out.data;
       wr_req_r.strb <= take_header ? '1 : beat_out.strb;
-      wr_req_r.tag  <= MEM_TAG_W'(next_slot_r);
+      wr_req_r.tag  <= MEM_TAG_W'(next_slot);
     end
   end
 
@@ -236,7 +242,7 @@ module mft_journal_stage
       .i_rd_addr(rsp_slot),
       .o_rd_data(slot_rd_data),
       .i_wr_en  (take_header || take_beat),
-      .i_wr_addr(next_slot_r),
+      .i_wr_addr(next_slot),
       .i_wr_data({load_ring, load_beat})
   );
 
@@ -300,6 +306,16 @@ module mft_journal_stage
   a_response_of_busy_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_wr_rsp_valid |-> slot_busy_r[rsp_slot]);
+  a_response_not_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mem_wr_rsp_valid |-> mark_t'(WRITE_SLOT_W'(rsp_slot - done_slot)) <
+      mark_t'(writes_issued_r - writes_done_r));
+  a_slot_reused_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_header || take_beat |-> !slot_busy_r[next_slot]);
+  a_slot_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_t'(writes_issued_r - writes_done_r) <= mark_t'(WRITE_SLOTS));
   a_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(
