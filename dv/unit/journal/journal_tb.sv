@@ -326,6 +326,17 @@ module journal_tb;
   bit dealloc_offered;
   seq_t dealloc_number;
 
+  // a staging write to the ring page not yet answered
+  function automatic bit ring_write_pending(input int ring);
+    longint first;
+    first = longint'(REGION_BASE) + 64'(4096 * (JOURNAL_PAGE + ring));
+    foreach (write_pending[k]) begin
+      if (longint'(write_pending[k].addr) >= first && longint'(write_pending[k].addr) < first + 4096)
+        return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic logic [63:0] dram_word(input int ring, input int word);
     longint address;
     address = longint'(REGION_BASE) + 64'(4096 * (JOURNAL_PAGE + ring) + 8 * word);
@@ -528,6 +539,7 @@ module journal_tb;
   // stimulus and checks, one cycle at a time
   int pick;
   int stalled;
+  int answer;
   longint last_progress;
 
   always @(posedge clk) begin
@@ -707,16 +719,24 @@ module journal_tb;
       end
 
       // dram: a write becomes visible with its response
+      // Each write has its own random delay, and a few are held much longer, so responses
+      // return out of issue order across IDs as the interface allows.
       if (wr_valid && wr_ready) begin
         write_pending.push_back(wr_req);
-        write_due.push_back(int'(cycle) + 5 + rnd(40));
+        write_due.push_back(int'(cycle) + 5 + rnd(40) + (chance(5) ? 100 + rnd(200) : 0));
       end
       wr_rsp_valid <= 1'b0;
-      if (write_pending.size() != 0 && write_due[0] <= int'(cycle)) begin
+      answer = -1;
+      foreach (write_due[k]) begin
+        if (write_due[k] <= int'(cycle) && (answer < 0 || write_due[k] < write_due[answer]))
+          answer = k;
+      end
+      if (answer >= 0) begin
         mem_wr_req_t w;
         logic [1:0] resp;
-        w = write_pending.pop_front();
-        void'(write_due.pop_front());
+        w = write_pending[answer];
+        write_pending.delete(answer);
+        write_due.delete(answer);
         resp = chance(1) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         if (resp != AXI_RESP_OKAY) log_errors_expected++;
         if (resp != AXI_RESP_OKAY && !w.tag[7]) begin
@@ -762,6 +782,11 @@ module journal_tb;
           end else if (meta_slot.handle != REGION_HANDLE_BASE + handle_t'(JOURNAL_PAGE) +
                        handle_t'(meta_slot.aux % 256)) begin
             fail($sformatf("page %0d sent with handle %08h", meta_slot.aux, meta_slot.handle));
+          end else if (ring_write_pending(int'(meta_slot.aux % 256))) begin
+            fail($sformatf(
+                 "page %0d sent to placement before every staging write of it was answered",
+                 meta_slot.aux
+                 ));
           end
           open_group.push_back(meta_slot);
         end
@@ -770,6 +795,11 @@ module journal_tb;
         foreach (open_group[k]) begin
           int ring;
           ring = int'(open_group[k].aux % 256);
+          if (open_group[k].kind == 3'(KIND_JOURNAL) && ring_write_pending(ring))
+            fail($sformatf(
+                 "page %0d programmed before every staging write of it was answered",
+                 open_group[k].aux
+                 ));
           for (int w = 0; w < 512; w++) image_store.push_back(dram_word(ring, w));
           program_slots.push_back(open_group[k]);
           program_due.push_back(int'(cycle) + slot_latency + rnd(slot_latency + 1));
