@@ -113,6 +113,8 @@ module mft_journal_stage
   logic [AXI_DATA_W-1:0] header_data;
   logic [RING_W-1:0] load_ring;
   logic [BEAT_W-1:0] load_beat;
+  logic [AXI_DATA_W-1:0] load_data;
+  logic [AXI_DATA_W/8-1:0] load_strb;
 
   // Every write takes a slot that keeps its page and beat until the response, because responses
   // return out of order and the error log needs the address of the one that failed. The slot
@@ -127,17 +129,39 @@ module mft_journal_stage
   logic slot_pass;
   logic [WRITE_SLOT_W-1:0] rsp_slot;
 
+  // rewrites of failed writes
+  // A write answered with an error is written again from its slot, up to three times in a row,
+  // and its slot stays busy meanwhile, so its page is not staged on a beat that DRAM may not hold.
+  localparam int unsigned REWRITES = 3;
+
+  logic [WRITE_SLOTS-1:0][1:0] slot_rewrites_r;
+  logic rsp_rewrite;
+  logic rewrite_room;
+  logic rewrite_head_valid;
+  logic [WRITE_SLOT_W-1:0] rewrite_head;
+  logic rewrite_read;
+  logic rewrite_valid_r;
+  logic [WRITE_SLOT_W-1:0] rewrite_slot_r;
+  logic rewrite_load;
+  logic [RING_W-1:0] rewrite_ring;
+  logic [BEAT_W-1:0] rewrite_beat;
+  logic [AXI_DATA_W-1:0] rewrite_data;
+  logic [AXI_DATA_W/8-1:0] rewrite_strb;
+
   assign next_slot = writes_issued_r[WRITE_SLOT_W-1:0];
   assign done_slot = writes_done_r[WRITE_SLOT_W-1:0];
   assign slot_free = next_slot != done_slot || writes_issued_r == writes_done_r;
   assign slot_pass = writes_done_r != writes_issued_r && !slot_busy_r[done_slot];
-  assign rsp_slot  = i_mem_wr_rsp.tag[WRITE_SLOT_W-1:0];
+  assign rsp_slot = i_mem_wr_rsp.tag[WRITE_SLOT_W-1:0];
+  assign rsp_rewrite = i_mem_wr_rsp_valid && i_mem_wr_rsp.resp != AXI_RESP_OKAY &&
+      slot_rewrites_r[rsp_slot] != 2'(REWRITES);
 
   always_ff @(posedge i_clk) begin
     ring_base_r <= i_cfg.region_base + {i_cfg.journal_page[AXI_ADDR_W-13:0], 12'h000};
   end
 
-  assign load = (!wr_valid_r || i_mem_wr_req_ready) && slot_free;
+  assign rewrite_load = rewrite_valid_r && (!wr_valid_r || i_mem_wr_req_ready);
+  assign load = (!wr_valid_r || i_mem_wr_req_ready) && slot_free && !rewrite_valid_r;
   assign take_header = load && header_out_valid && header_out.mark == beats_issued_r;
   assign take_beat = load && !take_header && beat_out_valid;
   assign header_out_ready = take_header && header_second_r;
@@ -159,6 +183,8 @@ module mft_journal_stage
     end
     load_ring = take_header ? header_out.header.page[RING_W-1:0] : beat_out.ring;
     load_beat = take_header ? BEAT_W'(header_second_r) : beat_out.beat;
+    load_data = take_header ? header_data : beat_out.data;
+    load_strb = take_header ? '1 : beat_out.strb;
   end
 
   always_ff @(posedge i_clk) begin
@@ -168,11 +194,73 @@ module mft_journal_stage
       if (take_header || take_beat) begin
         slot_busy_r[next_slot] <= 1'b1;
       end
-      if (i_mem_wr_rsp_valid) begin
+      if (i_mem_wr_rsp_valid && !rsp_rewrite) begin
         slot_busy_r[rsp_slot] <= 1'b0;
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_rewrites_r <= '0;
+    end else begin
+      if (take_header || take_beat) begin
+        slot_rewrites_r[next_slot] <= '0;
+      end
+      if (rsp_rewrite) begin
+        slot_rewrites_r[rsp_slot] <= slot_rewrites_r[rsp_slot] + 1'b1;
+      end
+    end
+  end
+
+  mft_fifo #(
+      .WIDTH(WRITE_SLOT_W),
+      .DEPTH(WRITE_SLOTS)
+  ) u_rewrite_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rsp_rewrite),
+      .o_ready(rewrite_room),
+      .i_data (rsp_slot),
+      .o_valid(rewrite_head_valid),
+      .i_ready(rewrite_read),
+      .o_data (rewrite_head),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign rewrite_read = rewrite_head_valid && (!rewrite_valid_r || rewrite_load);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rewrite_valid_r <= 1'b0;
+    end else if (rewrite_read) begin
+      rewrite_valid_r <= 1'b1;
+    end else if (rewrite_load) begin
+      rewrite_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rewrite_read) begin
+      rewrite_slot_r <= rewrite_head;
+    end
+  end
+
+  mft_ram_1r1w #(
+      .WIDTH(RING_W + BEAT_W + AXI_DATA_W + AXI_DATA_W / 8),
+      .DEPTH(WRITE_SLOTS)
+  ) u_slot_data (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (rewrite_read),
+      .i_rd_addr(rewrite_head),
+      .o_rd_data({rewrite_ring, rewrite_beat, rewrite_data, rewrite_strb}),
+      .i_wr_en  (take_header || take_beat),
+      .i_wr_addr(next_slot),
+      .i_wr_data({load_ring, load_beat, load_data, load_strb})
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,7 +270,9 @@ module mft_journal_stage
       writes_issued_r <= '0;
       writes_done_r <= '0;
     end else begin
-      if (load) begin
+      if (rewrite_load) begin
+        wr_valid_r <= 1'b1;
+      end else if (load) begin
         wr_valid_r <= take_header || take_beat;
       end else if (i_mem_wr_req_ready) begin
         wr_valid_r <= 1'b0;
@@ -197,10 +287,15 @@ module mft_journal_stage
   end
 
   always_ff @(posedge i_clk) begin
-    if (take_header || take_beat) begin
+    if (rewrite_load) begin
+      wr_req_r.addr <= ring_base_r + AXI_ADDR_W'({rewrite_ring, rewrite_beat, 5'b00000});
+      wr_req_r.data <= rewrite_data;
+      wr_req_r.strb <= rewrite_strb;
+      wr_req_r.tag  <= MEM_TAG_W'(rewrite_slot_r);
+    end else if (take_header || take_beat) begin
       wr_req_r.addr <= ring_base_r + AXI_ADDR_W'({load_ring, load_beat, 5'b00000});
-      wr_req_r.data <= take_header ? header_data : beat_out.data;
-      wr_req_r.strb <= take_header ? '1 : beat_out.strb;
+      wr_req_r.data <= load_data;
+      wr_req_r.strb <= load_strb;
       wr_req_r.tag  <= MEM_TAG_W'(next_slot);
     end
   end
@@ -257,7 +352,7 @@ module mft_journal_stage
   assign {rsp_ring, rsp_beat} = slot_rd_data;
 
   // error log
-  // An error that finds the log queue full is not logged, and the page is programmed anyway.
+  // An error that finds the log queue full is not logged.
   log_entry_t log_in;
   logic [31:0] rsp_addr;
 
@@ -316,6 +411,11 @@ module mft_journal_stage
   a_slot_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mark_t'(writes_issued_r - writes_done_r) <= mark_t'(WRITE_SLOTS));
+  a_rewrite_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_rewrite |-> rewrite_room);
+  a_rewrite_of_busy_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rewrite_load |-> slot_busy_r[rewrite_slot_r]);
   a_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(
