@@ -279,6 +279,8 @@ module journal_tb;
   // dram and placement models
   logic [63:0] dram[longint];
   mem_wr_req_t write_pending[$];
+  int failed_writes[logic [AXI_ADDR_W-1:0]];
+  int rewrites_failed;
   int write_due[$];
   stream_slot_t open_group[$];
   int group_capacity;
@@ -372,6 +374,7 @@ module journal_tb;
     name_wait.delete();
     for (int s = 0; s < 4; s++) open_count[s] = 0;
     write_pending.delete();
+    failed_writes.delete();
     write_due.delete();
     open_group.delete();
     group_in_flight = 0;
@@ -737,7 +740,16 @@ module journal_tb;
         w = write_pending[answer];
         write_pending.delete(answer);
         write_due.delete(answer);
-        resp = chance(1) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        // A failed beat fails again on some of its rewrites, never on a fourth write in a row.
+        if (failed_writes.exists(w.addr))
+          resp = failed_writes[w.addr] < 3 && chance(30) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        else resp = chance(1) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        if (resp != AXI_RESP_OKAY) begin
+          failed_writes[w.addr] = failed_writes.exists(w.addr) ? failed_writes[w.addr] + 1 : 1;
+          if (failed_writes[w.addr] > 1) rewrites_failed++;
+        end else begin
+          failed_writes.delete(w.addr);
+        end
         if (resp != AXI_RESP_OKAY) log_errors_expected++;
         if (resp != AXI_RESP_OKAY && !w.tag[7]) begin
           log_entry_t e;
@@ -748,10 +760,13 @@ module journal_tb;
           e.ppa = w.addr[31:0];
           log_stage_want.push_back(e);
         end
+        // a write answered with an error leaves memory as it was
         for (int l = 0; l < 4; l++) begin
           longint address;
           address = longint'(w.addr) + 64'(8 * l);
-          if (w.strb[8*l+:8] == 8'hFF) dram[address] = w.data[64*l+:64];
+          if (w.strb[8*l+:8] == 8'hFF) begin
+            if (resp == AXI_RESP_OKAY) dram[address] = w.data[64*l+:64];
+          end
           else if (w.strb[8*l+:8] != 8'h00) fail("partial lane strobe");
         end
         wr_rsp_valid <= 1'b1;
@@ -1168,6 +1183,7 @@ module journal_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    rewrites_failed = 0;
     floor_raises = 0;
     cycle = 0;
     traffic_on = 0;
@@ -1271,6 +1287,7 @@ module journal_tb;
     if (log_errors_seen == 0 || log_errors_seen > log_errors_expected)
       fail($sformatf(
            "%0d error log entries for %0d error responses", log_errors_seen, log_errors_expected));
+    if (rewrites_failed == 0) fail("no rewrite of a failed staging write failed again");
     if (barriers_done == 0 || forces_done == 0 || names_done == 0)
       fail("a waiter kind was never answered");
     if (ckpt_pairs == 0 || ckpt_slots_done == 0 || anchors_done == 0 || ckpt_writes_taken == 0)
@@ -1284,6 +1301,8 @@ module journal_tb;
     if (floor_raises == 0) fail("no deallocate raised the deallocate floor");
     $display("journal_tb: %0d pages, %0d barriers, %0d forced, %0d names", pages_checked,
              barriers_done, forces_done, names_done);
+    $display("journal_tb: %0d error responses, %0d of them to rewrites", log_errors_expected,
+             rewrites_failed);
     if (errors == 0) $display("journal_tb: PASS");
     else $fatal(1, "journal_tb: FAIL with %0d errors", errors);
     $finish;
