@@ -130,13 +130,20 @@ lanes filled. A sealed page then gets its two header beats:
 
 The header S_low and scan set come from registers at seal, so a record taken into the pipeline
 after the seal never lands in that page. Beats go to memory client ``MC_JOURNAL`` from a command
-queue of 16 entries, at ``REGION_BASE + 4096 (JOURNAL_PAGE + p mod 256) + 32 beat``. A page is
-staged when every write issued up to its second header beat has its response. Each write takes
-one of 64 slots in turn, which holds its ring page and beat until the response and goes out as
-the write's tag. A write waits while its slot is still busy. A write response other than OKAY
-reads its slot and makes a ``LOG_AXI_ERROR`` entry (source ``SRC_JOURNAL``) with the ring page
-modulo 128 in the information field and bits 31:0 of the write's address in the PPA word, and
-the page is still programmed. An error that finds the two-entry log queue full is not logged.
+queue of 16 entries, at ``REGION_BASE + 4096 (JOURNAL_PAGE + p mod 256) + 32 beat``. Each write
+takes one of 64 slots in turn, which holds its ring page, beat, data and strobes and goes out as
+the write's tag. The slot is busy until its write has been answered OKAY. Responses return in any
+order across IDs, so the answered count passes the slots in issue order, one a cycle, each once
+it is no longer busy. A page is staged when that count reaches the last write of its second
+header beat, so no write of the page is outstanding when its slot goes to placement. A new write
+waits until the count has passed its slot.
+
+A write response other than OKAY reads its slot and makes a ``LOG_AXI_ERROR`` entry (source
+``SRC_JOURNAL``) with the ring page modulo 128 in the information field and bits 31:0 of the
+write's address in the PPA word. An error that finds the two-entry log queue full is not logged.
+The slot is queued and the write is issued again from it, ahead of new writes, up to three times
+in a row. Only a fourth failure in a row frees the slot, and the page is then programmed with
+that beat undefined.
 
 A page is sealed on demand when one of these waits for it and it holds a record:
 
@@ -393,11 +400,14 @@ relocation to the collector.
 Verification
 ~~~~~~~~~~~~
 
-The unit test ``journal`` runs ``mft_journal_core`` and plays the checkpoint and anchor
-sub-modules at its ports. It drives random translation results, superblock events, block manager
-events, checkpoint pairs, barriers, forced pages and naming requests with random back-pressure,
-answers staging writes and metadata slots from models of DRAM and placement, and resets the
-unit in mid-traffic. An independent model in the testbench checks every record of every staged
-page in order, every header, that a naming answer comes only after a durable page holding its
-open record and listing its superblock, that barriers and forced pages are answered only when
+The unit test ``journal`` runs ``mft_journal_core`` and plays the checkpoint and anchor sub-modules
+at its ports. It drives random translation results, superblock events, block manager events,
+checkpoint pairs, barriers, forced pages and naming requests with random back-pressure, answers
+staging writes and metadata slots from models of DRAM and placement, and resets the unit in
+mid-traffic. The DRAM model answers each write after its own random delay, so responses return out
+of issue order, and a write it answers with SLVERR leaves memory unchanged. A failed beat fails
+again on some of its rewrites. An independent model in the testbench checks every record of every
+staged page in order, every header, that no page goes to placement or into a program while a staging
+write to its ring page is unanswered, that a naming answer comes only after a durable page holding
+its open record and listing its superblock, that barriers and forced pages are answered only when
 their pages are durable and in order, and that one metadata group at a time is in flight.
