@@ -386,6 +386,13 @@ module mft_journal_stage
   logic unused_cfg;
   assign unused_cfg = ^i_cfg;
 
+  // checks
+  mark_t writes_open;
+  logic [WRITE_SLOT_W-1:0] rsp_age;
+
+  assign writes_open = writes_issued_r - writes_done_r;
+  assign rsp_age = rsp_slot - done_slot;
+
   a_beat_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> o_beat_count < ($clog2(
       DEPTH + 1
@@ -403,14 +410,12 @@ module mft_journal_stage
       i_mem_wr_rsp_valid |-> slot_busy_r[rsp_slot]);
   a_response_not_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_mem_wr_rsp_valid |-> mark_t'(WRITE_SLOT_W'(rsp_slot - done_slot)) <
-      mark_t'(writes_issued_r - writes_done_r));
+      i_mem_wr_rsp_valid |-> mark_t'(rsp_age) < writes_open);
   a_slot_reused_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       take_header || take_beat |-> !slot_busy_r[next_slot]);
   a_slot_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mark_t'(writes_issued_r - writes_done_r) <= mark_t'(WRITE_SLOTS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) writes_open <= mark_t'(WRITE_SLOTS));
   a_rewrite_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_rewrite |-> rewrite_room);
   a_rewrite_of_busy_slot :
