@@ -116,12 +116,10 @@ module mft_journal_stage
   logic [AXI_DATA_W-1:0] load_data;
   logic [AXI_DATA_W/8-1:0] load_strb;
 
-  // Every write takes a slot that keeps its page and beat until the response, because responses
-  // return out of order and the error log needs the address of the one that failed. The slot
-  // goes out in the tag.
-  // The answered count passes the slots in issue order, each once its own response is in, so a
-  // page is never staged while a write up to its header is outstanding. A slot is reused only
-  // after the count has passed it.
+  // Every write takes a slot, named in its tag, that keeps its page, beat and data until it is
+  // answered OKAY, because responses return out of order and a failed write is written again.
+  // The answered count passes the slots in issue order, each once it is idle, so a page is never
+  // staged while a write up to its header is outstanding. A slot is reused only after that.
   logic [WRITE_SLOT_W-1:0] next_slot;
   logic [WRITE_SLOT_W-1:0] done_slot;
   logic [WRITE_SLOTS-1:0] slot_busy_r;
@@ -130,8 +128,8 @@ module mft_journal_stage
   logic [WRITE_SLOT_W-1:0] rsp_slot;
 
   // rewrites of failed writes
-  // A write answered with an error is written again from its slot, up to three times in a row,
-  // and its slot stays busy meanwhile, so its page is not staged on a beat that DRAM may not hold.
+  // A fourth failure in a row frees the slot and leaves the beat undefined, so a DRAM that keeps
+  // failing cannot hold the journal for good.
   localparam int unsigned REWRITES = 3;
 
   logic [WRITE_SLOTS-1:0][1:0] slot_rewrites_r;
