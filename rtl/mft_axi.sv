@@ -109,6 +109,8 @@ module mft_axi
   logic b_valid_r;
   logic [AXI_ID_W-1:0] b_id_r;
   logic [1:0] b_resp_r;
+  logic r_early_r;
+  logic b_early_r;
 
   logic [DROP_W-1:0] drop_pending_r;
 
@@ -186,9 +188,11 @@ module mft_axi
 
   assign r_slot = r_id_r[AXI_SLOT_W-1:0];
   assign b_slot = b_id_r[AXI_SLOT_W-1:0];
-  assign r_match = (r_id_r[AXI_ID_W-1:AXI_SLOT_W] == i_cfg.epoch) && (32'(r_slot) < READ_SLOTS)
+  assign r_match = !r_early_r && (r_id_r[AXI_ID_W-1:AXI_SLOT_W] == i_cfg.epoch)
+      && (32'(r_slot) < READ_SLOTS)
       && rd_busy_r[r_slot];
-  assign b_match = (b_id_r[AXI_ID_W-1:AXI_SLOT_W] == i_cfg.epoch) && (32'(b_slot) < WRITE_SLOTS)
+  assign b_match = !b_early_r && (b_id_r[AXI_ID_W-1:AXI_SLOT_W] == i_cfg.epoch)
+      && (32'(b_slot) < WRITE_SLOTS)
       && wr_busy_r[b_slot];
   assign r_release = r_valid_r && r_match;
   assign b_release = b_valid_r && b_match;
@@ -347,6 +351,17 @@ module mft_axi
   assign o_axi_bready  = i_rst_n;
 
   // response capture
+  // Drop a response whose ID is the free slot's or that of an address not yet taken, because a
+  // slot turns busy a cycle before its address is offered. The free slot is compared even when it
+  // is not granted, to keep the client valids off this path.
+  logic r_early;
+  logic b_early;
+
+  assign r_early = (ar_valid_r && (i_axi_rid == ar_id_r))
+      || (rd_free_any_r && (i_axi_rid == {i_cfg.epoch, rd_free_slot_r}));
+  assign b_early = ((aw_valid_r || w_valid_r) && (i_axi_bid == aw_id_r))
+      || (wr_free_any_r && (i_axi_bid == {i_cfg.epoch, wr_free_slot_r}));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
@@ -359,13 +374,15 @@ module mft_axi
 
   always_ff @(posedge i_clk) begin
     if (i_axi_rvalid) begin
-      r_id_r   <= i_axi_rid;
-      r_data_r <= i_axi_rdata;
-      r_resp_r <= i_axi_rresp;
+      r_id_r    <= i_axi_rid;
+      r_data_r  <= i_axi_rdata;
+      r_resp_r  <= i_axi_rresp;
+      r_early_r <= r_early;
     end
     if (i_axi_bvalid) begin
-      b_id_r   <= i_axi_bid;
-      b_resp_r <= i_axi_bresp;
+      b_id_r    <= i_axi_bid;
+      b_resp_r  <= i_axi_bresp;
+      b_early_r <= b_early;
     end
   end
 
@@ -512,5 +529,60 @@ module mft_axi
     a_write_quota :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_count_r[c] <= WRITE_QUOTA[c]);
   end
+
+`ifndef SYNTHESIS
+  // busy slots whose address and data were taken
+  logic [READ_SLOTS-1:0] ar_taken_r;
+  logic [WRITE_SLOTS-1:0] aw_taken_r;
+  logic [WRITE_SLOTS-1:0] w_taken_r;
+  slot_t ar_slot;
+  slot_t aw_slot;
+  logic r_after_address_r;
+  logic b_after_address_r;
+
+  assign ar_slot = o_axi_arid[AXI_SLOT_W-1:0];
+  assign aw_slot = o_axi_awid[AXI_SLOT_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_taken_r <= '0;
+      aw_taken_r <= '0;
+      w_taken_r  <= '0;
+    end else begin
+      if (o_axi_arvalid && i_axi_arready && rd_busy_r[ar_slot]) begin
+        ar_taken_r[ar_slot] <= 1'b1;
+      end
+      if (r_release) begin
+        ar_taken_r[r_slot] <= 1'b0;
+      end
+      if (o_axi_awvalid && i_axi_awready && wr_busy_r[aw_slot]) begin
+        aw_taken_r[aw_slot] <= 1'b1;
+      end
+      if (o_axi_wvalid && i_axi_wready && wr_busy_r[aw_slot]) begin
+        w_taken_r[aw_slot] <= 1'b1;
+      end
+      if (b_release) begin
+        aw_taken_r[b_slot] <= 1'b0;
+        w_taken_r[b_slot]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axi_rvalid) begin
+      r_after_address_r <= ar_taken_r[i_axi_rid[AXI_SLOT_W-1:0]];
+    end
+    if (i_axi_bvalid) begin
+      b_after_address_r <= aw_taken_r[i_axi_bid[AXI_SLOT_W-1:0]]
+          && w_taken_r[i_axi_bid[AXI_SLOT_W-1:0]];
+    end
+  end
+
+  // a response answers only a request taken in an earlier cycle
+  a_read_answer_after_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_release |-> r_after_address_r);
+  a_write_answer_after_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_release |-> b_after_address_r);
+`endif
 
 endmodule

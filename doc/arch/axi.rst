@@ -43,9 +43,13 @@ free, so nothing new is offered before the held transfers have gone. The busy bi
 by ``i_rst_n``, so the responses of held transfers find no outstanding slot and are dropped.
 
 R and B beats are registered and then matched. A response whose epoch differs from ``EPOCH``,
-or whose slot is not outstanding, is dropped and pulses ``o_ev_dropped_axi``. A read and a write
-dropped in the same cycle give two pulses in consecutive cycles. Otherwise the response goes to
-its client with the stored tag, and the slot and the client's count are released.
+or whose slot is not outstanding, is dropped and pulses ``o_ev_dropped_axi``. A slot turns busy
+when it is granted, a cycle before its address is offered, so the ID of a beat is also compared
+in the cycle it is transferred with the first free slot and with the request still held in the
+AR register (the AW or W register for a B beat). A beat that matches either is marked early and
+dropped, because the subordinate had not taken that request when it sent the beat. A read and a
+write dropped in the same cycle give two pulses in consecutive cycles. Otherwise the response goes
+to its client with the stored tag, and the slot and the client's count are released.
 
 The module does not log error responses, since each client logs the errors that affect it. It
 logs the responses it drops as strays when their epoch equals ``EPOCH`` and ``i_active`` shows
