@@ -821,6 +821,13 @@ Unit tests
    * - ``hazard_ram``
      - One banked record RAM of the hazard table against an array model, driven as the LBA table
        drives it, with reads and writes that meet in one sub-bank and on one address, and holds
+   * - ``axi``
+     - AXI manager with every client busy against a DDR model that answers out of order with
+       random readies and error responses. Every client answer is checked by tag, response and
+       data. Stray R and B beats of the current and an older epoch are sent on slots with nothing
+       outstanding, half of them on the lowest free slot, so that many meet a request of their ID
+       granted or offered in the same cycle. Each stray must be dropped and counted, and logged
+       with its ID and response only in the active state
    * - ``xlate``, ``xlate_nocache``
      - Miss merging, held-beat reads after writes, eviction and write-back, SLVERR and other
        errors, back-to-back requests to one beat, walks sent in back-to-back pairs, reset, and
