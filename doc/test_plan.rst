@@ -558,6 +558,17 @@ names.
        same plane then fails, and its block retired record must name a spare that no superblock
        held at the cut, or none when no such spare is left. A round counts when no block-remap
        snapshot page was sent after the failure. Two rounds.
+   * - ``top_default_summary_wr_error``, ``top_nocache_summary_wr_error``
+     - ``summary_wr_error``
+     - Three DRAM writes into summary staging, drawn among its first 2,000 writes, answer SLVERR
+       and leave their beat as it was, under uniform random traffic with 4% FLUSH. Traffic goes
+       on until the collector has read every summary programmed from a page of a failed write, or
+       2,000,000 cycles, and it must have read at least one. The log must then hold one entry of
+       code 0x03 from placement per failed write, naming its address, and nothing else. The
+       quiet-point checks follow, so a victim with mapped slots fails the case, then a cut within
+       5,000 cycles, the read of every LBA and a second quiet point. The Interface specification
+       does not say what the summary holds after such a write, so the NAND model's check that
+       every programmed summary names the LBA of each earlier slot of its die stays on.
    * - ``top_default_weak_meta_spare``
      - ``weak_meta_spare``
      - FORMAT erases fail on plane 0 of every die in superblocks 1 and 2 and on one other plane in

@@ -2122,6 +2122,119 @@ void test_axi_wr_reorder(Bench& b) {
   guard.report("axi_wr_reorder");
 }
 
+// Three writes of placement's summary staging are answered SLVERR under random traffic with FLUSH.
+// Each must make one error log entry (code 0x03, the write's address), every command must be
+// answered, and at the quiet point no superblock that the collector took as a victim may hold
+// mapped slots. After a cut every flushed lba must read its flushed version.
+void test_summary_wr_error(Bench& b) {
+  PowerGeometry g;
+  Power p(b, g);
+  p.bring_up();
+  Mix mix;
+  mix.hot = g.max_lba;
+  mix.read = 0.2;
+  mix.flush = 0.04;
+  const Config& cfg = b.cfg;
+  const uint64_t base = cfg.region_base + 4096ull * cfg.summary_page;
+  const uint64_t end = base + 4096ull * cfg.summary_pages();
+
+  // the failed writes, and the summary programs and victim reads that follow them
+  struct Failed {
+    uint64_t addr, cycle;
+    uint32_t handle;
+    unsigned sb = 0xFFFF;
+    std::set<uint32_t> summary;  // slots of the summary programmed from the page
+    uint64_t victim_read = 0;
+    bool logged = false;
+  };
+  std::vector<Failed> failed;
+  std::set<uint64_t> picks;
+  while (picks.size() < 3) picks.insert(b.range(20, 2000));
+  uint64_t writes = 0;
+  b.ddr->write_error = [&](uint64_t addr) -> unsigned {
+    if (addr < base || addr >= end || !picks.count(writes++)) return 0;
+    Failed f;
+    f.addr = addr;
+    f.cycle = b.cycle;
+    f.handle = cfg.region_handle_base + uint32_t((addr - cfg.region_base) >> 12);
+    failed.push_back(f);
+    return 2;
+  };
+  p.accept_hook = [&](const Nand::Job& job) {
+    for (Failed& f : failed) {
+      if (job.op == NOP_PROGRAM && f.sb == 0xFFFF) {
+        for (const ChOp& op : job.ops)
+          if (!op.pad && op.handle == f.handle && Oob::from(op.oob).kind == KIND_SUMMARY) {
+            f.sb = b.model->superblock_of(Ppa::from(op.ppa));
+            for (const ChOp& slot : job.ops) f.summary.insert(slot.ppa);
+            b.note("summary of superblock %u taken from the page of the failed write at 0x%llx, %s at cycle %llu", f.sb,
+                   (unsigned long long)f.addr, Ppa::from(op.ppa).str().c_str(), (unsigned long long)b.cycle);
+            break;
+          }
+      }
+      if (job.op == NOP_READ && !f.victim_read && f.summary.count(job.ops[0].ppa)) {
+        f.victim_read = b.cycle;
+        b.note("the collector reads the summary of superblock %u at cycle %llu", f.sb, (unsigned long long)b.cycle);
+      }
+    }
+  };
+  p.traffic(mix, [&] { return failed.size() == picks.size(); }, 3000000, "three summary staging writes");
+  for (const Failed& f : failed)
+    b.note("summary staging write at 0x%llx answered SLVERR at cycle %llu", (unsigned long long)f.addr,
+           (unsigned long long)f.cycle);
+
+  // traffic until the collector has read every summary that a failed write fed, or a limit
+  auto victims = [&] {
+    unsigned n = 0;
+    for (const Failed& f : failed) n += f.victim_read != 0;
+    return n;
+  };
+  uint64_t start = b.cycle;
+  p.traffic(mix, [&] { return victims() == failed.size() || b.cycle - start > 2000000; }, ~0ull, "traffic");
+  if (!victims()) {
+    unsigned programmed = 0;
+    for (const Failed& f : failed) programmed += f.sb != 0xFFFF;
+    b.error("summary_wr_error missed its aim: %u of %zu summaries fed by a failed write were programmed, and the "
+            "collector read none of them as a victim's summary",
+            programmed, failed.size());
+  }
+
+  // one 0x03 entry of placement per failed write, naming its address
+  b.settle();
+  unsigned count = b.regs->read(reg::LOG_COUNT) & 63;
+  for (unsigned i = 0; i < count; ++i) {
+    uint32_t h0 = b.regs->read(reg::LOG_HEAD0), h1 = b.regs->read(reg::LOG_HEAD1), h2 = b.regs->read(reg::LOG_HEAD2);
+    b.regs->write(reg::LOG_POP, 1);
+    bool matched = false;
+    for (Failed& f : failed)
+      if (!f.logged && (h0 & 0xFFF) == 0x303 && h1 == 0 && h2 == uint32_t(f.addr)) {
+        f.logged = matched = true;
+        break;
+      }
+    if (!matched)
+      b.error("error log entry 0x%08x lba 0x%08x ppa 0x%08x after the failed summary staging writes", h0, h1, h2);
+  }
+  for (const Failed& f : failed)
+    if (!f.logged)
+      b.error("the summary staging write at 0x%llx answered SLVERR at cycle %llu made no error log entry (code 0x03, "
+              "source 3)",
+              (unsigned long long)f.addr, (unsigned long long)f.cycle);
+  p.quiet("after failed summary staging writes");
+  for (const Failed& f : failed)
+    if (f.sb != 0xFFFF)
+      b.note("superblock %u, whose summary took a failed write, reads SB_STATE %u", f.sb, sb_state(b, f.sb) & 7);
+
+  // a cut after the quiet point
+  p.armed = true;
+  p.cut_at = b.cycle + b.range(100, 5000);
+  p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+  b.ddr->write_error = nullptr;
+  p.accept_hook = nullptr;
+  p.recover("after failed summary staging writes");
+  p.quiet("after the cut");
+  p.report("summary_wr_error");
+}
+
 }  // namespace
 
 void add_power_tests(std::map<std::string, TestFn>& table) {
@@ -2148,4 +2261,5 @@ void add_power_tests(std::map<std::string, TestFn>& table) {
   table["power_reset_stale"] = test_power_reset_stale;
   table["power_reset_half_write"] = test_power_reset_half_write;
   table["power_grown_bad"] = test_power_grown_bad;
+  table["summary_wr_error"] = test_summary_wr_error;
 }
