@@ -558,6 +558,20 @@ names.
        same plane then fails, and its block retired record must name a spare that no superblock
        held at the cut, or none when no such spare is left. A round counts when no block-remap
        snapshot page was sent after the failure. Two rounds.
+   * - ``top_default_meta_grown_bad_cut``, ``top_nocache_meta_grown_bad_cut``
+     - ``meta_grown_bad_cut``
+     - ``CKPT_INTERVAL`` 4. A write of every LBA, then traffic with 20% DEALLOCATE and 12% FLUSH.
+       While a checkpoint round whose first copy is durable has not yet sent its block-remap
+       snapshot, a journal program fails on the plane of its journal slot, on a block whose
+       earlier wordline holds a durable journal page at or above that copy's start page J. Once the
+       round's snapshot, programmed with the grown bad mark in the block's entry, can be replayed,
+       a cut follows within 2,000 cycles (in the second round after ``CKPT_INTERVAL`` 0 and a
+       quiet point), then a second cut within 2,000 cycles of the first FLUSH completion after
+       that REBUILD. Each REBUILD must read every journal page on the failed block at or above the
+       oldest live J, every flushed LBA must read its flushed version, and no replaced-plane entry
+       of an anchor record may carry the grown bad mark. A round counts when the newest anchor
+       record before the first cut lists the superblock, no ERASE of the failed block was
+       accepted, and a page on it is at or above the oldest live J. Two rounds.
    * - ``top_default_summary_wr_error``, ``top_nocache_summary_wr_error``
      - ``summary_wr_error``
      - Three DRAM writes into summary staging, drawn among its first 2,000 writes, answer SLVERR

@@ -82,6 +82,8 @@ class Power {
   // metadata seen on nand
   std::map<unsigned, std::vector<std::pair<uint32_t, uint32_t>>> meta_pages;  // superblock: (generation, page)
   std::map<uint32_t, std::pair<uint32_t, uint32_t>> checkpoints;               // segment: (J, location)
+  uint32_t round_first = 0, live_j = 0;  // J of the newest segment 0 copy, and the oldest live J
+  bool round_open = false;               // a segment 0 copy is durable and its round is not
   uint64_t remap_snapshots = 0;                                                // replayed block-remap snapshot pairs
   std::vector<uint64_t> remap_records;                                         // replayed grown bad and retired records
   uint32_t newest_generation = 0;
@@ -190,6 +192,9 @@ class Power {
     flush_covers.clear();
     meta_pages.clear();
     checkpoints.clear();
+    round_first = 0;
+    live_j = 0;
+    round_open = false;
     host_open.clear();
     host_max_seq.clear();
     last_page.reset();
@@ -483,6 +488,14 @@ class Power {
           continue;
         }
         checkpoints[uint32_t(record >> 32) & 0xFFFF] = {uint32_t(record), uint32_t(location)};
+        if (((record >> 32) & 0xFFFF) == 0) {
+          round_first = uint32_t(record);
+          round_open = true;
+        }
+        if (((record >> 32) & 0xFFFF) == 0xFFFE) {
+          live_j = round_first;
+          round_open = false;
+        }
         ++checkpoint_records;
         remap_snapshots += ((record >> 32) & 0xFFFF) == 0xFFFE;
       }
@@ -2122,6 +2135,228 @@ void test_axi_wr_reorder(Bench& b) {
   guard.report("axi_wr_reorder");
 }
 
+// Anchor records and journal slots as their programs complete, by block
+struct MetaWatch {
+  uint32_t anchor = 0, oldest_j = 0;
+  std::vector<unsigned> chain;  // of the newest anchor record
+  struct Written {
+    unsigned top = 0;                                // highest page holding a journal slot
+    std::vector<std::pair<uint32_t, uint32_t>> pages;  // (journal page number, slot)
+  };
+  std::map<uint64_t, Written> journal;  // by Model::block_key
+  std::set<uint32_t> reads;             // slots read since the last clear
+
+  void completed(Bench& b, const Nand::Job& job) {
+    if (job.op != NOP_PROGRAM) return;
+    for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
+      const ChOp& op = job.ops[i];
+      Oob oob = Oob::from(op.oob);
+      Ppa q = Ppa::from(op.ppa);
+      bool failed = job.cpl.status != CST_CLEAN && job.cpl.status != CST_CORRECTED &&
+                    (job.cpl.status != CST_PROGRAM_FAIL || ((job.cpl.plane_mask >> q.plane) & 1));
+      const auto& bytes = job.source[i].bytes;
+      if (op.pad || failed || !bytes || bytes->size() < 4096) continue;
+      if (oob.kind == KIND_JOURNAL && le64(*bytes, 0) == JOURNAL_MAGIC) {
+        Written& w = journal[Model::block_key(q)];
+        w.top = std::max(w.top, q.page);
+        w.pages.push_back({uint32_t(le64(*bytes, 8)), op.ppa});
+      }
+      if (oob.kind == KIND_ANCHOR && le64(*bytes, 0) == 0x4D4654414E430002ull &&
+          uint32_t(le64(*bytes, 8)) >= anchor) {
+        anchor = uint32_t(le64(*bytes, 8));
+        oldest_j = uint32_t(le64(*bytes, 24));
+        chain.clear();
+        unsigned length = unsigned(le64(*bytes, 16) >> 48) & 0xFF;
+        for (unsigned k = 0; k < length && k < 64; ++k) {
+          unsigned place = unsigned(le64(*bytes, 8 * (68 + k / 4)) >> (16 * (k % 4))) & 0xFFFF;
+          if (place & 0x8000) chain.push_back(place & 0x3FF);
+        }
+
+        // a grown bad entry is listed as the block alone
+        unsigned replaced = unsigned(le64(*bytes, 24) >> 32) & 0x3FF;
+        for (unsigned k = 0; k < replaced && k < 848; ++k) {
+          uint32_t entry = uint32_t(le64(*bytes, 8 * (84 + k / 2)) >> (32 * (k % 2)));
+          unsigned block = entry & 0xFFFF;
+          if ((entry >> 31) && block != 0xFFFF && (block & 0x8000))
+            b.error("anchor record %u lists plane %u of chain place %u with block 0x%04x, the grown bad mark included",
+                    anchor, (entry >> 16) & 0x1FF, (entry >> 25) & 0x3F, block);
+        }
+      }
+    }
+  }
+
+  void accepted(const Nand::Job& job) {
+    if (job.op == NOP_ERASE) journal.erase(Model::block_key(Ppa::from(job.ops[0].ppa)));
+    if (job.op == NOP_READ) reads.insert(job.ops[0].ppa);
+  }
+
+  bool listed(unsigned sb) const { return std::find(chain.begin(), chain.end(), sb) != chain.end(); }
+};
+
+// A journal program fails on the plane of a metadata block that already holds a durable journal
+// page at or above the J of the first copy of the checkpoint round in progress, before the round's
+// block-remap snapshot has been sent, so the block grows bad with pages on it that replay needs.
+// The round then completes with a block-remap snapshot
+// that carries the grown bad mark, which the REBUILD loads. Power is cut soon after, or in odd
+// rounds after a quiet point with checkpoints stopped, while that superblock is still in the chain,
+// and again right after the next FLUSH completion behind the REBUILD. Each REBUILD must read those
+// pages, and every flushed lba must read its flushed version after it. Deallocates of written lbas
+// are frequent, so that a journal page missed by the replay loses flushed data that the scan cannot
+// bring back.
+void test_meta_grown_bad_cut(Bench& b) {
+  PowerGeometry g;
+  g.ckpt_interval = 4;
+  Power p(b, g);
+  MetaWatch watch;
+  const Config& cfg = b.cfg;
+  Ppa bad;
+  unsigned sb = 0xFFFF;
+  uint64_t failed_at = 0, marked_at = 0;
+
+  // a program of the block-remap snapshot page that holds the failed block's entry
+  auto snapshot = [&](const Nand::Job& job) {
+    if (job.op != NOP_PROGRAM || !failed_at || marked_at) return;
+    unsigned plane = 4 * (bad.channel * 8 + bad.die) + bad.plane;
+    for (size_t i = 0; i < job.ops.size() && i < job.source.size(); ++i) {
+      const ChOp& op = job.ops[i];
+      const auto& bytes = job.source[i].bytes;
+      if (op.pad || Oob::from(op.oob).kind != KIND_CHECKPOINT || !bytes || bytes->size() < 4096 ||
+          op.handle != cfg.region_handle_base + cfg.remap_page + sb / 4)
+        continue;
+      size_t at = 2 * (512 * (sb % 4) + plane);
+      unsigned entry = (*bytes)[at] | ((*bytes)[at + 1] << 8);
+      if (entry == (0x8000u | bad.block)) marked_at = b.cycle;
+    }
+  };
+  p.complete_hook = [&](const Nand::Job& job) {
+    watch.completed(b, job);
+    snapshot(job);
+  };
+  // programs of table pages and of the block-remap snapshot, as the copies send them
+  uint64_t table_copy = 0, remap_copy = 0;
+  p.accept_hook = [&](const Nand::Job& job) {
+    watch.accepted(job);
+    if (job.op != NOP_PROGRAM) return;
+    for (const ChOp& op : job.ops) {
+      if (op.pad || Oob::from(op.oob).kind != KIND_CHECKPOINT) continue;
+      uint32_t page = op.handle - cfg.region_handle_base;
+      if (page >= cfg.table_page && page < cfg.table_page + (cfg.max_lba + 1023) / 1024) table_copy = b.cycle;
+      if (page >= cfg.remap_page && page < cfg.remap_page + 256) remap_copy = b.cycle;
+    }
+  };
+  p.bring_up();
+  for (uint32_t lba = 0; lba < g.max_lba; lba += 8) {
+    wait_depth(b, 16, 1000000);
+    p.submit(OPC_WRITE, lba, 8);
+  }
+  Mix mix;
+  mix.write = 0.4;
+  mix.dealloc = 0.2;
+  mix.read = 0.2;
+  mix.flush = 0.12;
+  const unsigned rounds = 2;
+  for (unsigned round = 0; round < rounds; ++round) {
+    failed_at = marked_at = 0;
+    sb = 0xFFFF;
+    std::vector<std::pair<uint32_t, uint32_t>> pages;
+    b.nand->fail_program = [&](const Nand::Job& job) -> unsigned {
+      if (failed_at || job.op != NOP_PROGRAM || !p.round_open || remap_copy > table_copy) return 0;
+      for (const ChOp& op : job.ops) {
+        if (op.pad || Oob::from(op.oob).kind != KIND_JOURNAL) continue;
+        Ppa q = Ppa::from(op.ppa);
+        auto earlier = watch.journal.find(Model::block_key(q));
+        if (earlier == watch.journal.end() || earlier->second.top >= q.page) continue;
+        bool live = false;
+        for (auto& page : earlier->second.pages) live |= page.first >= p.round_first;
+        if (!live) continue;
+        bad = q;
+        sb = b.model->superblock_of(q);
+        pages = earlier->second.pages;
+        failed_at = b.cycle;
+        return 1u << q.plane;
+      }
+      return 0;
+    };
+    p.traffic(mix, [&] { return failed_at != 0; }, 2000000,
+              "a journal program on a block with a durable journal page at or above the J of the round in progress");
+    b.nand->fail_program = nullptr;
+    std::string text;
+    for (auto& page : pages) text += " " + std::to_string(page.first);
+    b.note("round %u: journal program of %s in metadata superblock %u failed at cycle %llu, the block holds journal "
+           "pages%s, the round in progress started at J %u",
+           round, bad.str().c_str(), sb, (unsigned long long)failed_at, text.c_str(), p.round_first);
+
+    // the round completes with the mark in its block-remap snapshot
+    uint64_t snapshots = 0;
+    p.traffic(mix,
+              [&] {
+                if (!marked_at) snapshots = p.remap_snapshots;
+                return marked_at && p.remap_snapshots > snapshots;
+              },
+              1000000, "a durable block-remap snapshot with the grown bad mark");
+    b.note("the block-remap snapshot with the grown bad mark was programmed at cycle %llu, oldest live J %u",
+           (unsigned long long)marked_at, p.live_j);
+    if (round & 1) {
+      b.regs->write(reg::CKPT_INTERVAL, 0);
+      p.quiet("after a journal program failure", {0x04});
+    }
+
+    auto live_pages = [&](uint32_t& j) {
+      j = p.live_j;
+      std::vector<std::pair<uint32_t, uint32_t>> list;
+      for (auto& page : pages)
+        if (page.first >= j) list.push_back(page);
+      return list;
+    };
+    auto check_reads = [&](const std::vector<std::pair<uint32_t, uint32_t>>& list, uint32_t j) {
+      for (auto& page : list)
+        if (!watch.reads.count(page.second))
+          b.error("REBUILD read no slot of journal page %u at %s on the grown bad block of chain superblock %u, "
+                  "although the page is at or above J %u",
+                  page.first, Ppa::from(page.second).str().c_str(), sb, j);
+    };
+
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(1, 2000);
+    p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    bool erased = !watch.journal.count(Model::block_key(bad));
+    bool listed = watch.listed(sb) && !erased;
+    uint32_t j = 0;
+    std::vector<std::pair<uint32_t, uint32_t>> needed = live_pages(j);
+    std::string chain;
+    for (unsigned n : watch.chain) chain += " " + std::to_string(n);
+    b.note("cut %llu: the newest anchor record %u lists the chain%s, superblock %u %s, %zu of its %zu journal pages on "
+           "the failed block at or above J %u",
+           (unsigned long long)p.cuts, watch.anchor, chain.c_str(), sb,
+           listed ? "is in it" : erased ? "was erased" : "is not in it", needed.size(), pages.size(), j);
+    p.phase(listed && !needed.empty());
+    watch.reads.clear();
+    p.recover("after a cut with a grown bad metadata block in the chain");
+    if (listed) check_reads(needed, j);
+
+    // a second cut soon after a FLUSH, before a checkpoint round can complete
+    uint64_t flushed = p.last_flush_final;
+    p.traffic(mix, [&] { return p.last_flush_final != flushed; }, 1000000, "a FLUSH completion after the REBUILD");
+    p.armed = true;
+    p.cut_at = b.cycle + b.range(1, 2000);
+    p.until_cut([&] { p.traffic(mix, nullptr, ~0ull, "traffic"); });
+    needed = live_pages(j);
+    b.note("cut %llu: the newest anchor record %u, superblock %u %s the chain, %zu journal pages on the failed block "
+           "at or above J %u",
+           (unsigned long long)p.cuts, watch.anchor, sb, watch.listed(sb) ? "in" : "not in", needed.size(), j);
+    watch.reads.clear();
+    p.recover("after a second cut with a grown bad metadata block in the chain");
+    if (watch.listed(sb)) check_reads(needed, j);
+    p.quiet("after a cut with a grown bad metadata block in the chain", {0x04});
+  }
+  p.complete_hook = nullptr;
+  p.accept_hook = nullptr;
+  p.report("meta_grown_bad_cut");
+  p.require_hits("meta_grown_bad_cut", rounds,
+                 "a metadata superblock in the chain at the cut with a grown bad block holding a journal page at or "
+                 "above J");
+}
+
 // Three writes of placement's summary staging are answered SLVERR under random traffic with FLUSH.
 // Each must make one error log entry (code 0x03, the write's address), every command must be
 // answered, and at the quiet point no superblock that the collector took as a victim may hold
@@ -2261,5 +2496,6 @@ void add_power_tests(std::map<std::string, TestFn>& table) {
   table["power_reset_stale"] = test_power_reset_stale;
   table["power_reset_half_write"] = test_power_reset_half_write;
   table["power_grown_bad"] = test_power_grown_bad;
+  table["meta_grown_bad_cut"] = test_meta_grown_bad_cut;
   table["summary_wr_error"] = test_summary_wr_error;
 }
