@@ -937,7 +937,8 @@ is erased and written from wordline 0, so the newest record of the old block sta
 block holds one. Each record takes the next anchor number, starting at 1 after FORMAT and at one
 above the newest record after a rebuild.
 
-Rebuild reads slot 0 of every page of both blocks and finds the newest record among the slots of
+Rebuild reads slot 0 of every page of both blocks, also of a block whose remap entry carries the
+grown bad mark, and finds the newest record among the slots of
 pages ``3w``. It is the trusted anchor slot with the highest anchor number whose page has the magic
 and a good CRC. A torn or failed record is skipped, and the next lower one stands. A rebuild from
 the record of FORMAT finds no journal page, so afterwards every LBA reads as deallocated and every

@@ -897,7 +897,9 @@ Unit tests
      - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the
        rebuild's anchor search, metadata chain read, record pass and segment load, each against a model of its own (see the checkpoint and anchor
        sub-modules of the journal). The chain read and the record pass also check the lost page
-       flag against the unreadable journal pages of each image
+       flag against the unreadable journal pages of each image, and the chain read reads grown bad
+       blocks, one of them holding the first live pages before a program failure and erased
+       pages after it
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``

@@ -331,13 +331,16 @@ module mft_rebuild_anchor
   // memory reads: the remap beat of superblock 0, then the 32 beats of the fetched record
   logic [ENTRY_BITS-1:0] entry_a;
   logic [ENTRY_BITS-1:0] entry_b;
+  logic present_a;
+  logic present_b;
   logic beat_back;
 
   assign entry_a = i_mem_rd_rsp.data[ENTRY_BITS-1:0];
   assign entry_b = i_mem_rd_rsp.data[2*ENTRY_BITS-1:ENTRY_BITS];
+  assign present_a = remap_present(entry_a[ENTRY_BITS-1:BLOCK_W]);
+  assign present_b = remap_present(entry_b[ENTRY_BITS-1:BLOCK_W]);
   assign blocks_back = state_r == AR_BLOCKS && i_mem_rd_rsp_valid;
-  assign blocks_good = i_mem_rd_rsp.resp == AXI_RESP_OKAY &&
-      entry_a[ENTRY_BITS-1:BLOCK_W] == '0 && entry_b[ENTRY_BITS-1:BLOCK_W] == '0;
+  assign blocks_good = i_mem_rd_rsp.resp == AXI_RESP_OKAY && present_a && present_b;
   assign beat_back = state_r == AR_BEATS && i_mem_rd_rsp_valid;
 
   always_ff @(posedge i_clk) begin

@@ -497,7 +497,7 @@ module mft_rebuild_meta
     if (s1_valid_r) begin
       s2_job_r <= s1_job_r;
       s2_job_r.ppa.block <= s1_entry[BLOCK_W-1:0];
-      s2_present_r <= s1_entry[ENTRY_BITS-1:BLOCK_W] == '0;
+      s2_present_r <= remap_present(s1_entry[ENTRY_BITS-1:BLOCK_W]);
     end
   end
 

@@ -305,8 +305,8 @@ module mft_rebuild_scan
     v2_block_r <= remap_rd_data[{v1_entry_r, 4'd0}+:16];
   end
 
-  // A grown bad block (bit 15 set) is read too, since its pages before the failure hold data.
-  assign v2_push = v2_valid_r && v2_block_r[14:BLOCK_W] == '0;
+  // A grown bad block is read too, since its pages before the failure hold data.
+  assign v2_push = v2_valid_r && remap_present(v2_block_r[15:BLOCK_W]);
 
   always_comb begin
     v2_job = '0;

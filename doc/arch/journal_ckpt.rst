@@ -325,7 +325,10 @@ the clear is the only write.
 
 It then visits the chain oldest first. For each superblock the 32 remap beats of its 512 planes
 are read into a 32 x 256 RAM, and a READ_OOB job on ``SC_REBUILD`` (class metadata) is sent for
-every slot of every present block (remap bits 15:10 zero) to the last page of the block. Slots
+every slot of every present block to the last page of the block. A block is present when its
+entry has bits 15:10 zero or carries the grown bad mark (``0x8000`` plus the block). A grown bad
+block is read because the pages programmed before its failure are still on it, and its pages
+after the failure read as erased and are passed over as untrusted slots. Slots
 are visited channel fastest, then die, slot, plane, page of the wordline and wordline, so that
 consecutive reads go to different dies. Each visit reads the RAM, selects the
 entry in the next cycle and pushes the job in the cycle after into a four-entry queue, and a visit

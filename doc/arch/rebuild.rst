@@ -459,9 +459,9 @@ The steps read NAND through the remap as it stands when they run:
    * - Superblock states (capacity), block manager and every later erase or program
      - Snapshot and replayed records
 
-The scan reads a grown bad block as well (bits 14:10 zero, bit 15 set), because the pages it
-holds from before the program failure are still valid. The capacity leaves it out, as the block
-manager does.
+The anchor search, the chain read and the scan read a grown bad block as well (``0x8000`` plus
+the block), because the pages it holds from before the program failure are still valid. The
+capacity leaves it out, as the block manager does.
 
 The snapshot cannot be loaded before the chain read, because its place on NAND is known only from
 a durable pair of the record pass, which reads the journal pages that the chain read has found.
@@ -707,8 +707,8 @@ scan starts once replay has ended.
 Step 5 visits the places of the scan set in order and skips invalid places. For each superblock it
 reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM, and
 then sends a READ_OOB job (class metadata, ``ctx`` 0) for every slot of every present block up to
-the last page of the block. Present means bits 14:10 of the remap entry are zero, which takes in a
-grown bad block (Block remap after a rebuild). The visit order is page outermost, then plane, then
+the last page of the block. Present means bits 15:10 of the remap entry are zero or carry the
+grown bad mark, which takes in a grown bad block (Block remap after a rebuild). The visit order is page outermost, then plane, then
 slot, then die, then channel fastest, so consecutive jobs go to different dies and each die keeps
 its four reads in flight. Each visit reads the remap RAM, selects the entry in the next cycle and
 pushes the job in the cycle after into a four-entry FIFO. A visit starts only when the FIFO has room

@@ -157,8 +157,9 @@ module rebuild_meta_tb;
     return longint'(REGION_BASE) + 4096 * longint'(REBUILD_PAGE) + 32 * longint'(b);
   endfunction
 
+  // a grown bad block is read as well, because it keeps the pages written before its failure
   function automatic bit present(input logic [15:0] entry);
-    return entry[15:10] == 0;
+    return entry[15:10] == 0 || entry[15:10] == 6'b100000;
   endfunction
 
   function automatic int place(input int sb, input int c, input int d, input int p);
@@ -242,6 +243,7 @@ module rebuild_meta_tb;
   bit lost_expected;
 
   bit single_replaced;
+  bit grown_plane;
 
   task automatic build_image(input int chain_len, input int span);
     int first_gen;
@@ -279,6 +281,17 @@ module rebuild_meta_tb;
       end
       remap[place(chain[0], channels_used - 1, 0, 0)] = 16'(984 + chain[0]);
     end
+    if (grown_plane) begin
+      foreach (chain[k]) begin
+        for (int c = 0; c < channels_used; c++) begin
+          for (int d = 0; d < dies_used; d++) begin
+            for (int p = 0; p < 4; p++) remap[place(chain[k], c, d, p)] = 16'(chain[k]);
+          end
+        end
+      end
+      remap[place(chain[0], 0, 0, 1)] = 16'h8000 | 16'(chain[0]);
+      remap[place(chain[1], 1, 2, 3)] = 16'h8000 | 16'(984 + chain[1]);
+    end
     dram_remap = remap;
     foreach (chain[k]) begin
       for (int c = 0; c < channels_used; c++) begin
@@ -294,6 +307,23 @@ module rebuild_meta_tb;
       end
     end
     collect_slots();
+
+    // The first live pages go to the grown bad block of the oldest superblock, which failed a
+    // program at page 3, so its later pages stay erased.
+    if (grown_plane) begin
+      int unsigned kept[$];
+      int unsigned early[$];
+      foreach (free_slots[i]) begin
+        ppa_t a;
+        a = ppa_t'(free_slots[i]);
+        if (a.channel == 0 && a.die == 0 && a.plane == 1 && a.block == 10'(chain[0])) begin
+          if (a.page < 3) early.push_back(free_slots[i]);
+        end else begin
+          kept.push_back(free_slots[i]);
+        end
+      end
+      free_slots = {kept, early};
+    end
     for (int b = 0; b < 8192; b++) dram[index_beat(b)] = {8{$urandom}};
 
     // three generations, J inside the first
@@ -688,6 +718,8 @@ module rebuild_meta_tb;
     longint t0;
     longint cut_at;
     longint seq_expected;
+    int errors_before;
+    errors_before = errors;
     ckpt_seen.delete();
     visits.delete();
     handle_busy.delete();
@@ -800,8 +832,23 @@ module rebuild_meta_tb;
     if (job_latency > 1000 && oob_out_max != 512) begin
       fail($sformatf("%s: at most %0d READ_OOB jobs outstanding, expected 512", name, oob_out_max));
     end
-    $display("%s: %0d pages indexed, end %0d, %0d checkpoint slots, lost %0b, %0d cycles", name,
-             expect_index.size(), end_page, ckpt_seen.size(), lost, cycle - t0);
+    if (grown_plane) begin
+      int on_grown;
+      on_grown = 0;
+      foreach (image[a]) begin
+        ppa_t p;
+        p = ppa_t'(a);
+        if (p.channel == 0 && p.die == 0 && p.plane == 1 && p.block == 10'(chain[0]) &&
+            trusted(image[a]) && image[a].oob.kind == KIND_JOURNAL) begin
+          on_grown++;
+        end
+      end
+      if (on_grown == 0) fail($sformatf("%s: no journal page on the grown bad block", name));
+      $display("%s: %0d journal slots on the grown bad block", name, on_grown);
+    end
+    $display("%s: %0d pages indexed, end %0d, %0d checkpoint slots, lost %0b, %0d cycles, %0d errors",
+             name, expect_index.size(), end_page, ckpt_seen.size(), lost, cycle - t0,
+             errors - errors_before);
   endtask
 
   initial begin
@@ -832,13 +879,13 @@ module rebuild_meta_tb;
     #1 rst_n = 1'b1;
 
     // three fixed cases, three random ones, an empty chain, a reset in a read, then a remap read
-    // and an index write answered SLVERR, a clean read after them, and a chain with one replaced
-    // plane, whose only entry is loaded just before the start
-    for (int t = 0; t < 13; t++) begin
+    // and an index write answered SLVERR, a clean read after them, a chain with one replaced
+    // plane, whose only entry is loaded just before the start, and a chain with grown bad planes
+    for (int t = 0; t < 14; t++) begin
       int chain_len;
       int span;
       string name;
-      chain_len = t < 2 ? 3 + 2 * t : t == 5 ? 0 : 1 + $urandom % 6;
+      chain_len = t < 2 ? 3 + 2 * t : t == 5 ? 0 : t == 13 ? 3 : 1 + $urandom % 6;
       span = t == 5 ? 1 : 20 + $urandom % 100;
       ready_pct = t == 1 ? 40 : t == 2 ? 95 : 80;
       job_latency = t == 3 ? 4000 : 60;
@@ -848,7 +895,9 @@ module rebuild_meta_tb;
           t == 6 ? "cut" : t == 7 ? "after reset" : $sformatf("case %0d", t);
       if (t == 9 || t == 10) name = t == 9 ? "remap error" : "write error";
       if (t == 12) name = "one replaced plane";
+      if (t == 13) name = "grown bad planes";
       single_replaced = t == 12;
+      grown_plane = t == 13;
       fault_remap = t == 9;
       fault_write = t == 10;
       fault_expected = t == 9 || t == 10;
