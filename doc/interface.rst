@@ -1569,6 +1569,12 @@ as at a torn page nor pass over it. The buffer of a failed read is never parsed,
 scanned after such a failure. When the failure comes in the replay, the anchor record of the new
 generation has already been written, and a later REBUILD reads the same pages again.
 
+A journal record is not applied when it would address DRAM outside the mapping table or the block
+remap: a mapping delta or deallocate whose LBA is at or above ``MAX_LBA``, and a grown bad block
+or block retired record whose superblock is at or above ``GEO_SUPERBLOCKS``. Replay goes on with
+the next record, and the rebuild reports the page as a bad page (error log code 0x0A, mask bit
+4).
+
 Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,
 and returns to the ready state.

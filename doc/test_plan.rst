@@ -925,8 +925,10 @@ Unit tests
        with backpressure, resets during replay and during the scan, UPDATEs held until the journal
        takes the new generation, a second rebuild over the rebuilt table, a slot beyond the array, a
        page without the magic, an uncorrectable page read (the lost flag raised, no record of that
-       page or a later one applied and nothing scanned), an SLVERR on a scan array read, and an
-       empty scan set with a single journal page
+       page or a later one applied and nothing scanned), an SLVERR on a scan array read, records
+       past ``MAX_LBA`` or the last superblock passed over with the error flag while every table
+       access of the translation engine stays in the table, and an empty scan set with a single
+       journal page
    * - ``rebuild_seq``
      - A whole rebuild at ``mft_rebuild``'s ports with the translation engine, against a model of
        two anchor records, the newer listing the replaced planes of the chain superblock, a

@@ -149,6 +149,8 @@ module mft_rebuild_replay
   seq_t seq_base_r;
   logic [15:0] record_count_r;
   logic [LANES-1:0][63:0] records_r;
+  logic [LANES-1:0] outside_r;
+  logic [LANES-1:0] beat_outside;
   logic [LANES-1:0] mask_r;
   logic [LANES-1:0] beat_mask;
   logic [LANES-1:0] mask_left;
@@ -157,6 +159,7 @@ module mft_rebuild_replay
   logic record_delta;
   logic record_dealloc;
   logic record_event;
+  logic record_outside;
   logic event_take;
   logic [SEQ_LOW_W-1:0] dealloc_offset;
   logic [SEQ_LOW_W-1:0] dealloc_seq_low;
@@ -475,6 +478,9 @@ module mft_rebuild_replay
       if (i_mem_rd_rsp_valid && i_mem_rd_rsp.resp != AXI_RESP_OKAY) begin
         error_r <= 1'b1;
       end
+      if (record_take && record_outside) begin
+        error_r <= 1'b1;
+      end
     end
   end
 
@@ -502,6 +508,25 @@ module mft_rebuild_replay
     end
     if (beat_pop) begin
       records_r <= beat_data;
+      outside_r <= beat_outside;
+    end
+  end
+
+  // A record that would address DRAM outside the table or the remap is passed over and sets the
+  // error flag, since a page whose records were never written can still carry the magic.
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      logic [63:0] word;
+      word = beat_data[64*i+:64];
+      if (word[63:60] != JREC_ESCAPE) begin
+        beat_outside[i] = word[63:32] >= i_cfg.max_lba;
+      end else if (word[59:56] == 4'(JREC_DEALLOC)) begin
+        beat_outside[i] = word[31:0] >= i_cfg.max_lba;
+      end else if (word[59:56] == 4'(JREC_GROWN_BAD) || word[59:56] == 4'(JREC_RETIRED)) begin
+        beat_outside[i] = 11'(word[29:20]) >= i_cfg.superblocks;
+      end else begin
+        beat_outside[i] = 1'b0;
+      end
     end
   end
 
@@ -532,7 +557,8 @@ module mft_rebuild_replay
       || record[59:56] == 4'(JREC_CLOSE) || record[59:56] == 4'(JREC_ERASE)
       || record[59:56] == 4'(JREC_GROWN_BAD) || record[59:56] == 4'(JREC_RETIRED)
       || record[59:56] == 4'(JREC_PARKED));
-  assign o_event_valid = (mask_r != '0) && record_event;
+  assign record_outside = |(pick & outside_r);
+  assign o_event_valid = (mask_r != '0) && record_event && !record_outside;
   assign o_event = record;
   assign o_event_base = seq_base_r;
   assign event_take = o_event_valid && i_event_ready;
@@ -540,7 +566,8 @@ module mft_rebuild_replay
   assign dealloc_seq_low = seq_base_r[SEQ_LOW_W-1:0] + dealloc_offset;
   assign dealloc_room = 32'(dealloc_count) < DEALLOC_DEPTH;
 
-  assign o_xreq_valid = (mask_r != '0) && (record_delta || (record_dealloc && dealloc_room));
+  assign o_xreq_valid = (mask_r != '0) && !record_outside &&
+      (record_delta || (record_dealloc && dealloc_room));
   assign o_xreq = '{
           op: XOP_UPDATE,
           lba: record_delta ? record[63:32] : record[31:0],
@@ -549,8 +576,8 @@ module mft_rebuild_replay
           cookie: XL_COOKIE_REPLAY
       };
   assign update_take = o_xreq_valid && i_xreq_ready;
-  assign record_take = (mask_r != '0)
-      && (update_take || event_take || !(record_delta || record_dealloc || record_event));
+  assign record_take = (mask_r != '0) && (update_take || event_take || record_outside ||
+      !(record_delta || record_dealloc || record_event));
   assign mask_left = record_take ? (mask_r & ~pick) : mask_r;
   assign dealloc_push = update_take && record_dealloc;
 
@@ -606,15 +633,12 @@ module mft_rebuild_replay
     job_fifo_empty,
     beat_ready,
     i_mem_rd_rsp.tag[MEM_TAG_W-1:RING_W+1],
-    beat_data[255:208],
     issue_page_r[JPAGE_W-1:INDEX_ENTRIES_W],
     i_cfg.epoch,
     i_cfg.channels,
     i_cfg.dies,
-    i_cfg.superblocks,
     i_cfg.spares,
     i_cfg.pages,
-    i_cfg.max_lba,
     i_cfg.table_page,
     i_cfg.summary_page,
     i_cfg.journal_page,
@@ -658,6 +682,13 @@ module mft_rebuild_replay
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
   a_pages_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_end_page != i_first_page);
+  a_update_in_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_xreq_valid |-> o_xreq.lba < i_cfg.max_lba);
+  a_remap_in_area :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_event_valid && (o_event[59:56] == 4'(JREC_GROWN_BAD) || o_event[59:56] == 4'(JREC_RETIRED))
+      |-> 11'(o_event[29:20]) < i_cfg.superblocks);
   a_nothing_after_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat_pop && lost_r |=> mask_r == '0 && !o_recovered);

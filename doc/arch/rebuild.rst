@@ -689,7 +689,12 @@ deallocate an UPDATE to UNMAPPED (both with cookie ``XL_COOKIE_REPLAY``) with th
 ``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. A superblock
 open, close, erase or parked record, a grown bad block and a block retired record leave on
 ``o_event_*`` with the page's sequence base, for the superblock states and the remap. Other
-records are passed over. Replay ends when every page has been
+records are passed over. A mapping delta or deallocate whose LBA is at or above ``MAX_LBA``, and
+a grown bad block or block retired record whose superblock is at or above ``GEO_SUPERBLOCKS``, is
+passed over too and sets ``o_error``, because it would address DRAM outside the table or the
+remap. Such a record can come from a page that was programmed before its records were written. The
+limits are compared for every lane as the beat leaves the FIFO and kept with the records. Replay
+ends when every page has been
 parsed, every UPDATE has its response and every deallocate has been taken.
 
 Entry i of the scan array is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
@@ -742,7 +747,8 @@ has ended with ``o_lost`` high, the scan and step 6 are skipped and the done pul
 
 ``o_seq_restart`` is the larger of the page's sequence head and one above the highest sequence
 number found. Any DRAM response other than OKAY, a page read that is not clean or corrected, a
-page without the magic or with another page number, and an index at or above the scan window
+page without the magic or with another page number, a record passed over for its LBA or
+superblock, and an index at or above the scan window
 (``SCAN_ENTRIES``, at most 2^23) set ``o_error``, since the rebuilt table could then miss a write. The steps still run to their
 end.
 

@@ -230,6 +230,7 @@ module rebuild_power_tb;
   bit slverr_pending;
   bit page_fail_pending;
   bit skip_table;
+  bit outside_records;
 
   // journal
   logic [AXI_DATA_W-1:0] nand_beat[longint];
@@ -289,11 +290,21 @@ module rebuild_power_tb;
     return e[14:10] == 0;
   endfunction
 
+  // a record whose LBA or remap row lies outside the table or the remap is not applied
+  function automatic bit outside(input logic [63:0] r);
+    if (r[63:60] != 4'hF) return longint'(r[63:32]) >= MAX_LBA;
+    if (r[59:56] == 4'(JREC_DEALLOC)) return longint'(r[31:0]) >= MAX_LBA;
+    if (r[59:56] == 4'(JREC_GROWN_BAD) || r[59:56] == 4'(JREC_RETIRED))
+      return int'(r[29:20]) >= SUPERBLOCKS;
+    return 0;
+  endfunction
+
   // superblock and block records, which leave on the event port
   function automatic bit is_event(input logic [63:0] r);
-    return r[63:60] == 4'hF && (r[59:56] == 4'(JREC_OPEN) || r[59:56] == 4'(JREC_CLOSE)
-        || r[59:56] == 4'(JREC_ERASE) || r[59:56] == 4'(JREC_GROWN_BAD)
-        || r[59:56] == 4'(JREC_RETIRED) || r[59:56] == 4'(JREC_PARKED));
+    return r[63:60] == 4'hF && !outside(r) && (r[59:56] == 4'(JREC_OPEN)
+        || r[59:56] == 4'(JREC_CLOSE) || r[59:56] == 4'(JREC_ERASE)
+        || r[59:56] == 4'(JREC_GROWN_BAD) || r[59:56] == 4'(JREC_RETIRED)
+        || r[59:56] == 4'(JREC_PARKED));
   endfunction
 
   function automatic int unsigned ppa_of(input int channel, input int die, input int plane,
@@ -305,6 +316,12 @@ module rebuild_power_tb;
 
   function automatic longint array_base();
     return longint'(REGION_BASE) + 4096 * ARRAY_PAGE;
+  endfunction
+
+  function automatic bit in_table(input longint a);
+    longint base;
+    base = longint'(REGION_BASE) + 4096 * TABLE_PAGE;
+    return a >= base && a < base + 4096 * ((MAX_LBA + 1023) / 1024);
   endfunction
 
   function automatic longint remap_base();
@@ -532,7 +549,23 @@ module rebuild_power_tb;
         delta_seen[{lba, entry}] = 1;
         journal.push_back({lba, entry});
       end else begin
-        journal.push_back({4'hF, 4'($urandom_range(1, 9)), 56'({$urandom, $urandom})});
+        logic [63:0] escape;
+        escape = {4'hF, 4'($urandom_range(1, 9)), 56'({$urandom, $urandom})};
+        if (escape[59:56] == 4'(JREC_GROWN_BAD) || escape[59:56] == 4'(JREC_RETIRED))
+          escape[29:20] = 10'($urandom_range(0, SUPERBLOCKS - 1));
+        journal.push_back(escape);
+      end
+
+      // records that a page never written can hold, past the table or the remap rows
+      if (outside_records && $urandom_range(0, 99) < 2) begin
+        case ($urandom_range(0, 2))
+          0: journal.push_back({32'(MAX_LBA + $urandom_range(0, 100000)), $urandom & 32'hFFFF_E7FF});
+          1: journal.push_back({4'hF, 4'(JREC_DEALLOC), 24'($urandom_range(0, 999)),
+                                32'(MAX_LBA + $urandom_range(0, 100))});
+          default: journal.push_back({4'hF, 4'($urandom_range(4, 5)),
+                                      26'($urandom), 10'($urandom_range(SUPERBLOCKS, 1023)),
+                                      20'($urandom)});
+        endcase
       end
     end
     for (int n = journal.size(); n > 0;) begin
@@ -577,6 +610,7 @@ module rebuild_power_tb;
     foreach (journal[i]) begin
       logic [63:0] r;
       r = journal[i];
+      if (outside(r)) continue;
       if (r[63:60] != 4'hF) t[int'(r[63:32])] = r[31:0];
       else if (r[59:56] == 4'(JREC_DEALLOC)) t[int'(r[31:0])] = ENTRY_UNMAPPED;
     end
@@ -667,6 +701,7 @@ module rebuild_power_tb;
                 && !(a >= longint'(REGION_BASE) + 4096 * REBUILD_PAGE && a < array_base()))
               fail($sformatf("rebuild read outside the rebuild area and remap: %h", a));
           end
+          if (k == 1 && !in_table(a)) fail($sformatf("table read outside the table: %h", a));
           p.due = cycle + 2 + $urandom_range(0, 150);
           p.rsp.tag = rd_req[k].tag;
           p.rsp.resp = AXI_RESP_OKAY;
@@ -686,6 +721,7 @@ module rebuild_power_tb;
           beat = a / 32;
           if (k == 0 && !(a >= array_base() && a < array_base() + 8 * SCAN_ENTRIES))
             fail($sformatf("rebuild write outside the scan array: %h", a));
+          if (k == 1 && !in_table(a)) fail($sformatf("table write outside the table: %h", a));
           d = dram.exists(beat) ? dram[beat] : garbage();
           for (int i = 0; i < AXI_STRB_W; i++) if (wr_req[k].strb[i]) d[8*i+:8] = wr_req[k].data[8*i+:8];
           dram[beat] = d;
@@ -963,6 +999,7 @@ module rebuild_power_tb;
     slverr_pending = 0;
     page_fail_pending = 0;
     skip_table = 0;
+    outside_records = 0;
     channels_n = CHANNELS;
     dies_n = DIES;
     pages_n = PAGES;
@@ -1065,6 +1102,25 @@ module rebuild_power_tb;
     start_run();
     finish_lost("uncorrectable page read", 2);
     if (page_fail_pending) fail("no page read met the injected failure");
+
+    // records past MAX_LBA or the last superblock are passed over with the error flag
+    do_reset();
+    build_image(0, 5);
+    outside_records = 1;
+    build_journal(1000000);
+    outside_records = 0;
+    load_table(1);
+    load_remap();
+    spoil_array();
+    start_run();
+    finish_run("records outside the areas", 1);
+    begin
+      int n;
+      n = 0;
+      foreach (journal[i]) n += outside(journal[i]);
+      if (n == 0) fail("no record outside the areas was placed");
+      $display("records outside the areas: %0d of them passed over", n);
+    end
 
     // an empty scan set and a single journal page of deltas
     do_reset();
