@@ -713,8 +713,8 @@ Step 5 visits the places of the scan set in order and skips invalid places. For 
 reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM, and
 then sends a READ_OOB job (class metadata, ``ctx`` 0) for every slot of every present block up to
 the last page of the block. Present means bits 15:10 of the remap entry are zero or carry the
-grown bad mark, which takes in a grown bad block (Block remap after a rebuild). The visit order is page outermost, then plane, then
-slot, then die, then channel fastest, so consecutive jobs go to different dies and each die keeps
+grown bad mark, which takes in a grown bad block (Block remap after a rebuild). The visit order
+is page outermost, then plane, then slot, then die, then channel fastest, so consecutive jobs go to different dies and each die keeps
 its four reads in flight. Each visit reads the remap RAM, selects the entry in the next cycle and
 pushes the job in the cycle after into a four-entry FIFO. A visit starts only when the FIFO has room
 for it and for the two visits behind it, and while fewer than ``SCAN_DEPTH`` jobs are outstanding.
