@@ -941,7 +941,8 @@ is erased and written from wordline 0, so the newest record of the old block sta
 block holds one. Each record takes the next anchor number, starting at 1 after FORMAT and at one
 above the newest record after a rebuild.
 
-Rebuild reads slot 0 of every page of both blocks and finds the newest record among the slots of
+Rebuild reads slot 0 of every page of both blocks, also of a block whose remap entry carries the
+grown bad mark, and finds the newest record among the slots of
 pages ``3w``. It is the trusted anchor slot with the highest anchor number whose page has the magic
 and a good CRC. A torn or failed record is skipped, and the next lower one stands. A rebuild from
 the record of FORMAT finds no journal page, so afterwards every LBA reads as deallocated and every
@@ -1571,6 +1572,12 @@ and a later page may name superblocks that already hold data, so the replay can 
 as at a torn page nor pass over it. The buffer of a failed read is never parsed, and no slot is
 scanned after such a failure. When the failure comes in the replay, the anchor record of the new
 generation has already been written, and a later REBUILD reads the same pages again.
+
+A journal record is not applied when it would address DRAM outside the mapping table or the block
+remap: a mapping delta or deallocate whose LBA is at or above ``MAX_LBA``, and a grown bad block
+or block retired record whose superblock is at or above ``GEO_SUPERBLOCKS``. Replay goes on with
+the next record, and the rebuild reports the page as a bad page (error log code 0x0A, mask bit
+4).
 
 Setting ``ENABLE`` in the ready state enters the running state. Clearing ``ENABLE`` in the
 running state stops the host port from accepting descriptors, lets commands in progress finish,

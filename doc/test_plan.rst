@@ -929,7 +929,9 @@ Unit tests
      - Checkpoint rounds, anchor records, truncation, anchor groups in placement and the
        rebuild's anchor search, metadata chain read, record pass and segment load, each against a model of its own (see the checkpoint and anchor
        sub-modules of the journal). The chain read and the record pass also check the lost page
-       flag against the unreadable journal pages of each image
+       flag against the unreadable journal pages of each image, and the chain read reads grown bad
+       blocks, one of them holding the first live pages before a program failure and erased
+       pages after it
    * - ``regs``
      - Register map, locks, counters, error log and interrupt
    * - ``rebuild``
@@ -955,8 +957,10 @@ Unit tests
        with backpressure, resets during replay and during the scan, UPDATEs held until the journal
        takes the new generation, a second rebuild over the rebuilt table, a slot beyond the array, a
        page without the magic, an uncorrectable page read (the lost flag raised, no record of that
-       page or a later one applied and nothing scanned), an SLVERR on a scan array read, and an
-       empty scan set with a single journal page
+       page or a later one applied and nothing scanned), an SLVERR on a scan array read, records
+       past ``MAX_LBA`` or the last superblock passed over with the error flag while every table
+       access of the translation engine stays in the table, and an empty scan set with a single
+       journal page
    * - ``rebuild_seq``
      - A whole rebuild at ``mft_rebuild``'s ports with the translation engine, against a model of
        two anchor records, the newer listing the replaced planes of the chain superblock, a

@@ -459,9 +459,9 @@ The steps read NAND through the remap as it stands when they run:
    * - Superblock states (capacity), block manager and every later erase or program
      - Snapshot and replayed records
 
-The scan reads a grown bad block as well (bits 14:10 zero, bit 15 set), because the pages it
-holds from before the program failure are still valid. The capacity leaves it out, as the block
-manager does.
+The anchor search, the chain read and the scan read a grown bad block as well (``0x8000`` plus
+the block), because the pages it holds from before the program failure are still valid. The
+capacity leaves it out, as the block manager does.
 
 The snapshot cannot be loaded before the chain read, because its place on NAND is known only from
 a durable pair of the record pass, which reads the journal pages that the chain read has found.
@@ -689,7 +689,12 @@ deallocate an UPDATE to UNMAPPED (both with cookie ``XL_COOKIE_REPLAY``) with th
 ``expected[23:0]``, and is pushed into a four-entry FIFO towards the scan array. A superblock
 open, close, erase or parked record, a grown bad block and a block retired record leave on
 ``o_event_*`` with the page's sequence base, for the superblock states and the remap. Other
-records are passed over. Replay ends when every page has been
+records are passed over. A mapping delta or deallocate whose LBA is at or above ``MAX_LBA``, and
+a grown bad block or block retired record whose superblock is at or above ``GEO_SUPERBLOCKS``, is
+passed over too and sets ``o_error``, because it would address DRAM outside the table or the
+remap. Such a record can come from a page that was programmed before its records were written. The
+limits are compared for every lane as the beat leaves the FIFO and kept with the records. Replay
+ends when every page has been
 parsed, every UPDATE has its response and every deallocate has been taken.
 
 Entry i of the scan array is the 64-bit word at byte ``8 i``: bits 31:0 hold the LBA
@@ -707,9 +712,9 @@ scan starts once replay has ended.
 Step 5 visits the places of the scan set in order and skips invalid places. For each superblock it
 reads the 32 remap beats that hold its 512 planes, at most 32 outstanding, into a 32 x 256 RAM, and
 then sends a READ_OOB job (class metadata, ``ctx`` 0) for every slot of every present block up to
-the last page of the block. Present means bits 14:10 of the remap entry are zero, which takes in a
-grown bad block (Block remap after a rebuild). The visit order is page outermost, then plane, then
-slot, then die, then channel fastest, so consecutive jobs go to different dies and each die keeps
+the last page of the block. Present means bits 15:10 of the remap entry are zero or carry the
+grown bad mark, which takes in a grown bad block (Block remap after a rebuild). The visit order
+is page outermost, then plane, then slot, then die, then channel fastest, so consecutive jobs go to different dies and each die keeps
 its four reads in flight. Each visit reads the remap RAM, selects the entry in the next cycle and
 pushes the job in the cycle after into a four-entry FIFO. A visit starts only when the FIFO has room
 for it and for the two visits behind it, and while fewer than ``SCAN_DEPTH`` jobs are outstanding.
@@ -742,7 +747,8 @@ has ended with ``o_lost`` high, the scan and step 6 are skipped and the done pul
 
 ``o_seq_restart`` is the larger of the page's sequence head and one above the highest sequence
 number found. Any DRAM response other than OKAY, a page read that is not clean or corrected, a
-page without the magic or with another page number, and an index at or above the scan window
+page without the magic or with another page number, a record passed over for its LBA or
+superblock, and an index at or above the scan window
 (``SCAN_ENTRIES``, at most 2^23) set ``o_error``, since the rebuilt table could then miss a write. The steps still run to their
 end.
 
