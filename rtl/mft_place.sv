@@ -417,6 +417,21 @@ module mft_place
   );
 
   // program jobs and slot operations
+  // completion handler side of the issuer
+  logic judged_valid;
+  group_t judged_group;
+  logic [1:0] judged_stream;
+  die_id_t judged_die;
+  sb_t judged_sb;
+  logic [PLANES_PER_DIE-1:0] judged_failed;
+  logic [PLANES_PER_DIE-1:0] skipped[GROUPS];
+  logic cancel_valid;
+  logic cancel_ready;
+  group_t cancel_group;
+  logic done_valid;
+  logic done_ready;
+  sched_done_t done_in;
+
   mft_place_issue #(
       .GROUPS(GROUPS)
   ) u_issue (
@@ -442,6 +457,16 @@ module mft_place
       .o_prog_job_valid(o_prog_job_valid),
       .i_prog_job_ready(i_prog_job_ready),
       .o_prog_job      (o_prog_job),
+      .i_judged_valid  (judged_valid),
+      .i_judged_group  (judged_group),
+      .i_judged_stream (judged_stream),
+      .i_judged_die    (judged_die),
+      .i_judged_sb     (judged_sb),
+      .i_judged_failed (judged_failed),
+      .o_skipped       (skipped),
+      .o_cancel_valid  (cancel_valid),
+      .i_cancel_ready  (cancel_ready),
+      .o_cancel_group  (cancel_group),
       .i_grp_req_valid (i_grp_req_valid),
       .o_grp_req_ready (o_grp_req_ready),
       .i_grp_req       (i_grp_req),
@@ -450,7 +475,24 @@ module mft_place
       .o_slot          (o_slot)
   );
 
-  // program completions
+  // program completions, a group left unprogrammed ahead of the scheduler's
+  assign done_valid = cancel_valid || i_prog_done_valid;
+  assign cancel_ready = done_ready;
+  assign o_prog_done_ready = done_ready && !cancel_valid;
+
+  always_comb begin
+    done_in = i_prog_done;
+    if (cancel_valid) begin
+      done_in = '{
+          status: CST_CLEAN,
+          bucket: '0,
+          plane_mask: '0,
+          oob: '0,
+          ppa: '0,
+          ctx: SCHED_CTX_W'(cancel_group)
+      };
+    end
+  end
 
   mft_place_done #(
       .GROUPS(GROUPS)
@@ -464,9 +506,16 @@ module mft_place
       .i_meta_wr_en         (meta_wr_en),
       .i_meta_wr_group      (meta_wr_group),
       .i_meta_wr            (meta_wr),
-      .i_prog_done_valid    (i_prog_done_valid),
-      .o_prog_done_ready    (o_prog_done_ready),
-      .i_prog_done          (i_prog_done),
+      .i_prog_done_valid    (done_valid),
+      .o_prog_done_ready    (done_ready),
+      .i_prog_done          (done_in),
+      .i_skipped            (skipped),
+      .o_judged_valid       (judged_valid),
+      .o_judged_group       (judged_group),
+      .o_judged_stream      (judged_stream),
+      .o_judged_die         (judged_die),
+      .o_judged_sb          (judged_sb),
+      .o_judged_failed      (judged_failed),
       .o_prog_report_valid  (o_prog_report_valid),
       .i_prog_report_ready  (i_prog_report_ready),
       .o_prog_report        (o_prog_report),
@@ -558,5 +607,52 @@ module mft_place
       o_stream_done_valid && !i_stream_done_ready |=> o_stream_done_valid && $stable(
       o_stream_done
   ));
+
+`ifndef SYNTHESIS
+  // latest blocks to fail a program since FORMAT or REBUILD
+  localparam int unsigned GROWN_KEPT_W = 8;
+  localparam int unsigned GROWN_KEPT = 2 ** GROWN_KEPT_W;
+
+  typedef logic [CHANNEL_W+DIE_W+PLANE_W+BLOCK_W-1:0] plane_block_t;
+
+  plane_block_t grown_block_r[GROWN_KEPT];
+  logic [GROWN_KEPT-1:0] grown_kept_r;
+  logic [GROWN_KEPT_W-1:0] grown_next_r;
+  plane_block_t slot_block;
+  logic slot_grown;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_seq_set_valid) begin
+      grown_kept_r <= '0;
+      grown_next_r <= '0;
+    end else if (o_prog_fail_valid && i_prog_fail_ready) begin
+      for (int p = 0; p < PLANES_PER_DIE; p++) begin
+        if (o_prog_fail.plane_mask[p]) begin
+          grown_kept_r[grown_next_r+GROWN_KEPT_W'(p)] <= 1'b1;
+          grown_block_r[grown_next_r+GROWN_KEPT_W'(p)] <= {
+            o_prog_fail.die_id, PLANE_W'(p), o_prog_fail.blocks.block[p]
+          };
+        end
+      end
+      grown_next_r <= grown_next_r + GROWN_KEPT_W'(PLANES_PER_DIE);
+    end
+  end
+
+  function automatic logic grown_block(plane_block_t block);
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < GROWN_KEPT; k++) begin
+      found |= grown_kept_r[k] && grown_block_r[k] == block;
+    end
+    return found;
+  endfunction
+
+  assign slot_block = {o_slot.ppa.channel, o_slot.ppa.die, o_slot.ppa.plane, o_slot.ppa.block};
+  assign slot_grown = grown_block(slot_block);
+
+  a_no_grown_program :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_slot_valid && i_slot_ready |-> !slot_grown);
+`endif
 
 endmodule

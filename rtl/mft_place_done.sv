@@ -21,6 +21,17 @@ module mft_place_done
     output logic        o_prog_done_ready,
     input  sched_done_t i_prog_done,
 
+    // planes left out of each skipped group
+    input logic [PLANES_PER_DIE-1:0] i_skipped[GROUPS],
+
+    // each completion once it is judged
+    output logic                         o_judged_valid,
+    output group_t                       o_judged_group,
+    output logic    [               1:0] o_judged_stream,
+    output die_id_t                      o_judged_die,
+    output sb_t                          o_judged_sb,
+    output logic    [PLANES_PER_DIE-1:0] o_judged_failed,
+
     output logic         o_prog_report_valid,
     input  logic         i_prog_report_ready,
     output prog_report_t o_prog_report,
@@ -76,6 +87,10 @@ module mft_place_done
   state_e state_r;
   group_t group_r;
   logic success_r;
+  logic [PLANES_PER_DIE-1:0] skip_mask_r;
+  logic skipped;
+  logic [PLANES_PER_DIE-1:0] walk_mask;
+  fill_t position;
   group_meta_t meta;
   logic accept;
   fill_t index;
@@ -124,9 +139,9 @@ module mft_place_done
     end else begin
       case (state_r)
         IDLE: if (accept) state_r <= META;
-        META: state_r <= success_r ? WALK : FAIL;
-        WALK: if (op_issue && last) state_r <= FINISH;
-        FAIL: if (i_fail_ready) state_r <= meta.summary ? FINISH : IDLE;
+        META: state_r <= success_r && walk_mask != '0 ? WALK : FAIL;
+        WALK: if (op_issue && last) state_r <= skipped ? FAIL : FINISH;
+        FAIL: if (i_fail_ready || success_r) state_r <= meta.summary ? FINISH : IDLE;
         default: state_r <= IDLE;
       endcase
     end
@@ -136,16 +151,24 @@ module mft_place_done
     if (accept) begin
       group_r     <= i_prog_done.ctx[GROUP_W-1:0];
       success_r   <= i_prog_done.status == CST_CLEAN || i_prog_done.status == CST_CORRECTED;
+      skip_mask_r <= i_skipped[i_prog_done.ctx[$clog2(GROUPS)-1:0]];
       fail_mask_r <= i_prog_done.status == CST_PROGRAM_FAIL ? i_prog_done.plane_mask : '0;
     end
   end
+
+  // A skipped group was programmed on the planes it kept, each operation with the slot of its
+  // sealed position. Their slots complete as in any group, and the slots of the skipped planes
+  // are then placed again as for a failed program, with no notice.
+  assign skipped   = skip_mask_r != '0;
+  assign walk_mask = meta.blocks.plane_mask & ~skip_mask_r;
+  assign position  = skipped ? sealed_position(meta.blocks.plane_mask, page, plane, slot) : index;
 
   mft_place_walk u_walk (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(state_r == META),
-      .i_mask (meta.blocks.plane_mask),
-      .i_slots(meta.slots),
+      .i_mask (walk_mask),
+      .i_slots(skipped ? group_slots(walk_mask) : meta.slots),
       .i_step (op_issue),
       .o_index(index),
       .o_page (page),
@@ -155,7 +178,7 @@ module mft_place_done
   );
 
   // one slot a cycle while its outputs have room
-  assign op_data = index < meta.fill;
+  assign op_data = position < meta.fill;
   assign op_host = meta.stream == STREAM_HOT || meta.stream == STREAM_COLD;
   assign op_stream = !op_host;
   // the walk counts a waiting handle of a dropped write, which keeps the merge off its issue timing
@@ -179,7 +202,7 @@ module mft_place_done
   fill_t rp_index_r;
 
   assign rd_addr = op_issue && op_data ?
-      SLOT_ADDR_W'(group_r) * SLOT_ADDR_W'(SLOTS_PER_GROUP) + SLOT_ADDR_W'(index) :
+      SLOT_ADDR_W'(group_r) * SLOT_ADDR_W'(SLOTS_PER_GROUP) + SLOT_ADDR_W'(position) :
       SLOT_ADDR_W'(rp_group_r) * SLOT_ADDR_W'(SLOTS_PER_GROUP) + SLOT_ADDR_W'(rp_index_r);
 
   mft_ram_1r1w #(
@@ -207,7 +230,7 @@ module mft_place_done
   always_ff @(posedge i_clk) begin
     if (op_issue) begin
       op_data_r <= op_data;
-      op_summary_r <= meta.summary && PAGE_W'(index) < summary_pages;
+      op_summary_r <= meta.summary && PAGE_W'(position) < summary_pages;
       op_ppa_r <= '{
           channel: meta.die_id[DIE_ID_W-1-:CHANNEL_W],
           die: meta.die_id[DIE_W-1:0],
@@ -313,7 +336,7 @@ module mft_place_done
   ppa_t fail_ppa;
   logic [PLANE_W-1:0] fail_plane;
 
-  assign fail_plane = first_plane(meta.blocks.plane_mask);
+  assign fail_plane = first_plane(walk_mask);
   assign fail_ppa = '{
           channel: meta.die_id[DIE_ID_W-1-:CHANNEL_W],
           die: meta.die_id[DIE_W-1:0],
@@ -322,7 +345,7 @@ module mft_place_done
           page: meta.page_base,
           slot: '0
       };
-  assign o_fail_valid = state_r == FAIL;
+  assign o_fail_valid = state_r == FAIL && !success_r;
   assign o_fail = '{
           stream: meta.stream,
           summary: meta.summary,
@@ -334,6 +357,13 @@ module mft_place_done
           blocks: meta.blocks
       };
 
+  assign o_judged_valid = state_r == META;
+  assign o_judged_group = group_r;
+  assign o_judged_stream = meta.stream;
+  assign o_judged_die = meta.die_id;
+  assign o_judged_sb = meta.sb;
+  assign o_judged_failed = fail_mask_r & meta.blocks.plane_mask;
+
   // failed data groups, one place for every buffer
   logic failed_push;
   failed_group_t failed_in;
@@ -342,8 +372,14 @@ module mft_place_done
   failed_group_t failed_head;
   logic failed_ready;
 
-  assign failed_push = state_r == FAIL && i_fail_ready && !meta.summary;
-  assign failed_in   = '{group: group_r, stream: meta.stream, fill: meta.fill};
+  assign failed_push = state_r == FAIL && (i_fail_ready || success_r) && !meta.summary;
+  assign failed_in = '{
+          group: group_r,
+          stream: meta.stream,
+          fill: meta.fill,
+          planes: meta.blocks.plane_mask,
+          kept: success_r ? walk_mask : '0
+      };
 
   mft_fifo_ram #(
       .WIDTH($bits(failed_group_t)),
@@ -368,6 +404,9 @@ module mft_place_done
   logic [1:0] rp_stream_r;
   fill_t rp_fill_r;
   logic rp_last_r;
+  logic [PLANES_PER_DIE-1:0] rp_planes_r;
+  logic [PLANES_PER_DIE-1:0] rp_kept_r;
+  logic rp_kept_slot_r;
   logic [DROP_COUNT_W-1:0] pend_count;
   logic rp_room;
   logic rp_last;
@@ -402,6 +441,8 @@ module mft_place_done
       rp_group_r     <= failed_head.group;
       rp_stream_r    <= failed_head.stream;
       rp_fill_r      <= failed_head.fill;
+      rp_planes_r    <= failed_head.planes;
+      rp_kept_r      <= failed_head.kept;
       rp_index_r     <= '0;
       rp_read_done_r <= 1'b0;
     end else if (rp_issue) begin
@@ -411,12 +452,15 @@ module mft_place_done
     if (rp_issue) begin
       rp_last_r       <= rp_last;
       rp_out_stream_r <= rp_stream_r;
+      rp_kept_slot_r  <= rp_kept_r[position_plane(rp_planes_r, rp_index_r[FILL_W-1:2])];
     end
   end
 
-  // host slots wait for the drop answer, other slots pass in order behind them
+  // Host slots wait for the drop answer, other slots pass in order behind them. A slot of a kept
+  // plane has completed and is passed over like a dropped one.
   typedef struct packed {
     logic          query;
+    logic          kept;
     replace_slot_t replace;
   } pend_slot_t;
 
@@ -433,7 +477,8 @@ module mft_place_done
 
   assign pend_push = rp_valid_r && !rp_anchor;
   assign pend_in = '{
-          query: is_host(rp_out_stream_r),
+          query: is_host(rp_out_stream_r) && !rp_kept_slot_r,
+          kept: rp_kept_slot_r,
           replace: '{stream: rp_out_stream_r, last: rp_last_r, slot: rd_data}
       };
 
@@ -503,7 +548,7 @@ module mft_place_done
 
   assign decide_slot = pend_head.replace;
   assign decide_ready = pend_valid && (!pend_head.query || answer_valid);
-  assign decide_drop = pend_head.query && answer_drop;
+  assign decide_drop = pend_head.query && answer_drop || pend_head.kept;
   assign flush_held = held_valid_r && held_r.last;
   assign decide = decide_ready && !flush_held && (decide_drop ?
       (!(decide_slot.last && held_valid_r) || replace_ready) : (!held_valid_r || replace_ready));

@@ -35,6 +35,18 @@ module mft_place_issue
     input  logic       i_prog_job_ready,
     output sched_job_t o_prog_job,
 
+    // completions judged by the completion handler, and groups left unprogrammed
+    input  logic                         i_judged_valid,
+    input  group_t                       i_judged_group,
+    input  logic    [               1:0] i_judged_stream,
+    input  die_id_t                      i_judged_die,
+    input  sb_t                          i_judged_sb,
+    input  logic    [PLANES_PER_DIE-1:0] i_judged_failed,
+    output logic    [PLANES_PER_DIE-1:0] o_skipped      [GROUPS],
+    output logic                         o_cancel_valid,
+    input  logic                         i_cancel_ready,
+    output group_t                       o_cancel_group,
+
     // slot operations of a group
     input  logic     i_grp_req_valid,
     output logic     o_grp_req_ready,
@@ -53,6 +65,37 @@ module mft_place_issue
     {(CRC_W - 2 - SEQ_W - LBA_W) {1'b0}}, {(2 + SEQ_W) {1'b1}}, {LBA_W{1'b0}}
   };
   localparam int unsigned STAGE_PAGES_W = 5;
+  localparam int unsigned KEY_W = 2 + DIE_ID_W;
+  localparam int unsigned KEYS = 2 ** KEY_W;
+  localparam int unsigned SB_KEY_W = 2;
+  localparam int unsigned GROWN_KEY_W = KEY_W + SB_KEY_W;
+  localparam int unsigned GROWN_KEYS = 2 ** GROWN_KEY_W;
+
+  typedef logic [KEY_W-1:0] key_t;
+  typedef logic [SB_KEY_W-1:0] sb_key_t;
+  typedef logic [GROWN_KEY_W-1:0] grown_key_t;
+
+  typedef struct packed {
+    sb_t                       sb;
+    logic [PLANES_PER_DIE-1:0] planes;
+  } grown_t;
+
+  typedef struct packed {
+    sb_t         sb;
+    die_blocks_t blocks;
+  } side_t;
+
+  // Grown bad planes. A group of a (stream, die) pair is dispatched only once the completion of
+  // the one before it has been judged, so a failure is known before any later group of its die
+  // and stream leaves. The failed planes are kept for the pair and the low bits of the open index
+  // of their superblock, because a summary group can still wait while the stream's data groups
+  // fail in its next superblocks.
+  logic [KEYS-1:0] pending_r;
+  logic [GROWN_KEYS-1:0] grown_valid_r;
+  logic [GROUPS-1:0] tracked_r;
+  sb_key_t sb_key_r[GROUPS];
+  logic [PLANES_PER_DIE-1:0] skip_r[GROUPS];
+  key_t [QUEUES-1:0] head_key;
 
   // per-stream queues in seal order, and one queue of summary groups
   logic [QUEUES-1:0] push;
@@ -91,14 +134,16 @@ module mft_place_issue
 
     // a superblock is named once the named count has passed its open index
     assign distance = i_named_count[head[q].stream] - head[q].open_index;
+    assign head_key[q] = {head[q].stream, head[q].ppa.channel, head[q].ppa.die};
     if (q < NUM_STREAMS) begin : g_data_go
-      assign go[q] = distance != '0 && !distance[OPEN_INDEX_W-1];
+      assign go[q] = distance != '0 && !distance[OPEN_INDEX_W-1] && !pending_r[head_key[q]];
     end else begin : g_summary_go
       order_t behind;
 
       // a summary group follows every data group its stream sealed before it
       assign behind = dispatched_r[head[q].stream] - head[q].order;
-      assign go[q] = distance != '0 && !distance[OPEN_INDEX_W-1] && !behind[ORDER_W-1];
+      assign go[q] = distance != '0 && !distance[OPEN_INDEX_W-1] && !behind[ORDER_W-1] &&
+          !pending_r[head_key[q]];
     end
   end
 
@@ -147,9 +192,23 @@ module mft_place_issue
   logic job_valid_r;
   sched_job_t job_r;
   logic job_load;
+  logic job_free;
+  logic job_take;
   logic [QUEUES-1:0] grant;
   logic [QUEUE_W-1:0] grant_index;
   issue_job_t job_next;
+  logic job_checked_r;
+  grown_key_t job_key_r;
+  grown_key_t load_key;
+  side_t side_rd;
+  logic [PLANE_W-1:0] kept_plane;
+  sched_job_t job_out;
+  grown_t grown_rd;
+  logic grown_hit;
+  logic [PLANES_PER_DIE-1:0] stale;
+  logic cancel;
+  logic cancel_valid_r;
+  group_t cancel_group_r;
 
   mft_rr_arb #(
       .N(QUEUES)
@@ -162,8 +221,9 @@ module mft_place_issue
       .o_gnt_idx(grant_index)
   );
 
-  assign anchor_load = anchor_valid_r && (!job_valid_r || i_prog_job_ready);
-  assign job_load = (!job_valid_r || i_prog_job_ready) && grant != '0 && !anchor_valid_r;
+  assign job_free = !job_valid_r || job_take;
+  assign anchor_load = anchor_valid_r && job_free;
+  assign job_load = job_free && grant != '0 && !anchor_valid_r;
   assign pop = job_load ? grant : '0;
   assign job_next = anchor_valid_r ? anchor_r : head[grant_index];
 
@@ -175,10 +235,120 @@ module mft_place_issue
       job_valid_r <= 1'b0;
     end else if (job_load || anchor_load) begin
       job_valid_r <= 1'b1;
-    end else if (i_prog_job_ready) begin
+    end else if (job_take) begin
       job_valid_r <= 1'b0;
     end
   end
+
+  assign load_key = {head_key[grant_index], head[grant_index].open_index[SB_KEY_W-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (job_load || anchor_load) begin
+      job_checked_r <= job_load;
+      job_key_r <= load_key;
+    end
+  end
+
+  // superblock and blocks of each sealed group, and the grown bad planes of its pair
+  mft_ram_1r1w #(
+      .WIDTH($bits(side_t)),
+      .DEPTH(GROUPS)
+  ) u_side (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (job_load),
+      .i_rd_addr(head[grant_index].group[$clog2(GROUPS)-1:0]),
+      .o_rd_data(side_rd),
+      .i_wr_en  (i_meta_wr_en),
+      .i_wr_addr(i_meta_wr_group[$clog2(GROUPS)-1:0]),
+      .i_wr_data({i_meta_wr.sb, i_meta_wr.blocks})
+  );
+
+  logic grown_wr_en;
+  key_t judged_key;
+  grown_key_t judged_grown_key;
+  logic [PLANES_PER_DIE-1:0] judged_planes;
+  logic judged_tracked;
+
+  assign judged_key = {i_judged_stream, i_judged_die};
+  assign judged_grown_key = {judged_key, sb_key_r[i_judged_group[$clog2(GROUPS)-1:0]]};
+  assign judged_tracked = i_judged_valid && tracked_r[i_judged_group[$clog2(GROUPS)-1:0]];
+  assign judged_planes = i_judged_failed | skip_r[i_judged_group[$clog2(GROUPS)-1:0]];
+  assign grown_wr_en = judged_tracked && judged_planes != '0;
+
+  mft_ram_1r1w #(
+      .WIDTH($bits(grown_t)),
+      .DEPTH(GROWN_KEYS)
+  ) u_grown (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (job_load),
+      .i_rd_addr(load_key),
+      .o_rd_data(grown_rd),
+      .i_wr_en  (grown_wr_en),
+      .i_wr_addr(judged_grown_key),
+      .i_wr_data({i_judged_sb, judged_planes})
+  );
+
+  // A group whose planes include grown bad ones of its pair is programmed without them, and the
+  // slots of those planes are placed again as for a failed program. With no plane left it is not
+  // programmed at all and goes straight to the completion handler.
+  assign grown_hit = job_checked_r && grown_valid_r[job_key_r] && grown_rd.sb == side_rd.sb;
+  assign stale = grown_hit ? grown_rd.planes & side_rd.blocks.plane_mask : '0;
+  assign cancel = stale != '0 && stale == side_rd.blocks.plane_mask;
+  assign kept_plane = first_plane(side_rd.blocks.plane_mask & ~stale);
+  assign job_take = job_valid_r && (cancel ? !cancel_valid_r : i_prog_job_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+      grown_valid_r <= '0;
+      tracked_r <= '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        skip_r[g] <= '0;
+      end
+    end else begin
+      if (job_load) begin
+        pending_r[head_key[grant_index]] <= 1'b1;
+      end
+      if (judged_tracked) begin
+        pending_r[judged_key] <= 1'b0;
+      end
+      if (grown_wr_en) begin
+        grown_valid_r[judged_grown_key] <= 1'b1;
+      end
+      if (job_take) begin
+        tracked_r[job_r.group[$clog2(GROUPS)-1:0]] <= job_checked_r;
+        skip_r[job_r.group[$clog2(GROUPS)-1:0]] <= stale;
+      end
+    end
+  end
+
+  assign o_skipped = skip_r;
+
+  // An unprogrammed group reaches the completion handler a cycle after its take, so its skipped
+  // planes are already written when the handler reads them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel_valid_r <= 1'b0;
+    end else if (job_take && cancel) begin
+      cancel_valid_r <= 1'b1;
+    end else if (i_cancel_ready) begin
+      cancel_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_take && cancel) begin
+      cancel_group_r <= job_r.group;
+    end
+    if (job_take) begin
+      sb_key_r[job_r.group[$clog2(GROUPS)-1:0]] <= job_key_r[SB_KEY_W-1:0];
+    end
+  end
+
+  assign o_cancel_valid = cancel_valid_r;
+  assign o_cancel_group = cancel_group_r;
 
   always_ff @(posedge i_clk) begin
     if (job_load || anchor_load) begin
@@ -193,8 +363,17 @@ module mft_place_issue
     end
   end
 
-  assign o_prog_job_valid = job_valid_r;
-  assign o_prog_job = job_r;
+  // the job names the first slot it programs
+  always_comb begin
+    job_out = job_r;
+    if (stale != '0) begin
+      job_out.ppa.plane = kept_plane;
+      job_out.ppa.block = side_rd.blocks.block[kept_plane];
+    end
+  end
+
+  assign o_prog_job_valid = job_valid_r && !cancel;
+  assign o_prog_job = job_out;
 
   // group records
   group_meta_t meta_rd_data;
@@ -223,7 +402,7 @@ module mft_place_issue
 
   stream_state_e state_r;
   group_t group_r;
-  fill_t index;
+  fill_t walk_index;
   logic [1:0] page;
   logic [PLANE_W-1:0] plane;
   logic [SLOT_W-1:0] slot;
@@ -256,14 +435,27 @@ module mft_place_issue
     end
   end
 
+  // planes left out of a skipped group
+  logic [PLANES_PER_DIE-1:0] group_skip;
+  logic [PLANES_PER_DIE-1:0] walk_mask;
+  logic skipping;
+  fill_t index;
+
+  assign group_skip = skip_r[group_r[$clog2(GROUPS)-1:0]];
+  assign skipping = group_skip != '0;
+  assign walk_mask = meta_rd_data.blocks.plane_mask & ~group_skip;
+  assign index = skipping ? sealed_position(
+      meta_rd_data.blocks.plane_mask, page, plane, slot
+  ) : walk_index;
+
   mft_place_walk u_walk (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(state_r == META),
-      .i_mask (meta_rd_data.blocks.plane_mask),
-      .i_slots(meta_rd_data.slots),
+      .i_mask (walk_mask),
+      .i_slots(skipping ? group_slots(walk_mask) : meta_rd_data.slots),
       .i_step (op_issue),
-      .o_index(index),
+      .o_index(walk_index),
       .o_page (page),
       .o_plane(plane),
       .o_slot (slot),
@@ -334,7 +526,7 @@ module mft_place_issue
           page: meta_rd_data.page_base + PAGE_W'(page),
           slot: slot
       };
-      op_seq_r <= meta_rd_data.seq_base + SEQ_W'(index);
+      op_seq_r <= meta_rd_data.seq_base + SEQ_W'(walk_index);
       op_handle_r <= i_cfg.region_handle_base + i_cfg.summary_page +
           HANDLE_W'({meta_rd_data.die_id, meta_rd_data.stream, STAGE_PAGES_W'(0)}) + HANDLE_W'(index);
     end
@@ -442,7 +634,7 @@ module mft_place_issue
   );
 
   logic unused_aux;
-  assign unused_aux = ^{i_cfg, i_meta_wr_group, i_grp_req, rd_data.aux, meta_rd_data.sb};
+  assign unused_aux = ^{i_cfg, i_meta_wr_group, i_grp_req, rd_data.aux, meta_rd_data.sb, i_judged_group};
 
   // checks
   a_queue_room :
@@ -464,6 +656,14 @@ module mft_place_issue
       i_grp_req_valid && !o_grp_req_ready |=> i_grp_req_valid && $stable(
       i_grp_req
   ));
+  a_cancel_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cancel_valid && !i_cancel_ready |=> o_cancel_valid && $stable(
+      o_cancel_group
+  ));
+  a_judged_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      judged_tracked |-> pending_r[judged_key]);
   a_group_has_ops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STREAM |-> meta_rd_data.slots != '0);
 

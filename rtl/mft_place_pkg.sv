@@ -109,11 +109,14 @@ package mft_place_pkg;
     place_slot_t slot;
   } replace_slot_t;
 
-  // failed group waiting for its slots to be read
+  // failed group waiting for its slots to be read, with the planes of its seal and those whose
+  // slots were programmed and completed
   typedef struct packed {
-    group_t     group;
-    logic [1:0] stream;
-    fill_t      fill;
+    group_t                    group;
+    logic [1:0]                stream;
+    fill_t                     fill;
+    logic [PLANES_PER_DIE-1:0] planes;
+    logic [PLANES_PER_DIE-1:0] kept;
   } failed_group_t;
 
   function automatic fill_t group_slots(input logic [PLANES_PER_DIE-1:0] mask);
@@ -147,6 +150,57 @@ package mft_place_pkg;
       end
     end
     return next;
+  endfunction
+
+  // position in the group of an operation over the planes of its seal
+  function automatic fill_t sealed_position(input logic [PLANES_PER_DIE-1:0] mask,
+                                            input logic [1:0] page, input logic [PLANE_W-1:0] plane,
+                                            input logic [SLOT_W-1:0] slot);
+    fill_t planes;
+    fill_t rank;
+    planes = '0;
+    rank   = '0;
+    for (int p = 0; p < PLANES_PER_DIE; p++) begin
+      planes = planes + fill_t'(mask[p]);
+      if (PLANE_W'(p) < plane) begin
+        rank = rank + fill_t'(mask[p]);
+      end
+    end
+    return fill_t'(page) * (planes << 2) + (rank << 2) + fill_t'(slot);
+  endfunction
+
+  // plane of a group position over the planes of its seal, from the position divided by four
+  function automatic logic [PLANE_W-1:0] position_plane(input logic [PLANES_PER_DIE-1:0] mask,
+                                                        input logic [3:0] quad);
+    logic [2:0] planes;
+    logic [1:0] third;
+    logic [1:0] rank;
+    logic [2:0] seen;
+    logic [PLANE_W-1:0] plane;
+    planes = '0;
+    for (int p = 0; p < PLANES_PER_DIE; p++) begin
+      planes = planes + 3'(mask[p]);
+    end
+    case (quad)
+      4'd1, 4'd4, 4'd7, 4'd10: third = 2'd1;
+      4'd2, 4'd5, 4'd8, 4'd11: third = 2'd2;
+      default: third = 2'd0;
+    endcase
+    case (planes)
+      3'd2: rank = {1'b0, quad[0]};
+      3'd3: rank = third;
+      3'd4: rank = quad[1:0];
+      default: rank = '0;
+    endcase
+    seen  = '0;
+    plane = '0;
+    for (int p = 0; p < PLANES_PER_DIE; p++) begin
+      if (mask[p] && seen == {1'b0, rank}) begin
+        plane = PLANE_W'(p);
+      end
+      seen = seen + 3'(mask[p]);
+    end
+    return plane;
   endfunction
 
   function automatic logic is_host(input logic [1:0] stream);

@@ -576,6 +576,8 @@ module place_tb;
     int stream;
     int fails;
     seq_t first_seq;
+    bit skipped;
+    bit renumbered;
     bit dropped;
   } unit_t;
 
@@ -646,11 +648,14 @@ module place_tb;
   int flight_ids[$][$];
   int flight_ops[$];
   logic [PLANES_PER_DIE-1:0] flight_mask[$];
+  int flight_summary[$];
   int group_ops;
+  int group_summary;
   logic [PLANES_PER_DIE-1:0] group_mask;
   int done_ops;
   logic [PLANES_PER_DIE-1:0] done_mask;
   bit done_fail;
+  int done_summary;
   logic [PLANES_PER_DIE-1:0] done_fail_mask;
   int fail_per_mille;
 
@@ -670,6 +675,10 @@ module place_tb;
   logic [PLANES_PER_DIE-1:0] grown_any[int];
   seq_t grown_head[int];
   int grown_groups[int];
+  // planes of each (die, block) whose failed program has completed, and the groups and numbers
+  // that programs sealed before those failures leave out
+  logic [PLANES_PER_DIE-1:0] judged_fail[int];
+  int skipped_units;
   int replaced_groups;
   int grown_checked;
   int skipped_dies;
@@ -749,6 +758,8 @@ module place_tb;
     flight_ids.delete();
     flight_ops.delete();
     flight_mask.delete();
+    flight_summary.delete();
+    judged_fail.delete();
     failure_q.delete();
     grown_entries.delete();
     remap_wr_q.delete();
@@ -833,6 +844,8 @@ module place_tb;
     u.released = 0;
     u.stream = -1;
     u.fails = 0;
+    u.skipped = 0;
+    u.renumbered = 0;
     unit_tab[u.id] = u;
     if (!u.dealloc) begin
       by_handle[u.handle] = u.id;
@@ -955,12 +968,15 @@ module place_tb;
     if (page_base != next_page[key]) fail("block not programmed in page order");
     next_page[key] = page_base + 3;
 
-    // the second group of a (die, block) sealed after a grown bad mark leaves its planes out
-    if (grown_mask.exists(key) && base >= grown_head[key]) begin
-      grown_groups[key]++;
-      if (grown_groups[key] == 2) grown_checked++;
-      if (grown_groups[key] >= 2 && (group_mask & grown_mask[key]) != '0)
-        fail($sformatf("group at %h programs grown bad planes %b", g[0].ppa, grown_mask[key]));
+    // No group of a (die, block) programs the planes of a failure that has completed, even one
+    // sealed before it. Such a group keeps the slots of its other planes, with consecutive
+    // numbers from its base, and its writes on the failed planes come back for placement again.
+    group_summary = 0;
+    if (judged_fail.exists(key)) begin
+      grown_checked++;
+      if ((group_mask & judged_fail[key]) != '0)
+        fail($sformatf("group at %h programs planes %b after their program failed", g[0].ppa,
+                       judged_fail[key]));
     end
     replaced = 0;
     fresh = 0;
@@ -996,6 +1012,7 @@ module place_tb;
         if (o.oob.kind != KIND_SUMMARY || o.oob.lba != LBA_NONE)
           fail("summary slot with wrong oob");
         if (o.handle != h) fail($sformatf("summary slot handle %h, expected %h", o.handle, h));
+        group_summary++;
         // the staging page must hold every earlier slot's lba once the program is issued
         for (int w = 0; w < 1024; w++) begin
           int wp;
@@ -1008,9 +1025,11 @@ module place_tb;
           p.plane = 2'(((i * 1024 + w) / 4) % 4);
           p.slot = 2'((i * 1024 + w) % 4);
           a = longint'(REGION_BASE) + 64'(4096 * (SUMMARY_PAGE + (4 * die_id + stream) * 32 + i) + 4 * w);
+          // A slot of a grown bad plane that no group programmed names nothing, or the write
+          // that a group sealed before the failure placed there.
           if (!slot_lba.exists(p) && grown_any.exists(key) && grown_any[key][p.plane]) begin
-            if (!dram.exists(a) || dram[a] != 32'hFFFF_FFFF)
-              fail($sformatf("summary staging word of grown bad slot %h is not all ones", p));
+            if (!dram.exists(a) || dram[a] != 32'hFFFF_FFFF && !(judged_fail.exists(key) && dram[a] < NLBA))
+              fail($sformatf("summary staging word of grown bad slot %h is neither all ones nor a placed write", p));
           end else if (!slot_lba.exists(p)) begin
             fail($sformatf("summary of slot %h programmed before the slot", p));
           end else if (!dram.exists(a) || dram[a] != slot_lba[p]) begin
@@ -1047,13 +1066,16 @@ module place_tb;
             fail("write of an unmapped lba not in the cold stream");
           if (unit_tab[id].fails > 0) begin
             replaced++;
-            if (stream != unit_tab[id].stream) fail("re-placed write changed its stream");
+            if (stream != unit_tab[id].stream && !(unit_tab[id].skipped && unit_tab[id].stream < 0))
+              fail("re-placed write changed its stream");
             if (o.oob.seq <= unit_tab[id].first_seq)
               fail("re-placed write programmed without a new sequence number");
           end else begin
             fresh++;
             unit_tab[id].first_seq = o.oob.seq;
-            if (unit_tab[id].seq_seen && unit_tab[id].seq != o.oob.seq)
+            unit_tab[id].renumbered = judged_fail.exists(key);
+            if (unit_tab[id].seq_seen && unit_tab[id].seq != o.oob.seq &&
+                !(unit_tab[id].renumbered && o.oob.seq < unit_tab[id].seq))
               fail("sequence report differs from the oob");
           end
           unit_tab[id].placed   = 1;
@@ -1266,11 +1288,13 @@ module place_tb;
           done_units = flight_ids[pick];
           done_ops   = flight_ops[pick];
           done_mask  = flight_mask[pick];
+          done_summary = flight_summary[pick];
           flight_q.delete(pick);
           flight_due.delete(pick);
           flight_ids.delete(pick);
           flight_ops.delete(pick);
           flight_mask.delete(pick);
+          flight_summary.delete(pick);
           // a failure names a random non-empty set of the group's planes
           done_fail = holds_unit(done_units, fail_id) ||
               (fail_per_mille > 0 && ($urandom % 1000) < fail_per_mille) ||
@@ -1364,7 +1388,9 @@ module place_tb;
           unit_tab[id].seq = seq_report.seq;
           unit_tab[id].holder = seq_report.holder;
           lba_busy[int'(unit_tab[id].lba)] = 0;
-          if ((unit_tab[id].placed || unit_tab[id].fails > 0) && unit_tab[id].first_seq != seq_report.seq)
+          if (unit_tab[id].skipped) unit_tab[id].first_seq = seq_report.seq;
+          else if ((unit_tab[id].placed || unit_tab[id].fails > 0) && unit_tab[id].first_seq != seq_report.seq &&
+                   !(unit_tab[id].renumbered && unit_tab[id].first_seq < seq_report.seq))
             fail("sequence report differs from the oob");
           if (unit_tab[id].dealloc) begin
             if (seq_used.exists(seq_report.seq)) fail("deallocate sequence number reused");
@@ -1429,6 +1455,15 @@ module place_tb;
       if (drop_query_valid && drop_query_ready) begin
         int id;
         id = int'(drop_query_idx);
+        // A write never programmed comes back from a group sealed before a failure of its die
+        // and block, unless an operation already carried its number as data.
+        if (unit_tab.exists(id) && !unit_tab[id].dealloc && unit_tab[id].fails == 0 &&
+            !unit_tab[id].placed && !unit_tab[id].dropped && judged_fail.size() > 0) begin
+          unit_tab[id].fails = 1;
+          unit_tab[id].skipped = 1;
+          unit_tab[id].first_seq = unit_tab[id].seq;
+          skipped_units++;
+        end
         if (!unit_tab.exists(
                 id
             ) || unit_tab[id].dealloc || unit_tab[id].fails == 0 || unit_tab[id].placed ||
@@ -1545,6 +1580,7 @@ module place_tb;
           flight_ids.push_back(ids);
           flight_ops.push_back(group_ops);
           flight_mask.push_back(group_mask);
+          flight_summary.push_back(group_summary);
           flight_due.push_back(cycle + 20 + ($urandom % 300));
           streaming = 0;
         end
@@ -1556,10 +1592,8 @@ module place_tb;
         if (!failed) begin
           foreach (done_units[k]) unit_tab[done_units[k]].programmed = 1;
           exp_host += done_units.size();
-          for (int i = 0; i < done_ops; i++) begin
-            if (int'(done_job.ppa.page) == PAGES - 3 && i < (PAGES - 3 + 63) / 64) exp_meta++;
-            else if (i >= done_units.size()) exp_pad++;
-          end
+          exp_meta += done_summary;
+          exp_pad += done_ops - done_units.size() - done_summary;
         end else begin
           failure_t f;
           if (!done_fail) fail("program failure on a group not chosen");
@@ -1580,6 +1614,11 @@ module place_tb;
               die_id: {done_job.ppa.channel, done_job.ppa.die},
               plane_mask: done_fail_mask
           };
+          begin
+            int key;
+            key = (int'({done_job.ppa.channel, done_job.ppa.die}) << 16) | int'(done_job.ppa.block);
+            judged_fail[key] = (judged_fail.exists(key) ? judged_fail[key] : '0) | done_fail_mask;
+          end
           f.marked = 0;
           failure_q.push_back(f);
           grown_q.push_back(f);
@@ -1671,8 +1710,17 @@ module place_tb;
         if (!unit_tab[id].freed) fail($sformatf("%s: write %0d handle never released", phase, id));
       end
     end
-    // every sequence number below the head is used exactly once
+    // Every sequence number below the head is used exactly once, except the 12 numbers of each
+    // plane that a group sealed before a failure of its die and block never programs.
     for (seq_t s = 1; s < seq_head; s++) begin
+      int run;
+      run = 0;
+      while (judged_fail.size() > 0 && s + seq_t'(run) < seq_head && !seq_used.exists(s + seq_t'(run)))
+        run++;
+      if (run > 0 && run % 12 == 0) begin
+        s += seq_t'(run - 1);
+        continue;
+      end
       if (!seq_used.exists(s)) begin
         int missing;
         missing = 0;
@@ -2087,6 +2135,7 @@ module place_tb;
     replaced_groups = 0;
     grown_checked = 0;
     skipped_dies = 0;
+    skipped_units = 0;
     got_logs = 0;
     wait_settled("phase 3");
     fail_per_mille = 0;
@@ -2100,10 +2149,13 @@ module place_tb;
     if (grown_entries[key] != 0) fail($sformatf("grown bad entry %0d never written", key));
     if (got_logs != failed_groups || failure_q.size() != 0 || grown_q.size() != 0)
       fail($sformatf("%0d log entries for %0d failed groups", got_logs, failed_groups));
-    if (grown_checked == 0) fail("no group came after a grown bad mark in its die and block");
+    if (grown_checked == 0) fail("no group came after a failure in its die and block");
+    if (skipped_units == 0)
+      fail("no write of a group sealed before a failure in its die and block was placed again");
     $display(
-        "phase 3: %0d failed groups, %0d re-placement groups, %0d dropped writes, %0d groups after a grown bad mark, %0d dies passed over",
-        failed_groups, replaced_groups, drops_seen, grown_checked, skipped_dies);
+        "phase 3: %0d failed groups, %0d re-placement groups, %0d dropped writes, %0d groups after a failure in their die and block, %0d writes of groups sealed before a failure placed again, %0d dies passed over",
+        failed_groups, replaced_groups, drops_seen, grown_checked, skipped_units,
+        skipped_dies);
 
     // one chosen write fails, so a failure under a waiting flush does not depend on the random
     // sequence; the flush may complete only once the write is programmed again
