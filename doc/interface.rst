@@ -579,7 +579,12 @@ Error handling seen at the ports
      - Handled inside the block (Error handler). Every acknowledged write still reads back, or is
        superseded by the later write or deallocate of its LBA that follows it, in which case its
        handle is released and its command completes when that later unit commits. Units placed
-       again can take a superblock from the reserve (``RESERVE``).
+       again can take a superblock from the reserve (``RESERVE``). The failed planes are never
+       programmed again before their blocks are erased. A group of that die and superblock sealed
+       before the failure is programmed without them, or not at all when it keeps no plane, and
+       its units on those planes are placed again with no log entry of their own. Its remaining
+       operations take consecutive numbers from its base, and the numbers of the left-out ones
+       stay unused.
    * - Erase failure
      - Error log entry. The block is retired and replaced from the plane's spares, or left out of
        its superblock when the plane has none left, in FORMAT, garbage collection and journal

@@ -837,9 +837,10 @@ Unit tests
        in five: every write that the hazard model does not drop (three in ten are) re-placed in
        its stream with a new number and never beside a new write, a dropped write's handle
        released and never placed again, S_low never above an uncommitted unit, a FLUSH that waits on a failed write, one log
-       entry and one grown bad mark per failure, grown bad planes left out from the second group
-       after the mark, dies without a good plane passed over, no group but an anchor programmed
-       before its superblock is named, a metadata superblock filled one slot a group and closed
+       entry and one grown bad mark per failure, failed planes left out of every group of their
+       die and block streamed after the failed completion, the writes of groups sealed before it
+       on the failed planes placed again, dies without a good plane passed over, no group but an
+       anchor programmed before its superblock is named, a metadata superblock filled one slot a group and closed
        with no summary group, a failed last data group of a hot superblock filled at ``RESERVE``
        whose units and the FLUSH behind them finish only through one marked allocation from the
        reserve, and (``place_meta_fail``) failed metadata groups whose

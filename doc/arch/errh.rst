@@ -52,8 +52,11 @@ The copies of a failed group on the planes that did not fail are never reference
 staging area keeps the LBA of each such position, which the collector rejects because the
 mapping entry no longer names that slot.
 
-Groups already sealed for the same die and superblock are programmed as sealed. A later failure
-of one of them is handled in the same way.
+Groups of the same die and superblock that were sealed before the failure never program the
+failed planes. Placement programs them without those planes and places the data slots of those
+planes again in the same way, with no notice of their own (see ``mft_place``, Program jobs and
+slot operations). A later failure of one of them is handled in the same way, and all its data
+slots are placed again.
 
 Dropped host slots
 ~~~~~~~~~~~~~~~~~~
@@ -104,7 +107,7 @@ remap entries with the list. A mark sets the bits of its die in the list of its 
 read in the cycle it is taken and a write in the next. A mark is taken only while no list is loading and no block list request reads the list
 RAM in that cycle, and a mark for a superblock without a loaded list changes nothing. Placement's
 block list answers leave grown bad planes out of the plane mask. A list that placement has already
-fetched keeps the plane, so at most one more group of the stream may use it. The collector's
+fetched keeps the plane, and placement leaves the plane out of that group itself. The collector's
 answers keep the plane, because its earlier pages still hold data that must be checked and
 relocated.
 

@@ -287,6 +287,30 @@ group its stream sealed before it has gone, so each die's blocks see their pages
 round-robin arbiter over the five heads fills the program job register: class by stream, op
 PROGRAM, PPA of the group's first slot, group index in ``group`` and ``ctx``.
 
+A block whose program failed must not be programmed again, also by groups sealed before the
+failure. The issuer therefore lets a queue head go only when the completion of the previous group
+of its (stream, die) pair has been judged by the completion handler (``pending``, one bit per
+pair), so the groups of a pair reach the scheduler one at a time. Each judged completion with
+failed planes stores them with the group's superblock, at the pair and the low two bits of the
+superblock's open index (a RAM of 2,048 entries). The open index bits keep a summary group that
+waits behind data groups of the stream's next superblocks apart from their failures. When a group
+is loaded into the job register, the issuer reads the superblock and blocks of the group (a RAM
+written at seal) and the stored entry, and a group of the same superblock whose planes include
+stored ones skips them:
+
+* If it keeps at least one plane, it is programmed on the kept planes, so each of their blocks
+  still sees its pages in order. Each operation carries the slot of its position in the sealed
+  group, so the summary staging words of the kept planes name what they hold, and the operations
+  take consecutive numbers from the group's sequence base. The numbers of the left-out operations
+  stay unused. The job PPA names its first kept slot.
+* If it keeps none, no program job is sent. The group reaches the completion handler as a clean
+  completion in the cycle after it leaves the job register, ahead of the scheduler's completions.
+
+The skipped planes of a group are kept until its completion (see Program completions). They are
+stored for its pair again when it is judged, so later groups skip them as well. The block manager's
+grown bad mark keeps the planes out of every list fetched after it. Anchor groups are neither held
+nor skipped, because the anchor writer leaves a failed anchor block by itself.
+
 When sched names a group on the group stream, the streamer reads its record and then sends one
 slot operation per cycle in operation order (page, then plane over the good planes, then slot),
 with ``last`` on the final one. The operation's OOB holds the LBA (``0xFFFF_FFFF`` for pad and
@@ -306,10 +330,12 @@ a pad. Each host data slot sends a program report (hazard entry and PPA) and rel
 on the handle free port. A relocation or metadata data slot leaves on the stream done port
 instead. The group buffer then returns to the pool, and a summary group frees its staging area.
 
-Any other status sends a program failure notice to the error handler and queues the group for
-re-placement (see ``mft_errh``). The failed group sends no report and releases no handle, and
-its S_low holder stays taken until its host units commit from their new locations or are
-dropped and replaced by a committed later unit.
+A clean completion of a skipped group walks its kept planes as above, and then queues the group for
+re-placement with no notice, as a failed group whose slots on the kept planes are passed over like
+dropped ones. Any other status sends a program failure notice to the error handler (naming the
+first slot programmed) and queues the group for re-placement (see ``mft_errh``). The failed group
+sends no report and releases no handle, and its S_low holder stays taken until its host units
+commit from their new locations or are dropped and replaced by a committed later unit.
 
 Ports
 ~~~~~
