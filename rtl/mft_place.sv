@@ -423,6 +423,7 @@ module mft_place
   logic [1:0] judged_stream;
   die_id_t judged_die;
   sb_t judged_sb;
+  die_blocks_t judged_blocks;
   logic [PLANES_PER_DIE-1:0] judged_failed;
   logic [PLANES_PER_DIE-1:0] skipped[GROUPS];
   logic cancel_valid;
@@ -462,6 +463,7 @@ module mft_place
       .i_judged_stream (judged_stream),
       .i_judged_die    (judged_die),
       .i_judged_sb     (judged_sb),
+      .i_judged_blocks (judged_blocks),
       .i_judged_failed (judged_failed),
       .o_skipped       (skipped),
       .o_cancel_valid  (cancel_valid),
@@ -515,6 +517,7 @@ module mft_place
       .o_judged_stream      (judged_stream),
       .o_judged_die         (judged_die),
       .o_judged_sb          (judged_sb),
+      .o_judged_blocks      (judged_blocks),
       .o_judged_failed      (judged_failed),
       .o_prog_report_valid  (o_prog_report_valid),
       .i_prog_report_ready  (i_prog_report_ready),

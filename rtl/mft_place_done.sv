@@ -25,12 +25,13 @@ module mft_place_done
     input logic [PLANES_PER_DIE-1:0] i_skipped[GROUPS],
 
     // each completion once it is judged
-    output logic                         o_judged_valid,
-    output group_t                       o_judged_group,
-    output logic    [               1:0] o_judged_stream,
-    output die_id_t                      o_judged_die,
-    output sb_t                          o_judged_sb,
-    output logic    [PLANES_PER_DIE-1:0] o_judged_failed,
+    output logic                             o_judged_valid,
+    output group_t                           o_judged_group,
+    output logic        [               1:0] o_judged_stream,
+    output die_id_t                          o_judged_die,
+    output sb_t                              o_judged_sb,
+    output die_blocks_t                      o_judged_blocks,
+    output logic        [PLANES_PER_DIE-1:0] o_judged_failed,
 
     output logic         o_prog_report_valid,
     input  logic         i_prog_report_ready,
@@ -362,6 +363,7 @@ module mft_place_done
   assign o_judged_stream = meta.stream;
   assign o_judged_die = meta.die_id;
   assign o_judged_sb = meta.sb;
+  assign o_judged_blocks = meta.blocks;
   assign o_judged_failed = fail_mask_r & meta.blocks.plane_mask;
 
   // failed data groups, one place for every buffer
@@ -644,6 +646,8 @@ module mft_place_done
   a_held_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       decide && held_valid_r |-> decide_slot.stream == held_r.stream);
+  a_walk_programmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_issue |-> success_r && walk_mask[plane]);
   a_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rp_issue && op_issue && op_data));
   a_one_event :

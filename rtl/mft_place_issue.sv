@@ -36,16 +36,17 @@ module mft_place_issue
     output sched_job_t o_prog_job,
 
     // completions judged by the completion handler, and groups left unprogrammed
-    input  logic                         i_judged_valid,
-    input  group_t                       i_judged_group,
-    input  logic    [               1:0] i_judged_stream,
-    input  die_id_t                      i_judged_die,
-    input  sb_t                          i_judged_sb,
-    input  logic    [PLANES_PER_DIE-1:0] i_judged_failed,
-    output logic    [PLANES_PER_DIE-1:0] o_skipped      [GROUPS],
-    output logic                         o_cancel_valid,
-    input  logic                         i_cancel_ready,
-    output group_t                       o_cancel_group,
+    input  logic                             i_judged_valid,
+    input  group_t                           i_judged_group,
+    input  logic        [               1:0] i_judged_stream,
+    input  die_id_t                          i_judged_die,
+    input  sb_t                              i_judged_sb,
+    input  die_blocks_t                      i_judged_blocks,
+    input  logic        [PLANES_PER_DIE-1:0] i_judged_failed,
+    output logic        [PLANES_PER_DIE-1:0] o_skipped      [GROUPS],
+    output logic                             o_cancel_valid,
+    input  logic                             i_cancel_ready,
+    output group_t                           o_cancel_group,
 
     // slot operations of a group
     input  logic     i_grp_req_valid,
@@ -76,8 +77,8 @@ module mft_place_issue
   typedef logic [GROWN_KEY_W-1:0] grown_key_t;
 
   typedef struct packed {
-    sb_t                       sb;
-    logic [PLANES_PER_DIE-1:0] planes;
+    sb_t         sb;
+    die_blocks_t blocks;
   } grown_t;
 
   typedef struct packed {
@@ -89,7 +90,8 @@ module mft_place_issue
   // the one before it has been judged, so a failure is known before any later group of its die
   // and stream leaves. The failed planes are kept for the pair and the low bits of the open index
   // of their superblock, because a summary group can still wait while the stream's data groups
-  // fail in its next superblocks.
+  // fail in its next superblocks. The blocks are kept with them, because an entry outlives the
+  // erase of its superblock, and a later open of that superblock may hold a spare on those planes.
   logic [KEYS-1:0] pending_r;
   logic [GROWN_KEYS-1:0] grown_valid_r;
   logic [GROUPS-1:0] tracked_r;
@@ -268,6 +270,7 @@ module mft_place_issue
   key_t judged_key;
   grown_key_t judged_grown_key;
   logic [PLANES_PER_DIE-1:0] judged_planes;
+  die_blocks_t judged_grown;
   logic judged_tracked;
 
   assign judged_key = {i_judged_stream, i_judged_die};
@@ -275,6 +278,11 @@ module mft_place_issue
   assign judged_tracked = i_judged_valid && tracked_r[i_judged_group[$clog2(GROUPS)-1:0]];
   assign judged_planes = i_judged_failed | skip_r[i_judged_group[$clog2(GROUPS)-1:0]];
   assign grown_wr_en = judged_tracked && judged_planes != '0;
+
+  always_comb begin
+    judged_grown = i_judged_blocks;
+    judged_grown.plane_mask = judged_planes;
+  end
 
   mft_ram_1r1w #(
       .WIDTH($bits(grown_t)),
@@ -287,14 +295,20 @@ module mft_place_issue
       .o_rd_data(grown_rd),
       .i_wr_en  (grown_wr_en),
       .i_wr_addr(judged_grown_key),
-      .i_wr_data({i_judged_sb, judged_planes})
+      .i_wr_data({i_judged_sb, judged_grown})
   );
 
   // A group whose planes include grown bad ones of its pair is programmed without them, and the
   // slots of those planes are placed again as for a failed program. With no plane left it is not
   // programmed at all and goes straight to the completion handler.
   assign grown_hit = job_checked_r && grown_valid_r[job_key_r] && grown_rd.sb == side_rd.sb;
-  assign stale = grown_hit ? grown_rd.planes & side_rd.blocks.plane_mask : '0;
+
+  always_comb begin
+    for (int p = 0; p < PLANES_PER_DIE; p++) begin
+      stale[p] = grown_hit && grown_rd.blocks.plane_mask[p] && side_rd.blocks.plane_mask[p] &&
+          grown_rd.blocks.block[p] == side_rd.blocks.block[p];
+    end
+  end
   assign cancel = stale != '0 && stale == side_rd.blocks.plane_mask;
   assign kept_plane = first_plane(side_rd.blocks.plane_mask & ~stale);
   assign job_take = job_valid_r && (cancel ? !cancel_valid_r : i_prog_job_ready);

@@ -291,12 +291,14 @@ A block whose program failed must not be programmed again, also by groups sealed
 failure. The issuer therefore lets a queue head go only when the completion of the previous group
 of its (stream, die) pair has been judged by the completion handler (``pending``, one bit per
 pair), so the groups of a pair reach the scheduler one at a time. Each judged completion with
-failed planes stores them with the group's superblock, at the pair and the low two bits of the
-superblock's open index (a RAM of 2,048 entries). The open index bits keep a summary group that
-waits behind data groups of the stream's next superblocks apart from their failures. When a group
-is loaded into the job register, the issuer reads the superblock and blocks of the group (a RAM
-written at seal) and the stored entry, and a group of the same superblock whose planes include
-stored ones skips them:
+failed planes stores them with the group's superblock and the blocks of those planes, at the pair
+and the low two bits of the superblock's open index (a RAM of 2,048 entries). The open index bits
+keep a summary group that waits behind data groups of the stream's next superblocks apart from
+their failures. An entry is never cleared, so it can outlive the erase of its superblock. The
+stored blocks keep a later open of that superblock, whose failed blocks have been retired and may
+have been replaced by spares, from matching it. When a group is loaded into the job register, the
+issuer reads the superblock and blocks of the group (a RAM written at seal) and the stored entry,
+and a group of the same superblock skips every plane whose block is a stored one:
 
 * If it keeps at least one plane, it is programmed on the kept planes, so each of their blocks
   still sees its pages in order. Each operation carries the slot of its position in the sealed
