@@ -73,6 +73,7 @@ module mft_hazard
     output logic o_epoch_drained,
     output logic o_epoch,
 
+    output logic o_seq_wait,
     output logic o_table_full
 );
 
@@ -219,7 +220,8 @@ module mft_hazard
       .i_read_retire         (i_read_retire),
       .i_epoch_flip          (i_epoch_flip),
       .o_epoch_drained       (o_epoch_drained),
-      .o_epoch               (o_epoch)
+      .o_epoch               (o_epoch),
+      .o_seq_wait            (o_seq_wait)
   );
 
   // checks

@@ -96,7 +96,10 @@ module mft_hazard_chain
     input  logic i_read_retire,
     input  logic i_epoch_flip,
     output logic o_epoch_drained,
-    output logic o_epoch
+    output logic o_epoch,
+
+    // writes waiting for an earlier unit's sequence number
+    output logic o_seq_wait
 );
 
   localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
@@ -514,7 +517,8 @@ module mft_hazard_chain
       .o_log_push             (log_push),
       .o_log_lba              (log_lba),
       .o_retire_resolved      (retire_resolved),
-      .o_retire_resolved_epoch(retire_resolved_epoch)
+      .o_retire_resolved_epoch(retire_resolved_epoch),
+      .o_seq_wait             (o_seq_wait)
   );
 
   // sends, deferred sends and credits

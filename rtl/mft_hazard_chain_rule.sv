@@ -95,7 +95,10 @@ module mft_hazard_chain_rule
 
     // reads resolved without NAND
     output logic o_retire_resolved,
-    output logic o_retire_resolved_epoch
+    output logic o_retire_resolved_epoch,
+
+    // writes and deallocates not yet sent to placement
+    output logic o_seq_wait
 );
 
   typedef struct packed {
@@ -347,6 +350,27 @@ module mft_hazard_chain_rule
   assign o_follow_pred_valid = pass_head && u.dropped;
   assign o_follow_pred_idx = unit_idx;
 
+  // units waiting for an earlier unit's sequence number
+  // A write behind an earlier write of its LBA is sent only once that write's group is sealed.
+  // Placement seals an idle partial host group while any such unit waits, because the group may
+  // otherwise stay open for good when PAD_IDLE is large.
+  logic [IDX_W:0] seq_wait_r;
+  logic seq_wait_add;
+  logic seq_wait_sub;
+
+  assign seq_wait_add = i_kind == CE_NEW && !is_read && !want_release;
+  assign seq_wait_sub = i_kind != CE_NEW && want_punit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init_valid) begin
+      seq_wait_r <= '0;
+    end else begin
+      seq_wait_r <= seq_wait_r + (IDX_W + 1)'(seq_wait_add) - (IDX_W + 1)'(seq_wait_sub);
+    end
+  end
+
+  assign o_seq_wait = seq_wait_r != '0;
+
   // the fast lane sends the first request of an unlinked arrival
   static_t send_st;
   logic send_new;
@@ -451,6 +475,9 @@ module mft_hazard_chain_rule
   a_pred_with_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_kind == CE_TOKEN && i_pred_valid |-> i_tokens[0] && !dyn_x.pred_valid);
+  a_seq_wait_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_init_valid)
+      seq_wait_sub |-> seq_wait_r != '0);
   a_head_has_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       evaluate && u.tok_head |-> u.tok_seq && u.tok_clear);

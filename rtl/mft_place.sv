@@ -19,6 +19,7 @@ module mft_place
     // host pacing
     input  logic i_host_hold,
     output logic o_host_placed,
+    input  logic i_seq_wait,
 
     // relocation and metadata slots
     input  logic                           i_reloc_slot_valid,
@@ -240,6 +241,7 @@ module mft_place
       .o_host_ready         (host_ready),
       .i_host_hold          (i_host_hold),
       .o_host_placed        (o_host_placed),
+      .i_seq_wait           (i_seq_wait),
       .i_host               (host_unit),
       .i_reloc_valid        (i_reloc_slot_valid),
       .o_reloc_ready        (o_reloc_slot_ready),

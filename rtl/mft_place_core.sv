@@ -16,6 +16,7 @@ module mft_place_core
     input  class_unit_t i_host,
     input  logic        i_host_hold,
     output logic        o_host_placed,
+    input  logic        i_seq_wait,
 
     // relocation slots
     input  logic         i_reloc_valid,
@@ -118,6 +119,7 @@ module mft_place_core
 );
 
   localparam int unsigned STREAM_W = $clog2(NUM_STREAMS);
+  localparam int unsigned WAIT_IDLE = 1024;
 
   // group pool
   logic init_r;
@@ -603,6 +605,26 @@ module mft_place_core
       .i_stage_release      (i_stage_release)
   );
 
+  // idle host groups sealed for a write waiting in the hazard table
+  // The waiting write's earlier write may sit in an open host group that nothing else fills, so
+  // that group is sealed once the host input has been idle for WAIT_IDLE cycles, whatever
+  // PAD_IDLE is.
+  logic [1:0] host_partial;
+  logic wait_seal;
+
+  always_comb begin
+    wait_seal = i_seq_wait && !i_host_valid;
+    for (int s = 0; s < 2; s++) begin
+      host_partial[s] = grp_valid_r[s] && !grp_replace_r[s];
+      if (host_partial[s] && idle_r[s] < WAIT_IDLE) begin
+        wait_seal = 1'b0;
+      end
+    end
+    if (host_partial == '0) begin
+      wait_seal = 1'b0;
+    end
+  end
+
   // per-stream registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -659,6 +681,9 @@ module mft_place_core
           seal_req_r[s] <= 1'b1;
         end else begin
           idle_r[s] <= idle_r[s] + 1'b1;
+        end
+        if (wait_seal && host_partial[s]) begin
+          seal_req_r[s] <= 1'b1;
         end
       end
 

@@ -308,6 +308,7 @@ module mft_top
   logic reloc_starved;
   logic host_hold;
   logic host_placed;
+  logic seq_wait;
   logic epoch_flip;
   logic epoch_drained;
   logic jbar_valid;
@@ -541,6 +542,7 @@ module mft_top
       .i_epoch_flip          (epoch_flip),
       .o_epoch_drained       (epoch_drained),
       .o_epoch               (),
+      .o_seq_wait            (seq_wait),
       .o_table_full          ()
   );
 
@@ -591,6 +593,7 @@ module mft_top
       .o_punit_ready         (punit_ready),
       .i_punit               (punit),
       .i_host_hold           (host_hold),
+      .i_seq_wait            (seq_wait),
       .o_host_placed         (host_placed),
       .i_reloc_slot_valid    (reloc_slot_valid),
       .o_reloc_slot_ready    (reloc_slot_ready),

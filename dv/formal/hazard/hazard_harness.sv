@@ -138,6 +138,7 @@ module hazard_harness
       .i_epoch_flip          (1'b0),
       .o_epoch_drained       (unused_drained),
       .o_epoch               (unused_epoch),
+      .o_seq_wait            (),
       .o_table_full          (unused_full)
   );
 

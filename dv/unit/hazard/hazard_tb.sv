@@ -136,6 +136,7 @@ module hazard_tb #(
       .i_epoch_flip          (epoch_flip),
       .o_epoch_drained       (epoch_drained),
       .o_epoch               (epoch),
+      .o_seq_wait            (),
       .o_table_full          (table_full)
   );
 

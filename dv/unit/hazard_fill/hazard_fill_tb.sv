@@ -103,6 +103,7 @@ module hazard_fill_tb;
       .i_epoch_flip          (1'b0),
       .o_epoch_drained       (epoch_drained),
       .o_epoch               (epoch),
+      .o_seq_wait            (),
       .o_table_full          (table_full)
   );
 

@@ -220,6 +220,7 @@ module place_tb;
       .o_punit_ready         (punit_ready),
       .i_punit               (punit),
       .i_host_hold           (host_hold),
+      .i_seq_wait            (1'b0),
       .o_host_placed         (host_placed),
       .i_reloc_slot_valid    (1'b0),
       .o_reloc_slot_ready    (),

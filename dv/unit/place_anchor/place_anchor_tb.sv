@@ -71,6 +71,7 @@ module place_anchor_tb;
       .o_punit_ready         (),
       .i_punit               ('0),
       .i_host_hold           (1'b0),
+      .i_seq_wait            (1'b0),
       .o_host_placed         (),
       .i_reloc_slot_valid    (1'b0),
       .o_reloc_slot_ready    (),
