@@ -157,6 +157,7 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit, const c
   if (done()) return true;
   error("watchdog: %s did not finish within %llu cycles", what, (unsigned long long)limit);
   note("NAND activity: %s", nand->activity().c_str());
+  note("oldest command in progress: %s", model->oldest_in_progress().c_str());
   throw TestAbort{std::string("watchdog: ") + what};
 }
 

@@ -58,6 +58,43 @@ uint64_t Model::table_beat(uint32_t lba) const {
   return (c.region_base + 4096ull * c.table_page + 4ull * lba) >> 5;
 }
 
+// Names where the oldest command in progress waits, as far as the ports show it. A write unit
+// whose LBA has an earlier write not yet programmed waits in the hazard table until placement
+// seals the group that holds the earlier one.
+std::string Model::oldest_in_progress() const {
+  std::shared_ptr<Cmd> oldest;
+  for (const auto& c : tag_cmd)
+    if (c && !c->final_seen && (!oldest || c->accept_index < oldest->accept_index)) oldest = c;
+  if (!oldest) return "none";
+  const Command& command = oldest->command;
+  char text[256];
+  snprintf(text, sizeof text, "command %llu (opcode %u, tag %d, lba %u, count %u) accepted at cycle %llu",
+           (unsigned long long)command.id, command.opcode, command.tag, command.lba, command.count,
+           (unsigned long long)oldest->accept_cycle);
+  std::string out = text;
+  for (uint64_t token : oldest->tokens) {
+    auto w = writes.find(token);
+    if (w == writes.end() || w->second.programmed) continue;
+    const WriteUnit* earlier = nullptr;
+    for (const auto& kv : writes) {
+      const WriteUnit& e = kv.second;
+      if (e.lba == w->second.lba && e.accept_index < w->second.accept_index && !e.programmed &&
+          (!earlier || e.accept_index > earlier->accept_index))
+        earlier = &e;
+    }
+    if (!earlier) continue;
+    auto e = cmds.find(earlier->cmd);
+    bool acknowledged = e != cmds.end() && e->second->final_seen;
+    snprintf(text, sizeof text,
+             "; its unit of lba %u waits in the hazard table behind command %llu, an earlier write of that lba "
+             "that is %s but not programmed, so its group in placement is not sealed or not programmed",
+             w->second.lba, (unsigned long long)earlier->cmd, acknowledged ? "acknowledged" : "not acknowledged");
+    out += text;
+    break;
+  }
+  return out;
+}
+
 void Model::accept(const Command& command, uint64_t cycle) {
   auto c = std::make_shared<Cmd>();
   c->command = command;

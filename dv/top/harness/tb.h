@@ -738,6 +738,7 @@ class Model {
 
   void accept(const Command& command, uint64_t cycle);
   void record(uint32_t cpl, uint64_t cycle);
+  std::string oldest_in_progress() const;
   std::function<void(const Cmd&)> on_final;
   std::function<bool(const Cmd&, unsigned status)> own_read_check;  // true: the case judged this READ
   void reset();
