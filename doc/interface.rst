@@ -515,6 +515,12 @@ A read unit waits for every earlier write or deallocate of its LBA to commit, so
 returns the newest data accepted before it. A partially filled host group is sealed and padded
 after ``PAD_IDLE`` cycles without a new slot, so such a read never waits without bound.
 
+A write or deallocate unit waits to be placed until every earlier write or deallocate of its LBA
+has a sequence number, which a write takes when its group is sealed. While any unit waits this
+way and no host unit is offered to placement, the partial host groups are sealed and padded as
+if ``PAD_IDLE`` were 1,024 whenever it is larger, once each of them has gone that long without a
+new slot. The later unit is therefore placed even when no further command arrives.
+
 Handles
 -------
 
