@@ -170,6 +170,11 @@ Channels between units
      - place, hazard
      - ``prog_report_t``
      - valid/ready. One per host slot after its group's program succeeded.
+   * - waiting units
+     - hazard, place
+     - level
+     - Set while a write or deallocate waits for an earlier same-LBA unit's sequence number.
+       Placement then seals its idle partial host groups after 1,024 cycles.
    * - holder release
      - hazard, place
      - ``holder_t``
