@@ -794,6 +794,12 @@ the quiet-point checks and a read of every LBA.
      - ``one_die_names``
      - One channel of one die, 8 superblocks of 6 pages, ``MAX_LBA`` 256, ``CKPT_INTERVAL`` 64.
        16 rounds of one WRITE of 1 to 4 LBAs followed by a FLUSH. Quiet limit 50,000 cycles.
+   * - ``top_default_rewrite_idle``
+     - ``port_rewrite_idle``
+     - ``MAX_LBA`` 1,024 and ``PAD_IDLE`` 0x7FFF_FFFF. Three rounds, each a WRITE of one LBA
+       followed at once by a WRITE, a DEALLOCATE and a WRITE of the same LBA in turn, then three
+       WRITEs of one LBA in one burst. With no further command, each round must complete within
+       20,000 cycles and the burst within 60,000. A FLUSH and a READ of the last LBA follow.
 
 Unit tests
 ==========

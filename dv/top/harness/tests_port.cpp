@@ -709,11 +709,43 @@ void test_port_format_spares(Bench& b) {
   }
 }
 
+// A write or deallocate waits to be placed until the earlier write of its LBA has a sequence
+// number. With PAD_IDLE at its largest value and no further command, the partial host group that
+// holds the earlier write is sealed as if PAD_IDLE were 1,024, so the later unit is answered.
+void test_port_rewrite_idle(Bench& b) {
+  standard_drive(b);
+  b.cfg.pad_idle = 0x7FFFFFFF;
+  b.bring_up();
+
+  const uint64_t limit = 20000;
+  const unsigned opcodes[] = {OPC_WRITE, OPC_DEALLOCATE, OPC_WRITE};
+  uint32_t lba = 100;
+  for (unsigned later : opcodes) {
+    submit(b, OPC_WRITE, lba, 1);
+    submit(b, later, lba, 1);
+    b.run_until([&] { return b.host->idle(); }, limit, "a unit behind an earlier write of its lba in a partial group");
+    lba += 7;
+  }
+
+  // three writes of one lba in one burst; a read of it waits for a commit, which PAD_IDLE bounds
+  // and a FLUSH ends
+  for (unsigned i = 0; i < 3; ++i) submit(b, OPC_WRITE, lba, 1);
+  b.run_until([&] { return b.host->idle(); }, 3 * limit, "three writes of one lba");
+  submit(b, OPC_FLUSH, 0, 0);
+  submit(b, OPC_READ, lba, 1);
+  wait_idle(b, IDLE_WAIT);
+  b.settle();
+  b.check_quiescent("after the rewrites");
+  b.sweep_reads(0, b.cfg.max_lba, 64);
+  b.check_quiescent("after the read sweep");
+}
+
 }  // namespace
 
 void add_port_tests(std::map<std::string, TestFn>& table) {
   table["port_reset_one"] = test_port_reset_one;
   table["port_sb_select"] = test_port_sb_select;
+  table["port_rewrite_idle"] = test_port_rewrite_idle;
   table["port_stage_fail_log"] = test_port_stage_fail_log;
   table["port_axi_decerr"] = test_port_axi_decerr;
   table["port_commit_decerr"] = test_port_commit_decerr;
