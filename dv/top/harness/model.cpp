@@ -83,12 +83,14 @@ std::string Model::oldest_in_progress() const {
         earlier = &e;
     }
     if (!earlier) continue;
+    // a command leaves the table at its final record
     auto e = cmds.find(earlier->cmd);
-    bool acknowledged = e != cmds.end() && e->second->final_seen;
+    bool acknowledged = e == cmds.end() || e->second->final_seen;
     snprintf(text, sizeof text,
              "; its unit of lba %u waits in the hazard table behind command %llu, an earlier write of that lba "
-             "that is %s but not programmed, so its group in placement is not sealed or not programmed",
-             w->second.lba, (unsigned long long)earlier->cmd, acknowledged ? "acknowledged" : "not acknowledged");
+             "that is %s, so its group in placement is not sealed or not programmed",
+             w->second.lba, (unsigned long long)earlier->cmd,
+             acknowledged ? "acknowledged but not programmed" : "neither acknowledged nor programmed");
     out += text;
     break;
   }
