@@ -74,7 +74,7 @@ module mft_place_stage
       .DEPTH(GROUPS)
   ) u_jobs (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(i_job_valid),
       .o_ready(o_job_ready),
       .i_data (i_job),
@@ -242,22 +242,34 @@ module mft_place_stage
     beat_in.data[32*word_lane_r+:32] = word_value;
   end
 
-  // staging writes, each tag remembers its address for the error log
+  // staging writes
+  // Every write keeps its beat in the slot of its tag until it is answered OKAY, because
+  // responses return out of order and a failed write is written again from that copy. A fourth
+  // failure in a row frees the tag and leaves the beat undefined, so a DRAM that keeps failing
+  // cannot hold the summary for good.
+  localparam int unsigned REWRITES = 3;
+
   beat_t out_head;
   logic out_pop;
   logic out_ready;
   logic [TAG_INDEX_W-1:0] next_tag_r;
   logic [TAGS-1:0] tag_busy_r;
+  logic [TAGS-1:0][1:0] tag_rewrites_r;
   logic [31:0] tag_addr_r[TAGS];
   logic rsp_error;
+  logic rsp_rewrite;
+  logic rsp_final;
   logic [TAG_INDEX_W-1:0] rsp_tag;
+  logic req_load;
+  logic wr_valid_r;
+  mem_wr_req_t wr_req_r;
 
   mft_fifo #(
       .WIDTH($bits(beat_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(word_valid_r && beat_end_r),
       .o_ready(out_ready),
       .i_data (beat_in),
@@ -269,31 +281,124 @@ module mft_place_stage
       .o_full ()
   );
 
-  assign o_mem_wr_req_valid = out_valid && !tag_busy_r[next_tag_r];
-  assign o_mem_wr_req = '{
+  assign rsp_tag = i_mem_wr_rsp.tag[TAG_INDEX_W-1:0];
+  assign rsp_error = i_mem_wr_rsp_valid && i_mem_wr_rsp.resp != AXI_RESP_OKAY;
+  assign rsp_rewrite = rsp_error && tag_rewrites_r[rsp_tag] != 2'(REWRITES);
+  assign rsp_final = i_mem_wr_rsp_valid && !rsp_rewrite;
+
+  // rewrites of failed writes
+  logic rewrite_room;
+  logic rewrite_head_valid;
+  logic [TAG_INDEX_W-1:0] rewrite_head;
+  logic rewrite_read;
+  logic rewrite_valid_r;
+  logic [TAG_INDEX_W-1:0] rewrite_tag_r;
+  logic rewrite_load;
+  beat_t rewrite_beat;
+
+  mft_fifo #(
+      .WIDTH(TAG_INDEX_W),
+      .DEPTH(TAGS)
+  ) u_rewrite_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rsp_rewrite),
+      .o_ready(rewrite_room),
+      .i_data (rsp_tag),
+      .o_valid(rewrite_head_valid),
+      .i_ready(rewrite_read),
+      .o_data (rewrite_head),
+      .o_count(),
+      .o_empty(),
+      .o_full ()
+  );
+
+  assign rewrite_read = rewrite_head_valid && (!rewrite_valid_r || rewrite_load);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rewrite_valid_r <= 1'b0;
+    end else if (rewrite_read) begin
+      rewrite_valid_r <= 1'b1;
+    end else if (rewrite_load) begin
+      rewrite_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rewrite_read) begin
+      rewrite_tag_r <= rewrite_head;
+    end
+  end
+
+  mft_ram_1r1w #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(TAGS)
+  ) u_tag_beat (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_rd_en  (rewrite_read),
+      .i_rd_addr(rewrite_head),
+      .o_rd_data(rewrite_beat),
+      .i_wr_en  (out_pop),
+      .i_wr_addr(next_tag_r),
+      .i_wr_data(out_head)
+  );
+
+  // request register, rewrites first
+  assign req_load = !wr_valid_r || i_mem_wr_req_ready;
+  assign rewrite_load = rewrite_valid_r && req_load;
+  assign out_pop = req_load && !rewrite_valid_r && out_valid && !tag_busy_r[next_tag_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else if (req_load) begin
+      wr_valid_r <= rewrite_load || out_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rewrite_load) begin
+      wr_req_r <= '{
+          addr: rewrite_beat.addr,
+          data: rewrite_beat.data,
+          strb: '1,
+          tag: MEM_TAG_W'(rewrite_tag_r)
+      };
+    end else if (out_pop) begin
+      wr_req_r <= '{
           addr: out_head.addr,
           data: out_head.data,
           strb: '1,
           tag: MEM_TAG_W'(next_tag_r)
       };
-  assign out_pop = o_mem_wr_req_valid && i_mem_wr_req_ready;
-  assign rsp_tag = i_mem_wr_rsp.tag[TAG_INDEX_W-1:0];
-  assign rsp_error = i_mem_wr_rsp_valid && i_mem_wr_rsp.resp != AXI_RESP_OKAY;
+    end
+  end
 
+  assign o_mem_wr_req_valid = wr_valid_r;
+  assign o_mem_wr_req = wr_req_r;
+
+  // tags and the open write count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_tag_r <= '0;
       tag_busy_r <= '0;
+      tag_rewrites_r <= '0;
       outstanding_r <= '0;
     end else begin
       if (out_pop) begin
         next_tag_r <= next_tag_r + 1'b1;
         tag_busy_r[next_tag_r] <= 1'b1;
+        tag_rewrites_r[next_tag_r] <= '0;
       end
-      if (i_mem_wr_rsp_valid) begin
+      if (rsp_final) begin
         tag_busy_r[rsp_tag] <= 1'b0;
       end
-      outstanding_r <= outstanding_r + 16'(out_pop) - 16'(i_mem_wr_rsp_valid);
+      if (rsp_rewrite) begin
+        tag_rewrites_r[rsp_tag] <= tag_rewrites_r[rsp_tag] + 1'b1;
+      end
+      outstanding_r <= outstanding_r + 16'(out_pop) - 16'(rsp_final);
     end
   end
 
@@ -319,7 +424,7 @@ module mft_place_stage
       .DEPTH(2)
   ) u_log (
       .i_clk  (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(rsp_error && log_ready),
       .o_ready(log_ready),
       .i_data (log_in),
@@ -344,6 +449,22 @@ module mft_place_stage
   a_response_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mem_wr_rsp_valid |-> i_mem_wr_rsp.tag < MEM_TAG_W'(TAGS));
+  a_open_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r == 16'($countones(
+      tag_busy_r
+  )));
+  a_rewrite_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_rewrite |-> rewrite_room);
+  a_rewrite_of_busy_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rewrite_load |-> tag_busy_r[rewrite_tag_r]);
+  a_copy_not_overwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rewrite_read |-> tag_busy_r[rewrite_head] && !(out_pop && next_tag_r == rewrite_head));
+  a_summary_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_summary_valid |-> tag_busy_r == '0 && !wr_valid_r && !rewrite_valid_r &&
+      !rewrite_head_valid);
   a_wr_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_wr_req_valid && !i_mem_wr_req_ready |=> o_mem_wr_req_valid && $stable(
