@@ -577,6 +577,11 @@ Error handling seen at the ports
      - Error log entry (code 0x03) per failed write. The beat is written again, up to 3 times in a
        row. The page is programmed only after every write of it has been answered OKAY, unless 4
        writes of one beat fail in a row, in which case that beat of the page is undefined.
+   * - AXI error response on a summary staging write
+     - Error log entry (code 0x03) per failed write. The beat is written again, up to 3 times in a
+       row. The summary wordline is programmed only after every write of it has been answered
+       OKAY, unless 4 writes of one beat fail in a row, in which case the LBAs of that beat in the
+       summary are undefined.
    * - Other AXI error responses
      - Error log entry, and the operation behind it fails with its own status
    * - Program failure

@@ -254,12 +254,16 @@ Summary staging
 The staging writer takes sealed groups in seal order from a queue with a place for every buffer.
 For a data group it walks the 48 words of the group's wordline in the staging area of its
 (stream, die) and writes each 32-byte beat in full: the placed slot's LBA, or ``0xFFFF_FFFF`` for
-a pad, a metadata slot or an absent plane. This is one word per cycle and six writes per group. Beats go to the
-``MC_PLACE`` write port from a four-entry queue under sixteen tags, and each tag keeps the
-address for the error log.
+a pad, a metadata slot or an absent plane. This is one word per cycle and six writes per group. Beats go from a
+four-entry queue through a request register to the ``MC_PLACE`` write port under sixteen tags.
+Each tag keeps its beat and address until the write is answered OKAY, because responses of
+different tags can return out of order. A write answered with an error is logged and its tag is
+queued for a rewrite, which takes the request register ahead of new beats. A fourth failure of
+one beat in a row frees its tag without another write, so a DRAM that keeps failing cannot stop
+the writer.
 
-A summary group stops the writer until every staging write issued so far has its response, then
-goes to the job issuer, and marks its (stream, die) area busy. A later data group of the same
+A summary group stops the writer until no tag is busy, so every staging write issued so far has
+been answered OKAY or given up, then goes to the job issuer, and marks its (stream, die) area busy. A later data group of the same
 area waits until that summary program completes, because the sequencer reads the staging pages
 when it programs them and the new superblock would overwrite them. Groups of other areas behind
 it wait too, and the group buffers they hold return to the pool later. Data programs never wait
