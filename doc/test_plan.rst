@@ -869,6 +869,11 @@ Unit tests
        whose units and the FLUSH behind them finish only through one marked allocation from the
        reserve, and (``place_meta_fail``) failed metadata groups whose
        anchor slots come back failed and whose journal slots come back from a second program
+   * - ``place_summary_wr_error``
+     - The ``place`` bench with four summary staging writes of its second phase answered SLVERR
+       (the first three times in a row) and left out of DRAM. Each failed write must make one log
+       entry of code 0x03 from placement with its address, every programmed summary must hold the
+       LBAs of its slots, and at least one of them must hold a beat whose write failed
    * - ``blkmgr``
      - Block manager with its selection trees against a remap and superblock model: block lists
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of

@@ -100,6 +100,15 @@ module place_tb;
   stream_slot_t meta_slot;
   logic meta_seal = 1'b0;
   bit meta_fail_next;
+
+  // summary staging writes answered SLVERR
+  int wr_fail_beats;
+  int wr_fail_repeat;
+  logic [AXI_ADDR_W-1:0] wr_fail_addr;
+  logic [31:0] wr_error_q[$];
+  bit failed_beat[longint unsigned];
+  int failed_beats_checked;
+
   lba_t meta_kind[handle_t];
   int meta_programs[handle_t];
   ppa_t meta_ppa[handle_t];
@@ -1024,6 +1033,8 @@ module place_tb;
                  ) ? dram[a] : 32'hx,
                  slot_lba[p]
                  ));
+          end else if (failed_beat.exists(a & ~64'h1F)) begin
+            failed_beats_checked++;
           end
         end
       end else if (stream == STREAM_META) begin
@@ -1201,13 +1212,29 @@ module place_tb;
       wr_rsp <= noise();
       for (int i = 0; i < mem_q.size(); i++) begin
         if (mem_due[i] <= cycle) begin
-          for (int w = 0; w < 8; w++) begin
+          bit wr_fail;
+          // the first failed beat fails three times in a row, the others once
+          wr_fail = 0;
+          if (wr_fail_repeat > 0 && mem_q[i].addr == wr_fail_addr) begin
+            wr_fail = 1;
+            wr_fail_repeat--;
+          end else if (wr_fail_beats > 0 && chance(5)) begin
+            wr_fail = 1;
+            wr_fail_beats--;
+            if (failed_beat.num() == 0) begin
+              wr_fail_addr   = mem_q[i].addr;
+              wr_fail_repeat = 2;
+            end
+            failed_beat[longint'(mem_q[i].addr)] = 1;
+          end
+          for (int w = 0; w < 8 && !wr_fail; w++) begin
             if (mem_q[i].strb[4*w+:4] == 4'hF)
               dram[longint'(mem_q[i].addr)+4*w] = mem_q[i].data[32*w+:32];
             else if (mem_q[i].strb[4*w+:4] != 4'h0) fail("partial word strobe");
           end
+          if (wr_fail) wr_error_q.push_back(mem_q[i].addr[31:0]);
           wr_rsp_valid <= 1'b1;
-          wr_rsp <= '{resp: AXI_RESP_OKAY, tag: mem_q[i].tag};
+          wr_rsp <= '{resp: wr_fail ? AXI_RESP_SLVERR : AXI_RESP_OKAY, tag: mem_q[i].tag};
           mem_q.delete(i);
           mem_due.delete(i);
           break;
@@ -1601,7 +1628,14 @@ module place_tb;
       if (ev_meta) got_meta++;
       if (ev_reloc) fail("relocation slot counted without relocation traffic");
       if (stream_done_valid) meta_done_q.push_back(stream_done);
-      if (log_valid && log_ready) fail("unexpected placement log entry");
+      if (log_valid && log_ready) begin
+        if (wr_error_q.size() == 0) fail("unexpected placement log entry");
+        else if (log_entry.code != LOG_AXI_ERROR || log_entry.source != SRC_PLACE ||
+                 log_entry.ppa != wr_error_q[0])
+          fail($sformatf("placement log entry %h, expected an AXI error at %h", log_entry,
+                         wr_error_q[0]));
+        if (wr_error_q.size() > 0) void'(wr_error_q.pop_front());
+      end
       if (errh_log_valid && errh_log_ready) begin
         got_logs++;
         if (failure_q.size() == 0) fail("error handler log entry without a program failure");
@@ -2059,10 +2093,25 @@ module place_tb;
     rst_n   = 1'b1;
     running = 1;
 
-    // phase 2 from a clean model
+    // phase 2 from a clean model, with summary staging write errors if asked
     start_phase(PHASE2_UNITS, 2000);
+    wr_fail_repeat = 0;
+    wr_error_q.delete();
+    failed_beat.delete();
+    failed_beats_checked = 0;
+    if ($test$plusargs("summary_wr_error")) wr_fail_beats = 4;
     wait_settled("phase 2");
     final_checks("phase 2");
+    if ($test$plusargs("summary_wr_error")) begin
+      if (wr_fail_beats != 0 || wr_fail_repeat != 0)
+        fail($sformatf("%0d failed staging beats and %0d repeats not injected", wr_fail_beats,
+                       wr_fail_repeat));
+      if (wr_error_q.size() != 0)
+        fail($sformatf("%0d failed staging writes not logged", wr_error_q.size()));
+      if (failed_beats_checked == 0) fail("no programmed summary holds a failed staging beat");
+      $display("phase 2: %0d failed staging beats, %0d summary words from them checked",
+               failed_beat.num(), failed_beats_checked);
+    end
     begin
       int writes;
       writes = 0;
