@@ -104,6 +104,7 @@ module place_tb;
   // summary staging writes answered SLVERR
   int wr_fail_beats;
   int wr_fail_repeat;
+  bit wr_fail;
   logic [AXI_ADDR_W-1:0] wr_fail_addr;
   logic [31:0] wr_error_q[$];
   bit failed_beat[longint unsigned];
@@ -1212,20 +1213,21 @@ module place_tb;
       wr_rsp <= noise();
       for (int i = 0; i < mem_q.size(); i++) begin
         if (mem_due[i] <= cycle) begin
-          bit wr_fail;
           // the first failed beat fails three times in a row, the others once
           wr_fail = 0;
           if (wr_fail_repeat > 0 && mem_q[i].addr == wr_fail_addr) begin
             wr_fail = 1;
             wr_fail_repeat--;
-          end else if (wr_fail_beats > 0 && chance(5)) begin
-            wr_fail = 1;
-            wr_fail_beats--;
-            if (failed_beat.num() == 0) begin
-              wr_fail_addr   = mem_q[i].addr;
-              wr_fail_repeat = 2;
+          end else if (wr_fail_beats > 0) begin
+            if (chance(5)) begin
+              wr_fail = 1;
+              wr_fail_beats--;
+              if (failed_beat.num() == 0) begin
+                wr_fail_addr   = mem_q[i].addr;
+                wr_fail_repeat = 2;
+              end
+              failed_beat[longint'(mem_q[i].addr)] = 1;
             end
-            failed_beat[longint'(mem_q[i].addr)] = 1;
           end
           for (int w = 0; w < 8 && !wr_fail; w++) begin
             if (mem_q[i].strb[4*w+:4] == 4'hF)
@@ -1632,8 +1634,8 @@ module place_tb;
         if (wr_error_q.size() == 0) fail("unexpected placement log entry");
         else if (log_entry.code != LOG_AXI_ERROR || log_entry.source != SRC_PLACE ||
                  log_entry.ppa != wr_error_q[0])
-          fail($sformatf("placement log entry %h, expected an AXI error at %h", log_entry,
-                         wr_error_q[0]));
+          fail($sformatf(
+               "placement log entry %h, expected an AXI error at %h", log_entry, wr_error_q[0]));
         if (wr_error_q.size() > 0) void'(wr_error_q.pop_front());
       end
       if (errh_log_valid && errh_log_ready) begin
@@ -2077,6 +2079,8 @@ module place_tb;
     flushes_done = 0;
     failed_groups = 0;
     got_logs = 0;
+    wr_fail_beats = 0;
+    wr_fail_repeat = 0;
     reset_models();
     repeat (5) @(posedge clk);
     rst_n   = 1'b1;
