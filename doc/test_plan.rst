@@ -580,9 +580,9 @@ names.
        2,000,000 cycles, and it must have read at least one. The log must then hold one entry of
        code 0x03 from placement per failed write, naming its address, and nothing else. The
        quiet-point checks follow, so a victim with mapped slots fails the case, then a cut within
-       5,000 cycles, the read of every LBA and a second quiet point. The Interface specification
-       does not say what the summary holds after such a write, so the NAND model's check that
-       every programmed summary names the LBA of each earlier slot of its die stays on.
+       5,000 cycles, the read of every LBA and a second quiet point. Because every failed write
+       is written again, the NAND model's check that every programmed summary names the LBA of
+       each earlier slot of its die stays on.
    * - ``top_default_weak_meta_spare``
      - ``weak_meta_spare``
      - FORMAT erases fail on plane 0 of every die in superblocks 1 and 2 and on one other plane in
