@@ -580,9 +580,9 @@ names.
        2,000,000 cycles, and it must have read at least one. The log must then hold one entry of
        code 0x03 from placement per failed write, naming its address, and nothing else. The
        quiet-point checks follow, so a victim with mapped slots fails the case, then a cut within
-       5,000 cycles, the read of every LBA and a second quiet point. The Interface specification
-       does not say what the summary holds after such a write, so the NAND model's check that
-       every programmed summary names the LBA of each earlier slot of its die stays on.
+       5,000 cycles, the read of every LBA and a second quiet point. Because every failed write
+       is written again, the NAND model's check that every programmed summary names the LBA of
+       each earlier slot of its die stays on.
    * - ``top_default_weak_meta_spare``
      - ``weak_meta_spare``
      - FORMAT erases fail on plane 0 of every die in superblocks 1 and 2 and on one other plane in
@@ -883,6 +883,11 @@ Unit tests
        whose units and the FLUSH behind them finish only through one marked allocation from the
        reserve, and (``place_meta_fail``) failed metadata groups whose
        anchor slots come back failed and whose journal slots come back from a second program
+   * - ``place_summary_wr_error``
+     - The ``place`` bench with four summary staging writes of its second phase answered SLVERR
+       (the first three times in a row) and left out of DRAM. Each failed write must make one log
+       entry of code 0x03 from placement with its address, every programmed summary must hold the
+       LBAs of its slots, and at least one of them must hold a beat whose write failed
    * - ``blkmgr``
      - Block manager with its selection trees against a remap and superblock model: block lists
        with spares, absent planes, out-of-range entries and SLVERR beats on both ports, claims of
