@@ -652,8 +652,9 @@ Two cases run on the drive of the progress tests below, with ``MAX_LBA`` 1,024.
        cut. The REBUILD's first ERASE of an anchor block fails, and that block fails every later
        erase. A second cut falls 1 to 100 cycles after the clean erase of the other anchor block
        completes, before any anchor program completes. A readable anchor record (magic, CRC and
-       trusted OOB) must be on NAND at the second cut, the next REBUILD must end ready, and every
-       LBA must read its flushed version.
+       trusted OOB) must be on NAND at the second cut, the next REBUILD must end ready, every
+       LBA must read its flushed version, and the newest record on NAND must then lie above the
+       newest one at the first cut, so that the REBUILD loaded no older record.
    * - ``top_default_cut_reset_anchor``
      - ``cut_reset_anchor``
      - Each die programs in 600 to 1,200 cycles, drawn again at every start. Right after FORMAT

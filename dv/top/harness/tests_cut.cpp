@@ -317,7 +317,8 @@ void check_unique_numbers(Bench& b, const char* where) {
 // A quiet point after flushed writes, a cut, and a REBUILD in which the erase of the anchor block
 // not in use fails. The record then goes to the other block, which holds every older record and
 // is erased first. A second cut falls after that erase and before the record is programmed. A
-// readable record must survive, and the next REBUILD must bring back every flushed LBA.
+// readable record must survive, and the next REBUILD must bring back every flushed LBA from a
+// record no older than the newest one at the first cut.
 void test_cut_anchor_move(Bench& b) {
   standard_drive(b);
   format(b);
@@ -327,6 +328,8 @@ void test_cut_anchor_move(Bench& b) {
   Flushed flushed;
   flushed.take(b);
   check_anchor_numbers(b, "at the first cut");
+  uint32_t newest_before = 0;
+  for (const Record& r : anchor_records(b)) newest_before = std::max(newest_before, r.number);
   drain_log(b, "before the first cut");
   b.power_cut(8);
 
@@ -382,6 +385,15 @@ void test_cut_anchor_move(Bench& b) {
     return;
   }
   flushed.check(b, "after the second REBUILD");
+
+  // The second REBUILD writes a record above the one it loaded, so a newest record at or below
+  // the newest one at the first cut means that it loaded an older record than that.
+  uint32_t newest_after = 0;
+  for (const Record& r : anchor_records(b)) newest_after = std::max(newest_after, r.number);
+  if (newest_after <= newest_before)
+    b.error("after the second REBUILD the newest anchor record is %u, so that REBUILD loaded a record "
+            "older than record %u, which was on NAND at the first cut",
+            newest_after, newest_before);
   b.nand->fail_erase = nullptr;
 }
 
