@@ -925,29 +925,21 @@ Anchor
 The anchor names the live metadata superblocks and the rebuild generations. It lives in two
 blocks of superblock 0: block A on plane 0 and block B on plane 1 of channel 0, die 0, as the
 block remap names them for superblock 0 (so a factory-bad block is replaced by a spare). The
-remap must name both. An anchor copy is one metadata group of one plane: wordline w of the
+remap must name both. An anchor record is one metadata group of one plane: wordline w of the
 block (pages ``3w`` to ``3w + 2``), with the record in slot 0 of page ``3w`` and pads in the other
-11 slots. Its OOB has stream metadata, kind anchor and the anchor number in ``lba``. Every record
-is programmed as two copies of the same page, to wordlines w and w + 1 of one block, first w. A
-record counts as programmed once both copies have been, so one unreadable copy leaves the other.
+11 slots. Its OOB has stream metadata, kind anchor and the anchor number in ``lba``.
 
 Records go to the wordlines of one block in order. The first record after FORMAT is written by
-FORMAT itself, after its last erase and replacement. It erases block A, goes to its wordlines 0
-and 1, and lists generation 0 with first page 0, oldest live J 0 and an empty chain. When the
-block in use has fewer than two wordlines left (after ``GEO_PAGES / 6`` records, rounded down), and
-for the first record after a rebuild, the other block is erased and written from wordline 0, so
-the newest record of the old block stands until the new block holds one. Each record takes the
-next anchor number, starting at 1 after FORMAT and at one above the newest record after a
-rebuild.
+FORMAT itself, after its last erase and replacement. It erases block A, goes to its wordline 0,
+and lists generation 0 with first page 0, oldest live J 0 and an empty chain. When the block in
+use is full (``GEO_PAGES / 3`` records), and for the first record after a rebuild, the other block
+is erased and written from wordline 0, so the newest record of the old block stands until the new
+block holds one. Each record takes the next anchor number, starting at 1 after FORMAT and at one
+above the newest record after a rebuild.
 
 Rebuild reads slot 0 of every page of both blocks and finds the newest record among the slots of
 pages ``3w``. It is the trusted anchor slot with the highest anchor number whose page has the magic
-and a good CRC. Every copy of a number is tried before a lower number, copies of one number in
-order of block and then page, highest first. A lower number stands only when no copy of a higher
-one reads whole. A power cut during the program of a record's first copy leaves it that way, and
-it is safe then, because nothing waits for a record that is not programmed. A record whose two
-copies both fail their reads after it was programmed is not recovered, and the record before it
-would then bring back a chain and generation list that miss its changes. A rebuild from
+and a good CRC. A torn or failed record is skipped, and the next lower one stands. A rebuild from
 the record of FORMAT finds no journal page, so afterwards every LBA reads as deallocated and every
 superblock other than superblock 0 that has a block is free. A REBUILD that finds no record at all
 ends in the failed state, because the drive was never formatted or power was cut before FORMAT
@@ -1009,21 +1001,20 @@ checkpoint round completed in between.
 
 A record is programmed whenever the chain or the generation list changes: before any page goes
 to a newly opened metadata superblock, before a truncated superblock is erased, and before the
-first page of a new rebuild generation. Each of these waits until both copies of the record have
-been programmed.
+first page of a new rebuild generation. Each of these waits until the record's program has
+completed.
 
-The block that holds the newest record is not erased while the other block can still be used.
-The journal logs an erase failure of an anchor block (LOG_ERASE_FAIL, superblock 0), and the
-error handler takes a failed program of a copy as it takes that of any other group
-(LOG_PROGRAM_FAIL and a grown bad entry of superblock 0 on that plane). The record then starts
-again from its first copy, with the same anchor number and page, at wordline 0 of a block that is
-erased first. That is the other block, unless the other block holds the newest record or has
-failed, and then the block that failed is erased once more. A block that fails a second time with
-no record completed in it since its first failure has failed, and is not used again until the
-next FORMAT or REBUILD. A block whose remap entry carries the grown bad mark (``0x8000`` plus the
-block) has failed from the start. While one block has failed, the block in use is erased again
-and written from wordline 0 when it has fewer than two wordlines left. When both anchor blocks
-have failed, the journal logs LOG_FATAL and the block enters the failed state.
+An anchor block whose erase or record program fails is not used again until the next FORMAT or
+REBUILD. The journal logs the erase failure (LOG_ERASE_FAIL, superblock 0), and the error handler
+takes the program failure as it takes that of any other group (LOG_PROGRAM_FAIL and a grown bad
+entry of superblock 0 on that plane). The record is then written with the same anchor number to
+the other block, which is erased first and written from wordline 0. While one block has failed,
+the block in use is erased again and written from wordline 0 when it is full. A block whose remap
+entry carries the grown bad mark (``0x8000`` plus the block) counts as failed from the start.
+Outside FORMAT the block that is erased may hold the newest record, and until the new record has
+been programmed no record is on NAND, so a power cut in that time makes the next REBUILD end in the
+failed state. When both anchor blocks have failed, the journal logs LOG_FATAL and the block enters
+the failed state.
 
 The replaced-plane list lets rebuild find every block of the chain without the block remap that
 the block wrote since FORMAT. For every superblock of the chain, oldest first and in plane order,

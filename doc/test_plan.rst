@@ -602,10 +602,9 @@ names.
      - ``loss_anchor``
      - ``MAX_LBA`` 1,024 on the same drive. Random commands with FLUSH until the third anchor
        record is programmed and a deallocate record has landed in the superblock that only that
-       record names. After a quiet point and a cut, every read of the slot of that record's last
-       copy answers UNCORRECTABLE during REBUILD, which must end ready. No record may take the
-       number of a record that stays on NAND. Then 300 random commands, a second quiet-point cut
-       and REBUILD.
+       record names. After a quiet point and a cut, every read of that record's slot answers
+       UNCORRECTABLE during REBUILD, which must end ready. No record may take the number of a
+       record that stays on NAND. Then 300 random commands, a second quiet-point cut and REBUILD.
    * - ``top_default_loss_journal_read``
      - ``loss_journal_read``
      - ``MAX_LBA`` 1,024 on the same drive. Three rounds of 400 random commands, a quiet point and

@@ -139,15 +139,9 @@ module mft_journal_anchor
   logic need_erase_r;
   logic [31:0] number_r;
   logic [1:0] block_failed_r;
-  logic [1:0] failed_once_r;
   logic [1:0] blocks_marked;
   logic other_failed;
   logic dead_r;
-  logic copy_r;
-  logic holder_valid_r;
-  logic holder_r;
-  logic retry_same;
-  logic give_up;
 
   assign other_failed = block_failed_r[!block_index_r];
 
@@ -229,14 +223,7 @@ module mft_journal_anchor
       gen_page_r[gen_second] <= i_oldest_live && !gen_take && !(trunc_ok || open_take);
   assign record_start = state_r == AN_IDLE && dirty_r && !row_busy_r && !gen_take && !open_take &&
       !trunc_ok && !prune;
-  assign wl_last = 12'(page_r) + 12'd9 > 12'(i_cfg.pages);
-
-  // A block whose erase or program fails for the first time since its last record is erased
-  // again rather than the block that holds the newest record, so that one failure leaves a record
-  // on NAND.
-  assign retry_same = !failed_once_r[block_index_r] &&
-      (other_failed || holder_valid_r && holder_r != block_index_r);
-  assign give_up = (erase_done && erase_failed || record_failed) && !retry_same && other_failed;
+  assign wl_last = 12'(page_r) + 12'd6 > 12'(i_cfg.pages);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,10 +238,6 @@ module mft_journal_anchor
       need_erase_r <= 1'b1;
       number_r <= '0;
       block_failed_r <= '0;
-      failed_once_r <= '0;
-      copy_r <= 1'b0;
-      holder_valid_r <= 1'b0;
-      holder_r <= 1'b0;
       dirty_r <= 1'b0;
       gen_pending_r <= 1'b0;
       gen_in_record_r <= 1'b0;
@@ -319,11 +302,10 @@ module mft_journal_anchor
             state_r <= AN_WRITE;
             need_erase_r <= 1'b0;
           end else if (erase_done) begin
-            failed_once_r[block_index_r]  <= 1'b1;
-            block_failed_r[block_index_r] <= !retry_same;
-            if (give_up) begin
+            block_failed_r[block_index_r] <= 1'b1;
+            if (other_failed) begin
               state_r <= AN_OFF;
-            end else if (!retry_same) begin
+            end else begin
               block_index_r <= !block_index_r;
             end
           end
@@ -339,16 +321,8 @@ module mft_journal_anchor
           end
         end
         AN_PROGRAM: begin
-          if (record_done && !copy_r) begin
-            state_r <= AN_SLOT;
-            copy_r  <= 1'b1;
-            page_r  <= page_r + PAGE_W'(PAGES_PER_WORDLINE);
-          end else if (record_done) begin
+          if (record_done) begin
             state_r <= AN_NOTIFY;
-            copy_r <= 1'b0;
-            holder_valid_r <= 1'b1;
-            holder_r <= block_index_r;
-            failed_once_r[block_index_r] <= 1'b0;
             number_r <= number_r + 1'b1;
             named_end_r <= record_tail_r;
             if (trunc_in_record_r) begin
@@ -362,16 +336,14 @@ module mft_journal_anchor
               page_r <= page_r + PAGE_W'(PAGES_PER_WORDLINE);
             end
           end else if (record_failed) begin
-            failed_once_r[block_index_r] <= 1'b1;
-            block_failed_r[block_index_r] <= !retry_same;
-            copy_r <= 1'b0;
+            block_failed_r[block_index_r] <= 1'b1;
             page_r <= '0;
             need_erase_r <= 1'b1;
-            if (give_up) begin
+            if (other_failed) begin
               state_r <= AN_OFF;
             end else begin
               state_r <= AN_ERASE;
-              block_index_r <= block_index_r ^ !retry_same;
+              block_index_r <= !block_index_r;
             end
           end
         end
@@ -413,9 +385,6 @@ module mft_journal_anchor
         need_erase_r <= 1'b1;
         number_r <= '0;
         block_failed_r <= '0;
-        failed_once_r <= '0;
-        copy_r <= 1'b0;
-        holder_valid_r <= 1'b0;
         dirty_r <= 1'b1;
         gen_pending_r <= 1'b1;
         trunc_pending_r <= 1'b0;
@@ -439,10 +408,6 @@ module mft_journal_anchor
             need_erase_r <= 1'b1;
             number_r <= i_load.number;
             block_failed_r <= '0;
-            failed_once_r <= '0;
-            copy_r <= 1'b0;
-            holder_valid_r <= 1'b1;
-            holder_r <= i_load.block;
             dirty_r <= 1'b0;
             gen_pending_r <= 1'b0;
             trunc_pending_r <= 1'b0;
@@ -701,7 +666,7 @@ module mft_journal_anchor
 
   assign o_named_valid = state_r == AN_NOTIFY && named_ptr_r != named_end_r;
   assign o_named_sb = chain_sb_r[named_ptr_r];
-  assign o_gen_done = record_done && copy_r && gen_in_record_r;
+  assign o_gen_done = record_done && gen_in_record_r;
   assign o_busy = (state_r != AN_IDLE && state_r != AN_OFF) || dirty_r || handoff_r;
 
   // anchor blocks from the remap entries of superblock 0 on planes 0 and 1
@@ -727,7 +692,7 @@ module mft_journal_anchor
     if (!i_rst_n) begin
       dead_r <= 1'b0;
     end else begin
-      dead_r <= give_up;
+      dead_r <= (erase_done && erase_failed || record_failed) && other_failed;
     end
   end
 
@@ -1169,11 +1134,5 @@ module mft_journal_anchor
   a_block_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {AN_ERASE, AN_WRITE, AN_SLOT, AN_PROGRAM} |-> !block_failed_r[block_index_r]);
-  a_holder_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      anchor_job_go |-> !holder_valid_r || holder_r != block_index_r || other_failed);
-  a_copy_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      copy_r |-> state_r inside {AN_SLOT, AN_PROGRAM} && page_r >= PAGE_W'(PAGES_PER_WORDLINE));
 
 endmodule

@@ -71,12 +71,8 @@ module mft_rebuild_anchor
     page_handle_r <= i_cfg.region_handle_base + i_cfg.journal_page + ANCHOR_PAGE;
   end
 
-  // Best candidate of the OOB scan, below the last copy that failed its check. Copies of one
-  // number are ordered by block and page, so every copy is tried before a lower number.
-  typedef logic [32+1+PAGE_W-1:0] copy_key_t;
-
-  copy_key_t limit_r;
-  copy_key_t scan_key;
+  // best candidate of the OOB scan, below the number of the last record that failed its check
+  logic [31:0] limit_r;
   logic best_valid_r;
   logic [31:0] best_number_r;
   logic best_block_r;
@@ -143,9 +139,8 @@ module mft_rebuild_anchor
       oob_crc == done_data_r.oob.crc && done_data_r.oob.stream == STREAM_META;
   assign oob_trusted = oob_clean && done_data_r.oob.kind == KIND_ANCHOR;
   assign pad_trusted = oob_clean && done_data_r.oob.kind == KIND_PAD;
-  assign scan_key = {done_data_r.oob.lba, done_data_r.ctx[WORDLINE_W], done_data_r.ppa.page};
-  assign oob_better = oob_trusted && scan_key < limit_r &&
-      (!best_valid_r || scan_key > {best_number_r, best_block_r, best_page_r});
+  assign oob_better = oob_trusted && done_data_r.oob.lba < limit_r &&
+      (!best_valid_r || done_data_r.oob.lba > best_number_r);
   assign fetch_back = done_r && !done_oob_r;
   assign fetch_failed = done_data_r.status != CST_CLEAN && done_data_r.status != CST_CORRECTED;
 
@@ -221,9 +216,9 @@ module mft_rebuild_anchor
             if (check_ok) begin
               state_r <= AR_DONE;
             end else begin
-              // a torn or failed copy gives way to the next copy or the next lower number
+              // a torn or failed record gives way to the next lower number
               state_r <= AR_SCAN;
-              limit_r <= {best_number_r, best_block_r, best_page_r};
+              limit_r <= best_number_r;
               best_valid_r <= 1'b0;
               scan_block_r <= 1'b0;
               scan_page_r <= '0;

@@ -129,26 +129,18 @@ previous block is full. It then builds the anchor page a beat a cycle into a fou
 queue, all 128 beats, with the CRC-32C carried from beat to beat by a 256-bit step
 (``mft_journal_anchor_crc``) and placed in beat 127. A beat of the replaced-plane list first
 gathers its eight entries from the list RAM, one a cycle. Once every write has its response, the record
-goes to placement as a stream slot of kind anchor with the PPA in ``aux``. When that program
-completes, the same page goes again as the second copy, to the next wordline of the same block,
-without being built again. The second completion confirms
+goes to placement as a stream slot of kind anchor with the PPA in ``aux``. Its completion confirms
 every change the record holds: each metadata superblock it added is announced on ``o_named_*``,
 a new generation on ``o_gen_done``, and a removed superblock is handed to the truncation engine.
 That hand-off is valid/ready and is held until the engine takes it.
 A write answered other than OKAY builds the page again.
 
-The unit keeps the block of the newest completed record (the holder), set by rebuild's load and by
-each second completion and cleared by FORMAT. Each anchor block has a failed flag and a failed-once
-flag, both cleared by FORMAT and by rebuild's load. The remap read sets the failed flag when the
-entry carries the grown bad mark. A failed erase (logged as ``LOG_ERASE_FAIL``) or a copy
-completion marked failed sets the failed-once flag of its block, and the failed flag as well when
-the failed-once flag was already set. A completed record clears the failed-once flag of its block.
-The record then keeps its lists and anchor number and starts again from its first copy at
-wordline 0 of a block that is erased first. A first failure of a block whose other block is the
-holder or has failed erases the same block again, so that the holder is not erased for a single
-failure. Otherwise the record moves to the other block. When the block in use has fewer than two
-wordlines left and the other block has failed, the same block is erased again. When both failed
-flags are set, the unit logs ``LOG_FATAL``, pulses ``o_fail`` and writes no record until the
+Each anchor block has a failed flag, cleared by FORMAT and by rebuild's load and set by the remap
+read when the entry carries the grown bad mark. A failed erase (logged as ``LOG_ERASE_FAIL``) or a
+record completion marked failed sets the flag of its block. The record then keeps its lists and
+anchor number, moves to wordline 0 of the other block, erases it and programs the page again. When
+the block in use is full and the other block has failed, the same block is erased again. When
+both flags are set, the unit logs ``LOG_FATAL``, pulses ``o_fail`` and writes no record until the
 next FORMAT or load. Rebuild turns that pulse into the fatal state in every mode, so a FORMAT
 waiting for its record ends there.
 
@@ -260,17 +252,16 @@ beat of superblock 0 for the two anchor blocks, then sends a READ_OOB of slot 0 
 block A and then block B on ``SC_REBUILD`` (class metadata, ``ctx`` bits 31:30 ``10``, bit 12 set,
 bit 11 the block, bits 10:0 the page), one a cycle as the scheduler takes them. Each completion is
 registered before its OOB CRC is checked, and the best candidate is the trusted anchor slot with the
-highest key below the current limit. The key is the anchor number, then the block, then the page, so
-that both copies of a record are tried before a lower number. The chosen copy is read into the
-anchor staging page (READ, bit 12 clear) and its 32 beats are read from DRAM, in any order, into a
-128-beat buffer. The beats are read in four rounds of 32, each round waiting for its last response,
-so the beat number within the round fits the tag (``0x80`` to ``0x9F``, ``0xC0`` for the remap
-beat). The buffer is then read in order through the CRC. A copy that fails its read, its magic, its
-number, its CRC or its counts becomes the limit, and the scan runs again below its key. ``o_done``
-rises with ``o_found`` low when no record is left. ``o_seq_high`` gives the highest sequence number
-of every trusted anchor or pad slot (stream metadata) the scans have read. The pages ``3w + 1`` and
-``3w + 2`` are read only for their pads, because a torn record program can leave one of them
-readable while the record page is not.
+highest number below the current limit. The chosen record is read into the anchor staging page
+(READ, bit 12 clear) and its 32 beats are read from DRAM, in any order, into a 128-beat buffer. The
+beats are read in four rounds of 32, each round waiting for its last response, so the beat number
+within the round fits the tag (``0x80`` to ``0x9F``, ``0xC0`` for the remap beat). The buffer is
+then read in order through the CRC. A record that fails its read, its magic, its number, its CRC or
+its counts becomes the limit, and the scan runs again below it. ``o_done`` rises with ``o_found``
+low when no record is left. ``o_seq_high`` gives the highest sequence number of every trusted anchor
+or pad slot (stream metadata) the scans have read. The pages ``3w + 1`` and ``3w + 2`` are read only
+for their pads, because a torn record program can leave one of them readable while the record page
+is not.
 
 On ``i_emit`` the record's lists leave as ``anchor_load_t`` entries, one a cycle: the state (with
 ``i_emit_page`` as the first page of the new generation), every generation, every chain place and
@@ -623,11 +614,9 @@ Verification
        no anchor block (failure pulse and LOG_FATAL, no erase and no record), the replaced-plane
        list against the remap rows of the chain (also after a load), an open held at the list
        limit and at 64 chain places until truncation makes room, a generation that replaces the
-       newest, a 65th live generation refused, both copies of every record on consecutive
-       wordlines of one block with no page write between them, no confirmation before the
-       second copy, failed anchor erases and programs (the record again with the same number,
-       no confirmation of a failed record, the block of the newest record erased only once the
-       other block has failed twice) and both blocks failed (failure pulse and LOG_FATAL)
+       newest, a 65th live generation refused, failed anchor erases and programs (the record
+       again on the other block with the same number, no confirmation of a failed record) and
+       both blocks failed (failure pulse and LOG_FATAL)
    * - ``place_anchor``
      - Anchor groups beside journal slots of the metadata stream: job PPA, the 12 operations,
        OOB and CRC, completions, buffer reuse, and no metadata group before its superblock is
@@ -635,10 +624,8 @@ Verification
    * - ``blkmgr``
      - Snapshot reads of every superblock against the model, beside readout traffic
    * - ``rebuild_anchor``
-     - Anchor blocks written by an encoder of the testbench, two copies a record, with torn
-       pages, bad OOB and unreadable slots and pages on each copy: the newest record with a
-       whole copy (also with either copy of the newest record unreadable or torn), its block and
-       oldest J, every load
+     - Anchor blocks written by an encoder of the testbench, with torn pages, bad OOB and
+       unreadable slots and pages: the newest whole record, its block and oldest J, every load
        entry twice (replaced-plane lists up to 848 entries), no read outside the anchor blocks,
        no read tag outstanding twice, and a reset in a search
    * - ``rebuild_meta``

@@ -206,12 +206,7 @@ module journal_anchor_tb;
   bit block_erased[2];
   int block_next_page[2];
   bit block_failed[2];
-  int fail_count[2];
   int anchor_failures;
-  bit copy_pending;
-  ppa_t copy_ppa;
-  int copy_plane;
-  longint copy_number;
   int block_index_expected;
   bit erase_expected;
 
@@ -463,11 +458,7 @@ module journal_anchor_tb;
         if (job_q[pick].ctx[31]) begin
           if (!failed) block_erased[job_q[pick].ppa.plane] = 1'b1;
           else begin
-            // a block that fails twice with no record completed in it in between is left
-            fail_count[job_q[pick].ppa.plane[0]]++;
-            if (fail_count[job_q[pick].ppa.plane[0]] >= 2) begin
-              block_failed[job_q[pick].ppa.plane[0]] = 1'b1;
-            end
+            block_failed[job_q[pick].ppa.plane[0]] = 1'b1;
             anchor_failures++;
           end
         end else if (failed) begin
@@ -618,14 +609,8 @@ module journal_anchor_tb;
 
       if (slot_valid && slot_ready) begin
         // every page is written whole, once more after each build that met a failed write
-        // a record whose program failed goes again from the page already in DRAM, and its
-        // second copy follows the first on the next wordline of the same block
-        if (copy_pending) begin
-          if (beats_since_slot != 0) fail("anchor page written between the copies of a record");
-          copy_ppa = ppa_t'(slot.aux);
-          if (int'(copy_ppa.plane) != copy_plane || longint'(slot.lba) != copy_number)
-            fail("second copy of a record not in the block of its first copy");
-        end else if (page_kept && beats_since_slot == 0) begin
+        // a record whose program failed goes again from the page already in DRAM
+        if (page_kept && beats_since_slot == 0) begin
         end else if (errors_since_slot == 0 && beats_since_slot != 128) begin
           fail($sformatf("%0d anchor beats written for one record", beats_since_slot));
         end
@@ -647,21 +632,12 @@ module journal_anchor_tb;
       end
 
       if (slot_done_valid && slot_done.failed) begin
-        // a failed copy confirms nothing, and its record starts again from its first copy
-        fail_count[slot_done.ppa.plane[0]]++;
-        if (fail_count[slot_done.ppa.plane[0]] >= 2) block_failed[slot_done.ppa.plane[0]] = 1'b1;
+        // a failed record confirms nothing and leaves its block for good
+        block_failed[slot_done.ppa.plane[0]] = 1'b1;
         anchor_failures++;
         slot_taken = 1'b0;
         page_kept = 1'b1;
-        copy_pending = 1'b0;
-      end else if (slot_done_valid && !copy_pending) begin
-        copy_pending = 1'b1;
-        copy_plane = int'(slot_done.ppa.plane);
-        copy_number = longint'(slot_done.lba);
-        slot_taken = 1'b0;
       end else if (slot_done_valid) begin
-        copy_pending = 1'b0;
-        fail_count[slot_done.ppa.plane[0]] = 0;
         have_record = 1'b1;
         record_number = in_flight_number;
         record_chain = in_flight_chain;
@@ -758,7 +734,6 @@ module journal_anchor_tb;
     failure_q.delete();
     slot_taken = 1'b0;
     page_kept = 1'b0;
-    copy_pending = 1'b0;
   endtask
 
   task automatic do_reset();
@@ -789,8 +764,6 @@ module journal_anchor_tb;
     waiting_name = 1'b0;
     format_generation = JGEN_W'(generation);
     block_failed = '{1'b0, 1'b0};
-    fail_count = '{0, 0};
-    copy_pending = 1'b0;
     pending_gen = 1'b1;
     format_valid = 1'b1;
     @(negedge clk);
@@ -1016,8 +989,6 @@ module journal_anchor_tb;
       end
       load_valid = 1'b0;
       block_failed = '{1'b0, 1'b0};
-      fail_count = '{0, 0};
-      copy_pending = 1'b0;
       opened.delete();
       failed_trunc.delete();
       foreach (keep[k]) opened.push_back(keep[k]);
@@ -1157,7 +1128,7 @@ module journal_anchor_tb;
     end
     remap[0] = 16'(BLOCK_A);
 
-    // once block B fails its program twice, records go on in block A alone, which is erased again
+    // once block B fails its program, records go on in block A alone, which is erased again
     // whenever it is full
     do_reset();
     anchor_program_fails[1] = 1'b1;
@@ -1173,8 +1144,8 @@ module journal_anchor_tb;
       stream_on = 1'b0;
       wait_cycles(2000);
       if (records < records_before + 8) fail("too few records with block B failed");
-      if (anchor_failures != failures_before + 2 || !block_failed[1])
-        fail("block B did not fail exactly twice");
+      if (anchor_failures != failures_before + 1 || !block_failed[1])
+        fail("block B did not fail exactly once");
     end
     anchor_program_fails[1] = 1'b0;
 

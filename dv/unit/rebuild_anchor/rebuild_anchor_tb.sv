@@ -178,8 +178,7 @@ module rebuild_anchor_tb;
     r.words[508] = 64'(~crc);
   endtask
 
-  // Each record is written twice, to two wordlines of one block, and each copy fails on its
-  // own. The expected result is a good copy of the highest number that has one.
+  // the expected result: the highest good number whose page also reads good
   int expected_index;
 
   task automatic write_anchor(input int count, input int torn_pct, input int bad_oob_pct,
@@ -191,28 +190,23 @@ module rebuild_anchor_tb;
     plane = $urandom % 2;
     wl = 0;
     for (int n = 1; n <= count; n++) begin
-      record_t good;
-      if (wl + 2 > WORDLINES) begin
+      record_t r;
+      if (wl == WORDLINES) begin
         plane = 1 - plane;
         wl = 0;
         for (int w = 0; w < WORDLINES; w++) at[plane][w] = -1;
       end
-      make_record(n + 40, plane, 3 * wl, good);
-      for (int copy = 0; copy < 2; copy++) begin
-        record_t r;
-        r = good;
-        r.page = 3 * wl;
-        if (chance(torn_pct)) begin
-          r.page_good = 1'b0;
-          r.words[5+$urandom%100] ^= 64'(1) << ($urandom % 64);
-        end
-        if (chance(bad_oob_pct)) r.oob_good = 1'b0;
-        if (chance(unreadable_pct)) r.unreadable = 1'b1;
-        if (chance(unreadable_pct)) r.data_unreadable = 1'b1;
-        records.push_back(r);
-        at[plane][wl] = records.size() - 1;
-        wl++;
+      make_record(n + 40, plane, 3 * wl, r);
+      if (chance(torn_pct)) begin
+        r.page_good = 1'b0;
+        r.words[5+$urandom%100] ^= 64'(1) << ($urandom % 64);
       end
+      if (chance(bad_oob_pct)) r.oob_good = 1'b0;
+      if (chance(unreadable_pct)) r.unreadable = 1'b1;
+      if (chance(unreadable_pct)) r.data_unreadable = 1'b1;
+      records.push_back(r);
+      at[plane][wl] = records.size() - 1;
+      wl++;
     end
     expected_index = -1;
     foreach (records[i]) begin
@@ -464,29 +458,12 @@ module rebuild_anchor_tb;
       run_search($sformatf("torn %0d", t));
     end
 
-    // both copies of the newest record are torn, so the one before it stands
+    // the newest record is torn, so the one before it stands
     write_anchor(6, 0, 0, 0);
-    records[10].page_good = 1'b0;
-    records[10].words[80] ^= 64'h10;
-    records[11].page_good = 1'b0;
-    records[11].words[90] ^= 64'h4;
-    expected_index = 9;
+    records[5].page_good = 1'b0;
+    records[5].words[80] ^= 64'h10;
+    expected_index = 4;
     run_search("newest torn");
-
-    // one copy of the newest record is unreadable or torn, so the other copy stands
-    write_anchor(6, 0, 0, 0);
-    records[11].data_unreadable = 1'b1;
-    expected_index = 10;
-    run_search("second copy unreadable");
-    write_anchor(5, 0, 0, 0);
-    records[9].unreadable = 1'b1;
-    expected_index = 8;
-    run_search("second copy unreadable at its OOB");
-    write_anchor(4, 0, 0, 0);
-    records[6].page_good = 1'b0;
-    records[6].words[7] ^= 64'h1;
-    expected_index = 7;
-    run_search("first copy torn");
 
     // a reset in the middle of a search, then a search from the start
     write_anchor(9, 10, 10, 0);
@@ -511,12 +488,11 @@ module rebuild_anchor_tb;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     write_anchor(6, 0, 0, 0);
-    records[10].oob_good = 1'b0;
-    records[11].oob_good = 1'b0;
-    pad_plane = records[11].plane;
-    pad_wordline = records[11].page / 3;
-    pad_number = records[11].number;
-    expected_index = 9;
+    records[5].oob_good = 1'b0;
+    pad_plane = records[5].plane;
+    pad_wordline = records[5].page / 3;
+    pad_number = records[5].number;
+    expected_index = 4;
     run_search("torn record with a readable pad page");
     if (longint'(seq_high) < 1000 + longint'(pad_number) + 4)
       fail($sformatf("pad page: highest number %0d is below the pad's", seq_high));
