@@ -435,10 +435,11 @@ module mft_journal_anchor
     end
   end
 
-  // Entries loaded by rebuild hold no page of the new generation, so their stamp is its first
-  // page, and they are truncated once a round after the rebuild has completed. When that page
-  // equals the J of the rebuild the stamp is one above it, so that no loaded superblock is
-  // truncated before the snapshot of such a round names it.
+  // Entries loaded by rebuild hold no page of the new generation, so their stamp is at most its
+  // first page. Rebuild gives its own stamp for an entry placed before the first copy of its newest
+  // completed round (block set). Every other entry takes that first page, or one above the J of
+  // the rebuild when the page equals it, so that no such superblock is truncated before the
+  // snapshot of a round names it.
 
   always_ff @(posedge i_clk) begin
     if (i_load_valid && i_load.kind == LOAD_STATE) begin
@@ -474,8 +475,12 @@ module mft_journal_anchor
       chain_stamp_r[chain_tail] <= '0;
     end
     if (i_load_valid && i_load.kind == LOAD_CHAIN) begin
-      chain_stamp_r[chain_tail] <= load_stamp_r > i_oldest_live ? load_stamp_r :
-          i_oldest_live + 1'b1;
+      if (i_load.block) begin
+        chain_stamp_r[chain_tail] <= i_load.page;
+      end else begin
+        chain_stamp_r[chain_tail] <= load_stamp_r > i_oldest_live ? load_stamp_r :
+            i_oldest_live + 1'b1;
+      end
     end
   end
 
@@ -1142,6 +1147,9 @@ module mft_journal_anchor
       handoff_r && !trunc_engine_ready |=> handoff_r && $stable(
       trunc_sb_r
   ));
+  a_own_stamp_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid && i_load.kind == LOAD_CHAIN && i_load.block |-> i_load.page <= load_stamp_r);
   a_block_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {AN_ERASE, AN_WRITE, AN_SLOT, AN_PROGRAM} |-> !block_failed_r[block_index_r]);

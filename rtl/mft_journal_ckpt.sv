@@ -11,6 +11,8 @@ module mft_journal_ckpt
     // journal core
     input  logic   i_restart_valid,
     input  jpage_t i_restart_oldest,
+    input  jpage_t i_restart_raise,
+    input  seq_t   i_restart_floor,
     input  logic   i_run,
     input  logic   i_pool_low,
     input  logic   i_round_wanted,
@@ -131,6 +133,10 @@ module mft_journal_ckpt
   jpage_t durable_page_r;
   jpage_t durable_margin;
   logic round_durable;
+  logic raise_wait_r;
+  jpage_t raise_j_r;
+  seq_t raise_floor_r;
+  logic raise_go;
 
   // While the pool is low a copy starts at every sealed page, so that truncation keeps the chain
   // short. While the oldest chain superblock is kept only by the oldest live J, a low pool starts
@@ -233,6 +239,8 @@ module mft_journal_ckpt
 
       if (round_durable) begin
         oldest_live_r <= durable_j_r;
+      end else if (raise_go) begin
+        oldest_live_r <= raise_j_r;
       end
 
       // a restart comes only between runs, when no copy is in progress
@@ -309,6 +317,30 @@ module mft_journal_ckpt
       durable_floor_r <= i_dealloc_floor;
     end
     floor_passed_r <= i_durable_slow >= durable_floor_r;
+  end
+
+  // raise after a rebuild
+  // A rebuild replays from the J of its anchor record, which can lag the newest round that its
+  // record pass saw completed. J moves up to that round's J once the durable S_low has passed the
+  // rebuild's sequence floor, because every deallocate below that round's J then lies below the
+  // S_low that a later rebuild scans from.
+  assign raise_go = raise_wait_r && i_durable_slow >= raise_floor_r && raise_j_r > oldest_live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      raise_wait_r <= 1'b0;
+    end else if (i_restart_valid) begin
+      raise_wait_r <= i_restart_raise > i_restart_oldest;
+    end else if (round_durable || raise_go || raise_j_r <= oldest_live_r) begin
+      raise_wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_restart_valid) begin
+      raise_j_r <= i_restart_raise;
+      raise_floor_r <= i_restart_floor;
+    end
   end
 
   assign o_oldest_live = oldest_live_r;
@@ -584,6 +616,20 @@ module mft_journal_ckpt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_xreq_valid && !i_xreq_ready |=> o_xreq_valid && $stable(
       o_xreq
+  ));
+  a_oldest_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_restart_valid |=> oldest_live_r >= $past(
+      oldest_live_r
+  ));
+  a_raise_past_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_restart_valid && !round_durable && oldest_live_r != raise_j_r |=> oldest_live_r == $past(
+      oldest_live_r
+  ) || $past(
+      i_durable_slow
+  ) >= $past(
+      raise_floor_r
   ));
   a_sbt_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,6 +20,11 @@ module mft_rebuild_meta
     output jpage_t o_end_page,
     output seq_t   o_seq_high,
 
+    // highest indexed journal page of each chain place
+    input  logic   [5:0] i_top_place,
+    output logic         o_top_valid,
+    output jpage_t       o_top_page,
+
     // trusted checkpoint slots, in completion order
     output logic        o_ckpt_valid,
     input  logic        i_ckpt_ready,
@@ -94,6 +99,11 @@ module mft_rebuild_meta
     logic [15:0]      page;
     ppa_t             ppa;
   } index_write_t;
+
+  typedef struct packed {
+    logic [PLACE_W-1:0] place;
+    ppa_t               ppa;
+  } fetch_t;
 
   typedef struct packed {
     ppa_t        ppa;
@@ -510,6 +520,7 @@ module mft_rebuild_meta
   logic fetch_valid;
   logic fetch_room;
   ppa_t fetch_ppa;
+  logic [PLACE_W-1:0] fetch_place;
   logic [BUF_W-1:0] alloc_buffer;
   logic [BUF_W-1:0] job_buffer_r;
   logic job_fetch_r;
@@ -517,6 +528,7 @@ module mft_rebuild_meta
   logic [READ_BUFFERS-1:0] alloc_mask;
   logic [READ_BUFFERS-1:0] release_mask;
   ppa_t buffer_ppa_r[READ_BUFFERS];
+  logic [PLACE_W-1:0] buffer_place_r[READ_BUFFERS];
 
   mft_fifo #(
       .WIDTH($bits(visit_job_t)),
@@ -568,7 +580,8 @@ module mft_rebuild_meta
       job_buffer_r <= fetch_load ? alloc_buffer : '0;
     end
     if (fetch_load) begin
-      buffer_ppa_r[alloc_buffer] <= fetch_ppa;
+      buffer_ppa_r[alloc_buffer]   <= fetch_ppa;
+      buffer_place_r[alloc_buffer] <= fetch_place;
     end
   end
 
@@ -672,22 +685,27 @@ module mft_rebuild_meta
 
   assign o_seq_high = seq_high_r;
 
+  fetch_t fetch_head;
+
   mft_fifo_ram #(
-      .WIDTH($bits(ppa_t)),
+      .WIDTH($bits(fetch_t)),
       .DEPTH(OOB_DEPTH)
   ) u_fetch (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(is_journal),
       .o_ready(fetch_room),
-      .i_data (done_data_r.ppa),
+      .i_data (fetch_t'{place: done_data_r.ctx[SCHED_CTX_W-4-:PLACE_W], ppa: done_data_r.ppa}),
       .o_valid(fetch_valid),
       .i_ready(fetch_load),
-      .o_data (fetch_ppa),
+      .o_data (fetch_head),
       .o_count(),
       .o_empty(),
       .o_full ()
   );
+
+  assign fetch_ppa   = fetch_head.ppa;
+  assign fetch_place = fetch_head.place;
 
   // checkpoint slots
   ckpt_slot_t ckpt_in;
@@ -885,6 +903,38 @@ module mft_rebuild_meta
   // a page of an older generation at or above the first page of the next one is stale
   assign accept = g1_valid_r && g1_ok_r && g1_page_r >= g1_first_r &&
       (!g1_has_next_r || g1_page_r < g1_next_r);
+
+  // highest accepted page of each chain place, for the stamps of the loaded chain
+  logic top_valid_r;
+  logic [PLACE_W-1:0] top_place_r;
+  jpage_t top_in_r;
+  jpage_t top_page_r[PLACES];
+  logic [PLACES-1:0] top_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      top_valid_r <= 1'b0;
+      top_seen_r  <= '0;
+    end else begin
+      top_valid_r <= accept;
+      if (state_r == MS_IDLE && i_start) begin
+        top_seen_r <= '0;
+      end else if (top_valid_r) begin
+        top_seen_r[top_place_r] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    top_place_r <= buffer_place_r[g1_buffer_r];
+    top_in_r <= g1_page_r;
+    if (top_valid_r && (!top_seen_r[top_place_r] || top_in_r > top_page_r[top_place_r])) begin
+      top_page_r[top_place_r] <= top_in_r;
+    end
+  end
+
+  assign o_top_valid = top_seen_r[i_top_place];
+  assign o_top_page  = top_page_r[i_top_place];
 
   // index entries keep their buffer until written
   index_write_t index_in;
@@ -1096,6 +1146,9 @@ module mft_rebuild_meta
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_ckpt |-> ckpt_room);
   a_index_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> index_room);
+  a_top_in_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      top_valid_r |-> {1'b0, top_place_r} < chain_len_r);
   a_release_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_mask & free_r) == '0);
   a_read_tag_ours :

@@ -20,6 +20,12 @@ module mft_rebuild_records
     input  logic       i_pair_ready,
     output ckpt_pair_t o_pair,
 
+    // newest round whose block-remap snapshot pair was read, with its first copy's J and the block
+    // of that copy's location
+    output logic                 o_round_valid,
+    output jpage_t               o_round_j,
+    output logic   [BLOCK_W-1:0] o_round_block,
+
     // page reads on SC_REBUILD
     output logic        o_job_valid,
     input  logic        i_job_ready,
@@ -514,6 +520,43 @@ module mft_rebuild_records
       .o_full()
   );
 
+  // newest complete round
+  // A restart begins its round at segment 0 again, so the last segment 0 pair before a block-remap
+  // snapshot pair is the first copy of that snapshot's round.
+  logic pair_taken;
+  logic first_seen_r;
+  jpage_t first_j_r;
+  logic [BLOCK_W-1:0] first_block_r;
+  ppa_t location;
+
+  assign location   = ppa_t'(record[31:0]);
+  assign pair_taken = pair_push && pair_room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_seen_r  <= 1'b0;
+      o_round_valid <= 1'b0;
+    end else if (state_r == RS_IDLE && i_start) begin
+      first_seen_r  <= 1'b0;
+      o_round_valid <= 1'b0;
+    end else if (pair_taken && done_segment_r == '0) begin
+      first_seen_r <= 1'b1;
+    end else if (pair_taken && done_segment_r == SEGMENT_REMAP && first_seen_r) begin
+      o_round_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pair_taken && done_segment_r == '0) begin
+      first_j_r <= done_start_r;
+      first_block_r <= location.block;
+    end
+    if (pair_taken && done_segment_r == SEGMENT_REMAP && first_seen_r) begin
+      o_round_j <= first_j_r;
+      o_round_block <= first_block_r;
+    end
+  end
+
   assign o_done  = state_r == RS_DONE;
   assign o_error = error_r;
   assign o_lost  = lost_r;
@@ -521,12 +564,16 @@ module mft_rebuild_records
 
   logic unused_inputs;
   assign unused_inputs = ^{
-    i_cfg, i_done, i_mem_rd_rsp, job_room, record[55:48], buffer_base_r[11:0]
+    i_cfg, i_done, i_mem_rd_rsp, job_room, record[55:48], buffer_base_r[11:0], location
   };
 
   // checks
   a_job_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push |-> job_room);
+  a_round_after_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_round_valid
+  ) |-> first_seen_r && o_round_j <= read_page_r);
   a_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_mem_rd_req_valid && !i_mem_rd_req_ready |=> o_mem_rd_req_valid && $stable(

@@ -72,6 +72,8 @@ module mft_rebuild_seq
     // journal hand-over
     output logic                      o_jrestart_valid,
     output jpage_t                    o_jrestart_oldest,
+    output jpage_t                    o_jrestart_raise,
+    output seq_t                      o_jrestart_floor,
     output logic                      o_anchor_load_valid,
     output anchor_load_t              o_anchor_load,
     output logic                      o_anchor_gen_valid,
@@ -206,6 +208,17 @@ module mft_rebuild_seq
   logic pair_valid;
   logic pair_ready;
   ckpt_pair_t pair;
+  logic round_valid;
+  jpage_t round_j;
+  logic [BLOCK_W-1:0] round_block;
+
+  // stamps of the loaded chain
+  logic [5:0] chain_place_r;
+  logic before_round_r;
+  logic top_valid;
+  jpage_t top_page;
+  logic own_stamp;
+  anchor_load_t journal_load;
 
   // segment load
   logic load_clear;
@@ -476,7 +489,33 @@ module mft_rebuild_seq
 
   // journal hand-over
   assign o_anchor_load_valid = journal_load_take;
-  assign o_anchor_load = anchor_load;
+  assign o_anchor_load = journal_load;
+
+  // A chain superblock placed before the first copy of the newest round that the record pass saw
+  // completed holds no slot of a copy that a later rebuild loads, so it keeps only its journal
+  // pages and takes the highest of them plus one as stamp (the rebuild's J with none). Every later
+  // entry keeps the first page of the new generation, and the block field carries the choice.
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PH_SPARES) begin
+      chain_place_r  <= '0;
+      before_round_r <= round_valid && {1'b0, round_block} < i_cfg.superblocks;
+    end else if (journal_load_take && anchor_load.kind == LOAD_CHAIN) begin
+      chain_place_r <= chain_place_r + 1'b1;
+      if (anchor_load.sb == round_block) begin
+        before_round_r <= 1'b0;
+      end
+    end
+  end
+
+  assign own_stamp = before_round_r && anchor_load.sb != round_block;
+
+  always_comb begin
+    journal_load = anchor_load;
+    if (anchor_load.kind == LOAD_CHAIN) begin
+      journal_load.block = own_stamp;
+      journal_load.page  = own_stamp ? (top_valid ? top_page + 1'b1 : oldest_r) : '0;
+    end
+  end
   assign anchor_load_ready = journal_load_take || phase_r != PH_EMIT_JOURNAL && meta_load_ready;
 
   // A chain superblock whose open record lies before J would come back free, and it may hold
@@ -512,6 +551,8 @@ module mft_rebuild_seq
       };
   assign o_jrestart_valid = o_gen_valid && i_gen_ready;
   assign o_jrestart_oldest = oldest_r;
+  assign o_jrestart_raise = round_valid && round_j > oldest_r ? round_j : oldest_r;
+  assign o_jrestart_floor = seq_floor_r;
 
   // the floor is set before the hand-over record, the restart at the end of step 5
   assign floor_set = phase_r == PH_EMIT_JOURNAL && !emit_started_r && !anchor_emit_busy;
@@ -754,6 +795,9 @@ module mft_rebuild_seq
       .o_lost            (meta_lost),
       .o_end_page        (meta_end_page),
       .o_seq_high        (meta_seq_high),
+      .i_top_place       (chain_place_r),
+      .o_top_valid       (top_valid),
+      .o_top_page        (top_page),
       .o_ckpt_valid      (meta_ckpt_valid),
       .i_ckpt_ready      (meta_ckpt_ready),
       .o_ckpt_ppa        (meta_ckpt_ppa),
@@ -791,6 +835,9 @@ module mft_rebuild_seq
       .o_pair_valid      (pair_valid),
       .i_pair_ready      (pair_ready),
       .o_pair            (pair),
+      .o_round_valid     (round_valid),
+      .o_round_j         (round_j),
+      .o_round_block     (round_block),
       .o_job_valid       (job_valid[JOB_RECORDS]),
       .i_job_ready       (job_ready[JOB_RECORDS]),
       .o_job             (job_req[JOB_RECORDS]),
@@ -1003,6 +1050,12 @@ module mft_rebuild_seq
   a_anchor_gen_after_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_anchor_gen_done |-> phase_r == PH_ANCHOR_WAIT);
+  a_round_in_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r == PH_ANCHOR_GEN |-> !before_round_r);
+  a_raise_not_past_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_jrestart_valid |-> o_jrestart_raise >= o_jrestart_oldest && o_jrestart_raise <= end_page_r);
   a_no_scan_log_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PH_LOG |=> !$rose(
       power_log_valid

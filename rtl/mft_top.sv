@@ -130,6 +130,8 @@ module mft_top
   logic recount_done;
   logic rb_jrestart_valid;
   jpage_t rb_jrestart_oldest;
+  jpage_t rb_jrestart_raise;
+  seq_t rb_jrestart_floor;
   logic rb_anchor_load_valid;
   mft_journal_ckpt_pkg::anchor_load_t rb_anchor_load;
   logic rb_anchor_gen_valid;
@@ -1164,6 +1166,8 @@ module mft_top
       .i_run                  (running),
       .i_restart_valid        (rb_jrestart_valid),
       .i_restart_oldest       (rb_jrestart_oldest),
+      .i_restart_raise        (rb_jrestart_raise),
+      .i_restart_floor        (rb_jrestart_floor),
       .i_anchor_load_valid    (rb_anchor_load_valid),
       .i_anchor_load          (rb_anchor_load),
       .i_anchor_gen_valid     (rb_anchor_gen_valid),
@@ -1369,6 +1373,8 @@ module mft_top
       .i_anchor_fail        (anchor_fail),
       .o_jrestart_valid     (rb_jrestart_valid),
       .o_jrestart_oldest    (rb_jrestart_oldest),
+      .o_jrestart_raise     (rb_jrestart_raise),
+      .o_jrestart_floor     (rb_jrestart_floor),
       .o_anchor_load_valid  (rb_anchor_load_valid),
       .o_anchor_load        (rb_anchor_load),
       .o_anchor_gen_valid   (rb_anchor_gen_valid),

@@ -67,6 +67,10 @@ hold end raises the floor to placement's S_low.
      - in
      - Pulse after FORMAT (oldest J 0) or rebuild (oldest J replayed from). The round starts
        again at segment 0. Given only while no copy runs.
+   * - ``i_restart_raise``, ``i_restart_floor``
+     - in
+     - With the restart, the J of the newest round that the rebuild found complete (equal to
+       ``i_restart_oldest`` when none is above it) and the rebuild's sequence floor
    * - ``i_run``
      - in
      - Copies may start
@@ -164,10 +168,14 @@ The fill point is the chain entry receiving pages, and a completion on a block b
 ``GEO_SUPERBLOCKS`` other than the fill entry's own moves it one place on. Completions on spare
 blocks count for the fill entry, which can only make its stamp larger than the truth. The oldest
 entry is truncated when the chain holds at least two, the fill point has moved past it and its
-stamp is at most the oldest live J. Entries loaded by rebuild take the first page of the new
-generation as stamp, or one above the J that rebuild replays from when that page equals it. The
-J of the rebuild stays the oldest live J until a round after the rebuild has completed, so a
-loaded entry is never truncated before the snapshot of such a round has named it.
+stamp is at most the oldest live J. Entries loaded by rebuild take the stamp that the chain load
+gives when its ``block`` field is set. Rebuild sets it for the entries placed before the
+superblock holding the location of the first copy of the newest round that its record pass found
+complete, with the highest page that the chain read indexed in the entry plus one (the rebuild's
+J when it indexed none). The snapshots of that round were written after such an entry was opened,
+so they name it. Every other loaded entry takes the first page of the new generation, or one
+above the J that rebuild replays from when that page equals it, and is truncated only after a
+round following the rebuild, whose snapshot names it.
 
 ``mft_journal_anchor_trunc`` erases one truncated superblock at a time. It reads the remap beats
 of the superblock, one per channel in use (two with more than four dies), with the beat position
@@ -300,6 +308,10 @@ is visited. The clear and the index entries share a write tag, so no index entry
 the index is not searched, before every write of the clear has its response. With an empty chain
 the clear is the only write.
 
+A journal page carries the chain place of its READ_OOB into its read buffer, and when it is
+indexed, a register per place keeps the highest page number indexed there. Rebuild reads these
+registers when it hands the chain to the anchor sub-module, for the stamps of the loaded entries.
+
 .. list-table:: Ports of ``mft_rebuild_meta``
    :header-rows: 1
 
@@ -327,6 +339,10 @@ the clear is the only write.
      - out
      - ``seq_t``
      - Highest sequence number in a trusted OOB read since the start, 0 if none
+   * - ``i_top_place``, ``o_top_valid``, ``o_top_page``
+     - in, out, out
+     - 6, 1, ``jpage_t``
+     - Highest indexed journal page of a chain place, valid once the place holds one
    * - ``o_ckpt_valid``, ``i_ckpt_ready``, ``o_ckpt_ppa``, ``o_ckpt_tag``, ``o_ckpt_order``
      - out, in, out
      - 1, 1, ``ppa_t``, ``lba_t``, ``meta_order_t``
@@ -418,6 +434,11 @@ does not match is passed over and raises ``o_error``. A page whose READ fails al
 ``o_lost``, and rebuild then ends in the failed state once the spare table has been written. ``o_done`` pulses once every page has been
 read and every pair has been taken.
 
+The pass also finds the newest complete round. A restart always begins its round at segment 0,
+so the last pair of segment 0 before a pair of segment ``0xFFFE`` is the first copy of that
+round. ``o_round_valid`` is set once such a pair follows one of segment 0, with ``o_round_j`` the
+J of that first copy and ``o_round_block`` the block of its location PPA.
+
 .. list-table:: Ports of ``mft_rebuild_records``
    :header-rows: 1
 
@@ -437,6 +458,10 @@ read and every pair has been taken.
      - out, in, out
      - 1, 1, ``ckpt_pair_t``
      - Checkpoint done and location pairs
+   * - ``o_round_valid``, ``o_round_j``, ``o_round_block``
+     - out
+     - 1, ``jpage_t``, 10
+     - Newest complete round, held until the next start
    * - ``o_job_*``, ``i_done_*``
      -
      - ``sched_job_t``, ``sched_done_t``
@@ -674,8 +699,16 @@ Verification
 Limits
 ~~~~~~
 
-The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
-pages are kept for up to two rounds where one would do. It also waits for the durable S_low to
+The oldest live J moves at the end of a round, to the J of the round's first copy, so journal
+pages are kept for up to two rounds where one would do.
+
+After a rebuild the J that rebuild replayed from is raised to ``i_restart_raise`` once the
+durable S_low is at or above ``i_restart_floor``, unless a round end has moved it higher first.
+A rebuild starts from the J of its anchor record, and a cut before the record that follows a
+round leaves that J a round or more behind. Loaded chain entries with their own stamps are then
+truncated without a round in the new generation, which a run of close cuts may never complete.
+The wait on the floor keeps every replayed deallocate below the S_low that a later rebuild
+recovers. It also waits for the durable S_low to
 reach the deallocate floor, so a slot that holds S_low back keeps the older pages live too.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back

@@ -92,10 +92,11 @@ new generation to the journal.
      - Start of the first anchor record after FORMAT, and the anchor's pulse that the remap names
        no anchor block, that both anchor blocks have failed, or that the generation list has no
        room for the new generation
-   * - ``o_jrestart_valid``, ``o_jrestart_oldest``
+   * - ``o_jrestart_valid``, ``o_jrestart_oldest``, ``o_jrestart_raise``, ``o_jrestart_floor``
      - out
-     - 1, ``jpage_t``
-     - Restart of the checkpoint rounds with the oldest live J (the journal's ``i_restart_*``)
+     - 1, ``jpage_t``, ``jpage_t``, ``seq_t``
+     - Restart of the checkpoint rounds with the oldest live J, the J of the newest round that
+       the record pass found complete, and the sequence floor (the journal's ``i_restart_*``)
    * - ``o_anchor_load_valid``, ``o_anchor_load``
      - out
      - 1, ``anchor_load_t``
@@ -478,6 +479,11 @@ Journal hand-over
 The new generation is one above the newest generation that the anchor record lists, and its
 first page is E. Once step 3 has ended, the anchor's lists go to the journal's anchor on
 ``o_anchor_load_*``, the state entry first, and the new generation follows on ``o_anchor_gen_*``.
+A chain entry placed before the superblock that holds the location of the first copy of the
+record pass's newest complete round leaves with ``block`` set and the highest page that the chain
+read indexed in it plus one as ``page`` (J when it has none), counted by chain place. Every other
+chain entry leaves with ``block`` clear, and so does every entry when no round was found or the
+location lies on a spare block (a block number at or above ``GEO_SUPERBLOCKS``).
 ``mft_rebuild_power`` is started in the cycle the spare table ends, so its header and page reads
 run while the anchor writes its record. Its superblock records are taken only once the lists have
 gone out, which keeps them behind the chain records. The generation start is offered only after
@@ -559,7 +565,9 @@ page of its own. A later rebuild reads the same pages from J again.
 The UPDATEs of step 4 carry cookie ``XL_COOKIE_REPLAY``, and the journal takes no record of
 them. The pages they come from stay live, because the oldest live J stays at the J that rebuild
 replayed from until a checkpoint round has ended after the rebuild and the durable S_low has
-reached placement's S_low at the end of the hold (Checkpoint rounds in the journal's section). That round's copies hold every change of step 4 in the table, and
+reached placement's S_low at the end of the hold (Checkpoint rounds in the journal's section),
+or rises only to the J of a round whose copies already hold the pages below it, once the durable
+S_low has reached the sequence floor. That round's copies hold every change of step 4 in the table, and
 from then on no replayed deallocate lies at or above the S_low that a later rebuild recovers. Were they journaled again, every rebuild would append all records from J
 to the new generation, including those that earlier rebuilds had appended, so a run of cuts that
 each came before the first round after a rebuild had ended would grow the live journal with every

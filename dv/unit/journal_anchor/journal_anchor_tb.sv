@@ -182,6 +182,8 @@ module journal_anchor_tb;
   int first_live;
   int named_upto;
   longint stamp_of[int];
+  bit own_loaded[int];
+  int own_truncated;
   int gen_hist_gen[$];
   longint gen_hist_page[$];
   int gens_done;
@@ -577,6 +579,7 @@ module journal_anchor_tb;
               fail($sformatf("superblock %0d truncated with pages at or above the oldest J", sb));
             end
             if (sb == current_sb) fail("truncation of the superblock being written");
+            if (own_loaded.exists(sb)) own_truncated++;
             erasing[sb] = 1'b1;
             trunc_jobs[sb] = 0;
           end
@@ -863,6 +866,7 @@ module journal_anchor_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    own_truncated = 0;
     cycle = 0;
     cfg = '0;
     cfg.channels = 5'(CHANNELS);
@@ -959,16 +963,24 @@ module journal_anchor_tb;
         };
         @(negedge clk);
       end
+      // the older half of the chain comes with stamps of its own, at or below the new first page
       foreach (keep[k]) begin
+        bit own;
+        longint own_stamp;
+        own = k < keep.size() / 2;
+        own_stamp = longint'(next_page) - longint'(keep.size() - k);
+        if (own_stamp < 0) own_stamp = 0;
         load = '{
             kind: LOAD_CHAIN,
             generation: '0,
-            page: '0,
+            page: own ? jpage_t'(own_stamp) : '0,
             number: '0,
-            block: 1'b0,
+            block: own,
             sb: sb_t'(keep[k])
         };
-        stamp_of[keep[k]] = next_page > oldest_live ? next_page : longint'(oldest_live) + 1;
+        if (own) own_loaded[keep[k]] = 1'b1;
+        stamp_of[keep[k]] = own ? own_stamp :
+            next_page > oldest_live ? next_page : longint'(oldest_live) + 1;
         @(negedge clk);
       end
       foreach (keep[k]) begin
@@ -1182,6 +1194,7 @@ module journal_anchor_tb;
     if (named_upto != opened.size()) fail("an opened superblock was never named");
     $display("records %0d, names %0d, truncations %0d, failed %0d, retired %0d, generations %0d",
              records, names, truncations, failures, retirements, gens_done);
+    $display("loaded superblocks with their own stamps truncated: %0d", own_truncated);
     if (errors != 0) $fatal(1, "journal_anchor: %0d errors", errors);
     $display("journal_anchor: passed");
     $finish;

@@ -17,6 +17,8 @@ module journal_ckpt_tb;
   mft_cfg_t cfg;
   logic restart_valid;
   jpage_t restart_oldest;
+  jpage_t restart_raise;
+  seq_t restart_floor;
   logic run;
   logic page_sealed;
   jpage_t open_page;
@@ -59,6 +61,8 @@ module journal_ckpt_tb;
       .i_cfg             (cfg),
       .i_restart_valid   (restart_valid),
       .i_restart_oldest  (restart_oldest),
+      .i_restart_raise   (restart_raise),
+      .i_restart_floor   (restart_floor),
       .i_run             (run),
       .i_pool_low        (pool_low),
       .i_round_wanted    (round_wanted),
@@ -137,6 +141,11 @@ module journal_ckpt_tb;
   longint round_first_j;
   bit round_first;
   longint model_oldest;
+  longint raise_j;
+  longint raise_floor;
+  bit raise_pending;
+  int raise_cycles;
+  int raises_seen;
   longint prev_j;
   int unpaced_copies;
   bit started_waiting;
@@ -388,8 +397,10 @@ module journal_ckpt_tb;
         seal_wants++;
         if (!pool_low) fail("page seal asked for while the pool is not low");
         if (!oldest_waiting || longint'(seal_want_page) != waiting_page + 1) begin
-          fail($sformatf("page seal asked for up to page %0d, not the page of the round's last pair",
-                         seal_want_page));
+          fail($sformatf(
+               "page seal asked for up to page %0d, not the page of the round's last pair",
+               seal_want_page
+               ));
         end
       end
       if (rec_valid && rec_ready) begin
@@ -601,13 +612,36 @@ module journal_ckpt_tb;
           oldest_waiting = 1'b0;
         end
       end
+      // the J raised by a rebuild, once the durable S_low has passed the rebuild's floor
+      if (raise_pending) begin
+        if (model_oldest >= raise_j) begin
+          raise_pending = 1'b0;
+        end else if (longint'(oldest_live) == raise_j) begin
+          if (slow_seen[1] < raise_floor) begin
+            fail($sformatf(
+                 "oldest live J raised to %0d with durable S_low %0d below the floor %0d",
+                 raise_j,
+                 slow_seen[1],
+                 raise_floor
+                 ));
+          end
+          model_oldest  = raise_j;
+          raise_pending = 1'b0;
+          raises_seen++;
+        end else if (slow_seen[2] >= raise_floor && ++raise_cycles > 4) begin
+          fail($sformatf(
+               "oldest live J %0d was not raised to %0d past the floor", oldest_live, raise_j));
+          model_oldest  = raise_j;
+          raise_pending = 1'b0;
+        end
+      end
       if (longint'(oldest_live) != model_oldest) begin
         fail($sformatf("oldest live J %0d, expected %0d", oldest_live, model_oldest));
       end
     end
   end
 
-  task automatic do_reset(input longint oldest);
+  task automatic do_reset(input longint oldest, input longint raise = -1, input longint floor = 0);
     restarting = 1'b1;
     rst_n = 1'b0;
     restart_valid = 1'b0;
@@ -617,8 +651,14 @@ module journal_ckpt_tb;
     @(negedge clk);
     restart_valid  = 1'b1;
     restart_oldest = jpage_t'(oldest);
+    restart_raise  = jpage_t'(raise < 0 ? oldest : raise);
+    restart_floor  = seq_t'(floor);
     durable_pages  = open_page;
     model_restart(oldest);
+    raise_j       = raise;
+    raise_floor   = floor;
+    raise_pending = raise > oldest;
+    raise_cycles  = 0;
     @(negedge clk);
     restart_valid = 1'b0;
     @(negedge clk);
@@ -641,6 +681,10 @@ module journal_ckpt_tb;
     run = 1'b0;
     restart_valid = 1'b0;
     restart_oldest = '0;
+    restart_raise = '0;
+    restart_floor = '0;
+    raise_pending = 1'b0;
+    raises_seen = 0;
     open_page = '0;
     durable_pages = '0;
     keep_open = 0;
@@ -692,6 +736,17 @@ module journal_ckpt_tb;
     durable_pages = open_page;
     run_rounds(1);
 
+    // a rebuild whose record pass saw a newer round, raised once the durable S_low passes its floor
+    while (!(copy_open && copy_kind == COPY_TABLE && slots_seen > 10) && cycle < CYCLE_LIMIT) begin
+      @(posedge clk);
+    end
+    #1 do_reset(12390, 12420, floor_value + 8);
+    open_page = 12460;
+    durable_pages = open_page;
+    while (raise_pending && cycle < CYCLE_LIMIT) @(posedge clk);
+    if (raises_seen != 1) fail("oldest live J was not raised after the restart");
+    run_rounds(1);
+
     // the round's last pair taken while its page is not durable
     durable_hold = 1'b1;
     run_rounds(1);
@@ -726,7 +781,8 @@ module journal_ckpt_tb;
     seal_pct = 0;
     run_rounds(3);
     while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
-    if (unpaced_copies < 4) fail($sformatf("only %0d copies ran without a sealed page", unpaced_copies));
+    if (unpaced_copies < 4)
+      fail($sformatf("only %0d copies ran without a sealed page", unpaced_copies));
     if (seal_wants == 0) fail("no page seal was asked for");
 
     // nothing more to free, so no copy starts without a sealed page

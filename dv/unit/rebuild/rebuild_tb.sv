@@ -134,6 +134,8 @@ module rebuild_tb;
       .i_anchor_fail        (anchor_fail),
       .o_jrestart_valid     (),
       .o_jrestart_oldest    (),
+      .o_jrestart_raise     (),
+      .o_jrestart_floor     (),
       .o_anchor_load_valid  (),
       .o_anchor_load        (),
       .o_anchor_gen_valid   (),

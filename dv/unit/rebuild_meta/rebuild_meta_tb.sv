@@ -29,6 +29,9 @@ module rebuild_meta_tb;
   logic lost;
   jpage_t end_page;
   seq_t seq_high;
+  logic [5:0] top_place;
+  logic top_valid;
+  jpage_t top_page;
   logic ckpt_valid;
   logic ckpt_ready;
   ppa_t ckpt_ppa;
@@ -64,6 +67,9 @@ module rebuild_meta_tb;
       .o_lost            (lost),
       .o_end_page        (end_page),
       .o_seq_high        (seq_high),
+      .i_top_place       (top_place),
+      .o_top_valid       (top_valid),
+      .o_top_page        (top_page),
       .o_ckpt_valid      (ckpt_valid),
       .i_ckpt_ready      (ckpt_ready),
       .o_ckpt_ppa        (ckpt_ppa),
@@ -92,6 +98,7 @@ module rebuild_meta_tb;
   end
 
   int errors;
+  int tops_checked;
   longint cycle;
 
   task automatic fail(input string msg);
@@ -797,6 +804,28 @@ module rebuild_meta_tb;
         fail($sformatf("%s: checkpoint slot %08h missing or with a wrong tag", name, a));
       end
     end
+    // highest indexed page of each chain place
+    foreach (chain[k]) begin
+      bit seen_expected;
+      int unsigned top_expected;
+      seen_expected = 1'b0;
+      top_expected  = 0;
+      foreach (expect_index[i]) begin
+        slot_t slot_image;
+        slot_image = image[expect_index[i]];
+        if (place_for(ppa_t'(expect_index[i])) != k) continue;
+        if (!seen_expected || slot_image.page > top_expected) top_expected = slot_image.page;
+        seen_expected = 1'b1;
+      end
+      top_place = 6'(k);
+      #1;
+      if (top_valid != seen_expected || seen_expected && top_page != top_expected) begin
+        fail($sformatf("%s: place %0d top page %0d (valid %0b), expected %0d (valid %0b)", name, k,
+                       top_page, top_valid, top_expected, seen_expected));
+      end
+      if (seen_expected) tops_checked++;
+    end
+
     if (job_latency > 1000 && oob_out_max != 512) begin
       fail($sformatf("%s: at most %0d READ_OOB jobs outstanding, expected 512", name, oob_out_max));
     end
@@ -809,6 +838,8 @@ module rebuild_meta_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    tops_checked = 0;
+    top_place = '0;
     cycle = 0;
     start = 1'b0;
     load_valid = 1'b0;
@@ -869,6 +900,7 @@ module rebuild_meta_tb;
       end
     end
 
+    if (tops_checked == 0) fail("no chain place held an indexed page");
     if (errors != 0) $fatal(1, "rebuild_meta: %0d errors", errors);
     $display("rebuild_meta: passed");
     $finish;

@@ -25,6 +25,9 @@ module rebuild_records_tb;
   logic pair_valid;
   logic pair_ready;
   ckpt_pair_t pair;
+  logic round_valid;
+  jpage_t round_j;
+  logic [BLOCK_W-1:0] round_block;
   logic job_valid;
   logic job_ready;
   sched_job_t job;
@@ -50,6 +53,9 @@ module rebuild_records_tb;
       .o_pair_valid      (pair_valid),
       .i_pair_ready      (pair_ready),
       .o_pair            (pair),
+      .o_round_valid     (round_valid),
+      .o_round_j         (round_j),
+      .o_round_block     (round_block),
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
@@ -68,6 +74,7 @@ module rebuild_records_tb;
   end
 
   int errors;
+  int rounds_checked;
   longint cycle;
 
   task automatic fail(input string msg);
@@ -132,7 +139,7 @@ module rebuild_records_tb;
           int segment;
           int unsigned start_page;
           int unsigned location;
-          segment = chance(10) ? 16'hFFFE + $urandom % 2 : $urandom % 3000;
+          segment = chance(10) ? 16'hFFFE + $urandom % 2 : chance(15) ? 0 : $urandom % 3000;
           start_page = p - $urandom % 500;
           location = $urandom;
           w[8+r] = escape(7, {8'h00, 16'(segment), 32'(start_page)});
@@ -319,6 +326,47 @@ module rebuild_records_tb;
     if (slow != slow_expected) begin
       fail($sformatf("%s: S_low %0d of the last page, expected %0d", name, slow, slow_expected));
     end
+    // newest round: the last segment 0 pair before a block-remap snapshot pair, in page order
+    begin
+      bit first_seen;
+      bit round_expected;
+      int unsigned first_j;
+      int unsigned first_block;
+      int unsigned round_j_expected;
+      int unsigned round_block_expected;
+      first_seen = 1'b0;
+      round_expected = 1'b0;
+      first_j = 0;
+      first_block = 0;
+      round_j_expected = 0;
+      round_block_expected = 0;
+      foreach (expected[i]) begin
+        int segment;
+        int unsigned start_page;
+        int unsigned location;
+        ppa_t location_ppa;
+        void'($sscanf(expected[i], "%d %d %h", segment, start_page, location));
+        location_ppa = ppa_t'(location);
+        if (segment == 0) begin
+          first_seen  = 1'b1;
+          first_j     = start_page;
+          first_block = location_ppa.block;
+        end else if (segment == 16'hFFFE && first_seen) begin
+          round_expected = 1'b1;
+          round_j_expected = first_j;
+          round_block_expected = first_block;
+        end
+      end
+      if (!error_expected && round_valid != round_expected) begin
+        fail($sformatf("%s: round flag %0d, expected %0d", name, round_valid, round_expected));
+      end else if (!error_expected && round_expected &&
+                   (round_j != round_j_expected || round_block != round_block_expected)) begin
+        fail($sformatf("%s: round J %0d in block %0d, expected J %0d in block %0d", name, round_j,
+                       round_block, round_j_expected, round_block_expected));
+      end
+      if (round_expected) rounds_checked++;
+    end
+
     seen.sort();
     expected.sort();
     if (seen.size() != expected.size()) begin
@@ -339,6 +387,7 @@ module rebuild_records_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    rounds_checked = 0;
     cycle = 0;
     start = 1'b0;
     first_page = '0;
@@ -378,6 +427,7 @@ module rebuild_records_tb;
       end
     end
 
+    if (rounds_checked == 0) fail("no range held a complete round");
     if (errors != 0) $fatal(1, "rebuild_records: %0d errors", errors);
     $display("rebuild_records: passed");
     $finish;

@@ -95,6 +95,7 @@ module rebuild_seq_tb;
   // journal
   logic jrestart_valid;
   jpage_t jrestart_oldest;
+  jpage_t jrestart_raise;
   logic anchor_load_valid;
   anchor_load_t anchor_load;
   logic anchor_gen_valid;
@@ -184,6 +185,8 @@ module rebuild_seq_tb;
       .i_anchor_fail          (1'b0),
       .o_jrestart_valid       (jrestart_valid),
       .o_jrestart_oldest      (jrestart_oldest),
+      .o_jrestart_raise       (jrestart_raise),
+      .o_jrestart_floor       (),
       .o_anchor_load_valid    (anchor_load_valid),
       .o_anchor_load          (anchor_load),
       .o_anchor_gen_valid     (anchor_gen_valid),
@@ -1147,7 +1150,7 @@ module rebuild_seq_tb;
           if (anchor_load.kind != e.kind
               || e.kind == LOAD_STATE && (anchor_load.page != e.page || anchor_load.number != e.number || anchor_load.block != e.block)
               || e.kind == LOAD_GENERATION && (anchor_load.generation != e.generation || anchor_load.page != e.page)
-              || e.kind == LOAD_CHAIN && anchor_load.sb != e.sb
+              || e.kind == LOAD_CHAIN && (anchor_load.sb != e.sb || anchor_load.block)
               || e.kind == LOAD_REPLACED && anchor_load.number != e.number)
             fail($sformatf("anchor load %0d is %p, expected %p", loads_seen, anchor_load, e));
         end
@@ -1188,6 +1191,8 @@ module rebuild_seq_tb;
         restarts++;
         if (!(gen_valid && gen_ready)) fail("checkpoint restart outside the generation start");
         if (jrestart_oldest != first_number) fail($sformatf("restart with oldest J %0d, expected %0d", jrestart_oldest, first_number));
+        // the journal pages hold no checkpoint pair, so no round lets J rise
+        if (jrestart_raise != first_number) fail($sformatf("restart raises J to %0d, expected %0d", jrestart_raise, first_number));
       end
       gen_ready <= $urandom_range(0, 99) < 20;
 
