@@ -1149,7 +1149,8 @@ module mft_journal_anchor
   ));
   a_own_stamp_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load_valid && i_load.kind == LOAD_CHAIN && i_load.block |-> i_load.page <= load_stamp_r);
+      i_load_valid && i_load.kind == LOAD_CHAIN && i_load.block |->
+      i_load.page <= load_stamp_r && i_load.page > i_oldest_live);
   a_block_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {AN_ERASE, AN_WRITE, AN_SLOT, AN_PROGRAM} |-> !block_failed_r[block_index_r]);

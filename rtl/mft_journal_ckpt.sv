@@ -321,10 +321,12 @@ module mft_journal_ckpt
 
   // raise after a rebuild
   // A rebuild replays from the J of its anchor record, which can lag the newest round that its
-  // record pass saw completed. J moves up to that round's J once the durable S_low has passed the
-  // rebuild's sequence floor, because every deallocate below that round's J then lies below the
-  // S_low that a later rebuild scans from.
-  assign raise_go = raise_wait_r && i_durable_slow >= raise_floor_r && raise_j_r > oldest_live_r;
+  // record pass saw completed. J moves up to that round's J once the hold has ended and the durable
+  // S_low has passed the rebuild's sequence floor, because every deallocate below that round's J
+  // then lies below the S_low that a later rebuild scans from, and the superblock states have
+  // restored every loaded chain entry before truncation can free one.
+  assign raise_go = raise_wait_r && !(&i_dealloc_floor) && i_durable_slow >= raise_floor_r &&
+      raise_j_r > oldest_live_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -218,6 +218,7 @@ module mft_rebuild_seq
   logic top_valid;
   jpage_t top_page;
   logic own_stamp;
+  jpage_t stamp_low;
   anchor_load_t journal_load;
 
   // segment load
@@ -493,8 +494,11 @@ module mft_rebuild_seq
 
   // A chain superblock placed before the first copy of the newest round that the record pass saw
   // completed holds no slot of a copy that a later rebuild loads, so it keeps only its journal
-  // pages and takes the highest of them plus one as stamp (the rebuild's J with none). Every later
-  // entry keeps the first page of the new generation, and the block field carries the choice.
+  // pages and takes the highest of them plus one as stamp. The stamp is kept above the rebuild's J
+  // so that nothing is truncated before J rises after the hold, because until then the superblock
+  // states may still restore the entry, and at or below the first page of the new generation,
+  // since a page past the first missing one is never replayed. Every later entry keeps that first
+  // page, and the block field carries the choice.
   always_ff @(posedge i_clk) begin
     if (phase_r == PH_SPARES) begin
       chain_place_r  <= '0;
@@ -508,12 +512,13 @@ module mft_rebuild_seq
   end
 
   assign own_stamp = before_round_r && anchor_load.sb != round_block;
+  assign stamp_low = top_valid && top_page >= oldest_r + 1'b1 ? top_page + 1'b1 : oldest_r + 1'b1;
 
   always_comb begin
     journal_load = anchor_load;
     if (anchor_load.kind == LOAD_CHAIN) begin
       journal_load.block = own_stamp;
-      journal_load.page  = own_stamp ? (top_valid ? top_page + 1'b1 : oldest_r) : '0;
+      journal_load.page  = !own_stamp ? '0 : stamp_low < end_page_r ? stamp_low : end_page_r;
     end
   end
   assign anchor_load_ready = journal_load_take || phase_r != PH_EMIT_JOURNAL && meta_load_ready;

@@ -171,9 +171,11 @@ entry is truncated when the chain holds at least two, the fill point has moved p
 stamp is at most the oldest live J. Entries loaded by rebuild take the stamp that the chain load
 gives when its ``block`` field is set. Rebuild sets it for the entries placed before the
 superblock holding the location of the first copy of the newest round that its record pass found
-complete, with the highest page that the chain read indexed in the entry plus one (the rebuild's
-J when it indexed none). The snapshots of that round were written after such an entry was opened,
-so they name it. Every other loaded entry takes the first page of the new generation, or one
+complete, with the highest page that the chain read indexed in the entry plus one, at least one
+above the rebuild's J and at most the first page of the new generation. The snapshots of that
+round were written after such an entry was opened, so they name it, and no such entry is
+truncated before J has risen after the hold, by which time the superblock states have restored
+it. Every other loaded entry takes the first page of the new generation, or one
 above the J that rebuild replays from when that page equals it, and is truncated only after a
 round following the rebuild, whose snapshot names it.
 
@@ -702,8 +704,9 @@ Limits
 The oldest live J moves at the end of a round, to the J of the round's first copy, so journal
 pages are kept for up to two rounds where one would do.
 
-After a rebuild the J that rebuild replayed from is raised to ``i_restart_raise`` once the
-durable S_low is at or above ``i_restart_floor``, unless a round end has moved it higher first.
+After a rebuild the J that rebuild replayed from is raised to ``i_restart_raise`` once the hold
+has ended (``i_dealloc_floor`` no longer all ones) and the durable S_low is at or above
+``i_restart_floor``, unless a round end has moved it higher first.
 A rebuild starts from the J of its anchor record, and a cut before the record that follows a
 round leaves that J a round or more behind. Loaded chain entries with their own stamps are then
 truncated without a round in the new generation, which a run of close cuts may never complete.

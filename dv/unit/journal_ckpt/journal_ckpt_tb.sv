@@ -617,6 +617,7 @@ module journal_ckpt_tb;
         if (model_oldest >= raise_j) begin
           raise_pending = 1'b0;
         end else if (longint'(oldest_live) == raise_j) begin
+          if (floor_free_cycles < 2) fail("oldest live J raised during a rebuild hold");
           if (slow_seen[1] < raise_floor) begin
             fail($sformatf(
                  "oldest live J raised to %0d with durable S_low %0d below the floor %0d",
@@ -628,7 +629,9 @@ module journal_ckpt_tb;
           model_oldest  = raise_j;
           raise_pending = 1'b0;
           raises_seen++;
-        end else if (slow_seen[2] >= raise_floor && ++raise_cycles > 4) begin
+        end else if (floor_free_cycles >= 3 && slow_seen[2] >= raise_floor &&
+            ++raise_cycles
+            > 4) begin
           fail($sformatf(
                "oldest live J %0d was not raised to %0d past the floor", oldest_live, raise_j));
           model_oldest  = raise_j;
@@ -740,9 +743,13 @@ module journal_ckpt_tb;
     while (!(copy_open && copy_kind == COPY_TABLE && slots_seen > 10) && cycle < CYCLE_LIMIT) begin
       @(posedge clk);
     end
+    floor_hold = 1'b1;
     #1 do_reset(12390, 12420, floor_value + 8);
     open_page = 12460;
     durable_pages = open_page;
+    repeat (400) @(posedge clk);
+    if (!raise_pending || raises_seen != 0) fail("oldest live J raised before the hold ended");
+    floor_hold = 1'b0;
     while (raise_pending && cycle < CYCLE_LIMIT) @(posedge clk);
     if (raises_seen != 1) fail("oldest live J was not raised after the restart");
     run_rounds(1);
