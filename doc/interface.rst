@@ -874,15 +874,6 @@ table. Copies run one at a time. A copy starts once ``CKPT_INTERVAL`` journal pa
 sealed since the previous copy started and that copy has completed. While the free count is at
 or below ``RESERVE`` one sealed page is enough. ``CKPT_INTERVAL`` = 0 stops checkpoints.
 
-While the free count is at or below ``RESERVE`` and the oldest superblock of the metadata chain is
-kept only by the oldest live J, copies start without a sealed page, and the journal page that
-holds the last record of each round is sealed at once. A round of such copies starts only once the
-end of the previous round is durable. The oldest live J then moves even when no command adds a
-journal record, so truncation frees that superblock while the host or the collector waits for a
-free superblock. A chain superblock is kept only by the oldest live J when it would be truncated
-(Truncation) but for a metadata slot that completed while the open journal page number was at or
-above the oldest live J.
-
 The shorter interval bounds the metadata chain. Truncation frees a metadata superblock only once
 the oldest live J has passed its pages, which takes two rounds of copies. A FLUSH seals a journal
 page into a padded metadata group, so with ``CKPT_INTERVAL`` at its reset value two rounds can

@@ -139,9 +139,6 @@ module mft_journal
   logic ckpt_slot_valid;
   logic ckpt_slot_ready;
   jmeta_slot_t ckpt_slot;
-  logic ckpt_want_valid;
-  jpage_t ckpt_want_page;
-  logic round_wanted;
   logic ckpt_done_valid;
   jmeta_done_t ckpt_done;
   logic anchor_slot_valid;
@@ -235,8 +232,6 @@ module mft_journal
       .i_ckpt_slot_valid   (ckpt_slot_valid),
       .o_ckpt_slot_ready   (ckpt_slot_ready),
       .i_ckpt_slot         (ckpt_slot),
-      .i_ckpt_want_valid   (ckpt_want_valid),
-      .i_ckpt_want_page    (ckpt_want_page),
       .o_ckpt_done_valid   (ckpt_done_valid),
       .o_ckpt_done         (ckpt_done),
       .i_anchor_slot_valid (anchor_slot_valid),
@@ -282,15 +277,12 @@ module mft_journal
       .i_restart_floor   (i_restart_floor),
       .i_run             (i_run),
       .i_pool_low        (i_free_count <= i_cfg.reserve),
-      .i_round_wanted    (round_wanted),
       .i_open_page       (page_open),
       .i_durable_pages   (durable_pages),
       .i_durable_slow    (o_durable_slow),
       .i_dealloc_floor   (dealloc_floor),
       .o_oldest_live     (oldest_live),
       .o_busy            (),
-      .o_seal_want_valid (ckpt_want_valid),
-      .o_seal_want_page  (ckpt_want_page),
       .o_rec_valid       (ckpt_rec_valid),
       .i_rec_ready       (ckpt_rec_ready),
       .o_rec             (ckpt_rec),
@@ -386,7 +378,6 @@ module mft_journal
       .o_log_valid         (anchor_log_valid),
       .i_log_ready         (anchor_log_ready),
       .o_log               (anchor_log),
-      .o_round_wanted      (round_wanted),
       .o_busy              ()
   );
 

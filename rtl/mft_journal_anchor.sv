@@ -80,7 +80,6 @@ module mft_journal_anchor
     input  logic       i_log_ready,
     output log_entry_t o_log,
 
-    output logic o_round_wanted,
     output logic o_busy
 );
 
@@ -674,16 +673,6 @@ module mft_journal_anchor
   assign o_named_sb = chain_sb_r[named_ptr_r];
   assign o_gen_done = record_done && gen_in_record_r;
   assign o_busy = (state_r != AN_IDLE && state_r != AN_OFF) || dirty_r || handoff_r;
-
-  // head kept only by the oldest live J
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_round_wanted <= 1'b0;
-    end else begin
-      o_round_wanted <= chain_count_r >= count_t'(2) && fill_r != chain_head_r &&
-          chain_stamp_r[chain_head_r] > i_oldest_live;
-    end
-  end
 
   // anchor blocks from the remap entries of superblock 0 on planes 0 and 1
   logic blocks_sent_r;

@@ -15,15 +15,12 @@ module mft_journal_ckpt
     input  seq_t   i_restart_floor,
     input  logic   i_run,
     input  logic   i_pool_low,
-    input  logic   i_round_wanted,
     input  jpage_t i_open_page,
     input  jpage_t i_durable_pages,
     input  seq_t   i_durable_slow,
     input  seq_t   i_dealloc_floor,
     output jpage_t o_oldest_live,
     output logic   o_busy,
-    output logic   o_seal_want_valid,
-    output jpage_t o_seal_want_page,
 
     // completion records
     output logic       o_rec_valid,
@@ -115,8 +112,6 @@ module mft_journal_ckpt
   logic [COPY_PAGES_W-1:0] slots_done_r;
   ppa_t first_ppa_r;
   logic start;
-  logic unpaced;
-  logic [1:0] moved_r;
   copy_kind_e start_kind;
   logic last_segment;
   logic [COPY_PAGES_W-1:0] start_pages;
@@ -139,15 +134,9 @@ module mft_journal_ckpt
   logic raise_go;
 
   // While the pool is low a copy starts at every sealed page, so that truncation keeps the chain
-  // short. While the oldest chain superblock is kept only by the oldest live J, a low pool starts
-  // copies without a sealed page too, because the drive may be waiting for that superblock with
-  // no record to seal one. Such a round starts only once the last round end is durable and the
-  // anchor has seen its J, so each one moves J past the page of the previous pair and they end.
-  assign unpaced = i_pool_low && i_round_wanted &&
-      (!round_first_r || (!durable_wait_r && settle_r == '0 && moved_r == '0));
+  // short. A sealed page is still needed, so an idle drive runs no copies.
   assign start = state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 &&
-      (sealed_since_r >= jpage_t'(i_cfg.ckpt_interval) || (i_pool_low && sealed_since_r != '0) ||
-      unpaced);
+      (sealed_since_r >= jpage_t'(i_cfg.ckpt_interval) || (i_pool_low && sealed_since_r != '0));
   assign last_segment = SEGMENTS_W'(round_segment_r) + 1'b1 == segments_r;
   assign record_taken = o_rec_valid && i_rec_ready;
 
@@ -279,10 +268,8 @@ module mft_journal_ckpt
     if (!i_rst_n || i_restart_valid) begin
       settle_r <= '0;
       durable_wait_r <= 1'b0;
-      moved_r <= '0;
     end else begin
       settle_r <= {settle_r[1:0], round_end};
-      moved_r  <= {moved_r[0], round_durable};
       if (settle_r[2]) begin
         durable_wait_r <= 1'b1;
       end else if (round_durable) begin
@@ -347,10 +334,6 @@ module mft_journal_ckpt
 
   assign o_oldest_live = oldest_live_r;
   assign o_busy = state_r != CK_IDLE;
-
-  // the page of the round's last pair is sealed at once while the pool is low
-  assign o_seal_want_valid = durable_wait_r && i_pool_low;
-  assign o_seal_want_page = durable_page_r + 1'b1;
 
   // clean walks, one per table page
   // The next walk is sent only once the previous one has answered. The translation engine runs

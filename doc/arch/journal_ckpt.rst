@@ -12,12 +12,9 @@ Checkpoint rounds
 ``mft_journal_ckpt`` starts a copy once the journal core's open page number has moved
 ``CKPT_INTERVAL`` pages past its value at the previous start (one page per sealed page) and that
 copy has ended. While ``i_pool_low`` is set (free count at or below ``RESERVE``) a move of one
-page is enough. While ``i_round_wanted`` is set as well, no sealed page is needed. The anchor
-raises it when its oldest chain superblock is kept only by the oldest live J, and a drive whose
-host waits for a free superblock may then add no record that would seal a page. A round of such
-copies starts only once the previous round end is durable and two more cycles have passed, so
-that the anchor's registered flag has seen the new J. Each such round therefore moves J past the
-page of the previous pair, and the rounds end. The copy records the open page as J and works through one of three kinds, in round order: a table segment, the
+page is enough. A sealed page is still needed, so a drive with no record traffic starts no copy
+however low the pool is. The copy records the open
+page as J and works through one of three kinds, in round order: a table segment, the
 superblock-table snapshot, the block-remap snapshot.
 
 A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, with the page's
@@ -43,9 +40,7 @@ journal core. When the pair of the block-remap snapshot is taken, the round ends
 J becomes the J of the round's first copy only once the journal page holding that pair is durable,
 because a power loss before then leaves the newest durable records naming the previous round.
 That page is the one open three cycles after the take, because the core places the pair two
-cycles after taking it and keeps its page open until the pair is complete. While ``i_pool_low`` is
-set, ``o_seal_want_*`` asks the core to seal that page at once, because the next round and the
-truncation wait for it.
+cycles after taking it and keeps its page open until the pair is complete.
 
 The move also waits until the durable S_low is at or above the deallocate floor that the core gave
 when the round's first copy started (one above the highest deallocate number taken before it).
@@ -77,10 +72,6 @@ hold end raises the floor to placement's S_low.
    * - ``i_pool_low``
      - in
      - Free count at or below ``RESERVE``. Copies start at every sealed page.
-   * - ``i_round_wanted``
-     - in
-     - The anchor's oldest chain superblock is kept only by the oldest live J. With
-       ``i_pool_low``, copies start without a sealed page.
    * - ``i_open_page``
      - in
      - The journal core's open page number (``page_open``)
@@ -93,10 +84,6 @@ hold end raises the floor to placement's S_low.
    * - ``o_oldest_live``, ``o_busy``
      - out
      - Oldest live J, and a copy in progress
-   * - ``o_seal_want_valid``, ``o_seal_want_page``
-     - out
-     - While the pool is low and a round end waits to be durable, the page bound that the core
-       seals (one above the page of the round's last pair)
    * - ``o_rec_*``
      - out
      - Done and location pair (``jckpt_rec_t``), valid/ready
@@ -255,10 +242,6 @@ The next superblock is taken only once the queue is empty.
    * - ``o_log_*``
      - out
      - ``LOG_ERASE_FAIL`` and ``LOG_FATAL`` (anchor blocks not named by the remap or both failed)
-   * - ``o_round_wanted``
-     - out
-     - The chain holds two superblocks or more, the fill point has moved past the oldest, and its
-       stamp is above the oldest live J, registered
 
 Anchor groups in placement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -126,7 +126,6 @@ module journal_anchor_tb;
       .o_log_valid         (log_valid),
       .i_log_ready         (log_ready),
       .o_log               (log_entry),
-      .o_round_wanted      (),
       .o_busy              (busy)
   );
 

@@ -27,10 +27,6 @@ module journal_ckpt_tb;
   seq_t dealloc_floor;
   jpage_t oldest_live;
   logic busy;
-  logic pool_low;
-  logic round_wanted;
-  logic seal_want_valid;
-  jpage_t seal_want_page;
   logic rec_valid;
   logic rec_ready;
   jckpt_rec_t rec;
@@ -64,16 +60,13 @@ module journal_ckpt_tb;
       .i_restart_raise   (restart_raise),
       .i_restart_floor   (restart_floor),
       .i_run             (run),
-      .i_pool_low        (pool_low),
-      .i_round_wanted    (round_wanted),
+      .i_pool_low        (1'b0),
       .i_open_page       (open_page),
       .i_durable_pages   (durable_pages),
       .i_durable_slow    (durable_slow),
       .i_dealloc_floor   (dealloc_floor),
       .o_oldest_live     (oldest_live),
       .o_busy            (busy),
-      .o_seal_want_valid (seal_want_valid),
-      .o_seal_want_page  (seal_want_page),
       .o_rec_valid       (rec_valid),
       .i_rec_ready       (rec_ready),
       .o_rec             (rec),
@@ -147,9 +140,6 @@ module journal_ckpt_tb;
   int raise_cycles;
   int raises_seen;
   longint prev_j;
-  int unpaced_copies;
-  bit started_waiting;
-  int seal_wants;
 
   // journal pages
   int keep_open;
@@ -270,7 +260,6 @@ module journal_ckpt_tb;
     if (round_kind == COPY_TABLE && round_segment >= segments) begin
       round_kind = COPY_SB_TABLE;
     end
-    started_waiting = oldest_waiting;
     copy_open = 1'b1;
     copy_kind = round_kind;
     copy_segment = round_segment;
@@ -388,20 +377,8 @@ module journal_ckpt_tb;
     if (rst_n) begin
       // A page that takes a record pair stays open for three more edges, as in the journal core,
       // so the pair lies in the page open at the take.
-      // the core seals the open page that the checkpoint unit asks for
-      if ((page_sealed || (seal_want_valid && seal_want_page == open_page + 1'b1)) &&
-          keep_open == 0 && !(rec_valid && rec_ready)) begin
+      if (page_sealed && keep_open == 0 && !(rec_valid && rec_ready)) begin
         open_page <= open_page + 1'b1;
-      end
-      if (seal_want_valid) begin
-        seal_wants++;
-        if (!pool_low) fail("page seal asked for while the pool is not low");
-        if (!oldest_waiting || longint'(seal_want_page) != waiting_page + 1) begin
-          fail($sformatf(
-               "page seal asked for up to page %0d, not the page of the round's last pair",
-               seal_want_page
-               ));
-        end
       end
       if (rec_valid && rec_ready) begin
         keep_open <= 3;
@@ -526,15 +503,7 @@ module journal_ckpt_tb;
           fail("location is not the first completed page");
         end
         if (j > copy_open_page) fail("J is above the page open at the copy's first request");
-        if (!pool_low && prev_j >= 0 && j < prev_j + cfg.ckpt_interval) begin
-          fail("copies closer than the interval");
-        end
-        if (pool_low && round_wanted && prev_j >= 0 && j == prev_j) begin
-          unpaced_copies++;
-          if (round_first && started_waiting) begin
-            fail("a round started without a sealed page before the last one was durable");
-          end
-        end
+        if (prev_j >= 0 && j < prev_j + cfg.ckpt_interval) fail("copies closer than the interval");
         prev_j = j;
         if (round_first) begin
           round_first_j = j;
@@ -709,10 +678,6 @@ module journal_ckpt_tb;
     delay_max = 20;
     error_writes = 0;
     rounds_seen = 0;
-    pool_low = 1'b0;
-    round_wanted = 1'b0;
-    unpaced_copies = 0;
-    seal_wants = 0;
     set_geometry(150000, 40, 2);
     do_reset(0);
     run = 1'b1;
@@ -782,26 +747,6 @@ module journal_ckpt_tb;
     if (floor_waits < 2)
       fail($sformatf("only %0d rounds waited on the deallocate floor", floor_waits));
 
-    // a low pool while only J keeps the oldest chain superblock, with no page sealed otherwise
-    pool_low = 1'b1;
-    round_wanted = 1'b1;
-    seal_pct = 0;
-    run_rounds(3);
-    while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
-    if (unpaced_copies < 4)
-      fail($sformatf("only %0d copies ran without a sealed page", unpaced_copies));
-    if (seal_wants == 0) fail("no page seal was asked for");
-
-    // nothing more to free, so no copy starts without a sealed page
-    round_wanted = 1'b0;
-    while (busy && cycle < CYCLE_LIMIT) @(posedge clk);
-    repeat (2000) @(posedge clk);
-    if (busy) fail("a copy started with no sealed page and nothing to free");
-    pool_low = 1'b0;
-    seal_pct = 30;
-    prev_j   = -1;
-    run_rounds(1);
-
     // checkpoints stopped, then a namespace with no table segment
     cfg.ckpt_interval = '0;
     repeat (2000) @(posedge clk);
@@ -822,9 +767,9 @@ module journal_ckpt_tb;
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached, the rounds did not finish");
     if (failed_snapshots == 0) fail("no snapshot write failure was injected");
     $display(
-        "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d, floor waits %0d, copies without a sealed page %0d",
+        "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d, floor waits %0d",
         records_seen, rounds_seen, table_copies, sbt_copies, remap_copies, failed_snapshots,
-        floor_waits, unpaced_copies);
+        floor_waits);
     if (errors != 0) $fatal(1, "journal_ckpt: %0d errors", errors);
     $display("journal_ckpt: passed");
     $finish;
