@@ -886,8 +886,9 @@ has completed after FORMAT it is 0, the first page of the format. After a rebuil
 that rebuild replayed from, until the first round after the rebuild has completed. That J is the
 one of the newest anchor record, which can lag the newest round on NAND. When the journal pages
 that the rebuild replayed hold the block-remap snapshot pair of a round whose first copy also has
-its pair there, the oldest live J rises to the J of the newest such round once the rebuild's hold
-has ended and the durable S_low has reached the rebuild's sequence floor (Sequence numbers). Every copy that a later rebuild loads
+its pair there, the oldest live J rises to the J of the newest such round once every journal
+record that the rebuild adds is durable and the durable S_low has reached the rebuild's sequence
+floor (Sequence numbers). Every copy that a later rebuild loads
 was made in that round or after it, and every deallocate of an earlier page then lies below the
 S_low that a later rebuild recovers. Journal pages below the oldest live J are no longer
 needed.
@@ -1045,12 +1046,13 @@ programmed into it completed while the open journal page number was below the ol
 For a superblock of the chain loaded by a rebuild, those completions are not known. When it lies
 in the chain before the superblock that holds the location slot of the first copy of the newest
 round found by the rebuild (Checkpoint rounds), it holds no slot of a copy that a later rebuild
-loads, and it is truncated once the oldest live J is above the J that rebuild replayed from and
-above every journal page of it that the rebuild indexed below the first page of the new
-generation. Every other loaded superblock is kept until the
-oldest live J has reached the first page of the new generation, or one above the J that rebuild
-replayed from when that page equals it. A location slot on a spare block names no superblock, so
-then every loaded superblock is kept that way.
+loads, and it is truncated when the oldest live J is above every journal page of it that the
+rebuild indexed below the first page of the new generation (at once when it holds none). Every
+other loaded superblock is kept until the oldest live J has reached the first page of the new
+generation, or one above the J that rebuild replayed from when that page equals it. A location
+slot on a spare block names no superblock, so then every loaded superblock is kept that way. No
+superblock is truncated while a REBUILD runs, from its read of the anchor record until every
+journal record that it adds is durable.
 Only the oldest superblock of the chain is truncated, and only one at a time. A record without
 it is programmed first, then its blocks are erased and it returns to the free pool. Truncation
 never relocates, and metadata superblocks never enter the collector's selection trees. A

@@ -323,6 +323,31 @@ module mft_journal
 
   assign anchor_oldest = restart_wait_r ? i_restart_oldest : oldest_live;
 
+  // no truncation from a rebuild's load until its hold has ended
+  // The superblock states restore every loaded chain superblock late in the rebuild, after which
+  // a truncated one would be taken out of the free pool again, so a loaded entry whose own stamp
+  // is already at or below J waits for the end of the hold.
+  logic trunc_hold_r;
+  logic hold_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trunc_hold_r <= 1'b0;
+      hold_seen_r  <= 1'b0;
+    end else if (i_format_done) begin
+      trunc_hold_r <= 1'b0;
+      hold_seen_r  <= 1'b0;
+    end else if (i_anchor_load_valid && i_anchor_load.kind == mft_journal_ckpt_pkg::LOAD_STATE) begin
+      trunc_hold_r <= 1'b1;
+      hold_seen_r  <= 1'b0;
+    end else if (trunc_hold_r && &dealloc_floor) begin
+      hold_seen_r <= 1'b1;
+    end else if (hold_seen_r) begin
+      trunc_hold_r <= 1'b0;
+      hold_seen_r  <= 1'b0;
+    end
+  end
+
   // anchor and truncation
   mft_journal_anchor u_anchor (
       .i_clk               (i_clk),
@@ -342,6 +367,7 @@ module mft_journal
       .i_meta_open_sb      (meta_open_sb),
       .o_named_valid       (anchor_named_valid),
       .o_named_sb          (anchor_named),
+      .i_trunc_hold        (trunc_hold_r),
       .i_oldest_live       (anchor_oldest),
       .i_open_page         (page_open),
       .i_page_durable_valid(page_durable_valid),

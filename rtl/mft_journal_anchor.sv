@@ -30,6 +30,7 @@ module mft_journal_anchor
     output sb_t  o_named_sb,
 
     // where metadata pages land, for truncation
+    input logic        i_trunc_hold,
     input jpage_t      i_oldest_live,
     input jpage_t      i_open_page,
     input logic        i_page_durable_valid,
@@ -217,7 +218,8 @@ module mft_journal_anchor
   assign open_take = state_r == AN_IDLE && open_valid && !gen_take && !row_busy_r && list_room &&
       chain_count_r != count_t'(ANCHOR_PLACES);
   assign trunc_ok = state_r == AN_IDLE && !row_busy_r && !gen_take && !open_take && !trunc_pending_r &&
-      !handoff_r && trunc_engine_ready && chain_count_r >= count_t'(2) && fill_r != chain_head_r &&
+      !handoff_r && trunc_engine_ready && !i_trunc_hold && chain_count_r >= count_t'(2) &&
+      fill_r != chain_head_r &&
       chain_stamp_r[chain_head_r] <= i_oldest_live;
   assign prune = state_r == AN_IDLE && gen_count_r >= count_t'(2) &&
       gen_page_r[gen_second] <= i_oldest_live && !gen_take && !(trunc_ok || open_take);
@@ -1138,8 +1140,9 @@ module mft_journal_anchor
   ));
   a_own_stamp_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_load_valid && i_load.kind == LOAD_CHAIN && i_load.block |->
-      i_load.page <= load_stamp_r && i_load.page > i_oldest_live);
+      i_load_valid && i_load.kind == LOAD_CHAIN && i_load.block |-> i_load.page <= load_stamp_r);
+  a_no_trunc_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trunc_hold |-> !trunc_ok);
   a_block_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {AN_ERASE, AN_WRITE, AN_SLOT, AN_PROGRAM} |-> !block_failed_r[block_index_r]);

@@ -494,11 +494,9 @@ module mft_rebuild_seq
 
   // A chain superblock placed before the first copy of the newest round that the record pass saw
   // completed holds no slot of a copy that a later rebuild loads, so it keeps only its journal
-  // pages and takes the highest of them plus one as stamp. The stamp is kept above the rebuild's J
-  // so that nothing is truncated before J rises after the hold, because until then the superblock
-  // states may still restore the entry, and at or below the first page of the new generation,
-  // since a page past the first missing one is never replayed. Every later entry keeps that first
-  // page, and the block field carries the choice.
+  // pages and takes the highest of them plus one as stamp (the rebuild's J with none), at most the
+  // first page of the new generation, since a page past the first missing one is never replayed.
+  // Every later entry keeps that first page, and the block field carries the choice.
   always_ff @(posedge i_clk) begin
     if (phase_r == PH_SPARES) begin
       chain_place_r  <= '0;
@@ -512,7 +510,7 @@ module mft_rebuild_seq
   end
 
   assign own_stamp = before_round_r && anchor_load.sb != round_block;
-  assign stamp_low = top_valid && top_page >= oldest_r + 1'b1 ? top_page + 1'b1 : oldest_r + 1'b1;
+  assign stamp_low = top_valid ? top_page + 1'b1 : oldest_r;
 
   always_comb begin
     journal_load = anchor_load;

@@ -158,11 +158,12 @@ entry is truncated when the chain holds at least two, the fill point has moved p
 stamp is at most the oldest live J. Entries loaded by rebuild take the stamp that the chain load
 gives when its ``block`` field is set. Rebuild sets it for the entries placed before the
 superblock holding the location of the first copy of the newest round that its record pass found
-complete, with the highest page that the chain read indexed in the entry plus one, at least one
-above the rebuild's J and at most the first page of the new generation. The snapshots of that
-round were written after such an entry was opened, so they name it, and no such entry is
-truncated before J has risen after the hold, by which time the superblock states have restored
-it. Every other loaded entry takes the first page of the new generation, or one
+complete, with the highest page that the chain read indexed in the entry plus one (the
+rebuild's J when it indexed none), at most the first page of the new generation. The snapshots of
+that round were written after such an entry was opened, so they name it. The journal sets
+``i_trunc_hold`` from a rebuild's state entry until its hold has ended, and no entry is truncated
+while it is set, because the superblock states restore every loaded entry late in the rebuild and
+would take a truncated one out of the free pool again. Every other loaded entry takes the first page of the new generation, or one
 above the J that rebuild replays from when that page equals it, and is truncated only after a
 round following the rebuild, whose snapshot names it.
 
@@ -211,6 +212,9 @@ The next superblock is taken only once the queue is empty.
      - in, out
      - Metadata superblocks opened by placement, valid only, and their names once a record lists
        them, valid only and in open order
+   * - ``i_trunc_hold``
+     - in
+     - No truncation, from a rebuild's state entry until the end of its hold
    * - ``i_oldest_live``, ``i_open_page``
      - in
      - Oldest live J and the open page number. From a rebuild's state entry until the restart of

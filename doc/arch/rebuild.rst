@@ -481,8 +481,8 @@ first page is E. Once step 3 has ended, the anchor's lists go to the journal's a
 ``o_anchor_load_*``, the state entry first, and the new generation follows on ``o_anchor_gen_*``.
 A chain entry placed before the superblock that holds the location of the first copy of the
 record pass's newest complete round leaves with ``block`` set and the highest page that the chain
-read indexed in it plus one as ``page``, counted by chain place and kept above J and at or below
-E. Every other
+read indexed in it plus one as ``page`` (J when it has none, and at most E), counted by chain
+place. Every other
 chain entry leaves with ``block`` clear, and so does every entry when no round was found or the
 location lies on a spare block (a block number at or above ``GEO_SUPERBLOCKS``).
 ``mft_rebuild_power`` is started in the cycle the spare table ends, so its header and page reads

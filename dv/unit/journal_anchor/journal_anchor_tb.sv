@@ -34,6 +34,7 @@ module journal_anchor_tb;
   logic named_valid;
   sb_t named_sb;
   jpage_t oldest_live;
+  logic trunc_hold;
   jpage_t open_page;
   logic page_valid;
   jmeta_done_t page_done;
@@ -90,6 +91,7 @@ module journal_anchor_tb;
       .i_meta_open_sb      (open_sb),
       .o_named_valid       (named_valid),
       .o_named_sb          (named_sb),
+      .i_trunc_hold        (trunc_hold),
       .i_oldest_live       (oldest_live),
       .i_open_page         (open_page),
       .i_page_durable_valid(page_valid),
@@ -865,6 +867,7 @@ module journal_anchor_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    trunc_hold = 1'b0;
     own_truncated = 0;
     cycle = 0;
     cfg = '0;
@@ -1010,7 +1013,16 @@ module journal_anchor_tb;
       record_chain = keep;
       block_erased[record_plane] = 1'b1;
     end
+    // truncation held through the rest of the rebuild, then released
+    trunc_hold = 1'b1;
     new_generation(8);
+    begin
+      int held_truncations;
+      held_truncations = truncations;
+      wait_cycles(3000);
+      if (truncations != held_truncations) fail("truncation while held");
+    end
+    trunc_hold = 1'b0;
     first_superblock();
     wait_cycles(60000);
 
