@@ -888,10 +888,9 @@ one of the newest anchor record, which can lag the newest round on NAND. When th
 that the rebuild replayed hold the block-remap snapshot pair of a round whose first copy also has
 its pair there, the oldest live J rises to the J of the newest such round once every journal
 record that the rebuild adds is durable and the durable S_low has reached the rebuild's sequence
-floor (Sequence numbers). Every copy that a later rebuild loads
-was made in that round or after it, and every deallocate of an earlier page then lies below the
-S_low that a later rebuild recovers. Journal pages below the oldest live J are no longer
-needed.
+floor (Sequence numbers). Every copy that a later rebuild loads was made in that round or after
+it, and every deallocate of an earlier page then lies below the S_low that a later rebuild
+recovers. Journal pages below the oldest live J are no longer needed.
 
 Snapshots
 ---------
