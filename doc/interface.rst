@@ -874,6 +874,14 @@ table. Copies run one at a time. A copy starts once ``CKPT_INTERVAL`` journal pa
 sealed since the previous copy started and that copy has completed. While the free count is at
 or below ``RESERVE`` one sealed page is enough. ``CKPT_INTERVAL`` = 0 stops checkpoints.
 
+The first round after a rebuild is the exception. While the free count is at or below
+``RESERVE``, its copies start without a sealed page, each once the one before it has completed.
+The journal page that holds its last record is sealed at once, whatever the free count. The
+loaded metadata superblocks that are kept until the oldest live J reaches the first page of the
+new generation (Truncation) wait for that round. Every power cut adds a metadata superblock to
+the chain, and with cuts closer together than a paced round the chain would otherwise grow
+without bound.
+
 The shorter interval bounds the metadata chain. Truncation frees a metadata superblock only once
 the oldest live J has passed its pages, which takes two rounds of copies. A FLUSH seals a journal
 page into a padded metadata group, so with ``CKPT_INTERVAL`` at its reset value two rounds can

@@ -139,6 +139,8 @@ module mft_journal
   logic ckpt_slot_valid;
   logic ckpt_slot_ready;
   jmeta_slot_t ckpt_slot;
+  logic ckpt_want_valid;
+  jpage_t ckpt_want_page;
   logic ckpt_done_valid;
   jmeta_done_t ckpt_done;
   logic anchor_slot_valid;
@@ -232,6 +234,8 @@ module mft_journal
       .i_ckpt_slot_valid   (ckpt_slot_valid),
       .o_ckpt_slot_ready   (ckpt_slot_ready),
       .i_ckpt_slot         (ckpt_slot),
+      .i_ckpt_want_valid   (ckpt_want_valid),
+      .i_ckpt_want_page    (ckpt_want_page),
       .o_ckpt_done_valid   (ckpt_done_valid),
       .o_ckpt_done         (ckpt_done),
       .i_anchor_slot_valid (anchor_slot_valid),
@@ -272,6 +276,7 @@ module mft_journal
       .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
       .i_restart_valid   (i_format_done || i_restart_valid),
+      .i_restart_rebuild (!i_format_done),
       .i_restart_oldest  (i_format_done ? '0 : i_restart_oldest),
       .i_restart_raise   (i_format_done ? '0 : i_restart_raise),
       .i_restart_floor   (i_restart_floor),
@@ -283,6 +288,8 @@ module mft_journal
       .i_dealloc_floor   (dealloc_floor),
       .o_oldest_live     (oldest_live),
       .o_busy            (),
+      .o_seal_want_valid (ckpt_want_valid),
+      .o_seal_want_page  (ckpt_want_page),
       .o_rec_valid       (ckpt_rec_valid),
       .i_rec_ready       (ckpt_rec_ready),
       .o_rec             (ckpt_rec),

@@ -10,6 +10,7 @@ module mft_journal_ckpt
 
     // journal core
     input  logic   i_restart_valid,
+    input  logic   i_restart_rebuild,
     input  jpage_t i_restart_oldest,
     input  jpage_t i_restart_raise,
     input  seq_t   i_restart_floor,
@@ -21,6 +22,8 @@ module mft_journal_ckpt
     input  seq_t   i_dealloc_floor,
     output jpage_t o_oldest_live,
     output logic   o_busy,
+    output logic   o_seal_want_valid,
+    output jpage_t o_seal_want_page,
 
     // completion records
     output logic       o_rec_valid,
@@ -112,6 +115,9 @@ module mft_journal_ckpt
   logic [COPY_PAGES_W-1:0] slots_done_r;
   ppa_t first_ppa_r;
   logic start;
+  logic unpaced;
+  logic rebuilt_r;
+  logic seal_round_r;
   copy_kind_e start_kind;
   logic last_segment;
   logic [COPY_PAGES_W-1:0] start_pages;
@@ -135,8 +141,13 @@ module mft_journal_ckpt
 
   // While the pool is low a copy starts at every sealed page, so that truncation keeps the chain
   // short. A sealed page is still needed, so an idle drive runs no copies.
+  // The first round after a rebuild is the exception. Every chain superblock that the rebuild did
+  // not give its own stamp waits for that round, and a new metadata superblock joins the chain
+  // after every cut, so at a low pool its copies start without a sealed page.
+  assign unpaced = i_pool_low && rebuilt_r;
   assign start = state_r == CK_IDLE && i_run && i_cfg.ckpt_interval != '0 &&
-      (sealed_since_r >= jpage_t'(i_cfg.ckpt_interval) || (i_pool_low && sealed_since_r != '0));
+      (sealed_since_r >= jpage_t'(i_cfg.ckpt_interval) || (i_pool_low && sealed_since_r != '0) ||
+      unpaced);
   assign last_segment = SEGMENTS_W'(round_segment_r) + 1'b1 == segments_r;
   assign record_taken = o_rec_valid && i_rec_ready;
 
@@ -334,6 +345,26 @@ module mft_journal_ckpt
 
   assign o_oldest_live = oldest_live_r;
   assign o_busy = state_r != CK_IDLE;
+
+  // first round after a rebuild
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rebuilt_r <= 1'b0;
+      seal_round_r <= 1'b0;
+    end else if (i_restart_valid) begin
+      rebuilt_r <= i_restart_rebuild;
+      seal_round_r <= 1'b0;
+    end else if (round_end) begin
+      rebuilt_r <= 1'b0;
+      seal_round_r <= rebuilt_r;
+    end else if (round_durable) begin
+      seal_round_r <= 1'b0;
+    end
+  end
+
+  // the page of that round's last pair is sealed at once
+  assign o_seal_want_valid = durable_wait_r && seal_round_r;
+  assign o_seal_want_page  = durable_page_r + 1'b1;
 
   // clean walks, one per table page
   // The next walk is sent only once the previous one has answered. The translation engine runs
@@ -616,6 +647,9 @@ module mft_journal_ckpt
   ) >= $past(
       raise_floor_r
   ));
+  a_unpaced_after_rebuild :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start && sealed_since_r == '0 |-> rebuilt_r && i_pool_low);
   a_sbt_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sbt_req_valid && !i_sbt_req_ready |=> o_sbt_req_valid && $stable(

@@ -70,6 +70,8 @@ module mft_journal_core
     input  logic                      i_ckpt_slot_valid,
     output logic                      o_ckpt_slot_ready,
     input  jmeta_slot_t               i_ckpt_slot,
+    input  logic                      i_ckpt_want_valid,
+    input  jpage_t                    i_ckpt_want_page,
     output logic                      o_ckpt_done_valid,
     output jmeta_done_t               o_ckpt_done,
     input  logic                      i_anchor_slot_valid,
@@ -662,7 +664,7 @@ module mft_journal_core
   // assign stage seals. Every pair is compared at once to keep a single subtract between the next
   // page number and the register. The winner is the first candidate that no earlier one reaches
   // and no later one passes.
-  localparam int unsigned WANTS = 4;
+  localparam int unsigned WANTS = 5;
 
   jpage_t want_nxt;
   jpage_t idle_target;
@@ -678,7 +680,10 @@ module mft_journal_core
     want_page[1] = idle_target;
     want_page[2] = mark_target;
     want_page[3] = name_want;
-    want_valid   = {name_want_valid, mark_barrier || mark_force || mark_hold, idle_want, 1'b1};
+    want_page[4] = i_ckpt_want_page;
+    want_valid   = {
+      i_ckpt_want_valid, name_want_valid, mark_barrier || mark_force || mark_hold, idle_want, 1'b1
+    };
 
     for (int i = 0; i < WANTS; i++) begin
       for (int j = 0; j < WANTS; j++) begin

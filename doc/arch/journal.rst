@@ -142,6 +142,8 @@ A page is sealed on demand when one of these waits for it and it holds a record:
 
 * A journal barrier or a hold release, for the page holding the last record taken before it.
 * A forced-page request, for the last page holding a deallocate or POISON record.
+* The checkpoint sub-module, for the page holding the last pair of the first round after a
+  rebuild.
 * A naming request, for the page holding its open record and the page that first lists its
   superblock in the scan set. When no page is open at that point, an empty page (header only,
   count 0) is opened and sealed at once.
@@ -265,6 +267,9 @@ reach it through these core ports:
      - in
      - Table and snapshot pages (``jmeta_slot_t``: kind, handle, ``aux``, ``last``),
        valid/ready. ``last`` seals the metadata group after the slot.
+   * - ``ckpt_want_*``
+     - in
+     - Page bound to seal up to (valid, page), from the checkpoint sub-module
    * - ``ckpt_done_*``
      - out
      - Each checkpoint slot after its program (``jmeta_done_t``: ``aux``, PPA), valid only

@@ -13,9 +13,11 @@ Checkpoint rounds
 ``CKPT_INTERVAL`` pages past its value at the previous start (one page per sealed page) and that
 copy has ended. While ``i_pool_low`` is set (free count at or below ``RESERVE``) a move of one
 page is enough. A sealed page is still needed, so a drive with no record traffic starts no copy
-however low the pool is. The copy records the open
-page as J and works through one of three kinds, in round order: a table segment, the
-superblock-table snapshot, the block-remap snapshot.
+however low the pool is. The first round after a rebuild is the exception. Every chain
+superblock that the rebuild loaded without a stamp of its own waits for that round, and every cut
+adds a metadata superblock to the chain, so while ``i_pool_low`` is set the copies of that round
+start without a sealed page. The copy records the open page as J and works through one of three
+kinds, in round order: a table segment, the superblock-table snapshot, the block-remap snapshot.
 
 A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, with the page's
 place in the segment as cookie. The next walk goes only once the previous one has answered,
@@ -40,7 +42,9 @@ journal core. When the pair of the block-remap snapshot is taken, the round ends
 J becomes the J of the round's first copy only once the journal page holding that pair is durable,
 because a power loss before then leaves the newest durable records naming the previous round.
 That page is the one open three cycles after the take, because the core places the pair two
-cycles after taking it and keeps its page open until the pair is complete.
+cycles after taking it and keeps its page open until the pair is complete. For the first round
+after a rebuild, ``o_seal_want_*`` asks the core to seal that page at once, because the loaded
+chain superblocks wait for it.
 
 The move also waits until the durable S_low is at or above the deallocate floor that the core gave
 when the round's first copy started (one above the highest deallocate number taken before it).
@@ -62,6 +66,9 @@ hold end raises the floor to placement's S_low.
      - in
      - Pulse after FORMAT (oldest J 0) or rebuild (oldest J replayed from). The round starts
        again at segment 0. Given only while no copy runs.
+   * - ``i_restart_rebuild``
+     - in
+     - With the restart, set when it follows a rebuild
    * - ``i_restart_raise``, ``i_restart_floor``
      - in
      - With the restart, the J of the newest round that the rebuild found complete (equal to
@@ -71,7 +78,8 @@ hold end raises the floor to placement's S_low.
      - Copies may start
    * - ``i_pool_low``
      - in
-     - Free count at or below ``RESERVE``. Copies start at every sealed page.
+     - Free count at or below ``RESERVE``. Copies start at every sealed page, and those of the
+       first round after a rebuild without one.
    * - ``i_open_page``
      - in
      - The journal core's open page number (``page_open``)
@@ -84,6 +92,10 @@ hold end raises the floor to placement's S_low.
    * - ``o_oldest_live``, ``o_busy``
      - out
      - Oldest live J, and a copy in progress
+   * - ``o_seal_want_valid``, ``o_seal_want_page``
+     - out
+     - While the end of the first round after a rebuild waits to be durable, the page bound that
+       the core seals (one above the page of the round's last pair)
    * - ``o_rec_*``
      - out
      - Done and location pair (``jckpt_rec_t``), valid/ready

@@ -180,6 +180,8 @@ module journal_tb;
       .i_ckpt_slot_valid   (ckpt_slot_offered),
       .o_ckpt_slot_ready   (ckpt_slot_ready),
       .i_ckpt_slot         (ckpt_slot_value),
+      .i_ckpt_want_valid   (1'b0),
+      .i_ckpt_want_page    ('0),
       .o_ckpt_done_valid   (ckpt_done_valid),
       .o_ckpt_done         (ckpt_done),
       .i_anchor_slot_valid (anchor_offered),

@@ -16,6 +16,7 @@ module journal_ckpt_tb;
   logic rst_n;
   mft_cfg_t cfg;
   logic restart_valid;
+  logic restart_rebuild;
   jpage_t restart_oldest;
   jpage_t restart_raise;
   seq_t restart_floor;
@@ -27,6 +28,9 @@ module journal_ckpt_tb;
   seq_t dealloc_floor;
   jpage_t oldest_live;
   logic busy;
+  logic pool_low;
+  logic seal_want_valid;
+  jpage_t seal_want_page;
   logic rec_valid;
   logic rec_ready;
   jckpt_rec_t rec;
@@ -56,17 +60,20 @@ module journal_ckpt_tb;
       .i_rst_n           (rst_n),
       .i_cfg             (cfg),
       .i_restart_valid   (restart_valid),
+      .i_restart_rebuild (restart_rebuild),
       .i_restart_oldest  (restart_oldest),
       .i_restart_raise   (restart_raise),
       .i_restart_floor   (restart_floor),
       .i_run             (run),
-      .i_pool_low        (1'b0),
+      .i_pool_low        (pool_low),
       .i_open_page       (open_page),
       .i_durable_pages   (durable_pages),
       .i_durable_slow    (durable_slow),
       .i_dealloc_floor   (dealloc_floor),
       .o_oldest_live     (oldest_live),
       .o_busy            (busy),
+      .o_seal_want_valid (seal_want_valid),
+      .o_seal_want_page  (seal_want_page),
       .o_rec_valid       (rec_valid),
       .i_rec_ready       (rec_ready),
       .o_rec             (rec),
@@ -140,6 +147,10 @@ module journal_ckpt_tb;
   int raise_cycles;
   int raises_seen;
   longint prev_j;
+  bit model_rebuilt;
+  bit model_seal_round;
+  int unpaced_copies;
+  int seal_wants;
 
   // journal pages
   int keep_open;
@@ -240,6 +251,7 @@ module journal_ckpt_tb;
     oldest_waiting = 1'b0;
     prev_j = -1;
     copy_open = 1'b0;
+    model_seal_round = 1'b0;
   endtask
 
   task automatic clear_environment();
@@ -377,8 +389,20 @@ module journal_ckpt_tb;
     if (rst_n) begin
       // A page that takes a record pair stays open for three more edges, as in the journal core,
       // so the pair lies in the page open at the take.
-      if (page_sealed && keep_open == 0 && !(rec_valid && rec_ready)) begin
+      // the core seals the open page that the checkpoint unit asks for
+      if ((page_sealed || (seal_want_valid && seal_want_page == open_page + 1'b1)) &&
+          keep_open == 0 && !(rec_valid && rec_ready)) begin
         open_page <= open_page + 1'b1;
+      end
+      if (seal_want_valid) begin
+        seal_wants++;
+        if (!model_seal_round || !oldest_waiting || longint'(seal_want_page) != waiting_page + 1)
+        begin
+          fail($sformatf(
+               "page seal asked for up to page %0d outside the first round after a rebuild",
+               seal_want_page
+               ));
+        end
       end
       if (rec_valid && rec_ready) begin
         keep_open <= 3;
@@ -503,7 +527,12 @@ module journal_ckpt_tb;
           fail("location is not the first completed page");
         end
         if (j > copy_open_page) fail("J is above the page open at the copy's first request");
-        if (prev_j >= 0 && j < prev_j + cfg.ckpt_interval) fail("copies closer than the interval");
+        // one sealed page apart at a low pool, none in the first round after a rebuild
+        if (prev_j >= 0 && j < prev_j + (!pool_low ? cfg.ckpt_interval : model_rebuilt ? 0 : 1))
+        begin
+          fail("copies closer than the interval");
+        end
+        if (prev_j >= 0 && j == prev_j) unpaced_copies++;
         prev_j = j;
         if (round_first) begin
           round_first_j = j;
@@ -527,6 +556,8 @@ module journal_ckpt_tb;
             round_segment = 0;
             round_first = 1'b1;
             oldest_waiting = 1'b1;
+            model_seal_round = model_rebuilt;
+            model_rebuilt = 1'b0;
             waiting_j = round_first_j;
             waiting_page = longint'(open_page);
             waiting_floor_low = round_floor_low;
@@ -613,7 +644,8 @@ module journal_ckpt_tb;
     end
   end
 
-  task automatic do_reset(input longint oldest, input longint raise = -1, input longint floor = 0);
+  task automatic do_reset(input longint oldest, input longint raise = -1, input longint floor = 0,
+                          input bit rebuild = 1'b0);
     restarting = 1'b1;
     rst_n = 1'b0;
     restart_valid = 1'b0;
@@ -621,12 +653,14 @@ module journal_ckpt_tb;
     #1 rst_n = 1'b1;
     clear_environment();
     @(negedge clk);
-    restart_valid  = 1'b1;
-    restart_oldest = jpage_t'(oldest);
+    restart_valid   = 1'b1;
+    restart_rebuild = rebuild;
+    restart_oldest  = jpage_t'(oldest);
     restart_raise  = jpage_t'(raise < 0 ? oldest : raise);
     restart_floor  = seq_t'(floor);
     durable_pages  = open_page;
     model_restart(oldest);
+    model_rebuilt = rebuild;
     raise_j       = raise;
     raise_floor   = floor;
     raise_pending = raise > oldest;
@@ -652,6 +686,11 @@ module journal_ckpt_tb;
     rst_n = 1'b0;
     run = 1'b0;
     restart_valid = 1'b0;
+    restart_rebuild = 1'b0;
+    pool_low = 1'b0;
+    model_rebuilt = 1'b0;
+    unpaced_copies = 0;
+    seal_wants = 0;
     restart_oldest = '0;
     restart_raise = '0;
     restart_floor = '0;
@@ -699,7 +738,7 @@ module journal_ckpt_tb;
     while (!(copy_open && copy_kind == COPY_TABLE && slots_seen > 10) && cycle < CYCLE_LIMIT) begin
       @(posedge clk);
     end
-    #1 do_reset(12345);
+    #1 do_reset(12345, -1, 0, 1'b1);
     open_page = 12400;
     durable_pages = open_page;
     run_rounds(1);
@@ -709,7 +748,7 @@ module journal_ckpt_tb;
       @(posedge clk);
     end
     floor_hold = 1'b1;
-    #1 do_reset(12390, 12420, floor_value + 8);
+    #1 do_reset(12390, 12420, floor_value + 8, 1'b1);
     open_page = 12460;
     durable_pages = open_page;
     repeat (400) @(posedge clk);
@@ -747,6 +786,38 @@ module journal_ckpt_tb;
     if (floor_waits < 2)
       fail($sformatf("only %0d rounds waited on the deallocate floor", floor_waits));
 
+    // a rebuild at a low pool with no page sealed: the copies of its first round start without a
+    // sealed page, and the page of the round's last pair is sealed at once
+    seal_pct = 0;
+    pool_low = 1'b1;
+    while (busy && cycle < CYCLE_LIMIT) @(posedge clk);
+    #1 do_reset(model_oldest, -1, 0, 1'b1);
+    unpaced_copies = 0;
+    seal_wants = 0;
+    run_rounds(1);
+    while (oldest_waiting && cycle < CYCLE_LIMIT) @(posedge clk);
+    if (unpaced_copies < 2)
+      fail($sformatf("only %0d copies ran without a sealed page", unpaced_copies));
+    if (seal_wants == 0) fail("the page of the round's last pair was not sealed");
+
+    // the next round waits for sealed pages again, one apart while the pool is low
+    begin
+      int records_before;
+      records_before = records_seen;
+      repeat (3000) @(posedge clk);
+      if (records_seen > records_before + 1) begin
+        fail($sformatf(
+             "%0d copies ran after the first round of a rebuild with one page sealed",
+             records_seen - records_before
+             ));
+      end
+    end
+    seal_pct = 30;
+    run_rounds(1);
+    pool_low = 1'b0;
+    prev_j   = -1;
+    run_rounds(1);
+
     // checkpoints stopped, then a namespace with no table segment
     cfg.ckpt_interval = '0;
     repeat (2000) @(posedge clk);
@@ -767,9 +838,9 @@ module journal_ckpt_tb;
     if (cycle >= CYCLE_LIMIT) fail("cycle limit reached, the rounds did not finish");
     if (failed_snapshots == 0) fail("no snapshot write failure was injected");
     $display(
-        "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d, floor waits %0d",
+        "records %0d, rounds %0d, table copies %0d, snapshots %0d, remap copies %0d, failed snapshots %0d, floor waits %0d, copies without a sealed page %0d",
         records_seen, rounds_seen, table_copies, sbt_copies, remap_copies, failed_snapshots,
-        floor_waits);
+        floor_waits, unpaced_copies);
     if (errors != 0) $fatal(1, "journal_ckpt: %0d errors", errors);
     $display("journal_ckpt: passed");
     $finish;
