@@ -65,6 +65,8 @@ module mft_journal
     input  logic                      i_run,
     input  logic                      i_restart_valid,
     input  jpage_t                    i_restart_oldest,
+    input  jpage_t                    i_restart_raise,
+    input  seq_t                      i_restart_floor,
     input  logic                      i_anchor_load_valid,
     input  anchor_load_t              i_anchor_load,
     input  logic                      i_anchor_gen_valid,
@@ -137,6 +139,8 @@ module mft_journal
   logic ckpt_slot_valid;
   logic ckpt_slot_ready;
   jmeta_slot_t ckpt_slot;
+  logic ckpt_want_valid;
+  jpage_t ckpt_want_page;
   logic ckpt_done_valid;
   jmeta_done_t ckpt_done;
   logic anchor_slot_valid;
@@ -230,6 +234,8 @@ module mft_journal
       .i_ckpt_slot_valid   (ckpt_slot_valid),
       .o_ckpt_slot_ready   (ckpt_slot_ready),
       .i_ckpt_slot         (ckpt_slot),
+      .i_ckpt_want_valid   (ckpt_want_valid),
+      .i_ckpt_want_page    (ckpt_want_page),
       .o_ckpt_done_valid   (ckpt_done_valid),
       .o_ckpt_done         (ckpt_done),
       .i_anchor_slot_valid (anchor_slot_valid),
@@ -270,7 +276,10 @@ module mft_journal
       .i_rst_n           (i_rst_n),
       .i_cfg             (i_cfg),
       .i_restart_valid   (i_format_done || i_restart_valid),
+      .i_restart_rebuild (!i_format_done),
       .i_restart_oldest  (i_format_done ? '0 : i_restart_oldest),
+      .i_restart_raise   (i_format_done ? '0 : i_restart_raise),
+      .i_restart_floor   (i_restart_floor),
       .i_run             (i_run),
       .i_pool_low        (i_free_count <= i_cfg.reserve),
       .i_open_page       (page_open),
@@ -279,6 +288,8 @@ module mft_journal
       .i_dealloc_floor   (dealloc_floor),
       .o_oldest_live     (oldest_live),
       .o_busy            (),
+      .o_seal_want_valid (ckpt_want_valid),
+      .o_seal_want_page  (ckpt_want_page),
       .o_rec_valid       (ckpt_rec_valid),
       .i_rec_ready       (ckpt_rec_ready),
       .o_rec             (ckpt_rec),
@@ -319,6 +330,31 @@ module mft_journal
 
   assign anchor_oldest = restart_wait_r ? i_restart_oldest : oldest_live;
 
+  // no truncation from a rebuild's load until its hold has ended
+  // The superblock states restore every loaded chain superblock late in the rebuild, after which
+  // a truncated one would be taken out of the free pool again, so a loaded entry whose own stamp
+  // is already at or below J waits for the end of the hold.
+  logic trunc_hold_r;
+  logic hold_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trunc_hold_r <= 1'b0;
+      hold_seen_r  <= 1'b0;
+    end else if (i_format_done) begin
+      trunc_hold_r <= 1'b0;
+      hold_seen_r  <= 1'b0;
+    end else if (i_anchor_load_valid && i_anchor_load.kind == mft_journal_ckpt_pkg::LOAD_STATE) begin
+      trunc_hold_r <= 1'b1;
+      hold_seen_r  <= 1'b0;
+    end else if (trunc_hold_r && &dealloc_floor) begin
+      hold_seen_r <= 1'b1;
+    end else if (hold_seen_r) begin
+      trunc_hold_r <= 1'b0;
+      hold_seen_r  <= 1'b0;
+    end
+  end
+
   // anchor and truncation
   mft_journal_anchor u_anchor (
       .i_clk               (i_clk),
@@ -338,6 +374,7 @@ module mft_journal
       .i_meta_open_sb      (meta_open_sb),
       .o_named_valid       (anchor_named_valid),
       .o_named_sb          (anchor_named),
+      .i_trunc_hold        (trunc_hold_r),
       .i_oldest_live       (anchor_oldest),
       .i_open_page         (page_open),
       .i_page_durable_valid(page_durable_valid),

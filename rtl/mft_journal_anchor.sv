@@ -30,6 +30,7 @@ module mft_journal_anchor
     output sb_t  o_named_sb,
 
     // where metadata pages land, for truncation
+    input logic        i_trunc_hold,
     input jpage_t      i_oldest_live,
     input jpage_t      i_open_page,
     input logic        i_page_durable_valid,
@@ -217,7 +218,8 @@ module mft_journal_anchor
   assign open_take = state_r == AN_IDLE && open_valid && !gen_take && !row_busy_r && list_room &&
       chain_count_r != count_t'(ANCHOR_PLACES);
   assign trunc_ok = state_r == AN_IDLE && !row_busy_r && !gen_take && !open_take && !trunc_pending_r &&
-      !handoff_r && trunc_engine_ready && chain_count_r >= count_t'(2) && fill_r != chain_head_r &&
+      !handoff_r && trunc_engine_ready && !i_trunc_hold && chain_count_r >= count_t'(2) &&
+      fill_r != chain_head_r &&
       chain_stamp_r[chain_head_r] <= i_oldest_live;
   assign prune = state_r == AN_IDLE && gen_count_r >= count_t'(2) &&
       gen_page_r[gen_second] <= i_oldest_live && !gen_take && !(trunc_ok || open_take);
@@ -434,10 +436,11 @@ module mft_journal_anchor
     end
   end
 
-  // Entries loaded by rebuild hold no page of the new generation, so their stamp is its first
-  // page, and they are truncated once a round after the rebuild has completed. When that page
-  // equals the J of the rebuild the stamp is one above it, so that no loaded superblock is
-  // truncated before the snapshot of such a round names it.
+  // Entries loaded by rebuild hold no page of the new generation, so their stamp is at most its
+  // first page. Rebuild gives its own stamp for an entry placed before the first copy of its newest
+  // completed round (block set). Every other entry takes that first page, or one above the J of
+  // the rebuild when the page equals it, so that no such superblock is truncated before the
+  // snapshot of a round names it.
 
   always_ff @(posedge i_clk) begin
     if (i_load_valid && i_load.kind == LOAD_STATE) begin
@@ -473,8 +476,12 @@ module mft_journal_anchor
       chain_stamp_r[chain_tail] <= '0;
     end
     if (i_load_valid && i_load.kind == LOAD_CHAIN) begin
-      chain_stamp_r[chain_tail] <= load_stamp_r > i_oldest_live ? load_stamp_r :
-          i_oldest_live + 1'b1;
+      if (i_load.block) begin
+        chain_stamp_r[chain_tail] <= i_load.page;
+      end else begin
+        chain_stamp_r[chain_tail] <= load_stamp_r > i_oldest_live ? load_stamp_r :
+            i_oldest_live + 1'b1;
+      end
     end
   end
 
@@ -1131,6 +1138,11 @@ module mft_journal_anchor
       handoff_r && !trunc_engine_ready |=> handoff_r && $stable(
       trunc_sb_r
   ));
+  a_own_stamp_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_load_valid && i_load.kind == LOAD_CHAIN && i_load.block |-> i_load.page <= load_stamp_r);
+  a_no_trunc_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_trunc_hold |-> !trunc_ok);
   a_block_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {AN_ERASE, AN_WRITE, AN_SLOT, AN_PROGRAM} |-> !block_failed_r[block_index_r]);

@@ -13,9 +13,11 @@ Checkpoint rounds
 ``CKPT_INTERVAL`` pages past its value at the previous start (one page per sealed page) and that
 copy has ended. While ``i_pool_low`` is set (free count at or below ``RESERVE``) a move of one
 page is enough. A sealed page is still needed, so a drive with no record traffic starts no copy
-however low the pool is. The copy records the open
-page as J and works through one of three kinds, in round order: a table segment, the
-superblock-table snapshot, the block-remap snapshot.
+however low the pool is. The first round after a rebuild is the exception. Every chain
+superblock that the rebuild loaded without a stamp of its own waits for that round, and every cut
+adds a metadata superblock to the chain, so while ``i_pool_low`` is set the copies of that round
+start without a sealed page. The copy records the open page as J and works through one of three
+kinds, in round order: a table segment, the superblock-table snapshot, the block-remap snapshot.
 
 A table segment copy sends one ``XOP_WALK`` per table page on ``XC_JOURNAL``, with the page's
 place in the segment as cookie. The next walk goes only once the previous one has answered,
@@ -40,7 +42,9 @@ journal core. When the pair of the block-remap snapshot is taken, the round ends
 J becomes the J of the round's first copy only once the journal page holding that pair is durable,
 because a power loss before then leaves the newest durable records naming the previous round.
 That page is the one open three cycles after the take, because the core places the pair two
-cycles after taking it and keeps its page open until the pair is complete.
+cycles after taking it and keeps its page open until the pair is complete. For the first round
+after a rebuild, ``o_seal_want_*`` asks the core to seal that page at once, because the loaded
+chain superblocks wait for it.
 
 The move also waits until the durable S_low is at or above the deallocate floor that the core gave
 when the round's first copy started (one above the highest deallocate number taken before it).
@@ -62,12 +66,20 @@ hold end raises the floor to placement's S_low.
      - in
      - Pulse after FORMAT (oldest J 0) or rebuild (oldest J replayed from). The round starts
        again at segment 0. Given only while no copy runs.
+   * - ``i_restart_rebuild``
+     - in
+     - With the restart, set when it follows a rebuild
+   * - ``i_restart_raise``, ``i_restart_floor``
+     - in
+     - With the restart, the J of the newest round that the rebuild found complete (equal to
+       ``i_restart_oldest`` when none is above it) and the rebuild's sequence floor
    * - ``i_run``
      - in
      - Copies may start
    * - ``i_pool_low``
      - in
-     - Free count at or below ``RESERVE``. Copies start at every sealed page.
+     - Free count at or below ``RESERVE``. Copies start at every sealed page, and those of the
+       first round after a rebuild without one.
    * - ``i_open_page``
      - in
      - The journal core's open page number (``page_open``)
@@ -80,6 +92,10 @@ hold end raises the floor to placement's S_low.
    * - ``o_oldest_live``, ``o_busy``
      - out
      - Oldest live J, and a copy in progress
+   * - ``o_seal_want_valid``, ``o_seal_want_page``
+     - out
+     - While the end of the first round after a rebuild waits to be durable, the page bound that
+       the core seals (one above the page of the round's last pair)
    * - ``o_rec_*``
      - out
      - Done and location pair (``jckpt_rec_t``), valid/ready
@@ -151,10 +167,17 @@ The fill point is the chain entry receiving pages, and a completion on a block b
 ``GEO_SUPERBLOCKS`` other than the fill entry's own moves it one place on. Completions on spare
 blocks count for the fill entry, which can only make its stamp larger than the truth. The oldest
 entry is truncated when the chain holds at least two, the fill point has moved past it and its
-stamp is at most the oldest live J. Entries loaded by rebuild take the first page of the new
-generation as stamp, or one above the J that rebuild replays from when that page equals it. The
-J of the rebuild stays the oldest live J until a round after the rebuild has completed, so a
-loaded entry is never truncated before the snapshot of such a round has named it.
+stamp is at most the oldest live J. Entries loaded by rebuild take the stamp that the chain load
+gives when its ``block`` field is set. Rebuild sets it for the entries placed before the
+superblock holding the location of the first copy of the newest round that its record pass found
+complete, with the highest page that the chain read indexed in the entry plus one (the
+rebuild's J when it indexed none), at most the first page of the new generation. The snapshots of
+that round were written after such an entry was opened, so they name it. The journal sets
+``i_trunc_hold`` from a rebuild's state entry until its hold has ended, and no entry is truncated
+while it is set, because the superblock states restore every loaded entry late in the rebuild and
+would take a truncated one out of the free pool again. Every other loaded entry takes the first page of the new generation, or one
+above the J that rebuild replays from when that page equals it, and is truncated only after a
+round following the rebuild, whose snapshot names it.
 
 ``mft_journal_anchor_trunc`` erases one truncated superblock at a time. It reads the remap beats
 of the superblock, one per channel in use (two with more than four dies), with the beat position
@@ -201,6 +224,9 @@ The next superblock is taken only once the queue is empty.
      - in, out
      - Metadata superblocks opened by placement, valid only, and their names once a record lists
        them, valid only and in open order
+   * - ``i_trunc_hold``
+     - in
+     - No truncation, from a rebuild's state entry until the end of its hold
    * - ``i_oldest_live``, ``i_open_page``
      - in
      - Oldest live J and the open page number. From a rebuild's state entry until the restart of
@@ -283,6 +309,10 @@ is visited. The clear and the index entries share a write tag, so no index entry
 the index is not searched, before every write of the clear has its response. With an empty chain
 the clear is the only write.
 
+A journal page carries the chain place of its READ_OOB into its read buffer, and when it is
+indexed, a register per place keeps the highest page number indexed there. Rebuild reads these
+registers when it hands the chain to the anchor sub-module, for the stamps of the loaded entries.
+
 .. list-table:: Ports of ``mft_rebuild_meta``
    :header-rows: 1
 
@@ -310,6 +340,10 @@ the clear is the only write.
      - out
      - ``seq_t``
      - Highest sequence number in a trusted OOB read since the start, 0 if none
+   * - ``i_top_place``, ``o_top_valid``, ``o_top_page``
+     - in, out, out
+     - 6, 1, ``jpage_t``
+     - Highest indexed journal page of a chain place, valid once the place holds one
    * - ``o_ckpt_valid``, ``i_ckpt_ready``, ``o_ckpt_ppa``, ``o_ckpt_tag``, ``o_ckpt_order``
      - out, in, out
      - 1, 1, ``ppa_t``, ``lba_t``, ``meta_order_t``
@@ -404,6 +438,11 @@ does not match is passed over and raises ``o_error``. A page whose READ fails al
 ``o_lost``, and rebuild then ends in the failed state once the spare table has been written. ``o_done`` pulses once every page has been
 read and every pair has been taken.
 
+The pass also finds the newest complete round. A restart always begins its round at segment 0,
+so the last pair of segment 0 before a pair of segment ``0xFFFE`` is the first copy of that
+round. ``o_round_valid`` is set once such a pair follows one of segment 0, with ``o_round_j`` the
+J of that first copy and ``o_round_block`` the block of its location PPA.
+
 .. list-table:: Ports of ``mft_rebuild_records``
    :header-rows: 1
 
@@ -423,6 +462,10 @@ read and every pair has been taken.
      - out, in, out
      - 1, 1, ``ckpt_pair_t``
      - Checkpoint done and location pairs
+   * - ``o_round_valid``, ``o_round_j``, ``o_round_block``
+     - out
+     - 1, ``jpage_t``, 10
+     - Newest complete round, held until the next start
    * - ``o_job_*``, ``i_done_*``
      -
      - ``sched_job_t``, ``sched_done_t``
@@ -660,8 +703,17 @@ Verification
 Limits
 ~~~~~~
 
-The oldest live J moves only at the end of a round, to the J of the round's first copy, so journal
-pages are kept for up to two rounds where one would do. It also waits for the durable S_low to
+The oldest live J moves at the end of a round, to the J of the round's first copy, so journal
+pages are kept for up to two rounds where one would do.
+
+After a rebuild the J that rebuild replayed from is raised to ``i_restart_raise`` once the hold
+has ended (``i_dealloc_floor`` no longer all ones) and the durable S_low is at or above
+``i_restart_floor``, unless a round end has moved it higher first.
+A rebuild starts from the J of its anchor record, and a cut before the record that follows a
+round leaves that J a round or more behind. Loaded chain entries with their own stamps are then
+truncated without a round in the new generation, which a run of close cuts may never complete.
+The wait on the floor keeps every replayed deallocate below the S_low that a later rebuild
+recovers. It also waits for the durable S_low to
 reach the deallocate floor, so a slot that holds S_low back keeps the older pages live too.
 The chain read takes a journal page of any copy that is trusted and whose header passes the
 generation rule, so two good copies of one page (a program reported failed that still reads back
