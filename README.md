@@ -138,9 +138,9 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Write amplification, uniform overwrite at 7% over-provisioning, steady state | within 3% of the reference model | not measured on the 1,000-superblock drive: after the fill (done at cycle 18,685,084, 41 minutes) a host write waits past the run's 500,000-cycle watchdog early in the warm-up (cycle 20,358,170) with no NAND job outstanding | `make wa` |
 | Reference model alone on the same drive and trace, steady run's window against the next four | one steady state (within 1.5%) | 10.648 against 10.653 (0.05%), and 10.652 over the whole second pass | `make test` (test `top_default_wa_model`) |
 | The same over the first 0.05 pass after the fill on 144 superblocks, not steady state | within 3% of the reference model | not measured: a host write waits past the case's 500,000-cycle watchdog early in the window (cycle 3,204,369); in the last full run before the present repairs 20.036 against 5.994 (234.28%) | `make test` (test `top_default_wa`) |
-| Write amplification, 80/20 trace, with and without the stream split | lower with the split | missed: without the split 10.587 (reference model 6.688), while the run with the split stops at its watchdog before the last overwrites end (cycle 2,887,912); 6.962 with and 6.583 without before the journal was connected | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
+| Write amplification, 80/20 trace, with and without the stream split | lower with the split | missed: 15.285 with the split against 10.869 without (reference model 7.227 and 6.688); both runs end the trace | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
-| Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,523,956), with the free pool at or below `RESERVE`; the block no longer stops with no NAND job outstanding | `make test` (test `top_default_wait`) |
+| Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,335,839), with the free pool at or below `RESERVE` and the collector relocating fill victims that free about as much as they take | `make test` (test `top_default_wait`) |
 | Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: every one of the 16 parts of 50 cuts runs all 50 cuts with no LBA lost, stale or foreign; `top_default_power`, `_2`, `_3` and `_4` and `top_nocache_power` pass, `top_nocache_power_2` and `top_nord_power` fail only the quiet-point check after their last cut, and the other parts, last run before the first checkpoint round after a rebuild ran without sealed pages, fail the quiet-point check with a victim holding mapped slots at an empty pool (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, `_format_spares`, `_reset_half_write`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | missed: -258.3 ps in the last run (journal anchor chain head to its list count), -125.6 ps in the run before it on the same RTL but the hazard table's banked RAMs; -393.7 ps before the timing and RAM changes, and runs on nearly the same RTL differ by up to about 300 ps on one path | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | missed: -97.7 ps in the last run (-32.2 ps in the run before it) | `make synth` |
