@@ -141,7 +141,7 @@ The specification is in `doc/`: `interface.rst` (ports, formats, registers, orde
 | Write amplification, 80/20 trace, with and without the stream split | lower with the split | missed: 15.285 with the split against 10.869 without (reference model 7.227 and 6.688); both runs end the trace | `make test` (tests `top_default_skew`, `top_nohotcold_skew`) |
 | Reference model alone on the same 80/20 trace and drive | lower with the split | missed: 6.884 with the split, 6.386 without over the comparison's window, 6.906 and 6.306 over the second pass | `make test` (test `top_default_skew_model`) |
 | Largest host wait for placement in steady state | 50,000 cycles | missed: a host write still waits past the case's 500,000-cycle watchdog early in the warm-up (cycle 1,335,839), with the free pool at or below `RESERVE` and the collector relocating fill victims that free about as much as they take | `make test` (test `top_default_wait`) |
-| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: every one of the 16 parts of 50 cuts runs all 50 cuts with no LBA lost, stale or foreign; `top_default_power`, `_2`, `_3` and `_4` and `top_nocache_power` pass, `top_nocache_power_2` and `top_nord_power` fail only the quiet-point check after their last cut, and the other parts, last run before the first checkpoint round after a rebuild ran without sealed pages, fail the quiet-point check with a victim holding mapped slots at an empty pool (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, `_format_spares`, `_reset_half_write`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
+| Power cuts at seeded random cycles, each followed by REBUILD and a read of every LBA | 200 cuts, no flushed write lost, no stale or foreign data | not met: every one of the 16 parts of 50 cuts runs all 50 cuts with no LBA lost, stale or foreign; 12 of the 16 parts pass in the last fresh-clone run of `make ci` (all four of the default build and of the build without read-disturb counters, `top_nocache_power`, and `top_nohotcold_power`, `_2` and `_4`), and `top_nocache_power_2`, `_3` and `_4` and `top_nohotcold_power_3` fail the quiet-point check with a victim holding mapped slots at an empty pool (see Known issues); directed cases that pass through rebuild with no lost, stale or foreign LBA: `top_default_power_qd1`, `_anchor_chain`, `_ckpt_start`, `_ckpt_pages`, `_ckpt_record`, `_drop_ring`, `_grown_bad`, `_meta_fail`, `_reloc_open`, `_reset_stale`, `_slow_die`, `_truncation`, `_unreadable`, `_victim_erase`, `_format_spares`, `_reset_half_write`, and `top_default_weak_meta_spare`, `_anchor_program`, `_anchor_erase`, `_anchor_both`, `_remap_slverr`, `_ckpt_copies` | `make test` (tests `top_default_power`, `top_nocache_power`, `top_nohotcold_power`, `top_nord_power` and their parts `_2`, `_3` and `_4`, 50 cuts each) |
 | Worst setup slack, default build, ASAP7 slow corner, 320 MHz, ideal clock | 0 ps or more | missed: -258.3 ps in the last run (journal anchor chain head to its list count), -125.6 ps in the run before it on the same RTL but the hazard table's banked RAMs; -393.7 ps before the timing and RAM changes, and runs on nearly the same RTL differ by up to about 300 ps on one path | `make synth` |
 | The same, synthesis estimate with clock tree and placement | 0 ps or more | missed: -97.7 ps in the last run (-32.2 ps in the run before it) | `make synth` |
 | Standard cells, flip-flops, macros | reported | 996,804 cells, 208,180 flip-flops and 1,192 macros in the last run, against 936,173, 191,176 and 2,800 before the RAM changes below (per unit below) | `make synth` |
